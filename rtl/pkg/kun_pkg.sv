@@ -62,9 +62,9 @@ package kun_pkg;
   // Store buffer byte lane: 8 data bits with a (13,8) SEC-DED code. Strobes
   // are held in triplicate instead, because the youngest-byte select needs
   // them corrected before the code is decoded.
-  localparam int unsigned SB_LANE_DATA_W   = 8;
-  localparam int unsigned SB_LANE_CHECK_W  = 5;
-  localparam int unsigned SB_LANE_CODE_W   = SB_LANE_DATA_W + SB_LANE_CHECK_W;
+  localparam int unsigned SB_LANE_DATA_W = 8;
+  localparam int unsigned SB_LANE_CHECK_W = 5;
+  localparam int unsigned SB_LANE_CODE_W = SB_LANE_DATA_W + SB_LANE_CHECK_W;
 
   // Store buffer address: physical address above the byte offset, (44,37)
   localparam int unsigned SB_ADDR_DATA_W = PADDR_W - 3;
@@ -536,7 +536,7 @@ package kun_pkg;
     logic [NUM_DEV_RANGES-1:0]              dev_enable;
     logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base;
     logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit;
-    logic                                   irq_mask_bus_err;
+    logic                                   irq_bus_err_en;
   } kun_cfg_t;
 
   // ---------------------------------------------------------------------------
