@@ -1,0 +1,700 @@
+..
+   ============================================================================
+   interface.rst
+   Port, timing and register specification
+   ============================================================================
+
+=================================
+Kununurra-DCLS Interface
+=================================
+
+1 Overview
+==========
+
+Kununurra-DCLS connects two RV64GC cores to an SoC. Each core attaches through
+its own retirement, data, fetch and restore ports and receives its own
+interrupt lines. Toward the SoC the block has two sets of AXI4 masters (a fetch
+master and a data master per set), an APB4 register slave, three interrupt
+lines per core and a two-rail fault pair.
+
+The block runs in one of three modes, selected through the MODE register.
+
+.. list-table:: Modes
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - MODE
+     - Name
+     - Behaviour at the ports
+   * - 0
+     - Split
+     - Core 0 uses AXI set 0 and core 1 uses AXI set 1. The cores run
+       independently and the checking logic is clock-gated.
+   * - 1
+     - Lockstep, detection only
+     - Core 0 leads and core 1 trails by SKEW cycles. Only the leading core's
+       requests reach AXI set 0. Any mismatch raises the fault pair.
+   * - 2
+     - Lockstep with rollback
+     - As mode 1, but a mismatch restores both cores to the last verified
+       checkpoint. The fault pair rises only after repeated failure or an
+       uncorrectable error.
+
+In both lockstep modes the trailing core receives every input of the leading
+core exactly SKEW cycles later, so two healthy cores present identical requests
+SKEW cycles apart. The trailing core's requests are compared with the delayed
+copies of the leading core's requests and never reach AXI. Stores are held in a
+64-entry store buffer until their epoch has verified, so only checked stores
+reach the SoC. AXI set 1 is idle outside split mode.
+
+2 Clock and Reset
+=================
+
+The block has one clock and one reset, listed in the table below.
+
+.. list-table:: Clock and reset
+   :header-rows: 1
+   :widths: 15 10 10 65
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 575 MHz target. Every port is sampled and driven on its rising
+       edge.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low. Assertion takes effect at once.
+       Release is synchronized inside the block and takes effect after two
+       rising edges of ``clk_i``.
+
+There is one clock domain, so a reset of one domain is the reset of the whole
+block. From the assertion of ``rst_ni`` until the second rising edge of
+``clk_i`` after its release, every output is held at the value in the table
+below and no port accepts a transfer.
+
+.. list-table:: Outputs during reset
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Value
+   * - ``core<N>_dreq_ready_o``, ``core<N>_freq_ready_o``
+     - 0
+   * - ``core<N>_drsp_o.valid``, ``core<N>_frsp_o.valid``
+     - 0
+   * - ``core<N>_restore_o.halt_req``
+     - 1, to both cores
+   * - Other fields of ``core<N>_restore_o``
+     - 0
+   * - ``core<N>_irq_o``
+     - 0
+   * - AXI ``AWVALID``, ``WVALID``, ``ARVALID``, ``RREADY``, ``BREADY``
+     - 0 on all four masters
+   * - ``s_apb_pready_o``, ``s_apb_pslverr_o``, ``s_apb_prdata_o``
+     - 0
+   * - ``fault_o``
+     - 01
+
+Data fields of outputs whose valid is low are zero during reset and undefined
+otherwise. Every register returns to its reset value, the first-error log and
+counters are cleared, and an escalation is cleared.
+
+A transfer can start in the first cycle after reset ends. The APB slave accepts
+a setup phase in that cycle. Both cores are still halted then (section 4.2),
+so the core request ports carry no requests until CTRL.START has released the
+cores. Once the cores run in split mode, ``core<N>_dreq_ready_o`` and
+``core<N>_freq_ready_o`` depend only on the capacity of the core's own AXI set,
+and a request can be accepted in the first cycle after ``halt_req`` falls.
+
+3 Core Ports
+============
+
+Both cores have the same ports, with prefix ``core0_`` or ``core1_``. All
+struct types are packed and defined in the package ``kun_pkg``. In every
+layout below the first field of a struct is in the most significant bits, and
+in a packed array element [1] is in the upper half.
+
+3.1 Signals
+-----------
+
+The table lists the signals of one core, ``core<N>_``.
+
+.. list-table:: Core port signals
+   :header-rows: 1
+   :widths: 26 6 22 46
+
+   * - Signal
+     - Dir
+     - Type (bits)
+     - Description
+   * - ``retire_i``
+     - in
+     - ``kun_retire_lanes_t`` (496)
+     - Two retirement records per cycle. No backpressure.
+   * - ``dreq_valid_i``
+     - in
+     - 1
+     - Data request valid
+   * - ``dreq_ready_o``
+     - out
+     - 1
+     - Data request ready. A request transfers in a cycle with valid and
+       ready both high.
+   * - ``dreq_i``
+     - in
+     - ``kun_dreq_t`` (190)
+     - Data request
+   * - ``drsp_o``
+     - out
+     - ``kun_drsp_t`` (69)
+     - Data response, valid for one cycle, no ready
+   * - ``freq_valid_i``
+     - in
+     - 1
+     - Fetch request valid
+   * - ``freq_ready_o``
+     - out
+     - 1
+     - Fetch request ready
+   * - ``freq_i``
+     - in
+     - ``kun_freq_t`` (42)
+     - Fetch request
+   * - ``frsp_o``
+     - out
+     - ``kun_frsp_t`` (69)
+     - Fetch response beat, no ready
+   * - ``restore_o``
+     - out
+     - ``kun_restore_t`` (226)
+     - Halt, register writes, PC load and invalidate
+   * - ``halt_ack_i``
+     - in
+     - 1
+     - Level, high while the core is halted
+   * - ``inv_ack_i``
+     - in
+     - 1
+     - One-cycle pulse when an invalidate has completed
+   * - ``irq_o``
+     - out
+     - 4
+     - Interrupt lines to the core (section 3.7)
+
+3.2 Retirement Records
+----------------------
+
+``retire_i`` is a packed array of two ``kun_retire_t`` records. Lane 1 is bits
+[495:248] and lane 0 is bits [247:0]. The layout of one record is given in the
+table.
+
+.. list-table:: ``kun_retire_t`` (248 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - [247]
+     - The record is present
+   * - ``last``
+     - [246]
+     - Final record of the instruction
+   * - ``store``
+     - [245]
+     - The instruction is a store (integer or FP). Not set for AMO, LR or SC.
+   * - ``pc``
+     - [244:181]
+     - PC of the instruction
+   * - ``next_pc``
+     - [180:117]
+     - PC of the next instruction in program order, or the trap target
+   * - ``insn``
+     - [116:85]
+     - Instruction word, compressed instructions zero-extended
+   * - ``dest``
+     - [84:83]
+     - ``kun_dest_e``: 0 none, 1 integer, 2 FP, 3 CSR
+   * - ``dest_idx``
+     - [82:71]
+     - Integer register 1 to 31, FP register 0 to 31, or CSR address
+   * - ``wdata``
+     - [70:7]
+     - Value written. For a store, the physical address of the access,
+       zero-extended. Zero when ``dest`` is none and ``store`` is clear.
+   * - ``trap``
+     - [6]
+     - The instruction traps, or an interrupt is taken before it
+   * - ``cause.intr``
+     - [5]
+     - The trap is an interrupt
+   * - ``cause.code``
+     - [4:0]
+     - Exception or interrupt code. Zero when ``trap`` is clear.
+
+The core must follow the rules below.
+
+* A record is given in the cycle its instruction retires. There is no
+  backpressure, and the block accepts two records in every cycle.
+* An instruction that writes more than one destination produces one record per
+  destination, all with the same ``pc``, ``insn``, ``next_pc``, ``trap`` and
+  ``cause``. Examples are a CSR read-write (integer and CSR records), an FP
+  operation that sets flags (FP and fcsr records), a trap (mepc, mcause, mtval,
+  mstatus and privilege records) and a privilege change.
+* The records of one instruction are contiguous, in program order, and lane 0
+  comes before lane 1 in a cycle. Only the final record has ``last`` set. An
+  instruction that writes nothing produces one record with ``dest`` none.
+* Writes to x0 are reported with ``dest`` none.
+* A store writes no register. Its record has ``store`` set, ``dest`` none and
+  the physical address of the access in ``wdata``.
+* The privilege level is reported as a write to the pseudo-CSR 0xFFF
+  (``CSR_PRIV``) with the level in ``wdata`` (3 machine, 1 supervisor,
+  0 user), whenever the level changes.
+* Writes to fflags (0x001) and frm (0x002), and FP operations that set flags,
+  are reported as a write to fcsr (0x003) carrying the whole fcsr value.
+* A CSR write is reported with its full new value as the CSR reads after the
+  write.
+* Lane 1 is valid only when lane 0 is valid in the same cycle.
+
+The retirement count of a core is the number of records with ``last`` set. It
+is absolute: lockstep entry sets it to zero, and a rollback sets it to the
+start count of the target checkpoint, so counts before and after a rollback are
+in one frame.
+
+3.3 Build-Time CSR List
+-----------------------
+
+The shadow state holds the 31 integer registers, the 32 FP registers and the
+32 CSRs of the build-time list below, with the reset values used at lockstep
+entry. Index is the position in ``CSR_LIST`` and ``CSR_RESET``.
+
+.. list-table:: CSR list and entry values
+   :header-rows: 1
+   :widths: 8 12 22 58
+
+   * - Index
+     - Address
+     - Name
+     - Entry value
+   * - 31
+     - 0x003
+     - fcsr
+     - 0
+   * - 30
+     - 0x105
+     - stvec
+     - 0
+   * - 29
+     - 0x106
+     - scounteren
+     - 0
+   * - 28
+     - 0x10A
+     - senvcfg
+     - 0
+   * - 27
+     - 0x140
+     - sscratch
+     - 0
+   * - 26
+     - 0x141
+     - sepc
+     - 0
+   * - 25
+     - 0x142
+     - scause
+     - 0
+   * - 24
+     - 0x143
+     - stval
+     - 0
+   * - 23
+     - 0x180
+     - satp
+     - 0
+   * - 22
+     - 0x300
+     - mstatus
+     - 0x0000_000A_0000_0000 (UXL and SXL of RV64)
+   * - 21
+     - 0x301
+     - misa
+     - 0x8000_0000_0014_112D (RV64IMAFDCSU)
+   * - 20
+     - 0x302
+     - medeleg
+     - 0
+   * - 19
+     - 0x303
+     - mideleg
+     - 0
+   * - 18
+     - 0x304
+     - mie
+     - 0
+   * - 17
+     - 0x305
+     - mtvec
+     - 0
+   * - 16
+     - 0x306
+     - mcounteren
+     - 0
+   * - 15
+     - 0x30A
+     - menvcfg
+     - 0
+   * - 14
+     - 0x320
+     - mcountinhibit
+     - 0
+   * - 13
+     - 0x340
+     - mscratch
+     - 0
+   * - 12
+     - 0x341
+     - mepc
+     - 0
+   * - 11
+     - 0x342
+     - mcause
+     - 0
+   * - 10
+     - 0x343
+     - mtval
+     - 0
+   * - 9
+     - 0x344
+     - mip
+     - 0
+   * - 8
+     - 0x3A0
+     - pmpcfg0
+     - 0
+   * - 7
+     - 0x3B0
+     - pmpaddr0
+     - 0
+   * - 6
+     - 0x3B1
+     - pmpaddr1
+     - 0
+   * - 5
+     - 0x3B2
+     - pmpaddr2
+     - 0
+   * - 4
+     - 0x3B3
+     - pmpaddr3
+     - 0
+   * - 3
+     - 0x747
+     - mseccfg
+     - 0
+   * - 2
+     - 0xB00
+     - mcycle
+     - 0
+   * - 1
+     - 0xB02
+     - minstret
+     - 0
+   * - 0
+     - 0xFFF
+     - privilege (pseudo-CSR)
+     - 3 (machine)
+
+A CSR write to an address not on the list is folded into the signature like
+any other record but is not kept in the shadow, so a rollback does not restore
+it. Software state that must survive a rollback must therefore live in listed
+CSRs. The shadow index of integer register x\ *n* is *n* - 1, of FP register
+f\ *n* is 31 + *n*, and of list entry *k* is 63 + *k*.
+
+3.4 Data Port
+-------------
+
+The data port carries one request per cycle with valid and ready. The request
+layout is given in the table.
+
+.. list-table:: ``kun_dreq_t`` (190 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``op``
+     - [189:187]
+     - ``kun_dop_e``: 0 load, 1 store, 2 AMO, 3 LR, 4 SC, 5 FENCE, 6 FENCE.I
+   * - ``id``
+     - [186:184]
+     - Identifier returned with the response
+   * - ``addr``
+     - [183:144]
+     - Physical byte address, naturally aligned to ``size``
+   * - ``size``
+     - [143:142]
+     - ``kun_size_e``: log2 of the byte count, 0 to 3
+   * - ``data``
+     - [141:78]
+     - Store, AMO or SC operand, right-justified
+   * - ``amo``
+     - [77:74]
+     - ``kun_amo_e``: 0 swap, 1 add, 2 xor, 3 and, 4 or, 5 min, 6 max,
+       7 minu, 8 maxu
+   * - ``aq``
+     - [73]
+     - Acquire bit of an AMO, LR or SC
+   * - ``rl``
+     - [72]
+     - Release bit of an AMO, LR or SC
+   * - ``pred``
+     - [71:68]
+     - FENCE predecessor set, bits i, o, r, w from [71] down
+   * - ``succ``
+     - [67:64]
+     - FENCE successor set, bits i, o, r, w from [67] down
+   * - ``pc``
+     - [63:0]
+     - PC of the instruction
+
+Fields that an operation does not use must be zero, because the lockstep
+comparison covers every field. A store's ``id`` is zero. FENCE.I carries zero
+address, size and fence sets. An AMO, LR or SC has size 2 or 3.
+
+The response layout is given in the table.
+
+.. list-table:: ``kun_drsp_t`` (69 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - [68]
+     - Response present in this cycle
+   * - ``id``
+     - [67:65]
+     - Identifier of the request
+   * - ``data``
+     - [64:1]
+     - Result, right-justified and zero-extended
+   * - ``err``
+     - [0]
+     - Access fault
+
+The data port follows the rules below.
+
+* At most 8 requests that receive a response (load, AMO, LR, SC, FENCE,
+  FENCE.I) are outstanding per core, each with an ``id`` different from every
+  other outstanding one. The block accepts them without ordering constraints
+  on the responses, which can return in any order.
+* Every response-bearing request receives exactly one response, unless the core
+  abandons it at a halt (section 3.6). Responses have no ready.
+* A load response returns the loaded bytes right-justified and zero-extended.
+  The core performs sign extension.
+* An AMO or LR response returns the old memory value, right-justified and
+  zero-extended. An SC response returns 0 on success and 1 on failure.
+* A FENCE or FENCE.I is answered with data 0 when the fence is complete
+  (section 9).
+* ``err`` set means an access fault. The core takes a load access fault
+  (cause 5) for a load or LR, and a store/AMO access fault (cause 7) for an
+  AMO or SC, precisely on that instruction. ``data`` is zero with ``err``.
+* A store receives no response. Stores are presented in program order, and a
+  store is presented no earlier than the cycle in which its instruction's last
+  record is on the retirement port.
+* A device load (a load whose address is in an enabled device range), an AMO,
+  LR, SC, FENCE or FENCE.I is presented only when every older instruction has
+  completed, and no younger instruction completes before its response. Loads
+  to device ranges are never speculative.
+* Normal loads may be speculative and may be presented ahead of older stores.
+
+3.5 Fetch Port
+--------------
+
+The fetch port requests 64-byte lines with valid and ready. The request and
+response layouts are given in the two tables.
+
+.. list-table:: ``kun_freq_t`` (42 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``id``
+     - [41:40]
+     - Identifier returned with every beat
+   * - ``addr``
+     - [39:0]
+     - Physical line address, bits [5:0] zero
+
+.. list-table:: ``kun_frsp_t`` (69 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - [68]
+     - Beat present in this cycle
+   * - ``id``
+     - [67:66]
+     - Identifier of the request
+   * - ``data``
+     - [65:2]
+     - Eight bytes of the line
+   * - ``last``
+     - [1]
+     - Final beat of the line
+   * - ``err``
+     - [0]
+     - Access fault on this beat
+
+At most 4 fetches are outstanding per core, each with a different ``id``. Each
+fetch is answered with 8 beats in ascending address order, the first beat
+holding bytes 0 to 7 of the line and the eighth having ``last`` set. Beats of
+different identifiers may interleave. A beat with ``err`` set carries zero data,
+and the core takes an instruction access fault (cause 1) if it executes from
+that beat.
+
+3.6 Restore Port
+----------------
+
+The restore port is driven by the block and acknowledged by the core. The
+layouts of ``kun_restore_t`` and its register-write lanes are given in the two
+tables.
+
+.. list-table:: ``kun_restore_t`` (226 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``halt_req``
+     - [225]
+     - Level. The core halts while it is high. Its deassertion is the resume.
+   * - ``halt_drain``
+     - [224]
+     - Qualifies ``halt_req``. Constant while ``halt_req`` is high.
+   * - ``wr[1]``
+     - [223:145]
+     - Register write, lane 1 (``kun_rwr_t``)
+   * - ``wr[0]``
+     - [144:66]
+     - Register write, lane 0 (``kun_rwr_t``)
+   * - ``pc_load``
+     - [65]
+     - One-cycle pulse, load ``pc`` as the next PC
+   * - ``pc``
+     - [64:1]
+     - PC to load, valid with ``pc_load``
+   * - ``inv_req``
+     - [0]
+     - One-cycle pulse, invalidate timing-relevant state
+
+.. list-table:: ``kun_rwr_t`` (79 bits), at [223:145] and [144:66]
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Field
+     - Bits
+     - In ``wr[1]`` / ``wr[0]``
+     - Content
+   * - ``valid``
+     - [78]
+     - [223] / [144]
+     - Write present in this cycle
+   * - ``dest``
+     - [77:76]
+     - [222:221] / [143:142]
+     - ``kun_dest_e``: 1 integer, 2 FP, 3 CSR
+   * - ``idx``
+     - [75:64]
+     - [220:209] / [141:130]
+     - Integer register 1 to 31, FP register 0 to 31, or CSR address
+   * - ``data``
+     - [63:0]
+     - [208:145] / [129:66]
+     - Value to write
+
+The restore port follows the rules below.
+
+* ``halt_req`` is high from reset. A core leaves its own reset halted while
+  ``halt_req`` is high and raises ``halt_ack_i``.
+* With ``halt_drain`` clear, the core stops fetching, issuing and completing
+  instructions, abandons its outstanding requests and then raises
+  ``halt_ack_i``. From the cycle after ``halt_req`` rises, the block delivers
+  no further data or fetch response to that core until it resumes. This halt
+  is used for rollback and escalation.
+* With ``halt_drain`` set, the core stops fetching and issuing new
+  instructions, lets each issued device load, AMO, LR, SC and fence complete,
+  presents every store of a retired instruction on the data port, abandons the
+  rest, and only then raises ``halt_ack_i``. Responses are delivered until
+  ``halt_ack_i`` rises and dropped after it. Its next PC is the PC after its
+  last completed instruction. This halt is used for mode changes.
+* ``halt_ack_i`` is a level, high while the core is halted, and falls within
+  one cycle after ``halt_req`` falls.
+* Register writes, ``pc_load`` and ``inv_req`` are given only while
+  ``halt_req`` and ``halt_ack_i`` are both high. Up to two register writes are
+  given per cycle. Both lanes never write the same register in one cycle.
+* ``inv_req`` is a one-cycle pulse. The core then resets every piece of
+  timing-relevant state (caches, TLBs, branch predictors, prefetch and fill
+  buffers) and answers with a one-cycle pulse on ``inv_ack_i``. The block can
+  give register writes while an invalidate is in progress.
+* ``halt_req`` falls (the resume) no earlier than the cycle after the last
+  register write, the ``pc_load`` pulse and the ``inv_ack_i`` pulse of the
+  sequence.
+* The core's mcycle and minstret do not count while the core is halted.
+* In the lockstep modes the trailing core's ``halt_req`` and ``halt_drain``
+  are the leading core's delayed by SKEW cycles, so both cores stop at the same
+  instruction and resume SKEW cycles apart. Register writes, ``pc_load`` and
+  ``inv_req`` are given to both cores in the same cycles.
+
+The block waits at most ACK_TIMEOUT cycles for ``halt_ack_i`` after raising
+``halt_req``, and for ``inv_ack_i`` after ``inv_req``. Cycles in which an AXI
+transaction of the block is outstanding, or in which the core's data request is
+held by ``dreq_ready_o`` low, are not counted. Expiry escalates (section 8).
+
+3.7 Interrupt Outputs
+---------------------
+
+Each core receives four interrupt lines. The bits of ``core<N>_irq_o`` are
+given in the table.
+
+.. list-table:: ``core<N>_irq_o``
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Interrupt
+     - Source
+   * - [0]
+     - Machine software
+     - ``irq<N>_i[0]`` through a two-flop synchronizer
+   * - [1]
+     - Machine timer
+     - ``irq<N>_i[1]`` through a two-flop synchronizer
+   * - [2]
+     - Machine external
+     - ``irq<N>_i[2]`` through a two-flop synchronizer
+   * - [3]
+     - Bus error of the block
+     - STATUS.BUS_ERR and IRQ_EN[0]
+
+The interrupt inputs ``irq0_i`` and ``irq1_i`` (3 bits each) are asynchronous
+levels. In split mode core *N* sees ``irq<N>_i``. In the lockstep modes both
+cores see ``irq0_i`` and the bus-error bit, the trailing core exactly SKEW
+cycles after the leading core, and ``irq1_i`` is ignored. Bit 3 is the same
+signal for both cores in split mode.
+
