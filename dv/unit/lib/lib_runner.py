@@ -1,0 +1,68 @@
+# =============================================================================
+# lib_runner.py
+# Verilator build and run helper for library tests
+# =============================================================================
+
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD = REPO / "build" / "lib"
+
+PKG = "rtl/pkg/kun_pkg.sv"
+ECC_PKG = "rtl/lib/kun_ecc_pkg.sv"
+MACRO_MODELS = [
+    "rtl/lib/macros/fakeram7_128x64.sv",
+    "rtl/lib/macros/fakeram_512x8.sv",
+]
+
+SEED = 20261
+
+
+def build(name, toplevel, sources, parameters=None, defines=None):
+    """Build one configuration into build/lib/<name>."""
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[REPO / source for source in sources],
+        includes=[REPO / "rtl" / "lib"],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=[
+            "--assert",
+            "--x-assign",
+            "unique",
+            "--x-initial",
+            "unique",
+        ],
+        build_dir=BUILD / name,
+        timescale=("1ns", "1ps"),
+    )
+    return runner
+
+
+def run(runner, name, toplevel, test_module, testcase=None, plusargs=(), log_name=None):
+    """Run cocotb tests on a built configuration and return the results."""
+    build_dir = BUILD / name
+    log_file = build_dir / (log_name or "sim.log")
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=SEED,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}", *plusargs],
+        results_xml=str(build_dir / f"{log_file.stem}.xml"),
+        log_file=log_file,
+    )
+    return get_results(Path(results)), log_file
+
+
+def build_and_check(name, toplevel, sources, test_module, parameters=None, defines=None):
+    """Build, run every test in test_module and fail on any failure."""
+    runner = build(name, toplevel, sources, parameters, defines)
+    (tests, failed), log_file = run(runner, name, toplevel, test_module)
+    assert tests > 0, f"no cocotb tests ran, see {log_file}"
+    assert failed == 0, f"{failed} of {tests} cocotb tests failed, see {log_file}"
