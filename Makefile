@@ -1,0 +1,55 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests, models and mutants
+# =============================================================================
+
+TOP        := kun_dcls_top
+FILELIST   := rtl/kun_dcls.f
+BUILD      := build
+PYTHON     ?= python3
+JOBS       ?= 4
+
+# Lint waivers, each with its reason, live in the waiver file.
+VLT_WAIVER := rtl/lint_waivers.vlt
+
+.PHONY: ci lint elab test test-unit test-top model mutants mutants-list clean
+
+# -----------------------------------------------------------------------------
+# Per-landing checks
+# -----------------------------------------------------------------------------
+
+ci: lint elab mutants test
+
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
+	verilator --lint-only -Wall --top-module $(TOP) -DKUN_SRAM_MACRO $(VLT_WAIVER) -f $(FILELIST) -f rtl/lib/kun_macro_models.f
+	slang --top $(TOP) -f $(FILELIST)
+	slang --top $(TOP) -DKUN_SRAM_MACRO -f $(FILELIST) -f rtl/lib/kun_macro_models.f
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+test: test-unit test-top
+
+test-unit:
+	$(PYTHON) -m pytest -q -n $(JOBS) dv/unit
+
+test-top:
+	$(PYTHON) -m pytest -q dv/top
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --ci
+
+# -----------------------------------------------------------------------------
+# Outside the per-landing run
+# -----------------------------------------------------------------------------
+
+model:
+	$(MAKE) -C dv/model
+
+mutants-list:
+	$(PYTHON) dv/mutants/run_mutants.py --list
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,210 @@
+# =============================================================================
+# run_mutants.py
+# Draw, apply and run one-line RTL mutants
+# =============================================================================
+"""Mutant campaign over the RTL units.
+
+  --draw UNIT COUNT   shuffle the unit's RTL lines with shuf and add COUNT rows
+                      (half control, half datapath) to mutants.tsv
+  --list              print the table
+  --ci                run every row whose unit is enabled in ci_units.txt
+
+Each mutant is applied to a copy of the repository under build/mutants/ and
+the row's test is run there. A mutant is killed when that test fails,
+including by the testbench's cycle watchdog. A build error or a wall-clock
+time-out is not a kill and is reported as an error.
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+TIMEOUT_S = 900
+
+# -----------------------------------------------------------------------------
+# Operators, tried in this order on a drawn line
+# -----------------------------------------------------------------------------
+
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<\-])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>\-])>(?![>=])", ">="),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("plus_to_minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus_to_plus", r"(?<=\s)-(?=\s)", "+"),
+    ("drop_not", r"!(?=[A-Za-z_(])", ""),
+    ("bitand_to_or", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor_to_and", r"(?<=\s)\|(?=\s)", "&"),
+    ("fill_zero_to_one", r"'0\b", "'1"),
+]
+
+CONTROL_HINT = re.compile(r"\b(if|case|state|valid|ready|req|ack|busy|full|empty|halt|gate|en)\w*", re.I)
+SKIP_LINE = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|\)|\(|$)")
+
+
+def load_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def unit_sources(unit):
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+
+
+def mutate(text):
+    for name, pattern, replacement in OPERATORS:
+        found = re.search(pattern, text)
+        if found:
+            new = text[: found.start()] + replacement + text[found.end():]
+            return name, new
+    return None, None
+
+
+# -----------------------------------------------------------------------------
+# Drawing
+# -----------------------------------------------------------------------------
+
+def draw(unit, count, test):
+    rows = load_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = []
+    for path in unit_sources(unit):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP_LINE.match(text) or "KUN_ASSERT" in text:
+                continue
+            candidates.append(f"{path.relative_to(ROOT)}:{number}")
+    seed = hashlib.sha256(f"kun-mutants-{unit}".encode()).digest() * 4096
+    source = WORK / f"seed_{unit}.bin"
+    WORK.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(seed)
+    shuffled = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(candidates),
+                              capture_output=True, text=True, check=True).stdout.split()
+    quota = {"control": (count + 1) // 2, "datapath": count // 2}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for entry in shuffled:
+        if quota["control"] == 0 and quota["datapath"] == 0:
+            break
+        file_name, number = entry.rsplit(":", 1)
+        if (file_name, number) in taken:
+            continue
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        name, new = mutate(text)
+        if name is None:
+            continue
+        kind = "control" if CONTROL_HINT.search(text) else "datapath"
+        if quota[kind] == 0:
+            continue
+        quota[kind] -= 1
+        rows.append({"id": str(next_id), "unit": unit, "file": file_name, "line": number,
+                     "class": kind, "operator": name, "old": text.strip(), "new": new.strip(),
+                     "test": test, "waiver": ""})
+        next_id += 1
+    save_table(rows)
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+
+def run_one(row):
+    copy = WORK / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    env = dict(os.environ, KUN_MUTANT="1")
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]], cwd=copy,
+                                capture_output=True, text=True, timeout=TIMEOUT_S, env=env)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    tail = (result.stdout + result.stderr)[-3000:]
+    if result.returncode == 0:
+        return row, "survived", tail
+    if re.search(r"(%Error|BuildError|CalledProcessError|error: )", tail) and "FAILED" not in tail:
+        return row, "build-error", tail
+    return row, "killed", tail
+
+
+def run_ci(jobs):
+    enabled = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+    rows = [row for row in load_table() if row["unit"] in enabled]
+    if not rows:
+        print("no mutant rows enabled")
+        return 1
+    failures = 0
+    waived = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, tail in pool.map(run_one, rows):
+            status = verdict
+            if verdict == "survived" and row["waiver"]:
+                status = "waived"
+                waived += 1
+            elif verdict != "killed":
+                failures += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status}")
+            if status not in ("killed", "waived"):
+                print(tail)
+    if waived > 2:
+        print(f"{waived} waived survivors, at most 2 are allowed")
+        failures += 1
+    killed = len(rows) - failures - waived
+    print(f"{killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--draw", nargs=2, metavar=("UNIT", "COUNT"))
+    parser.add_argument("--test", help="pytest target that must catch the drawn mutants")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--ci", action="store_true")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.draw:
+        draw(args.draw[0], int(args.draw[1]), args.test or f"dv/unit/{args.draw[0]}")
+        return 0
+    if args.list:
+        for row in load_table():
+            print("\t".join(row[field] for field in FIELDS))
+        return 0
+    if args.ci:
+        return run_ci(args.jobs)
+    parser.print_help()
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
