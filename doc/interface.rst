@@ -698,3 +698,442 @@ cores see ``irq0_i`` and the bus-error bit, the trailing core exactly SKEW
 cycles after the leading core, and ``irq1_i`` is ignored. Bit 3 is the same
 signal for both cores in split mode.
 
+4 Modes
+=======
+
+4.1 Mode Summary
+----------------
+
+The mode in force is shown in STATUS[1:0]. The table gives what runs in each
+mode.
+
+.. list-table:: What runs in each mode
+   :header-rows: 1
+   :widths: 22 26 18 34
+
+   * - Mode
+     - Checking logic
+     - Undo banks
+     - AXI
+   * - Split
+     - Clock-gated
+     - Off
+     - Set 0 for core 0, set 1 for core 1
+   * - Lockstep, detection only
+     - Running
+     - Off
+     - Set 0 for the leading core, set 1 idle
+   * - Lockstep with rollback
+     - Running
+     - Per checkpoint state
+     - Set 0 for the leading core, set 1 idle
+
+In split mode each core's requests go straight to its own AXI set. There is no
+store buffer, no comparison and no checkpoint. The ordering rules of split mode
+are in section 9.
+
+4.2 Start-Up
+------------
+
+After reset both cores are held halted. Software programs the registers and
+then writes CTRL.START. STATUS.MODE_BUSY is set from the START write until the
+cores are released, and STATUS.RUNNING is set when they are. CTRL.START is
+acted on once after reset and later writes of it are ignored.
+
+If MODE is 0 at START, the block gives core 0 a ``pc_load`` with SPLIT_PC0 and
+core 1 a ``pc_load`` with SPLIT_PC1, and then deasserts both ``halt_req`` in
+the same cycle. No register write and no invalidate is given. If MODE is 1 or
+2 at START, the lockstep entry sequence of section 4.4 runs instead, with SKEW
+as written at START.
+
+Before START, writes to MODE and SKEW only store the value.
+
+4.3 Mode Changes
+----------------
+
+A write to MODE after START requests a change, which takes effect at the next
+drained boundary. A drained boundary is one where every epoch has verified,
+the store buffer is empty and no AXI transaction is outstanding. STATUS.MODE_BUSY
+is set from the MODE write until the new mode is in force, and a write to MODE
+or SKEW while it is set is refused with PSLVERR. Every halt for a mode change
+uses the draining halt (``halt_drain`` set), so a store that has retired but
+not yet been presented is never lost.
+
+4.4 Lockstep Entry
+------------------
+
+Lockstep entry runs at START with MODE 1 or 2, and on a change from split to
+either lockstep mode. It proceeds in the order below.
+
+1. Halt both cores with ``halt_drain`` set and wait for both ``halt_ack_i``.
+2. Wait until every AXI transaction of both sets has completed.
+3. Load the shadow state with the entry state: every integer and FP register
+   zero, every listed CSR at its CSR_RESET value, and the PC from LOCK_PC.
+4. Write every shadow entry to both cores through the restore ports, two per
+   cycle, give ``pc_load`` with LOCK_PC to both, and give ``inv_req`` to both.
+5. Set both retirement counts to zero, then resume the leading core (core 0)
+   and, SKEW cycles later, the trailing core (core 1).
+
+The entry values of mcycle and minstret are zero.
+
+4.5 Lockstep Exit
+-----------------
+
+A change from either lockstep mode to split mode proceeds in the order below.
+
+1. Close the open epoch at the current retirement count.
+2. Halt both cores with ``halt_drain`` set, the trailing core SKEW cycles after
+   the leading core, and wait for both ``halt_ack_i``.
+3. Wait until the last epoch has verified, every store has been written and
+   acknowledged, and no AXI transaction is outstanding.
+4. Give core 0 a ``pc_load`` with the shadow PC, which is the next PC of core
+   0's last completed instruction, so core 0 continues where it stopped. Give
+   core 1 a ``pc_load`` with SPLIT_PC1. No register write and no invalidate is
+   given.
+5. Resume both cores in the same cycle.
+
+4.6 Switch Between the Lockstep Modes
+-------------------------------------
+
+A change between modes 1 and 2 needs no halt. A change from mode 1 to mode 2
+takes effect at the first boundary whose new checkpoint slot's undo bank has
+reached retention. A change from mode 2 to mode 1 takes effect at the next
+boundary. From the boundary at which mode 1 takes effect, every mismatch
+escalates, including one found in an epoch that was opened in mode 2. SKEW
+changes take effect only at lockstep entry.
+
+5 Lockstep Behaviour at the Ports
+=================================
+
+5.1 Leading and Trailing Core
+-----------------------------
+
+Core 0 leads and core 1 trails by SKEW cycles (1 to 4). Only the leading
+core's fetch and data requests reach AXI set 0. Every input that the leading
+core receives in cycle *t* is given to the trailing core in cycle *t* + SKEW.
+This covers ``dreq_ready_o``, ``freq_ready_o``, ``drsp_o``, ``frsp_o``,
+``irq_o`` and the restore port, including the resume. The trailing core's
+requests are accepted but not issued.
+
+5.2 Request Comparison
+----------------------
+
+Every cycle the trailing core's data and fetch requests (valid and every field)
+are compared with the leading core's requests of SKEW cycles earlier. A
+difference in any field, or a valid on one side only, is a mismatch. The
+differing field is logged in ERR_INFO (``kun_field_e``).
+
+5.3 Epochs and Signatures
+-------------------------
+
+An epoch is the run of instructions between two boundaries, and a boundary is a
+retirement count. Boundaries are placed on the leading core's stream, always
+after an instruction's last record. Each core's valid records of an epoch are
+folded into a CRC-64, and the two CRCs are compared when both cores have
+reached the boundary. A difference is a mismatch. So is the trailing core's CRC
+for an epoch arriving more than CRC_WATCHDOG cycles after the leading core's.
+Up to eight epochs are live at a time, one per checkpoint slot.
+
+An epoch verifies when both CRCs are present and equal, every store that
+retired in it has been presented by both cores and compared equal, and every
+older epoch has verified. Verification is therefore in order.
+
+5.4 Store Gating
+----------------
+
+Each store of the leading core enters the store buffer (64 entries). A full
+store buffer holds ``dreq_ready_o`` low, and the trailing core sees that low
+SKEW cycles later. The following hold in both lockstep modes:
+
+* No store reaches AXI before its epoch has verified.
+* Every verified store is written exactly once, in program order, across any
+  number of rollbacks.
+
+Stores drain from the head of the buffer with AWID 0. The burst rules are in
+section 6.
+
+5.5 Loads and Forwarding
+------------------------
+
+A normal load of the leading core is issued to AXI at once. For each of its
+bytes it takes the youngest byte held in the store buffer, including stores
+already written to AXI but not yet acknowledged, and the remaining bytes from
+the AXI read. A load whose bytes are all held in the store buffer completes
+without an AXI read. Its response goes to the leading core at once and to the
+trailing core SKEW cycles later.
+
+The store buffer keeps each byte's strobe in triplicate with a majority voter
+ahead of the youngest-byte select, and each data byte with its own (13,8)
+SEC-DED code decoded after the select. A single upset in a strobe or a data
+byte is therefore corrected and never changes which store a load sees. The
+store address is a (44,37) SEC-DED code word. A single upset neither gains nor
+loses a forward, and a double upset escalates.
+
+5.6 Drain Points
+----------------
+
+Device loads, AMO, LR, SC, FENCE and FENCE.I are drain points. Each one
+proceeds as below.
+
+1. The open epoch is closed at the current retirement count.
+2. The access waits until every older epoch has verified and the older stores
+   that it must follow have been written and acknowledged (section 9).
+3. The access waits until the trailing core's copy of the request has compared
+   equal.
+4. The access is issued, or answered from the replay buffer if the same access
+   completed before a rollback (section 9.5).
+5. The result is given to the leading core and, SKEW cycles later, to the
+   trailing core.
+6. The epoch is closed again after the access's instruction completes.
+
+Every data request whose address lies in an enabled device range is handled as
+a device access, whatever its operation, so a corrupted address never reaches a
+device before comparison. Device stores are gated stores, bracketed by
+boundaries placed before and after the store's record.
+
+5.7 Detection and Escalation
+----------------------------
+
+A mismatch is a request compare failure, a CRC compare failure, a CRC watchdog
+expiry, or a re-executed drain-point access that differs from its replay entry.
+In mode 1 every mismatch escalates. On escalation the fault pair goes to 10,
+both cores are halted (without drain) and held halted, unverified stores are
+dropped, and verified stores still drain to AXI.
+
+5.8 Rollback
+------------
+
+In mode 2 a mismatch starts a rollback. Verification and commit stop at once.
+The target is the oldest epoch not verified at that moment, and every younger
+epoch is rolled back with it. The sequence seen at the ports is given in
+section 10. A mismatch reported while a rollback is in progress joins that
+rollback.
+
+Each rollback increments a retry counter. The counter is cleared when an epoch
+that was opened after the forced post-rollback epoch verifies, which is the
+first sign of progress past the restore point. A mismatch found while the
+counter equals RETRY_LIMIT escalates instead of starting a rollback, so at most
+RETRY_LIMIT rollbacks are made without progress.
+
+From detection to the first fetch request of the leading core at the restored
+PC takes at most 200 cycles, not counting cycles spent waiting for outstanding
+AXI responses. The planned sequence takes at most 115 cycles with a core that
+acknowledges a halt within 8 cycles.
+
+6 AXI4 Masters
+==============
+
+6.1 Signals
+-----------
+
+The block has four AXI4 masters, named by prefix. AXI set 0 is used in every
+mode and set 1 only in split mode.
+
+.. list-table:: AXI masters
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Prefix
+     - Channels
+     - Use
+   * - ``m0f_axi_``
+     - AR, R
+     - Set 0 fetch: core 0 in split mode, leading core in lockstep
+   * - ``m0d_axi_``
+     - AW, W, B, AR, R
+     - Set 0 data: core 0 in split mode, store buffer, loads and atomics in
+       lockstep
+   * - ``m1f_axi_``
+     - AR, R
+     - Set 1 fetch: core 1 in split mode
+   * - ``m1d_axi_``
+     - AW, W, B, AR, R
+     - Set 1 data: core 1 in split mode
+
+Each master has 40-bit addresses, 64-bit data and 4-bit identifiers. The
+signals are listed in the table, with ``<p>`` standing for the prefix. The
+fetch masters have only the AR and R channels.
+
+.. list-table:: AXI signals per master
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Value
+   * - ``<p>awid_o``, ``<p>arid_o``
+     - out
+     - 4
+     - Section 6.2
+   * - ``<p>awaddr_o``, ``<p>araddr_o``
+     - out
+     - 40
+     - Byte address
+   * - ``<p>awlen_o``, ``<p>arlen_o``
+     - out
+     - 8
+     - Beats minus one
+   * - ``<p>awsize_o``, ``<p>arsize_o``
+     - out
+     - 3
+     - Bytes per beat, log2
+   * - ``<p>awburst_o``, ``<p>arburst_o``
+     - out
+     - 2
+     - 01 (INCR) always
+   * - ``<p>awlock_o``, ``<p>arlock_o``
+     - out
+     - 1
+     - 1 for exclusive accesses of atomics, else 0
+   * - ``<p>awcache_o``, ``<p>arcache_o``
+     - out
+     - 4
+     - 0011 normal memory, 0000 device range
+   * - ``<p>awprot_o``, ``<p>arprot_o``
+     - out
+     - 3
+     - 000 data, 100 fetch
+   * - ``<p>awqos_o``, ``<p>arqos_o``
+     - out
+     - 4
+     - 0000
+   * - ``<p>awvalid_o``, ``<p>arvalid_o``
+     - out
+     - 1
+     - Address valid
+   * - ``<p>awready_i``, ``<p>arready_i``
+     - in
+     - 1
+     - Address ready
+   * - ``<p>wdata_o``
+     - out
+     - 64
+     - Write data on its byte lanes
+   * - ``<p>wstrb_o``
+     - out
+     - 8
+     - Byte strobes of the access
+   * - ``<p>wlast_o``
+     - out
+     - 1
+     - Last beat
+   * - ``<p>wvalid_o``, ``<p>wready_i``
+     - out, in
+     - 1
+     - Write handshake
+   * - ``<p>bid_i``, ``<p>bresp_i``
+     - in
+     - 4, 2
+     - Write response
+   * - ``<p>bvalid_i``, ``<p>bready_o``
+     - in, out
+     - 1
+     - ``bready_o`` is high at all times outside reset
+   * - ``<p>rid_i``, ``<p>rdata_i``, ``<p>rresp_i``, ``<p>rlast_i``
+     - in
+     - 4, 64, 2, 1
+     - Read data
+   * - ``<p>rvalid_i``, ``<p>rready_o``
+     - in, out
+     - 1
+     - ``rready_o`` is high at all times outside reset
+
+Each master keeps at most 16 transactions outstanding per direction. A read
+error (RRESP SLVERR or DECERR) never stalls the master.
+
+6.2 Transactions
+----------------
+
+The table gives every kind of transaction the masters issue.
+
+.. list-table:: Transactions
+   :header-rows: 1
+   :widths: 18 10 16 10 10 36
+
+   * - Access
+     - ID
+     - LEN, SIZE
+     - LOCK
+     - PROT
+     - Notes
+   * - Fetch
+     - {00, fetch id}
+     - 7, 3
+     - 0
+     - 100
+     - ARADDR is the line address. ARCACHE 0011.
+   * - Load
+     - {0, load id}
+     - 0, request size
+     - 0
+     - 000
+     - ARADDR is the request address. The data is taken from its byte lanes.
+   * - Store, split mode
+     - 0
+     - 0, request size
+     - 0
+     - 000
+     - One beat per store. WSTRB covers the store's bytes.
+   * - Store, lockstep
+     - 0
+     - 0 to 7, 3
+     - 0
+     - 000
+     - See below
+   * - AMO, LR, SC
+     - 1000
+     - 0, request size
+     - 1 or 0
+     - 000
+     - Section 6.3, on AR and AW
+
+In lockstep a store that stands alone is written as one beat with the store's
+own address and size. Stores at the head of the store buffer that fall on
+consecutive ascending 8-byte words within one 64-byte block of normal memory
+are combined into one INCR burst of up to 8 beats. Its AWADDR is the first
+store's address rounded down to 8 bytes, AWSIZE is 3, and each beat carries one
+store's data and strobes. Device stores are never combined.
+
+In split mode a device-range access uses AxCACHE 0000 as in lockstep, and each
+set issues only its own core's accesses.
+
+6.3 Atomics
+-----------
+
+Atomics are issued on the data master with ID 1000, one at a time.
+
+* An AMO is an exclusive read (ARLOCK 1), the ALU operation, and an exclusive
+  write (AWLOCK 1) of the result. If the write is answered OKAY, the sequence
+  repeats from the read. It ends when the write is answered EXOKAY. If the
+  exclusive read is answered OKAY, the slave has no exclusive monitor, and a
+  plain write (AWLOCK 0) follows without repetition. The response is the value
+  read by the last read.
+* An LR is an exclusive read and sets a local reservation on its address and
+  size. The response is the value read.
+* An SC with no matching local reservation fails without an AXI access. With
+  a matching reservation it is an exclusive write, or a plain write if the LR's
+  read was answered OKAY. It succeeds when the exclusive write is answered
+  EXOKAY or the plain write OKAY, and fails when the exclusive write is
+  answered OKAY, in which case memory is unchanged. Every SC clears the
+  reservation, and so do a rollback and every mode change.
+* A read or write error on an atomic becomes the response's ``err`` flag. It
+  is not a bus-error interrupt.
+
+6.4 Error Responses
+-------------------
+
+A read error (SLVERR or DECERR) on a fetch or load becomes the ``err`` flag of
+the response, so the core traps precisely (instruction access fault for a
+fetch, load access fault for a load). In lockstep the trailing core receives
+the same flag SKEW cycles later, so both cores trap on the same instruction.
+
+A write error on a store cannot be made precise, because younger stores are
+already on AXI when its B response returns. It is logged in BUS_ERR_ADDR with
+the AWADDR of the transaction and, in lockstep, the store's epoch. It sets
+STATUS.BUS_ERR, which raises bit 3 of both cores' interrupt lines while
+IRQ_EN[0] is set. In the lockstep modes a write error also escalates (fault
+pair 10, cause ERR_BUS_WRITE), because the store cannot be repeated and memory
+would otherwise differ silently from the program. In split mode a write error
+is logged and interrupts only.
+
