@@ -1137,3 +1137,625 @@ pair 10, cause ERR_BUS_WRITE), because the store cannot be repeated and memory
 would otherwise differ silently from the program. In split mode a write error
 is logged and interrupts only.
 
+7 APB4 Registers
+================
+
+7.1 APB Port
+------------
+
+The register slave is an APB4 completer with 32-bit registers and a 12-bit byte
+address. Its signals are listed in the table.
+
+.. list-table:: APB4 signals
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_apb_psel_i``
+     - in
+     - 1
+     - Select
+   * - ``s_apb_penable_i``
+     - in
+     - 1
+     - Access phase
+   * - ``s_apb_pwrite_i``
+     - in
+     - 1
+     - Write
+   * - ``s_apb_paddr_i``
+     - in
+     - 12
+     - Byte address, word aligned
+   * - ``s_apb_pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_pstrb_i``
+     - in
+     - 4
+     - Write byte strobes, honoured byte by byte
+   * - ``s_apb_pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_prdata_o``
+     - out
+     - 32
+     - Read data, valid with PREADY on a read
+   * - ``s_apb_pready_o``
+     - out
+     - 1
+     - Low in the first access cycle, high in the second
+   * - ``s_apb_pslverr_o``
+     - out
+     - 1
+     - Error, valid with PREADY
+
+Every transfer has one wait state, because the read multiplexer is registered,
+so a transfer takes the setup cycle and two access cycles. PREADY is low in
+reset and no transfer is accepted then.
+
+PSLVERR is asserted, and a write then has no effect, for an unmapped address, a
+write to a read-only register, a write of an illegal value (listed per
+register) and a write to MODE or SKEW while STATUS.MODE_BUSY is set. Legality
+is judged on the value after the byte strobes are applied. Reads of write-only
+bits return 0. Reserved bits read 0 and ignore writes. All offsets not listed
+below are unmapped.
+
+7.2 Control and Status
+----------------------
+
+The control and status registers are listed in the table.
+
+.. list-table:: Control and status registers
+   :header-rows: 1
+   :widths: 9 13 10 14 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B55_0100
+     - [31:16] 0x4B55 ("KU"), [15:8] major 1, [7:0] minor 0
+   * - 0x004
+     - CTRL
+     - WO, pulses
+     - 0
+     - [0] START: from the reset halt, load the entry PCs and release the
+       cores in the mode in MODE. Acted on once after reset, later writes
+       ignored. [1] SELFTEST: start the comparator self-test. [2] ERR_CLR:
+       clear the first-error log and ERR_COUNT. [3] CNT_CLR: clear every
+       event, stall and bank counter. [4] BUSERR_CLR: clear STATUS.BUS_ERR
+       and the bus-error interrupt.
+   * - 0x008
+     - MODE
+     - RW
+     - 0
+     - [1:0] requested mode: 0 split, 1 lockstep detection only, 2 lockstep
+       with rollback. 3 is illegal. A change takes effect at the next drained
+       boundary.
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [1:0] current mode. [2] MODE_BUSY, a mode change or start in progress.
+       [3] RUNNING, cores released. [4] ESCALATED, fault pair is 10.
+       [5] SELFTEST_BUSY. [6] SELFTEST_FAIL, sticky until reset. [7] BUS_ERR,
+       a write error response was received, cleared by CTRL.BUSERR_CLR.
+   * - 0x010
+     - SKEW
+     - RW
+     - 2
+     - [2:0] lockstep skew in cycles, 1 to 4. 0, 5, 6 and 7 are illegal.
+       Takes effect at lockstep entry.
+   * - 0x014
+     - IRQ_EN
+     - RW
+     - 1
+     - [0] bus-error interrupt enable
+
+7.3 Entry PCs
+-------------
+
+The entry PC registers are listed in the table.
+
+.. list-table:: Entry PC registers
+   :header-rows: 1
+   :widths: 9 17 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x018
+     - LOCK_PC_LO
+     - RW
+     - 0x8000_0000
+     - Lockstep entry PC [31:0]
+   * - 0x01C
+     - LOCK_PC_HI
+     - RW
+     - 0
+     - Lockstep entry PC [63:32]
+   * - 0x020
+     - SPLIT_PC0_LO
+     - RW
+     - 0x8000_0000
+     - Core 0 split entry PC [31:0]
+   * - 0x024
+     - SPLIT_PC0_HI
+     - RW
+     - 0
+     - Core 0 split entry PC [63:32]
+   * - 0x028
+     - SPLIT_PC1_LO
+     - RW
+     - 0x8000_0000
+     - Core 1 split entry PC [31:0]
+   * - 0x02C
+     - SPLIT_PC1_HI
+     - RW
+     - 0
+     - Core 1 split entry PC [63:32]
+
+7.4 Policy and Recovery Limits
+------------------------------
+
+The policy thresholds and recovery limits are listed in the table. A new
+policy threshold takes effect at the next boundary.
+
+.. list-table:: Policy and limit registers
+   :header-rows: 1
+   :widths: 9 15 8 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x030
+     - DIST_MIN
+     - RW
+     - 128
+     - [31:0] minimum checkpoint distance Dmin in instructions, 1 or more.
+       0 is illegal.
+   * - 0x034
+     - DIST_MAX
+     - RW
+     - 1024
+     - [31:0] distance Max in instructions, not below DIST_MIN. A smaller
+       value is illegal.
+   * - 0x038
+     - MARK1
+     - RW
+     - 8
+     - [31:0] checkpoints since the last rollback for D = Max/2
+   * - 0x03C
+     - MARK2
+     - RW
+     - 32
+     - [31:0] checkpoints since the last rollback for D = Max
+   * - 0x040
+     - UTIL_MARKS
+     - RW
+     - 0x0030_0006
+     - [3:0] checkpoint-buffer utilization mark, slots, 1 to 8.
+       [22:16] store-buffer utilization mark, entries, 1 to 64.
+       Values outside these ranges are illegal.
+   * - 0x044
+     - STORE_THRESH
+     - RW
+     - 32
+     - [5:0] store threshold St, 1 to 48. 0 and values above 48 are illegal.
+   * - 0x048
+     - STORE_AGE
+     - RW
+     - 256
+     - [15:0] cycles the open epoch's oldest store may wait before a boundary
+       is forced
+   * - 0x04C
+     - RETRY_LIMIT
+     - RW
+     - 3
+     - [7:0] rollbacks at one checkpoint before escalation, 1 to 255.
+       0 is illegal.
+   * - 0x050
+     - CRC_WATCHDOG
+     - RW
+     - 512
+     - [15:0] cycles the trailing signature may lag the leading one
+   * - 0x054
+     - ACK_TIMEOUT
+     - RW
+     - 1024
+     - [15:0] cycles allowed for a halt or invalidate acknowledge, bus waits
+       excluded
+
+7.5 Device Ranges
+-----------------
+
+Eight device ranges are programmed at offset 0x080 + 16 *n* for *n* = 0 to 7.
+An address is in range *n* when ENABLE is set and BASE <= address <= LIMIT,
+both bounds inclusive and 40 bits wide. A change takes effect at once, so
+software must change a range only while no access to it is in flight. The
+registers of range *n* are listed in the table.
+
+.. list-table:: Device range registers
+   :header-rows: 1
+   :widths: 14 18 8 8 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x080 + 16 *n*
+     - DEV\ *n*\ _BASE_LO
+     - RW
+     - 0
+     - Base address [31:0]
+   * - 0x084 + 16 *n*
+     - DEV\ *n*\ _BASE_HI
+     - RW
+     - 0
+     - [7:0] base address [39:32], [31] ENABLE
+   * - 0x088 + 16 *n*
+     - DEV\ *n*\ _LIMIT_LO
+     - RW
+     - 0
+     - Limit address [31:0], inclusive
+   * - 0x08C + 16 *n*
+     - DEV\ *n*\ _LIMIT_HI
+     - RW
+     - 0
+     - [7:0] limit address [39:32]
+
+7.6 Error Logs
+--------------
+
+The error log registers are listed in the table. ERR_INFO, ERR_ADDR and the
+epoch fields hold the first error reported after reset or ERR_CLR, and later
+errors only increment ERR_COUNT.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+   :widths: 9 17 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ERR_INFO
+     - RO
+     - 0
+     - [31] VALID. [3:0] cause (``kun_err_cause_e``). [7:4] field
+       (``kun_field_e``). [11:8] epoch, wrap bit in [11] and slot in [10:8].
+       [15:12] source unit index.
+   * - 0x104
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - First error address [31:0]
+   * - 0x108
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] first error address [39:32]
+   * - 0x10C
+     - ERR_COUNT
+     - RO
+     - 0
+     - Errors reported since ERR_CLR, saturating
+   * - 0x110
+     - BUS_ERR_ADDR_LO
+     - RO
+     - 0
+     - Address of the latest write error response [31:0]
+   * - 0x114
+     - BUS_ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] address [39:32], [11:8] epoch (lockstep only, 0 in split)
+
+The cause codes of ERR_INFO[3:0] are given in the table.
+
+.. list-table:: ``kun_err_cause_e``
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ERR_NONE
+     - No error
+   * - 1
+     - ERR_REQ_FETCH
+     - Fetch request mismatch
+   * - 2
+     - ERR_REQ_DATA
+     - Data request mismatch
+   * - 3
+     - ERR_CRC
+     - Signature mismatch
+   * - 4
+     - ERR_WATCHDOG
+     - Trailing signature later than CRC_WATCHDOG
+   * - 5
+     - ERR_REPLAY
+     - Re-executed drain-point access differs from its replay entry
+   * - 6
+     - ERR_SELFTEST
+     - Comparator self-test failure
+   * - 7
+     - ERR_SB_ECC
+     - Uncorrectable error in the store buffer
+   * - 8
+     - ERR_UNDO_ECC
+     - Uncorrectable error in an undo bank
+   * - 9
+     - ERR_SHADOW_ECC
+     - Uncorrectable error in the shadow state
+   * - 10
+     - ERR_BUS_WRITE
+     - Write error response
+   * - 11
+     - ERR_ACK_TIMEOUT
+     - Halt or invalidate acknowledge not given within ACK_TIMEOUT
+   * - 12
+     - ERR_RETRY_LIMIT
+     - Mismatch with the retry counter at RETRY_LIMIT
+   * - 13
+     - ERR_FETCH_DEVICE
+     - Fetch to a device range in lockstep, answered with the fetch error
+       flag
+
+The field codes of ERR_INFO[7:4] are given in the table. They name the request
+field that differed for causes 1 and 2, and are FLD_SIGNATURE for cause 3 and
+FLD_NONE otherwise.
+
+.. list-table:: ``kun_field_e``
+   :header-rows: 1
+   :widths: 8 22 8 22 8 32
+
+   * - Code
+     - Name
+     - Code
+     - Name
+     - Code
+     - Name
+   * - 0
+     - FLD_NONE
+     - 5
+     - FLD_SIZE
+     - 10
+     - FLD_FETCH_VLD
+   * - 1
+     - FLD_VALID
+     - 6
+     - FLD_DATA
+     - 11
+     - FLD_FETCH_ID
+   * - 2
+     - FLD_OP
+     - 7
+     - FLD_AMO
+     - 12
+     - FLD_FETCH_ADR
+   * - 3
+     - FLD_ID
+     - 8
+     - FLD_ORDER (aq, rl, pred, succ)
+     - 13
+     - FLD_SIGNATURE
+   * - 4
+     - FLD_ADDR
+     - 9
+     - FLD_PC
+     -
+     -
+
+The source unit index of ERR_INFO[15:12] is given in the table.
+
+.. list-table:: Error source index
+   :header-rows: 1
+   :widths: 10 40 10 40
+
+   * - Index
+     - Unit
+     - Index
+     - Unit
+   * - 0
+     - compare
+     - 4
+     - store buffer
+   * - 1
+     - signature
+     - 5
+     - io
+   * - 2
+     - shadow
+     - 6
+     - bus
+   * - 3
+     - checkpoint
+     - 7
+     - rollback sequencer
+
+7.7 Counters
+------------
+
+The counters are listed in the table. All are 32 bits, wrap, and are cleared
+by CTRL.CNT_CLR. An event counter counts one per cycle in which its event is
+signalled.
+
+.. list-table:: Counter registers
+   :header-rows: 1
+   :widths: 14 18 8 8 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Counts
+   * - 0x120
+     - CNT_EPOCHS
+     - RO
+     - 0
+     - Epochs verified
+   * - 0x124
+     - CNT_MISMATCH
+     - RO
+     - 0
+     - Mismatches detected
+   * - 0x128
+     - CNT_ROLLBACK
+     - RO
+     - 0
+     - Rollbacks started
+   * - 0x12C
+     - CNT_ESCALATE
+     - RO
+     - 0
+     - Escalations
+   * - 0x130
+     - CNT_ECC
+     - RO
+     - 0
+     - Corrected single-bit errors
+   * - 0x134
+     - CNT_REPLAY
+     - RO
+     - 0
+     - Drain-point accesses answered from the replay buffer
+   * - 0x138
+     - CNT_CYCLES
+     - RO
+     - 0
+     - Clock cycles since reset or CNT_CLR
+   * - 0x13C
+     - CNT_GATED
+     - RO
+     - 0
+     - Cycles with the checking clock gated
+   * - 0x140 + 4 *k*
+     - CNT_STALL\ *k*
+     - RO
+     - 0
+     - Leading-core stall cycles by cause *k* (``kun_stall_e``), *k* = 0 to 6
+   * - 0x160 + 4 *s*
+     - CNT_BANK\ *s*
+     - RO
+     - 0
+     - Cycles undo bank *s* (0 to 7) spent active
+   * - 0x180
+     - BANK_STATE
+     - RO
+     - 0
+     - 2 bits per slot *s* at [2\ *s*\ +1:2\ *s*\ ], ``kun_pwr_e`` of undo
+       bank *s*
+
+The stall causes *k* are given in the table.
+
+.. list-table:: ``kun_stall_e``
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - *k*
+     - Name
+     - Stall of the leading core's request ports
+   * - 0
+     - STALL_SB_FULL
+     - Store buffer full
+   * - 1
+     - STALL_DRAIN
+     - Drain point waiting
+   * - 2
+     - STALL_NO_SLOT
+     - No free checkpoint slot
+   * - 3
+     - STALL_BANK_WAKE
+     - Undo bank waking
+   * - 4
+     - STALL_ROLLBACK
+     - Rollback in progress
+   * - 5
+     - STALL_MODE
+     - Mode change in progress
+   * - 6
+     - STALL_BUS
+     - AXI backpressure
+
+The undo bank power states of BANK_STATE are 0 off, 1 retention and 2 active
+(``kun_pwr_e``).
+
+8 Fault Pair
+============
+
+The fault pair is two complementary outputs to the safety manager, listed in
+the table.
+
+.. list-table:: Fault pair
+   :header-rows: 1
+   :widths: 15 10 10 65
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``fault_o``
+     - out
+     - 2
+     - 01 healthy, including during reset. 10 after escalation, sticky until
+       reset. 00 and 11 never occur.
+
+Escalation sets the pair to 10 and STATUS.ESCALATED, counts in CNT_ESCALATE,
+halts both cores without drain and holds them halted, drops every unverified
+store and lets verified stores drain. The events that escalate are given in the
+table, with the cause logged in ERR_INFO.
+
+.. list-table:: Escalation causes
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Event
+     - Modes
+     - Cause in ERR_INFO
+   * - Any mismatch
+     - 1
+     - 1 to 5, by mismatch
+   * - Mismatch with the retry counter at RETRY_LIMIT
+     - 2
+     - 12
+   * - Uncorrectable ECC error in the store buffer
+     - 1, 2
+     - 7
+   * - Uncorrectable ECC error in an undo bank or shadow entry
+     - 2 (undo), 1 and 2 (shadow)
+     - 8, 9
+   * - Comparator self-test failure
+     - any
+     - 6
+   * - Halt or invalidate acknowledge not given within ACK_TIMEOUT
+     - any
+     - 11
+   * - Write error response
+     - 1, 2
+     - 10
+
+In split mode a write error response is logged in ERR_INFO and BUS_ERR_ADDR
+and does not escalate. A fetch to a device range in lockstep is logged with
+cause 13 and does not escalate. Corrected single-bit errors are counted in
+CNT_ECC and are not logged in ERR_INFO.
+
