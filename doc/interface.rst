@@ -1759,3 +1759,221 @@ and does not escalate. A fetch to a device range in lockstep is logged with
 cause 13 and does not escalate. Corrected single-bit errors are counted in
 CNT_ECC and are not logged in ERR_INFO.
 
+9 Ordering and Conflicts
+========================
+
+This section gives the outcome wherever two requests or events meet on one
+address or resource. Where no rule is given, the order is free.
+
+9.1 Memory Accesses
+-------------------
+
+The outcomes for accesses that meet on one address are given in the table.
+
+.. list-table:: Accesses to one address
+   :header-rows: 1
+   :widths: 32 14 54
+
+   * - Meeting
+     - Mode
+     - Outcome
+   * - Load and an older buffered store to the same bytes
+     - Lockstep
+     - For each byte the youngest buffered store wins, including stores
+       already written to AXI but not yet acknowledged. Bytes held by no
+       buffered store come from the AXI read. The choice is made per byte.
+   * - Load and an older store to the same 8-byte word
+     - Split
+     - The load is issued only after the store's B response.
+   * - Load and an older store to a different word
+     - Split
+     - Order free
+   * - Load and a younger store
+     - Any
+     - The load never sees the younger store, because a store is presented
+       only after its instruction retires.
+   * - Two stores to overlapping bytes
+     - Any
+     - Written in program order with AWID 0. The younger store's bytes are in
+       memory at the end.
+   * - Device load and an older device store
+     - Any
+     - The load is issued only after the store's B response.
+   * - Device load and an older normal store
+     - Any
+     - Order free
+   * - AMO, LR or SC and an older store
+     - Any
+     - Issued only after every older store to its 8-byte word has been
+       written and acknowledged, or every older store when ``rl`` is set.
+   * - FENCE with ``pred.w`` set, and FENCE.I
+     - Any
+     - Answered only after every older store has been written and
+       acknowledged.
+   * - FENCE without ``pred.w``
+     - Any
+     - Answered once every older epoch has verified (lockstep), or at once
+       (split).
+   * - Normal load presented while an older atomic to the same word is
+       outstanding
+     - Any
+     - Order free. The core must not let the load complete with data read
+       before the atomic's response, as section 3.4 requires.
+   * - Two atomics
+     - Any
+     - One at a time per AXI set, in the order presented.
+   * - Fetch and an older store to the same line
+     - Any
+     - Order free. Software orders them with FENCE.I.
+   * - Fetch to a device range
+     - Lockstep
+     - Answered with 8 beats with ``err`` set and zero data, and no AXI read,
+       because a fetch is not compared before it is issued. Logged with cause
+       13.
+   * - Fetch to a device range
+     - Split
+     - Issued like any other fetch
+   * - Requests of core 0 and core 1
+     - Split
+     - Independent. There is no ordering between the two AXI sets.
+
+9.2 Rollback and Escalation
+---------------------------
+
+The outcomes for accesses in flight when a rollback or escalation starts are
+given in the table.
+
+.. list-table:: Accesses during a rollback
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Meeting
+     - Outcome
+   * - Verified stores draining when a rollback starts
+     - They keep draining. Each is written exactly once and in order.
+   * - Unverified stores when a rollback starts
+     - Dropped from the tail of the store buffer. They are presented again
+       by the re-executed instructions.
+   * - Normal load or fetch outstanding at the halt
+     - The AXI read completes and its response is dropped.
+   * - Device load issued before the halt
+     - The block waits for its response, keeps the result in the replay
+       buffer and returns it when the load is re-executed, without a second
+       AXI access. CNT_REPLAY counts the reuse.
+   * - AMO or SC whose write completed (EXOKAY, or OKAY on a plain write)
+       before the rollback
+     - Kept in the replay buffer and returned on re-execution without a
+       second AXI access.
+   * - AMO or SC whose write never issued or was refused
+     - Memory is unchanged. The access is abandoned and issued again when it
+       is re-executed.
+   * - Re-executed drain-point access that differs from its replay entry
+     - Mismatch, cause 5
+   * - Write error response while a mismatch is being handled
+     - Logged. In the lockstep modes it escalates, and the escalation ends
+       the rollback.
+   * - Mismatch reported while a rollback is in progress
+     - Joins that rollback
+   * - Uncorrectable ECC error in an undo word or shadow entry during the
+       restore
+     - Escalation
+   * - Mismatch while undo banks are waking from retention
+     - The restore waits for the wake, which is overlapped with the source
+       selection. No undo word is lost.
+
+9.3 Interrupts
+--------------
+
+An interrupt is delivered to both cores at the same retirement count. The
+rules below make this hold.
+
+* A boundary is placed before an interrupt's trap record when a checkpoint
+  slot is free.
+* An interrupt line that changes in the cycle a boundary is placed reaches the
+  trailing core SKEW cycles after the leading core, like every other input, so
+  both cores take it on the same instruction.
+* After a resume, while the replay buffer holds an entry for an access not yet
+  re-executed, bits [3:0] of both cores' ``irq_o`` are held at 0 until that
+  access's instruction completes. A handler's own device accesses therefore
+  never come before the replayed one.
+
+9.4 Registers and Mode Changes
+------------------------------
+
+The outcomes for register writes that meet a mode change or traffic are given
+in the table.
+
+.. list-table:: Register writes
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Meeting
+     - Outcome
+   * - MODE or SKEW write while STATUS.MODE_BUSY is set
+     - Refused with PSLVERR, no effect
+   * - Policy threshold write
+     - Takes effect at the next boundary
+   * - Device range write while accesses run
+     - Takes effect at once. Software must change a range only while no
+       access to it is in flight.
+   * - Mode change with stores retired but not yet presented
+     - The draining halt makes both cores present them, and the last epoch is
+       closed, verified and drained before the switch.
+   * - Lockstep exit with the trailing core's stores not yet presented
+     - The trailing core's halt is delayed by SKEW, so it presents the same
+       stores and they are compared before the switch.
+   * - CTRL.START written again
+     - Ignored
+   * - CTRL.ERR_CLR in the cycle an error is reported
+     - The new error is logged as the first error after the clear.
+
+10 Rollback Sequence at the Ports
+=================================
+
+A rollback in mode 2 appears at the ports in the order below. Times are from
+detection, the cycle in which the mismatch is registered.
+
+1. Within 2 cycles ``halt_req`` rises to the leading core with ``halt_drain``
+   clear, and SKEW cycles later to the trailing core. No new AXI read is
+   issued, and from this point responses are not delivered to the cores.
+2. The block waits for both ``halt_ack_i``, for every outstanding AXI read and
+   for an issued device load or atomic. Verified stores keep draining.
+3. Every shadow entry is written to both cores in parallel, two per cycle,
+   with ``dest`` and ``idx`` as in section 3.6: 31 integer, 32 FP and 32 CSR
+   writes, each with its value at the target boundary. The order of the
+   writes is free. minstret is written with the target slot's start
+   retirement count, and mcycle with the block's count of cycles since
+   lockstep entry, the same values to both cores.
+4. ``inv_req`` is given to both cores during the writes, and ``pc_load`` with
+   the target slot's start PC.
+5. After the last write and both ``inv_ack_i`` pulses, ``halt_req`` falls for
+   the leading core, and SKEW cycles later for the trailing core.
+
+Both retirement counts are set to the target slot's start count. The policy
+places a boundary after the first instruction completed after the resume.
+
+The recovery time is measured from detection to the cycle in which the leading
+core's first fetch request after the resume is presented, less the cycles
+spent in step 2 waiting for AXI responses. It must not exceed 200 cycles. The
+plan for it is given in the table.
+
+.. list-table:: Recovery budget
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles
+   * - Detection to ``halt_req``
+     - 2
+   * - Halt acknowledge of the testbench core model
+     - 8
+   * - Restore source selection
+     - 2
+   * - Restore writes with the decoder pipeline, bank wake overlapped
+     - 99 at most
+   * - Invalidate
+     - Overlapped with the writes
+   * - PC load, resume and first fetch
+     - 4
+   * - Total
+     - 115 at most
