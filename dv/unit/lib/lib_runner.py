@@ -42,7 +42,9 @@ def build(name, toplevel, sources, parameters=None, defines=None):
     return runner
 
 
-def run(runner, name, toplevel, test_module, testcase=None, plusargs=(), log_name=None):
+def run(
+    runner, name, toplevel, test_module, testcase=None, plusargs=(), log_name=None, extra_env=None
+):
     """Run cocotb tests on a built configuration and return the results."""
     build_dir = BUILD / name
     log_file = build_dir / (log_name or "sim.log")
@@ -56,13 +58,16 @@ def run(runner, name, toplevel, test_module, testcase=None, plusargs=(), log_nam
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}", *plusargs],
         results_xml=str(build_dir / f"{log_file.stem}.xml"),
         log_file=log_file,
+        extra_env=extra_env or {},
     )
     return get_results(Path(results)), log_file
 
 
-def build_and_check(name, toplevel, sources, test_module, parameters=None, defines=None):
+def build_and_check(
+    name, toplevel, sources, test_module, parameters=None, defines=None, extra_env=None
+):
     """Build, run every test in test_module and fail on any failure."""
     runner = build(name, toplevel, sources, parameters, defines)
-    (tests, failed), log_file = run(runner, name, toplevel, test_module)
+    (tests, failed), log_file = run(runner, name, toplevel, test_module, extra_env=extra_env)
     assert tests > 0, f"no cocotb tests ran, see {log_file}"
     assert failed == 0, f"{failed} of {tests} cocotb tests failed, see {log_file}"
