@@ -823,6 +823,13 @@ are compared with the leading core's requests of SKEW cycles earlier. A
 difference in any field, or a valid on one side only, is a mismatch. The
 differing field is logged in ERR_INFO (``kun_field_e``).
 
+A write of CTRL.SELFTEST starts the comparator self-test, which presents known
+equal and unequal request pairs to the comparator and checks every verdict.
+STATUS.SELFTEST_BUSY is set while it runs. A wrong verdict sets
+STATUS.SELFTEST_FAIL and escalates. The self-test can be started in any mode
+after START, runs with the checking clock enabled and does not disturb the
+comparison of live requests.
+
 5.3 Epochs and Signatures
 -------------------------
 
@@ -1087,6 +1094,12 @@ The table gives every kind of transaction the masters issue.
      - 1 or 0
      - 000
      - Section 6.3, on AR and AW
+   * - Device load, lockstep
+     - 1000
+     - 0, request size
+     - 0
+     - 000
+     - Issued by the drain-point logic after comparison. ARCACHE 0000.
 
 In lockstep a store that stands alone is written as one beat with the store's
 own address and size. Stores at the head of the store buffer that fall on
