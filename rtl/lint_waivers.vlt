@@ -9,3 +9,6 @@
 // parameters and helper functions.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kun_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kun_pkg.sv"
+
+// Compare takes only the start store count from the rollback target.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/compare/kun_compare.sv" -match "*'target_i'*"

@@ -1,0 +1,225 @@
+# =============================================================================
+# tb_compare.py
+# Compare unit: field verdicts, store count, self-test
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+# -----------------------------------------------------------------------------
+# Field layouts, most significant field first
+# -----------------------------------------------------------------------------
+
+DREQ_FIELDS = [("op", 3), ("id", 3), ("addr", 40), ("size", 2), ("data", 64), ("amo", 4),
+               ("aq", 1), ("rl", 1), ("pred", 4), ("succ", 4), ("pc", 64)]
+FREQ_FIELDS = [("id", 2), ("addr", 40)]
+
+OP_LOAD, OP_STORE, OP_AMO, OP_LR, OP_SC, OP_FENCE, OP_FENCE_I = range(7)
+MODE_SPLIT, MODE_DETECT = 0, 1
+ERR_REQ_FETCH, ERR_REQ_DATA, ERR_SELFTEST = 1, 2, 6
+FIELD_CODE = {"valid": 1, "op": 2, "id": 3, "addr": 4, "size": 5, "data": 6, "amo": 7,
+              "aq": 8, "rl": 8, "pred": 8, "succ": 8, "pc": 9,
+              "fvalid": 10, "fid": 11, "faddr": 12}
+DREQ_PRIORITY = ["op", "id", "addr", "size", "data", "amo", "order", "pc"]
+
+# kun_err_t: valid, cause[4], field[4], epoch[4], addr[40]
+ERR_ADDR_W = 40
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values[name] & ((1 << width) - 1))
+    return word
+
+
+def random_dreq(rng, op=None):
+    values = {name: rng.getrandbits(width) for name, width in DREQ_FIELDS}
+    values["op"] = rng.choice([OP_LOAD, OP_STORE, OP_AMO, OP_FENCE]) if op is None else op
+    return values
+
+
+def unpack_err(word):
+    addr = word & ((1 << ERR_ADDR_W) - 1)
+    word >>= ERR_ADDR_W + 4
+    field = word & 0xF
+    word >>= 4
+    cause = word & 0xF
+    valid = word >> 4
+    return valid, cause, field, addr
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.errors = []
+        self.drain_ok = 0
+
+    async def start(self, mode=MODE_DETECT):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        for name in ("flush_i", "count_load_i", "target_i", "lead_dreq_valid_i", "lead_dreq_i",
+                     "lead_dreq_device_i", "trail_dreq_valid_i", "trail_dreq_i",
+                     "lead_freq_valid_i", "lead_freq_i", "trail_freq_valid_i", "trail_freq_i",
+                     "selftest_start_i"):
+            getattr(dut, name).value = 0
+        dut.mode_i.value = mode
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            valid, cause, field, addr = unpack_err(int(self.dut.err_o.value))
+            if valid:
+                self.errors.append((cause, field, addr))
+            if int(self.dut.drain_ok_o.value):
+                self.drain_ok += 1
+
+    async def idle(self, cycles):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.lead_dreq_valid_i.value = 0
+        dut.trail_dreq_valid_i.value = 0
+        dut.lead_freq_valid_i.value = 0
+        dut.trail_freq_valid_i.value = 0
+        await ClockCycles(dut.clk_i, cycles)
+
+    async def present(self, lead, trail, lead_device=0, lead_fetch=None, trail_fetch=None):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.lead_dreq_valid_i.value = lead is not None
+        dut.trail_dreq_valid_i.value = trail is not None
+        dut.lead_dreq_i.value = pack(DREQ_FIELDS, lead) if lead else 0
+        dut.trail_dreq_i.value = pack(DREQ_FIELDS, trail) if trail else 0
+        dut.lead_dreq_device_i.value = lead_device
+        dut.lead_freq_valid_i.value = lead_fetch is not None
+        dut.trail_freq_valid_i.value = trail_fetch is not None
+        dut.lead_freq_i.value = pack(FREQ_FIELDS, lead_fetch) if lead_fetch else 0
+        dut.trail_freq_i.value = pack(FREQ_FIELDS, trail_fetch) if trail_fetch else 0
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def equal_streams_count_stores(dut):
+    """Equal requests raise nothing, count stores and release drain points."""
+    rng = random.Random(1)
+    bench = Bench(dut)
+    await bench.start()
+    stores = drains = 0
+    for _ in range(400):
+        if rng.random() < 0.3:
+            await bench.present(None, None)
+            continue
+        req = random_dreq(rng)
+        device = int(req["op"] == OP_LOAD and rng.random() < 0.3)
+        stores += req["op"] == OP_STORE
+        drains += req["op"] in (OP_AMO, OP_FENCE) or device == 1
+        fetch = {"id": rng.getrandbits(2), "addr": rng.getrandbits(40)} if rng.random() < 0.5 else None
+        await bench.present(req, dict(req), device, fetch, dict(fetch) if fetch else None)
+    await bench.idle(6)
+    assert bench.errors == [], bench.errors
+    assert int(dut.store_seq_o.value) == stores
+    assert bench.drain_ok == drains
+
+
+@cocotb.test()
+async def each_field_reported(dut):
+    """A one-bit difference in each field is reported with that field."""
+    rng = random.Random(2)
+    bench = Bench(dut)
+    await bench.start()
+    for name, width in DREQ_FIELDS:
+        lead = random_dreq(rng, op=OP_LOAD)
+        trail = dict(lead)
+        trail[name] ^= 1 << rng.randrange(width)
+        bench.errors.clear()
+        await bench.present(lead, trail)
+        await bench.idle(5)
+        assert bench.errors, f"difference in {name} not reported"
+        cause, field, addr = bench.errors[0]
+        assert cause == ERR_REQ_DATA and field == FIELD_CODE[name], (name, cause, field)
+        assert addr == lead["addr"]
+    # valid alone
+    bench.errors.clear()
+    await bench.present(random_dreq(rng), None)
+    await bench.idle(5)
+    assert bench.errors and bench.errors[0][:2] == (ERR_REQ_DATA, FIELD_CODE["valid"])
+    # fetch fields
+    for name, code in (("id", "fid"), ("addr", "faddr")):
+        lead = {"id": rng.getrandbits(2), "addr": rng.getrandbits(40)}
+        trail = dict(lead)
+        trail[name] ^= 1
+        bench.errors.clear()
+        await bench.present(None, None, 0, lead, trail)
+        await bench.idle(5)
+        assert bench.errors and bench.errors[0][:2] == (ERR_REQ_FETCH, FIELD_CODE[code]), bench.errors
+    bench.errors.clear()
+    await bench.present(None, None, 0, {"id": 1, "addr": 64}, None)
+    await bench.idle(5)
+    assert bench.errors and bench.errors[0][:2] == (ERR_REQ_FETCH, FIELD_CODE["fvalid"])
+
+
+@cocotb.test()
+async def selftest_passes_around_traffic(dut):
+    """The self-test completes on idle cycles without disturbing equal traffic."""
+    rng = random.Random(3)
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 0
+    cycles = 0
+    while True:
+        if rng.random() < 0.25:
+            req = random_dreq(rng, op=OP_LOAD)
+            await bench.present(req, dict(req))
+        else:
+            await bench.present(None, None)
+        cycles += 1
+        await ReadOnly()
+        if not int(dut.selftest_busy_o.value):
+            break
+        assert cycles < 5000, "self-test did not finish"
+    await bench.idle(4)
+    assert int(dut.selftest_fail_o.value) == 0
+    assert bench.errors == [], bench.errors
+
+
+@cocotb.test()
+async def split_mode_silent(dut):
+    """Nothing is compared in split mode."""
+    rng = random.Random(4)
+    bench = Bench(dut)
+    await bench.start(mode=MODE_SPLIT)
+    for _ in range(50):
+        await bench.present(random_dreq(rng), random_dreq(rng))
+    await bench.idle(5)
+    assert bench.errors == []
+
+
+@cocotb.test()
+async def count_load_sets_store_count(dut):
+    """A count load takes the target's start store count."""
+    rng = random.Random(5)
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.target_i.value = 1234
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    req = random_dreq(rng, op=OP_STORE)
+    await bench.present(req, dict(req))
+    await bench.idle(5)
+    assert int(dut.store_seq_o.value) == 1235
