@@ -141,7 +141,7 @@ module kun_compare
       lead_q          <= lead_vec;
       trail_q         <= trail_vec;
       lead_device_q   <= lead_dreq_device_i;
-      stage0_valid_q  <= lockstep && !flush_i && (traffic || test_inject);
+      stage0_valid_q  <= !flush_i && ((lockstep && traffic) || test_inject);
       stage0_test_q   <= test_inject;
       stage0_expect_q <= test_expect_diff;
     end
@@ -304,7 +304,7 @@ module kun_compare
       test_step_q   <= '0;
       test_fail_q   <= 1'b0;
     end else begin
-      if (selftest_start_i && lockstep && !test_active_q) begin
+      if (selftest_start_i && !test_active_q) begin
         test_active_q <= 1'b1;
         test_step_q   <= '0;
       end else if (test_inject) begin

@@ -198,13 +198,21 @@ async def selftest_passes_around_traffic(dut):
 
 @cocotb.test()
 async def split_mode_silent(dut):
-    """Nothing is compared in split mode."""
+    """Nothing is compared in split mode, while the self-test still runs."""
     rng = random.Random(4)
     bench = Bench(dut)
     await bench.start(mode=MODE_SPLIT)
     for _ in range(50):
         await bench.present(random_dreq(rng), random_dreq(rng))
     await bench.idle(5)
+    assert bench.errors == []
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 0
+    await ClockCycles(dut.clk_i, 2000)
+    assert int(dut.selftest_busy_o.value) == 0
+    assert int(dut.selftest_fail_o.value) == 0
     assert bench.errors == []
 
 
