@@ -1,0 +1,576 @@
+# =============================================================================
+# axi_mem.py
+# AXI4 slave memory with latency, backpressure and errors
+# =============================================================================
+
+import random
+import struct
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiBurstType, AxiResp
+
+# -----------------------------------------------------------------------------
+# Memory map of the testbench
+# -----------------------------------------------------------------------------
+
+RAM_BASE = 0x8000_0000
+RAM_SIZE = 0x0010_0000
+DEVICE_BASE = 0x1000_0000
+DEVICE_SIZE = 0x0000_1000
+
+BEAT_BYTES = 8
+LATENCY = 40
+MAX_OUTSTANDING = 16
+
+
+@dataclass
+class WriteRecord:
+    time: int
+    port: str
+    awid: int
+    addr: int
+    data: bytes
+    strb: int
+    resp: int
+    exclusive: bool
+    beat: int
+    last: bool
+
+
+@dataclass
+class ReadRecord:
+    time: int
+    port: str
+    arid: int
+    addr: int
+    beats: int
+    size: int
+    resp: int
+    exclusive: bool
+
+
+@dataclass
+class _Read:
+    arid: int
+    addr: int
+    beats: int
+    size: int
+    burst: int
+    lock: bool
+    ready_cycle: int
+    data: list = field(default_factory=list)
+    resp: int = AxiResp.OKAY
+
+
+@dataclass
+class _Write:
+    awid: int
+    addr: int
+    beats: int
+    size: int
+    burst: int
+    lock: bool
+    accept_cycle: int
+    data: list = field(default_factory=list)
+    ready_cycle: int = 0
+    resp: int = AxiResp.OKAY
+
+
+def elf_segments(path):
+    """Loadable segments of a little-endian ELF64 file as (address, bytes)."""
+    with open(path, "rb") as handle:
+        image = handle.read()
+    if image[:4] != b"\x7fELF" or image[4] != 2:
+        raise ValueError(f"{path} is not an ELF64 file")
+    phoff, = struct.unpack_from("<Q", image, 0x20)
+    phentsize, phnum = struct.unpack_from("<HH", image, 0x36)
+    segments = []
+    for index in range(phnum):
+        header = struct.unpack_from("<IIQQQQQQ", image, phoff + index * phentsize)
+        kind, _, offset, _, paddr, filesz, memsz, _ = header
+        if kind != 1 or memsz == 0:
+            continue
+        data = image[offset:offset + filesz] + bytes(memsz - filesz)
+        segments.append((paddr, data))
+    return segments
+
+
+def beat_addresses(addr, beats, size, burst):
+    step = 1 << size
+    if burst == AxiBurstType.FIXED:
+        return [addr] * beats
+    if burst == AxiBurstType.WRAP:
+        total = step * beats
+        base = addr - (addr % total)
+        return [base + (addr - base + i * step) % total for i in range(beats)]
+    aligned = addr - (addr % step)
+    return [addr] + [aligned + i * step for i in range(1, beats)]
+
+
+# -----------------------------------------------------------------------------
+# Memory image of one AXI set
+# -----------------------------------------------------------------------------
+
+
+class MemImage:
+    """Memory shared by the fetch and data master of one AXI set.
+
+    RAM is a flat byte array. The device model, when given, serves its own
+    range. Every other address answers SLVERR unless listed in ok_ranges.
+    """
+
+    def __init__(self, name="set0", ram_base=RAM_BASE, ram_size=RAM_SIZE,
+                 device=None, exclusive_monitor=True):
+        self.name = name
+        self.ram_base = ram_base
+        self.ram_size = ram_size
+        self.ram = bytearray(ram_size)
+        self.device = device
+        self.exclusive_monitor = exclusive_monitor
+        self.error_ranges = []
+        self.read_error_ranges = []
+        self.write_error_ranges = []
+        self.pending_write_errors = []
+        self.pending_read_errors = []
+        self.write_log = []
+        self.read_log = []
+        self.reservations = {}
+
+    # Loading and inspection
+
+    def load(self, addr, data):
+        offset = addr - self.ram_base
+        if offset < 0 or offset + len(data) > self.ram_size:
+            raise ValueError(f"{self.name}: load outside RAM at {addr:#x}")
+        self.ram[offset:offset + len(data)] = data
+
+    def load_elf(self, path):
+        for addr, data in elf_segments(path):
+            self.load(addr, data)
+
+    def read_bytes(self, addr, length):
+        offset = addr - self.ram_base
+        return bytes(self.ram[offset:offset + length])
+
+    def in_ram(self, addr, length=1):
+        return self.ram_base <= addr and addr + length <= self.ram_base + self.ram_size
+
+    def in_device(self, addr, length=1):
+        return self.device is not None and self.device.contains(addr, length)
+
+    # Error injection
+
+    def add_error_range(self, low, high, reads=True, writes=True):
+        """SLVERR for every access within [low, high]."""
+        if reads:
+            self.read_error_ranges.append((low, high))
+        if writes:
+            self.write_error_ranges.append((low, high))
+
+    def fail_next_write(self, addr, count=1):
+        """SLVERR for the next count write bursts that touch addr."""
+        self.pending_write_errors.append([addr, count])
+
+    def fail_next_read(self, addr, count=1):
+        """SLVERR for the next count read bursts that touch addr."""
+        self.pending_read_errors.append([addr, count])
+
+    def _decode_error(self, addr, length, ranges):
+        if any(low <= addr + length - 1 and addr <= high for low, high in ranges):
+            return True
+        return not (self.in_ram(addr, length) or self.in_device(addr, length))
+
+    @staticmethod
+    def _take_pending(pending, low, high):
+        for entry in pending:
+            if low <= entry[0] <= high and entry[1] > 0:
+                entry[1] -= 1
+                return True
+        return False
+
+    # Transactions
+
+    def read_burst(self, port, arid, addresses, size, lock, fetch=False):
+        """Returns (list of 8-byte beats, resp). Reads see memory as it is
+        when the address is accepted."""
+        length = 1 << size
+        low = min(addresses)
+        high = max(addresses) + length - 1
+        resp = AxiResp.OKAY
+        error = self._take_pending(self.pending_read_errors, low, high)
+        if not error:
+            error = any(self._decode_error(a, length, self.read_error_ranges)
+                        for a in addresses)
+        if not error and fetch and self.in_device(low, high - low + 1):
+            error = True
+        beats = []
+        if error:
+            resp = AxiResp.SLVERR
+            beats = [0] * len(addresses)
+        else:
+            for addr in addresses:
+                lane = addr & ~(BEAT_BYTES - 1)
+                if self.in_device(addr, length):
+                    word = self.device.read(addr, size)
+                    beats.append(word << (8 * (addr - lane)))
+                else:
+                    beats.append(int.from_bytes(self.read_bytes(lane, BEAT_BYTES), "little"))
+            if lock:
+                if self.exclusive_monitor:
+                    self.reservations[(port, arid)] = (addresses[0], length * len(addresses))
+                    resp = AxiResp.EXOKAY
+        self.read_log.append(ReadRecord(get_sim_time("ns"), port, arid, addresses[0],
+                                        len(addresses), size, resp, lock))
+        return beats, resp
+
+    def write_burst(self, port, awid, addresses, size, beats, lock):
+        """beats: list of (data, strb). Returns resp. The write takes effect
+        when its response is sent."""
+        length = 1 << size
+        low = min(addresses)
+        high = max(addresses) + length - 1
+        now = get_sim_time("ns")
+        resp = AxiResp.OKAY
+        error = self._take_pending(self.pending_write_errors, low, high)
+        if not error:
+            error = any(self._decode_error(a, length, self.write_error_ranges)
+                        for a in addresses)
+        perform = not error
+        if error:
+            resp = AxiResp.SLVERR
+        elif lock:
+            held = self.reservations.get((port, awid)) if self.exclusive_monitor else None
+            if held is not None and held[0] == addresses[0] and held[1] == length * len(addresses):
+                resp = AxiResp.EXOKAY
+            else:
+                perform = False
+        for index, (addr, (data, strb)) in enumerate(zip(addresses, beats)):
+            lane = addr & ~(BEAT_BYTES - 1)
+            self.write_log.append(WriteRecord(now, port, awid, addr, data.to_bytes(8, "little"),
+                                              strb, resp, lock, index,
+                                              index == len(addresses) - 1))
+            if not perform:
+                continue
+            self._clear_reservations(lane, BEAT_BYTES, strb)
+            if self.in_device(lane, 1):
+                self.device.write(lane, data, strb)
+                continue
+            offset = lane - self.ram_base
+            for byte in range(BEAT_BYTES):
+                if strb >> byte & 1:
+                    self.ram[offset + byte] = (data >> (8 * byte)) & 0xFF
+        return resp
+
+    def _clear_reservations(self, lane, length, strb):
+        for key, (addr, size) in list(self.reservations.items()):
+            for byte in range(length):
+                if strb >> byte & 1 and addr <= lane + byte < addr + size:
+                    del self.reservations[key]
+                    break
+
+
+# -----------------------------------------------------------------------------
+# Slave on one master port
+# -----------------------------------------------------------------------------
+
+
+class AxiSlavePort:
+    """AXI4 slave on the top level's signals <prefix>_axi_<name>_o/_i.
+
+    Every channel gets random backpressure with probability stall (ready
+    low for AR, AW and W, valid gaps on R and B), from its own seeded
+    generator. Responses come no earlier than latency cycles after the
+    address handshake. Reads of different IDs can return out of order when
+    reorder is set.
+    """
+
+    def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
+                 stall=0.3, write=True, fetch=False, max_outstanding=MAX_OUTSTANDING,
+                 reorder=False):
+        self.dut = dut
+        self.prefix = prefix
+        self.image = image
+        self.clock = clock
+        self.latency = latency
+        self.stall = stall
+        self.has_write = write
+        self.fetch = fetch
+        self.max_outstanding = max_outstanding
+        self.reorder = reorder
+        self.random = random.Random(seed)
+        self.cycle = 0
+        self.reads = deque()
+        self.current_read = None
+        self.writes = deque()
+        self.w_beats = deque()
+        self.b_queue = deque()
+        self.peak_reads = 0
+        self.peak_writes = 0
+        self.protocol_errors = []
+        self.enabled = True
+        self._task = None
+
+        sig = self._signal
+        self.ar = {name: sig(name, "o") for name in
+                   ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache",
+                    "arprot", "arqos", "arvalid")}
+        self.arready = sig("arready", "i")
+        self.r = {name: sig(name, "i") for name in ("rid", "rdata", "rresp", "rlast", "rvalid")}
+        self.rready = sig("rready", "o")
+        if write:
+            self.aw = {name: sig(name, "o") for name in
+                       ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache",
+                        "awprot", "awqos", "awvalid")}
+            self.awready = sig("awready", "i")
+            self.w = {name: sig(name, "o") for name in ("wdata", "wstrb", "wlast", "wvalid")}
+            self.wready = sig("wready", "i")
+            self.b = {name: sig(name, "i") for name in ("bid", "bresp", "bvalid")}
+            self.bready = sig("bready", "o")
+        self.idle_outputs()
+
+    def _signal(self, name, direction):
+        return getattr(self.dut, f"{self.prefix}_axi_{name}_{direction}")
+
+    def idle_outputs(self):
+        self.arready.value = 0
+        self.r["rvalid"].value = 0
+        self.r["rlast"].value = 0
+        self.r["rid"].value = 0
+        self.r["rdata"].value = 0
+        self.r["rresp"].value = 0
+        if self.has_write:
+            self.awready.value = 0
+            self.wready.value = 0
+            self.b["bvalid"].value = 0
+            self.b["bid"].value = 0
+            self.b["bresp"].value = 0
+
+    def start(self):
+        if self._task is None:
+            self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+        self.idle_outputs()
+
+    def reset(self):
+        """Drops every transaction, as a slave does at a system reset."""
+        self.reads.clear()
+        self.current_read = None
+        self.writes.clear()
+        self.w_beats.clear()
+        self.b_queue.clear()
+        self.idle_outputs()
+        self._ar_ready = self._aw_ready = self._w_ready = 0
+        self._r_valid = self._b_valid = self._r_signal = self._b_signal = 0
+
+    @property
+    def outstanding_reads(self):
+        return len(self.reads) + (1 if self.current_read else 0)
+
+    @property
+    def outstanding_writes(self):
+        return len(self.writes) + len(self.b_queue)
+
+    def _go(self):
+        return self.random.random() >= self.stall
+
+    async def _run(self):
+        self._ar_ready = self._aw_ready = self._w_ready = 0
+        self._r_valid = self._b_valid = self._r_signal = self._b_signal = 0
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            self.cycle += 1
+            self._sample_ar()
+            self._sample_r()
+            if self.has_write:
+                self._sample_aw()
+                self._sample_w()
+                self._sample_b()
+                self._complete_writes()
+            self._drive_ar()
+            self._drive_r()
+            if self.has_write:
+                self._drive_aw_w()
+                self._drive_b()
+
+    # Read address and data
+
+    def _sample_ar(self):
+        if not (self._ar_ready and self.ar["arvalid"].value):
+            return
+        ar = self.ar
+        addr = int(ar["araddr"].value)
+        beats = int(ar["arlen"].value) + 1
+        size = int(ar["arsize"].value)
+        burst = int(ar["arburst"].value)
+        lock = bool(ar["arlock"].value)
+        arid = int(ar["arid"].value)
+        if burst != AxiBurstType.INCR:
+            self.protocol_errors.append(f"{self.prefix}: AR burst type {burst}")
+        if size > 3:
+            self.protocol_errors.append(f"{self.prefix}: AR size {size}")
+        self._check_attributes("AR", arid, addr, beats, size, lock, int(ar["arcache"].value),
+                               int(ar["arprot"].value), int(ar["arqos"].value))
+        addresses = beat_addresses(addr, beats, size, burst)
+        if (addr & 0xFFF) + beats * (1 << size) > 0x1000 and burst == AxiBurstType.INCR:
+            self.protocol_errors.append(f"{self.prefix}: AR burst at {addr:#x} crosses 4 KiB")
+        data, resp = self.image.read_burst(self.prefix, arid, addresses, size, lock,
+                                           fetch=self.fetch)
+        self.reads.append(_Read(arid, addr, beats, size, burst, lock,
+                                self.cycle + self.latency, data, resp))
+        if self.outstanding_reads > self.max_outstanding:
+            self.protocol_errors.append(f"{self.prefix}: {self.outstanding_reads} reads outstanding")
+        self.peak_reads = max(self.peak_reads, self.outstanding_reads)
+
+    def _check_attributes(self, channel, ident, addr, beats, size, lock, cache, prot, qos):
+        """Transaction attributes against the specification's table of
+        transactions (AXI4 Masters, Transactions)."""
+        errors = []
+        device = self.image.in_device(addr)
+        if self.fetch:
+            if (ident >> 2) != 0 or beats != 8 or size != 3 or lock or addr & 0x3F:
+                errors.append("fetch must be ID {00,id}, LEN 7, SIZE 3, line aligned")
+            if prot != 0b100:
+                errors.append(f"fetch ARPROT {prot:03b}")
+        else:
+            atomic = ident == 0b1000
+            if channel == "AR" and not atomic and ident > 7:
+                errors.append(f"load ARID {ident:#x}")
+            if channel == "AW" and ident not in (0, 0b1000):
+                errors.append(f"AWID {ident:#x}")
+            if lock and not atomic:
+                errors.append("exclusive access outside ID 1000")
+            if atomic and (beats != 1 or size not in (2, 3)):
+                errors.append("atomic must be one beat of 4 or 8 bytes")
+            if prot != 0:
+                errors.append(f"data {channel}PROT {prot:03b}")
+            if addr & ((1 << size) - 1):
+                errors.append(f"address {addr:#x} not aligned to size {size}")
+        expected_cache = 0b0000 if device else 0b0011
+        if cache != expected_cache:
+            errors.append(f"{channel}CACHE {cache:04b}, expected {expected_cache:04b}")
+        if qos != 0:
+            errors.append(f"{channel}QOS {qos}")
+        for error in errors:
+            self.protocol_errors.append(f"{self.prefix} {channel} {addr:#x}: {error}")
+
+    def _drive_ar(self):
+        ready = int(self.outstanding_reads < self.max_outstanding and self._go())
+        if ready != self._ar_ready:
+            self.arready.value = ready
+            self._ar_ready = ready
+
+    def _sample_r(self):
+        if self._r_valid and self.rready.value:
+            read = self.current_read
+            read.data.pop(0)
+            self._r_valid = 0
+            if not read.data:
+                self.current_read = None
+
+    def _pick_read(self):
+        for index, read in enumerate(self.reads):
+            if read.ready_cycle > self.cycle:
+                if not self.reorder:
+                    return None
+                continue
+            if any(older.arid == read.arid for older in list(self.reads)[:index]):
+                continue
+            del self.reads[index]
+            return read
+        return None
+
+    def _drive_r(self):
+        if self._r_valid:
+            return
+        if self.current_read is None:
+            self.current_read = self._pick_read()
+        read = self.current_read
+        if read is None or not self._go():
+            if self._r_signal:
+                self.r["rvalid"].value = 0
+                self._r_signal = 0
+            return
+        self.r["rid"].value = read.arid
+        self.r["rdata"].value = read.data[0]
+        self.r["rresp"].value = int(read.resp)
+        self.r["rlast"].value = int(len(read.data) == 1)
+        self.r["rvalid"].value = 1
+        self._r_valid = self._r_signal = 1
+
+    # Write address, data and response
+
+    def _sample_aw(self):
+        if not (self._aw_ready and self.aw["awvalid"].value):
+            return
+        aw = self.aw
+        write = _Write(int(aw["awid"].value), int(aw["awaddr"].value),
+                       int(aw["awlen"].value) + 1, int(aw["awsize"].value),
+                       int(aw["awburst"].value), bool(aw["awlock"].value), self.cycle)
+        if write.burst != AxiBurstType.INCR:
+            self.protocol_errors.append(f"{self.prefix}: AW burst type {write.burst}")
+        self._check_attributes("AW", write.awid, write.addr, write.beats, write.size, write.lock,
+                               int(aw["awcache"].value), int(aw["awprot"].value),
+                               int(aw["awqos"].value))
+        if (write.addr & 0xFFF) + write.beats * (1 << write.size) > 0x1000:
+            self.protocol_errors.append(f"{self.prefix}: AW burst at {write.addr:#x} crosses 4 KiB")
+        self.writes.append(write)
+        if self.outstanding_writes > self.max_outstanding:
+            self.protocol_errors.append(f"{self.prefix}: {self.outstanding_writes} writes outstanding")
+        self.peak_writes = max(self.peak_writes, self.outstanding_writes)
+
+    def _sample_w(self):
+        if not (self._w_ready and self.w["wvalid"].value):
+            return
+        self.w_beats.append((int(self.w["wdata"].value), int(self.w["wstrb"].value),
+                             bool(self.w["wlast"].value), self.cycle))
+
+    def _complete_writes(self):
+        while self.writes and len(self.w_beats) >= self.writes[0].beats:
+            write = self.writes.popleft()
+            beats = [self.w_beats.popleft() for _ in range(write.beats)]
+            if not beats[-1][2] or any(beat[2] for beat in beats[:-1]):
+                self.protocol_errors.append(f"{self.prefix}: WLAST wrong for burst at {write.addr:#x}")
+            write.data = [(data, strb) for data, strb, _, _ in beats]
+            write.ready_cycle = max(write.accept_cycle + self.latency, beats[-1][3] + 1)
+            self.b_queue.append(write)
+
+    def _drive_aw_w(self):
+        aw_ready = int(self.outstanding_writes < self.max_outstanding and self._go())
+        if aw_ready != self._aw_ready:
+            self.awready.value = aw_ready
+            self._aw_ready = aw_ready
+        w_ready = int(len(self.w_beats) < 16 * 8 and self._go())
+        if w_ready != self._w_ready:
+            self.wready.value = w_ready
+            self._w_ready = w_ready
+
+    def _sample_b(self):
+        if self._b_valid and self.bready.value:
+            self.b_queue.popleft()
+            self._b_valid = 0
+
+    def _drive_b(self):
+        if self._b_valid:
+            return
+        head = self.b_queue[0] if self.b_queue else None
+        if head is None or head.ready_cycle > self.cycle or not self._go():
+            if self._b_signal:
+                self.b["bvalid"].value = 0
+                self._b_signal = 0
+            return
+        addresses = beat_addresses(head.addr, head.beats, head.size, head.burst)
+        head.resp = self.image.write_burst(self.prefix, head.awid, addresses, head.size,
+                                           head.data, head.lock)
+        self.b["bid"].value = head.awid
+        self.b["bresp"].value = int(head.resp)
+        self.b["bvalid"].value = 1
+        self._b_valid = self._b_signal = 1

@@ -1,0 +1,79 @@
+# =============================================================================
+# conftest.py
+# One top-level build and parallel simulation runs
+# =============================================================================
+
+import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+for path in (str(REPO), str(HERE)):
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+import top_build  # noqa: E402
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "sim(job): cocotb job run on the top level")
+
+
+class SimPool:
+    """Builds the top level once, then runs every selected job in parallel."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.futures = {}
+        self.lock = threading.Lock()
+        self.build_error = None
+        self.executor = ThreadPoolExecutor(max_workers=top_build.workers())
+        log = top_build.BUILD_DIR / "build.log"
+        top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
+        try:
+            top_build.build(log_file=log)
+        except Exception as error:
+            self.build_error = f"top-level build failed: {error}\n{top_build.tail(log)}"
+            return
+        for job in jobs:
+            self.submit(job)
+
+    def submit(self, job):
+        with self.lock:
+            if job.name not in self.futures:
+                self.futures[job.name] = self.executor.submit(top_build.run, job)
+            return self.futures[job.name]
+
+    def result(self, job):
+        if self.build_error:
+            pytest.fail(self.build_error, pytrace=False)
+        return self.submit(job).result()
+
+    def close(self):
+        self.executor.shutdown(wait=True, cancel_futures=True)
+
+
+@pytest.fixture(scope="session")
+def sim_pool(request):
+    jobs = []
+    for item in request.session.items:
+        marker = item.get_closest_marker("sim")
+        if marker is not None:
+            jobs.append(marker.args[0])
+    pool = SimPool(jobs)
+    yield pool
+    pool.close()
+
+
+@pytest.fixture
+def sim(sim_pool):
+    def check(job):
+        result = sim_pool.result(job)
+        if not result.passed:
+            pytest.fail(f"{job.name}: {result.message}\nlog {result.log}\n"
+                        f"{top_build.tail(result.log)}", pytrace=False)
+    return check

@@ -1,0 +1,188 @@
+# =============================================================================
+# top_build.py
+# Verilator build and simulation runs of the top level
+# =============================================================================
+
+import os
+import shlex
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass, field
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+TOP = "kun_dcls_top"
+BUILD_DIR = REPO / "build" / "top"
+SIM_DIR = BUILD_DIR / "sim"
+RUN_DIR = BUILD_DIR / "runs"
+WHOLE_LIST = REPO / "rtl" / "kun_dcls.f"
+
+# Verilator settings: assertions on, X and uninitialized state randomized at
+# run time from the seed
+BUILD_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+]
+
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+
+
+def _parse_list(path, sources, includes, defines, seen):
+    path = Path(path)
+    if path in seen:
+        return
+    seen.add(path)
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        tokens = shlex.split(line)
+        index = 0
+        while index < len(tokens):
+            token = tokens[index]
+            if token in ("-f", "-F"):
+                _parse_list(REPO / tokens[index + 1], sources, includes, defines, seen)
+                index += 2
+                continue
+            if token.startswith("+incdir+"):
+                includes.extend(REPO / item for item in token[8:].split("+") if item)
+            elif token.startswith("+define+"):
+                for item in token[8:].split("+"):
+                    if item:
+                        name, _, value = item.partition("=")
+                        defines[name] = value or 1
+            else:
+                source = REPO / token
+                if source not in sources:
+                    sources.append(source)
+            index += 1
+
+
+def file_lists():
+    """The whole-design list, or else every unit list with the library first."""
+    if WHOLE_LIST.exists():
+        return [WHOLE_LIST]
+    lists = sorted(REPO.glob("rtl/*/*.f"))
+    library = [path for path in lists if path.parent.name == "lib"]
+    return library + [path for path in lists if path.parent.name != "lib"]
+
+
+def design_sources():
+    sources, includes, defines, seen = [], [REPO / "rtl" / "lib"], {}, set()
+    for path in file_lists():
+        _parse_list(path, sources, includes, defines, seen)
+    if not any(source.stem == TOP for source in sources):
+        raise RuntimeError(f"{TOP} is in none of the file lists {[str(p) for p in file_lists()]}")
+    missing = [str(source) for source in sources if not source.exists()]
+    if missing:
+        raise RuntimeError(f"files in the lists do not exist: {missing}")
+    return sources, includes, defines
+
+
+def build(log_file=None):
+    sources, includes, defines = design_sources()
+    SIM_DIR.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=includes,
+        defines=defines,
+        hdl_toplevel=TOP,
+        build_args=BUILD_ARGS,
+        build_dir=SIM_DIR,
+        timescale=("1ns", "1ps"),
+        log_file=log_file,
+    )
+    return SIM_DIR
+
+
+# -----------------------------------------------------------------------------
+# Simulation runs
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Job:
+    module: str
+    testcase: str
+    seed: int = 1
+    env: dict = field(default_factory=dict)
+
+    @property
+    def name(self):
+        suffix = "".join(f"-{key.lower()}_{value}" for key, value in sorted(self.env.items()))
+        return f"{self.module}.{self.testcase}{suffix}-s{self.seed}"
+
+
+@dataclass
+class Result:
+    job: Job
+    passed: bool
+    message: str
+    log: Path
+
+
+def run(job):
+    """Runs one cocotb test on the built model and reads its result file."""
+    directory = RUN_DIR / job.name
+    directory.mkdir(parents=True, exist_ok=True)
+    results = directory / "results.xml"
+    log = directory / "sim.log"
+    if results.exists():
+        results.unlink()
+    env = {key: str(value) for key, value in job.env.items()}
+    env["KUN_RUN_DIR"] = str(directory)
+    runner = get_runner("verilator")
+    try:
+        runner.test(
+            test_module=job.module,
+            hdl_toplevel=TOP,
+            testcase=job.testcase,
+            seed=job.seed,
+            build_dir=SIM_DIR,
+            test_dir=directory,
+            results_xml=str(results),
+            extra_env=env,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"],
+            timescale=("1ns", "1ps"),
+            log_file=log,
+        )
+    except Exception as error:
+        if not results.exists():
+            return Result(job, False, f"simulation did not finish: {error}", log)
+    return _read_results(job, results, log)
+
+
+def _read_results(job, results, log):
+    if not results.exists():
+        return Result(job, False, "no result file", log)
+    tree = ElementTree.parse(results)
+    cases = list(tree.iter("testcase"))
+    if not cases:
+        return Result(job, False, "no test case ran", log)
+    messages = []
+    for case in cases:
+        for kind in ("failure", "error", "skipped"):
+            for node in case.iter(kind):
+                messages.append(f"{case.get('name')} {kind}: {node.get('message', '')}")
+    return Result(job, not messages, "; ".join(messages), log)
+
+
+def tail(path, lines=40):
+    try:
+        text = Path(path).read_text(errors="replace").splitlines()
+    except OSError:
+        return ""
+    return "\n".join(text[-lines:])
+
+
+def workers():
+    return max(1, min(8, os.cpu_count() or 1))
