@@ -43,24 +43,43 @@ def build(name, toplevel, sources, parameters=None, defines=None):
 
 
 def run(
-    runner, name, toplevel, test_module, testcase=None, plusargs=(), log_name=None, extra_env=None
+    runner,
+    name,
+    toplevel,
+    test_module,
+    testcase=None,
+    plusargs=(),
+    log_name=None,
+    extra_env=None,
+    expect_errors=False,
 ):
-    """Run cocotb tests on a built configuration and return the results."""
+    """Run cocotb tests on a built configuration and return the results.
+
+    With expect_errors set, a simulator exit status raised only by $error
+    reports is accepted, and the caller must check the log for them.
+    """
     build_dir = BUILD / name
     log_file = build_dir / (log_name or "sim.log")
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        testcase=testcase,
-        seed=SEED,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}", *plusargs],
-        results_xml=str(build_dir / f"{log_file.stem}.xml"),
-        log_file=log_file,
-        extra_env=extra_env or {},
-    )
-    return get_results(Path(results)), log_file
+    results_xml = build_dir / f"{log_file.stem}.xml"
+    results_xml.unlink(missing_ok=True)
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=SEED,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}", *plusargs],
+            results_xml=str(results_xml),
+            log_file=log_file,
+            extra_env=extra_env or {},
+        )
+    except RuntimeError:
+        if not expect_errors:
+            raise
+    # A missing results file means the simulation did not finish
+    return get_results(results_xml), log_file
 
 
 def build_and_check(
