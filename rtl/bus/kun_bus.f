@@ -1,0 +1,8 @@
+rtl/bus/kun_bus_dev_match.sv
+rtl/bus/kun_bus_lane_extract.sv
+rtl/bus/kun_bus_fetch.sv
+rtl/bus/kun_bus_atomic.sv
+rtl/bus/kun_bus_split.sv
+rtl/bus/kun_bus_wtable.sv
+rtl/bus/kun_bus_data.sv
+rtl/bus/kun_bus.sv

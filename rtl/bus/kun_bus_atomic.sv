@@ -1,0 +1,417 @@
+// =============================================================================
+// kun_bus_atomic.sv
+// Atomic and checked-access engine for one set
+// =============================================================================
+
+module kun_bus_atomic
+  import kun_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic         [NUM_DEV_RANGES-1:0]              dev_enable_i,
+    input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
+    input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
+    input  logic                                           req_valid_i,
+    output logic                                           req_ready_o,
+    input  kun_chk_req_t                                   req_i,
+    input  logic         [     DATA_ID_W-1:0]              req_id_i,
+    output kun_chk_rsp_t                                   rsp_o,
+    output logic         [     DATA_ID_W-1:0]              rsp_id_o,
+    output logic                                           busy_o,
+    output logic                                           write_busy_o,
+    output logic                                           ar_valid_o,
+    input  logic                                           ar_ready_i,
+    output logic         [       PADDR_W-1:0]              ar_addr_o,
+    output kun_size_e                                      ar_size_o,
+    output logic                                           ar_lock_o,
+    output logic                                           ar_device_o,
+    input  logic                                           r_valid_i,
+    input  logic         [    AXI_DATA_W-1:0]              r_data_i,
+    input  logic         [               1:0]              r_resp_i,
+    output logic                                           aw_valid_o,
+    input  logic                                           aw_ready_i,
+    output logic         [       PADDR_W-1:0]              aw_addr_o,
+    output kun_size_e                                      aw_size_o,
+    output logic                                           aw_lock_o,
+    output logic                                           aw_device_o,
+    output logic                                           w_valid_o,
+    input  logic                                           w_ready_i,
+    output logic         [    AXI_DATA_W-1:0]              w_data_o,
+    output logic         [    AXI_STRB_W-1:0]              w_strb_o,
+    input  logic                                           b_valid_i,
+    input  logic         [               1:0]              b_resp_i,
+    input  logic                                           snoop_valid_i,
+    // Stores are matched by 8-byte word, so the byte offset is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [       PADDR_W-1:0]              snoop_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [               2:0]              snoop_beats_m1_i
+);
+
+  `include "kun_assert.svh"
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+
+  typedef enum logic [3:0] {
+    ST_IDLE   = 4'd0,
+    ST_DECODE = 4'd1,
+    ST_READ   = 4'd2,
+    ST_RWAIT  = 4'd3,
+    ST_ALU    = 4'd4,
+    ST_SELECT = 4'd5,
+    ST_WRITE  = 4'd6,
+    ST_WDATA  = 4'd7,
+    ST_BWAIT  = 4'd8,
+    ST_DONE   = 4'd9
+  } state_e;
+
+  state_e                        state_q;
+  state_e                        state_d;
+
+  // Request
+  kun_chk_req_t                  req_q;
+  logic         [ DATA_ID_W-1:0] id_q;
+  logic                          device_q;
+  logic                          device_hit;
+  logic                          word;
+
+  // Exclusive status of the current write
+  logic                          excl_q;
+  logic                          excl_d;
+
+  // Operands and results
+  logic         [      XLEN-1:0] old_q;
+  logic         [      XLEN-1:0] old_d;
+  logic         [      XLEN-1:0] read_value;
+  logic         [      XLEN-1:0] sum_q;
+  logic                          less_q;
+  logic                          less;
+  logic         [      XLEN-1:0] new_value;
+  logic         [AXI_DATA_W-1:0] wdata_q;
+  logic         [AXI_DATA_W-1:0] wdata_d;
+  logic         [      XLEN-1:0] result_q;
+  logic         [      XLEN-1:0] result_d;
+  logic                          err_q;
+  logic                          err_d;
+  logic                          wrote_q;
+  logic                          wrote_d;
+
+  // Local reservation
+  logic                          resv_valid_q;
+  logic                          resv_valid_d;
+  logic         [   PADDR_W-1:0] resv_addr_q;
+  kun_size_e                     resv_size_q;
+  logic                          resv_monitor_q;
+  logic                          resv_set;
+  logic                          resv_hit;
+  logic                          snoop_hit;
+  logic         [           3:0] snoop_first;
+  logic         [           3:0] snoop_last;
+  logic         [           3:0] resv_word;
+
+  // ---------------------------------------------------------------------------
+  // Request and device lookup
+  // ---------------------------------------------------------------------------
+
+  assign req_ready_o = (state_q == ST_IDLE);
+  assign busy_o = (state_q != ST_IDLE);
+  assign write_busy_o = (state_q == ST_WRITE) || (state_q == ST_WDATA) || (state_q == ST_BWAIT);
+  assign word = (req_q.size != SIZE_D);
+
+  kun_bus_dev_match u_dev_match (
+      .enable_i(dev_enable_i),
+      .base_i  (dev_base_i),
+      .limit_i (dev_limit_i),
+      .addr_i  (req_q.addr),
+      .hit_o   (device_hit)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i && req_ready_o) begin
+      req_q <= req_i;
+      id_q  <= req_id_i;
+    end
+    if (state_q == ST_DECODE) begin
+      device_q <= device_hit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservation
+  // ---------------------------------------------------------------------------
+
+  assign resv_hit = resv_valid_q && (resv_addr_q == req_q.addr) && (resv_size_q == req_q.size);
+
+  // Write bursts stay inside one 64-byte block, so a store hits the
+  // reservation when the block matches and the word lies in the burst.
+  assign resv_word = {1'b0, resv_addr_q[5:3]};
+  assign snoop_first = {1'b0, snoop_addr_i[5:3]};
+  assign snoop_last = snoop_first + {1'b0, snoop_beats_m1_i};
+  assign snoop_hit = snoop_valid_i && (snoop_addr_i[PADDR_W-1:6] == resv_addr_q[PADDR_W-1:6]) &&
+      (resv_word >= snoop_first) && (resv_word <= snoop_last);
+
+  assign resv_set = (state_q == ST_RWAIT) && r_valid_i && (req_q.op == CHK_LR) && !r_resp_i[1];
+
+  always_comb begin
+    resv_valid_d = resv_valid_q;
+    if (snoop_hit) begin
+      resv_valid_d = 1'b0;
+    end
+    if ((state_q == ST_DECODE) && (req_q.op == CHK_SC)) begin
+      resv_valid_d = 1'b0;
+    end
+    if (resv_set) begin
+      resv_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q <= 1'b0;
+    end else begin
+      resv_valid_q <= resv_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resv_set) begin
+      resv_addr_q    <= req_q.addr;
+      resv_size_q    <= req_q.size;
+      resv_monitor_q <= (r_resp_i == RESP_EXOKAY);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ALU
+  // ---------------------------------------------------------------------------
+
+  kun_bus_lane_extract u_extract (
+      .data_i  (r_data_i),
+      .offset_i(req_q.addr[2:0]),
+      .size_i  (req_q.size),
+      .data_o  (read_value)
+  );
+
+  // Word operations compare the low 32 bits, sign-extended for MIN and MAX
+  always_comb begin
+    logic signed [XLEN:0] a_ext;
+    logic signed [XLEN:0] b_ext;
+    logic                 signed_op;
+    signed_op = (req_q.amo == AMO_MIN) || (req_q.amo == AMO_MAX);
+    if (word) begin
+      a_ext = {{(XLEN - 31) {signed_op & old_q[31]}}, old_q[31:0]};
+      b_ext = {{(XLEN - 31) {signed_op & req_q.data[31]}}, req_q.data[31:0]};
+    end else begin
+      a_ext = {signed_op & old_q[XLEN-1], old_q};
+      b_ext = {signed_op & req_q.data[XLEN-1], req_q.data};
+    end
+    less = a_ext < b_ext;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_ALU) begin
+      sum_q  <= old_q + req_q.data;
+      less_q <= less;
+    end
+  end
+
+  always_comb begin
+    unique case (req_q.amo)
+      AMO_SWAP: new_value = req_q.data;
+      AMO_ADD: new_value = sum_q;
+      AMO_XOR: new_value = old_q ^ req_q.data;
+      AMO_AND: new_value = old_q & req_q.data;
+      AMO_OR: new_value = old_q | req_q.data;
+      AMO_MIN, AMO_MINU: new_value = less_q ? old_q : req_q.data;
+      AMO_MAX, AMO_MAXU: new_value = less_q ? req_q.data : old_q;
+      default: new_value = req_q.data;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  // A word write carries its value in both halves of the bus, so the strobe
+  // alone picks the lanes and no shifter is needed.
+  always_comb begin
+    state_d  = state_q;
+    excl_d   = excl_q;
+    old_d    = old_q;
+    wdata_d  = wdata_q;
+    result_d = result_q;
+    err_d    = err_q;
+    wrote_d  = wrote_q;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (req_valid_i) begin
+          err_d   = 1'b0;
+          wrote_d = 1'b0;
+          state_d = ST_DECODE;
+        end
+      end
+
+      ST_DECODE: begin
+        if (req_q.op == CHK_SC) begin
+          excl_d  = resv_monitor_q;
+          wdata_d = word ? {2{req_q.data[31:0]}} : req_q.data;
+          if (resv_hit) begin
+            state_d = ST_WRITE;
+          end else begin
+            result_d = XLEN'(1);
+            state_d  = ST_DONE;
+          end
+        end else begin
+          state_d = ST_READ;
+        end
+      end
+
+      ST_READ: begin
+        if (ar_ready_i) begin
+          state_d = ST_RWAIT;
+        end
+      end
+
+      ST_RWAIT: begin
+        if (r_valid_i) begin
+          old_d    = read_value;
+          result_d = read_value;
+          excl_d   = (r_resp_i == RESP_EXOKAY);
+          if (r_resp_i[1]) begin
+            err_d   = 1'b1;
+            state_d = ST_DONE;
+          end else if (req_q.op == CHK_AMO) begin
+            state_d = ST_ALU;
+          end else begin
+            state_d = ST_DONE;
+          end
+        end
+      end
+
+      ST_ALU: begin
+        state_d = ST_SELECT;
+      end
+
+      ST_SELECT: begin
+        wdata_d = word ? {2{new_value[31:0]}} : new_value;
+        state_d = ST_WRITE;
+      end
+
+      ST_WRITE: begin
+        if (aw_ready_i) begin
+          state_d = ST_WDATA;
+        end
+      end
+
+      ST_WDATA: begin
+        if (w_ready_i) begin
+          state_d = ST_BWAIT;
+        end
+      end
+
+      ST_BWAIT: begin
+        if (b_valid_i) begin
+          if (b_resp_i[1]) begin
+            err_d   = 1'b1;
+            state_d = ST_DONE;
+          end else if (excl_q && (b_resp_i == RESP_OKAY)) begin
+            // Exclusive write refused: an AMO starts again from the read,
+            // an SC fails.
+            if (req_q.op == CHK_AMO) begin
+              state_d = ST_READ;
+            end else begin
+              result_d = XLEN'(1);
+              state_d  = ST_DONE;
+            end
+          end else begin
+            wrote_d = 1'b1;
+            if (req_q.op == CHK_SC) begin
+              result_d = '0;
+            end
+            state_d = ST_DONE;
+          end
+        end
+      end
+
+      ST_DONE: begin
+        state_d = ST_IDLE;
+      end
+
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    excl_q   <= excl_d;
+    old_q    <= old_d;
+    wdata_q  <= wdata_d;
+    result_q <= result_d;
+    err_q    <= err_d;
+    wrote_q  <= wrote_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bus requests and response
+  // ---------------------------------------------------------------------------
+
+  // Checked device loads are plain reads, every other read is exclusive
+  assign ar_valid_o  = (state_q == ST_READ);
+  assign ar_addr_o   = req_q.addr;
+  assign ar_size_o   = req_q.size;
+  assign ar_lock_o   = (req_q.op != CHK_DEV_LOAD);
+  assign ar_device_o = device_q;
+
+  assign aw_valid_o  = (state_q == ST_WRITE);
+  assign aw_addr_o   = req_q.addr;
+  assign aw_size_o   = req_q.size;
+  assign aw_lock_o   = excl_q;
+  assign aw_device_o = device_q;
+
+  assign w_valid_o   = (state_q == ST_WDATA);
+  assign w_data_o    = wdata_q;
+  assign w_strb_o    = size_strb(req_q.addr[2:0], req_q.size);
+
+  always_comb begin
+    rsp_o       = '0;
+    rsp_o.valid = (state_q == ST_DONE);
+    rsp_o.data  = result_q;
+    rsp_o.err   = err_q;
+    rsp_o.wrote = wrote_q;
+  end
+
+  assign rsp_id_o = id_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT(no_read_data_unasked, r_valid_i |-> (state_q == ST_RWAIT), clk_i, rst_ni)
+
+  `KUN_ASSERT(no_write_response_unasked, b_valid_i |-> (state_q == ST_BWAIT), clk_i, rst_ni)
+
+  `KUN_ASSERT(sc_never_reads, (busy_o && (req_q.op == CHK_SC)) |-> (state_q != ST_READ), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(dev_load_never_writes, (busy_o && (req_q.op == CHK_DEV_LOAD)) |-> !write_busy_o,
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
+
+  `KUN_COVER(
+      amo_retried,
+      (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) && (req_q.op == CHK_AMO),
+      clk_i, rst_ni)
+
+endmodule
