@@ -1,0 +1,451 @@
+..
+   ============================================================================
+   units.rst
+   Unit descriptions: jobs, port groups, pipelines, state
+   ============================================================================
+
+=====================
+Kununurra-DCLS Units
+=====================
+
+Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset). The checking
+units (compare, policy, signature, shadow, checkpoint and store buffer) take the
+gated clock, and ingress and io take both clocks, so their split-mode paths run
+while the checking clock is stopped. Port groups are given by name. Types are
+the package's.
+
+1 Ingress
+=========
+
+Ingress captures both cores' ports, formats retirement records (``kun_rec_t``),
+maps a CSR address to its shadow index and marks device stores, and routes
+requests by mode. In split mode each core's fetch and data requests pass to its
+bus set. In lockstep it splits the leading core's data requests into stores,
+normal loads and checked accesses, feeds the compare unit, and delays every
+response, ready and interrupt toward the trailing core by the skew.
+
+.. list-table:: Ingress ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Cores
+     - ``core_retire_i``, ``core_dreq_*``, ``core_drsp_o``, ``core_freq_*``,
+       ``core_frsp_o``, ``core_irq_o``
+     - Top-level core ports
+   * - Split data and fetch
+     - ``split_dreq_*``, ``split_drsp_i``, ``fetch_*``, ``fetch_rsp_i``
+     - bus
+   * - Lockstep stores and loads
+     - ``st_*``, ``st_device_o``, ``ld_*``, ``ld_rsp_i``
+     - store buffer
+   * - Checked accesses
+     - ``chk_*``, ``chk_device_o``, ``chk_rsp_i``, ``chk_rsp_ready_o``
+     - io
+   * - Compare feeds
+     - ``cmp_lead_*``, ``cmp_trail_*``
+     - compare
+   * - Records
+     - ``lead_rec_o``, ``trail_rec_o``
+     - policy, signature
+   * - Interrupts
+     - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_i``
+     - synchronizer, control, io
+   * - Control
+     - ``cfg_i``, ``mode_i``, ``skew_i``, ``flush_i``
+     - control, sequencer
+
+The records are registered once at capture. The device-range check on a
+store's record address takes one stage, ahead of the policy. The delay lines
+are shift registers of depth 4 tapped at the skew.
+
+2 Compare
+=========
+
+Compare checks the trailing core's requests against the leading core's requests
+of skew cycles earlier, field by field, and reports the first differing field.
+It counts compared stores per epoch (``store_seq_o``) so that the checkpoint
+unit knows when every store of an epoch has been compared, and signals
+``drain_ok_o`` when the trailing copy of a pending drain point has compared
+equal. The self-test presents fixed equal and unequal pairs to the comparator
+between live requests.
+
+.. list-table:: Compare ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Requests
+     - ``lead_dreq_*``, ``trail_dreq_*``, ``lead_freq_*``, ``trail_freq_*``
+     - ingress
+   * - Store and drain status
+     - ``store_seq_o``, ``drain_ok_o``
+     - checkpoint, io
+   * - Self-test
+     - ``selftest_start_i``, ``selftest_busy_o``, ``selftest_fail_o``
+     - control
+   * - Rollback
+     - ``flush_i``, ``count_load_i``, ``target_i``
+     - sequencer, checkpoint
+   * - Error
+     - ``err_o``
+     - control, sequencer
+
+The comparison is one stage. State is the store sequence count and the
+self-test counter.
+
+3 Signature
+===========
+
+Signature keeps one CRC-64 per core for the open epoch and folds up to two
+records per cycle. Each engine closes its epoch when its own core's retirement
+count reaches the boundary count, which can fall between the two lanes of a
+cycle. The closed CRCs are compared in epoch order, and a trailing CRC that
+arrives more than CRC_WATCHDOG cycles after the leading one is a mismatch.
+
+.. list-table:: Signature ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Records
+     - ``lead_rec_i``, ``trail_rec_i``
+     - ingress
+   * - Boundaries
+     - ``boundary_i``
+     - policy
+   * - Counts and result
+     - ``lead_count_o``, ``trail_count_o``, ``result_o``
+     - checkpoint
+   * - Rollback
+     - ``flush_i``, ``count_load_i``, ``target_i``
+     - sequencer, checkpoint
+   * - Error
+     - ``err_o``
+     - control, sequencer
+
+The pipeline has two stages: the whole fold of two records in the first and
+the state loop in the second. State is the two CRC registers, the two
+retirement counts, a queue of pending boundary counts and a queue of leading
+CRCs awaiting their trailing partners.
+
+4 Shadow
+========
+
+The shadow holds 95 entries (31 integer, 32 FP, 32 listed CSRs) as (72,64)
+code words and the PC. It writes the leading core's records through two write
+ports, detects the first write of each entry in its epoch and sends the old
+code word to the undo bank of its lane. Lane 1's old value bypasses a same-cycle
+lane 0 write to the same entry and forwards from writes still in the pipeline.
+
+.. list-table:: Shadow ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Records
+     - ``rec_i``, ``rec_epoch_i``
+     - policy
+   * - Undo writes
+     - ``undo_wr_o``
+     - checkpoint
+   * - Restore
+     - ``rd_idx_i``, ``rd_code_o``, ``wr_i``
+     - checkpoint
+   * - Entry state
+     - ``init_i``, ``entry_pc_i``, ``pc_o``
+     - sequencer, control
+   * - Error
+     - ``err_o``
+     - control, sequencer
+
+The old-value read is a registered 95-to-1 selection followed by the undo
+write. State is the entry array, the PC, the per-epoch dirty bits needed for
+first-write detection, the poison bits and the scrub pointer.
+
+5 Checkpoint
+============
+
+Checkpoint holds eight slots in an in-order buffer with start PC, start counts,
+dirty and lane vectors and state, and the undo RAMs with their power states.
+It verifies epochs in order from the signature verdicts and store counts,
+commits them, broadcasts each verified epoch and reports the rollback target.
+On restore it selects each entry's source and walks the entries two per cycle.
+
+.. list-table:: Checkpoint ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Boundaries and undo
+     - ``boundary_i``, ``undo_wr_i``, ``wake_warn_i``, ``slot_ready_o``,
+       ``used_o``
+     - policy, shadow
+   * - Verification
+     - ``sig_result_i``, ``store_seq_i``, ``verified_o``,
+       ``all_verified_o``
+     - signature, compare, store buffer, io
+   * - Rollback
+     - ``freeze_i``, ``wake_all_i``, ``target_o``, ``restore_start_i``,
+       ``restore_done_o``
+     - sequencer
+   * - Restore walk
+     - ``shadow_rd_idx_o``, ``shadow_rd_code_i``, ``rest_wr_o``
+     - shadow, sequencer
+   * - Power
+     - ``bank_pwr_o``
+     - control
+   * - Error
+     - ``err_o``
+     - control, sequencer
+
+Source selection takes two cycles and the walk runs through the (72,64)
+decoder in a pipeline of up to four stages. State is the slot array, the bank
+power state machines, the wake queue and the walk pointer.
+
+6 Store Buffer
+==============
+
+The store buffer queues the leading core's stores, tags each with its epoch,
+forwards youngest bytes to loads, drains verified stores to the bus in order
+with bursts, and squashes unverified entries on rollback. It also tells a
+drain point when the older stores it must follow have drained.
+
+.. list-table:: Store buffer ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Stores and loads
+     - ``st_*``, ``st_device_i``, ``ld_*``, ``ld_rsp_o``
+     - ingress
+   * - Bus reads
+     - ``bus_ld_*``, ``bus_ld_rsp_i``
+     - bus
+   * - Bus writes
+     - ``wr_burst_*``, ``wr_beat_*``, ``wr_done_i``
+     - bus
+   * - Epochs
+     - ``boundary_i``, ``verified_i``, ``target_i``
+     - policy, checkpoint
+   * - Drain-point waits
+     - ``wait_i``, ``wait_clear_o``
+     - io
+   * - Rollback
+     - ``squash_i``, ``flush_i``, ``count_load_i``
+     - sequencer
+   * - Status
+     - ``used_o``, ``empty_o``, ``err_o``
+     - policy, sequencer, control
+
+The load lookup has three stages (address compare, youngest select, byte
+select with decode). State is the 64-entry array (address code word, byte
+lanes with (13,8) codes and triplicated strobes, epoch tag, verified bit,
+device bit), head, drain and tail pointers, and the per-load snapshots.
+
+7 Policy
+========
+
+Policy places boundaries on the leading core's stream from the instruction,
+store, device, interrupt, post-rollback, close and mode triggers, and sets the
+distance D from the rollback history and the buffer utilization. It tags each
+record with its epoch for the shadow and raises the wake warning ahead of a
+boundary.
+
+.. list-table:: Policy ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Records
+     - ``rec_i``, ``rec_o``, ``rec_epoch_o``
+     - ingress, shadow, io
+   * - Boundaries
+     - ``boundary_o``, ``slot_ready_i``, ``wake_warn_o``
+     - signature, checkpoint, store buffer
+   * - Utilization
+     - ``cb_used_i``, ``sb_used_i``
+     - checkpoint, store buffer
+   * - Drain points
+     - ``close_req_i``, ``close_ack_o``
+     - io
+   * - Sequencer
+     - ``stop_i``, ``resumed_i``, ``target_i``
+     - sequencer, checkpoint
+
+The decision takes ``POLICY_LAT`` (2) cycles from a record at the input. State
+is the instruction and store counts of the open epoch, the oldest store's age,
+the count of checkpoints since the last rollback and the current epoch.
+
+8 IO
+====
+
+The io unit handles drain points (device loads, atomics, fences and any
+request to a device range). It requests the epoch close, waits for older
+epochs and older stores, waits for the compare verdict, issues the access or
+answers it from the replay buffer, and closes the epoch after the access. It
+also delivers interrupts to the leading core and holds them while a replayed
+access is pending after a resume.
+
+.. list-table:: IO ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Requests
+     - ``req_*``, ``req_device_i``, ``rsp_o``, ``rsp_ready_i``
+     - ingress
+   * - Epochs
+     - ``rec_i``, ``close_req_o``, ``close_ack_i``, ``all_verified_i``,
+       ``verified_i``
+     - policy, checkpoint
+   * - Stores and compare
+     - ``sb_wait_o``, ``sb_wait_clear_i``, ``drain_ok_i``
+     - store buffer, compare
+   * - Bus
+     - ``chk_*``, ``chk_rsp_i``
+     - bus
+   * - Rollback
+     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``
+     - sequencer
+   * - Interrupts
+     - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_o``
+     - synchronizer, control, ingress
+   * - Error
+     - ``err_o``
+     - control, sequencer
+
+State is the drain-point state machine (one access at a time, as the ordering
+rules allow no more), the replay buffer entry with its epoch, and the interrupt
+hold flag.
+
+9 Rollback Sequencer
+====================
+
+The sequencer runs start-up, lockstep entry and exit, rollback, retry counting
+and escalation, and drives both restore ports. It owns the current mode and
+skew and enforces ACK_TIMEOUT.
+
+.. list-table:: Rollback sequencer ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Configuration and mode
+     - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``
+     - control, every unit
+   * - Cores
+     - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``
+     - top-level restore ports
+   * - Quiesce status
+     - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
+       ``all_verified_i``, ``io_idle_i``
+     - bus, store buffer, checkpoint, io
+   * - Restore
+     - ``target_i``, ``shadow_pc_i``, ``rest_wr_i``, ``restore_start_o``,
+       ``restore_done_i``, ``shadow_init_o``, ``count_load_o``
+     - checkpoint, shadow
+   * - Controls
+     - ``freeze_o``, ``squash_o``, ``flush_o``, ``quiesce_o``,
+       ``policy_stop_o``, ``resumed_o``, ``wake_all_o``
+     - checking units
+   * - Errors
+     - ``err_i``, ``escalate_o``, ``err_o``
+     - every unit, control
+
+State is the sequence state machine, the retry counter, the acknowledge timer,
+the skew delay of the trailing core's halt and the cycle count used for mcycle.
+
+10 Bus
+======
+
+The bus unit holds both AXI sets. Its fetch masters issue line reads and return
+beats by identifier, answering a lockstep fetch to a device range with error
+beats and no read. Its data masters issue split-mode requests with the
+split-mode ordering, lockstep loads from the store buffer, store bursts from
+the store buffer, and checked accesses through the atomic engine. Error
+responses become response error flags, or for writes the error report.
+Submodules are ``kun_bus_fetch``, ``kun_bus_data``, ``kun_bus_split``,
+``kun_bus_atomic``, ``kun_bus_wtable`` (outstanding writes for the split-mode
+ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
+
+.. list-table:: Bus ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - Fetch
+     - ``fetch_*``, ``fetch_rsp_o``
+     - ingress
+   * - Split data
+     - ``dreq_*``, ``drsp_o``
+     - ingress
+   * - Lockstep loads and stores
+     - ``ld_*``, ``ld_rsp_o``, ``wr_burst_*``, ``wr_beat_*``, ``wr_done_o``
+     - store buffer
+   * - Checked accesses
+     - ``chk_*``, ``chk_rsp_o``
+     - io
+   * - Status and error
+     - ``rd_idle_o``, ``wr_idle_o``, ``err_o``
+     - sequencer, control
+   * - AXI
+     - ``m0f_axi_*``, ``m0d_axi_*``, ``m1f_axi_*``, ``m1d_axi_*``
+     - top-level AXI ports
+
+State is the outstanding tables per direction
+(16 each), the atomic engine and the local reservation.
+
+11 Control
+==========
+
+Control holds the APB4 registers, the first-error log and the counters
+(``kun_control_errlog`` and ``kun_control_counters``), drives the checking
+clock enable, the START and self-test pulses and the bus-error interrupt, and
+holds the fault pair as two complementary flops.
+
+.. list-table:: Control ports
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Ports
+     - Peer
+   * - APB
+     - ``psel_i`` to ``pslverr_o``
+     - top-level APB port
+   * - Configuration
+     - ``cfg_o``, ``start_o``, ``mode_i``, ``skew_i``, ``mode_busy_i``
+     - sequencer, every unit
+   * - Errors and events
+     - ``err_i``, ``escalate_i``, ``events_i``, ``bank_pwr_i``
+     - every unit
+   * - Self-test
+     - ``selftest_start_o``, ``selftest_busy_i``, ``selftest_fail_i``
+     - compare
+   * - Outputs
+     - ``bus_err_irq_o``, ``check_clk_en_o``, ``fault_o``
+     - ingress, io, clock gate, top level
+
+The read multiplexer is registered, which gives the APB wait state. State is
+the register file, the error log, the counters and the fault flops.
