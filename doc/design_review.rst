@@ -21,7 +21,7 @@ been written yet, so every test is marked not yet covered.
    :header-rows: 1
    :widths: 4 34 9 31 22
 
-   * - #
+   * - No.
      - Failing case
      - Severity
      - Fix
@@ -160,7 +160,7 @@ same columns.
    :header-rows: 1
    :widths: 4 34 9 31 22
 
-   * - #
+   * - No.
      - Failing case
      - Severity
      - Fix
