@@ -812,8 +812,9 @@ Core 0 leads and core 1 trails by SKEW cycles (1 to 4). Only the leading
 core's fetch and data requests reach AXI set 0. Every input that the leading
 core receives in cycle *t* is given to the trailing core in cycle *t* + SKEW.
 This covers ``dreq_ready_o``, ``freq_ready_o``, ``drsp_o``, ``frsp_o``,
-``irq_o`` and the restore port, including the resume. The trailing core's
-requests are accepted but not issued.
+``irq_o``, and ``halt_req`` with ``halt_drain``, so the resume too. Register
+writes, ``pc_load`` and ``inv_req`` are given to both cores in the same cycles
+(section 3.6). The trailing core's requests are accepted but not issued.
 
 5.2 Request Comparison
 ----------------------
@@ -888,7 +889,7 @@ proceeds as below.
 3. The access waits until the trailing core's copy of the request has compared
    equal.
 4. The access is issued, or answered from the replay buffer if the same access
-   completed before a rollback (section 9.5).
+   completed before a rollback (section 9.2).
 5. The result is given to the leading core and, SKEW cycles later, to the
    trailing core.
 6. The epoch is closed again after the access's instruction completes.
