@@ -10,5 +10,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kun_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kun_pkg.sv"
 
-// Compare takes only the start store count from the rollback target.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/compare/kun_compare.sv" -match "*'target_i'*"
+// Units take only the fields they need from the shared struct inputs, such
+// as the configuration, the rollback target or a boundary. Whole unused
+// signals are still reported.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: '*_i'*"
+
+// Status outputs of library blocks that a unit does not need are left open.
+lint_off -rule PINCONNECTEMPTY

@@ -43,6 +43,7 @@ package kun_pkg;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned RET_CNT_W = 64;
   localparam int unsigned STORE_SEQ_W = 32;
+  localparam int unsigned CRC_W = 64;
 
   // Shadow state
   localparam int unsigned NUM_INT = 31;

@@ -1,6 +1,6 @@
 // =============================================================================
 // kun_signature.sv
-// Pipelined CRC-64 retirement signatures
+// Per-core epoch signatures, pairing and watchdog
 // =============================================================================
 
 module kun_signature
@@ -24,12 +24,161 @@ module kun_signature
 
   `include "kun_assert.svh"
 
-  // Unit body not built yet: outputs are held idle and inputs are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  assign lead_count_o = '0;
-  assign trail_count_o = '0;
-  assign result_o = '0;
-  assign err_o = '0;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ---------------------------------------------------------------------------
+  // Engines
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    kun_epoch_t       epoch;
+    logic [CRC_W-1:0] crc;
+  } closed_t;
+
+  logic    lockstep;
+  logic    lead_close;
+  logic    trail_close;
+  closed_t lead_closed;
+  closed_t trail_closed;
+
+  assign lockstep = (mode_i != MODE_SPLIT);
+
+  kun_sig_engine u_lead (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .count_load_i (count_load_i),
+      .target_i     (target_i),
+      .rec_i        (lead_rec_i),
+      .boundary_i   (boundary_i),
+      .count_o      (lead_count_o),
+      .close_valid_o(lead_close),
+      .close_epoch_o(lead_closed.epoch),
+      .close_crc_o  (lead_closed.crc)
+  );
+
+  kun_sig_engine u_trail (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .count_load_i (count_load_i),
+      .target_i     (target_i),
+      .rec_i        (trail_rec_i),
+      .boundary_i   (boundary_i),
+      .count_o      (trail_count_o),
+      .close_valid_o(trail_close),
+      .close_epoch_o(trail_closed.epoch),
+      .close_crc_o  (trail_closed.crc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Closed epochs waiting for their partner
+  // ---------------------------------------------------------------------------
+
+  logic    lead_waiting;
+  logic    trail_waiting;
+  logic    pair;
+  closed_t lead_head;
+  closed_t trail_head;
+  logic    lead_push_ready;
+  logic    trail_push_ready;
+
+  kun_fifo #(
+      .WIDTH($bits(closed_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_lead_closed (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i || count_load_i),
+      .push_valid_i(lead_close),
+      .push_ready_o(lead_push_ready),
+      .push_data_i (lead_closed),
+      .pop_valid_o (lead_waiting),
+      .pop_ready_i (pair),
+      .pop_data_o  (lead_head),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  kun_fifo #(
+      .WIDTH($bits(closed_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_trail_closed (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i || count_load_i),
+      .push_valid_i(trail_close),
+      .push_ready_o(trail_push_ready),
+      .push_data_i (trail_closed),
+      .pop_valid_o (trail_waiting),
+      .pop_ready_i (pair),
+      .pop_data_o  (trail_head),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  assign pair = lead_waiting && trail_waiting;
+
+  // ---------------------------------------------------------------------------
+  // Verdicts and trailing watchdog
+  // ---------------------------------------------------------------------------
+
+  logic            [CYCLE_LIMIT_W-1:0] wait_q;
+  logic                                watchdog_fired_q;
+  logic                                match;
+  kun_sig_result_t                     result_q;
+  kun_err_t                            err_q;
+
+  assign match = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q           <= '0;
+      watchdog_fired_q <= 1'b0;
+      result_q         <= '0;
+      err_q            <= '0;
+    end else begin
+      result_q       <= '0;
+      err_q          <= '0;
+      result_q.valid <= pair && lockstep;
+      result_q.epoch <= lead_head.epoch;
+      result_q.match <= match;
+
+      if (pair && !match && lockstep) begin
+        err_q.valid <= 1'b1;
+        err_q.cause <= ERR_CRC;
+        err_q.field <= FLD_SIGNATURE;
+        err_q.epoch <= lead_head.epoch;
+      end
+
+      // The watchdog counts while the oldest leading signature has no
+      // trailing partner, and reports once per wait.
+      if (flush_i || count_load_i || !lead_waiting || trail_waiting) begin
+        wait_q           <= '0;
+        watchdog_fired_q <= 1'b0;
+      end else if (wait_q != cfg_i.crc_watchdog) begin
+        wait_q <= wait_q + CYCLE_LIMIT_W'(1);
+      end else if (!watchdog_fired_q && lockstep) begin
+        watchdog_fired_q <= 1'b1;
+        err_q.valid      <= 1'b1;
+        err_q.cause      <= ERR_WATCHDOG;
+        err_q.field      <= FLD_SIGNATURE;
+        err_q.epoch      <= lead_head.epoch;
+      end
+    end
+  end
+
+  assign result_o = result_q;
+  assign err_o    = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT(lead_queue_never_full, lead_close |-> lead_push_ready, clk_i, rst_ni)
+  `KUN_ASSERT(trail_queue_never_full, trail_close |-> trail_push_ready, clk_i, rst_ni)
+  `KUN_ASSERT(one_verdict_kind,
+              !(result_q.valid && result_q.match && err_q.valid && (err_q.cause == ERR_CRC)),
+              clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,260 @@
+# =============================================================================
+# tb_signature.py
+# Signature unit: CRC values, epoch pairing, mismatch, watchdog
+# =============================================================================
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from tb.kun_types import Array, Struct  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Layouts and reference CRC
+# -----------------------------------------------------------------------------
+
+CAUSE = Struct("kun_cause_t", [("intr", 1), ("code", 5)])
+REC = Struct("kun_rec_t", [("valid", 1), ("last", 1), ("store", 1), ("device", 1), ("pc", 64),
+                           ("next_pc", 64), ("insn", 32), ("dest", 2), ("dest_idx", 12),
+                           ("shadow_hit", 1), ("shadow_idx", 7), ("wdata", 64), ("trap", 1),
+                           ("cause", CAUSE)])
+LANES = Array("kun_rec_lanes_t", REC, 2)
+EPOCH = Struct("kun_epoch_t", [("wrap", 1), ("slot", 3)])
+BOUNDARY = Struct("kun_boundary_t", [("valid", 1), ("trigger", 3), ("epoch", EPOCH), ("count", 64),
+                                     ("start_pc", 64), ("store_seq", 32)])
+TARGET = Struct("kun_target_t", [("valid", 1), ("epoch", EPOCH), ("count", 64), ("start_pc", 64),
+                                 ("store_seq", 32)])
+RESULT = Struct("kun_sig_result_t", [("valid", 1), ("epoch", EPOCH), ("match", 1)])
+ERR = Struct("kun_err_t", [("valid", 1), ("cause", 4), ("field", 4), ("epoch", EPOCH), ("addr", 40)])
+IMAGE = [("last", 1), ("store", 1), ("pc", 64), ("next_pc", 64), ("insn", 32), ("dest", 2),
+         ("dest_idx", 12), ("wdata", 64), ("trap", 1)]
+WATCHDOG_LOW = 665
+ERR_CRC, ERR_WATCHDOG = 3, 4
+POLY = 0x42F0E1EBA9EA3693
+MASK = (1 << 64) - 1
+
+
+def image_bits(rec):
+    bits = []
+    for name, width in IMAGE:
+        value = rec[name]
+        bits += [(value >> i) & 1 for i in reversed(range(width))]
+    cause = (rec["cause"]["intr"] << 5) | rec["cause"]["code"]
+    bits += [(cause >> i) & 1 for i in reversed(range(6))]
+    return bits
+
+
+def crc_fold(crc, rec):
+    for bit in image_bits(rec):
+        feedback = (crc >> 63) ^ bit
+        crc = (crc << 1) & MASK
+        if feedback:
+            crc ^= POLY
+    return crc
+
+
+def random_record(rng, last=True):
+    return {"valid": 1, "last": int(last), "store": rng.getrandbits(1), "pc": rng.getrandbits(64),
+            "next_pc": rng.getrandbits(64), "insn": rng.getrandbits(32), "dest": rng.getrandbits(2),
+            "dest_idx": rng.getrandbits(12), "wdata": rng.getrandbits(64), "trap": rng.getrandbits(1),
+            "cause": {"intr": rng.getrandbits(1), "code": rng.getrandbits(5)}}
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.results = []
+        self.errors = []
+        self.closes = []
+
+    async def start(self, watchdog=200):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.cfg_i.value = watchdog << WATCHDOG_LOW
+        dut.mode_i.value = 1
+        for name in ("flush_i", "count_load_i", "target_i", "lead_rec_i", "trail_rec_i", "boundary_i"):
+            getattr(dut, name).value = 0
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            result = RESULT.unpack(int(self.dut.result_o.value))
+            if result["valid"]:
+                self.results.append((result["epoch"]["slot"], result["match"]))
+            err = ERR.unpack(int(self.dut.err_o.value))
+            if err["valid"]:
+                self.errors.append((err["cause"], err["epoch"]["slot"]))
+            if int(self.dut.u_lead.close_valid_o.value):
+                self.closes.append(int(self.dut.u_lead.close_crc_o.value))
+
+    async def run(self, cycles, boundaries, skew=2, corrupt=None, drop_trail_after=None):
+        """cycles: list of per-cycle lane lists; boundaries: {cycle_index: (slot, count)}."""
+        dut = self.dut
+        trail = deque([[]] * skew)
+        for index in range(len(cycles) + skew + 8):
+            await FallingEdge(dut.clk_i)
+            lead = cycles[index] if index < len(cycles) else []
+            trail.append(lead)
+            trail_now = trail.popleft()
+            if corrupt and index - skew == corrupt[0] and trail_now:
+                trail_now = [dict(rec) for rec in trail_now]
+                trail_now[0]["wdata"] ^= corrupt[1]
+            if drop_trail_after is not None and index - skew >= drop_trail_after:
+                trail_now = []
+            dut.lead_rec_i.value = LANES.pack(lead + [{}] * (2 - len(lead)))
+            dut.trail_rec_i.value = LANES.pack(trail_now + [{}] * (2 - len(trail_now)))
+            # Boundaries are pushed two cycles after the record that ends the epoch
+            hit = boundaries.get(index - 2)
+            if hit:
+                dut.boundary_i.value = BOUNDARY.pack(valid=1, epoch={"slot": hit[0]}, count=hit[1])
+            else:
+                dut.boundary_i.value = 0
+
+
+def make_stream(rng, cycles, boundary_every):
+    """Random records (some multi-record instructions) and boundary points."""
+    stream, boundaries, epochs = [], {}, [[]]
+    count = 0
+    slot = 0
+    since = 0
+    for index in range(cycles):
+        lanes = []
+        for _ in range(rng.choice([0, 1, 2, 2])):
+            last = rng.random() < 0.8
+            rec = random_record(rng, last)
+            lanes.append(rec)
+            epochs[-1].append(rec)
+            if last:
+                count += 1
+                since += 1
+                # A boundary at most once per cycle, after an instruction
+                if since >= boundary_every and index not in boundaries:
+                    slot = (slot + 1) % 8
+                    boundaries[index] = (slot, count)
+                    epochs.append([])
+                    since = 0
+        stream.append(lanes)
+    return stream, boundaries, epochs
+
+
+def expected_crcs(epochs, closed):
+    out = []
+    for records in epochs[:closed]:
+        crc = MASK
+        for rec in records:
+            crc = crc_fold(crc, rec)
+        out.append(crc)
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def healthy_pair_matches(dut):
+    """Identical streams verify every closed epoch, with CRCs equal to the model."""
+    rng = random.Random(11)
+    bench = Bench(dut)
+    await bench.start()
+    stream, boundaries, epochs = make_stream(rng, 300, boundary_every=7)
+    await bench.run(stream, boundaries)
+    await ClockCycles(dut.clk_i, 10)
+    closed = len(boundaries)
+    assert bench.errors == [], bench.errors
+    assert len(bench.results) == closed, (len(bench.results), closed)
+    assert all(match for _, match in bench.results)
+    assert bench.closes == expected_crcs(epochs, closed)
+
+
+@cocotb.test()
+async def boundary_between_lanes(dut):
+    """A boundary after lane 0 of a two-record cycle splits the cycle."""
+    rng = random.Random(12)
+    bench = Bench(dut)
+    await bench.start()
+    stream = [[random_record(rng), random_record(rng)] for _ in range(12)]
+    # count after cycle 3 lane 0 is 7
+    boundaries = {3: (1, 7), 8: (2, 18)}
+    epochs = [[], [], []]
+    count = 0
+    current = 0
+    for index, lanes in enumerate(stream):
+        for rec in lanes:
+            epochs[current].append(rec)
+            count += 1
+            if (current == 0 and count == 7) or (current == 1 and count == 18):
+                current += 1
+    await bench.run(stream, boundaries)
+    await ClockCycles(dut.clk_i, 10)
+    assert bench.errors == []
+    assert bench.closes == expected_crcs(epochs, 2)
+    assert [match for _, match in bench.results] == [1, 1]
+
+
+@cocotb.test()
+async def trailing_difference_reported(dut):
+    """One flipped bit in a trailing record fails that epoch's signature."""
+    rng = random.Random(13)
+    bench = Bench(dut)
+    await bench.start()
+    stream, boundaries, epochs = make_stream(rng, 120, boundary_every=6)
+    victim = next(index for index, lanes in enumerate(stream) if lanes and index > 30)
+    await bench.run(stream, boundaries, corrupt=(victim, 1 << 17))
+    await ClockCycles(dut.clk_i, 10)
+    failing = [slot for slot, match in bench.results if not match]
+    assert len(failing) == 1, bench.results
+    assert bench.errors and bench.errors[0][0] == ERR_CRC
+
+
+@cocotb.test()
+async def missing_trailing_epoch_fires_watchdog(dut):
+    """A trailing core that stops sending records trips the watchdog."""
+    rng = random.Random(14)
+    bench = Bench(dut)
+    await bench.start(watchdog=40)
+    stream, boundaries, epochs = make_stream(rng, 80, boundary_every=6)
+    await bench.run(stream, boundaries, drop_trail_after=50)
+    await ClockCycles(dut.clk_i, 80)
+    assert any(cause == ERR_WATCHDOG for cause, _ in bench.errors), bench.errors
+    assert sum(1 for cause, _ in bench.errors if cause == ERR_WATCHDOG) == 1
+
+
+@cocotb.test()
+async def close_now_without_records(dut):
+    """A boundary at the current count closes the epoch with no record pending."""
+    rng = random.Random(15)
+    bench = Bench(dut)
+    await bench.start()
+    stream = [[random_record(rng)] for _ in range(5)] + [[] for _ in range(10)]
+    boundaries = {9: (3, 5)}
+    await bench.run(stream, boundaries)
+    await ClockCycles(dut.clk_i, 10)
+    assert bench.closes == expected_crcs([[rec for lanes in stream for rec in lanes]], 1)
+    assert [match for _, match in bench.results] == [1]
+
+
+@cocotb.test()
+async def count_load_restarts_counts(dut):
+    """A count load sets both retirement counts to the target's start count."""
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.target_i.value = TARGET.pack(count=1000, epoch={"slot": 5})
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    await ReadOnly()
+    assert int(dut.lead_count_o.value) == 1000
+    assert int(dut.trail_count_o.value) == 1000
