@@ -66,7 +66,10 @@ module kun_control_counters
 
   `KUN_ASSERT(counters_cleared, clear_i |=> (count_q == '0), clk_i, rst_ni)
 
-  `KUN_ASSERT(counters_step, !clear_i |=> (count_q[0] - $past(count_q[0]) <= CNT_W'(1)), clk_i,
-              rst_ni)
+  for (genvar index = 0; index < NUM_COUNT; index++) begin : gen_counter_assert
+    `KUN_ASSERT(counter_steps,
+                (!clear_i && strobe_q[index]) |=> (count_q[index] != $past(count_q[index])), clk_i,
+                rst_ni)
+  end
 
 endmodule
