@@ -18,79 +18,58 @@ module kun_sb_addr_match
   // Saturating count tree
   // ---------------------------------------------------------------------------
 
-  // A count is thermometer coded: bit 0 is at least one differing bit, bit 1
-  // at least two and bit 2 at least three. Counts are merged four at a time,
-  // three levels deep, so the tree stays about nine gate levels after the
-  // compare and never forms a full 44-bit population count.
+  // Counts are thermometer coded and saturate at three: bit 0 is set for at
+  // least one differing bit, bit 1 for at least two and bit 2 for at least
+  // three. A full 44-bit population count is never formed. Mapped by Yosys and
+  // ABC to two-input gates, the compare and tree are 13 levels deep, and 16
+  // with kun_sb_addr_enc in front.
 
   localparam int unsigned COUNT_W = 3;
-  localparam int unsigned GROUP = 4;
-  localparam int unsigned NUM_LEAF = (SB_ADDR_CODE_W + GROUP - 1) / GROUP;
-  localparam int unsigned NUM_MID = (NUM_LEAF + GROUP - 1) / GROUP;
+  localparam int unsigned LEVELS = $clog2(SB_ADDR_CODE_W);
+  localparam int unsigned LEAVES = 2 ** LEVELS;
 
-  function automatic logic [COUNT_W-1:0] merge(input logic [GROUP-1:0][COUNT_W-1:0] part);
+  function automatic logic [COUNT_W-1:0] merge(input logic [COUNT_W-1:0] left,
+                                               input logic [COUNT_W-1:0] right);
     logic [COUNT_W-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < GROUP; i++) begin
-      sum |= part[i];
-      for (int j = 0; j < GROUP; j++) begin
-        if (j != i) begin
-          sum[1] |= part[i][0] & part[j][0];
-          sum[2] |= part[i][1] & part[j][0];
-        end
-        for (int k = 0; k < GROUP; k++) begin
-          if (i < j && j < k) begin
-            sum[2] |= part[i][0] & part[j][0] & part[k][0];
-          end
-        end
-      end
-    end
+    sum[0] = left[0] | right[0];
+    sum[1] = left[1] | right[1] | (left[0] & right[0]);
+    sum[2] = left[2] | right[2] | (left[1] & right[0]) | (left[0] & right[1]);
     return sum;
   endfunction
 
-  logic [SB_ADDR_CODE_W-1:0]              diff;
-  logic [NUM_LEAF*GROUP-1:0][COUNT_W-1:0] bit_count;
-  logic [ NUM_MID*GROUP-1:0][COUNT_W-1:0] leaf_count;
-  logic [         GROUP-1:0][COUNT_W-1:0] mid_count;
-  // Bit 0 of the final count is not needed, because a hit covers both
-  // distance zero and distance one.
+  logic [SB_ADDR_CODE_W-1:0] diff;
+
+  // Level l uses only its first LEAVES >> l entries, and bit 0 of the root is
+  // not needed because a hit covers both distance zero and distance one.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       COUNT_W-1:0]              distance;
+  logic [LEVELS:0][LEAVES-1:0][COUNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Compare
   assign diff = stored_i ^ probe_i;
 
-  // Merge levels
+  // Pairwise merge
   always_comb begin
-    bit_count  = '0;
-    leaf_count = '0;
-    mid_count  = '0;
+    count = '0;
 
     for (int i = 0; i < SB_ADDR_CODE_W; i++) begin
-      bit_count[i][0] = diff[i];
+      count[0][i][0] = diff[i];
     end
 
-    for (int g = 0; g < NUM_LEAF; g++) begin
-      leaf_count[g] = merge(bit_count[g*GROUP+:GROUP]);
+    for (int level = 1; level <= LEVELS; level++) begin
+      for (int i = 0; i < (LEAVES >> level); i++) begin
+        count[level][i] = merge(count[level-1][2*i], count[level-1][2*i+1]);
+      end
     end
-
-    for (int g = 0; g < NUM_MID; g++) begin
-      mid_count[g] = merge(leaf_count[g*GROUP+:GROUP]);
-    end
-
-    distance = merge(mid_count);
   end
 
   // Distance classes
-  assign hit_o           = ~distance[1];
-  assign uncorrectable_o = distance[1] & ~distance[2];
+  assign hit_o           = ~count[LEVELS][0][1];
+  assign uncorrectable_o = count[LEVELS][0][1] & ~count[LEVELS][0][2];
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-
-  `KUN_ASSERT_INIT(tree_fits, NUM_MID <= GROUP)
 
   `KUN_ASSERT_FINAL(classes_exclusive, !(hit_o && uncorrectable_o))
 
