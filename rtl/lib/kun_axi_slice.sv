@@ -53,8 +53,12 @@ module kun_axi_slice #(
       // Skid entry is older than anything arriving, and the input is not
       // ready while it is full.
       out_valid_d  = skid_valid_q | in_fire;
-      out_data_d   = skid_valid_q ? skid_data_q : in_data_i;
       skid_valid_d = 1'b0;
+      if (skid_valid_q) begin
+        out_data_d = skid_data_q;
+      end else if (in_fire) begin
+        out_data_d = in_data_i;
+      end
     end else if (in_fire) begin
       skid_valid_d = 1'b1;
       skid_data_d  = in_data_i;
