@@ -3,16 +3,26 @@
 // Gated store buffer with forwarding and drain
 // =============================================================================
 
+`include "kun_assert.svh"
+
 module kun_store_buffer
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = SB_DEPTH
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    // Thresholds in the configuration belong to the policy.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kun_cfg_t                   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  kun_mode_e                  mode_i,
     input  logic                       st_valid_i,
     output logic                       st_ready_o,
+    // A store needs its address, size and data only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kun_dreq_t                  st_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       st_device_i,
     input  logic                       ld_valid_i,
     output logic                       ld_ready_o,
@@ -42,23 +52,415 @@ module kun_store_buffer
     output kun_err_t                   err_o
 );
 
-  `include "kun_assert.svh"
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = IDX_W + 1;
+  localparam int unsigned LANES = AXI_STRB_W;
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned FREE_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned NUM_ERR = 4;
 
-  // Unit body not built yet: outputs are held idle and inputs are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  assign st_ready_o = '0;
-  assign ld_ready_o = '0;
-  assign ld_rsp_o = '0;
-  assign bus_ld_valid_o = '0;
-  assign bus_ld_req_o = '0;
-  assign wr_burst_valid_o = '0;
-  assign wr_burst_o = '0;
-  assign wr_beat_valid_o = '0;
-  assign wr_beat_o = '0;
-  assign wait_clear_o = '0;
-  assign used_o = '0;
-  assign empty_o = '0;
-  assign err_o = '0;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [IDX_W-1:0] idx_t;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  // Code words and strobe copies are public to the testbench, which injects
+  // upsets into them.
+
+  logic [DEPTH-1:0][SB_ADDR_CODE_W-1:0] addr_code_q  /* verilator public_flat_rw */;
+  logic [DEPTH-1:0][LANES-1:0][SB_LANE_CODE_W-1:0] lane_code_q  /* verilator public_flat_rw */;
+  logic [DEPTH-1:0][COPIES-1:0][LANES-1:0] strb_q  /* verilator public_flat_rw */;
+  logic [DEPTH-1:0][2:0] offset_q;
+  kun_size_e [DEPTH-1:0] size_q;
+  logic [DEPTH-1:0] device_q;
+  kun_epoch_t [DEPTH-1:0] epoch_q;
+  logic [DEPTH-1:0] valid_q;
+  logic [DEPTH-1:0] valid_d;
+  logic [DEPTH-1:0] verified_q;
+  logic [DEPTH-1:0] verified_d;
+  logic [DEPTH-1:0] issued_q;
+  logic [DEPTH-1:0] issued_d;
+
+  // ---------------------------------------------------------------------------
+  // Pointers and ready
+  // ---------------------------------------------------------------------------
+
+  // Allocation counts free entries from the head of one cycle earlier. A
+  // lookup reads the lanes of the entries it matched two cycles after the
+  // compare, so an entry freed by a write response is not rewritten before
+  // that read.
+
+  logic alive_q;
+  ptr_t head_q;
+  ptr_t head_d;
+  ptr_t head_prev_q;
+  ptr_t tail_q;
+  ptr_t tail_d;
+  idx_t head_idx;
+  idx_t tail_idx;
+  logic full;
+  logic store_fire;
+  logic alloc;
+  logic squash_fix_q;
+  ptr_t squash_tail;
+  logic [DEPTH-1:0] edge_vec;
+  idx_t edge_idx;
+  logic drain_read;
+  ptr_t drain_ptr;
+  idx_t drain_idx;
+  logic free;
+  logic [FREE_W-1:0] free_count;
+  kun_epoch_t store_epoch;
+  logic running;
+
+  assign head_idx   = head_q[IDX_W-1:0];
+  assign tail_idx   = tail_q[IDX_W-1:0];
+  assign drain_idx  = drain_ptr[IDX_W-1:0];
+  assign running    = alive_q && (mode_i != MODE_SPLIT);
+  assign full       = (tail_q - head_prev_q) == ptr_t'(DEPTH);
+  assign st_ready_o = running && !full && !squash_fix_q;
+  assign store_fire = st_valid_i && st_ready_o;
+  assign alloc      = store_fire && !squash_i;
+
+  // After a squash the kept entries run from the head to the first free
+  // entry, so the new tail is where the valid run ends.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      edge_vec[i] = valid_q[(i+DEPTH-1)%DEPTH] && !valid_q[i];
+    end
+    edge_idx = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      edge_idx |= edge_vec[i] ? idx_t'(i) : '0;
+    end
+    if (|edge_vec) begin
+      squash_tail = head_q + ptr_t'(idx_t'(edge_idx - head_idx));
+    end else if (|valid_q) begin
+      squash_tail = tail_q;
+    end else begin
+      squash_tail = head_q;
+    end
+  end
+
+  always_comb begin
+    head_d = head_q + (free ? ptr_t'(free_count) : '0);
+    tail_d = squash_fix_q ? squash_tail : tail_q + ptr_t'(alloc);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q      <= 1'b0;
+      head_q       <= '0;
+      head_prev_q  <= '0;
+      tail_q       <= '0;
+      squash_fix_q <= 1'b0;
+    end else begin
+      alive_q      <= 1'b1;
+      head_q       <= head_d;
+      head_prev_q  <= head_q;
+      tail_q       <= tail_d;
+      squash_fix_q <= squash_i;
+    end
+  end
+
+  assign used_o  = (SB_IDX_W + 1)'(tail_q - head_q);
+  assign empty_o = tail_q == head_q;
+
+  // ---------------------------------------------------------------------------
+  // Store epoch
+  // ---------------------------------------------------------------------------
+
+  kun_sb_epoch u_epoch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .boundary_i  (boundary_i),
+      .count_load_i(count_load_i),
+      .target_i    (target_i),
+      .store_i     (store_fire),
+      .epoch_o     (store_epoch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  logic [SB_ADDR_CODE_W-1:0]                     st_addr_code;
+  logic [          XLEN-1:0]                     st_lane_data;
+  logic [         LANES-1:0][SB_LANE_CODE_W-1:0] st_lane_code;
+  logic [         LANES-1:0]                     st_strb;
+
+  kun_sb_addr_enc u_addr_enc (
+      .addr_i(st_req_i.addr[PADDR_W-1:3]),
+      .code_o(st_addr_code)
+  );
+
+  // Store data arrives right-justified and is placed in its byte lanes.
+  assign st_lane_data = st_req_i.data << {st_req_i.addr[2:0], 3'b000};
+  assign st_strb      = size_strb(st_req_i.addr[2:0], st_req_i.size);
+
+  for (genvar b = 0; b < LANES; b++) begin : g_lane_enc
+    kun_sb_lane_enc u_lane_enc (
+        .data_i(st_lane_data[8*b+:8]),
+        .code_o(st_lane_code[b])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      addr_code_q[tail_idx] <= st_addr_code;
+      lane_code_q[tail_idx] <= st_lane_code;
+      strb_q[tail_idx]      <= {COPIES{st_strb}};
+      offset_q[tail_idx]    <= st_req_i.addr[2:0];
+      size_q[tail_idx]      <= st_req_i.size;
+      device_q[tail_idx]    <= st_device_i;
+      epoch_q[tail_idx]     <= store_epoch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+
+  // Verification is in epoch order, so the verified entries are always a run
+  // from the head and a squash keeps exactly that run.
+
+  always_comb begin
+    valid_d    = valid_q;
+    verified_d = verified_q;
+    issued_d   = issued_q;
+
+    for (int i = 0; i < DEPTH; i++) begin
+      if (verified_i.valid && valid_q[i] && (epoch_q[i] == verified_i.epoch)) begin
+        verified_d[i] = 1'b1;
+      end
+    end
+
+    if (drain_read) begin
+      issued_d[drain_idx] = 1'b1;
+    end
+
+    if (free) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if ((FREE_W + IDX_W)'(idx_t'(idx_t'(i) - head_idx)) < (FREE_W + IDX_W)'(free_count)) begin
+          valid_d[i] = 1'b0;
+        end
+      end
+    end
+
+    if (squash_i) begin
+      valid_d = valid_d & verified_d;
+    end
+
+    if (alloc) begin
+      valid_d[tail_idx]    = 1'b1;
+      verified_d[tail_idx] = 1'b0;
+      issued_d[tail_idx]   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      verified_q <= '0;
+      issued_q   <= '0;
+    end else begin
+      valid_q    <= valid_d;
+      verified_q <= verified_d;
+      issued_q   <= issued_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+
+  kun_err_t drain_ecc_err;
+  kun_err_t bus_err;
+  logic     drain_corrected;
+
+  kun_sb_drain #(
+      .DEPTH(DEPTH)
+  ) u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_valid_i   (valid_q),
+      .entry_verified_i(verified_q),
+      .entry_addr_i    (addr_code_q),
+      .entry_offset_i  (offset_q),
+      .entry_size_i    (size_q),
+      .entry_strb_i    (strb_q),
+      .entry_lane_i    (lane_code_q),
+      .entry_device_i  (device_q),
+      .entry_epoch_i   (epoch_q),
+      .tail_i          (tail_q),
+      .read_o          (drain_read),
+      .read_ptr_o      (drain_ptr),
+      .free_o          (free),
+      .free_count_o    (free_count),
+      .wr_burst_valid_o(wr_burst_valid_o),
+      .wr_burst_ready_i(wr_burst_ready_i),
+      .wr_burst_o      (wr_burst_o),
+      .wr_beat_valid_o (wr_beat_valid_o),
+      .wr_beat_ready_i (wr_beat_ready_i),
+      .wr_beat_o       (wr_beat_o),
+      .wr_done_i       (wr_done_i),
+      .ecc_err_o       (drain_ecc_err),
+      .bus_err_o       (bus_err),
+      .corrected_o     (drain_corrected)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Load lookup
+  // ---------------------------------------------------------------------------
+
+  kun_err_t lookup_addr_err;
+  kun_err_t lookup_lane_err;
+  logic     lookup_corrected;
+
+  kun_sb_lookup #(
+      .DEPTH(DEPTH)
+  ) u_lookup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (running),
+      .flush_i       (flush_i),
+      .ld_valid_i    (ld_valid_i),
+      .ld_ready_o    (ld_ready_o),
+      .ld_req_i      (ld_req_i),
+      .ld_rsp_o      (ld_rsp_o),
+      .bus_ld_valid_o(bus_ld_valid_o),
+      .bus_ld_ready_i(bus_ld_ready_i),
+      .bus_ld_req_o  (bus_ld_req_o),
+      .bus_ld_rsp_i  (bus_ld_rsp_i),
+      .entry_valid_i (valid_q),
+      .entry_addr_i  (addr_code_q),
+      .entry_strb_i  (strb_q),
+      .entry_lane_i  (lane_code_q),
+      .entry_epoch_i (epoch_q),
+      .position_i    (tail_idx),
+      .addr_err_o    (lookup_addr_err),
+      .lane_err_o    (lookup_lane_err),
+      .corrected_o   (lookup_corrected)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drain-point wait
+  // ---------------------------------------------------------------------------
+
+  kun_sb_wait #(
+      .DEPTH(DEPTH)
+  ) u_wait (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wait_i        (wait_i),
+      .entry_valid_i (valid_q),
+      .entry_device_i(device_q),
+      .entry_addr_i  (addr_code_q),
+      .empty_i       (empty_o),
+      .clear_o       (wait_clear_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error reports
+  // ---------------------------------------------------------------------------
+
+  // Each source holds one pending report, and one report leaves per cycle. A
+  // report from a source that is still pending is dropped, because the first
+  // one already escalates.
+
+  kun_err_t [NUM_ERR-1:0] err_new;
+  kun_err_t [NUM_ERR-1:0] pend_q;
+  kun_err_t [NUM_ERR-1:0] pend_d;
+  kun_err_t               err_q;
+  kun_err_t               err_d;
+  logic     [  CNT_W-1:0] corrected_count_q  /* verilator public_flat_rd */;
+
+  assign err_new = {lookup_lane_err, lookup_addr_err, drain_ecc_err, bus_err};
+
+  always_comb begin
+    pend_d = pend_q;
+    err_d  = '0;
+    for (int s = NUM_ERR - 1; s >= 0; s--) begin
+      if (pend_q[s].valid) begin
+        err_d = pend_q[s];
+      end
+    end
+    for (int s = 0; s < NUM_ERR; s++) begin
+      if (pend_q[s].valid && (err_d == pend_q[s])) begin
+        pend_d[s].valid = 1'b0;
+      end
+    end
+    for (int s = 0; s < NUM_ERR; s++) begin
+      if (err_new[s].valid && !pend_d[s].valid) begin
+        pend_d[s] = err_new[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q            <= '0;
+      err_q             <= '0;
+      corrected_count_q <= '0;
+    end else begin
+      pend_q            <= pend_d;
+      err_q             <= err_d;
+      corrected_count_q <= corrected_count_q + CNT_W'(drain_corrected) + CNT_W'(lookup_corrected);
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT_INIT(depth_power_of_two, (DEPTH >= 2) && (DEPTH == 2 ** IDX_W))
+
+  `KUN_ASSERT(no_push_when_full, store_fire |-> ((tail_q - head_q) < ptr_t'(DEPTH)), clk_i, rst_ni)
+
+  `KUN_ASSERT(issue_only_verified, drain_read |-> (valid_q[drain_idx] && verified_q[drain_idx]),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(free_only_issued, free |-> (issued_q[head_idx] && valid_q[head_idx]), clk_i, rst_ni)
+
+  `KUN_ASSERT(drain_within_queue, (drain_ptr - head_q) <= (tail_q - head_q), clk_i, rst_ni)
+
+  logic [DEPTH-1:0] verified_gap;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      verified_gap[i] = valid_q[i] && verified_q[i] && (idx_t'(i) != head_idx) &&
+          !verified_q[(i+DEPTH-1)%DEPTH];
+    end
+  end
+
+  `KUN_ASSERT(verified_run_from_head, verified_gap == '0, clk_i, rst_ni)
+
+  `KUN_COVER(buffer_full, full, clk_i, rst_ni)
+
+  `KUN_COVER(squash_with_verified, squash_i && (|(valid_q & verified_q)), clk_i, rst_ni)
+
+  // Single-expression forms of the store gate and the in-order drain, for the
+  // formal harness as well as simulation
+`ifndef SYNTHESIS
+  store_gate_formal :
+  assert property (@(posedge clk_i) !rst_ni || ((issued_q & ~verified_q) == '0));
+
+  drain_gate_formal :
+  assert property (@(posedge clk_i) !rst_ni || !drain_read || verified_q[drain_idx]);
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_order_formal
+    // Issued entries are exactly those from the head up to the drain pointer.
+    ptr_t age;
+
+    assign age = {1'b0, idx_t'(idx_t'(i) - head_idx)};
+
+    in_order_formal :
+    assert property (@(posedge clk_i) !rst_ni || !valid_q[i] ||
+                     (issued_q[i] == (age < (drain_ptr - head_q))));
+  end
+`endif
 
 endmodule

@@ -1,0 +1,444 @@
+// =============================================================================
+// kun_sb_drain.sv
+// In-order drain of verified stores as write bursts
+// =============================================================================
+
+`include "kun_assert.svh"
+
+module kun_sb_drain
+  import kun_pkg::*;
+#(
+    parameter int unsigned DEPTH = SB_DEPTH
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [DEPTH-1:0] entry_valid_i,
+    input logic [DEPTH-1:0] entry_verified_i,
+    input logic [DEPTH-1:0][SB_ADDR_CODE_W-1:0] entry_addr_i,
+    input logic [DEPTH-1:0][2:0] entry_offset_i,
+    input kun_size_e [DEPTH-1:0] entry_size_i,
+    input logic [DEPTH-1:0][2:0][AXI_STRB_W-1:0] entry_strb_i,
+    input logic [DEPTH-1:0][AXI_STRB_W-1:0][SB_LANE_CODE_W-1:0] entry_lane_i,
+    input logic [DEPTH-1:0] entry_device_i,
+    input kun_epoch_t [DEPTH-1:0] entry_epoch_i,
+    input logic [$clog2(DEPTH):0] tail_i,
+    output logic read_o,
+    output logic [$clog2(DEPTH):0] read_ptr_o,
+    output logic free_o,
+    output logic [$clog2(MAX_BURST_BEATS+1)-1:0] free_count_o,
+    output logic wr_burst_valid_o,
+    input logic wr_burst_ready_i,
+    output kun_wr_burst_t wr_burst_o,
+    output logic wr_beat_valid_o,
+    input logic wr_beat_ready_i,
+    output kun_wr_beat_t wr_beat_o,
+    input kun_wr_done_t wr_done_i,
+    output kun_err_t ecc_err_o,
+    output kun_err_t bus_err_o,
+    output logic corrected_o
+);
+
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = IDX_W + 1;
+  localparam int unsigned LANES = AXI_STRB_W;
+  localparam int unsigned BEAT_DEPTH = 2 * MAX_BURST_BEATS;
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int unsigned BEATS_W = $clog2(MAX_BURST_BEATS);
+  localparam int unsigned FREE_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned WORD_W = SB_ADDR_DATA_W;
+  localparam logic [2:0] LAST_WORD = 3'd7;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+
+  // An entry is read only with room for its beat downstream, so the later
+  // stages never stall.
+
+  logic       [         PTR_W-1:0]                     rd_ptr_q;
+  logic       [         IDX_W-1:0]                     rd_idx;
+  logic       [  BEAT_COUNT_W-1:0]                     beat_count;
+  logic       [  BEAT_COUNT_W+1:0]                     in_flight;
+  logic                                                read;
+  logic                                                rd_valid_q;
+  logic       [SB_ADDR_CODE_W-1:0]                     rd_addr_q;
+  logic       [               2:0]                     rd_offset_q;
+  kun_size_e                                           rd_size_q;
+  logic       [               2:0][         LANES-1:0] rd_strb_q;
+  logic       [         LANES-1:0][SB_LANE_CODE_W-1:0] rd_lane_q;
+  logic                                                rd_device_q;
+  kun_epoch_t                                          rd_epoch_q;
+  logic                                                dc_valid_q;
+
+  assign rd_idx = rd_ptr_q[IDX_W-1:0];
+  assign in_flight = (BEAT_COUNT_W + 2)'(beat_count) + (BEAT_COUNT_W + 2)'(rd_valid_q) +
+      (BEAT_COUNT_W + 2)'(dc_valid_q);
+  assign read = (rd_ptr_q != tail_i) && entry_valid_i[rd_idx] && entry_verified_i[rd_idx] &&
+      (in_flight < (BEAT_COUNT_W + 2)'(BEAT_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q   <= '0;
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_ptr_q   <= rd_ptr_q + PTR_W'(read);
+      rd_valid_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_addr_q   <= entry_addr_i[rd_idx];
+    rd_offset_q <= entry_offset_i[rd_idx];
+    rd_size_q   <= entry_size_i[rd_idx];
+    rd_strb_q   <= entry_strb_i[rd_idx];
+    rd_lane_q   <= entry_lane_i[rd_idx];
+    rd_device_q <= entry_device_i[rd_idx];
+    rd_epoch_q  <= entry_epoch_i[rd_idx];
+  end
+
+  assign read_o     = read;
+  assign read_ptr_o = rd_ptr_q;
+
+  // ---------------------------------------------------------------------------
+  // Decode stage
+  // ---------------------------------------------------------------------------
+
+  logic       [        WORD_W-1:0]                     word;
+  logic                                                addr_single;
+  logic                                                addr_double;
+  logic       [         LANES-1:0][SB_LANE_DATA_W-1:0] lane_data;
+  logic       [         LANES-1:0]                     lane_single;
+  logic       [         LANES-1:0]                     lane_double;
+  logic       [         LANES-1:0]                     strb;
+  logic                                                strb_differ;
+  logic       [        WORD_W-1:0]                     dc_word_q;
+  logic       [               2:0]                     dc_offset_q;
+  kun_size_e                                           dc_size_q;
+  logic       [    AXI_DATA_W-1:0]                     dc_data_q;
+  logic       [         LANES-1:0]                     dc_strb_q;
+  logic                                                dc_device_q;
+  kun_epoch_t                                          dc_epoch_q;
+  kun_err_t                                            ecc_err_q;
+
+  // Corrected code words are not kept, only their data fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [SB_ADDR_CODE_W-1:0]                     addr_fixed;
+  logic       [         LANES-1:0][SB_LANE_CODE_W-1:0] lane_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kun_sb_addr_dec u_addr_dec (
+      .code_i      (rd_addr_q),
+      .addr_o      (word),
+      .code_o      (addr_fixed),
+      .single_err_o(addr_single),
+      .double_err_o(addr_double)
+  );
+
+  for (genvar b = 0; b < LANES; b++) begin : g_lane
+    kun_sb_lane_dec u_dec (
+        .code_i      (rd_lane_q[b]),
+        .data_o      (lane_data[b]),
+        .code_o      (lane_fixed[b]),
+        .single_err_o(lane_single[b]),
+        .double_err_o(lane_double[b])
+    );
+  end
+
+  assign strb = (rd_strb_q[0] & rd_strb_q[1]) | (rd_strb_q[0] & rd_strb_q[2]) |
+      (rd_strb_q[1] & rd_strb_q[2]);
+  assign strb_differ = (rd_strb_q[0] != rd_strb_q[1]) || (rd_strb_q[0] != rd_strb_q[2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_valid_q <= 1'b0;
+      ecc_err_q  <= '0;
+    end else begin
+      dc_valid_q <= rd_valid_q;
+      ecc_err_q <= '{
+          valid: rd_valid_q && (addr_double || (|(lane_double & strb))),
+          cause: ERR_SB_ECC,
+          field: FLD_NONE,
+          epoch: rd_epoch_q,
+          addr: {word, rd_offset_q}
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dc_word_q   <= word;
+    dc_offset_q <= rd_offset_q;
+    dc_size_q   <= rd_size_q;
+    dc_data_q   <= lane_data;
+    dc_strb_q   <= strb;
+    dc_device_q <= rd_device_q;
+    dc_epoch_q  <= rd_epoch_q;
+  end
+
+  assign ecc_err_o   = ecc_err_q;
+  assign corrected_o = rd_valid_q && (addr_single || (|(lane_single & strb)) || strb_differ);
+
+  // ---------------------------------------------------------------------------
+  // Burst build
+  // ---------------------------------------------------------------------------
+
+  // A burst stays open while each next store falls on the next word of the
+  // same block. It closes when a store does not join, when it reaches the last
+  // word of the block, or in the first cycle without a store.
+
+  logic                        open_q;
+  logic                        open_d;
+  logic          [PADDR_W-1:0] open_addr_q;
+  logic          [PADDR_W-1:0] open_addr_d;
+  logic          [        2:0] open_last_q;
+  logic          [        2:0] open_last_d;
+  logic          [BEATS_W-1:0] open_beats_q;
+  logic          [BEATS_W-1:0] open_beats_d;
+  kun_size_e                   open_size_q;
+  kun_size_e                   open_size_d;
+  logic                        open_device_q;
+  logic                        open_device_d;
+  kun_epoch_t                  open_epoch_q;
+  kun_epoch_t                  open_epoch_d;
+  logic                        join_open;
+  logic                        hdr_push;
+  kun_wr_burst_t               hdr;
+  logic                        hdr_valid;
+  logic                        hdr_pop;
+  kun_wr_burst_t               hdr_head;
+
+  function automatic kun_wr_burst_t make_burst(
+      input logic [PADDR_W-1:0] addr, input logic [BEATS_W-1:0] beats_m1, input kun_size_e size,
+      input logic device, input kun_epoch_t epoch);
+    kun_wr_burst_t burst;
+    burst.addr     = (beats_m1 == '0) ? addr : {addr[PADDR_W-1:3], 3'b000};
+    burst.beats_m1 = beats_m1;
+    burst.size     = (beats_m1 == '0) ? size : SIZE_D;
+    burst.device   = device;
+    burst.epoch    = epoch;
+    return burst;
+  endfunction
+
+  assign join_open = open_q && !open_device_q && !dc_device_q &&
+      (dc_word_q[WORD_W-1:3] == open_addr_q[PADDR_W-1:6]) && (open_last_q != LAST_WORD) &&
+      (dc_word_q[2:0] == open_last_q + 3'd1);
+
+  always_comb begin
+    open_d        = open_q;
+    open_addr_d   = open_addr_q;
+    open_last_d   = open_last_q;
+    open_beats_d  = open_beats_q;
+    open_size_d   = open_size_q;
+    open_device_d = open_device_q;
+    open_epoch_d  = open_epoch_q;
+    hdr_push      = 1'b0;
+    hdr           = make_burst(open_addr_q, open_beats_q, open_size_q, open_device_q, open_epoch_q);
+
+    if (dc_valid_q && join_open) begin
+      open_last_d  = dc_word_q[2:0];
+      open_beats_d = open_beats_q + 1'b1;
+      if (dc_word_q[2:0] == LAST_WORD) begin
+        hdr_push = 1'b1;
+        hdr = make_burst(open_addr_q, open_beats_d, open_size_q, open_device_q, open_epoch_q);
+        open_d = 1'b0;
+      end
+    end else if (dc_valid_q) begin
+      hdr_push      = open_q;
+      open_d        = 1'b1;
+      open_addr_d   = {dc_word_q, dc_offset_q};
+      open_last_d   = dc_word_q[2:0];
+      open_beats_d  = '0;
+      open_size_d   = dc_size_q;
+      open_device_d = dc_device_q;
+      open_epoch_d  = dc_epoch_q;
+      // Without an open burst the new store can close at once.
+      if (!open_q && (dc_device_q || (dc_word_q[2:0] == LAST_WORD))) begin
+        hdr_push = 1'b1;
+        hdr      = make_burst(open_addr_d, '0, dc_size_q, dc_device_q, dc_epoch_q);
+        open_d   = 1'b0;
+      end
+    end else if (open_q) begin
+      hdr_push = 1'b1;
+      open_d   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    open_addr_q   <= open_addr_d;
+    open_last_q   <= open_last_d;
+    open_beats_q  <= open_beats_d;
+    open_size_q   <= open_size_d;
+    open_device_q <= open_device_d;
+    open_epoch_q  <= open_epoch_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queues toward the bus
+  // ---------------------------------------------------------------------------
+
+  // Every queued header has at least one queued beat, because beats wait for
+  // their header to be sent, so the header queue never fills first.
+
+  beat_t               beat_in;
+  logic                beat_valid;
+  logic                beat_pop;
+  beat_t               beat_head;
+  logic                len_ready;
+  logic                len_valid;
+  logic                len_pop;
+  logic  [BEATS_W-1:0] len_head;
+  logic                done_ready;
+  logic                done_valid;
+  logic  [BEATS_W-1:0] done_head;
+  logic                aw_fire;
+  logic                w_fire;
+  logic                w_last;
+  logic  [BEATS_W-1:0] w_count_q;
+
+  kun_fifo #(
+      .WIDTH($bits(kun_wr_burst_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_header (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(hdr_push),
+      .push_ready_o(),
+      .push_data_i (hdr),
+      .pop_valid_o (hdr_valid),
+      .pop_ready_i (hdr_pop),
+      .pop_data_o  (hdr_head),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  kun_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(dc_valid_q),
+      .push_ready_o(),
+      .push_data_i (beat_in),
+      .pop_valid_o (beat_valid),
+      .pop_ready_i (beat_pop),
+      .pop_data_o  (beat_head),
+      .count_o     (beat_count),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  assign beat_in = '{data: dc_data_q, strb: dc_strb_q};
+
+  // Lengths of bursts whose address is out and whose data is not
+  kun_fifo #(
+      .WIDTH(BEATS_W),
+      .DEPTH(AXI_MAX_OUTSTAND)
+  ) u_length (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_fire),
+      .push_ready_o(len_ready),
+      .push_data_i (hdr_head.beats_m1),
+      .pop_valid_o (len_valid),
+      .pop_ready_i (len_pop),
+      .pop_data_o  (len_head),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  // Lengths of bursts waiting for their write response
+  kun_fifo #(
+      .WIDTH(BEATS_W),
+      .DEPTH(AXI_MAX_OUTSTAND)
+  ) u_outstanding (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_fire),
+      .push_ready_o(done_ready),
+      .push_data_i (hdr_head.beats_m1),
+      .pop_valid_o (done_valid),
+      .pop_ready_i (wr_done_i.valid),
+      .pop_data_o  (done_head),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  // Write address
+  assign wr_burst_valid_o = hdr_valid && done_ready && len_ready;
+  assign wr_burst_o       = hdr_head;
+  assign aw_fire          = wr_burst_valid_o && wr_burst_ready_i;
+  assign hdr_pop          = aw_fire;
+
+  // Write data, only for bursts whose address is out
+  assign wr_beat_valid_o  = beat_valid && len_valid;
+  assign w_last           = w_count_q == len_head;
+  assign wr_beat_o        = '{data: beat_head.data, strb: beat_head.strb, last: w_last};
+  assign w_fire           = wr_beat_valid_o && wr_beat_ready_i;
+  assign beat_pop         = w_fire;
+  assign len_pop          = w_fire && w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_count_q <= '0;
+    end else if (w_fire) begin
+      w_count_q <= w_last ? '0 : w_count_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+
+  assign free_o = wr_done_i.valid;
+  assign free_count_o = FREE_W'(done_head) + FREE_W'(1);
+
+  assign bus_err_o = '{
+          valid: wr_done_i.valid && wr_done_i.err,
+          cause: ERR_BUS_WRITE,
+          field: FLD_NONE,
+          epoch: wr_done_i.epoch,
+          addr: wr_done_i.addr
+      };
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT(beat_room, dc_valid_q |-> (beat_count < BEAT_COUNT_W'(BEAT_DEPTH)), clk_i, rst_ni)
+
+  `KUN_ASSERT(burst_in_block, hdr_push |-> ({1'b0, hdr.addr[5:3]} + {1'b0, hdr.beats_m1} <= 4'd7),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(device_single, (hdr_push && hdr.device) |-> (hdr.beats_m1 == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(done_for_issued_burst, wr_done_i.valid |-> done_valid, clk_i, rst_ni)
+
+  `KUN_ASSERT(aw_stable, (wr_burst_valid_o && !wr_burst_ready_i) |=> (wr_burst_valid_o && $stable
+                         (wr_burst_o)), clk_i, rst_ni)
+
+  `KUN_ASSERT(w_stable, (wr_beat_valid_o && !wr_beat_ready_i) |=> (wr_beat_valid_o && $stable
+                        (wr_beat_o)), clk_i, rst_ni)
+
+  `KUN_COVER(full_burst, aw_fire && (wr_burst_o.beats_m1 == 3'd7), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,10 @@
+// =============================================================================
+// kun_store_buffer.f
+// Store buffer file list
+// =============================================================================
+
+rtl/store_buffer/kun_sb_epoch.sv
+rtl/store_buffer/kun_sb_lookup.sv
+rtl/store_buffer/kun_sb_drain.sv
+rtl/store_buffer/kun_sb_wait.sv
+rtl/store_buffer/kun_store_buffer.sv
