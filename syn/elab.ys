@@ -7,9 +7,11 @@ read_slang --top kun_dcls_top -f rtl/kun_dcls.f
 hierarchy -check -top kun_dcls_top
 proc
 
-# The clock-gate wrapper holds the only intended latch.
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr m:kun_clock_gate %d
+# The clock-gate wrapper holds the only intended latch, the one that drives
+# its latched enable. The front end flattens the design, so the latch is
+# found by the net it drives.
+select -assert-count 1 w:*enable_latched %ci1:+$dlatch[Q] t:$dlatch %i
+select -assert-none t:$*latch* t:$sr %u w:*enable_latched %ci1:+$dlatch[Q] t:$dlatch %i %d
 
-flatten
 opt_clean
 check -assert

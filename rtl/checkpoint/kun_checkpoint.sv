@@ -10,6 +10,7 @@ module kun_checkpoint
     input  logic                                                   rst_ni,
     input  kun_cfg_t                                               cfg_i,
     input  kun_mode_e                                              mode_i,
+    input  logic                                                   entry_i,
     input  kun_boundary_t                                          boundary_i,
     input  kun_undo_wr_lanes_t                                     undo_wr_i,
     input  kun_sig_result_t                                        sig_result_i,

@@ -20,6 +20,7 @@ module kun_io
     input  kun_rec_lanes_t                  rec_i,
     output logic                            close_req_o,
     input  logic                            close_ack_i,
+    output logic                            close_after_o,
     input  logic                            all_verified_i,
     input  kun_verified_t                   verified_i,
     output kun_sb_wait_t                    sb_wait_o,
@@ -46,6 +47,7 @@ module kun_io
   assign req_ready_o = '0;
   assign rsp_o = '0;
   assign close_req_o = '0;
+  assign close_after_o = '0;
   assign sb_wait_o = '0;
   assign chk_valid_o = '0;
   assign chk_req_o = '0;

@@ -13,6 +13,8 @@ module kun_policy
     input  logic                           stop_i,
     input  logic                           resumed_i,
     input  kun_target_t                    target_i,
+    input  logic                           count_load_i,
+    input  logic                           close_after_i,
     input  kun_rec_lanes_t                 rec_i,
     output kun_rec_lanes_t                 rec_o,
     output kun_epoch_t     [NUM_LANES-1:0] rec_epoch_o,

@@ -36,6 +36,7 @@ module kun_rollback_seq
     output logic                                 resumed_o,
     output logic                                 wake_all_o,
     output logic                                 count_load_o,
+    output logic                                 epoch_entry_o,
     output logic                                 escalate_o,
     output kun_err_t                             err_o
 );
@@ -147,6 +148,7 @@ module kun_rollback_seq
   assign resumed_o       = 1'b0;
   assign wake_all_o      = 1'b0;
   assign count_load_o    = 1'b0;
+  assign epoch_entry_o   = 1'b0;
   assign escalate_o      = 1'b0;
   assign err_o           = '0;
 

@@ -17,6 +17,8 @@ module kun_shadow
     input  kun_rest_wr_lanes_t                                   wr_i,
     input  logic                                                 init_i,
     input  logic               [     XLEN-1:0]                   entry_pc_i,
+    input  logic                                                 pc_load_i,
+    input  logic               [     XLEN-1:0]                   pc_i,
     output logic               [     XLEN-1:0]                   pc_o,
     output kun_err_t                                             err_o
 );

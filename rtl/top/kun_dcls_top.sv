@@ -250,13 +250,13 @@ module kun_dcls_top
   logic [NUM_CORES-1:0][NUM_IRQ-1:0] irq_sync;
 
   kun_sync #(
-      .WIDTH    (NUM_CORES * NUM_IRQ),
-      .RESET_VAL('0)
+      .WIDTH      (NUM_CORES * NUM_IRQ),
+      .RESET_VALUE('0)
   ) u_irq_sync (
       .clk_i (clk_i),
       .rst_ni(rst_n),
-      .d_i   ({irq1_i, irq0_i}),
-      .q_o   (irq_sync)
+      .data_i({irq1_i, irq0_i}),
+      .data_o(irq_sync)
   );
 
   // ---------------------------------------------------------------------------
@@ -335,8 +335,6 @@ module kun_dcls_top
   logic                                                   wake_warn;
   logic                                                   close_req;
   logic                                                   close_ack;
-  logic               [  RET_CNT_W-1:0]                   lead_count;
-  logic               [  RET_CNT_W-1:0]                   trail_count;
 
   // Shadow, undo and restore
   kun_undo_wr_lanes_t                                     undo_wr;
@@ -359,6 +357,8 @@ module kun_dcls_top
   logic                                                   resumed;
   logic                                                   wake_all;
   logic                                                   count_load;
+  logic                                                   epoch_entry;
+  logic                                                   close_after;
   logic                                                   io_idle;
 
   // Store buffer toward the bus
@@ -451,6 +451,7 @@ module kun_dcls_top
       .resumed_o      (resumed),
       .wake_all_o     (wake_all),
       .count_load_o   (count_load),
+      .epoch_entry_o  (epoch_entry),
       .escalate_o     (escalate),
       .err_o          (err_src[ERR_SRC_SEQ])
   );
@@ -548,23 +549,25 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   kun_policy u_policy (
-      .clk_i       (clk_check),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .mode_i      (mode),
-      .stop_i      (policy_stop),
-      .resumed_i   (resumed),
-      .target_i    (target),
-      .rec_i       (lead_rec),
-      .rec_o       (epoch_rec),
-      .rec_epoch_o (epoch_rec_epoch),
-      .boundary_o  (boundary),
-      .slot_ready_i(slot_ready),
-      .cb_used_i   (cb_used),
-      .sb_used_i   (sb_used),
-      .close_req_i (close_req),
-      .close_ack_o (close_ack),
-      .wake_warn_o (wake_warn)
+      .clk_i        (clk_check),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .mode_i       (mode),
+      .stop_i       (policy_stop),
+      .resumed_i    (resumed),
+      .target_i     (target),
+      .count_load_i (count_load),
+      .close_after_i(close_after),
+      .rec_i        (lead_rec),
+      .rec_o        (epoch_rec),
+      .rec_epoch_o  (epoch_rec_epoch),
+      .boundary_o   (boundary),
+      .slot_ready_i (slot_ready),
+      .cb_used_i    (cb_used),
+      .sb_used_i    (sb_used),
+      .close_req_i  (close_req),
+      .close_ack_o  (close_ack),
+      .wake_warn_o  (wake_warn)
   );
 
   // ---------------------------------------------------------------------------
@@ -582,8 +585,8 @@ module kun_dcls_top
       .lead_rec_i   (lead_rec),
       .trail_rec_i  (trail_rec),
       .boundary_i   (boundary),
-      .lead_count_o (lead_count),
-      .trail_count_o(trail_count),
+      .lead_count_o (),
+      .trail_count_o(),
       .result_o     (sig_result),
       .err_o        (err_src[ERR_SRC_SIG])
   );
@@ -604,6 +607,8 @@ module kun_dcls_top
       .wr_i       (rest_wr),
       .init_i     (shadow_init),
       .entry_pc_i (cfg.lock_entry_pc),
+      .pc_load_i  (count_load),
+      .pc_i       (target.start_pc),
       .pc_o       (shadow_pc),
       .err_o      (err_src[ERR_SRC_SHADOW])
   );
@@ -617,6 +622,7 @@ module kun_dcls_top
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .mode_i          (mode),
+      .entry_i         (epoch_entry),
       .boundary_i      (boundary),
       .undo_wr_i       (undo_wr),
       .sig_result_i    (sig_result),
@@ -698,6 +704,7 @@ module kun_dcls_top
       .rec_i          (epoch_rec),
       .close_req_o    (close_req),
       .close_ack_i    (close_ack),
+      .close_after_o  (close_after),
       .all_verified_i (all_verified),
       .verified_i     (verified),
       .sb_wait_o      (sb_wait),

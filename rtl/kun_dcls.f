@@ -1,0 +1,19 @@
+// =============================================================================
+// kun_dcls.f
+// Whole-design file list
+// =============================================================================
+
+-f rtl/lib/kun_lib.f
+-f rtl/bus/kun_bus.f
+-f rtl/control/kun_control.f
+rtl/ingress/kun_ingress.sv
+rtl/compare/kun_compare.sv
+rtl/signature/kun_sig_engine.sv
+rtl/signature/kun_signature.sv
+rtl/policy/kun_policy.sv
+rtl/shadow/kun_shadow.sv
+rtl/checkpoint/kun_checkpoint.sv
+rtl/store_buffer/kun_store_buffer.sv
+rtl/io/kun_io.sv
+rtl/rollback_seq/kun_rollback_seq.sv
+rtl/top/kun_dcls_top.sv
