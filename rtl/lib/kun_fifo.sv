@@ -126,15 +126,14 @@ module kun_fifo #(
     `KUN_ASSERT(count_bounded, count_q <= FULL_COUNT, clk_i, rst_ni)
   end
 
-
   if (DEPTH != 2 ** PTR_W) begin : g_ptr_check
     `KUN_ASSERT(pointers_in_range, (wr_ptr_q <= LAST) && (rd_ptr_q <= LAST), clk_i, rst_ni)
   end
 
   `KUN_ASSERT(ready_only_when_not_full, push_ready_o |-> !full_o, clk_i, rst_ni)
 
-  `KUN_ASSERT(pop_keeps_data, (pop_valid_o && !pop_ready_i && !flush_i) |=> (pop_valid_o && $stable
-                              (pop_data_o)), clk_i, rst_ni)
+  `KUN_ASSERT(pop_data_held, (pop_valid_o && !pop_ready_i && !flush_i) |=> $stable(pop_data_o),
+              clk_i, rst_ni)
 
   `KUN_COVER(filled, full_o, clk_i, rst_ni)
 
