@@ -44,8 +44,12 @@ def reset_violations(dut):
             if not value.is_resolvable or layout.unpack(int(value))["valid"]:
                 errors.append(f"{prefix}{name}.valid = 1 or unknown")
         restore = getattr(dut, prefix + "restore_o").value
-        if not restore.is_resolvable or int(restore) != kt.RESTORE.pack(halt_req=1):
-            errors.append(f"{prefix}restore_o = {restore}, expected halt_req alone")
+        if not restore.is_resolvable:
+            errors.append(f"{prefix}restore_o unknown")
+        elif int(restore) != kt.RESTORE.pack(halt_req=1):
+            fields = {key: value for key, value in kt.RESTORE.unpack(int(restore)).items()
+                      if value and key != "wr"}
+            errors.append(f"{prefix}restore_o fields {fields}, expected halt_req alone")
     for prefix, names in AXI_VALIDS.items():
         for name in names:
             expect(f"{prefix}_axi_{name}", 0)
@@ -155,7 +159,7 @@ class ResetMidTraffic(ResetTest):
                 self.errors.append(f"core{core.core} restore events before START: {core.events[:2]}")
         await self.start_split(SPLIT_PCS)
         await self.wait_running()
-        await ClockCycles(dut.clk_i, 600)
+        await self.wait_fetches()
         self.check_start_events(SPLIT_PCS)
         for index, core in enumerate(self.env.cores):
             self.errors += core.errors

@@ -40,6 +40,14 @@ class StartTest(KunTest):
     def make_config(self):
         return TbConfig(seed=run_seed(), stall=0.3)
 
+    async def wait_fetches(self, limit=4000):
+        dut = cocotb.top
+        for _ in range(limit // 10):
+            if all(len(core.completed) >= len(core.fetch_lines) for core in self.env.cores):
+                break
+            await ClockCycles(dut.clk_i, 10)
+        await ClockCycles(dut.clk_i, 20)
+
     def setup_cores(self, lines_per_core=12):
         for index, core in enumerate(self.env.cores):
             fill_pattern(self.env.sets[index].image, index + 1)
@@ -99,7 +107,7 @@ class StartHaltedUntilStart(StartTest):
         status = await self.wait_running()
         if status & 3 != 0:
             self.errors.append(f"STATUS mode {status & 3} after split START")
-        await ClockCycles(dut.clk_i, 600)
+        await self.wait_fetches()
         self.check_start_events(SPLIT_PCS)
         for index, core in enumerate(self.env.cores):
             self.errors += core.errors

@@ -145,6 +145,7 @@ def run(job):
         runner.test(
             test_module=job.module,
             hdl_toplevel=TOP,
+            hdl_toplevel_lang="verilog",
             testcase=job.testcase,
             seed=job.seed,
             build_dir=SIM_DIR,
