@@ -128,131 +128,136 @@ module kun_bus_data
   } load_info_t;
 
   // Split front
-  logic                                           sp_ld_valid;
-  logic                                           sp_ld_ready;
-  kun_ld_req_t                                    sp_ld;
-  logic                                           sp_ld_device;
-  logic                                           sp_st_valid;
-  logic                                           sp_st_ready;
-  kun_wr_burst_t                                  sp_st_burst;
-  kun_wr_beat_t                                   sp_st_beat;
-  logic                                           sp_at_valid;
-  logic                                           sp_at_ready;
-  kun_chk_req_t                                   sp_at_req;
-  logic          [                 DATA_ID_W-1:0] sp_at_id;
-  logic                                           sp_fence_valid;
-  logic                                           sp_fence_ready;
-  logic          [                 DATA_ID_W-1:0] sp_fence_id;
-  logic          [                   PADDR_W-1:0] sp_query_addr;
-  logic                                           sp_rd_pending;
-  logic                                           sp_wr_pending;
+  logic                                                        sp_ld_valid;
+  logic                                                        sp_ld_ready;
+  kun_ld_req_t                                                 sp_ld;
+  logic                                                        sp_ld_device;
+  logic                                                        sp_st_valid;
+  logic                                                        sp_st_ready;
+  kun_wr_burst_t                                               sp_st_burst;
+  kun_wr_beat_t                                                sp_st_beat;
+  logic                                                        sp_at_valid;
+  logic                                                        sp_at_ready;
+  kun_chk_req_t                                                sp_at_req;
+  logic          [                 DATA_ID_W-1:0]              sp_at_id;
+  logic                                                        sp_fence_valid;
+  logic                                                        sp_fence_ready;
+  logic          [                 DATA_ID_W-1:0]              sp_fence_id;
+  logic          [                   PADDR_W-1:0]              sp_query_addr;
+  logic                                                        sp_rd_pending;
+  logic                                                        sp_wr_pending;
 
   // Atomic engine
-  logic                                           at_req_valid;
-  logic                                           at_req_ready;
-  kun_chk_req_t                                   at_req;
-  logic          [                 DATA_ID_W-1:0] at_req_id;
-  kun_chk_rsp_t                                   at_rsp;
-  logic          [                 DATA_ID_W-1:0] at_rsp_id;
-  logic                                           at_busy;
-  logic                                           at_write_busy;
-  logic                                           at_ar_valid;
-  logic                                           at_ar_ready;
-  logic          [                   PADDR_W-1:0] at_ar_addr;
-  kun_size_e                                      at_ar_size;
-  logic                                           at_ar_lock;
-  logic                                           at_ar_device;
-  logic                                           at_r_valid;
-  logic                                           at_aw_valid;
-  logic                                           at_aw_ready;
-  logic          [                   PADDR_W-1:0] at_aw_addr;
-  kun_size_e                                      at_aw_size;
-  logic                                           at_aw_lock;
-  logic                                           at_aw_device;
-  logic                                           at_w_valid;
-  logic                                           at_w_ready;
-  logic          [                AXI_DATA_W-1:0] at_w_data;
-  logic          [                AXI_STRB_W-1:0] at_w_strb;
-  logic                                           at_b_valid;
+  logic                                                        at_req_valid;
+  logic                                                        at_req_ready;
+  kun_chk_req_t                                                at_req;
+  logic          [                 DATA_ID_W-1:0]              at_req_id;
+  kun_chk_rsp_t                                                at_rsp;
+  logic          [                 DATA_ID_W-1:0]              at_rsp_id;
+  logic                                                        at_busy;
+  logic                                                        at_write_busy;
+  logic                                                        at_ar_valid;
+  logic                                                        at_ar_ready;
+  logic          [                   PADDR_W-1:0]              at_ar_addr;
+  kun_size_e                                                   at_ar_size;
+  logic                                                        at_ar_lock;
+  logic                                                        at_ar_device;
+  logic                                                        at_r_valid;
+  logic                                                        at_aw_valid;
+  logic                                                        at_aw_ready;
+  logic          [                   PADDR_W-1:0]              at_aw_addr;
+  kun_size_e                                                   at_aw_size;
+  logic                                                        at_aw_lock;
+  logic                                                        at_aw_device;
+  logic                                                        at_w_valid;
+  logic                                                        at_w_ready;
+  logic          [                AXI_DATA_W-1:0]              at_w_data;
+  logic          [                AXI_STRB_W-1:0]              at_w_strb;
+  logic                                                        at_b_valid;
 
   // Loads
-  logic                                           load_valid;
-  logic                                           load_ready;
-  kun_ld_req_t                                    load_req;
-  logic                                           load_device;
-  logic                                           load_room;
-  logic                                           load_fire;
-  logic                                           load_done;
-  logic          [                LOAD_CNT_W-1:0] load_count_q;
-  logic          [                LOAD_CNT_W-1:0] load_count_d;
-  load_info_t    [                 MAX_LOADS-1:0] load_info_q;
-  load_info_t                                     load_info;
-  logic          [                      XLEN-1:0] load_data;
+  logic                                                        load_valid;
+  logic                                                        load_ready;
+  kun_ld_req_t                                                 load_req;
+  logic                                                        load_device;
+  logic                                                        load_room;
+  logic                                                        load_fire;
+  logic                                                        load_done;
+  logic          [                LOAD_CNT_W-1:0]              load_count_q;
+  logic          [                LOAD_CNT_W-1:0]              load_count_d;
+  load_info_t    [                 MAX_LOADS-1:0]              load_info_q;
+  load_info_t                                                  load_info;
+  logic          [                 MAX_LOADS-1:0]              load_pending_q;
+  logic          [                 MAX_LOADS-1:0]              load_pending_d;
+  logic          [                 MAX_LOADS-1:0][PADDR_W-1:3] load_word_q;
+  logic          [                 MAX_LOADS-1:0]              load_word_match;
+  logic                                                        load_hazard;
+  logic          [                      XLEN-1:0]              load_data;
 
   // Plain writes
-  logic                                           wt_push_valid;
-  logic                                           wt_push_ready;
-  kun_wr_burst_t                                  wt_push;
-  logic                                           wt_aw_valid;
-  logic                                           wt_aw_ready;
+  logic                                                        wt_push_valid;
+  logic                                                        wt_push_ready;
+  kun_wr_burst_t                                               wt_push;
+  logic                                                        wt_aw_valid;
+  logic                                                        wt_aw_ready;
   // Only part of each entry is needed at either end
   /* verilator lint_off UNUSEDSIGNAL */
-  kun_wr_burst_t                                  wt_aw;
-  kun_wr_burst_t                                  wt_head;
+  kun_wr_burst_t                                               wt_aw;
+  kun_wr_burst_t                                               wt_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           wt_pop;
-  logic                                           wt_hazard;
-  logic          [                 OUT_CNT_W-1:0] wt_count;
-  logic                                           wt_empty;
-  logic                                           beat_queue_ready;
-  logic                                           beat_queue_valid;
-  kun_wr_beat_t                                   beat_queue_data;
-  logic                                           beat_queue_empty;
-  logic          [$clog2(BEAT_QUEUE_DEPTH+1)-1:0] beat_queue_count;
-  logic                                           beat_queue_full;
-  logic                                           beat_valid;
-  logic                                           beat_ready;
-  kun_wr_beat_t                                   beat;
-  logic          [                 OUT_CNT_W-1:0] w_credit_q;
-  logic          [                 OUT_CNT_W-1:0] w_credit_d;
+  logic                                                        wt_pop;
+  logic                                                        wt_hazard;
+  logic          [                 OUT_CNT_W-1:0]              wt_count;
+  logic                                                        wt_empty;
+  logic                                                        beat_queue_ready;
+  logic                                                        beat_queue_valid;
+  kun_wr_beat_t                                                beat_queue_data;
+  logic                                                        beat_queue_empty;
+  logic          [$clog2(BEAT_QUEUE_DEPTH+1)-1:0]              beat_queue_count;
+  logic                                                        beat_queue_full;
+  logic                                                        beat_valid;
+  logic                                                        beat_ready;
+  kun_wr_beat_t                                                beat;
+  logic          [                 OUT_CNT_W-1:0]              w_credit_q;
+  logic          [                 OUT_CNT_W-1:0]              w_credit_d;
 
   // Channel slices
-  logic                                           ar_in_valid;
-  logic                                           ar_in_ready;
-  addr_req_t                                      ar_in;
-  addr_req_t                                      ar_out;
-  logic                                           aw_in_valid;
-  logic                                           aw_in_ready;
-  addr_req_t                                      aw_in;
-  addr_req_t                                      aw_out;
-  logic                                           w_in_valid;
-  logic                                           w_in_ready;
-  wdata_t                                         w_in;
-  wdata_t                                         w_out;
-  logic                                           r_out_valid;
-  logic                                           r_out_ready;
-  rbeat_t                                         r_in;
-  rbeat_t                                         r_out;
-  logic                                           b_out_valid;
-  logic                                           b_out_ready;
-  bbeat_t                                         b_in;
-  bbeat_t                                         b_out;
-  logic                                           r_load;
-  logic                                           b_plain;
+  logic                                                        ar_in_valid;
+  logic                                                        ar_in_ready;
+  addr_req_t                                                   ar_in;
+  addr_req_t                                                   ar_out;
+  logic                                                        aw_in_valid;
+  logic                                                        aw_in_ready;
+  addr_req_t                                                   aw_in;
+  addr_req_t                                                   aw_out;
+  logic                                                        w_in_valid;
+  logic                                                        w_in_ready;
+  wdata_t                                                      w_in;
+  wdata_t                                                      w_out;
+  logic                                                        r_out_valid;
+  logic                                                        r_out_ready;
+  rbeat_t                                                      r_in;
+  rbeat_t                                                      r_out;
+  logic                                                        b_out_valid;
+  logic                                                        b_out_ready;
+  bbeat_t                                                      b_in;
+  bbeat_t                                                      b_out;
+  logic                                                        r_load;
+  logic                                                        b_plain;
 
   // Responses
-  logic                                           drsp_valid_q;
-  kun_drsp_t                                      drsp_q;
-  kun_drsp_t                                      drsp_d;
-  logic                                           ld_rsp_valid_q;
-  kun_ld_rsp_t                                    ld_rsp_q;
-  kun_ld_rsp_t                                    ld_rsp_d;
-  logic                                           wr_done_valid_q;
-  kun_wr_done_t                                   wr_done_q;
-  kun_wr_done_t                                   wr_done_d;
-  logic                                           err_pending_q;
-  logic          [                   PADDR_W-1:0] err_addr_q;
-  logic                                           err_new;
+  logic                                                        drsp_valid_q;
+  kun_drsp_t                                                   drsp_q;
+  kun_drsp_t                                                   drsp_d;
+  logic                                                        ld_rsp_valid_q;
+  kun_ld_rsp_t                                                 ld_rsp_q;
+  kun_ld_rsp_t                                                 ld_rsp_d;
+  logic                                                        wr_done_valid_q;
+  kun_wr_done_t                                                wr_done_q;
+  kun_wr_done_t                                                wr_done_d;
+  logic                                                        err_pending_q;
+  logic          [                   PADDR_W-1:0]              err_addr_q;
+  logic                                                        err_new;
 
   // ---------------------------------------------------------------------------
   // Split-mode front
@@ -285,6 +290,7 @@ module kun_bus_data
       .fence_id_o   (sp_fence_id),
       .query_addr_o (sp_query_addr),
       .word_hazard_i(wt_hazard),
+      .read_hazard_i(load_hazard),
       .writes_done_i(wt_empty),
       .reads_done_i ((load_count_q == '0) && !at_busy),
       .atomic_busy_i(at_busy),
@@ -465,6 +471,36 @@ module kun_bus_data
   end
 
   assign load_info = load_info_q[r_out.id[DATA_ID_W-1:0]];
+
+  // Words of loads still in flight, for the split front's store check
+  always_ff @(posedge clk_i) begin
+    if (load_fire) begin
+      load_word_q[load_req.id] <= load_req.addr[PADDR_W-1:3];
+    end
+  end
+
+  always_comb begin
+    load_pending_d = load_pending_q;
+    if (load_done) begin
+      load_pending_d[r_out.id[DATA_ID_W-1:0]] = 1'b0;
+    end
+    if (load_fire) begin
+      load_pending_d[load_req.id] = 1'b1;
+    end
+    for (int i = 0; i < MAX_LOADS; i++) begin
+      load_word_match[i] = load_pending_q[i] && (load_word_q[i] == sp_query_addr[PADDR_W-1:3]);
+    end
+  end
+
+  assign load_hazard = |load_word_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_pending_q <= '0;
+    end else begin
+      load_pending_q <= load_pending_d;
+    end
+  end
 
   kun_bus_lane_extract u_load_extract (
       .data_i  (r_out.data),
@@ -819,13 +855,19 @@ module kun_bus_data
   // Outstanding limits
   `KUN_ASSERT(loads_bounded, load_count_q <= LOAD_CNT_W'(MAX_LOADS), clk_i, rst_ni)
 
-  `KUN_ASSERT(writes_bounded, (32'(wt_count) + 32'(at_write_busy)) <= AXI_MAX_OUTSTAND, clk_i,
+  // The engine's write counts once its address has left
+  `KUN_ASSERT(writes_bounded,
+              (32'(wt_count) + 32'(at_write_busy && !at_aw_valid)) <= AXI_MAX_OUTSTAND, clk_i,
               rst_ni)
 
   `KUN_ASSERT(credit_bounded, w_credit_q <= wt_count, clk_i, rst_ni)
 
   // Responses match requests
   `KUN_ASSERT(load_beat_asked, r_load |-> (load_count_q != '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(load_id_free, load_fire |-> !load_pending_q[load_req.id], clk_i, rst_ni)
+
+  `KUN_ASSERT(load_pending_count, $countones(load_pending_q) == 32'(load_count_q), clk_i, rst_ni)
 
   `KUN_ASSERT(write_response_asked, b_plain |-> !wt_empty, clk_i, rst_ni)
 

@@ -37,6 +37,7 @@ module kun_bus_split
     // Ordering state
     output logic          [       PADDR_W-1:0]              query_addr_o,
     input  logic                                            word_hazard_i,
+    input  logic                                            read_hazard_i,
     input  logic                                            writes_done_i,
     input  logic                                            reads_done_i,
     input  logic                                            atomic_busy_i,
@@ -153,7 +154,8 @@ module kun_bus_split
   assign is_fence = (stage_q.op == DOP_FENCE) || (stage_q.op == DOP_FENCE_I);
 
   // A device load waits for every older write, a normal load only for older
-  // writes to its own 8-byte word.
+  // writes to its own 8-byte word. A store waits for older loads of its word
+  // to return, so it can never change the value an older load reads.
   assign query_addr_o = stage_q.addr;
   assign load_clear = stage_q.device ? writes_done_i : !word_hazard_i;
 
@@ -165,7 +167,7 @@ module kun_bus_split
     fence_valid_o = 1'b0;
     if (stage_valid_q && !atomic_busy_i) begin
       ld_valid_o    = is_load && load_clear;
-      st_valid_o    = is_store;
+      st_valid_o    = is_store && !read_hazard_i;
       at_valid_o    = is_atomic && writes_done_i;
       fence_valid_o = is_fence && writes_done_i && reads_done_i;
     end

@@ -1,0 +1,525 @@
+# =============================================================================
+# bus_tests.py
+# Unit tests of the bus unit
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from axi_model import Memory
+from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, amo_result,
+                     make_burst, random_access)
+from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC,
+                       DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
+                       DOP_SC, DOP_STORE, DRSP, FREQ, MODE_DETECT,
+                       MODE_ROLLBACK, MODE_SPLIT, RESP_DECERR, RESP_SLVERR)
+
+# -----------------------------------------------------------------------------
+# Address map of the tests
+# -----------------------------------------------------------------------------
+
+FETCH_BASE = [0x0100_0000, 0x0110_0000]
+DATA_BASE = [0x0200_0000, 0x0210_0000]
+LOCK_LOAD_BASE = 0x0300_0000
+LOCK_WRITE_BASE = 0x0310_0000
+LOCK_CHK_BASE = 0x0320_0000
+DEV_BASE = 0x4000_0000
+DEV_LIMIT = 0x4000_0FFF
+ERR_BASE = 0x60_0000_0000
+ERR_RANGES = [(ERR_BASE, ERR_BASE + 0xFF, RESP_SLVERR),
+              (ERR_BASE + 0x100, ERR_BASE + 0x1FF, RESP_DECERR)]
+FETCH_ERR_RANGES = [(ERR_BASE + 0x220, ERR_BASE + 0x23F, RESP_SLVERR)]
+
+
+def finish(env):
+    assert not env.errors, f"{len(env.errors)} check(s) failed, first: {env.errors[0]}"
+
+
+async def wait_idle(env, drivers, limit=20000):
+    await env.wait_until(lambda: not any(d.busy() for d in drivers), limit, "drivers idle")
+    await env.wait_until(lambda: int(env.dut.wr_idle_o.value) == 3 and
+                         int(env.dut.rd_idle_o.value) == 3, limit, "bus idle")
+    await ClockCycles(env.dut.clk_i, 4)
+
+
+def compare_memory(env, regions):
+    for base, span in regions:
+        for addr in range(base, base + span, 8):
+            got = env.mem.read(addr, 8)
+            exp = env.ref.read(addr, 8)
+            env.check(got == exp, f"memory at {addr:#x}: {got:#x} expected {exp:#x}")
+
+
+def random_split_ops(rng, base, count, span=256, atomics=True, lrsc=True):
+    ops = []
+    for _ in range(count):
+        pick = rng.random()
+        if pick < 0.38:
+            addr, size = random_access(rng, base, span)
+            ops.append({"op": DOP_LOAD, "addr": addr, "size": size})
+        elif pick < 0.72:
+            addr, size = random_access(rng, base, span)
+            ops.append({"op": DOP_STORE, "addr": addr, "size": size,
+                        "data": rng.getrandbits(64)})
+        elif pick < 0.78:
+            addr, size = random_access(rng, DEV_BASE + (base & 0xF00), 64)
+            ops.append({"op": DOP_LOAD, "addr": addr, "size": size})
+        elif pick < 0.81:
+            addr, size = random_access(rng, ERR_BASE, 0x200)
+            op = rng.choice([DOP_LOAD, DOP_STORE])
+            ops.append({"op": op, "addr": addr, "size": size, "data": rng.getrandbits(64)})
+        elif pick < 0.84:
+            ops.append({"op": rng.choice([DOP_FENCE, DOP_FENCE_I]), "addr": 0})
+        elif pick < 0.92 and atomics:
+            addr, size = random_access(rng, base, span, sizes=(2, 3))
+            ops.append({"op": DOP_AMO, "addr": addr, "size": size,
+                        "amo": rng.choice(AMO_ALL), "data": rng.getrandbits(64)})
+        elif lrsc:
+            addr, size = random_access(rng, base, span, sizes=(2, 3))
+            ops.append({"op": DOP_LR, "addr": addr, "size": size})
+            if rng.random() < 0.4:
+                other, osize = random_access(rng, base, span)
+                ops.append({"op": DOP_STORE, "addr": other, "size": osize,
+                            "data": rng.getrandbits(64)})
+            if rng.random() < 0.2:
+                addr, size = random_access(rng, base, span, sizes=(2, 3))
+            ops.append({"op": DOP_SC, "addr": addr, "size": size,
+                        "data": rng.getrandbits(64)})
+    return ops
+
+
+# -----------------------------------------------------------------------------
+# Fetch
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def fetch_bursts_errors_and_limit(dut):
+    env = BusEnv(dut, seed=11)
+    env.set_errors(FETCH_ERR_RANGES)
+    env.set_backpressure(0.7, 0.2)
+    await env.start()
+    rng = env.rng
+    drivers = [FetchDriver(env, s, gap_prob=0.2) for s in range(2)]
+    for s, drv in enumerate(drivers):
+        for _ in range(40):
+            if rng.random() < 0.15:
+                drv.queue.append(ERR_BASE + 0x200)
+            else:
+                drv.queue.append(FETCH_BASE[s] + 64 * rng.randrange(256))
+        drv.start()
+    await env.wait_until(lambda: all(d.lines_done == 40 for d in drivers), 20000, "fetch lines")
+
+    # Sixteen lines in flight on set 0 with a slow slave
+    env.set_backpressure(1.0, 0.0)
+    env.set_latency((80, 90), (2, 6))
+    drivers[0].gap_prob = 0.0
+    drivers[0].queue.extend(FETCH_BASE[0] + 64 * i for i in range(24))
+    await env.wait_until(lambda: drivers[0].lines_done == 64, 20000, "slow fetch lines")
+    env.check(env.slaves["m0f_axi"].max_reads_out == 16,
+              f"fetch outstanding peak {env.slaves['m0f_axi'].max_reads_out}")
+    env.check(drivers[0].ready_low_seen, "fetch ready never dropped at 16 outstanding")
+
+    # Lockstep: set 0 fetches, set 1 is refused
+    env.set_latency((2, 6), (2, 6))
+    dut.mode_i.value = MODE_DETECT
+    drivers[0].queue.extend(FETCH_BASE[0] + 64 * i for i in range(8))
+    env.fetch_req.set(1, FREQ.pack(id=0, addr=FETCH_BASE[1]))
+    env.fetch_valid.set(1, 1)
+    await env.wait_until(lambda: drivers[0].lines_done == 72, 5000, "lockstep fetch lines")
+    env.check(drivers[1].lines_done == 40, "set 1 fetched in lockstep")
+    env.check(len(env.slaves["m1f_axi"].ar_log) == 40, "set 1 AR in lockstep")
+    for drv in drivers:
+        drv.check_axi()
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Split-mode data
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def split_random_traffic(dut):
+    env = BusEnv(dut, seed=21)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_errors(ERR_RANGES)
+    env.set_backpressure(0.6, 0.3)
+    env.set_latency((1, 12), (1, 12))
+    await env.start()
+    rng = env.rng
+    drivers = [SplitDriver(env, s, gap_prob=0.1) for s in range(2)]
+    for s, drv in enumerate(drivers):
+        drv.queue = random_split_ops(rng, DATA_BASE[s], 400)
+        drv.start()
+    await wait_idle(env, drivers, 60000)
+    compare_memory(env, [(DATA_BASE[s], 256) for s in range(2)])
+    expected_errs = sorted(drivers[0].expected_errs + drivers[1].expected_errs)
+    env.check(sorted(env.err_seen) == expected_errs,
+              f"write errors reported {len(env.err_seen)} expected {len(expected_errs)}")
+    for s in range(2):
+        for rec in env.slaves[f"m{s}d_axi"].aw_log:
+            if rec["id"] == 0:
+                env.check(rec["len"] == 0 and rec["lock"] == 0 and rec["prot"] == 0,
+                          f"store AW fields {rec}")
+    finish(env)
+
+
+@cocotb.test()
+async def split_every_size_and_offset(dut):
+    env = BusEnv(dut, seed=31)
+    env.set_backpressure(0.5, 0.4)
+    await env.start()
+    rng = env.rng
+    drv = SplitDriver(env, 0, gap_prob=0.3)
+    base = DATA_BASE[0] + 0x400
+    for size in range(4):
+        nbytes = 1 << size
+        for offset in range(0, 8, nbytes):
+            addr = base + offset
+            drv.queue.append({"op": DOP_STORE, "addr": addr, "size": size,
+                              "data": rng.getrandbits(64)})
+            drv.queue.append({"op": DOP_LOAD, "addr": addr, "size": size})
+            drv.queue.append({"op": DOP_LOAD, "addr": addr & ~7, "size": 3})
+    drv.start()
+    await wait_idle(env, [drv])
+    compare_memory(env, [(base, 8)])
+    env.check(drv.responses == 30, f"responses {drv.responses}")
+    finish(env)
+
+
+@cocotb.test()
+async def split_ordering(dut):
+    env = BusEnv(dut, seed=41)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_latency((2, 4), (40, 40))
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0x800
+
+    # Load after a store to the same word waits for the B response
+    drv.queue.append({"op": DOP_STORE, "addr": base, "size": 3, "data": 0x1122334455667788})
+    drv.queue.append({"op": DOP_LOAD, "addr": base + 4, "size": 2})
+    await wait_idle(env, [drv])
+    load_ar = slave.ar_log[-1]
+    env.check(load_ar["b_done"] == 1, "same-word load issued before the store's B")
+
+    # A load to another word passes the store
+    drv.queue.append({"op": DOP_STORE, "addr": base + 8, "size": 3, "data": 0xA5})
+    drv.queue.append({"op": DOP_LOAD, "addr": base + 16, "size": 3})
+    await wait_idle(env, [drv])
+    load_ar = slave.ar_log[-1]
+    env.check(load_ar["b_done"] == 1, "load to another word waited for the store's B")
+
+    # Device load, fence and AMO wait for every older B
+    for op in ({"op": DOP_LOAD, "addr": DEV_BASE + 0x40, "size": 2},
+               {"op": DOP_FENCE, "addr": 0},
+               {"op": DOP_FENCE_I, "addr": 0},
+               {"op": DOP_AMO, "addr": base + 24, "size": 3, "amo": 1, "data": 5}):
+        drv.queue.append({"op": DOP_STORE, "addr": base + 32, "size": 3, "data": 7})
+        drv.queue.append({"op": DOP_LOAD, "addr": base + 48, "size": 3})
+        drv.queue.append(op)
+        await wait_idle(env, [drv])
+    env.check(slave.plain_b_count == 6, f"B count {slave.plain_b_count}")
+    device_ars = [rec for rec in slave.ar_log if rec["cache"] == 0]
+    env.check(len(device_ars) == 1 and device_ars[0]["b_done"] == 3,
+              f"device load AR {device_ars}")
+    compare_memory(env, [(base, 64)])
+    finish(env)
+
+
+@cocotb.test()
+async def split_outstanding_limits(dut):
+    env = BusEnv(dut, seed=51)
+    env.set_latency((60, 70), (60, 70))
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0xC00
+    for i in range(24):
+        drv.queue.append({"op": DOP_STORE, "addr": base + 8 * i, "size": 3, "data": i})
+    for i in range(12):
+        drv.queue.append({"op": DOP_LOAD, "addr": base + 0x100 + 8 * i, "size": 3})
+    await wait_idle(env, [drv])
+    env.check(slave.max_writes_out == 16, f"write peak {slave.max_writes_out}")
+    env.check(slave.max_reads_out == 8, f"read peak {slave.max_reads_out}")
+    compare_memory(env, [(base, 0x200)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Atomics
+# -----------------------------------------------------------------------------
+
+AMO_VALUES = [0, 1, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF, 0x7FFF_FFFF_FFFF_FFFF,
+              0x8000_0000_0000_0000, 0xFFFF_FFFF_FFFF_FFFF]
+
+
+@cocotb.test()
+async def split_atomics(dut):
+    env = BusEnv(dut, seed=61)
+    env.set_errors(ERR_RANGES + [(ERR_BASE + 0x300, ERR_BASE + 0x3FF, RESP_SLVERR, "w")])
+    env.set_backpressure(0.7, 0.2)
+    await env.start()
+    rng = env.rng
+    slave = env.slaves["m0d_axi"]
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0x1000
+
+    # Every function and size, with and without an exclusive monitor
+    for monitor in (env.monitor, None):
+        slave.monitor = monitor
+        for size in (2, 3):
+            for func in AMO_ALL:
+                for _ in range(3):
+                    addr = base + rng.randrange(0, 64, 1 << size)
+                    old = rng.choice(AMO_VALUES) ^ (rng.getrandbits(8) if rng.random() < 0.5 else 0)
+                    operand = rng.choice(AMO_VALUES) ^ (rng.getrandbits(8) if rng.random() < 0.5 else 0)
+                    drv.queue.append({"op": DOP_STORE, "addr": addr, "size": size, "data": old})
+                    drv.queue.append({"op": DOP_AMO, "addr": addr, "size": size, "amo": func,
+                                      "data": operand})
+        await wait_idle(env, [drv])
+        locks = [rec["lock"] for rec in slave.aw_log if rec["id"] == 8]
+        env.check(all(locks) if monitor else not any(locks),
+                  f"AMO write lock with monitor={monitor is not None}")
+        slave.aw_log.clear()
+    slave.monitor = env.monitor
+
+    # Exclusive write refused twice: the AMO repeats from the read
+    reads_before = len([r for r in slave.ar_log if r["id"] == 8])
+    slave.excl_fail_next = 2
+    drv.queue.append({"op": DOP_AMO, "addr": base, "size": 3, "amo": 1, "data": 3})
+    await wait_idle(env, [drv])
+    reads = len([r for r in slave.ar_log if r["id"] == 8]) - reads_before
+    env.check(reads == 3, f"AMO retry reads {reads}")
+
+    # LR/SC success, SC without reservation, broken by a store, other address
+    slave.aw_log.clear()
+    a = base + 0x80
+    drv.queue += [
+        {"op": DOP_LR, "addr": a, "size": 3},
+        {"op": DOP_SC, "addr": a, "size": 3, "data": 0xBEEF},
+        {"op": DOP_SC, "addr": a, "size": 3, "data": 0xDEAD},
+        {"op": DOP_LR, "addr": a, "size": 2},
+        {"op": DOP_STORE, "addr": a + 4, "size": 2, "data": 0x55},
+        {"op": DOP_SC, "addr": a, "size": 2, "data": 0xDEAD},
+        {"op": DOP_LR, "addr": a, "size": 3},
+        {"op": DOP_SC, "addr": a + 8, "size": 3, "data": 0xDEAD},
+        {"op": DOP_LR, "addr": a + 8, "size": 2},
+        {"op": DOP_SC, "addr": a + 8, "size": 2, "data": 0x1234},
+    ]
+    await wait_idle(env, [drv])
+    sc_writes = [rec for rec in slave.aw_log if rec["id"] == 8]
+    env.check(len(sc_writes) == 2 and all(r["lock"] for r in sc_writes),
+              f"SC writes {sc_writes}")
+
+    # SC refused by the slave's monitor
+    slave.aw_log.clear()
+    drv.queue.append({"op": DOP_LR, "addr": a + 16, "size": 3})
+    await wait_idle(env, [drv])
+    slave.excl_fail_next = 1
+    drv.queue.append({"op": DOP_SC, "addr": a + 16, "size": 3, "data": 0x77,
+                      "expect_success": False})
+    await wait_idle(env, [drv])
+
+    # Without a monitor the SC is a plain write
+    slave.monitor = None
+    slave.aw_log.clear()
+    drv.queue += [{"op": DOP_LR, "addr": a + 24, "size": 3},
+                  {"op": DOP_SC, "addr": a + 24, "size": 3, "data": 0x99}]
+    await wait_idle(env, [drv])
+    env.check([r["lock"] for r in slave.aw_log] == [0], f"plain SC write {slave.aw_log}")
+    slave.monitor = env.monitor
+
+    # Read error, write error
+    drv.queue.append({"op": DOP_AMO, "addr": ERR_BASE + 0x10, "size": 3, "amo": 0, "data": 1})
+    drv.queue.append({"op": DOP_AMO, "addr": ERR_BASE + 0x110, "size": 2, "amo": 1, "data": 1})
+    drv.queue.append({"op": DOP_AMO, "addr": ERR_BASE + 0x300, "size": 3, "amo": 1, "data": 1,
+                      "override": {"err": 1}})
+    drv.queue.append({"op": DOP_LR, "addr": ERR_BASE + 0x20, "size": 3})
+    drv.queue.append({"op": DOP_SC, "addr": ERR_BASE + 0x20, "size": 3, "data": 1})
+    await wait_idle(env, [drv])
+    compare_memory(env, [(base, 0x100), (ERR_BASE + 0x300, 8)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Lockstep sources
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def lockstep_sources(dut):
+    env = BusEnv(dut, seed=71)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_errors(ERR_RANGES)
+    env.set_backpressure(0.6, 0.3)
+    env.set_latency((1, 15), (1, 15))
+    dut.mode_i.value = MODE_ROLLBACK
+    await env.start()
+    rng = env.rng
+    drv = LockDriver(env, gap_prob=0.2)
+    for _ in range(150):
+        addr, size = random_access(rng, LOCK_LOAD_BASE, 512)
+        if rng.random() < 0.05:
+            addr = ERR_BASE + rng.randrange(0, 0x200, 8)
+        drv.loads.append({"addr": addr, "size": size})
+    for i in range(120):
+        block = LOCK_WRITE_BASE + 64 * rng.randrange(8)
+        if rng.random() < 0.05:
+            block = ERR_BASE + 64 * rng.randrange(8)
+        burst = make_burst(rng, block, i)
+        drv.bursts.append(burst)
+    for _ in range(60):
+        pick = rng.random()
+        addr, size = random_access(rng, LOCK_CHK_BASE, 64, sizes=(2, 3))
+        if pick < 0.2:
+            daddr, dsize = random_access(rng, DEV_BASE, 256)
+            drv.chks.append({"op": CHK_DEV_LOAD, "addr": daddr, "size": dsize})
+        elif pick < 0.7:
+            drv.chks.append({"op": CHK_AMO, "addr": addr, "size": size,
+                             "amo": rng.choice(AMO_ALL), "data": rng.getrandbits(64)})
+        else:
+            drv.chks.append({"op": CHK_LR, "addr": addr, "size": size})
+            drv.chks.append({"op": CHK_SC, "addr": addr, "size": size,
+                             "data": rng.getrandbits(64)})
+    drv.chks.append({"op": CHK_AMO, "addr": ERR_BASE + 8, "size": 3, "amo": 0, "data": 1})
+    drv.start()
+    await wait_idle(env, [drv], 60000)
+    env.check(drv.done_count == 120, f"wr_done count {drv.done_count}")
+    compare_memory(env, [(LOCK_WRITE_BASE, 512), (LOCK_CHK_BASE, 64)])
+    env.check(not env.err_seen, "err_o raised in lockstep")
+    slave = env.slaves["m0d_axi"]
+    plain = [r for r in slave.aw_log if r["id"] == 0]
+    env.check(len(plain) == 120, f"plain AW count {len(plain)}")
+    for rec in plain:
+        env.check(rec["lock"] == 0 and rec["cache"] == 3 and rec["burst"] == 1,
+                  f"drain AW fields {rec}")
+    for name in ("m1d_axi", "m1f_axi"):
+        env.check(not env.slaves[name].ar_log, f"{name} read in lockstep")
+    env.check(not env.slaves["m1d_axi"].aw_log, "set 1 wrote in lockstep")
+    env.check(slave.max_writes_out <= 16, "write peak over 16")
+
+    # Sixteen bursts outstanding
+    env.set_backpressure(1.0, 0.0)
+    env.set_latency((2, 4), (80, 90))
+    slave.max_writes_out = 0
+    for i in range(24):
+        drv.bursts.append(make_burst(rng, LOCK_WRITE_BASE + 64 * (i % 8), i))
+    await wait_idle(env, [drv], 20000)
+    env.check(slave.max_writes_out == 16, f"lockstep write peak {slave.max_writes_out}")
+    compare_memory(env, [(LOCK_WRITE_BASE, 512)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    env = BusEnv(dut, seed=81)
+    env.set_backpressure(0.7, 0.2)
+    env.set_latency((1, 10), (1, 10))
+    await env.start()
+    rng = env.rng
+    fetch = [FetchDriver(env, s) for s in range(2)]
+    split = [SplitDriver(env, s, gap_prob=0.1) for s in range(2)]
+    for s in range(2):
+        fetch[s].queue = [FETCH_BASE[s] + 64 * rng.randrange(64) for _ in range(30)]
+        split[s].queue = random_split_ops(rng, DATA_BASE[s], 200, lrsc=False)
+        fetch[s].start()
+        split[s].start()
+    await ClockCycles(dut.clk_i, 150)
+
+    # Reset with traffic in flight; the memory keeps what was written
+    dut.rst_ni.value = 0
+    for drv in fetch + split:
+        drv.queue = []
+    await ClockCycles(dut.clk_i, 3)
+    for name in ("dreq_ready_o", "fetch_ready_o", "ld_ready_o", "wr_burst_ready_o",
+                 "wr_beat_ready_o", "chk_ready_o", "m0f_axi_rready", "m1f_axi_rready",
+                 "m0d_axi_rready", "m1d_axi_rready", "m0d_axi_bready", "m1d_axi_bready"):
+        env.check(int(getattr(dut, name).value) == 0, f"{name} high during reset")
+    env.ref.data = dict(env.mem.data)
+
+    # Requests already valid in the first cycle after reset
+    for s in range(2):
+        split[s].queue = [{"op": DOP_LOAD, "addr": DATA_BASE[s] + 8, "size": 3}]
+        split[s].responses = 0
+        fetch[s].queue = [FETCH_BASE[s]]
+        fetch[s].lines_done = 0
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await env.wait_until(lambda: all(f.lines_done == 1 for f in fetch) and
+                         all(d.responses >= 1 for d in split), 2000, "first access after reset")
+    for s in range(2):
+        split[s].responses = 0
+        split[s].queue = random_split_ops(rng, DATA_BASE[s], 150, lrsc=False)
+    await wait_idle(env, split + fetch, 40000)
+    for drv in fetch + split:
+        env.check(not drv.accepted_in_reset, "request accepted in reset")
+    compare_memory(env, [(DATA_BASE[s], 256) for s in range(2)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Independent slave
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def split_with_axi_ram(dut):
+    from cocotbext.axi import AxiBus, AxiRam
+
+    env = BusEnv(dut, seed=91, monitor=False, slaves=False)
+    env.ref = Memory(default=lambda addr: 0)
+    ram = AxiRam(AxiBus.from_prefix(dut, "m0d_axi"), dut.clk_i, dut.rst_ni,
+                 reset_active_level=False, size=2**16)
+    rng = random.Random(92)
+
+    def pause():
+        while True:
+            yield rng.random() < 0.3
+
+    ram.write_if.aw_channel.set_pause_generator(pause())
+    ram.write_if.w_channel.set_pause_generator(pause())
+    ram.write_if.b_channel.set_pause_generator(pause())
+    ram.read_if.ar_channel.set_pause_generator(pause())
+    ram.read_if.r_channel.set_pause_generator(pause())
+    for name in ("m0f_axi_arready", "m1f_axi_arready", "m1d_axi_arready",
+                 "m1d_axi_awready", "m1d_axi_wready", "m0f_axi_rvalid", "m1f_axi_rvalid",
+                 "m1d_axi_rvalid", "m1d_axi_bvalid"):
+        getattr(dut, name).value = 0
+    await env.start()
+    drv = SplitDriver(env, 0, gap_prob=0.1)
+    drv.slave = _NullSlave()
+    drv.queue = random_split_ops(rng, 0x1000, 300, atomics=True, lrsc=False)
+    drv.queue = [op for op in drv.queue if op["addr"] < 0x10000]
+    drv.start()
+    await env.wait_until(lambda: not drv.busy(), 40000, "requests done")
+    await env.wait_until(lambda: int(dut.wr_idle_o.value) & 1, 2000, "writes done")
+    for addr in range(0x1000, 0x1100, 8):
+        got = int.from_bytes(ram.read(addr, 8), "little")
+        exp = env.ref.read(addr, 8)
+        env.check(got == exp, f"RAM at {addr:#x}: {got:#x} expected {exp:#x}")
+    finish(env)
+
+
+class _NullSlave:
+    """Stands in for the model's records when an outside slave answers."""
+
+    monitor = None
+    plain_b_count = 1 << 30
+    ar_by_id = {}
+
+    def __init__(self):
+        self.ar_by_id = _AnyRecord()
+
+
+class _AnyRecord(dict):
+
+    def get(self, key, default=None):
+        return {"cache": 3, "b_done": 1 << 30}
