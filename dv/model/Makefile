@@ -1,0 +1,83 @@
+# =============================================================================
+# Makefile
+# Murphi models of the rollback and store-gate protocols
+# =============================================================================
+
+BUILD   ?= ../../build/model
+RUMUR   ?= rumur
+CC      ?= cc
+THREADS ?= 8
+LIMIT   ?= 300
+
+RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
+CFLAGS      := -O2 -mcx16
+MODELS      := kun_rollback kun_store_gate
+
+# Rule switches that reproduce each counterexample when set false
+ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
+                  RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
+                  RULE_HOLD_MODE
+GATE_RULES     := RULE_KILL_INFLIGHT RULE_SQUASH_AFTER_BCAST \
+                  RULE_VERIFIED_BIT RULE_BCAST_BEFORE_REUSE
+
+.PHONY: all counterexamples clean
+
+all: $(MODELS:%=$(BUILD)/%.pass)
+
+# -----------------------------------------------------------------------------
+# Models
+# -----------------------------------------------------------------------------
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# A verifier that finds an error, crashes or runs past the limit fails
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	@echo "model $*"
+	@start=$$(date +%s); \
+	timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	grep -A1 "State Space Explored" $(BUILD)/$*.log | tail -1; \
+	echo "  wall time $$((end - start)) s, exit $$rc"; \
+	if [ $$rc -ne 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
+	  echo "model $* FAILED, see $(BUILD)/$*.log"; exit 1; fi
+	@touch $@
+
+# -----------------------------------------------------------------------------
+# Counterexamples: each rule switched off must produce an error trace
+# -----------------------------------------------------------------------------
+
+counterexamples: $(ROLLBACK_RULES:%=$(BUILD)/cex_kun_rollback_%.fail) \
+                 $(GATE_RULES:%=$(BUILD)/cex_kun_store_gate_%.fail)
+
+$(BUILD)/cex_kun_rollback_%.m: kun_rollback.m | $(BUILD)
+	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
+	grep -q "^  $*  *: false;" $@
+
+$(BUILD)/cex_kun_store_gate_%.m: kun_store_gate.m | $(BUILD)
+	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
+	grep -q "^  $*  *: false;" $@
+
+$(BUILD)/cex_%.c: $(BUILD)/cex_%.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/cex_%.bin: $(BUILD)/cex_%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+$(BUILD)/cex_%.fail: $(BUILD)/cex_%.bin
+	@echo "counterexample $*"
+	@timeout $(LIMIT) $< > $(BUILD)/cex_$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 124 ] || ! grep -q "error trace for" $(BUILD)/cex_$*.log; then \
+	  echo "  no counterexample, see $(BUILD)/cex_$*.log"; exit 1; fi; \
+	grep -A2 "error trace for" $(BUILD)/cex_$*.log | tail -1; \
+	echo "  trace of $$(grep -c ' fired\.' $(BUILD)/cex_$*.log) steps"
+	@touch $@
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)
