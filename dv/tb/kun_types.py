@@ -215,8 +215,8 @@ def _pack(kind, value) -> int:
         if value < 0 or value >> kind:
             raise ValueError(f"value 0x{value:x} does not fit {kind} bits")
         return value
-    if isinstance(value, int) and not isinstance(kind, Array):
-        if value >> kind.width:
+    if isinstance(value, int):
+        if value < 0 or value >> kind.width:
             raise ValueError(f"value 0x{value:x} does not fit {kind.name}")
         return value
     return kind.pack(value)

@@ -811,11 +811,15 @@ def _fill_step(step: Step, state: dict, priv: int) -> int:
 
     if step.trap is not None:
         trap = step.trap
-        if access is not None and access.op == kt.DOP_LOAD and not trap.intr and trap.code == 5:
+        faulting = {5: (kt.DOP_LOAD, kt.DOP_LR), 7: (kt.DOP_AMO, kt.DOP_SC)}
+        if access is not None and not trap.intr and access.op in faulting.get(trap.code, ()):
             access.addr = trap.tval
             access.faults = True
+            access.expected = None
+            if access.op in (kt.DOP_AMO, kt.DOP_SC):
+                rs2 = access.rs2
+                access.data = state[(kt.DEST_INT, rs2)] & _size_mask(access.size) if rs2 else 0
             step.access = access
-        add(kt.DEST_NONE, 0, 0, trap=1, intr=trap.intr, code=trap.code)
 
         cause = (trap.intr << 63) | trap.code
         deleg = state.get((kt.DEST_CSR, CSR_MIDELEG if trap.intr else CSR_MEDELEG), 0)
@@ -830,10 +834,11 @@ def _fill_step(step: Step, state: dict, priv: int) -> int:
             mstatus = (mstatus & ~(1 << 7)) | (((mstatus >> 3) & 1) << 7)
             mstatus = (mstatus & ~(1 << 3) & ~(3 << 11)) | (priv << 11)
             csrs = (CSR_MEPC, CSR_MCAUSE, CSR_MTVAL)
-        add(kt.DEST_CSR, csrs[0], step.pc)
-        add(kt.DEST_CSR, csrs[1], cause)
-        add(kt.DEST_CSR, csrs[2], trap.tval)
-        add(kt.DEST_CSR, CSR_MSTATUS, mstatus)
+        cause_fields = dict(trap=1, intr=trap.intr, code=trap.code)
+        add(kt.DEST_CSR, csrs[0], step.pc, **cause_fields)
+        add(kt.DEST_CSR, csrs[1], cause, **cause_fields)
+        add(kt.DEST_CSR, csrs[2], trap.tval, **cause_fields)
+        add(kt.DEST_CSR, CSR_MSTATUS, mstatus, **cause_fields)
         new_priv = target
     else:
         new_priv = priv
@@ -873,7 +878,8 @@ def _fill_step(step: Step, state: dict, priv: int) -> int:
             add(kt.DEST_NONE, 0, access.addr if is_store else 0, store=int(is_store))
 
     if new_priv != priv:
-        add(kt.DEST_CSR, kt.CSR_PRIV, new_priv)
+        extra = dict(trap=1, intr=step.trap.intr, code=step.trap.code) if step.trap else {}
+        add(kt.DEST_CSR, kt.CSR_PRIV, new_priv, **extra)
     records[-1].last = 1
     step.records = records
     return new_priv

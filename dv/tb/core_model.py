@@ -1,0 +1,807 @@
+# =============================================================================
+# core_model.py
+# Trace-replaying RV64GC core model for the core ports
+# =============================================================================
+"""Cocotb model of one RV64GC core that replays a Spike trace.
+
+API
+---
+``CoreModel(dut, core, trace, clk=None, device_ranges=(), name=None)``
+    ``core`` is 0 or 1 (or the prefix ``"core0"``/``"core1"``). ``trace``
+    comes from ``spike_trace.build_program``. ``clk`` defaults to
+    ``dut.clk_i``, and the reset is ``dut.rst_ni``. ``device_ranges`` is a
+    list of ``(base, limit)`` pairs, both inclusive, as programmed in the
+    device range registers.
+
+``model.start()``
+    Starts the cycle loop (``cocotb.start_soon``). The model resets itself
+    whenever ``rst_ni`` is low.
+
+``model.done`` (bool) and ``await model.wait_done()``
+    The last step of the trace (the store to ``tohost``) has retired and
+    every store has been presented.
+
+``model.errors``
+    List of messages: load value, restore value, fetch or trap
+    disagreements with the trace. A test passes only with it empty.
+    ``model.check()`` raises ``AssertionError`` listing them.
+
+``model.set_resume_count(count)``
+    The retirement count the next resume restarts at (a rollback's target
+    slot start count). Without it the model finds the position from the
+    loaded PC, searching back from its current position.
+
+``model.set_trace(trace, index=0)``
+    Switches to another program's trace, used when core 1 leaves lockstep
+    for its own split-mode program.
+
+``model.device_ranges``
+    May be changed between runs, like the device range registers.
+
+Counters: ``count`` (retirement count, records with last set, absolute as
+the block sees it), ``records`` (valid records), ``cycles``, and
+``stalls``: cycles per cause, keys ``dreq_ready`` (request held by ready
+low), ``freq_ready``, ``wait_data`` (retirement waits for a data
+response), ``wait_fetch`` (retirement waits for a line) and ``halted``.
+``irq_log`` lists ``(cycle, value)`` changes of ``irq_o``.
+
+Fault injection hooks, called with plain field dicts before packing and
+returning the dict to drive: ``record_hook(lane, fields, cycle)``,
+``dreq_hook(fields, cycle)``, ``freq_hook(fields, cycle)``.
+
+Behaviour
+---------
+Inputs are sampled at the rising edge and outputs are driven right after
+it, so every output depends only on inputs of earlier cycles. Two models
+fed the same inputs skew cycles apart produce the same outputs skew cycles
+apart.
+
+Fetch uses a 4 KiB direct-mapped I-cache of 64-byte lines. It prefetches
+lines of the next ``FETCH_WINDOW`` steps, stops at a line that would evict
+a line an older step still needs and at an incomplete FENCE.I, and keeps
+up to 4 fetches outstanding (lowest free id first). An instruction retires
+only once its bytes are present and match the trace.
+
+Retirement gives up to two records per cycle, in order. Loads, LR, AMO,
+SC and fences retire when their response has arrived. A store's request is
+presented no earlier than the cycle of its last record. Requests go out in
+program order, one per cycle, so a load waits for every older store to be
+presented. Device loads and the drain-point operations are presented only
+when every older step has retired. Up to 8 response-bearing requests are
+outstanding (lowest free id first). Response data is checked against the
+register value Spike logged, and the record carries the value derived from
+the response. A response with ``err`` set must match a load or store/AMO
+access fault in the trace.
+
+A halt without drain stops at an instruction boundary, abandons every
+outstanding request and raises ``halt_ack`` ``HALT_ACK_DELAY`` cycles
+later. With drain, issued drain-point requests complete and every retired
+store is presented first. While halted, register writes are collected and,
+at the resume, compared with the trace state at the resume position
+(mcycle is not compared, minstret is compared with the retirement count).
+``inv_req`` clears the I-cache and pulses ``inv_ack`` ``INV_ACK_DELAY``
+cycles later.
+"""
+
+from __future__ import annotations
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+
+from . import kun_types as kt
+
+HALT_ACK_DELAY = 8
+INV_ACK_DELAY = 4
+FETCH_WINDOW = 24
+ISSUE_WINDOW = 32
+ICACHE_LINES = 64
+LINE = kt.LINE_BYTES
+
+MASK64 = (1 << 64) - 1
+
+RUNNING = 0
+HALTING = 1
+HALTED = 2
+
+
+def _mask(size: int) -> int:
+    return (1 << (8 << size)) - 1
+
+
+def _sign_extend(value: int, bits: int) -> int:
+    value &= (1 << bits) - 1
+    if value >> (bits - 1):
+        value |= MASK64 ^ ((1 << bits) - 1)
+    return value
+
+
+class CoreModel:
+    def __init__(self, dut, core, trace, clk=None, device_ranges=(), name: str | None = None):
+        prefix = core if isinstance(core, str) else f"core{core}"
+        self.dut = dut
+        self.prefix = prefix
+        self.name = name or prefix
+        self.log = dut._log
+        self.clk = clk if clk is not None else dut.clk_i
+        self.rst_n = dut.rst_ni
+        self.trace = trace
+        self.device_ranges = list(device_ranges)
+
+        def sig(suffix):
+            return getattr(dut, f"{prefix}_{suffix}")
+
+        self.retire_i = sig("retire_i")
+        self.dreq_valid_i = sig("dreq_valid_i")
+        self.dreq_ready_o = sig("dreq_ready_o")
+        self.dreq_i = sig("dreq_i")
+        self.drsp_o = sig("drsp_o")
+        self.freq_valid_i = sig("freq_valid_i")
+        self.freq_ready_o = sig("freq_ready_o")
+        self.freq_i = sig("freq_i")
+        self.frsp_o = sig("frsp_o")
+        self.restore_o = sig("restore_o")
+        self.halt_ack_i = sig("halt_ack_i")
+        self.inv_ack_i = sig("inv_ack_i")
+        self.irq_o = sig("irq_o")
+
+        self.record_hook = None
+        self.dreq_hook = None
+        self.freq_hook = None
+
+        self.errors: list[str] = []
+        self.cycles = 0
+        self.records = 0
+        self.stalls = {key: 0 for key in ("dreq_ready", "freq_ready", "wait_data", "wait_fetch", "halted")}
+        self.irq_log: list[tuple[int, int]] = []
+        self._done_event = Event()
+        self._resume_count = None
+        self._resume_index = None
+        self._task = None
+        self._reset_state()
+
+    # -------------------------------------------------------------------------
+    # Public controls
+    # -------------------------------------------------------------------------
+
+    def start(self):
+        self._drive_idle()
+        self._task = cocotb.start_soon(self._run())
+        return self._task
+
+    def set_resume_count(self, count: int) -> None:
+        self._resume_count = count
+
+    def set_trace(self, trace, index: int = 0) -> None:
+        self.trace = trace
+        self._resume_index = index
+
+    async def wait_done(self) -> None:
+        await self._done_event.wait()
+
+    def check(self) -> None:
+        if self.errors:
+            raise AssertionError(f"{self.name}: " + "; ".join(self.errors[:20]))
+
+    @property
+    def position(self) -> int:
+        return self.base + self.count
+
+    # -------------------------------------------------------------------------
+    # State
+    # -------------------------------------------------------------------------
+
+    def _reset_state(self) -> None:
+        self.count = 0
+        self.base = 0
+        self.rec_ptr = 0
+        self.issue_ptr = 0
+        self.done = False
+        self.state = HALTING
+        self.halt_drain = False
+        self.ack_timer = HALT_ACK_DELAY
+        self.halt_ack = 0
+        self.inv_timer = 0
+        self.inv_ack = 0
+        self.restore_writes: list[tuple[int, int, int]] = []
+        self.loaded_pc = None
+        self._resume_index = None
+        self._reported: set = set()
+        self.blocked = None
+
+        self.icache_tag = [None] * ICACHE_LINES
+        self.icache_data = [b""] * ICACHE_LINES
+        self.icache_err = [0] * ICACHE_LINES
+        self.fetch_gen = 0
+        self.fetch_out: dict[int, dict] = {}
+        self.fetch_req = None
+
+        self.data_out: dict[int, int] = {}
+        self.results: dict[int, tuple[int, int]] = {}
+        self.dreq = None
+        self.dreq_step = None
+        self.last_irq = 0
+
+    def _drive_idle(self) -> None:
+        self.retire_i.value = 0
+        self.dreq_valid_i.value = 0
+        self.dreq_i.value = 0
+        self.freq_valid_i.value = 0
+        self.freq_i.value = 0
+        self.halt_ack_i.value = 0
+        self.inv_ack_i.value = 0
+
+    def _error(self, text: str) -> None:
+        message = f"{self.name} cycle {self.cycles}: {text}"
+        self.errors.append(message)
+        self.log.error(message)
+
+    def _step(self, count: int | None = None):
+        index = self.base + (self.count if count is None else count)
+        if 0 <= index < len(self.trace.steps):
+            return self.trace.steps[index]
+        return None
+
+    def _is_device(self, addr: int) -> bool:
+        return any(base <= addr <= limit for base, limit in self.device_ranges)
+
+    # -------------------------------------------------------------------------
+    # Cycle loop
+    # -------------------------------------------------------------------------
+
+    async def _run(self) -> None:
+        while True:
+            await RisingEdge(self.clk)
+            if not int(self.rst_n.value):
+                self._reset_state()
+                self._drive_idle()
+                continue
+            self.cycles += 1
+            self._sample()
+            self._advance()
+
+    def _sample(self) -> None:
+        dreq_ready = int(self.dreq_ready_o.value)
+        freq_ready = int(self.freq_ready_o.value)
+        drsp = kt.DRSP.unpack(int(self.drsp_o.value))
+        frsp = kt.FRSP.unpack(int(self.frsp_o.value))
+        restore = kt.RESTORE.unpack(int(self.restore_o.value))
+        irq = int(self.irq_o.value)
+
+        if irq != self.last_irq:
+            self.irq_log.append((self.cycles, irq))
+            self.last_irq = irq
+
+        # Handshakes of the requests driven in the last cycle
+        if self.dreq is not None:
+            if dreq_ready:
+                self._dreq_accepted()
+            else:
+                self.stalls["dreq_ready"] += 1
+        if self.fetch_req is not None:
+            if freq_ready:
+                fid, addr = self.fetch_req
+                self.fetch_out[fid] = {"addr": addr, "beats": [], "gen": self.fetch_gen}
+                self.fetch_req = None
+            else:
+                self.stalls["freq_ready"] += 1
+
+        # Responses
+        accepting = self.state == RUNNING or (self.state == HALTING and self.halt_drain and not self.halt_ack)
+        if drsp["valid"]:
+            self._data_response(drsp, accepting)
+        if frsp["valid"]:
+            self._fetch_beat(frsp, accepting)
+
+        self._restore_port(restore)
+
+    # -------------------------------------------------------------------------
+    # Responses
+    # -------------------------------------------------------------------------
+
+    def _data_response(self, drsp: dict, accepting: bool) -> None:
+        rid = drsp["id"]
+        if rid not in self.data_out:
+            if accepting:
+                self._error(f"data response with id {rid} that is not outstanding")
+            return
+        index = self.data_out.pop(rid)
+        self.results[index] = (drsp["data"], drsp["err"])
+
+    def _fetch_beat(self, frsp: dict, accepting: bool) -> None:
+        fid = frsp["id"]
+        entry = self.fetch_out.get(fid)
+        if entry is None:
+            if accepting:
+                self._error(f"fetch beat with id {fid} that is not outstanding")
+            return
+        entry["beats"].append((frsp["data"], frsp["err"]))
+        if len(entry["beats"]) == kt.FETCH_BEATS or frsp["last"]:
+            if len(entry["beats"]) != kt.FETCH_BEATS or not frsp["last"]:
+                self._error(f"fetch id {fid} line 0x{entry['addr']:x}: last on beat {len(entry['beats'])}")
+            del self.fetch_out[fid]
+            if entry["gen"] != self.fetch_gen:
+                return
+            data = b"".join(beat.to_bytes(8, "little") for beat, _ in entry["beats"][:8])
+            errs = 0
+            for number, (_, err) in enumerate(entry["beats"][:8]):
+                errs |= err << number
+            slot = (entry["addr"] // LINE) % ICACHE_LINES
+            self.icache_tag[slot] = entry["addr"]
+            self.icache_data[slot] = data.ljust(LINE, b"\0")
+            self.icache_err[slot] = errs
+
+    # -------------------------------------------------------------------------
+    # Restore port
+    # -------------------------------------------------------------------------
+
+    def _restore_port(self, restore: dict) -> None:
+        halt_req = restore["halt_req"]
+
+        if halt_req and self.state == RUNNING:
+            self.state = HALTING
+            self.halt_drain = bool(restore["halt_drain"])
+            self.ack_timer = None
+            if self.dreq is not None and (not self.halt_drain or self.dreq["op"] != kt.DOP_STORE):
+                self.dreq = None
+                self.dreq_step = None
+                self.issue_ptr = min(self.issue_ptr, self.count)
+            if not self.halt_drain:
+                self._abandon()
+
+        if self.state == HALTED and self.halt_ack:
+            for lane in restore["wr"]:
+                if lane["valid"]:
+                    self.restore_writes.append((lane["dest"], lane["idx"], lane["data"]))
+            if restore["pc_load"]:
+                self.loaded_pc = restore["pc"]
+            if restore["inv_req"]:
+                self._invalidate()
+                self.inv_timer = INV_ACK_DELAY
+        elif restore["pc_load"] or restore["inv_req"] or any(lane["valid"] for lane in restore["wr"]):
+            self._error("restore write, pc_load or inv_req while the core is not halted and acknowledged")
+
+        if not halt_req and self.state == HALTED:
+            self._resume()
+        elif not halt_req and self.state == HALTING:
+            self._error("halt_req fell before halt_ack")
+            self._resume()
+
+
+    def _abandon(self) -> None:
+        self.data_out.clear()
+        self.results.clear()
+        self.fetch_out.clear()
+        self.fetch_req = None
+        if self.dreq is not None and self.dreq["op"] != kt.DOP_STORE:
+            self.dreq = None
+            self.dreq_step = None
+        self.issue_ptr = min(self.issue_ptr, self.count)
+
+    def _invalidate(self) -> None:
+        self.icache_tag = [None] * ICACHE_LINES
+        self.icache_err = [0] * ICACHE_LINES
+        self.fetch_gen += 1
+
+    def _resume(self) -> None:
+        self.state = RUNNING
+        self.halt_ack = 0
+        self.ack_timer = None
+
+        count = self.count if self._resume_count is None else self._resume_count
+        if self._resume_index is not None:
+            position = self._resume_index
+        elif self._resume_count is not None:
+            position = self.base + count
+        elif self.loaded_pc is not None and self.trace.pc_at(self.position) != self.loaded_pc:
+            position = self.trace.find_index(self.loaded_pc, self.position)
+            if position is None:
+                self._error(f"resume PC 0x{self.loaded_pc:x} is not in the trace")
+                position = self.position
+        else:
+            position = self.position
+        self.count = count
+        self.base = position - count
+
+        if self.loaded_pc is not None and self.trace.pc_at(position) != self.loaded_pc:
+            self._error(
+                f"resume PC 0x{self.loaded_pc:x} but trace step {position} is at 0x{self.trace.pc_at(position):x}"
+            )
+        self._check_restore(position)
+
+        self._resume_count = None
+        self._resume_index = None
+        self.loaded_pc = None
+        self.restore_writes = []
+        self.rec_ptr = 0
+        self.issue_ptr = self.count
+        self.data_out.clear()
+        self.results.clear()
+        self.fetch_out.clear()
+        self.fetch_req = None
+        self.dreq = None
+        self.dreq_step = None
+        self.done = self.position >= len(self.trace.steps)
+
+    def _check_restore(self, position: int) -> None:
+        if not self.restore_writes:
+            return
+        seen = set()
+        for dest, idx, data in self.restore_writes:
+            seen.add((dest, idx))
+            if dest == kt.DEST_CSR and idx == kt.CSR_MCYCLE:
+                continue
+            if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
+                expected = self.count
+            else:
+                expected = self.trace.value_at(position, dest, idx)
+            if expected is None:
+                self._error(f"restore write to dest {dest} index 0x{idx:x}, which the shadow does not hold")
+            elif expected != data:
+                self._error(
+                    f"restore at step {position}: dest {dest} index 0x{idx:x} written 0x{data:x}, Spike has 0x{expected:x}"
+                )
+        missing = [key for key in self.trace.initial if key not in seen]
+        if missing:
+            shown = ", ".join(f"{d}:0x{i:x}" for d, i in missing[:8])
+            self._error(f"restore at step {position} left {len(missing)} entries unwritten ({shown})")
+
+    # -------------------------------------------------------------------------
+    # Next cycle
+    # -------------------------------------------------------------------------
+
+    def _advance(self) -> None:
+        lanes = self._retire()
+        self._halt_progress()
+        self._next_dreq()
+        self._next_fetch()
+        self._drive(lanes)
+
+    def _halt_progress(self) -> None:
+        if self.state == HALTED:
+            self.stalls["halted"] += 1
+            if self.inv_timer:
+                self.inv_timer -= 1
+                self.inv_ack = int(self.inv_timer == 0)
+            else:
+                self.inv_ack = 0
+            return
+        self.inv_ack = 0
+        if self.state != HALTING:
+            return
+        self.stalls["halted"] += 1
+        if self.ack_timer is None:
+            quiet = self.rec_ptr == 0 and self.dreq is None
+            if self.halt_drain:
+                quiet = quiet and not self._store_waiting() and not self._drain_pending()
+            if quiet:
+                self.ack_timer = HALT_ACK_DELAY
+                self._abandon()
+            return
+        self.ack_timer -= 1
+        if self.ack_timer <= 0:
+            self.state = HALTED
+            self.halt_ack = 1
+
+    def _store_waiting(self) -> bool:
+        """A retired store has not been presented yet."""
+        for count in range(self.issue_ptr, self.count):
+            step = self._step(count)
+            if step is not None and step.access is not None and step.access.op == kt.DOP_STORE and step.trap is None:
+                return True
+        return False
+
+    def _drain_pending(self) -> bool:
+        """The head step's device load, atomic or fence has been issued."""
+        step = self._step()
+        if step is None or step.access is None:
+            return False
+        if not (step.access.is_drain or self._is_device(step.access.addr)):
+            return False
+        return self.count in self.data_out.values() or self.count in self.results
+
+    # -------------------------------------------------------------------------
+    # Retirement
+    # -------------------------------------------------------------------------
+
+    def _retire(self) -> list:
+        lanes = []
+        self.blocked = None
+        while len(lanes) < kt.NUM_LANES:
+            step = self._step()
+            if step is None:
+                break
+            if self.rec_ptr == 0:
+                if self.state == HALTED:
+                    break
+                if self.state == HALTING and not (self.halt_drain and self._drain_pending()):
+                    break
+                if not self._ready_to_retire(step):
+                    break
+            record = self._record(step, step.records[self.rec_ptr])
+            lanes.append(record)
+            self.rec_ptr += 1
+            if self.rec_ptr == len(step.records):
+                self._complete(step)
+        self.records += len(lanes)
+        if not lanes and self.state == RUNNING and self.blocked:
+            self.stalls[self.blocked] += 1
+        return lanes
+
+    def _ready_to_retire(self, step) -> bool:
+        if not self._fetched(step):
+            self.blocked = "wait_fetch"
+            return False
+        access = step.access
+        if access is not None and access.op != kt.DOP_STORE:
+            if self.count not in self.results:
+                self.blocked = "wait_data"
+                return False
+        return True
+
+    def _fetched(self, step) -> bool:
+        """Instruction bytes present, compared with the trace."""
+        length = step.length if step.insn else 2
+        data = bytearray()
+        for offset in range(length):
+            addr = step.pc + offset
+            slot = (addr // LINE) % ICACHE_LINES
+            line = addr - addr % LINE
+            if self.icache_tag[slot] != line:
+                return False
+            beat = (addr % LINE) // 8
+            if (self.icache_err[slot] >> beat) & 1:
+                if not (step.trap and step.trap.code == 1 and not step.trap.intr):
+                    self._fetch_fault_mismatch(step, "the fetch returned an error where Spike executes")
+                return True
+            data.append(self.icache_data[slot][addr % LINE])
+        if step.trap and step.trap.code == 1 and not step.trap.intr:
+            self._fetch_fault_mismatch(step, "Spike takes an instruction access fault but the fetch succeeded")
+            return True
+        fetched = int.from_bytes(bytes(data), "little")
+        if step.insn and fetched != step.insn:
+            self._fetch_fault_mismatch(step, f"fetched 0x{fetched:x}, Spike executed 0x{step.insn:x}")
+        return True
+
+    def _fetch_fault_mismatch(self, step, text: str) -> None:
+        key = ("fetch", step.index)
+        if key not in self._reported:
+            self._reported.add(key)
+            self._error(f"step {step.index} pc 0x{step.pc:x}: {text}")
+
+    def _record(self, step, rec) -> dict:
+        fields = rec.fields()
+        access = step.access
+        if access is None or access.op == kt.DOP_STORE or self.count not in self.results:
+            return fields
+        data, err = self.results[self.count]
+        if err or rec.dest != access.dest or rec.dest_idx != access.rd or rec.dest == kt.DEST_NONE:
+            return fields
+        fields["wdata"] = self._extend(access, data)
+        return fields
+
+    def _extend(self, access, data: int) -> int:
+        bits = 8 << access.size
+        data &= _mask(access.size)
+        if access.op == kt.DOP_SC:
+            return data
+        if access.fp:
+            return data if bits == 64 else data | (MASK64 ^ ((1 << bits) - 1))
+        if access.signed and bits < 64:
+            return _sign_extend(data, bits)
+        return data
+
+    def _complete(self, step) -> None:
+        access = step.access
+        if access is not None and access.op != kt.DOP_STORE:
+            data, err = self.results.pop(self.count)
+            self._check_response(step, access, data, err)
+            if access.op == kt.DOP_FENCE_I and not err:
+                self._invalidate()
+        self.count += 1
+        self.rec_ptr = 0
+        if self.position >= len(self.trace.steps):
+            self._check_done()
+
+    def _check_response(self, step, access, data: int, err: int) -> None:
+        where = f"step {step.index} pc 0x{step.pc:x}"
+        if err:
+            if not access.faults:
+                self._error(f"{where}: response err set, Spike completes the access at 0x{access.addr:x}")
+            return
+        if access.faults:
+            self._error(f"{where}: Spike takes an access fault at 0x{access.addr:x}, the response has no err")
+            return
+        if data >> (8 << access.size):
+            self._error(f"{where}: response data 0x{data:x} is not zero-extended")
+        if access.op in (kt.DOP_FENCE, kt.DOP_FENCE_I):
+            if data:
+                self._error(f"{where}: fence answered with data 0x{data:x}")
+            return
+        if access.expected is None:
+            return
+        value = self._extend(access, data)
+        expected = access.expected
+        if access.op != kt.DOP_SC:
+            mask = _mask(access.size)
+            value &= mask
+            expected &= mask
+        if value != expected:
+            self._error(
+                f"{where}: {('load', 'store', 'AMO', 'LR', 'SC')[min(access.op, 4)]} at 0x{access.addr:x} "
+                f"returned 0x{value:x}, Spike has 0x{expected:x}"
+            )
+
+    def _check_done(self) -> None:
+        if not self.done and self.dreq is None and self.issue_ptr >= self.count:
+            self.done = True
+            self._done_event.set()
+
+    # -------------------------------------------------------------------------
+    # Data requests
+    # -------------------------------------------------------------------------
+
+    def _dreq_accepted(self) -> None:
+        fields = self.dreq
+        count = self.dreq_step
+        if fields["op"] != kt.DOP_STORE:
+            self.data_out[fields["id"]] = count
+        self.dreq = None
+        self.dreq_step = None
+        self.issue_ptr = count + 1
+        if self.position >= len(self.trace.steps):
+            self._check_done()
+
+    def _next_dreq(self) -> None:
+        if self.dreq is not None:
+            return
+        if self.state == HALTED:
+            return
+        while self.issue_ptr < self.count + ISSUE_WINDOW:
+            step = self._step(self.issue_ptr)
+            if step is None:
+                return
+            access = step.access
+            if access is None:
+                if self.issue_ptr < self.count:
+                    self.issue_ptr += 1
+                    continue
+                if step.trap is not None or not self._line_present(step):
+                    return
+                self.issue_ptr += 1
+                continue
+            break
+        else:
+            return
+        count = self.issue_ptr
+        for older in range(self.count, count):
+            older_step = self._step(older)
+            if older_step is not None and older_step.trap is not None:
+                return
+
+        if self.state == HALTING:
+            if access.op != kt.DOP_STORE or count >= self.count:
+                return
+        if not self._line_present(step):
+            return
+
+        if access.op == kt.DOP_STORE:
+            if count >= self.count:
+                return
+        else:
+            drain = access.is_drain or self._is_device(access.addr)
+            if drain and (count != self.count or self.rec_ptr):
+                return
+            if len(self.data_out) >= kt.MAX_LOADS:
+                return
+        self._present(step, access, count)
+
+    def _line_present(self, step) -> bool:
+        for addr in (step.pc, step.pc + max(step.length, 2) - 1):
+            slot = (addr // LINE) % ICACHE_LINES
+            if self.icache_tag[slot] != addr - addr % LINE:
+                return False
+        return True
+
+    def _present(self, step, access, count: int) -> None:
+        fields = {
+            "op": access.op,
+            "id": 0,
+            "addr": 0,
+            "size": 0,
+            "data": 0,
+            "amo": 0,
+            "aq": 0,
+            "rl": 0,
+            "pred": 0,
+            "succ": 0,
+            "pc": step.pc,
+        }
+        if access.op in (kt.DOP_LOAD, kt.DOP_STORE, kt.DOP_AMO, kt.DOP_LR, kt.DOP_SC):
+            fields["addr"] = access.addr & ((1 << kt.PADDR_W) - 1)
+            fields["size"] = access.size
+        if access.op in (kt.DOP_STORE, kt.DOP_AMO, kt.DOP_SC):
+            fields["data"] = access.data & _mask(access.size)
+        if access.op == kt.DOP_AMO:
+            fields["amo"] = access.amo
+        if access.op in (kt.DOP_AMO, kt.DOP_LR, kt.DOP_SC):
+            fields["aq"] = access.aq
+            fields["rl"] = access.rl
+        if access.op == kt.DOP_FENCE:
+            fields["pred"] = access.pred
+            fields["succ"] = access.succ
+        if access.op != kt.DOP_STORE:
+            used = set(self.data_out)
+            fields["id"] = next(i for i in range(kt.MAX_LOADS) if i not in used)
+        self.dreq = fields
+        self.dreq_step = count
+
+    # -------------------------------------------------------------------------
+    # Fetch
+    # -------------------------------------------------------------------------
+
+    def _next_fetch(self) -> None:
+        if self.fetch_req is not None or self.state != RUNNING:
+            return
+        if len(self.fetch_out) >= kt.MAX_FETCHES:
+            return
+        in_flight = {entry["addr"] for entry in self.fetch_out.values() if entry["gen"] == self.fetch_gen}
+        claimed: dict[int, int] = {}
+        for offset in range(FETCH_WINDOW):
+            step = self._step(self.count + offset)
+            if step is None:
+                return
+            lines = []
+            for addr in (step.pc, step.pc + max(step.length, 2) - 1):
+                line = addr - addr % LINE
+                if line not in lines:
+                    lines.append(line)
+            for line in lines:
+                slot = (line // LINE) % ICACHE_LINES
+                if claimed.setdefault(slot, line) != line:
+                    return
+                if self.icache_tag[slot] == line or line in in_flight:
+                    continue
+                used = set(self.fetch_out)
+                fid = next(i for i in range(kt.MAX_FETCHES) if i not in used)
+                self.fetch_req = (fid, line)
+                return
+            if step.trap is not None:
+                return
+            if step.access is not None and step.access.op == kt.DOP_FENCE_I:
+                return
+
+    # -------------------------------------------------------------------------
+    # Outputs
+    # -------------------------------------------------------------------------
+
+    def _drive(self, lanes: list) -> None:
+        lane_fields = []
+        for number in range(kt.NUM_LANES):
+            fields = lanes[number] if number < len(lanes) else {}
+            if self.record_hook is not None:
+                fields = self.record_hook(number, dict(fields), self.cycles)
+            lane_fields.append(fields)
+        self.retire_i.value = kt.RETIRE_LANES.pack(lane_fields)
+
+        if self.dreq is not None:
+            fields = self.dreq
+            if self.dreq_hook is not None:
+                fields = self.dreq_hook(dict(fields), self.cycles)
+            self.dreq_valid_i.value = 1
+            self.dreq_i.value = kt.DREQ.pack(fields)
+        else:
+            self.dreq_valid_i.value = 0
+            self.dreq_i.value = 0
+
+        if self.fetch_req is not None:
+            fields = {"id": self.fetch_req[0], "addr": self.fetch_req[1] & ((1 << kt.PADDR_W) - 1)}
+            if self.freq_hook is not None:
+                fields = self.freq_hook(dict(fields), self.cycles)
+            self.freq_valid_i.value = 1
+            self.freq_i.value = kt.FREQ.pack(fields)
+        else:
+            self.freq_valid_i.value = 0
+            self.freq_i.value = 0
+
+        self.halt_ack_i.value = self.halt_ack
+        self.inv_ack_i.value = self.inv_ack
