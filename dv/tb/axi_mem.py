@@ -302,6 +302,7 @@ class AxiSlavePort:
         self.max_outstanding = max_outstanding
         self.reorder = reorder
         self.random = random.Random(seed)
+        self.reset_n = dut.rst_ni
         self.cycle = 0
         self.reads = deque()
         self.current_read = None
@@ -311,7 +312,13 @@ class AxiSlavePort:
         self.peak_reads = 0
         self.peak_writes = 0
         self.protocol_errors = []
-        self.enabled = True
+        self.split = True
+        self._reported_rready = False
+        self._reported_bready = False
+        self.on_write = []
+        self.open_words = {}
+        self.open_device_writes = 0
+        self.atomics_open = 0
         self._task = None
 
         sig = self._signal
@@ -366,6 +373,9 @@ class AxiSlavePort:
         self.writes.clear()
         self.w_beats.clear()
         self.b_queue.clear()
+        self.open_words.clear()
+        self.open_device_writes = 0
+        self.atomics_open = 0
         self.idle_outputs()
         self._ar_ready = self._aw_ready = self._w_ready = 0
         self._r_valid = self._b_valid = self._r_signal = self._b_signal = 0
@@ -422,6 +432,8 @@ class AxiSlavePort:
         addresses = beat_addresses(addr, beats, size, burst)
         if (addr & 0xFFF) + beats * (1 << size) > 0x1000 and burst == AxiBurstType.INCR:
             self.protocol_errors.append(f"{self.prefix}: AR burst at {addr:#x} crosses 4 KiB")
+        if not self.fetch:
+            self._check_read_order(arid, addr, beats, size)
         data, resp = self.image.read_burst(self.prefix, arid, addresses, size, lock,
                                            fetch=self.fetch)
         self.reads.append(_Read(arid, addr, beats, size, burst, lock,
@@ -462,6 +474,28 @@ class AxiSlavePort:
         for error in errors:
             self.protocol_errors.append(f"{self.prefix} {channel} {addr:#x}: {error}")
 
+    def _check_read_order(self, arid, addr, beats, size):
+        """Split-mode ordering of a read against writes still open on this
+        master (Ordering and Conflicts, Memory Accesses). Every open write is
+        older than the read, because a younger store cannot retire before
+        the read returns."""
+        if arid == 0b1000:
+            self.atomics_open += 1
+            if self.atomics_open > 1:
+                self.protocol_errors.append(f"{self.prefix}: two atomics outstanding")
+        if not self.split:
+            return
+        if beats != 1:
+            self.protocol_errors.append(f"{self.prefix} AR {addr:#x}: split-mode read of {beats} beats")
+        word = addr & ~7
+        if self.open_words.get(word):
+            kind = "atomic" if arid == 0b1000 else "load"
+            self.protocol_errors.append(f"{self.prefix} AR {addr:#x}: {kind} issued while an older "
+                                        f"write to its word has no B response")
+        if self.image.in_device(addr) and self.open_device_writes:
+            self.protocol_errors.append(f"{self.prefix} AR {addr:#x}: device load issued while an "
+                                        f"older device write has no B response")
+
     def _drive_ar(self):
         ready = int(self.outstanding_reads < self.max_outstanding and self._go())
         if ready != self._ar_ready:
@@ -469,12 +503,18 @@ class AxiSlavePort:
             self._ar_ready = ready
 
     def _sample_r(self):
+        if self._r_valid and not self.rready.value and not self._reported_rready \
+                and self.reset_n.value:
+            self._reported_rready = True
+            self.protocol_errors.append(f"{self.prefix}: RREADY low outside reset")
         if self._r_valid and self.rready.value:
             read = self.current_read
             read.data.pop(0)
             self._r_valid = 0
             if not read.data:
                 self.current_read = None
+                if read.arid == 0b1000:
+                    self.atomics_open -= 1
 
     def _pick_read(self):
         for index, read in enumerate(self.reads):
@@ -522,10 +562,27 @@ class AxiSlavePort:
                                int(aw["awqos"].value))
         if (write.addr & 0xFFF) + write.beats * (1 << write.size) > 0x1000:
             self.protocol_errors.append(f"{self.prefix}: AW burst at {write.addr:#x} crosses 4 KiB")
+        if self.split and write.beats != 1:
+            self.protocol_errors.append(f"{self.prefix} AW {write.addr:#x}: split-mode write of "
+                                        f"{write.beats} beats")
+        if write.awid == 0b1000:
+            self.atomics_open += 1
+            if self.atomics_open > 1:
+                self.protocol_errors.append(f"{self.prefix}: two atomics outstanding")
+        self._open(write, 1)
         self.writes.append(write)
         if self.outstanding_writes > self.max_outstanding:
             self.protocol_errors.append(f"{self.prefix}: {self.outstanding_writes} writes outstanding")
         self.peak_writes = max(self.peak_writes, self.outstanding_writes)
+
+    def _open(self, write, delta):
+        for addr in beat_addresses(write.addr, write.beats, write.size, write.burst):
+            word = addr & ~7
+            self.open_words[word] = self.open_words.get(word, 0) + delta
+            if not self.open_words[word]:
+                del self.open_words[word]
+        if self.image.in_device(write.addr):
+            self.open_device_writes += delta
 
     def _sample_w(self):
         if not (self._w_ready and self.w["wvalid"].value):
@@ -540,6 +597,12 @@ class AxiSlavePort:
             if not beats[-1][2] or any(beat[2] for beat in beats[:-1]):
                 self.protocol_errors.append(f"{self.prefix}: WLAST wrong for burst at {write.addr:#x}")
             write.data = [(data, strb) for data, strb, _, _ in beats]
+            if self.split and write.beats == 1:
+                width = 1 << write.size
+                expected = ((1 << width) - 1) << (write.addr & 7)
+                if beats[0][1] != expected:
+                    self.protocol_errors.append(f"{self.prefix} W {write.addr:#x}: WSTRB "
+                                                f"{beats[0][1]:08b}, expected {expected:08b}")
             write.ready_cycle = max(write.accept_cycle + self.latency, beats[-1][3] + 1)
             self.b_queue.append(write)
 
@@ -555,11 +618,19 @@ class AxiSlavePort:
 
     def _sample_b(self):
         if self._b_valid and self.bready.value:
-            self.b_queue.popleft()
+            write = self.b_queue.popleft()
             self._b_valid = 0
+            self._open(write, -1)
+            if write.awid == 0b1000:
+                self.atomics_open -= 1
+            for callback in self.on_write:
+                callback(write)
 
     def _drive_b(self):
         if self._b_valid:
+            if not self.bready.value and not self._reported_bready and self.reset_n.value:
+                self._reported_bready = True
+                self.protocol_errors.append(f"{self.prefix}: BREADY low outside reset")
             return
         head = self.b_queue[0] if self.b_queue else None
         if head is None or head.ready_cycle > self.cycle or not self._go():

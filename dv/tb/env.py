@@ -292,6 +292,50 @@ class ProgramCore(uvm_component):
 
 
 # -----------------------------------------------------------------------------
+# Store monitor and scoreboard
+# -----------------------------------------------------------------------------
+
+
+class StoreMonitor(uvm_component):
+    """Feeds every store accepted on a core's data port, and every store
+    write that completes on its AXI set, to a StoreScoreboard."""
+
+    def build_phase(self):
+        self.board = StoreScoreboard(f"stores{self.index}")
+
+    def connect_phase(self):
+        self.axi_set_component.data.on_write.append(self.axi_write)
+
+    def axi_write(self, write):
+        if write.awid == 0b1000:
+            return
+        for beat, (data, strb) in enumerate(write.data):
+            if strb == 0:
+                continue
+            low = (strb & -strb).bit_length() - 1
+            count = bin(strb).count("1")
+            lane = (write.addr & ~7) + 8 * beat
+            value = (data >> (8 * low)) & ((1 << (8 * count)) - 1)
+            self.board.axi_write(lane + low, count, value)
+
+    async def run_phase(self):
+        dut = cocotb.top
+        prefix = f"core{self.index}_"
+        valid = getattr(dut, prefix + "dreq_valid_i")
+        ready = getattr(dut, prefix + "dreq_ready_o")
+        request = getattr(dut, prefix + "dreq_i")
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not dut.rst_ni.value:
+                self.board.reset()
+                continue
+            if valid.value and ready.value:
+                fields = kt.DREQ.unpack(int(request.value))
+                if fields["op"] == kt.DOP_STORE:
+                    self.board.retire(fields["addr"], fields["size"], fields["data"])
+
+
+# -----------------------------------------------------------------------------
 # Scoreboard
 # -----------------------------------------------------------------------------
 
@@ -340,6 +384,7 @@ class KunEnv(uvm_env):
         self.sets = []
         self.cores = []
         self.boards = []
+        self.store_monitors = []
         for index in range(2):
             axi_set = AxiSet(f"set{index}", self)
             axi_set.index = index
@@ -353,6 +398,10 @@ class KunEnv(uvm_env):
             board = SetScoreboard(f"board{index}", self)
             board.index = index
             self.boards.append(board)
+            monitor = StoreMonitor(f"store_monitor{index}", self)
+            monitor.index = index
+            monitor.axi_set_component = axi_set
+            self.store_monitors.append(monitor)
         self.apb = None
 
     def connect_phase(self):
@@ -367,7 +416,9 @@ class KunEnv(uvm_env):
     def protocol_errors(self):
         errors = []
         for axi_set in self.sets:
-            errors += axi_set.protocol_errors()
+            errors += axi_set.protocol_errors()[:20]
+        for monitor in self.store_monitors:
+            errors += monitor.board.errors[:10]
         return errors
 
 
@@ -490,6 +541,8 @@ class KunTest(uvm_test):
 
     def program_errors(self):
         errors = []
+        for monitor in self.env.store_monitors:
+            errors += monitor.board.check_drained()
         for core in self.env.cores:
             errors += [f"core{core.index}: {e}" for e in core.errors[:10]]
         for board in self.env.boards:

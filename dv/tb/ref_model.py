@@ -406,6 +406,9 @@ class StoreScoreboard:
         self.matched = 0
         self.errors = []
 
+    def reset(self):
+        self.pending.clear()
+
     def retire(self, addr, size, data, epoch=0):
         self.pending.append(RetiredStore(self.seq, addr, size, data, epoch))
         self.seq += 1
