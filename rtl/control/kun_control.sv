@@ -96,7 +96,10 @@ module kun_control
   localparam int unsigned CTRL_BUSERR_CLR = 4;
 
   localparam logic [1:0] MODE_ILLEGAL = 2'd3;
+  localparam int unsigned UTIL_CB_LSB = 0;
+  localparam int unsigned UTIL_CB_W = 4;
   localparam int unsigned UTIL_SB_LSB = 16;
+  localparam int unsigned UTIL_SB_W = SB_IDX_W + 1;
   localparam int unsigned ERR_VALID_BIT = 31;
   localparam int unsigned SRC_W = $clog2(NUM_ERR_SRC);
 
@@ -209,6 +212,14 @@ module kun_control
   // Values after a byte-merged write
   // ---------------------------------------------------------------------------
 
+  logic [APB_DATA_W-1:0] util_marks_q;
+
+  always_comb begin
+    util_marks_q = '0;
+    util_marks_q[UTIL_CB_LSB+:UTIL_CB_W] = cfg_q.cb_util_mark;
+    util_marks_q[UTIL_SB_LSB+:UTIL_SB_W] = cfg_q.sb_util_mark;
+  end
+
   // Only the implemented bits of each merged value are used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [APB_DATA_W-1:0] mode_new;
@@ -217,6 +228,8 @@ module kun_control
   logic [APB_DATA_W-1:0] dist_max_new;
   logic [APB_DATA_W-1:0] store_thresh_new;
   logic [APB_DATA_W-1:0] store_age_new;
+  logic [APB_DATA_W-1:0] util_marks_new;
+  logic [APB_DATA_W-1:0] retry_limit_new;
   logic [APB_DATA_W-1:0] crc_watchdog_new;
   logic [APB_DATA_W-1:0] ack_timeout_new;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -226,6 +239,8 @@ module kun_control
   assign dist_min_new = merge_bytes(cfg_q.dist_min, pwdata_i, pstrb_i);
   assign dist_max_new = merge_bytes(cfg_q.dist_max, pwdata_i, pstrb_i);
   assign store_thresh_new = merge_bytes(APB_DATA_W'(cfg_q.store_thresh), pwdata_i, pstrb_i);
+  assign util_marks_new = merge_bytes(util_marks_q, pwdata_i, pstrb_i);
+  assign retry_limit_new = merge_bytes(APB_DATA_W'(cfg_q.retry_limit), pwdata_i, pstrb_i);
   assign store_age_new = merge_bytes(APB_DATA_W'(cfg_q.store_age_limit), pwdata_i, pstrb_i);
   assign crc_watchdog_new = merge_bytes(APB_DATA_W'(cfg_q.crc_watchdog), pwdata_i, pstrb_i);
   assign ack_timeout_new = merge_bytes(APB_DATA_W'(cfg_q.ack_timeout), pwdata_i, pstrb_i);
@@ -303,7 +318,7 @@ module kun_control
       end
       ADDR_DIST_MIN: begin
         rd_data    = cfg_q.dist_min;
-        wr_illegal = (dist_min_new == '0) || (dist_min_new > cfg_q.dist_max);
+        wr_illegal = dist_min_new == '0;
       end
       ADDR_DIST_MAX: begin
         rd_data    = cfg_q.dist_max;
@@ -316,8 +331,11 @@ module kun_control
         rd_data = cfg_q.mark2;
       end
       ADDR_UTIL_MARKS: begin
-        rd_data[3:0] = cfg_q.cb_util_mark;
-        rd_data[UTIL_SB_LSB+:SB_IDX_W+1] = cfg_q.sb_util_mark;
+        rd_data = util_marks_q;
+        wr_illegal = (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] == '0) ||
+            (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] > UTIL_CB_W'(NUM_SLOTS)) ||
+            (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] == '0) ||
+            (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] > UTIL_SB_W'(SB_DEPTH));
       end
       ADDR_STORE_THRESH: begin
         rd_data = APB_DATA_W'(cfg_q.store_thresh);
@@ -328,7 +346,8 @@ module kun_control
         rd_data = APB_DATA_W'(cfg_q.store_age_limit);
       end
       ADDR_RETRY_LIMIT: begin
-        rd_data = APB_DATA_W'(cfg_q.retry_limit);
+        rd_data    = APB_DATA_W'(cfg_q.retry_limit);
+        wr_illegal = retry_limit_new[7:0] == '0;
       end
       ADDR_CRC_WATCHDOG: begin
         rd_data = APB_DATA_W'(cfg_q.crc_watchdog);
@@ -444,20 +463,14 @@ module kun_control
         ADDR_MARK1: cfg_d.mark1 = merge_bytes(cfg_q.mark1, pwdata_i, pstrb_i);
         ADDR_MARK2: cfg_d.mark2 = merge_bytes(cfg_q.mark2, pwdata_i, pstrb_i);
         ADDR_UTIL_MARKS: begin
-          if (pstrb_i[0]) begin
-            cfg_d.cb_util_mark = pwdata_i[3:0];
-          end
-          if (pstrb_i[2]) begin
-            cfg_d.sb_util_mark = pwdata_i[UTIL_SB_LSB+:SB_IDX_W+1];
-          end
+          cfg_d.cb_util_mark = util_marks_new[UTIL_CB_LSB+:UTIL_CB_W];
+          cfg_d.sb_util_mark = util_marks_new[UTIL_SB_LSB+:UTIL_SB_W];
         end
         ADDR_STORE_THRESH: cfg_d.store_thresh = store_thresh_new[5:0];
         ADDR_STORE_AGE: begin
           cfg_d.store_age_limit = store_age_new[CYCLE_LIMIT_W-1:0];
         end
-        ADDR_RETRY_LIMIT: begin
-          cfg_d.retry_limit = pstrb_i[0] ? pwdata_i[7:0] : cfg_q.retry_limit;
-        end
+        ADDR_RETRY_LIMIT: cfg_d.retry_limit = retry_limit_new[7:0];
         ADDR_CRC_WATCHDOG: begin
           cfg_d.crc_watchdog = crc_watchdog_new[CYCLE_LIMIT_W-1:0];
         end
@@ -717,8 +730,12 @@ module kun_control
   `KUN_ASSERT(cfg_mode_legal, cfg_q.mode_req != MODE_ILLEGAL, clk_i, rst_ni)
   `KUN_ASSERT(cfg_skew_legal, (cfg_q.skew != '0) && (cfg_q.skew <= SKEW_W'(MAX_SKEW)), clk_i,
               rst_ni)
-  `KUN_ASSERT(cfg_dist_legal, (cfg_q.dist_min != '0) && (cfg_q.dist_max >= cfg_q.dist_min), clk_i,
-              rst_ni)
+  `KUN_ASSERT(cfg_dist_min_legal, cfg_q.dist_min != '0, clk_i, rst_ni)
+  `KUN_ASSERT(cfg_retry_legal, cfg_q.retry_limit != '0, clk_i, rst_ni)
+  `KUN_ASSERT(
+      cfg_util_legal,
+      (cfg_q.cb_util_mark != '0) && (cfg_q.cb_util_mark <= UTIL_CB_W'(NUM_SLOTS)) && (cfg_q.sb_util_mark != '0) && (cfg_q.sb_util_mark <= UTIL_SB_W'(SB_DEPTH)),
+      clk_i, rst_ni)
   `KUN_ASSERT(cfg_thresh_legal,
               (cfg_q.store_thresh != '0) && (cfg_q.store_thresh <= 6'(STORE_THRESH_MAX)), clk_i,
               rst_ni)

@@ -209,6 +209,10 @@
 #define KUN_UTIL_MARKS_CB_MASK             0x0000000Fu
 #define KUN_UTIL_MARKS_SB_SHIFT            16u
 #define KUN_UTIL_MARKS_SB_MASK             0x007F0000u
+#define KUN_UTIL_MARKS_CB_MIN              1u
+#define KUN_UTIL_MARKS_CB_MAX              8u
+#define KUN_UTIL_MARKS_SB_MIN              1u
+#define KUN_UTIL_MARKS_SB_MAX              64u
 
 // STORE_THRESH
 #define KUN_STORE_THRESH_ST_SHIFT          0u
@@ -221,6 +225,7 @@
 #define KUN_STORE_AGE_CYCLES_MASK          0x0000FFFFu
 #define KUN_RETRY_LIMIT_COUNT_SHIFT        0u
 #define KUN_RETRY_LIMIT_COUNT_MASK         0x000000FFu
+#define KUN_RETRY_LIMIT_MIN                1u
 #define KUN_CRC_WATCHDOG_CYCLES_SHIFT      0u
 #define KUN_CRC_WATCHDOG_CYCLES_MASK       0x0000FFFFu
 #define KUN_ACK_TIMEOUT_CYCLES_SHIFT       0u

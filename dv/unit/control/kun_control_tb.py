@@ -157,13 +157,12 @@ def write_is_illegal(model, name, value, busy):
     """Illegal values and busy writes as the register map lists them."""
     if name in ("MODE", "SKEW") and busy:
         return True
-    reg = rm.BY_NAME[name]
-    if value in reg.illegal:
+    if value in rm.BY_NAME[name].illegal:
         return True
     if name == "DIST_MAX":
         return value < model["DIST_MIN"]
-    if name == "DIST_MIN":
-        return value > model["DIST_MAX"]
+    if name == "UTIL_MARKS":
+        return not (1 <= value & 0xF <= rm.CB_MARK_MAX and 1 <= value >> 16 <= rm.SB_MARK_MAX)
     return False
 
 
@@ -272,11 +271,12 @@ async def test_illegal_values(dut):
             assert await apb.read(reg.offset) == before, f"{reg.name} = {value}"
             assert int(dut.cfg_o.value) == cfg_before
 
-    # DIST_MAX never below DIST_MIN
+    # DIST_MAX never below DIST_MIN; a DIST_MIN write is judged alone
     await apb.write(0x034, 127, expect_error=True)
     await apb.write(0x034, 128)
-    await apb.write(0x030, 129, expect_error=True)
-    await apb.write(0x030, 128)
+    await apb.write(0x030, 129)
+    await apb.write(0x034, 128, expect_error=True)
+    await apb.write(0x034, 129)
     await apb.write(0x034, 0xFFFF_FFFF)
     await apb.write(0x030, 0xFFFF_FFFF)
     await apb.write(0x034, 0xFFFF_FFFE, expect_error=True)
@@ -289,6 +289,21 @@ async def test_illegal_values(dut):
     for value in (1, 48):
         await apb.write(0x044, value)
         assert await apb.read(0x044) == value
+    for value in (0x0001_0001, 0x0040_0008, 0xFF40_FFF1):
+        await apb.write(0x040, value)
+        assert await apb.read(0x040) == value & 0x007F_000F
+    for value in (1, 255):
+        await apb.write(0x04C, value)
+        assert await apb.read(0x04C) == value
+
+    # Utilization marks judged per field after the merge
+    await apb.write(0x040, 0x0000_0000, strb=0x1, expect_error=True)
+    await apb.write(0x040, 0x0041_0000, strb=0x4, expect_error=True)
+    await apb.write(0x040, 0x0002_0000, strb=0x4)
+    assert await apb.read(0x040) == 0x0002_0001
+    await apb.write(0x04C, 0xFFFF_FF00, strb=0x1, expect_error=True)
+    await apb.write(0x04C, 0xFFFF_FF00, strb=0xE)
+    assert await apb.read(0x04C) == 255
 
     # Illegal after the byte merge
     await apb.write(0x044, 0x0000_0031, strb=0x1, expect_error=True)
@@ -424,11 +439,9 @@ async def test_random_against_model(dut):
             data = rng.choice(reg.illegal)
         if reg is not None and reg.name in ("DIST_MIN", "DIST_MAX") and rng.random() < 0.5:
             data = rng.randint(0, 4096)
-        # stay inside the documented ranges where the map lists no illegal value
-        if reg is not None and reg.name == "UTIL_MARKS":
+        # mostly legal utilization marks, which random data rarely is
+        if reg is not None and reg.name == "UTIL_MARKS" and rng.random() < 0.7:
             data = (data & ~reg.mask) | rng.randint(1, 64) << 16 | rng.randint(1, 8)
-        if reg is not None and reg.name == "RETRY_LIMIT":
-            data = (data & ~reg.mask) | rng.randint(1, 255)
         if reg is None:
             rdata, error = await apb.transfer(offset, write, data, strb)
             assert error == 1 and rdata == 0

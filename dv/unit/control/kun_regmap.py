@@ -52,10 +52,11 @@ SCALARS = [
     Reg("DIST_MAX", 0x034, RW, 1024, ADDR_MASK_32),
     Reg("MARK1", 0x038, RW, 8, ADDR_MASK_32),
     Reg("MARK2", 0x03C, RW, 32, ADDR_MASK_32),
-    Reg("UTIL_MARKS", 0x040, RW, 0x0030_0006, 0x007F_000F),
+    Reg("UTIL_MARKS", 0x040, RW, 0x0030_0006, 0x007F_000F,
+        illegal=(0x0030_0000, 0x0030_0009, 0x0030_000F, 0x0000_0006, 0x0041_0006, 0x007F_0006)),
     Reg("STORE_THRESH", 0x044, RW, 32, 0x0000_003F, illegal=(0,) + tuple(range(49, 64))),
     Reg("STORE_AGE", 0x048, RW, 256, 0x0000_FFFF),
-    Reg("RETRY_LIMIT", 0x04C, RW, 3, 0x0000_00FF),
+    Reg("RETRY_LIMIT", 0x04C, RW, 3, 0x0000_00FF, illegal=(0,)),
     Reg("CRC_WATCHDOG", 0x050, RW, 512, 0x0000_FFFF),
     Reg("ACK_TIMEOUT", 0x054, RW, 1024, 0x0000_FFFF),
     Reg("ERR_INFO", 0x100, RO, 0, 0x8000_FFFF),
@@ -148,6 +149,8 @@ STATUS_BUS_ERR = 1 << 7
 
 STORE_THRESH_MAX = 48
 MAX_SKEW = 4
+CB_MARK_MAX = 8
+SB_MARK_MAX = 64
 
 # -----------------------------------------------------------------------------
 # Packed port layouts, first field at the MSB
