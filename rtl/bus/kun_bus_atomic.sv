@@ -66,6 +66,7 @@ module kun_bus_atomic
     ST_DONE   = 4'd9
   } state_e;
 
+  logic                          live_q;
   state_e                        state_q;
   state_e                        state_d;
 
@@ -114,7 +115,8 @@ module kun_bus_atomic
   // Request and device lookup
   // ---------------------------------------------------------------------------
 
-  assign req_ready_o = (state_q == ST_IDLE);
+  // No request is taken before the first cycle after reset
+  assign req_ready_o = live_q && (state_q == ST_IDLE);
   assign busy_o = (state_q != ST_IDLE);
   assign write_busy_o = (state_q == ST_WRITE) || (state_q == ST_WDATA) || (state_q == ST_BWAIT);
   assign word = (req_q.size != SIZE_D);
@@ -246,7 +248,7 @@ module kun_bus_atomic
 
     unique case (state_q)
       ST_IDLE: begin
-        if (req_valid_i) begin
+        if (req_valid_i && req_ready_o) begin
           err_d   = 1'b0;
           wrote_d = 1'b0;
           state_d = ST_DECODE;
@@ -347,8 +349,10 @@ module kun_bus_atomic
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q  <= 1'b0;
       state_q <= ST_IDLE;
     end else begin
+      live_q  <= 1'b1;
       state_q <= state_d;
     end
   end

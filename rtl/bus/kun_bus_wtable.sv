@@ -46,6 +46,7 @@ module kun_bus_wtable
   logic          [OUT_CNT_W-1:0] limit;
   logic                          push;
   logic                          issue;
+  logic                          live_q;
 
   // ---------------------------------------------------------------------------
   // Push, issue and pop
@@ -53,7 +54,8 @@ module kun_bus_wtable
 
   // A write held by the atomic engine takes one of the 16 places
   assign limit = reserve_i ? OUT_CNT_W'(DEPTH - 1) : OUT_CNT_W'(DEPTH);
-  assign push_ready_o = count_q < limit;
+  // No push is taken before the first cycle after reset
+  assign push_ready_o = live_q && (count_q < limit);
   assign push = push_valid_i && push_ready_o;
 
   assign aw_valid_o = unissued_q != '0;
@@ -86,6 +88,7 @@ module kun_bus_wtable
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q     <= 1'b0;
       valid_q    <= '0;
       tail_q     <= '0;
       issue_q    <= '0;
@@ -93,6 +96,7 @@ module kun_bus_wtable
       count_q    <= '0;
       unissued_q <= '0;
     end else begin
+      live_q     <= 1'b1;
       valid_q    <= valid_d;
       count_q    <= count_d;
       unissued_q <= unissued_d;

@@ -302,6 +302,8 @@ class SplitDriver:
         self.accepted_in_reset = False
         self.slave = env.slaves.get(f"m{index}d_axi")
         self.seq = 0
+        self.sc_success = 0
+        self.sc_fail = 0
 
     def start(self):
         cocotb.start_soon(self.run())
@@ -398,6 +400,9 @@ class SplitDriver:
             exp["ignore_data"] = bool(hit and err)
             if success:
                 env.ref.write(addr, nbytes, req["data"])
+                self.sc_success += 1
+            else:
+                self.sc_fail += 1
         self.expected[req["id"]] = exp
 
     def check_rsp(self, rsp):
@@ -474,6 +479,7 @@ class LockDriver:
         while True:
             await RisingEdge(dut.clk_i)
             if not int(dut.rst_ni.value):
+                self.reset()
                 continue
             self.sample_outputs()
             # Loads
@@ -537,6 +543,23 @@ class LockDriver:
                 c = self.chk_current
                 dut.chk_req_i.value = CHK_REQ.pack(op=c["op"], addr=c["addr"], size=c["size"],
                                                    data=c.get("data", 0), amo=c.get("amo", 0))
+
+    def reset(self):
+        dut = self.dut
+        for name in ("ld_ready_o", "wr_burst_ready_o", "wr_beat_ready_o", "chk_ready_o"):
+            if int(getattr(dut, name).value):
+                self.env.check(False, f"{name} high in reset")
+        self.ld_current = None
+        self.ld_expected = {}
+        self.burst_current = None
+        self.beats = []
+        self.beat_current = None
+        self.done_expected = []
+        self.chk_current = None
+        self.chk_expected = None
+        self.resv = None
+        for name in ("ld_valid_i", "wr_burst_valid_i", "wr_beat_valid_i", "chk_valid_i"):
+            getattr(dut, name).value = 0
 
     def apply_chk(self, c):
         env = self.env

@@ -64,8 +64,9 @@ def random_split_ops(rng, base, count, span=256, atomics=True, lrsc=True):
             ops.append({"op": DOP_STORE, "addr": addr, "size": size,
                         "data": rng.getrandbits(64)})
         elif pick < 0.78:
-            addr, size = random_access(rng, DEV_BASE + (base & 0xF00), 64)
-            ops.append({"op": DOP_LOAD, "addr": addr, "size": size})
+            addr, size = random_access(rng, DEV_BASE + (base >> 12 & 0xF00), 64)
+            op = rng.choice([DOP_LOAD, DOP_STORE])
+            ops.append({"op": op, "addr": addr, "size": size, "data": rng.getrandbits(64)})
         elif pick < 0.81:
             addr, size = random_access(rng, ERR_BASE, 0x200)
             op = rng.choice([DOP_LOAD, DOP_STORE])
@@ -157,12 +158,32 @@ async def split_random_traffic(dut):
     expected_errs = sorted(drivers[0].expected_errs + drivers[1].expected_errs)
     env.check(sorted(env.err_seen) == expected_errs,
               f"write errors reported {len(env.err_seen)} expected {len(expected_errs)}")
-    for s in range(2):
-        for rec in env.slaves[f"m{s}d_axi"].aw_log:
-            if rec["id"] == 0:
-                env.check(rec["len"] == 0 and rec["lock"] == 0 and rec["prot"] == 0,
-                          f"store AW fields {rec}")
+    check_split_axi(env)
+    env.check(sum(d.sc_success for d in drivers) > 0, "no SC succeeded")
+    env.check(sum(d.sc_fail for d in drivers) > 0, "no SC failed")
     finish(env)
+
+
+def check_split_axi(env):
+    """Field checks on every split-mode data transfer the slaves saw."""
+    for s in range(2):
+        slave = env.slaves[f"m{s}d_axi"]
+        for rec in slave.aw_log:
+            cache = 0 if env.is_dev(rec["addr"]) else 3
+            nbytes = 1 << rec["size"]
+            strb = ((1 << nbytes) - 1) << (rec["addr"] & 7)
+            ok = (rec["len"] == 0 and rec["prot"] == 0 and rec["burst"] == 1
+                  and rec["cache"] == cache and rec["addr"] % nbytes == 0
+                  and rec["id"] in (0, 8) and rec["lock"] <= int(rec["id"] == 8))
+            if "beats" in rec:
+                ok = ok and rec["beats"][0][1] == strb
+            env.check(ok, f"set {s} AW fields {rec}")
+        for rec in slave.ar_log:
+            cache = 0 if env.is_dev(rec["addr"]) else 3
+            ok = (rec["len"] == 0 and rec["prot"] == 0 and rec["burst"] == 1
+                  and rec["cache"] == cache and rec["addr"] % (1 << rec["size"]) == 0
+                  and rec["lock"] <= int(rec["id"] == 8))
+            env.check(ok, f"set {s} AR fields {rec}")
 
 
 @cocotb.test()
@@ -412,6 +433,65 @@ async def lockstep_sources(dut):
     await wait_idle(env, [drv], 20000)
     env.check(slave.max_writes_out == 16, f"lockstep write peak {slave.max_writes_out}")
     compare_memory(env, [(LOCK_WRITE_BASE, 512)])
+    finish(env)
+
+
+@cocotb.test()
+async def lockstep_reservation_and_reset(dut):
+    env = BusEnv(dut, seed=75)
+    env.set_backpressure(0.8, 0.1)
+    dut.mode_i.value = MODE_DETECT
+    await env.start()
+    rng = env.rng
+    drv = LockDriver(env)
+    drv.start()
+    block = LOCK_CHK_BASE + 0x100
+
+    # A drained burst over the reserved word breaks the reservation
+    drv.chks.append({"op": CHK_LR, "addr": block + 0x18, "size": 3})
+    await wait_idle(env, [drv])
+    drv.bursts.append({"addr": block + 0x10, "beats_m1": 2, "size": 3, "device": 0, "epoch": 3,
+                       "beats": [(rng.getrandbits(64), 0xFF, int(i == 2)) for i in range(3)]})
+    await wait_idle(env, [drv])
+    drv.chks.append({"op": CHK_SC, "addr": block + 0x18, "size": 3, "data": 0x1111})
+    await wait_idle(env, [drv])
+
+    # A burst beside the reserved word leaves it
+    drv.chks.append({"op": CHK_LR, "addr": block + 0x30, "size": 2})
+    await wait_idle(env, [drv])
+    drv.bursts.append({"addr": block + 0x20, "beats_m1": 1, "size": 3, "device": 0, "epoch": 4,
+                       "beats": [(rng.getrandbits(64), 0xFF, int(i == 1)) for i in range(2)]})
+    await wait_idle(env, [drv])
+    drv.chks.append({"op": CHK_SC, "addr": block + 0x30, "size": 2, "data": 0x2222})
+    await wait_idle(env, [drv])
+    env.check(drv.chk_done == 4, f"checked accesses {drv.chk_done}")
+    compare_memory(env, [(block, 64)])
+
+    # Reset with all three sources busy
+    env.set_latency((1, 10), (1, 10))
+    for i in range(40):
+        addr, size = random_access(rng, LOCK_LOAD_BASE, 256)
+        drv.loads.append({"addr": addr, "size": size})
+        drv.bursts.append(make_burst(rng, LOCK_WRITE_BASE + 64 * rng.randrange(4), i))
+        addr, size = random_access(rng, LOCK_CHK_BASE, 64, sizes=(2, 3))
+        drv.chks.append({"op": CHK_AMO, "addr": addr, "size": size, "amo": rng.choice(AMO_ALL),
+                         "data": rng.getrandbits(64)})
+    await ClockCycles(dut.clk_i, 60)
+    dut.rst_ni.value = 0
+    drv.loads, drv.bursts, drv.chks = [], [], []
+    await ClockCycles(dut.clk_i, 3)
+    env.ref.data = dict(env.mem.data)
+    drv.loads.append({"addr": LOCK_LOAD_BASE + 8, "size": 3})
+    drv.bursts.append(make_burst(rng, LOCK_WRITE_BASE, 9))
+    drv.chks.append({"op": CHK_AMO, "addr": LOCK_CHK_BASE, "size": 3, "amo": 1, "data": 1})
+    done_before = drv.done_count
+    chk_before = drv.chk_done
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await wait_idle(env, [drv])
+    env.check(drv.done_count == done_before + 1 and drv.chk_done == chk_before + 1,
+              "first accesses after reset not answered")
+    compare_memory(env, [(LOCK_WRITE_BASE, 256), (LOCK_CHK_BASE, 64)])
     finish(env)
 
 
