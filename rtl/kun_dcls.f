@@ -6,6 +6,8 @@
 -f rtl/lib/kun_lib.f
 -f rtl/bus/kun_bus.f
 -f rtl/control/kun_control.f
+rtl/ingress/kun_skew_line.sv
+rtl/ingress/kun_ingress_format.sv
 rtl/ingress/kun_ingress.sv
 rtl/compare/kun_compare.sv
 rtl/signature/kun_sig_engine.sv
@@ -13,7 +15,7 @@ rtl/signature/kun_signature.sv
 rtl/policy/kun_policy.sv
 rtl/shadow/kun_shadow.sv
 rtl/checkpoint/kun_checkpoint.sv
-rtl/store_buffer/kun_store_buffer.sv
+-f rtl/store_buffer/kun_store_buffer.f
 rtl/io/kun_io.sv
 rtl/rollback_seq/kun_rollback_seq.sv
 rtl/top/kun_dcls_top.sv

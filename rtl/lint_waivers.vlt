@@ -23,4 +23,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/policy/kun_policy.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/shadow/kun_shadow.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/checkpoint/kun_checkpoint.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/store_buffer/kun_store_buffer.sv"

@@ -63,6 +63,9 @@ module kun_ingress
 
   `include "kun_assert.svh"
 
+  localparam int unsigned LEAD = 0;
+  localparam int unsigned TRAIL = 1;
+
   // ---------------------------------------------------------------------------
   // Port enable after reset
   // ---------------------------------------------------------------------------
@@ -80,71 +83,251 @@ module kun_ingress
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Split mode: each core on its own bus set
-  // ---------------------------------------------------------------------------
-
   logic split;
+  logic lockstep;
 
-  assign split = (mode_i == MODE_SPLIT);
+  assign split    = (mode_i == MODE_SPLIT);
+  assign lockstep = !split;
+
+  // ---------------------------------------------------------------------------
+  // Leading data requests: slice, classify, route
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic      device;
+    kun_dreq_t req;
+  } lead_req_t;
+
+  logic      lead_port_device;
+  logic      lead_in_valid;
+  logic      lead_in_ready;
+  logic      lead_out_valid;
+  logic      lead_out_ready;
+  lead_req_t lead_out;
+  logic      lead_accept;
+
+  kun_bus_dev_match u_lead_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (core_dreq_i[LEAD].addr),
+      .hit_o   (lead_port_device)
+  );
+
+  assign lead_in_valid = lockstep && ports_live_q && core_dreq_valid_i[LEAD];
+  assign lead_accept   = lead_in_valid && lead_in_ready;
+
+  // A two-entry queue rather than a register slice, so that a rollback can
+  // drop a request that was accepted but not yet routed.
+  kun_fifo #(
+      .WIDTH($bits(lead_req_t)),
+      .DEPTH(2)
+  ) u_lead_queue (
+      .clk_i       (clk_check_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i || split),
+      .push_valid_i(lead_in_valid),
+      .push_ready_o(lead_in_ready),
+      .push_data_i ({lead_port_device, core_dreq_i[LEAD]}),
+      .pop_valid_o (lead_out_valid),
+      .pop_ready_i (lead_out_ready),
+      .pop_data_o  (lead_out),
+      .count_o     (),
+      .empty_o     (),
+      .full_o      ()
+  );
+
+  logic to_store;
+  logic to_load;
+  logic to_check;
+
+  assign to_store     = (lead_out.req.op == DOP_STORE);
+  assign to_load      = (lead_out.req.op == DOP_LOAD) && !lead_out.device;
+  assign to_check     = !to_store && !to_load;
+
+  assign st_valid_o   = lead_out_valid && to_store;
+  assign st_req_o     = lead_out.req;
+  assign st_device_o  = lead_out.device;
+  assign ld_valid_o   = lead_out_valid && to_load;
+  assign ld_req_o     = lead_out.req;
+  assign chk_valid_o  = lead_out_valid && to_check;
+  assign chk_req_o    = lead_out.req;
+  assign chk_device_o = lead_out.device;
+
+  always_comb begin
+    lead_out_ready = chk_ready_i;
+    if (to_store) begin
+      lead_out_ready = st_ready_i;
+    end else if (to_load) begin
+      lead_out_ready = ld_ready_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leading data responses
+  // ---------------------------------------------------------------------------
+
+  // Store-buffer responses have no ready and win; the io unit holds its
+  // response until the cycle is free.
+  kun_drsp_t lead_drsp;
+
+  assign chk_rsp_ready_o = !ld_rsp_i.valid;
+  assign lead_drsp       = ld_rsp_i.valid ? ld_rsp_i : (chk_rsp_i.valid ? chk_rsp_i : '0);
+
+  // ---------------------------------------------------------------------------
+  // Skew lines toward the trailing core
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  dreq_ready;
+    kun_drsp_t             drsp;
+    logic                  freq_ready;
+    kun_frsp_t             frsp;
+    logic [CORE_IRQ_W-1:0] irq;
+  } trail_in_t;
+
+  trail_in_t lead_inputs;
+  trail_in_t trail_inputs;
+
+  assign lead_inputs = '{
+          dreq_ready: lead_in_ready && ports_live_q,
+          drsp: lead_drsp,
+          freq_ready: fetch_ready_i[LEAD] && ports_live_q,
+          frsp: fetch_rsp_i[LEAD],
+          irq: lead_irq_i
+      };
+
+  kun_skew_line #(
+      .WIDTH($bits(trail_in_t))
+  ) u_trail_inputs (
+      .clk_i  (clk_check_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i || split),
+      .skew_i (skew_i),
+      .data_i (lead_inputs),
+      .data_o (trail_inputs)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requests toward the comparator
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic      dreq_valid;
+    logic      dreq_device;
+    kun_dreq_t dreq;
+    logic      freq_valid;
+    kun_freq_t freq;
+  } lead_seen_t;
+
+  lead_seen_t lead_seen;
+  lead_seen_t lead_delayed;
+  logic       lead_fetch_accept;
+  logic       trail_dreq_accept;
+  logic       trail_fetch_accept;
+
+  assign lead_fetch_accept = lockstep && ports_live_q && core_freq_valid_i[LEAD] &&
+                             fetch_ready_i[LEAD];
+  assign lead_seen = '{
+          dreq_valid: lead_accept,
+          dreq_device: lead_port_device,
+          dreq: core_dreq_i[LEAD],
+          freq_valid: lead_fetch_accept,
+          freq: core_freq_i[LEAD]
+      };
+
+  kun_skew_line #(
+      .WIDTH($bits(lead_seen_t))
+  ) u_lead_requests (
+      .clk_i  (clk_check_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i || split),
+      .skew_i (skew_i),
+      .data_i (lead_seen),
+      .data_o (lead_delayed)
+  );
+
+  assign trail_dreq_accept      = lockstep && core_dreq_valid_i[TRAIL] && trail_inputs.dreq_ready;
+  assign trail_fetch_accept     = lockstep && core_freq_valid_i[TRAIL] && trail_inputs.freq_ready;
+
+  assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid;
+  assign cmp_lead_dreq_o        = lead_delayed.dreq;
+  assign cmp_lead_dreq_device_o = lead_delayed.dreq_device;
+  assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid;
+  assign cmp_lead_freq_o        = lead_delayed.freq;
+  assign cmp_trail_dreq_valid_o = trail_dreq_accept;
+  assign cmp_trail_dreq_o       = core_dreq_i[TRAIL];
+  assign cmp_trail_freq_valid_o = trail_fetch_accept;
+  assign cmp_trail_freq_o       = core_freq_i[TRAIL];
+
+  // ---------------------------------------------------------------------------
+  // Retirement records
+  // ---------------------------------------------------------------------------
+
+  kun_ingress_format u_lead_format (
+      .clk_i   (clk_check_i),
+      .rst_ni  (rst_ni),
+      .enable_i(lockstep),
+      .cfg_i   (cfg_i),
+      .retire_i(core_retire_i[LEAD]),
+      .rec_o   (lead_rec_o)
+  );
+
+  kun_ingress_format u_trail_format (
+      .clk_i   (clk_check_i),
+      .rst_ni  (rst_ni),
+      .enable_i(lockstep),
+      .cfg_i   (cfg_i),
+      .retire_i(core_retire_i[TRAIL]),
+      .rec_o   (trail_rec_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Core-facing ports
+  // ---------------------------------------------------------------------------
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       split_dreq_valid_o[core] = split && ports_live_q && core_dreq_valid_i[core];
       split_dreq_o[core]       = core_dreq_i[core];
-      fetch_valid_o[core]      = split && ports_live_q && core_freq_valid_i[core];
-      fetch_req_o[core]        = core_freq_i[core];
+    end
 
-      core_dreq_ready_o[core]  = split && ports_live_q && split_dreq_ready_i[core];
-      core_freq_ready_o[core]  = split && ports_live_q && fetch_ready_i[core];
-      core_drsp_o[core]        = split ? split_drsp_i[core] : '0;
-      core_frsp_o[core]        = split ? fetch_rsp_i[core] : '0;
-      core_irq_o[core]         = split ? {bus_err_irq_i, irq_sync_i[core]} : '0;
+    // Set 0 fetches for core 0 in every mode, set 1 only in split mode
+    fetch_valid_o[LEAD]  = ports_live_q && core_freq_valid_i[LEAD];
+    fetch_req_o[LEAD]    = core_freq_i[LEAD];
+    fetch_valid_o[TRAIL] = split && ports_live_q && core_freq_valid_i[TRAIL];
+    fetch_req_o[TRAIL]   = core_freq_i[TRAIL];
+
+    if (split) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        core_dreq_ready_o[core] = ports_live_q && split_dreq_ready_i[core];
+        core_freq_ready_o[core] = ports_live_q && fetch_ready_i[core];
+        core_drsp_o[core]       = split_drsp_i[core];
+        core_frsp_o[core]       = fetch_rsp_i[core];
+        core_irq_o[core]        = {bus_err_irq_i, irq_sync_i[core]};
+      end
+    end else begin
+      core_dreq_ready_o[LEAD]  = lead_inputs.dreq_ready;
+      core_freq_ready_o[LEAD]  = lead_inputs.freq_ready;
+      core_drsp_o[LEAD]        = lead_inputs.drsp;
+      core_frsp_o[LEAD]        = lead_inputs.frsp;
+      core_irq_o[LEAD]         = lead_inputs.irq;
+      core_dreq_ready_o[TRAIL] = trail_inputs.dreq_ready;
+      core_freq_ready_o[TRAIL] = trail_inputs.freq_ready;
+      core_drsp_o[TRAIL]       = trail_inputs.drsp;
+      core_frsp_o[TRAIL]       = trail_inputs.frsp;
+      core_irq_o[TRAIL]        = trail_inputs.irq;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Lockstep paths
-  // ---------------------------------------------------------------------------
-
-  // The lockstep capture, record formatting and skew lines are not built
-  // yet. These outputs stay idle and the lockstep inputs are unused.
-  assign st_valid_o             = 1'b0;
-  assign st_req_o               = '0;
-  assign st_device_o            = 1'b0;
-  assign ld_valid_o             = 1'b0;
-  assign ld_req_o               = '0;
-  assign chk_valid_o            = 1'b0;
-  assign chk_req_o              = '0;
-  assign chk_device_o           = 1'b0;
-  assign chk_rsp_ready_o        = 1'b0;
-  assign cmp_lead_dreq_valid_o  = 1'b0;
-  assign cmp_lead_dreq_o        = '0;
-  assign cmp_lead_dreq_device_o = 1'b0;
-  assign cmp_trail_dreq_valid_o = 1'b0;
-  assign cmp_trail_dreq_o       = '0;
-  assign cmp_lead_freq_valid_o  = 1'b0;
-  assign cmp_lead_freq_o        = '0;
-  assign cmp_trail_freq_valid_o = 1'b0;
-  assign cmp_trail_freq_o       = '0;
-  assign lead_rec_o             = '0;
-  assign trail_rec_o            = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_lockstep;
-  assign unused_lockstep = ^{clk_check_i, cfg_i, skew_i, flush_i, core_retire_i, lead_irq_i,
-                             st_ready_i, ld_ready_i, ld_rsp_i, chk_ready_i, chk_rsp_i};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_assert
-    `KUN_ASSERT(split_ready_only_when_live, core_dreq_ready_o[core] |-> ports_live_q, clk_i, rst_ni)
-    `KUN_ASSERT(split_fetch_to_own_set,
-                (split && core_freq_valid_i[core] && ports_live_q) |-> fetch_valid_o[core], clk_i,
-                rst_ni)
-  end
+  `KUN_ASSERT(one_route, $onehot0({st_valid_o, ld_valid_o, chk_valid_o}), clk_i, rst_ni)
+  `KUN_ASSERT(ready_only_when_live, |core_dreq_ready_o |-> ports_live_q, clk_i, rst_ni)
+  `KUN_ASSERT(no_response_collision, !(ld_rsp_i.valid && chk_rsp_i.valid && chk_rsp_ready_o),
+              clk_i, rst_ni)
+  `KUN_ASSERT(trail_fetch_not_on_bus, lockstep |-> !fetch_valid_o[TRAIL], clk_i, rst_ni)
 
 endmodule
