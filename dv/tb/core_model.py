@@ -67,7 +67,8 @@ SC and fences retire when their response has arrived. A store's request is
 presented no earlier than the cycle of its last record. Requests go out in
 program order, one per cycle, so a load waits for every older store to be
 presented. Device loads and the drain-point operations are presented only
-when every older step has retired. Up to 8 response-bearing requests are
+when every older step has retired, and nothing younger is presented until
+they retire. A trapping step also holds back younger requests. Up to 8 response-bearing requests are
 outstanding (lowest free id first). Response data is checked against the
 register value Spike logged, and the record carries the value derived from
 the response. A response with ``err`` set must match a load or store/AMO
@@ -368,8 +369,11 @@ class CoreModel:
 
 
     def _abandon(self) -> None:
+        # The step whose records are part way out keeps its result, so it
+        # can finish at the instruction boundary.
+        kept = {self.count: self.results[self.count]} if self.rec_ptr and self.count in self.results else {}
         self.data_out.clear()
-        self.results.clear()
+        self.results = kept
         self.fetch_out.clear()
         self.fetch_req = None
         if self.dreq is not None and self.dreq["op"] != kt.DOP_STORE:
@@ -674,8 +678,7 @@ class CoreModel:
             return
         count = self.issue_ptr
         for older in range(self.count, count):
-            older_step = self._step(older)
-            if older_step is not None and older_step.trap is not None:
+            if self._orders_younger(self._step(older)):
                 return
 
         if self.state == HALTING:
@@ -694,6 +697,19 @@ class CoreModel:
             if len(self.data_out) >= kt.MAX_LOADS:
                 return
         self._present(step, access, count)
+
+    def _orders_younger(self, step) -> bool:
+        """Younger requests wait until this step retires.
+
+        A trap redirects the stream, and a load issued under an incomplete
+        atomic, fence or device load could read data from before it.
+        """
+        if step is None:
+            return False
+        if step.trap is not None:
+            return True
+        access = step.access
+        return access is not None and (access.is_drain or (access.op == kt.DOP_LOAD and self._is_device(access.addr)))
 
     def _line_present(self, step) -> bool:
         for addr in (step.pc, step.pc + max(step.length, 2) - 1):
