@@ -135,7 +135,7 @@ module kun_bus_atomic
       id_q  <= req_id_i;
     end
     if (state_q == ST_DECODE) begin
-      device_q <= device_hit;
+      device_q <= device_hit || (req_q.op == CHK_DEV_LOAD);
     end
   end
 

@@ -252,6 +252,27 @@ async def split_ordering(dut):
 
 
 @cocotb.test()
+async def split_write_errors_both_sets(dut):
+    env = BusEnv(dut, seed=45)
+    env.set_errors(ERR_RANGES)
+    env.set_latency((3, 3), (5, 5))
+    await env.start()
+    drivers = [SplitDriver(env, s) for s in range(2)]
+    for s, drv in enumerate(drivers):
+        for i in range(4):
+            drv.queue.append({"op": DOP_STORE, "addr": ERR_BASE + 0x80 * s + 8 * i + 0x100 * (i & 1),
+                              "size": 3, "data": i})
+        drv.queue.append({"op": DOP_STORE, "addr": DATA_BASE[s], "size": 3, "data": 5})
+        drv.start()
+    await wait_idle(env, drivers)
+    expected = sorted(drivers[0].expected_errs + drivers[1].expected_errs)
+    env.check(len(expected) == 8 and sorted(env.err_seen) == expected,
+              f"errors seen {[hex(a) for a in env.err_seen]}")
+    compare_memory(env, [(DATA_BASE[s], 8) for s in range(2)])
+    finish(env)
+
+
+@cocotb.test()
 async def split_outstanding_limits(dut):
     env = BusEnv(dut, seed=51)
     env.set_latency((60, 70), (60, 70))
