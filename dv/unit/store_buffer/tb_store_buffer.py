@@ -1,0 +1,633 @@
+# =============================================================================
+# tb_store_buffer.py
+# Cocotb tests of the store buffer
+# =============================================================================
+
+import cocotb
+
+from sb_bench import ERR_SB_ECC, SBW_ALL, SBW_DEVICE, SBW_NONE, SBW_WORD, Bench
+from sb_model import BLOCK, SIZE_BYTES
+
+NORMAL_BASE = 0x40_0000_0000 >> 2
+DEVICE_BASE = 0x80_0000_0000 >> 1
+MAX_LIVE = 8
+
+# -----------------------------------------------------------------------------
+# Epoch bookkeeping of the stimulus
+# -----------------------------------------------------------------------------
+
+
+class Epochs:
+    """Live epochs as (number, start) in order, the newest one open."""
+
+    def __init__(self, bench: Bench, number: int = 0, start: int = 0):
+        self.bench = bench
+        self.live = [(number, start)]
+        self.last_start = start
+
+    @property
+    def current(self) -> int:
+        return self.live[-1][0]
+
+    def can_open(self) -> bool:
+        return len(self.live) < MAX_LIVE
+
+    def open(self, lead: int = 0):
+        number = self.current + 1
+        start = max(self.bench.model.count, self.last_start) + lead
+        self.last_start = start
+        self.live.append((number, start))
+        self.bench.boundary(number % 16, start)
+
+    def can_verify(self) -> bool:
+        """The oldest epoch is closed, all its stores are in, and no load in
+        flight is older than one of its stores."""
+        if len(self.live) < 2:
+            return False
+        end = self.live[1][1]
+        if self.bench.model.count < end:
+            return False
+        return all(load.count >= end for load in self.bench.loads.values())
+
+    def verify(self):
+        number, _ = self.live.pop(0)
+        self.bench.verify(number % 16)
+
+    def rollback(self):
+        """Squash and reload the count at the oldest live epoch's start."""
+        number, start = self.live[0]
+        self.live = [(number, start)]
+        self.last_start = start
+        return number, start
+
+
+def normal_addr(rng, size, blocks=6):
+    block = NORMAL_BASE + BLOCK * rng.randrange(blocks)
+    return block + SIZE_BYTES[size] * rng.randrange(BLOCK // SIZE_BYTES[size])
+
+
+def device_addr(rng, size):
+    block = DEVICE_BASE + BLOCK * rng.randrange(2)
+    return block + SIZE_BYTES[size] * rng.randrange(BLOCK // SIZE_BYTES[size])
+
+
+def greedy_bursts(stores):
+    """Expected bursts when every store is verified at once and the bus never
+    stalls: each store joins the previous one when both are normal memory and
+    it is the next word of the same block."""
+    bursts = []
+    for addr, size, device in stores:
+        word = addr >> 3
+        if bursts:
+            last = bursts[-1]
+            if (not device and not last["device"] and word == last["word"] + 1
+                    and word // 8 == last["word"] // 8):
+                last["beats"] += 1
+                last["word"] = word
+                last["addr"] = last["first"] & ~7
+                last["size"] = 3
+                continue
+        bursts.append({"first": addr, "addr": addr, "size": size, "device": device,
+                       "word": word, "beats": 1})
+    return [(burst["addr"], burst["beats"], burst["size"], burst["device"]) for burst in bursts]
+
+
+# -----------------------------------------------------------------------------
+# Random traffic
+# -----------------------------------------------------------------------------
+
+
+class Traffic:
+    """Random stores, loads, boundaries, verification and rare rollbacks."""
+
+    def __init__(self, bench: Bench, epochs: Epochs, store_rate=0.5, load_rate=0.3,
+                 boundary_rate=0.06, verify_rate=0.15, squash_rate=0.0, device_rate=0.1):
+        self.bench = bench
+        self.epochs = epochs
+        self.rng = bench.rng
+        self.store_rate = store_rate
+        self.load_rate = load_rate
+        self.boundary_rate = boundary_rate
+        self.verify_rate = verify_rate
+        self.squash_rate = squash_rate
+        self.device_rate = device_rate
+        self.run_words = []
+        self.quiet = 0
+        self.pending_load = None
+
+    def step(self):
+        bench = self.bench
+        rng = self.rng
+        if self.pending_load is not None:
+            bench.count_load(*self.pending_load)
+            self.pending_load = None
+            self.quiet = 3
+            return
+        if self.quiet:
+            self.quiet -= 1
+            return
+
+        if len(bench.store_queue) < 2 and rng.random() < self.store_rate:
+            if self.run_words:
+                bench.store(self.run_words.pop(0), 3, rng.getrandbits(64))
+            elif rng.random() < 0.05:
+                block = NORMAL_BASE + BLOCK * rng.randrange(6)
+                first = rng.randrange(4)
+                self.run_words = [block + 8 * word for word in range(first, 8)]
+            elif rng.random() < self.device_rate:
+                size = rng.randrange(4)
+                bench.store(device_addr(rng, size), size, rng.getrandbits(64), device=True)
+            else:
+                size = rng.randrange(4)
+                bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+
+        if len(bench.load_queue) < 2 and rng.random() < self.load_rate:
+            size = rng.randrange(4)
+            bench.load(normal_addr(rng, size), size)
+
+        if rng.random() < self.boundary_rate and self.epochs.can_open():
+            self.epochs.open(lead=rng.choice([0, 0, 0, 1, 2]))
+        elif rng.random() < self.verify_rate and self.epochs.can_verify():
+            self.epochs.verify()
+
+        if rng.random() < self.squash_rate:
+            bench.squash(flush=True)
+            bench.store_queue.clear()
+            bench.load_queue.clear()
+            self.run_words = []
+            number, start = self.epochs.rollback()
+            self.pending_load = (start, number % 16)
+            self.quiet = 0
+
+
+async def finish_traffic(bench: Bench, epochs: Epochs, limit: int = 4000):
+    """Stop new requests, open a last boundary and verify every epoch."""
+    await bench.settle()
+    if not epochs.can_open():
+        while epochs.can_verify():
+            epochs.verify()
+            await bench.tick()
+    epochs.open()
+    await bench.tick()
+    for _ in range(limit):
+        if epochs.can_verify():
+            epochs.verify()
+        elif all(entry.verified for entry in bench.model.entries):
+            break
+        elif len(epochs.live) == 1:
+            epochs.open()
+        await bench.tick()
+    await bench.drain()
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def forward_every_size_and_offset(dut):
+    """Loads of every size and offset over bytes from several entries."""
+    bench = Bench(dut, seed=11)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.ar_ready_rate = 1.0
+    word = NORMAL_BASE + 0x200
+    partial = NORMAL_BASE + 0x208
+
+    bench.store(word, 3, rng.getrandbits(64))
+    bench.store(word + 4, 2, rng.getrandbits(32))
+    bench.store(word + 2, 1, rng.getrandbits(16))
+    bench.store(word + 1, 0, rng.getrandbits(8))
+    bench.store(word + 7, 0, rng.getrandbits(8))
+    bench.store(partial + 2, 1, rng.getrandbits(16))
+    bench.store(partial + 5, 0, rng.getrandbits(8))
+    await bench.settle()
+
+    reads = bench.bus_reads
+    uncovered = 0
+    for size in range(4):
+        for offset in range(0, 8, SIZE_BYTES[size]):
+            bench.load(word + offset, size)
+            bench.load(partial + offset, size)
+            covered = all(
+                any(lo <= offset + byte < hi for lo, hi in ((2, 4), (5, 6)))
+                for byte in range(SIZE_BYTES[size]))
+            uncovered += not covered
+    await bench.settle()
+    assert bench.stats["forward_full"] >= 15, bench.stats
+    assert bench.bus_reads - reads == uncovered, (bench.bus_reads - reads, uncovered)
+
+    epochs = Epochs(bench)
+    await finish_traffic(bench, epochs)
+    for size in range(4):
+        for offset in range(0, 8, SIZE_BYTES[size]):
+            bench.load(word + offset, size)
+    await bench.settle()
+    bench.finish()
+
+
+@cocotb.test()
+async def forward_issued_not_acknowledged(dut):
+    """Stores already written but waiting for their response still forward."""
+    bench = Bench(dut, seed=12)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.hold_b = True
+    bench.bus.aw_ready_rate = 1.0
+    bench.bus.w_ready_rate = 1.0
+    base = NORMAL_BASE + 0x400
+    for index in range(6):
+        bench.store(base + 8 * index, 3, rng.getrandbits(64))
+    bench.store(base + 3, 0, rng.getrandbits(8))
+    await bench.settle()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    await bench.run(40)
+    assert bench.stats["beats"] == 7, bench.stats
+    assert bench.model.used == 7, "responses were held, so every entry stays"
+
+    reads = bench.bus_reads
+    for index in range(6):
+        bench.load(base + 8 * index, 3)
+        bench.load(base + 8 * index + 2, 1)
+    await bench.settle()
+    assert bench.bus_reads == reads, "fully covered loads went to the bus"
+
+    bench.bus.hold_b = False
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def burst_combining(dut):
+    """Sequential stores in one block combine, device stores never do."""
+    bench = Bench(dut, seed=13)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    bench.bus.w_ready_rate = 1.0
+    block = NORMAL_BASE + 0x800
+    stores = []
+    for word in range(8):
+        stores.append((block + 8 * word, 3, False))
+    for word in range(4):
+        stores.append((DEVICE_BASE + 8 * word, 3, True))
+    stores.append((block + BLOCK + 3, 0, False))
+    stores.append((block + BLOCK + 8, 3, False))
+    stores.append((block + BLOCK + 20, 2, False))
+    stores.append((block + BLOCK + 56, 3, False))
+    stores.append((block + 2 * BLOCK, 3, False))
+    stores.append((block + 2 * BLOCK + 8, 1, False))
+    for word in range(3):
+        stores.append((DEVICE_BASE + BLOCK + 8 * word, 0, True))
+    stores.append((block + 3 * BLOCK + 40, 3, False))
+    stores.append((block + 3 * BLOCK + 48, 3, False))
+    stores.append((block + 3 * BLOCK + 56, 3, False))
+    stores.append((block + 4 * BLOCK, 3, False))
+
+    for addr, size, device in stores:
+        bench.store(addr, size, rng.getrandbits(64), device=device)
+    await bench.settle()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    await bench.drain()
+
+    got = [(burst["addr"], burst["beats_m1"] + 1, burst["size"], bool(burst["device"]))
+           for burst in bench.bus.aw_log]
+    expected = greedy_bursts(stores)
+    assert got == expected, f"bursts {got}\nexpected {expected}"
+    assert bench.stats["max_beats"] == 8
+    assert bench.stats["device_burst"] == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def full_buffer_backpressure(dut):
+    """A full buffer holds ready low until write responses free entries."""
+    bench = Bench(dut, seed=14)
+    rng = bench.rng
+    await bench.start()
+    for _ in range(80):
+        size = rng.randrange(4)
+        bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+    await bench.run(120)
+    assert bench.model.used == 64, bench.model.used
+    assert len(bench.store_queue) == 16
+    assert int(dut.st_ready_o.value) == 0
+    assert bench.stats["full"] > 30
+
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    await bench.run(200)
+    await finish_traffic(bench, epochs)
+    assert bench.stats["store"] == 80
+    assert len(bench.model.written) == 80
+    bench.finish()
+
+
+@cocotb.test()
+async def squash_keeps_verified(dut):
+    """A squash drops unverified stores while verified ones keep draining."""
+    bench = Bench(dut, seed=15)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.b_latency = (30, 60)
+    epochs = Epochs(bench)
+    for group in range(3):
+        for _ in range(10):
+            size = rng.randrange(4)
+            bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+        await bench.settle()
+        epochs.open()
+        await bench.tick()
+    epochs.verify()
+    await bench.tick()
+    epochs.verify()
+    for _ in range(4):
+        size = rng.randrange(4)
+        bench.load(normal_addr(rng, size), size)
+    await bench.run(12)
+    assert any(entry.issued for entry in bench.model.entries), "nothing issued yet"
+
+    bench.squash(flush=True)
+    bench.load_queue.clear()
+    number, start = epochs.rollback()
+    await bench.tick()
+    assert bench.model.dropped == 10
+    bench.count_load(start, number % 16)
+    await bench.tick()
+    await bench.tick()
+    for _ in range(10):
+        size = rng.randrange(4)
+        bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+    await bench.settle()
+    await finish_traffic(bench, epochs)
+    assert len(bench.model.written) == 30
+    bench.finish()
+
+
+@cocotb.test()
+async def wait_kinds(dut):
+    """Drain-point waits for all, device and same-word stores."""
+    bench = Bench(dut, seed=16)
+    rng = bench.rng
+    await bench.start()
+    bench.check_wait = True
+    word = NORMAL_BASE + 0xC00
+    other = NORMAL_BASE + 0xC40
+    bench.store(word + 4, 2, rng.getrandbits(32))
+    bench.store(DEVICE_BASE, 3, rng.getrandbits(64), device=True)
+    bench.store(other + 8, 3, rng.getrandbits(64))
+    await bench.settle()
+    await bench.run(4)
+
+    async def observe(kind, addr, cycles=6):
+        bench.wait = (kind, addr)
+        seen = []
+        for _ in range(cycles):
+            await bench.tick()
+            seen.append(int(dut.wait_clear_o.value))
+        return seen
+
+    assert (await observe(SBW_NONE, 0))[-1] == 1
+    assert not any(await observe(SBW_ALL, 0))
+    assert not any(await observe(SBW_DEVICE, 0))
+    assert not any(await observe(SBW_WORD, word))
+    assert not any(await observe(SBW_WORD, word + 7))
+    assert (await observe(SBW_WORD, word + 8))[-1] == 1
+    assert (await observe(SBW_WORD, other))[-1] == 1
+
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    bench.wait = (SBW_DEVICE, 0)
+    for _ in range(300):
+        await bench.tick()
+        if not any(entry.device for entry in bench.model.entries):
+            break
+    await bench.tick()
+    assert int(dut.wait_clear_o.value) == 1
+    bench.wait = (SBW_ALL, 0)
+    await bench.drain()
+    await bench.tick()
+    assert int(dut.wait_clear_o.value) == 1
+    assert (await observe(SBW_WORD, word))[-1] == 1
+    assert bench.stats["wait_hold"] > 20 and bench.stats["wait_clear"] > 5
+    bench.finish()
+
+
+@cocotb.test()
+async def ecc_upsets(dut):
+    """Single upsets are corrected without changing a forward, doubles report."""
+    bench = Bench(dut, seed=17)
+    rng = bench.rng
+    await bench.start()
+    a_addr = NORMAL_BASE + 0x1000
+    c_addr = NORMAL_BASE + 0x1040
+    d_addr = NORMAL_BASE + 0x1080
+    b_addr = NORMAL_BASE + 0x10C0
+    e_addr = NORMAL_BASE + 0x1100
+
+    # Epoch 0 gets single upsets and will drain, epoch 1 double upsets
+    bench.store(a_addr, 3, rng.getrandbits(64))
+    bench.store(c_addr, 3, rng.getrandbits(64))
+    bench.store(c_addr, 0, rng.getrandbits(8))
+    bench.store(d_addr, 3, rng.getrandbits(64))
+    await bench.settle()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    bench.store(b_addr, 3, rng.getrandbits(64))
+    bench.store(e_addr, 3, rng.getrandbits(64))
+    await bench.settle()
+    await bench.run(2)
+    entries = {entry.addr: entry for entry in bench.model.entries}
+    a_slot = bench.model.entries[0].slot
+    c_wide = bench.model.entries[1].slot
+    c_byte = bench.model.entries[2].slot
+    d_slot = bench.model.entries[3].slot
+    b_slot = bench.model.entries[4].slot
+    e_slot = bench.model.entries[5].slot
+    assert entries[b_addr].epoch == 1
+
+    base_count = int(dut.corrected_count_q.value)
+    bench.flip_lane(a_slot, 3, [5])
+    bench.flip_strb(c_byte, 1, [1])
+    bench.flip_strb(c_byte, 0, [0])
+    bench.flip_strb(c_wide, 2, [7])
+    bench.flip_addr(d_slot, [10])
+    await bench.tick()
+
+    reads = bench.bus_reads
+    bench.load(a_addr, 3)
+    bench.load(a_addr + 3, 0)
+    bench.load(c_addr, 3)
+    bench.load(c_addr, 1)
+    bench.load(d_addr, 3)
+    await bench.settle()
+    assert bench.bus_reads == reads, "a corrected entry lost its forward"
+    bench.load(d_addr + 8, 3)
+    await bench.settle()
+    assert bench.bus_reads == reads + 1, "an upset address gained a forward"
+    assert int(dut.corrected_count_q.value) > base_count
+
+    # Double upsets in a data lane and in an address
+    bench.flip_lane(b_slot, 2, [1, 9])
+    bench.flip_addr(e_slot, [3, 20])
+    await bench.tick()
+    bench.ecc_loads = {b_addr, e_addr}
+    bench.load(b_addr, 3)
+    await bench.settle()
+    bench.load(e_addr, 3)
+    await bench.settle()
+    await bench.run(4)
+    ecc = [(rep["cause"], rep["addr"]) for rep in bench.err_reports]
+    assert (ERR_SB_ECC, b_addr) in ecc, ecc
+    assert (ERR_SB_ECC, e_addr) in ecc, ecc
+
+    # Epoch 0 drains through the decoders, epoch 1 is squashed
+    epochs.verify()
+    for _ in range(300):
+        await bench.tick()
+        if all(entry.epoch == 1 for entry in bench.model.entries):
+            break
+    bench.squash(flush=True)
+    await bench.tick()
+    await bench.drain()
+    assert len(bench.model.written) == 4
+    bench.finish()
+
+
+@cocotb.test()
+async def bus_errors(dut):
+    """Write errors are reported with address and epoch, read errors reach the load."""
+    bench = Bench(dut, seed=18)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.b_err_rate = 0.5
+    epochs = Epochs(bench)
+    for _ in range(20):
+        size = rng.randrange(4)
+        bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+    await bench.settle()
+    await finish_traffic(bench, epochs)
+    assert bench.expected_errs, "no write error was injected"
+
+    bench.bus.b_err_rate = 0.0
+    bench.bus.r_err_rate = 1.0
+    errors = 0
+    for index in range(4):
+        bench.load(NORMAL_BASE + 0x3000 + 8 * index, 3)
+        await bench.settle()
+        errors += 1
+    assert bench.stats["rsp"] == errors
+    bench.finish()
+
+
+@cocotb.test()
+async def epoch_tags(dut):
+    """Empty epochs, starts ahead of the count and a count load."""
+    bench = Bench(dut, seed=19)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    epochs = Epochs(bench)
+    for _ in range(3):
+        bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
+    epochs.open()
+    await bench.tick()
+    epochs.open()
+    await bench.tick()
+    bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
+    epochs.open(lead=2)
+    await bench.tick()
+    for _ in range(4):
+        bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
+    tags = [entry.epoch for entry in bench.model.entries]
+    assert tags == [0, 0, 0, 2, 2, 2, 3, 3], tags
+
+    for expected in (3, 3, 6):
+        epochs.verify()
+        await bench.run(60)
+        assert len(bench.model.written) == expected, (len(bench.model.written), expected)
+    epochs.verify()
+    await bench.drain()
+
+    bench.count_load(100, 5)
+    await bench.tick()
+    epochs.live = [(5, 100)]
+    epochs.last_start = 100
+    bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
+    epochs.open()
+    await bench.tick()
+    bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
+    epochs.verify()
+    await bench.run(60)
+    assert len(bench.model.written) == 9
+    await finish_traffic(bench, epochs)
+    assert len(bench.model.written) == 10
+    bench.finish()
+
+
+async def random_run(dut, seed, cycles, squash_rate):
+    bench = Bench(dut, seed=seed)
+    await bench.start()
+    bench.bus.b_err_rate = 0.02
+    epochs = Epochs(bench)
+    traffic = Traffic(bench, epochs, squash_rate=squash_rate)
+    await bench.run(cycles, hook=traffic.step)
+    await finish_traffic(bench, epochs)
+    assert bench.stats["max_beats"] >= 4, bench.stats
+    assert bench.stats["forward_full"] > 10, bench.stats
+    dut._log.info(f"seed {seed}: {bench.stats}, written {len(bench.model.written)}, "
+                  f"dropped {bench.model.dropped}")
+    bench.finish()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random stores, loads, epochs and bus timing, checked against the model."""
+    await random_run(dut, seed=101, cycles=3000, squash_rate=0.0)
+
+
+@cocotb.test()
+async def random_traffic_with_rollbacks(dut):
+    """Random traffic with squashes and count loads in between."""
+    await random_run(dut, seed=102, cycles=3000, squash_rate=0.004)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-traffic, then a store and a load in the first cycle after it."""
+    bench = Bench(dut, seed=103)
+    rng = bench.rng
+    await bench.start()
+    epochs = Epochs(bench)
+    traffic = Traffic(bench, epochs)
+    await bench.run(400, hook=traffic.step)
+    await bench.reset_now()
+
+    addr = NORMAL_BASE + 0x2000
+    bench.store(addr, 3, rng.getrandbits(64))
+    bench.load(addr, 3)
+    await bench.settle()
+    assert bench.stats["forward_full"] == 1, bench.stats
+
+    epochs = Epochs(bench)
+    traffic = Traffic(bench, epochs)
+    await bench.run(400, hook=traffic.step)
+    await finish_traffic(bench, epochs)
+    bench.finish()
