@@ -209,6 +209,18 @@ module kun_control
   assign ctrl_bits = pwdata_i & wmask;
 
   // ---------------------------------------------------------------------------
+  // Mode busy
+  // ---------------------------------------------------------------------------
+
+  // Busy covers the cycles between a START or MODE write and the sequencer's
+  // own busy flag, so a second MODE or SKEW write can never slip in there.
+  // Before START a MODE write only stores the value.
+  logic mode_busy;
+
+  assign mode_busy = mode_busy_i || (run_state_q == RUN_STARTED) || (run_state_q == RUN_BUSY) ||
+      ((run_state_q == RUN_RUNNING) && (cfg_q.mode_req != mode_i));
+
+  // ---------------------------------------------------------------------------
   // Values after a byte-merged write
   // ---------------------------------------------------------------------------
 
@@ -276,7 +288,7 @@ module kun_control
       end
       ADDR_MODE: begin
         rd_data    = APB_DATA_W'(cfg_q.mode_req);
-        wr_illegal = mode_busy_i || (mode_new[1:0] == MODE_ILLEGAL);
+        wr_illegal = mode_busy || (mode_new[1:0] == MODE_ILLEGAL);
       end
       ADDR_STATUS: begin
         addr_ro = 1'b1;
@@ -286,13 +298,13 @@ module kun_control
           selftest_busy_i,
           fault_hi_q && !fault_lo_q,
           run_state_q == RUN_RUNNING,
-          mode_busy_i,
+          mode_busy,
           mode_i
         });
       end
       ADDR_SKEW: begin
         rd_data = APB_DATA_W'(cfg_q.skew);
-        wr_illegal = mode_busy_i || (skew_new[SKEW_W-1:0] == '0) ||
+        wr_illegal = mode_busy || (skew_new[SKEW_W-1:0] == '0) ||
             (skew_new[SKEW_W-1:0] > SKEW_W'(MAX_SKEW));
       end
       ADDR_IRQ_EN: begin

@@ -509,6 +509,22 @@ async def test_first_error_log(dut):
     assert await apb.read(0x108) == 0xFF
     assert await apb.read(0x10C) == 1
 
+    # An error reported in the cycle ERR_CLR completes is logged after it
+    await report_errors(dut, {rm.ERR_SRC_IO: err_word(cause=rm.ERR_SB_ECC)})
+    apb.setup(0x004, True, rm.CTRL_ERR_CLR, 0xF)
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.err_i.value = err_word(cause=rm.ERR_CRC) << (rm.ERR_W * rm.ERR_SRC_SIG)
+    await ReadOnly()
+    assert dut.pready_o.value == 1 and dut.pslverr_o.value == 0
+    await RisingEdge(dut.clk_i)
+    dut.err_i.value = 0
+    apb.idle()
+    await ClockCycles(dut.clk_i, 2)
+    assert await apb.read(0x100) == 1 << 31 | rm.ERR_SRC_SIG << 12 | rm.ERR_CRC
+    assert await apb.read(0x10C) == 1
+
     # All sources at once after a clear
     await apb.write(0x004, rm.CTRL_ERR_CLR)
     await report_errors(dut, {src: err_word(cause=src + 1, fld=src, epoch=src, addr=src)
@@ -611,6 +627,12 @@ async def test_fault_pair(dut):
     of either rail reads 00 or 11 and stays there."""
     apb = await start(dut)
     await fault_stays(dut, 0b01)
+
+    # Healthy during reset
+    dut.rst_ni.value = 0
+    await fault_stays(dut, 0b01, 3)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
     assert await apb.read(0x00C) & rm.STATUS_ESCALATED == 0
 
     dut.escalate_i.value = 1
@@ -822,17 +844,42 @@ async def test_start_and_status(dut):
     await ClockCycles(dut.clk_i, 3)
     assert not starts, "START acted on without its byte strobe"
 
+    # MODE only stores its value before START
+    await apb.write(0x008, rm.MODE_DETECT)
+    assert await apb.read(0x00C) & rm.STATUS_MODE_BUSY == 0
+    await apb.write(0x008, rm.MODE_SPLIT)
+
+    # Busy from the START write on, before the sequencer answers
     await apb.write(0x004, rm.CTRL_START)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_MODE_BUSY and not status & rm.STATUS_RUNNING
+    await apb.write(0x010, 3, expect_error=True)
     await ClockCycles(dut.clk_i, 3)
     assert len(starts) == 1
-    assert await apb.read(0x00C) & rm.STATUS_RUNNING == 0
     dut.mode_busy_i.value = 1
     await ClockCycles(dut.clk_i, 6)
     status = await apb.read(0x00C)
     assert status & rm.STATUS_MODE_BUSY and not status & rm.STATUS_RUNNING
     dut.mode_busy_i.value = 0
     await ClockCycles(dut.clk_i, 2)
-    assert await apb.read(0x00C) & rm.STATUS_RUNNING
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_RUNNING and not status & rm.STATUS_MODE_BUSY
+
+    # Busy from a MODE write until the new mode is in force
+    await apb.write(0x008, rm.MODE_ROLLBACK)
+    assert await apb.read(0x00C) & rm.STATUS_MODE_BUSY
+    await apb.write(0x008, rm.MODE_DETECT, expect_error=True)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    dut.mode_i.value = rm.MODE_ROLLBACK
+    dut.mode_busy_i.value = 0
+    await RisingEdge(dut.clk_i)
+    status = await apb.read(0x00C)
+    assert status & 0x3 == rm.MODE_ROLLBACK and not status & rm.STATUS_MODE_BUSY
+    await apb.write(0x008, rm.MODE_SPLIT)
+    dut.mode_i.value = rm.MODE_SPLIT
+    await RisingEdge(dut.clk_i)
+    assert await apb.read(0x00C) & rm.STATUS_MODE_BUSY == 0
 
     # Later starts are ignored without an error
     await apb.write(0x004, rm.CTRL_START)
