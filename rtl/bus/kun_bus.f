@@ -1,3 +1,8 @@
+// =============================================================================
+// kun_bus.f
+// Bus unit file list
+// =============================================================================
+
 rtl/bus/kun_bus_dev_match.sv
 rtl/bus/kun_bus_lane_extract.sv
 rtl/bus/kun_bus_fetch.sv

@@ -16,8 +16,10 @@ def sources():
     files = [ROOT / "rtl" / "pkg" / "kun_pkg.sv",
              ROOT / "rtl" / "lib" / "kun_fifo.sv",
              ROOT / "rtl" / "lib" / "kun_axi_slice.sv"]
-    for line in (ROOT / "rtl" / "bus" / "kun_bus.f").read_text().split():
-        files.append(ROOT / line)
+    for line in (ROOT / "rtl" / "bus" / "kun_bus.f").read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("//") and not line.startswith("+"):
+            files.append(ROOT / line)
     files.append(HERE / "kun_bus_tb.sv")
     return files
 
