@@ -3,7 +3,7 @@
 # Whole-design elaboration and structural checks
 # =============================================================================
 
-read_slang --top kun_dcls_top -f rtl/kun_dcls.f
+read_slang --top kun_dcls_top --unroll-limit=1000000 -f rtl/kun_dcls.f
 hierarchy -check -top kun_dcls_top
 proc
 

@@ -318,6 +318,14 @@ module kun_ingress
       core_frsp_o[TRAIL]       = trail_inputs.frsp;
       core_irq_o[TRAIL]        = trail_inputs.irq;
     end
+
+    // No response reaches a core after a halt without drain
+    if (flush_i) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        core_drsp_o[core].valid = 1'b0;
+        core_frsp_o[core].valid = 1'b0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

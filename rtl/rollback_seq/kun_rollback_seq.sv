@@ -1,6 +1,6 @@
 // =============================================================================
 // kun_rollback_seq.sv
-// Start-up, mode entry and rollback sequencing
+// Start-up, mode changes, detection and escalation
 // =============================================================================
 
 module kun_rollback_seq
@@ -37,80 +37,395 @@ module kun_rollback_seq
     output logic                                 wake_all_o,
     output logic                                 count_load_o,
     output logic                                 epoch_entry_o,
+    output logic                                 close_req_o,
+    input  logic                                 close_ack_i,
     output logic                                 escalate_o,
     output kun_err_t                             err_o
 );
 
   `include "kun_assert.svh"
 
+  localparam int unsigned LEAD = 0;
+  localparam int unsigned TRAIL = 1;
+  localparam int unsigned WR_STEPS = (NUM_SHADOW + NUM_LANES - 1) / NUM_LANES;
+  localparam int unsigned WR_STEP_W = $clog2(WR_STEPS + 1);
+
   // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    SEQ_RESET_HALT = 2'd0,
-    SEQ_WAIT_ACK   = 2'd1,
-    SEQ_LOAD_PC    = 2'd2,
-    SEQ_RUN        = 2'd3
+  typedef enum logic [3:0] {
+    SEQ_RESET_HALT  = 4'd0,
+    SEQ_SPLIT_ACK   = 4'd1,
+    SEQ_SPLIT_LOAD  = 4'd2,
+    SEQ_RUN_SPLIT   = 4'd3,
+    SEQ_ENTRY_HALT  = 4'd4,
+    SEQ_ENTRY_DRAIN = 4'd5,
+    SEQ_ENTRY_INIT  = 4'd6,
+    SEQ_ENTRY_WRITE = 4'd7,
+    SEQ_ENTRY_INV   = 4'd8,
+    SEQ_RUN_LOCK    = 4'd9,
+    SEQ_EXIT_CLOSE  = 4'd10,
+    SEQ_EXIT_HALT   = 4'd11,
+    SEQ_EXIT_DRAIN  = 4'd12,
+    SEQ_EXIT_LOAD   = 4'd13,
+    SEQ_ESCALATED   = 4'd14
   } seq_state_e;
 
-  seq_state_e                 state_d;
-  seq_state_e                 state_q;
-  logic       [   SKEW_W-1:0] skew_d;
-  logic       [   SKEW_W-1:0] skew_q;
-  logic       [NUM_CORES-1:0] halt_d;
-  logic       [NUM_CORES-1:0] halt_q;
-  logic                       pc_load_d;
-  logic                       pc_load_q;
+  seq_state_e                     state_d;
+  seq_state_e                     state_q;
+  kun_mode_e                      mode_d;
+  kun_mode_e                      mode_q;
+  logic       [       SKEW_W-1:0] skew_d;
+  logic       [       SKEW_W-1:0] skew_q;
+  logic       [    NUM_CORES-1:0] halt_d;
+  logic       [    NUM_CORES-1:0] halt_q;
+  logic                           drain_d;
+  logic                           drain_q;
+  logic       [    WR_STEP_W-1:0] step_d;
+  logic       [    WR_STEP_W-1:0] step_q;
+  logic       [    NUM_CORES-1:0] inv_seen_d;
+  logic       [    NUM_CORES-1:0] inv_seen_q;
+  logic       [CYCLE_LIMIT_W-1:0] wait_d;
+  logic       [CYCLE_LIMIT_W-1:0] wait_q;
+  logic                           escalate_d;
+  logic                           escalate_q;
+
+  // One-cycle strobes
+  logic                           pc_split_d;
+  logic                           pc_lock_d;
+  logic                           pc_exit_d;
+  logic                           inv_d;
+  logic                           shadow_init_d;
+  logic                           epoch_entry_d;
+  logic                           count_load_d;
+  logic                           squash_d;
+  logic                           timeout_d;
 
   // ---------------------------------------------------------------------------
-  // Split start
+  // Error classes
+  // ---------------------------------------------------------------------------
+
+  logic                           mismatch;
+  logic                           fatal_lockstep;
+  logic                           fatal_any;
+  logic                           lockstep;
+
+  assign lockstep = (mode_q != MODE_SPLIT);
+
+  // Mismatches roll back in mode 2 once rollback exists; until then they
+  // escalate in both lockstep modes. Fatal errors escalate at once.
+  always_comb begin
+    mismatch       = 1'b0;
+    fatal_lockstep = 1'b0;
+    fatal_any      = 1'b0;
+    for (int src = 0; src < NUM_ERR_SRC - 1; src++) begin
+      if (err_i[src].valid) begin
+        unique case (err_i[src].cause)
+          ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC, ERR_WATCHDOG, ERR_REPLAY: mismatch = 1'b1;
+          ERR_SB_ECC, ERR_UNDO_ECC, ERR_SHADOW_ECC, ERR_BUS_WRITE, ERR_RETRY_LIMIT:
+          fatal_lockstep = 1'b1;
+          ERR_SELFTEST, ERR_ACK_TIMEOUT: fatal_any = 1'b1;
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acknowledge timeout
+  // ---------------------------------------------------------------------------
+
+  logic bus_idle;
+  logic waiting_ack;
+  logic ack_expired;
+
+  assign bus_idle    = &bus_rd_idle_i && &bus_wr_idle_i;
+  assign ack_expired = waiting_ack && (wait_q == cfg_i.ack_timeout);
+
+  // ---------------------------------------------------------------------------
+  // Sequence
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    state_d   = state_q;
-    skew_d    = skew_q;
-    halt_d    = halt_q;
-    pc_load_d = 1'b0;
+    state_d       = state_q;
+    mode_d        = mode_q;
+    skew_d        = skew_q;
+    halt_d        = halt_q;
+    drain_d       = drain_q;
+    step_d        = step_q;
+    inv_seen_d    = inv_seen_q | core_inv_ack_i;
+    escalate_d    = escalate_q;
+    pc_split_d    = 1'b0;
+    pc_lock_d     = 1'b0;
+    pc_exit_d     = 1'b0;
+    inv_d         = 1'b0;
+    shadow_init_d = 1'b0;
+    epoch_entry_d = 1'b0;
+    count_load_d  = 1'b0;
+    squash_d      = 1'b0;
+    timeout_d     = 1'b0;
+    waiting_ack   = 1'b0;
 
     unique case (state_q)
       SEQ_RESET_HALT: begin
-        if (start_i && (cfg_i.mode_req == MODE_SPLIT)) begin
-          skew_d  = cfg_i.skew;
-          state_d = SEQ_WAIT_ACK;
+        if (start_i) begin
+          skew_d = cfg_i.skew;
+          if (cfg_i.mode_req == MODE_SPLIT) begin
+            state_d = SEQ_SPLIT_ACK;
+          end else begin
+            drain_d = 1'b1;
+            state_d = SEQ_ENTRY_HALT;
+          end
         end
       end
 
-      SEQ_WAIT_ACK: begin
+      // Split start and split running
+      SEQ_SPLIT_ACK: begin
+        waiting_ack = !(&core_halt_ack_i);
         if (&core_halt_ack_i) begin
-          pc_load_d = 1'b1;
-          state_d   = SEQ_LOAD_PC;
+          pc_split_d = 1'b1;
+          state_d    = SEQ_SPLIT_LOAD;
         end
       end
 
-      SEQ_LOAD_PC: begin
+      SEQ_SPLIT_LOAD: begin
         halt_d  = '0;
-        state_d = SEQ_RUN;
+        mode_d  = MODE_SPLIT;
+        state_d = SEQ_RUN_SPLIT;
       end
 
-      SEQ_RUN: begin
+      SEQ_RUN_SPLIT: begin
+        if (cfg_i.mode_req != MODE_SPLIT) begin
+          skew_d  = cfg_i.skew;
+          halt_d  = '1;
+          drain_d = 1'b1;
+          state_d = SEQ_ENTRY_HALT;
+        end
+      end
+
+      // Lockstep entry
+      SEQ_ENTRY_HALT: begin
+        halt_d      = '1;
+        waiting_ack = !(&core_halt_ack_i);
+        if (&core_halt_ack_i) begin
+          state_d = SEQ_ENTRY_DRAIN;
+        end
+      end
+
+      SEQ_ENTRY_DRAIN: begin
+        if (bus_idle) begin
+          mode_d        = cfg_i.mode_req;
+          shadow_init_d = 1'b1;
+          epoch_entry_d = 1'b1;
+          step_d        = '0;
+          state_d       = SEQ_ENTRY_INIT;
+        end
+      end
+
+      SEQ_ENTRY_INIT: begin
+        count_load_d = 1'b1;
+        state_d      = SEQ_ENTRY_WRITE;
+      end
+
+      SEQ_ENTRY_WRITE: begin
+        step_d = step_q + WR_STEP_W'(1);
+        if (step_q == WR_STEP_W'(WR_STEPS - 1)) begin
+          pc_lock_d  = 1'b1;
+          inv_d      = 1'b1;
+          inv_seen_d = '0;
+          state_d    = SEQ_ENTRY_INV;
+        end
+      end
+
+      SEQ_ENTRY_INV: begin
+        waiting_ack = !(&inv_seen_q);
+        if (&inv_seen_q) begin
+          drain_d = 1'b0;
+          halt_d  = '0;
+          state_d = SEQ_RUN_LOCK;
+        end
+      end
+
+      // Lockstep running and exit
+      SEQ_RUN_LOCK: begin
+        if (cfg_i.mode_req == MODE_SPLIT) begin
+          state_d = SEQ_EXIT_CLOSE;
+        end else if (cfg_i.mode_req != mode_q) begin
+          mode_d = cfg_i.mode_req;
+        end
+      end
+
+      SEQ_EXIT_CLOSE: begin
+        if (close_ack_i) begin
+          halt_d  = '1;
+          drain_d = 1'b1;
+          state_d = SEQ_EXIT_HALT;
+        end
+      end
+
+      SEQ_EXIT_HALT: begin
+        waiting_ack = !(&core_halt_ack_i);
+        if (&core_halt_ack_i) begin
+          state_d = SEQ_EXIT_DRAIN;
+        end
+      end
+
+      SEQ_EXIT_DRAIN: begin
+        if (all_verified_i && sb_empty_i && bus_idle && io_idle_i) begin
+          pc_exit_d = 1'b1;
+          state_d   = SEQ_EXIT_LOAD;
+        end
+      end
+
+      SEQ_EXIT_LOAD: begin
+        mode_d  = MODE_SPLIT;
+        drain_d = 1'b0;
+        halt_d  = '0;
+        state_d = SEQ_RUN_SPLIT;
+      end
+
+      SEQ_ESCALATED: begin
+        halt_d  = '1;
+        drain_d = 1'b0;
       end
 
       default: state_d = SEQ_RESET_HALT;
     endcase
+
+    // Escalation overrides every state
+    if ((fatal_any || ((fatal_lockstep || mismatch) && lockstep) || ack_expired) && !escalate_q) begin
+      escalate_d = 1'b1;
+      squash_d   = 1'b1;
+      halt_d     = '1;
+      drain_d    = 1'b0;
+      timeout_d  = ack_expired;
+      state_d    = SEQ_ESCALATED;
+    end
+
+    // Waits for an acknowledge do not count while the bus is busy
+    wait_d = wait_q;
+    if (!waiting_ack || (state_d != state_q)) begin
+      wait_d = '0;
+    end else if (bus_idle && (wait_q != cfg_i.ack_timeout)) begin
+      wait_d = wait_q + CYCLE_LIMIT_W'(1);
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // State registers
+  // ---------------------------------------------------------------------------
+
+  logic pc_split_q;
+  logic pc_lock_q;
+  logic pc_exit_q;
+  logic inv_q;
+  logic shadow_init_q;
+  logic epoch_entry_q;
+  logic count_load_q;
+  logic squash_q;
+  kun_err_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= SEQ_RESET_HALT;
-      skew_q    <= SKEW_W'(2);
-      halt_q    <= '1;
-      pc_load_q <= 1'b0;
+      state_q       <= SEQ_RESET_HALT;
+      mode_q        <= MODE_SPLIT;
+      skew_q        <= SKEW_W'(2);
+      halt_q        <= '1;
+      drain_q       <= 1'b0;
+      step_q        <= '0;
+      inv_seen_q    <= '0;
+      wait_q        <= '0;
+      escalate_q    <= 1'b0;
+      pc_split_q    <= 1'b0;
+      pc_lock_q     <= 1'b0;
+      pc_exit_q     <= 1'b0;
+      inv_q         <= 1'b0;
+      shadow_init_q <= 1'b0;
+      epoch_entry_q <= 1'b0;
+      count_load_q  <= 1'b0;
+      squash_q      <= 1'b0;
+      err_q         <= '0;
     end else begin
-      state_q   <= state_d;
-      skew_q    <= skew_d;
-      halt_q    <= halt_d;
-      pc_load_q <= pc_load_d;
+      state_q       <= state_d;
+      mode_q        <= mode_d;
+      skew_q        <= skew_d;
+      halt_q        <= halt_d;
+      drain_q       <= drain_d;
+      step_q        <= step_d;
+      inv_seen_q    <= inv_seen_d;
+      wait_q        <= wait_d;
+      escalate_q    <= escalate_d;
+      pc_split_q    <= pc_split_d;
+      pc_lock_q     <= pc_lock_d;
+      pc_exit_q     <= pc_exit_d;
+      inv_q         <= inv_d;
+      shadow_init_q <= shadow_init_d;
+      epoch_entry_q <= epoch_entry_d;
+      count_load_q  <= count_load_d;
+      squash_q      <= squash_d;
+      err_q         <= '0;
+      if (timeout_d) begin
+        err_q.valid <= 1'b1;
+        err_q.cause <= ERR_ACK_TIMEOUT;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry-state register writes
+  // ---------------------------------------------------------------------------
+
+  // Integer and FP entries are zero and listed CSRs take their reset values.
+  kun_rwr_lanes_t entry_wr;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic [SHADOW_IDX_W-1:0] idx;
+      logic [        XLEN-1:0] value;
+      idx   = SHADOW_IDX_W'(step_q * NUM_LANES + lane);
+      value = '0;
+      if (idx >= SHADOW_IDX_W'(SHADOW_CSR_BASE)) begin
+        value = CSR_RESET[idx-SHADOW_IDX_W'(SHADOW_CSR_BASE)];
+      end
+      entry_wr[lane]       = shadow_rwr(idx, value);
+      entry_wr[lane].valid = (state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(NUM_SHADOW));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trailing halt follows the leading one by the skew in lockstep
+  // ---------------------------------------------------------------------------
+
+  logic [MAX_SKEW-1:0] halt_line_q;
+  logic [MAX_SKEW-1:0] drain_line_q;
+  logic                trail_halt;
+  logic                trail_drain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_line_q  <= '1;
+      drain_line_q <= '0;
+    end else begin
+      halt_line_q  <= {halt_line_q[MAX_SKEW-2:0], halt_q[LEAD]};
+      drain_line_q <= {drain_line_q[MAX_SKEW-2:0], drain_q};
+    end
+  end
+
+  // The delayed copy is used only while lockstep runs. Entry halts and
+  // escalation reach both cores at once.
+  logic [$clog2(MAX_SKEW)-1:0] skew_tap;
+
+  assign skew_tap = $clog2(MAX_SKEW)'(skew_q - SKEW_W'(1));
+
+  always_comb begin
+    trail_halt  = halt_line_q[skew_tap];
+    trail_drain = drain_line_q[skew_tap];
+    if ((state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_CLOSE) &&
+        (state_q != SEQ_EXIT_HALT) && (state_q != SEQ_ENTRY_INV)) begin
+      trail_halt  = halt_q[TRAIL];
+      trail_drain = drain_q;
     end
   end
 
@@ -122,48 +437,67 @@ module kun_rollback_seq
     for (int core = 0; core < NUM_CORES; core++) begin
       core_restore_o[core]            = '0;
       core_restore_o[core].halt_req   = halt_q[core];
-      core_restore_o[core].halt_drain = 1'b0;
-      core_restore_o[core].pc_load    = pc_load_q;
-      core_restore_o[core].pc         = cfg_i.split_entry_pc[core];
+      core_restore_o[core].halt_drain = drain_q && halt_q[core];
+      core_restore_o[core].wr         = entry_wr;
+      core_restore_o[core].inv_req    = inv_q;
+      if (pc_split_q) begin
+        core_restore_o[core].pc_load = 1'b1;
+        core_restore_o[core].pc      = cfg_i.split_entry_pc[core];
+      end else if (pc_lock_q) begin
+        core_restore_o[core].pc_load = 1'b1;
+        core_restore_o[core].pc      = cfg_i.lock_entry_pc;
+      end else if (pc_exit_q) begin
+        core_restore_o[core].pc_load = 1'b1;
+        core_restore_o[core].pc      = (core == LEAD) ? shadow_pc_i : cfg_i.split_entry_pc[core];
+      end
     end
+    core_restore_o[TRAIL].halt_req   = trail_halt;
+    core_restore_o[TRAIL].halt_drain = trail_drain && trail_halt;
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign mode_o          = MODE_SPLIT;
-  assign skew_o          = skew_q;
-  assign mode_busy_o     = (state_q == SEQ_WAIT_ACK) || (state_q == SEQ_LOAD_PC);
+  assign mode_o = mode_q;
+  assign skew_o = skew_q;
+  assign mode_busy_o   = (state_q != SEQ_RUN_SPLIT) && (state_q != SEQ_RUN_LOCK) &&
+                         (state_q != SEQ_RESET_HALT) && (state_q != SEQ_ESCALATED);
+  assign shadow_init_o = shadow_init_q;
+  assign epoch_entry_o = epoch_entry_q;
+  assign count_load_o = count_load_q;
+  assign squash_o = squash_q;
+  assign escalate_o = escalate_q;
+  assign err_o = err_q;
 
-  // Lockstep entry, rollback and escalation are not built yet: these
-  // controls stay idle and the lockstep-side inputs are unused.
+  // Verification stops and responses to the cores stop once escalated
+  assign freeze_o = escalate_q;
+  assign flush_o = escalate_q;
+  assign policy_stop_o = (state_q != SEQ_RUN_LOCK);
+  assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
+
+  // Rollback is not built yet: a mismatch escalates in both lockstep modes.
   assign restore_start_o = 1'b0;
-  assign shadow_init_o   = 1'b0;
-  assign freeze_o        = 1'b0;
-  assign squash_o        = 1'b0;
-  assign flush_o         = 1'b0;
-  assign quiesce_o       = 1'b0;
-  assign policy_stop_o   = 1'b0;
-  assign resumed_o       = 1'b0;
-  assign wake_all_o      = 1'b0;
-  assign count_load_o    = 1'b0;
-  assign epoch_entry_o   = 1'b0;
-  assign escalate_o      = 1'b0;
-  assign err_o           = '0;
+  assign quiesce_o = 1'b0;
+  assign resumed_o = 1'b0;
+  assign wake_all_o = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_lockstep;
-  assign unused_lockstep = ^{err_i, core_inv_ack_i, bus_rd_idle_i, bus_wr_idle_i, sb_empty_i,
-                             all_verified_i, io_idle_i, target_i, shadow_pc_i, rest_wr_i,
-                             restore_done_i, cfg_i};
+  logic unused_rollback;
+  assign unused_rollback = ^{target_i, rest_wr_i, restore_done_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `KUN_ASSERT(pc_load_only_when_halted, pc_load_q |-> (&core_halt_ack_i && &halt_q), clk_i, rst_ni)
-  `KUN_ASSERT(release_after_pc_load, $fell(halt_q[0]) |-> $past(pc_load_q), clk_i, rst_ni)
+  `KUN_ASSERT(pc_load_only_when_halted,
+              (pc_split_q || pc_lock_q || pc_exit_q) |-> (&halt_q && &core_halt_ack_i), clk_i,
+              rst_ni)
+  `KUN_ASSERT(writes_only_when_halted, entry_wr[0].valid |-> (&halt_q && &core_halt_ack_i), clk_i,
+              rst_ni)
+  `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
+  `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
+  `KUN_ASSERT(skew_in_range, (skew_q >= SKEW_W'(1)) && (skew_q <= SKEW_W'(MAX_SKEW)), clk_i, rst_ni)
 
 endmodule

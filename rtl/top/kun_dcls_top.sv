@@ -335,6 +335,8 @@ module kun_dcls_top
   logic                                                   wake_warn;
   logic                                                   close_req;
   logic                                                   close_ack;
+  logic                                                   seq_close_req;
+  logic                                                   policy_close_req;
 
   // Shadow, undo and restore
   kun_undo_wr_lanes_t                                     undo_wr;
@@ -452,6 +454,8 @@ module kun_dcls_top
       .wake_all_o     (wake_all),
       .count_load_o   (count_load),
       .epoch_entry_o  (epoch_entry),
+      .close_req_o    (seq_close_req),
+      .close_ack_i    (close_ack),
       .escalate_o     (escalate),
       .err_o          (err_src[ERR_SRC_SEQ])
   );
@@ -548,6 +552,10 @@ module kun_dcls_top
   // Policy
   // ---------------------------------------------------------------------------
 
+  // Drain points and the lockstep exit both ask for a close at the current
+  // count. They never overlap, because the exit halts the cores first.
+  assign policy_close_req = close_req || seq_close_req;
+
   kun_policy u_policy (
       .clk_i        (clk_check),
       .rst_ni       (rst_n),
@@ -565,7 +573,7 @@ module kun_dcls_top
       .slot_ready_i (slot_ready),
       .cb_used_i    (cb_used),
       .sb_used_i    (sb_used),
-      .close_req_i  (close_req),
+      .close_req_i  (policy_close_req),
       .close_ack_o  (close_ack),
       .wake_warn_o  (wake_warn)
   );
