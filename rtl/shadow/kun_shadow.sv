@@ -5,6 +5,7 @@
 
 module kun_shadow
   import kun_pkg::*;
+  import kun_ecc_pkg::*;
 (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -25,12 +26,398 @@ module kun_shadow
 
   `include "kun_assert.svh"
 
-  // Unit body not built yet: outputs are held idle and inputs are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  assign undo_wr_o = '0;
-  assign rd_code_o = '0;
-  assign pc_o = '0;
-  assign err_o = '0;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef logic [ECC_CODE_W-1:0] code_t;
+  typedef logic [NUM_SHADOW-1:0] entry_vec_t;
+
+  localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(NUM_SHADOW - 1);
+
+  // Entry state at lockstep entry: zero registers, listed CSRs at reset
+  function automatic code_t entry_code(input int unsigned entry);
+    logic [XLEN-1:0] data;
+    data = '0;
+    if (entry >= SHADOW_CSR_BASE) begin
+      data = CSR_RESET[entry-SHADOW_CSR_BASE];
+    end
+    return {secded72_check(data), data};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: encode and index decode
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    restore;
+    kun_epoch_t              epoch;
+    logic [SHADOW_IDX_W-1:0] idx;
+    entry_vec_t              select;
+    code_t                   code;
+  } write_t;
+
+  write_t [NUM_LANES-1:0] stage_d;
+  write_t [NUM_LANES-1:0] stage_q;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_stage
+
+    logic  [        XLEN-1:0] data;
+    logic  [SHADOW_IDX_W-1:0] idx;
+    code_t                    code;
+    logic                     record;
+
+    // Restore writes only arrive while both cores are halted, so they take
+    // the lane ahead of a record without any hold-off.
+    assign record = rec_i[lane].valid & rec_i[lane].shadow_hit;
+    assign data   = wr_i[lane].valid ? wr_i[lane].data : rec_i[lane].wdata;
+    assign idx    = wr_i[lane].valid ? wr_i[lane].idx : rec_i[lane].shadow_idx;
+
+    kun_secded72_enc u_enc (
+        .data_i(data),
+        .code_o(code)
+    );
+
+    always_comb begin
+      stage_d[lane].valid   = (wr_i[lane].valid | record) & (idx <= LAST_ENTRY);
+      stage_d[lane].restore = wr_i[lane].valid;
+      stage_d[lane].epoch   = rec_epoch_i[lane];
+      stage_d[lane].idx     = idx;
+      stage_d[lane].select  = '0;
+      stage_d[lane].code    = code;
+      for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+        stage_d[lane].select[entry] = idx == SHADOW_IDX_W'(entry);
+      end
+    end
+
+  end
+
+  // A new init or restore discards records still in the stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else if (init_i) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: first-write detection
+  // ---------------------------------------------------------------------------
+
+  // The written vector belongs to one epoch, the epoch of the youngest record
+  // write seen. A write in any other epoch starts a new vector. The vector is
+  // also dropped by init and restore writes, because a rollback reopens the
+  // target epoch with an empty dirty vector under the same identifier.
+
+  entry_vec_t                 written_q;
+  entry_vec_t                 written_d;
+  kun_epoch_t                 written_epoch_q;
+  kun_epoch_t                 written_epoch_d;
+  logic                       written_valid_q;
+  logic                       written_valid_d;
+  logic       [NUM_LANES-1:0] record_wr;
+  logic       [NUM_LANES-1:0] first;
+
+  assign record_wr[0] = stage_q[0].valid & ~stage_q[0].restore;
+  assign record_wr[1] = stage_q[1].valid & ~stage_q[1].restore;
+
+  always_comb begin
+    entry_vec_t base;
+    logic       restart;
+
+    base            = '0;
+    restart         = 1'b0;
+    written_d       = written_q;
+    written_epoch_d = written_epoch_q;
+    written_valid_d = written_valid_q;
+    first           = '0;
+
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (record_wr[lane]) begin
+        restart = !written_valid_d || (written_epoch_d != stage_q[lane].epoch);
+        base = restart ? '0 : written_d;
+        first[lane] = !base[stage_q[lane].idx];
+        written_d = base | stage_q[lane].select;
+        written_epoch_d = stage_q[lane].epoch;
+        written_valid_d = 1'b1;
+      end
+    end
+
+    if (init_i || stage_q[0].restore || stage_q[1].restore) begin
+      written_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q       <= '0;
+      written_epoch_q <= '0;
+      written_valid_q <= 1'b0;
+    end else begin
+      written_q       <= written_d;
+      written_epoch_q <= written_epoch_d;
+      written_valid_q <= written_valid_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry array
+  // ---------------------------------------------------------------------------
+
+  code_t [NUM_SHADOW-1:0] entry_q  /* verilator public_flat_rw */;
+  code_t [NUM_SHADOW-1:0] entry_d;
+  code_t [ NUM_LANES-1:0] old_code;
+
+  // Old value in program order
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      old_code[lane] = '0;
+      for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+        old_code[lane] |= entry_q[entry] & {ECC_CODE_W{stage_q[lane].select[entry]}};
+      end
+    end
+
+    // Lane 1 sees a same-cycle lane 0 write to its entry, even across a
+    // boundary that falls between the lanes.
+    if (stage_q[0].valid && stage_q[1].valid && stage_q[0].idx == stage_q[1].idx) begin
+      old_code[1] = stage_q[0].code;
+    end
+  end
+
+  // Scrub write-back, set below
+  logic       scrub_write;
+  entry_vec_t scrub_select;
+  code_t      scrub_code;
+
+  // Lane 1 is younger and wins a same-entry write. The scrub write never
+  // meets a record write to its entry.
+  always_comb begin
+    entry_d = entry_q;
+    for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+      if (init_i) begin
+        entry_d[entry] = entry_code(entry);
+      end else if (stage_q[1].valid && stage_q[1].select[entry]) begin
+        entry_d[entry] = stage_q[1].code;
+      end else if (stage_q[0].valid && stage_q[0].select[entry]) begin
+        entry_d[entry] = stage_q[0].code;
+      end else if (scrub_write && scrub_select[entry]) begin
+        entry_d[entry] = scrub_code;
+      end
+    end
+  end
+
+  // Data array without reset: init loads every entry before it is used.
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Undo writes
+  // ---------------------------------------------------------------------------
+
+  kun_undo_wr_lanes_t undo_wr_q;
+  kun_undo_wr_lanes_t undo_wr_d;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      undo_wr_d[lane].valid = record_wr[lane] & first[lane] & (mode_i == MODE_ROLLBACK) & ~init_i;
+      undo_wr_d[lane].epoch = stage_q[lane].epoch;
+      undo_wr_d[lane].idx   = stage_q[lane].idx;
+      undo_wr_d[lane].code  = old_code[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undo_wr_q <= '0;
+    end else begin
+      undo_wr_q <= undo_wr_d;
+    end
+  end
+
+  assign undo_wr_o = undo_wr_q;
+
+  // ---------------------------------------------------------------------------
+  // Restore read ports
+  // ---------------------------------------------------------------------------
+
+  code_t [NUM_LANES-1:0] rd_code_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      rd_code_q[lane] <= entry_q[rd_idx_i[lane]];
+    end
+  end
+
+  assign rd_code_o = rd_code_q;
+
+  // ---------------------------------------------------------------------------
+  // PC
+  // ---------------------------------------------------------------------------
+
+  logic [XLEN-1:0] pc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q <= '0;
+    end else if (init_i) begin
+      pc_q <= entry_pc_i;
+    end else if (pc_load_i) begin
+      pc_q <= pc_i;
+    end else if (rec_i[1].valid && rec_i[1].last) begin
+      pc_q <= rec_i[1].next_pc;
+    end else if (rec_i[0].valid && rec_i[0].last) begin
+      pc_q <= rec_i[0].next_pc;
+    end
+  end
+
+  assign pc_o = pc_q;
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+  // ---------------------------------------------------------------------------
+
+  // One entry is read per cycle and checked in the next. The read is dropped
+  // when a write reaches the entry in the read cycle, and the write-back is
+  // dropped when a write reaches it in the check cycle or no port is idle.
+
+  logic                          loaded_q;
+  logic       [SHADOW_IDX_W-1:0] scrub_ptr_q;
+  logic                          scrub_valid_q;
+  logic       [SHADOW_IDX_W-1:0] scrub_idx_q;
+  code_t                         scrub_read_q;
+  entry_vec_t                    lane_select;
+  logic                          scrub_hit;
+  logic                          port_idle;
+  logic                          scrub_single;
+  logic                          scrub_double;
+  entry_vec_t                    poison_q;
+  entry_vec_t                    poison_d;
+  logic                          poison_new;
+
+  always_comb begin
+    lane_select = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (stage_q[lane].valid) begin
+        lane_select |= stage_q[lane].select;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q      <= 1'b0;
+      scrub_ptr_q   <= '0;
+      scrub_valid_q <= 1'b0;
+      scrub_idx_q   <= '0;
+    end else begin
+      if (init_i) begin
+        loaded_q <= 1'b1;
+      end
+      scrub_ptr_q   <= (scrub_ptr_q == LAST_ENTRY) ? '0 : scrub_ptr_q + 1'b1;
+      scrub_valid_q <= loaded_q & ~init_i & ~lane_select[scrub_ptr_q];
+      scrub_idx_q   <= scrub_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scrub_read_q <= entry_q[scrub_ptr_q];
+  end
+
+  kun_secded72_dec u_scrub_dec (
+      .code_i      (scrub_read_q),
+      .data_o      (),
+      .code_o      (scrub_code),
+      .single_err_o(scrub_single),
+      .double_err_o(scrub_double)
+  );
+
+  always_comb begin
+    scrub_select = '0;
+    scrub_select[scrub_idx_q] = 1'b1;
+  end
+
+  assign scrub_hit   = scrub_valid_q & ~init_i & ~lane_select[scrub_idx_q];
+  assign port_idle   = ~(stage_q[0].valid & stage_q[1].valid);
+  assign scrub_write = scrub_hit & scrub_single & port_idle;
+
+  // Poison: set by an uncorrectable scrub, cleared by any full write
+  always_comb begin
+    poison_d   = poison_q & ~lane_select;
+    poison_new = 1'b0;
+    if (init_i) begin
+      poison_d = '0;
+    end else if (scrub_hit && scrub_double) begin
+      poison_new = !poison_q[scrub_idx_q];
+      poison_d[scrub_idx_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+    end else begin
+      poison_q <= poison_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+
+  kun_err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q       <= '0;
+      err_q.valid <= poison_new;
+      if (poison_new) begin
+        err_q.cause <= ERR_SHADOW_ECC;
+        err_q.field <= FLD_NONE;
+        err_q.epoch <= written_epoch_q;
+        err_q.addr  <= PADDR_W'(scrub_idx_q);
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT(
+      one_first_write_per_entry,
+      !(undo_wr_q[0].valid && undo_wr_q[1].valid && undo_wr_q[0].idx == undo_wr_q[1].idx && undo_wr_q[0].epoch == undo_wr_q[1].epoch),
+      clk_i, rst_ni)
+
+  `KUN_ASSERT(undo_only_in_rollback, (undo_wr_q[0].valid || undo_wr_q[1].valid) |-> ($past(mode_i)
+                                     == MODE_ROLLBACK), clk_i, rst_ni)
+
+  `KUN_ASSERT(index_in_range,
+              (rec_i[0].valid && rec_i[0].shadow_hit) |-> (rec_i[0].shadow_idx <= LAST_ENTRY),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(index_in_range_lane1,
+              (rec_i[1].valid && rec_i[1].shadow_hit) |-> (rec_i[1].shadow_idx <= LAST_ENTRY),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(
+      restore_index_in_range,
+      (!wr_i[0].valid || wr_i[0].idx <= LAST_ENTRY) && (!wr_i[1].valid || wr_i[1].idx <= LAST_ENTRY),
+      clk_i, rst_ni)
+
+  `KUN_ASSERT(scrub_pointer_in_range, scrub_ptr_q <= LAST_ENTRY, clk_i, rst_ni)
+
+  `KUN_ASSERT(scrub_not_with_record, scrub_write |-> !lane_select[scrub_idx_q], clk_i, rst_ni)
+
+  `KUN_COVER(
+      boundary_between_lanes,
+      record_wr[0] && record_wr[1] && stage_q[0].epoch != stage_q[1].epoch && stage_q[0].idx == stage_q[1].idx,
+      clk_i, rst_ni)
+
+  `KUN_COVER(scrub_corrected, scrub_write, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,6 @@
+// =============================================================================
+// kun_shadow.f
+// Shadow file list
+// =============================================================================
+
+rtl/shadow/kun_shadow.sv
