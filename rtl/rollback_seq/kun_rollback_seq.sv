@@ -482,11 +482,6 @@ module kun_rollback_seq
   assign resumed_o = 1'b0;
   assign wake_all_o = 1'b0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_rollback;
-  assign unused_rollback = ^{target_i, rest_wr_i, restore_done_i};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
