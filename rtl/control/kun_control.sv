@@ -224,12 +224,12 @@ module kun_control
   // Values after a byte-merged write
   // ---------------------------------------------------------------------------
 
-  logic [APB_DATA_W-1:0] util_marks_q;
+  logic [APB_DATA_W-1:0] util_marks_cur;
 
   always_comb begin
-    util_marks_q = '0;
-    util_marks_q[UTIL_CB_LSB+:UTIL_CB_W] = cfg_q.cb_util_mark;
-    util_marks_q[UTIL_SB_LSB+:UTIL_SB_W] = cfg_q.sb_util_mark;
+    util_marks_cur = '0;
+    util_marks_cur[UTIL_CB_LSB+:UTIL_CB_W] = cfg_q.cb_util_mark;
+    util_marks_cur[UTIL_SB_LSB+:UTIL_SB_W] = cfg_q.sb_util_mark;
   end
 
   // Only the implemented bits of each merged value are used.
@@ -251,7 +251,7 @@ module kun_control
   assign dist_min_new = merge_bytes(cfg_q.dist_min, pwdata_i, pstrb_i);
   assign dist_max_new = merge_bytes(cfg_q.dist_max, pwdata_i, pstrb_i);
   assign store_thresh_new = merge_bytes(APB_DATA_W'(cfg_q.store_thresh), pwdata_i, pstrb_i);
-  assign util_marks_new = merge_bytes(util_marks_q, pwdata_i, pstrb_i);
+  assign util_marks_new = merge_bytes(util_marks_cur, pwdata_i, pstrb_i);
   assign retry_limit_new = merge_bytes(APB_DATA_W'(cfg_q.retry_limit), pwdata_i, pstrb_i);
   assign store_age_new = merge_bytes(APB_DATA_W'(cfg_q.store_age_limit), pwdata_i, pstrb_i);
   assign crc_watchdog_new = merge_bytes(APB_DATA_W'(cfg_q.crc_watchdog), pwdata_i, pstrb_i);
@@ -271,7 +271,8 @@ module kun_control
 
   assign dev_index = paddr_i[6:4];
   assign cnt_slot = paddr_i[6:2] - CNT_FIRST_WORD;
-  assign cnt_index = (cnt_slot > CNT_HOLE_SLOT) ? CNT_IDX_W'(cnt_slot - 5'd1) : CNT_IDX_W'(cnt_slot);
+  assign cnt_index = (cnt_slot > CNT_HOLE_SLOT) ? CNT_IDX_W'(cnt_slot - 5'd1) :
+      CNT_IDX_W'(cnt_slot);
 
   always_comb begin
     addr_hit   = 1'b1;
@@ -343,7 +344,7 @@ module kun_control
         rd_data = cfg_q.mark2;
       end
       ADDR_UTIL_MARKS: begin
-        rd_data = util_marks_q;
+        rd_data = util_marks_cur;
         wr_illegal = (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] == '0) ||
             (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] > UTIL_CB_W'(NUM_SLOTS)) ||
             (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] == '0) ||
@@ -633,12 +634,15 @@ module kun_control
   // ---------------------------------------------------------------------------
 
   // The enable is reset to 1 so that the checking units are clocked in the
-  // first cycles after reset, before the mode is known.
+  // first cycles after reset, before the mode is known. The comparator
+  // self-test also runs in split mode, so the enable rises with its start
+  // pulse and is held until the comparator reports busy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_en_q <= 1'b1;
     end else begin
-      check_en_q <= (mode_i != MODE_SPLIT) || mode_busy_i;
+      check_en_q <= (mode_i != MODE_SPLIT) || mode_busy_i || selftest_d || selftest_q ||
+          selftest_busy_i;
     end
   end
 
@@ -738,16 +742,20 @@ module kun_control
   `KUN_ASSERT(start_one_cycle, start_o |=> !start_o, clk_i, rst_ni)
   `KUN_ASSERT(start_once, start_o |=> (run_state_q != RUN_HALTED), clk_i, rst_ni)
   `KUN_ASSERT(selftest_one_cycle, selftest_start_o |=> !selftest_start_o, clk_i, rst_ni)
+  `KUN_ASSERT(selftest_start_clocked, selftest_start_o |-> check_clk_en_o, clk_i, rst_ni)
+  `KUN_ASSERT(selftest_busy_clocked, selftest_busy_i |=> check_clk_en_o, clk_i, rst_ni)
   `KUN_ASSERT(escalate_raises_fault, escalate_i |=> (fault_o == 2'b10), clk_i, rst_ni)
   `KUN_ASSERT(cfg_mode_legal, cfg_q.mode_req != MODE_ILLEGAL, clk_i, rst_ni)
   `KUN_ASSERT(cfg_skew_legal, (cfg_q.skew != '0) && (cfg_q.skew <= SKEW_W'(MAX_SKEW)), clk_i,
               rst_ni)
   `KUN_ASSERT(cfg_dist_min_legal, cfg_q.dist_min != '0, clk_i, rst_ni)
   `KUN_ASSERT(cfg_retry_legal, cfg_q.retry_limit != '0, clk_i, rst_ni)
-  `KUN_ASSERT(
-      cfg_util_legal,
-      (cfg_q.cb_util_mark != '0) && (cfg_q.cb_util_mark <= UTIL_CB_W'(NUM_SLOTS)) && (cfg_q.sb_util_mark != '0) && (cfg_q.sb_util_mark <= UTIL_SB_W'(SB_DEPTH)),
-      clk_i, rst_ni)
+  `KUN_ASSERT(cfg_cb_mark_legal,
+              (cfg_q.cb_util_mark != '0) && (cfg_q.cb_util_mark <= UTIL_CB_W'(NUM_SLOTS)), clk_i,
+              rst_ni)
+  `KUN_ASSERT(cfg_sb_mark_legal,
+              (cfg_q.sb_util_mark != '0) && (cfg_q.sb_util_mark <= UTIL_SB_W'(SB_DEPTH)), clk_i,
+              rst_ni)
   `KUN_ASSERT(cfg_thresh_legal,
               (cfg_q.store_thresh != '0) && (cfg_q.store_thresh <= 6'(STORE_THRESH_MAX)), clk_i,
               rst_ni)

@@ -809,6 +809,33 @@ async def test_check_clock_enable(dut):
         assert int(dut.check_clk_en_o.value) == enable, f"mode {mode} busy {busy}"
         await RisingEdge(dut.clk_i)
 
+    # The comparator self-test runs clocked in split mode: the enable is high
+    # in the cycle of the start pulse and while the self-test is busy
+    apb = ApbMaster(dut)
+    enable_at_pulse = []
+
+    async def watch_selftest():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.selftest_start_o.value == 1:
+                enable_at_pulse.append(int(dut.check_clk_en_o.value))
+
+    cocotb.start_soon(watch_selftest())
+    await apb.write(0x004, rm.CTRL_SELFTEST)
+    assert enable_at_pulse == [1], f"enable at the start pulse: {enable_at_pulse}"
+    dut.selftest_busy_i.value = 1
+    for _ in range(6):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        assert dut.check_clk_en_o.value == 1, "checking clock gated during self-test"
+    await RisingEdge(dut.clk_i)
+    dut.selftest_busy_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await ReadOnly()
+    assert dut.check_clk_en_o.value == 0
+    await RisingEdge(dut.clk_i)
+
     # Input glitches between edges never reach the enable
     for _ in range(5):
         await Timer(3, unit="ns")
