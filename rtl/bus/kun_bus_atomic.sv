@@ -411,11 +411,11 @@ module kun_bus_atomic
   `KUN_ASSERT(dev_load_never_writes, (busy_o && (req_q.op == CHK_DEV_LOAD)) |-> !write_busy_o,
               clk_i, rst_ni)
 
+  assign amo_retry = (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) &&
+      (req_q.op == CHK_AMO);
+
   `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
 
-  `KUN_COVER(
-      amo_retried,
-      (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) && (req_q.op == CHK_AMO),
-      clk_i, rst_ni)
+  `KUN_COVER(amo_retried, amo_retry, clk_i, rst_ni)
 
 endmodule

@@ -209,6 +209,7 @@ module kun_bus_data
   logic                                                        wt_hazard;
   logic          [                 OUT_CNT_W-1:0]              wt_count;
   logic                                                        wt_empty;
+  logic                                                        wt_full;
   logic                                                        beat_queue_ready;
   logic                                                        beat_queue_valid;
   kun_wr_beat_t                                                beat_queue_data;
@@ -649,7 +650,8 @@ module kun_bus_data
   // The engine's address waits until every plain burst already addressed has
   // sent its data, so its single beat is next on W. Plain addresses are held
   // back while the engine waits, so it cannot be starved.
-  assign at_aw_ready = aw_in_ready && (w_credit_q == '0) && (wt_count != OUT_CNT_W'(AXI_MAX_OUTSTAND));
+  assign wt_full = wt_count == OUT_CNT_W'(AXI_MAX_OUTSTAND);
+  assign at_aw_ready = aw_in_ready && (w_credit_q == '0) && !wt_full;
   assign wt_aw_ready = aw_in_ready && !at_aw_valid;
   assign aw_in_valid = at_aw_valid ? at_aw_ready : (wt_aw_valid && aw_in_ready);
 

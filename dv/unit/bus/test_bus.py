@@ -41,6 +41,7 @@ def test_bus():
         test_dir=HERE,
         build_dir=BUILD,
         seed=1,
+        results_xml=str(BUILD / "results.xml"),
         extra_env={"PYTHONPATH": str(HERE)},
     )
 
