@@ -409,7 +409,9 @@ module kun_sb_drain
   // Write responses
   // ---------------------------------------------------------------------------
 
-  assign free_o = wr_done_i.valid;
+  // A response with no burst outstanding frees nothing, and the assertion
+  // below reports it.
+  assign free_o = wr_done_i.valid && done_valid;
   assign free_count_o = FREE_W'(done_head) + FREE_W'(1);
 
   assign bus_err_o = '{

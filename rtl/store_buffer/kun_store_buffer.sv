@@ -442,9 +442,17 @@ module kun_store_buffer
 
   `KUN_COVER(squash_with_verified, squash_i && (|(valid_q & verified_q)), clk_i, rst_ni)
 
-  // Single-expression forms of the store gate and the in-order drain, for the
-  // formal harness as well as simulation
+  // Single-expression forms of the store gate and the in-order drain. They are
+  // kept in simulation and, with FORMAL defined, in a synthesis front end that
+  // defines SYNTHESIS, so the formal harness can prove them.
 `ifndef SYNTHESIS
+  `define KUN_SB_PROVE
+`endif
+`ifdef FORMAL
+  `define KUN_SB_PROVE
+`endif
+
+`ifdef KUN_SB_PROVE
   store_gate_formal :
   assert property (@(posedge clk_i) !rst_ni || ((issued_q & ~verified_q) == '0));
 
@@ -461,6 +469,7 @@ module kun_store_buffer
     assert property (@(posedge clk_i) !rst_ni || !valid_q[i] ||
                      (issued_q[i] == (age < (drain_ptr - head_q))));
   end
+  `undef KUN_SB_PROVE
 `endif
 
 endmodule

@@ -150,6 +150,10 @@ class Traffic:
         elif rng.random() < self.verify_rate and self.epochs.can_verify():
             self.epochs.verify()
 
+        if rng.random() < 0.02:
+            kind = rng.randrange(4)
+            bench.wait = (kind, normal_addr(rng, 3) if kind == SBW_WORD else 0)
+
         if rng.random() < self.squash_rate:
             bench.squash(flush=True)
             bench.store_queue.clear()
@@ -436,10 +440,12 @@ async def ecc_upsets(dut):
     b_addr = NORMAL_BASE + 0x10C0
     e_addr = NORMAL_BASE + 0x1100
 
-    # Epoch 0 gets single upsets and will drain, epoch 1 double upsets
+    # Epoch 0 gets single upsets and will drain, epoch 1 double upsets. Each
+    # byte store over the wide one has one strobe copy upset both ways.
     bench.store(a_addr, 3, rng.getrandbits(64))
     bench.store(c_addr, 3, rng.getrandbits(64))
-    bench.store(c_addr, 0, rng.getrandbits(8))
+    for copy in range(3):
+        bench.store(c_addr + 2 * copy, 0, rng.getrandbits(8))
     bench.store(d_addr, 3, rng.getrandbits(64))
     await bench.settle()
     epochs = Epochs(bench)
@@ -449,28 +455,28 @@ async def ecc_upsets(dut):
     bench.store(e_addr, 3, rng.getrandbits(64))
     await bench.settle()
     await bench.run(2)
-    entries = {entry.addr: entry for entry in bench.model.entries}
-    a_slot = bench.model.entries[0].slot
-    c_wide = bench.model.entries[1].slot
-    c_byte = bench.model.entries[2].slot
-    d_slot = bench.model.entries[3].slot
-    b_slot = bench.model.entries[4].slot
-    e_slot = bench.model.entries[5].slot
-    assert entries[b_addr].epoch == 1
+    slots = [entry.slot for entry in bench.model.entries]
+    a_slot, c_wide, d_slot, b_slot, e_slot = (slots[0], slots[1], slots[5], slots[6], slots[7])
+    assert bench.model.entries[6].epoch == 1
 
     base_count = int(dut.corrected_count_q.value)
+    before = int(dut.strb_q.value)
     bench.flip_lane(a_slot, 3, [5])
-    bench.flip_strb(c_byte, 1, [1])
-    bench.flip_strb(c_byte, 0, [0])
+    for copy in range(3):
+        bench.flip_strb(slots[2 + copy], copy, [2 * copy, 2 * copy + 1])
     bench.flip_strb(c_wide, 2, [7])
     bench.flip_addr(d_slot, [10])
     await bench.tick()
+    await bench.tick()
+    changed = before ^ int(dut.strb_q.value)
+    assert bin(changed).count("1") == 7, "strobe upsets did not land"
 
     reads = bench.bus_reads
     bench.load(a_addr, 3)
     bench.load(a_addr + 3, 0)
     bench.load(c_addr, 3)
-    bench.load(c_addr, 1)
+    for offset in range(6):
+        bench.load(c_addr + offset, 0)
     bench.load(d_addr, 3)
     await bench.settle()
     assert bench.bus_reads == reads, "a corrected entry lost its forward"
@@ -502,7 +508,7 @@ async def ecc_upsets(dut):
     bench.squash(flush=True)
     await bench.tick()
     await bench.drain()
-    assert len(bench.model.written) == 4
+    assert len(bench.model.written) == 6
     bench.finish()
 
 
@@ -588,6 +594,7 @@ async def random_run(dut, seed, cycles, squash_rate):
     bench.bus.b_err_rate = 0.02
     epochs = Epochs(bench)
     traffic = Traffic(bench, epochs, squash_rate=squash_rate)
+    bench.check_wait = True
     await bench.run(cycles, hook=traffic.step)
     await finish_traffic(bench, epochs)
     assert bench.stats["max_beats"] >= 4, bench.stats
