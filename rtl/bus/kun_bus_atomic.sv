@@ -105,6 +105,7 @@ module kun_bus_atomic
   kun_size_e                     resv_size_q;
   logic                          resv_monitor_q;
   logic                          resv_set;
+  logic                          amo_retry;
   logic                          resv_hit;
   logic                          snoop_hit;
   logic         [           3:0] snoop_first;
