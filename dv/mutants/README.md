@@ -1,0 +1,16 @@
+# Mutants
+
+The rows of `mutants.tsv` are deliberate test bugs: one-line faults planted
+in a copy of the RTL to check that the named test catches them. They are
+never applied to the product sources.
+
+`run_mutants.py --draw UNIT COUNT` shuffles the unit's RTL lines with `shuf`
+(seeded per unit), takes each drawn line in turn, applies the first operator
+of the fixed list that fits it, and adds the row, half of each unit's share on
+control lines and half on datapath lines. Rows are only ever added. A row
+leaves the table only if its mutant does not build or its line is gone.
+
+The units in `ci_units.txt` run in `make mutants`: a mutant is killed when its
+test fails, including by a cycle watchdog. A survivor fails the run unless its
+`waiver` column gives the reason (at most two waivers), and a build error or a
+wall-clock time-out counts as a failure, not a kill.
