@@ -17,10 +17,11 @@ MODELS      := kun_rollback kun_store_gate
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
                   RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
                   RULE_HOLD_MODE
-GATE_RULES     := RULE_KILL_INFLIGHT RULE_SQUASH_AFTER_BCAST \
-                  RULE_VERIFIED_BIT RULE_BCAST_BEFORE_REUSE
+GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_STORE_THRESH \
+                  RULE_THRESH_STALL RULE_SQUASH_WAIT
 
 .PHONY: all counterexamples clean
+.SECONDARY:
 
 all: $(MODELS:%=$(BUILD)/%.pass)
 
@@ -40,7 +41,7 @@ $(BUILD)/%.pass: $(BUILD)/%.bin
 	@start=$$(date +%s); \
 	timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
 	end=$$(date +%s); \
-	grep -A1 "State Space Explored" $(BUILD)/$*.log | tail -1; \
+	grep "states, .* rules fired" $(BUILD)/$*.log | sed 's/^[ \t]*/  /'; \
 	echo "  wall time $$((end - start)) s, exit $$rc"; \
 	if [ $$rc -ne 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
 	  echo "model $* FAILED, see $(BUILD)/$*.log"; exit 1; fi
