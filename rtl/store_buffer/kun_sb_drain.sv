@@ -301,7 +301,7 @@ module kun_sb_drain
   logic  [BEATS_W-1:0] len_head;
   logic                done_ready;
   logic                done_valid;
-  logic  [BEATS_W-1:0] done_head;
+  logic  [ FREE_W-1:0] done_head;
   logic                aw_fire;
   logic                w_fire;
   logic                w_last;
@@ -364,9 +364,9 @@ module kun_sb_drain
       .full_o      ()
   );
 
-  // Lengths of bursts waiting for their write response
+  // Entry counts of bursts waiting for their write response
   kun_fifo #(
-      .WIDTH(BEATS_W),
+      .WIDTH(FREE_W),
       .DEPTH(AXI_MAX_OUTSTAND)
   ) u_outstanding (
       .clk_i       (clk_i),
@@ -374,7 +374,7 @@ module kun_sb_drain
       .flush_i     (1'b0),
       .push_valid_i(aw_fire),
       .push_ready_o(done_ready),
-      .push_data_i (hdr_head.beats_m1),
+      .push_data_i (FREE_W'(hdr_head.beats_m1) + FREE_W'(1)),
       .pop_valid_o (done_valid),
       .pop_ready_i (wr_done_i.valid),
       .pop_data_o  (done_head),
@@ -412,7 +412,7 @@ module kun_sb_drain
   // A response with no burst outstanding frees nothing, and the assertion
   // below reports it.
   assign free_o = wr_done_i.valid && done_valid;
-  assign free_count_o = FREE_W'(done_head) + FREE_W'(1);
+  assign free_count_o = done_head;
 
   assign bus_err_o = '{
           valid: wr_done_i.valid && wr_done_i.err,

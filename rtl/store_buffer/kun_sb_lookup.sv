@@ -229,6 +229,7 @@ module kun_sb_lookup
   logic       [LANES-1:0][DEPTH-1:0] sel;
   logic       [LANES-1:0]            held;
   vec_t                              unc_first;
+  vec_t                              s3_unc_first_q;
   kun_epoch_t                        unc_epoch;
   logic                              s3_valid_q;
   slot_t                             s3_slot_q;
@@ -249,36 +250,46 @@ module kun_sb_lookup
     end
   end
 
+  assign unc_first = lowest(s2_unc_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_slot_q      <= s2_slot_q;
+    s3_mask_q      <= s2_mask_q;
+    s3_sel_q       <= sel;
+    s3_cover_q     <= held;
+    s3_unc_q       <= |s2_unc_q;
+    s3_unc_first_q <= unc_first;
+  end
+
+  // The epoch of an uncorrectable address is picked in stage 3, off the
+  // select path.
   always_comb begin
-    unc_first = lowest(s2_unc_q);
     unc_epoch = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      unc_epoch |= unc_first[i] ? entry_epoch_i[i] : '0;
+      unc_epoch |= s3_unc_first_q[i] ? entry_epoch_i[i] : '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
       addr_err_q <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q;
       addr_err_q <= '{
-          valid: s2_valid_q && (|s2_unc_q),
+          valid: s3_valid_q && s3_unc_q,
           cause: ERR_SB_ECC,
           field: FLD_NONE,
           epoch: unc_epoch,
-          addr: addr_q[s2_slot_q]
+          addr: addr_q[s3_slot_q]
       };
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_slot_q  <= s2_slot_q;
-    s3_mask_q  <= s2_mask_q;
-    s3_sel_q   <= sel;
-    s3_cover_q <= held;
-    s3_unc_q   <= |s2_unc_q;
   end
 
   assign addr_err_o = addr_err_q;

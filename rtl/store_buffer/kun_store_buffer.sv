@@ -125,7 +125,8 @@ module kun_store_buffer
   assign alloc      = store_fire && !squash_i;
 
   // After a squash the kept entries run from the head to the first free
-  // entry, so the new tail is where the valid run ends.
+  // entry, so the new tail is where the valid run ends. Its wrap bit flips
+  // when that index lies below the head.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       edge_vec[i] = valid_q[(i+DEPTH-1)%DEPTH] && !valid_q[i];
@@ -135,7 +136,7 @@ module kun_store_buffer
       edge_idx |= edge_vec[i] ? idx_t'(i) : '0;
     end
     if (|edge_vec) begin
-      squash_tail = head_q + ptr_t'(idx_t'(edge_idx - head_idx));
+      squash_tail = {head_q[IDX_W] ^ (edge_idx < head_idx), edge_idx};
     end else if (|valid_q) begin
       squash_tail = tail_q;
     end else begin

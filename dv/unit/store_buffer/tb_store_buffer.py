@@ -638,3 +638,22 @@ async def reset_in_traffic(dut):
     await bench.run(400, hook=traffic.step)
     await finish_traffic(bench, epochs)
     bench.finish()
+
+
+@cocotb.test()
+async def split_mode_idle(dut):
+    """In split mode neither port takes a request."""
+    bench = Bench(dut, seed=104)
+    await bench.start()
+    dut.mode_i.value = 0
+    bench.store(NORMAL_BASE, 3, 1)
+    bench.load(NORMAL_BASE, 3)
+    for _ in range(10):
+        await bench.tick()
+        assert int(dut.st_ready_o.value) == 0 and int(dut.ld_ready_o.value) == 0
+    assert bench.stats["store"] == 0 and bench.stats["load"] == 0
+    bench.store_queue.clear()
+    bench.load_queue.clear()
+    dut.mode_i.value = 1
+    await bench.run(4)
+    bench.finish()
