@@ -88,6 +88,7 @@ class BusModel:
         self.b_err_rate = 0.0
         self.r_err_rate = 0.0
         self.hold_b = False
+        self.release = 0
         self.reset()
 
     def reset(self):
@@ -114,8 +115,12 @@ class BusModel:
             self.done_queue.append((due, burst))
 
     def done_due(self, now: int):
-        if self.hold_b or not self.done_queue or self.done_queue[0][0] > now:
+        if not self.done_queue or self.done_queue[0][0] > now:
             return None
+        if self.hold_b:
+            if not self.release:
+                return None
+            self.release -= 1
         _, burst = self.done_queue.popleft()
         if not burst["err"]:
             for index, beat in enumerate(burst["beats"]):

@@ -657,3 +657,45 @@ async def split_mode_idle(dut):
     dut.mode_i.value = 1
     await bench.run(4)
     bench.finish()
+
+
+@cocotb.test()
+async def free_during_lookup(dut):
+    """A write response frees the entry a load is reading while new stores
+    wait for room, at every offset around the load's compare."""
+    bench = Bench(dut, seed=105)
+    rng = bench.rng
+    await bench.start()
+    for delta in range(-1, 5):
+        bench.bus.aw_ready_rate = 1.0
+        bench.bus.w_ready_rate = 1.0
+        bench.bus.b_latency = (1, 1)
+        bench.bus.hold_b = True
+        epochs = Epochs(bench)
+        for index in range(64):
+            addr = NORMAL_BASE + 0x4000 + BLOCK * (index % 2) + 8 * ((index // 2) % 8) + \
+                2 * BLOCK * (index // 16)
+            bench.store(addr, 3, rng.getrandbits(64))
+        await bench.settle()
+        epochs.open()
+        await bench.tick()
+        epochs.verify()
+        # Sixteen single-beat bursts go out and wait for their responses.
+        for _ in range(120):
+            await bench.tick()
+            if bench.stats["beats"] == 16:
+                break
+        await bench.run(4)
+        assert bench.stats["beats"] == 16 and bench.model.used == 64
+        for index in range(4):
+            bench.store(NORMAL_BASE + 0x8000 + 8 * index, 3, rng.getrandbits(64))
+        head = bench.model.entries[0]
+        bench.load(head.addr, 3)
+        for cycle in range(-1, 8):
+            if cycle == delta:
+                bench.bus.release = 1
+            await bench.tick()
+        bench.bus.hold_b = False
+        await finish_traffic(bench, epochs)
+        await bench.reset_now()
+    bench.finish()
