@@ -1,0 +1,553 @@
+# =============================================================================
+# tb_policy.py
+# Policy unit tests against the cycle model
+# =============================================================================
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from tb.kun_types import Array, Struct  # noqa: E402
+from policy_model import (  # noqa: E402
+    MODE_SPLIT,
+    TRIG_CLOSE,
+    TRIG_DEVICE,
+    TRIG_INSN,
+    TRIG_IRQ,
+    TRIG_ROLLBACK,
+    TRIG_STORE,
+    Inputs,
+    PolicyModel,
+    default_cfg,
+    empty_rec,
+)
+
+# -----------------------------------------------------------------------------
+# Layouts
+# -----------------------------------------------------------------------------
+
+CAUSE = Struct("kun_cause_t", [("intr", 1), ("code", 5)])
+REC = Struct("kun_rec_t", [("valid", 1), ("last", 1), ("store", 1), ("device", 1), ("pc", 64),
+                           ("next_pc", 64), ("insn", 32), ("dest", 2), ("dest_idx", 12),
+                           ("shadow_hit", 1), ("shadow_idx", 7), ("wdata", 64), ("trap", 1),
+                           ("cause", CAUSE)])
+LANES = Array("kun_rec_lanes_t", REC, 2)
+EPOCH = Struct("kun_epoch_t", [("wrap", 1), ("slot", 3)])
+EPOCHS = Array("rec_epoch", 4, 2)
+BOUNDARY = Struct("kun_boundary_t", [("valid", 1), ("trigger", 3), ("epoch", 4), ("count", 64),
+                                     ("start_pc", 64), ("store_seq", 32)])
+TARGET = Struct("kun_target_t", [("valid", 1), ("epoch", 4), ("count", 64), ("start_pc", 64),
+                                 ("store_seq", 32)])
+CFG = Struct("kun_cfg_t", [("mode_req", 2), ("skew", 3), ("lock_entry_pc", 64),
+                           ("split_entry_pc", 128), ("dist_min", 32), ("dist_max", 32),
+                           ("mark1", 32), ("mark2", 32), ("cb_util_mark", 4),
+                           ("sb_util_mark", 7), ("store_thresh", 6), ("store_age_limit", 16),
+                           ("retry_limit", 8), ("crc_watchdog", 16), ("ack_timeout", 16),
+                           ("dev_enable", 8), ("dev_base", 320), ("dev_limit", 320),
+                           ("irq_bus_err_en", 1)])
+
+MAX_ERRORS = 10
+
+# -----------------------------------------------------------------------------
+# Record streams
+# -----------------------------------------------------------------------------
+
+
+class Program:
+    """Builds records of consecutive instructions at 4-byte steps."""
+
+    def __init__(self, pc=0x8000_0000):
+        self.pc = pc
+
+    def insn(self, records=1, store=False, device=False, trap=False, intr=False, target=None):
+        pc = self.pc
+        next_pc = target if target is not None else pc + 4
+        out = []
+        for index in range(records):
+            rec = empty_rec()
+            rec.update(valid=1, last=int(index == records - 1), pc=pc, next_pc=next_pc,
+                       insn=0x13 + index, trap=int(trap))
+            rec["cause"] = {"intr": int(intr), "code": 7 if trap else 0}
+            if store and index == records - 1:
+                rec.update(store=1, device=int(device), wdata=0x1000_0000 if device else 0x8000_4000)
+            out.append(rec)
+        self.pc = next_pc
+        return out
+
+
+def pack(records, rng, two=0.5, gap=0.1):
+    """Spread records over cycles, zero to two per cycle, lane 0 first."""
+    cycles = []
+    index = 0
+    while index < len(records):
+        if rng.random() < gap:
+            cycles.append([])
+            continue
+        take = 2 if (rng.random() < two and index + 1 < len(records)) else 1
+        cycles.append(records[index:index + take])
+        index += take
+    return cycles
+
+
+def lanes_of(group):
+    rec = [empty_rec(), empty_rec()]
+    for lane, r in enumerate(group):
+        rec[lane] = r
+    return rec
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = PolicyModel()
+        self.expected = self.model.out
+        self.errors = []
+        self.boundaries = []
+        self.acks = 0
+        self.warn_cycles = 0
+        self.cycle = 0
+        self.in_reset = True
+        self.cfg = default_cfg()
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start())
+        self._apply(Inputs(cfg=self.cfg))
+        await self.reset()
+
+    async def reset(self, cycles=3, first=None):
+        """Hold reset, then release it with the first cycle's inputs applied."""
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        self.model.reset()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+            self._check_idle()
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        first = first or self.inputs()
+        self._apply(first)
+        self.expected = self.model.step(first)
+
+    def _apply(self, inp):
+        dut = self.dut
+        dut.rec_i.value = LANES.pack(inp.rec)
+        dut.count_load_i.value = inp.count_load
+        dut.target_i.value = TARGET.pack(dict(inp.target, valid=inp.count_load))
+        dut.resumed_i.value = inp.resumed
+        dut.close_after_i.value = inp.close_after
+        dut.slot_ready_i.value = inp.slot_ready
+        dut.stop_i.value = inp.stop
+        dut.close_req_i.value = inp.close_req
+        dut.cb_used_i.value = inp.cb_used
+        dut.sb_used_i.value = inp.sb_used
+        dut.mode_i.value = inp.mode
+        cfg = dict(inp.cfg)
+        dut.cfg_i.value = CFG.pack(cfg)
+
+    def _error(self, text):
+        if len(self.errors) < MAX_ERRORS:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def _check_idle(self):
+        dut = self.dut
+        if int(dut.boundary_o.value) != 0 or int(dut.close_ack_o.value) or int(dut.wake_warn_o.value):
+            self._error(f"cycle {self.cycle}: outputs not idle in reset")
+
+    def _compare(self):
+        dut = self.dut
+        exp = self.expected
+        rec = LANES.unpack(dut.rec_o.value)
+        epochs = EPOCHS.unpack(dut.rec_epoch_o.value)
+        bnd = BOUNDARY.unpack(dut.boundary_o.value)
+        ack = int(dut.close_ack_o.value)
+        warn = int(dut.wake_warn_o.value)
+        if LANES.pack(rec) != LANES.pack(exp.rec):
+            self._error(f"cycle {self.cycle}: rec_o differs")
+        for lane in range(2):
+            if exp.rec[lane]["valid"] and epochs[lane] != exp.rec_epoch[lane]:
+                self._error(f"cycle {self.cycle}: lane {lane} epoch {epochs[lane]}, "
+                            f"model {exp.rec_epoch[lane]}")
+        if bnd["valid"] != exp.boundary["valid"] or (bnd["valid"] and bnd != exp.boundary):
+            self._error(f"cycle {self.cycle}: boundary {bnd}, model {exp.boundary}")
+        if ack != exp.close_ack:
+            self._error(f"cycle {self.cycle}: close_ack {ack}, model {exp.close_ack}")
+        if warn != exp.wake_warn:
+            self._error(f"cycle {self.cycle}: wake_warn {warn}, model {exp.wake_warn}")
+        if bnd["valid"]:
+            self.boundaries.append(dict(bnd, cycle=self.cycle))
+        self.acks += ack
+        self.warn_cycles += warn
+
+    async def cycle_in(self, inp):
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        if self.in_reset:
+            self._check_idle()
+        else:
+            self._compare()
+        inp.cfg = dict(self.cfg) if inp.cfg is None else inp.cfg
+        self._apply(inp)
+        if not self.in_reset:
+            self.expected = self.model.step(inp)
+
+    async def idle(self, cycles, **kwargs):
+        for _ in range(cycles):
+            await self.cycle_in(self.inputs(**kwargs))
+
+    def inputs(self, rec=None, **kwargs):
+        inp = Inputs(cfg=dict(self.cfg), **kwargs)
+        if rec is not None:
+            inp.rec = rec
+        return inp
+
+    async def run_records(self, records, rng, two=0.5, gap=0.1, **kwargs):
+        for group in pack(records, rng, two, gap):
+            await self.cycle_in(self.inputs(rec=lanes_of(group), **kwargs))
+
+    async def finish(self, drain=4):
+        await self.idle(drain)
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+
+
+async def make_bench(dut, **cfg):
+    bench = Bench(dut)
+    bench.cfg.update(cfg)
+    await bench.start()
+    return bench
+
+
+def counts_of(bench, trigger=None):
+    return [b["count"] for b in bench.boundaries if trigger is None or b["trigger"] == trigger]
+
+
+def after_rollback(bench, first):
+    """Epoch lengths after the post-rollback boundary among boundaries[first:]."""
+    found = bench.boundaries[first:]
+    index = next(i for i, b in enumerate(found) if b["trigger"] == TRIG_ROLLBACK)
+    counts = [b["count"] for b in found[index:]]
+    return [b - a for a, b in zip(counts, counts[1:])]
+
+
+QUIET = {"dist_min": 1000, "dist_max": 2000, "mark1": 1000, "mark2": 1000, "store_thresh": 48,
+         "store_age_limit": 60000}
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def instruction_trigger(dut):
+    """Boundaries every D instructions, multi-record instructions, lane splits."""
+    rng = random.Random(11)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=5))
+    prog = Program()
+    records = []
+    for index in range(60):
+        records += prog.insn(records=1 + (index % 7 == 3) + (index % 11 == 5))
+    await bench.run_records(records, rng)
+    await bench.finish()
+    assert counts_of(bench) == list(range(5, 61, 5)), counts_of(bench)
+    assert all(b["trigger"] == TRIG_INSN for b in bench.boundaries)
+    splits = [b for b in bench.boundaries if b["count"] % 2]
+    assert bench.boundaries[0]["start_pc"] == 0x8000_0000 + 5 * 4
+    dut._log.info("%d boundaries, %d at odd counts", len(bench.boundaries), len(splits))
+
+
+@cocotb.test()
+async def lane_split_boundary(dut):
+    """A boundary between lane 0 and lane 1 gives lane 1 the new epoch."""
+    bench = await make_bench(dut, **dict(QUIET, dist_min=3))
+    prog = Program()
+    await bench.idle(3)
+    for _ in range(3):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
+    await bench.finish()
+    assert counts_of(bench) == [3, 6]
+    assert bench.boundaries[0]["start_pc"] == 0x8000_0000 + 12
+
+
+@cocotb.test()
+async def store_count_and_age(dut):
+    """Store threshold counts store records, and the oldest store ages out."""
+    rng = random.Random(12)
+    bench = await make_bench(dut, **dict(QUIET, store_thresh=3, store_age_limit=20))
+    prog = Program()
+    records = []
+    for index in range(40):
+        records += prog.insn(store=(index % 3 == 0))
+    await bench.run_records(records, rng, gap=0.0)
+    await bench.run_records(prog.insn(store=True) + prog.insn(), rng, gap=0.0)
+    await bench.idle(4)
+    # One store, then nothing: the age limit closes the epoch
+    await bench.run_records(prog.insn(store=True), rng, gap=0.0)
+    await bench.idle(30)
+    await bench.finish()
+    stores = [b for b in bench.boundaries if b["trigger"] == TRIG_STORE]
+    assert [b["store_seq"] for b in stores] == [3, 6, 9, 12, 15, 16], stores
+
+
+@cocotb.test()
+async def device_store_bracketing(dut):
+    """Boundaries before and after every device store."""
+    rng = random.Random(13)
+    bench = await make_bench(dut, **QUIET)
+    prog = Program()
+    records = []
+    for index in range(50):
+        records += prog.insn(store=index % 5 == 2, device=index % 10 == 2)
+        if index == 30:
+            records += prog.insn(store=True, device=True) + prog.insn(store=True, device=True)
+    await bench.run_records(records, rng, two=0.7)
+    await bench.finish()
+    dev = [b for b in bench.boundaries if b["trigger"] == TRIG_DEVICE]
+    assert len(dev) >= 10, dev
+
+
+@cocotb.test()
+async def close_now(dut):
+    """Close requests with records pending, on an empty epoch, and with no slot."""
+    rng = random.Random(14)
+    bench = await make_bench(dut, **QUIET)
+    prog = Program()
+    # Records still arriving when the request rises
+    await bench.run_records(prog.insn() + prog.insn() + prog.insn(), rng, gap=0.0)
+    for cycle in range(8):
+        rec = lanes_of(prog.insn()) if cycle < 2 else None
+        await bench.cycle_in(bench.inputs(rec=rec, close_req=1))
+        if bench.acks:
+            break
+    await bench.idle(3)
+    assert bench.acks == 1
+    assert bench.boundaries[-1]["trigger"] == TRIG_CLOSE
+    assert bench.boundaries[-1]["count"] == 5
+    # Empty epoch: acknowledged without a boundary
+    placed = len(bench.boundaries)
+    for _ in range(7):
+        await bench.cycle_in(bench.inputs(close_req=1 if bench.acks == 1 else 0))
+    await bench.idle(3)
+    assert bench.acks == 2 and len(bench.boundaries) == placed
+    # No slot for a while
+    await bench.run_records(prog.insn() + prog.insn(), rng, gap=0.0)
+    for cycle in range(30):
+        held = bench.acks == 2
+        await bench.cycle_in(bench.inputs(close_req=int(held), slot_ready=int(cycle >= 15)))
+    await bench.finish()
+    assert bench.acks == 3
+    assert bench.boundaries[-1]["count"] == 7
+    assert bench.warn_cycles > 10
+
+
+@cocotb.test()
+async def close_after(dut):
+    """A close-after pulse places a boundary after the next instruction."""
+    rng = random.Random(15)
+    bench = await make_bench(dut, **QUIET)
+    prog = Program()
+    await bench.run_records(prog.insn() + prog.insn(), rng)
+    await bench.cycle_in(bench.inputs(close_after=1))
+    await bench.idle(3)
+    await bench.run_records(prog.insn(records=2) + prog.insn() + prog.insn(), rng, gap=0.0)
+    await bench.cycle_in(bench.inputs(close_after=1, rec=lanes_of(prog.insn() + prog.insn())))
+    await bench.run_records(prog.insn() * 1, rng)
+    await bench.finish()
+    assert counts_of(bench, TRIG_CLOSE) == [3, 6], bench.boundaries
+
+
+@cocotb.test()
+async def interrupt_before_trap(dut):
+    """An interrupt trap record gets a boundary ahead of it when a slot is free."""
+    rng = random.Random(16)
+    bench = await make_bench(dut, **QUIET)
+    prog = Program()
+    await bench.run_records(prog.insn() + prog.insn() + prog.insn(), rng)
+    await bench.run_records(prog.insn(records=3, trap=True, intr=True, target=0x8000_0100) +
+                            prog.insn(), rng)
+    await bench.run_records(prog.insn() + prog.insn(), rng)
+    # Skipped while no slot is ready
+    group = prog.insn() + prog.insn(records=2, trap=True, intr=True, target=0x8000_0200)
+    await bench.cycle_in(bench.inputs(rec=lanes_of(group[:2]), slot_ready=0))
+    await bench.cycle_in(bench.inputs(rec=lanes_of(group[2:]), slot_ready=0))
+    await bench.idle(2, slot_ready=0)
+    await bench.finish()
+    irq = [b for b in bench.boundaries if b["trigger"] == TRIG_IRQ]
+    assert [b["count"] for b in irq] == [3], bench.boundaries
+
+
+@cocotb.test()
+async def post_rollback(dut):
+    """After a resume the first completed instruction closes the epoch."""
+    rng = random.Random(17)
+    bench = await make_bench(dut, **QUIET)
+    prog = Program()
+    await bench.run_records(prog.insn() + prog.insn(), rng)
+    await bench.idle(2, stop=1)
+    target = {"epoch": 5, "count": 100, "start_pc": 0x8000_0040, "store_seq": 9}
+    await bench.cycle_in(bench.inputs(stop=1, count_load=1, target=target))
+    await bench.idle(3, stop=1)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    await bench.idle(4)
+    prog.pc = 0x8000_0040
+    await bench.run_records(prog.insn(records=2) + prog.insn() + prog.insn(), rng)
+    await bench.finish()
+    rb = [b for b in bench.boundaries if b["trigger"] == TRIG_ROLLBACK]
+    assert len(rb) == 1 and rb[0]["count"] == 101 and rb[0]["epoch"] == 6, bench.boundaries
+    assert rb[0]["store_seq"] == 9 and rb[0]["start_pc"] == 0x8000_0044
+
+
+@cocotb.test()
+async def adaptive_distance(dut):
+    """D follows the marks, resets on resume, and rises when both buffers are busy."""
+    rng = random.Random(18)
+    cfg = {"dist_min": 4, "dist_max": 20, "mark1": 3, "mark2": 5, "store_thresh": 48,
+           "store_age_limit": 60000, "cb_util_mark": 6, "sb_util_mark": 40}
+    bench = await make_bench(dut, **cfg)
+    prog = Program()
+    records = [r for _ in range(130) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    lengths = [b - a for a, b in zip([0] + counts_of(bench), counts_of(bench))]
+    # Epochs opened by checkpoints 1 and 2 are short, 3 and 4 half, then the top
+    assert lengths[:7] == [4, 4, 4, 10, 10, 20, 20], lengths
+    # Resume clears the history
+    before = len(bench.boundaries)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    await bench.idle(3)
+    records = [r for _ in range(40) for r in prog.insn()]
+    await bench.run_records(records, rng, gap=0.0)
+    assert after_rollback(bench, before)[:4] == [4, 4, 10, 10]
+    # Busy buffers: the low distance is at least half the top
+    before = len(bench.boundaries)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    records = [r for _ in range(60) for r in prog.insn()]
+    for group in pack(records, rng):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(group), cb_used=7, sb_used=45))
+    assert after_rollback(bench, before)[:3] == [10, 10, 10]
+    # Swapped limits are read sanely
+    bench.cfg.update(dist_min=6, dist_max=2, mark1=9, mark2=1)
+    await bench.idle(2)
+    before = len(bench.boundaries)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    records = [r for _ in range(80) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    await bench.finish()
+    assert set(after_rollback(bench, before)) == {6}
+
+
+@cocotb.test()
+async def count_load_and_stop(dut):
+    """Count loads set the frame, and stop holds every boundary back."""
+    rng = random.Random(19)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=4))
+    prog = Program()
+    target = {"epoch": 7, "count": (1 << 40) + 3, "start_pc": 0x9000_0000, "store_seq": 77}
+    await bench.cycle_in(bench.inputs(count_load=1, target=target, stop=1))
+    await bench.idle(2)
+    records = [r for i in range(12) for r in prog.insn(store=i == 1)]
+    await bench.run_records(records, rng)
+    # Stop holds the due boundary until it falls
+    records = [r for _ in range(9) for r in prog.insn()]
+    await bench.run_records(records, rng, stop=1)
+    await bench.idle(3, stop=1)
+    await bench.idle(2)
+    await bench.finish()
+    assert bench.boundaries[0]["count"] == (1 << 40) + 7
+    assert bench.boundaries[0]["epoch"] == 8
+    assert bench.boundaries[0]["store_seq"] == 78
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    """Reset in mid-stream, then a record in the first cycle after reset."""
+    rng = random.Random(20)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=2, store_thresh=2))
+    prog = Program()
+    records = [r for i in range(20) for r in prog.insn(store=i % 2 == 0)]
+    await bench.run_records(records, rng)
+    await bench.cycle_in(bench.inputs(close_req=1))
+    await bench.reset(2, bench.inputs(rec=lanes_of(prog.insn() + prog.insn(store=True))))
+    records = [r for i in range(10) for r in prog.insn(store=i % 3 == 0)]
+    await bench.run_records(records, rng)
+    await bench.finish()
+
+
+@cocotb.test()
+async def split_mode_places_nothing(dut):
+    """Split mode places no boundary."""
+    rng = random.Random(21)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=2))
+    prog = Program()
+    records = [r for _ in range(10) for r in prog.insn()]
+    await bench.run_records(records, rng, mode=MODE_SPLIT)
+    await bench.idle(4, mode=MODE_SPLIT)
+    assert not bench.boundaries
+    # The owed boundary is placed once a lockstep mode returns
+    await bench.finish()
+    assert counts_of(bench) == [10]
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random records, pulses, slot stalls, stops and configuration."""
+    rng = random.Random(22)
+    bench = await make_bench(dut, dist_min=6, dist_max=40, mark1=4, mark2=9, store_thresh=5,
+                             store_age_limit=30, cb_util_mark=5, sb_util_mark=20)
+    prog = Program()
+    close_state = 0
+    slot_ready = 1
+    stop = 0
+    for step in range(6000):
+        if step % 1500 == 1499:
+            bench.cfg.update(dist_min=rng.randint(0, 12), dist_max=rng.randint(0, 60),
+                             mark1=rng.randint(0, 8), mark2=rng.randint(0, 8),
+                             store_thresh=rng.randint(0, 8), store_age_limit=rng.randint(0, 40))
+            await bench.idle(3)
+        if rng.random() < 0.05:
+            slot_ready = 1 - slot_ready if slot_ready else int(rng.random() < 0.3)
+        if rng.random() < 0.01:
+            stop = 1 - stop
+        group = []
+        if close_state == 0 and rng.random() < 0.8:
+            for _ in range(rng.choice([1, 1, 2])):
+                kind = rng.random()
+                group += prog.insn(records=rng.choice([1, 1, 1, 2, 3]) if kind > 0.3 else 1,
+                                   store=kind < 0.2, device=kind < 0.05,
+                                   trap=0.3 < kind < 0.33, intr=0.3 < kind < 0.32)
+        pending = group[2:]
+        inp = bench.inputs(rec=lanes_of(group[:2]), slot_ready=slot_ready, stop=stop,
+                           cb_used=rng.randint(0, 8), sb_used=rng.randint(0, 64))
+        if close_state == 0 and rng.random() < 0.01:
+            close_state = 1
+        if close_state:
+            inp.close_req = 1
+            close_state += 1
+        inp.close_after = int(rng.random() < 0.01)
+        inp.resumed = int(rng.random() < 0.003)
+        if rng.random() < 0.002:
+            inp.count_load = 1
+            inp.target = {"epoch": rng.randint(0, 15), "count": rng.getrandbits(64),
+                          "start_pc": rng.getrandbits(64), "store_seq": rng.getrandbits(32)}
+        await bench.cycle_in(inp)
+        if bench.expected.close_ack or close_state > 200:
+            close_state = 0
+        while pending:
+            await bench.cycle_in(bench.inputs(rec=lanes_of(pending[:2]), slot_ready=slot_ready,
+                                              stop=stop, close_req=int(close_state > 0)))
+            pending = pending[2:]
+    await bench.finish()
+    kinds = {b["trigger"] for b in bench.boundaries}
+    dut._log.info("%d boundaries, triggers %s, %d acks", len(bench.boundaries), sorted(kinds),
+                  bench.acks)
+    assert {TRIG_INSN, TRIG_STORE, TRIG_DEVICE, TRIG_CLOSE, TRIG_ROLLBACK} <= kinds
