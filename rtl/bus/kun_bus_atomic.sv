@@ -50,20 +50,22 @@ module kun_bus_atomic
 
   `include "kun_assert.svh"
 
+  localparam int unsigned HALF_W = XLEN / 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
   typedef enum logic [3:0] {
-    ST_IDLE   = 4'd0,
-    ST_DECODE = 4'd1,
-    ST_READ   = 4'd2,
-    ST_RWAIT  = 4'd3,
-    ST_ALU    = 4'd4,
-    ST_SELECT = 4'd5,
-    ST_WRITE  = 4'd6,
-    ST_WDATA  = 4'd7,
-    ST_BWAIT  = 4'd8,
-    ST_DONE   = 4'd9
+    ST_IDLE     = 4'd0,
+    ST_DECODE   = 4'd1,
+    ST_READ     = 4'd2,
+    ST_RWAIT    = 4'd3,
+    ST_ALU      = 4'd4,
+    ST_ALU_HIGH = 4'd5,
+    ST_SELECT   = 4'd6,
+    ST_WRITE    = 4'd7,
+    ST_WDATA    = 4'd8,
+    ST_BWAIT    = 4'd9,
+    ST_DONE     = 4'd10
   } state_e;
 
   logic                          live_q;
@@ -86,8 +88,16 @@ module kun_bus_atomic
   logic         [      XLEN-1:0] old_d;
   logic         [      XLEN-1:0] read_value;
   logic         [      XLEN-1:0] sum_q;
+  logic                          low_carry_q;
+  logic                          low_less_q;
   logic                          less_q;
   logic                          less;
+  logic                          hi_less;
+  logic                          signed_op;
+  logic         [    HALF_W-1:0] old_lo;
+  logic         [    HALF_W-1:0] old_hi;
+  logic         [    HALF_W-1:0] data_lo;
+  logic         [    HALF_W-1:0] data_hi;
   logic         [      XLEN-1:0] new_value;
   logic         [AXI_DATA_W-1:0] wdata_q;
   logic         [AXI_DATA_W-1:0] wdata_d;
@@ -196,25 +206,32 @@ module kun_bus_atomic
       .data_o  (read_value)
   );
 
-  // Word operations compare the low 32 bits, sign-extended for MIN and MAX
+  // The add and the compare are split into 32-bit halves over two cycles,
+  // because a 64-bit carry chain does not fit in one cycle. Word operations
+  // use the low half only, signed for MIN and MAX.
+  assign signed_op = (req_q.amo == AMO_MIN) || (req_q.amo == AMO_MAX);
+  assign old_lo = old_q[HALF_W-1:0];
+  assign old_hi = old_q[XLEN-1:HALF_W];
+  assign data_lo = req_q.data[HALF_W-1:0];
+  assign data_hi = req_q.data[XLEN-1:HALF_W];
+
+  assign hi_less = signed_op ? ($signed(old_hi) < $signed(data_hi)) : (old_hi < data_hi);
+
   always_comb begin
-    logic signed [XLEN:0] a_ext;
-    logic signed [XLEN:0] b_ext;
-    logic                 signed_op;
-    signed_op = (req_q.amo == AMO_MIN) || (req_q.amo == AMO_MAX);
     if (word) begin
-      a_ext = {{(XLEN - 31) {signed_op & old_q[31]}}, old_q[31:0]};
-      b_ext = {{(XLEN - 31) {signed_op & req_q.data[31]}}, req_q.data[31:0]};
+      less = (signed_op && (old_lo[HALF_W-1] != data_lo[HALF_W-1])) ? old_lo[HALF_W-1] : low_less_q;
     end else begin
-      a_ext = {signed_op & old_q[XLEN-1], old_q};
-      b_ext = {signed_op & req_q.data[XLEN-1], req_q.data};
+      less = hi_less || ((old_hi == data_hi) && low_less_q);
     end
-    less = a_ext < b_ext;
   end
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_ALU) begin
-      sum_q  <= old_q + req_q.data;
+      {low_carry_q, sum_q[HALF_W-1:0]} <= {1'b0, old_lo} + {1'b0, data_lo};
+      low_less_q <= old_lo < data_lo;
+    end
+    if (state_q == ST_ALU_HIGH) begin
+      sum_q[XLEN-1:HALF_W] <= old_hi + data_hi + HALF_W'(low_carry_q);
       less_q <= less;
     end
   end
@@ -294,6 +311,10 @@ module kun_bus_atomic
       end
 
       ST_ALU: begin
+        state_d = ST_ALU_HIGH;
+      end
+
+      ST_ALU_HIGH: begin
         state_d = ST_SELECT;
       end
 
