@@ -3,6 +3,7 @@
 # APB4 register driver with named register helpers
 # =============================================================================
 
+from cocotb.handle import Immediate
 from cocotb.triggers import Lock, RisingEdge
 from cocotbext.apb import ApbBus
 
@@ -44,17 +45,13 @@ class ApbDriver:
         self.timeout = timeout
         self.lock = Lock()
         self.log = []
-        self.idle()
+        self.idle(immediate=True)
 
-    def idle(self):
+    def idle(self, immediate=False):
         bus = self.bus
-        bus.psel.value = 0
-        bus.penable.value = 0
-        bus.pwrite.value = 0
-        bus.paddr.value = 0
-        bus.pwdata.value = 0
-        bus.pstrb.value = 0
-        bus.pprot.value = 0
+        for handle in (bus.psel, bus.penable, bus.pwrite, bus.paddr, bus.pwdata, bus.pstrb,
+                       bus.pprot):
+            handle.value = Immediate(0) if immediate else 0
 
     async def transfer(self, addr, write=False, data=0, strb=0xF):
         async with self.lock:

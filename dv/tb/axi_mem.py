@@ -9,6 +9,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBurstType, AxiResp
@@ -171,13 +172,14 @@ class MemImage:
         if writes:
             self.write_error_ranges.append((low, high))
 
-    def fail_next_write(self, addr, count=1):
-        """SLVERR for the next count write bursts that touch addr."""
-        self.pending_write_errors.append([addr, count])
+    def fail_next_write(self, addr, count=1, skip=0):
+        """SLVERR for count write bursts that touch addr, after skip
+        others that touch it have passed."""
+        self.pending_write_errors.append([addr, count, skip])
 
-    def fail_next_read(self, addr, count=1):
-        """SLVERR for the next count read bursts that touch addr."""
-        self.pending_read_errors.append([addr, count])
+    def fail_next_read(self, addr, count=1, skip=0):
+        """SLVERR for count read bursts that touch addr, after skip."""
+        self.pending_read_errors.append([addr, count, skip])
 
     def _decode_error(self, addr, length, ranges):
         if any(low <= addr + length - 1 and addr <= high for low, high in ranges):
@@ -188,6 +190,9 @@ class MemImage:
     def _take_pending(pending, low, high):
         for entry in pending:
             if low <= entry[0] <= high and entry[1] > 0:
+                if entry[2] > 0:
+                    entry[2] -= 1
+                    continue
                 entry[1] -= 1
                 return True
         return False
@@ -337,24 +342,19 @@ class AxiSlavePort:
             self.wready = sig("wready", "i")
             self.b = {name: sig(name, "i") for name in ("bid", "bresp", "bvalid")}
             self.bready = sig("bready", "o")
-        self.idle_outputs()
+        self.idle_outputs(immediate=True)
 
     def _signal(self, name, direction):
         return getattr(self.dut, f"{self.prefix}_axi_{name}_{direction}")
 
-    def idle_outputs(self):
-        self.arready.value = 0
-        self.r["rvalid"].value = 0
-        self.r["rlast"].value = 0
-        self.r["rid"].value = 0
-        self.r["rdata"].value = 0
-        self.r["rresp"].value = 0
+    def idle_outputs(self, immediate=False):
+        outputs = [self.arready, self.r["rvalid"], self.r["rlast"], self.r["rid"], self.r["rdata"],
+                   self.r["rresp"]]
         if self.has_write:
-            self.awready.value = 0
-            self.wready.value = 0
-            self.b["bvalid"].value = 0
-            self.b["bid"].value = 0
-            self.b["bresp"].value = 0
+            outputs += [self.awready, self.wready, self.b["bvalid"], self.b["bid"],
+                        self.b["bresp"]]
+        for handle in outputs:
+            handle.value = Immediate(0) if immediate else 0
 
     def start(self):
         if self._task is None:

@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
@@ -86,21 +87,20 @@ async def reset(dut, cycles=RESET_CYCLES):
 
 def drive_core_idle(dut, core):
     prefix = f"core{core}_"
-    getattr(dut, prefix + "retire_i").value = 0
-    getattr(dut, prefix + "dreq_valid_i").value = 0
-    getattr(dut, prefix + "dreq_i").value = 0
-    getattr(dut, prefix + "freq_valid_i").value = 0
-    getattr(dut, prefix + "freq_i").value = 0
-    getattr(dut, prefix + "halt_ack_i").value = 1
-    getattr(dut, prefix + "inv_ack_i").value = 0
+    for name, value in (("retire_i", 0), ("dreq_valid_i", 0), ("dreq_i", 0), ("freq_valid_i", 0),
+                        ("freq_i", 0), ("halt_ack_i", 1), ("inv_ack_i", 0)):
+        getattr(dut, prefix + name).value = Immediate(value)
 
 
 def drive_inputs_idle(dut):
-    dut.rst_ni.value = 0
+    """Drives every input before the first evaluation, with reset asserted,
+    so that only the block's own state starts random."""
+    dut.rst_ni.value = Immediate(0)
+    dut.clk_i.value = Immediate(0)
     for core in range(2):
         drive_core_idle(dut, core)
-    dut.irq0_i.value = 0
-    dut.irq1_i.value = 0
+    dut.irq0_i.value = Immediate(0)
+    dut.irq1_i.value = Immediate(0)
 
 
 # -----------------------------------------------------------------------------

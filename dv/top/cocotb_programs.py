@@ -86,7 +86,9 @@ class WriteErrorTest(ProgramTest):
         cocotb.start_soon(self.watch_fault_pair(FAULT_HEALTHY))
         core = self.env.cores[self.target_core]
         index, addr, size = unread_store(core.trace, core.symbols, self.prefer)
-        self.env.sets[self.target_core].image.fail_next_write(addr)
+        earlier = sum(1 for step, start, width, _ in core.trace.stores()
+                      if step < index and start <= addr < start + (1 << width))
+        self.env.sets[self.target_core].image.fail_next_write(addr, skip=earlier)
         self.env.boards[self.target_core].failed_steps = (index,)
         cocotb.start_soon(self.watch_irq())
         if not self.irq_enable:
