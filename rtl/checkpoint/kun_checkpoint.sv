@@ -5,7 +5,9 @@
 
 module kun_checkpoint
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  kun_cfg_t                                               cfg_i,
@@ -28,24 +30,479 @@ module kun_checkpoint
     output logic               [  NUM_LANES-1:0][SHADOW_IDX_W-1:0] shadow_rd_idx_o,
     input  logic               [  NUM_LANES-1:0][  ECC_CODE_W-1:0] shadow_rd_code_i,
     output kun_rest_wr_lanes_t                                     rest_wr_o,
-    output kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr_o,
+    output kun_pwr_e           [      SLOTS-1:0]                   bank_pwr_o,
     output kun_err_t                                               err_o
 );
 
   `include "kun_assert.svh"
 
-  // Unit body not built yet: outputs are held idle and inputs are unused.
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(SLOTS - 1);
+
+  typedef logic [SLOT_IDX_W-1:0] slot_t;
+  typedef logic [NUM_SHADOW-1:0] entry_vec_t;
+
+  // Epoch identifiers run through the slots in order and flip the wrap bit
+  // each time the slot index returns to zero.
+  function automatic kun_epoch_t next_epoch(input kun_epoch_t epoch);
+    kun_epoch_t next;
+    if (epoch.slot == SLOT_W'(LAST_SLOT)) begin
+      next.wrap = ~epoch.wrap;
+      next.slot = '0;
+    end else begin
+      next.wrap = epoch.wrap;
+      next.slot = epoch.slot + 1'b1;
+    end
+    return next;
+  endfunction
+
+  // Below eight slots the top bit of the epoch's slot field is always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  assign slot_ready_o = '0;
-  assign used_o = '0;
-  assign verified_o = '0;
-  assign all_verified_o = '0;
-  assign target_o = '0;
-  assign restore_done_o = '0;
-  assign shadow_rd_idx_o = '0;
-  assign rest_wr_o = '0;
-  assign bank_pwr_o = '0;
-  assign err_o = '0;
+  function automatic slot_t slot_of(input logic [SLOT_W-1:0] slot);
+    return slot_t'(slot);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  // The slots form the in-order checkpoint buffer of Checkpoint Allocation
+  // and Release, section 3 (Checkpoint Buffer Organization): a boundary opens
+  // the slot above the open one, and verified slots commit from the head.
+
+  kun_slot_state_e [SLOTS-1:0]                  state_q;
+  kun_slot_state_e [SLOTS-1:0]                  state_d;
+  kun_epoch_t      [SLOTS-1:0]                  epoch_q;
+  logic            [SLOTS-1:0][       XLEN-1:0] start_pc_q;
+  logic            [SLOTS-1:0][  RET_CNT_W-1:0] start_count_q;
+  logic            [SLOTS-1:0][STORE_SEQ_W-1:0] start_seq_q;
+  logic            [SLOTS-1:0]                  matched_q;
+  logic            [SLOTS-1:0]                  matched_d;
+  logic            [SLOTS-1:0]                  stores_done_q;
+  logic            [SLOTS-1:0]                  stores_done_d;
+
+  logic                                         running_q;
+  slot_t                                        head_q;
+  slot_t                                        head_d;
+  slot_t                                        open_q;
+  slot_t                                        open_d;
+  logic            [ SLOT_W:0]                  used_q;
+  logic            [ SLOT_W:0]                  used_d;
+
+  slot_t                                        next_slot;
+  logic                                         allocate;
+  logic                                         commit;
+  logic                                         restore_done;
+  logic                                         restore_busy;
+  logic            [SLOTS-1:0]                  open_vec;
+  logic            [SLOTS-1:0]                  closed_vec;
+  logic            [SLOTS-1:0]                  free_vec;
+  logic            [SLOTS-1:0]                  next_vec;
+
+  // Before lockstep entry the next slot to open is slot 0
+  assign next_slot = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      open_vec[slot]   = state_q[slot] == SLOT_OPEN;
+      closed_vec[slot] = state_q[slot] == SLOT_CLOSED;
+      free_vec[slot]   = state_q[slot] == SLOT_FREE;
+    end
+    next_vec = '0;
+    next_vec[next_slot] = free_vec[next_slot];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verification
+  // ---------------------------------------------------------------------------
+
+  // Signature verdicts mark their slot. The store check compares against the
+  // next slot's start sequence one cycle late, which is safe because the
+  // compared store count never falls while a slot is closed.
+
+  always_comb begin
+    matched_d = matched_q;
+    if (sig_result_i.valid && sig_result_i.match) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!free_vec[slot] && epoch_q[slot] == sig_result_i.epoch) begin
+          matched_d[slot] = 1'b1;
+        end
+      end
+    end
+
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [STORE_SEQ_W-1:0] distance;
+      distance = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      stores_done_d[slot] = closed_vec[slot] & ~distance[STORE_SEQ_W-1];
+    end
+  end
+
+  assign commit = running_q & ~freeze_i & ~restore_busy & closed_vec[head_q] &
+      matched_q[head_q] & stores_done_q[head_q];
+
+  assign verified_o.valid = commit;
+  assign verified_o.epoch = epoch_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Allocation, commit and reopen
+  // ---------------------------------------------------------------------------
+
+  assign allocate = running_q & boundary_i.valid & ~entry_i;
+
+  always_comb begin
+    state_d = state_q;
+    head_d  = head_q;
+    open_d  = open_q;
+    used_d  = used_q;
+
+    if (entry_i) begin
+      state_d    = '{default: SLOT_FREE};
+      state_d[0] = SLOT_OPEN;
+      head_d     = '0;
+      open_d     = '0;
+      used_d     = (SLOT_W + 1)'(1);
+    end else if (restore_done) begin
+      // Target reopens, every younger slot is freed
+      state_d         = '{default: SLOT_FREE};
+      state_d[head_q] = SLOT_OPEN;
+      open_d          = head_q;
+      used_d          = (SLOT_W + 1)'(1);
+    end else begin
+      if (allocate) begin
+        state_d[open_q]    = SLOT_CLOSED;
+        state_d[next_slot] = SLOT_OPEN;
+        open_d             = next_slot;
+      end
+      if (commit) begin
+        state_d[head_q] = SLOT_FREE;
+        head_d          = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+      end
+      used_d = used_q + (SLOT_W + 1)'(allocate) - (SLOT_W + 1)'(commit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q     <= 1'b0;
+      state_q       <= '{default: SLOT_FREE};
+      head_q        <= '0;
+      open_q        <= '0;
+      used_q        <= '0;
+      matched_q     <= '0;
+      stores_done_q <= '0;
+      epoch_q       <= '0;
+      start_pc_q    <= '0;
+      start_count_q <= '0;
+      start_seq_q   <= '0;
+    end else begin
+      running_q     <= running_q | entry_i;
+      state_q       <= state_d;
+      head_q        <= head_d;
+      open_q        <= open_d;
+      used_q        <= used_d;
+      stores_done_q <= stores_done_d;
+      matched_q     <= matched_d;
+
+      if (entry_i) begin
+        matched_q        <= '0;
+        epoch_q[0]       <= '0;
+        start_pc_q[0]    <= cfg_i.lock_entry_pc;
+        start_count_q[0] <= '0;
+        start_seq_q[0]   <= '0;
+      end else if (restore_done) begin
+        matched_q <= '0;
+      end else if (allocate) begin
+        matched_q[next_slot]     <= 1'b0;
+        epoch_q[next_slot]       <= boundary_i.epoch;
+        start_pc_q[next_slot]    <= boundary_i.start_pc;
+        start_count_q[next_slot] <= boundary_i.count;
+        start_seq_q[next_slot]   <= boundary_i.store_seq;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dirty and lane vectors
+  // ---------------------------------------------------------------------------
+
+  logic  [    SLOTS-1:0][NUM_SHADOW-1:0] dirty_q;
+  logic  [    SLOTS-1:0][NUM_SHADOW-1:0] lane_q;
+  logic  [    SLOTS-1:0]                 any_dirty_q;
+  logic  [NUM_LANES-1:0]                 undo_take;
+  slot_t [NUM_LANES-1:0]                 undo_slot;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo
+    assign undo_slot[lane] = slot_of(undo_wr_i[lane].epoch.slot);
+    assign undo_take[lane] = undo_wr_i[lane].valid & ~entry_i &
+        ~free_vec[undo_slot[lane]] & (epoch_q[undo_slot[lane]] == undo_wr_i[lane].epoch) &
+        (undo_wr_i[lane].idx < SHADOW_IDX_W'(NUM_SHADOW));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q     <= '0;
+      lane_q      <= '0;
+      any_dirty_q <= '0;
+    end else if (entry_i || restore_done) begin
+      dirty_q     <= '0;
+      any_dirty_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (undo_take[lane]) begin
+          dirty_q[undo_slot[lane]][undo_wr_i[lane].idx] <= 1'b1;
+          lane_q[undo_slot[lane]][undo_wr_i[lane].idx]  <= 1'(lane);
+          any_dirty_q[undo_slot[lane]]                  <= 1'b1;
+        end
+      end
+      if (commit) begin
+        dirty_q[head_q]     <= '0;
+        any_dirty_q[head_q] <= 1'b0;
+      end
+      if (allocate) begin
+        dirty_q[next_slot]     <= '0;
+        any_dirty_q[next_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Undo banks
+  // ---------------------------------------------------------------------------
+
+  // Banks are powered in rollback mode, and also while a switch to it is
+  // requested so that the next slot reaches retention before the switch.
+
+  logic                                                     powered;
+  logic                                                     wake_all_q;
+  logic                                                     banks_idle;
+  logic [    SLOTS-1:0][   NUM_LANES-1:0]                   rd_req;
+  logic [    SLOTS-1:0][   NUM_LANES-1:0][SHADOW_IDX_W-1:0] rd_addr;
+  logic [    SLOTS-1:0][   NUM_LANES-1:0][  ECC_CODE_W-1:0] rd_data;
+  logic [NUM_LANES-1:0][  ECC_CODE_W-1:0]                   undo_code;
+  logic [NUM_LANES-1:0][SHADOW_IDX_W-1:0]                   undo_idx;
+
+  assign powered = (mode_i == MODE_ROLLBACK) ||
+      ((mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_all_q <= 1'b0;
+    end else if (entry_i || restore_done) begin
+      wake_all_q <= 1'b0;
+    end else if (wake_all_i || restore_start_i) begin
+      wake_all_q <= 1'b1;
+    end
+  end
+
+  // The slot a boundary opens asks for an active bank in the boundary cycle,
+  // so a wake warning that ends with the boundary is not lost.
+  logic [SLOTS-1:0] bank_open;
+
+  always_comb begin
+    bank_open = open_vec;
+    if (allocate) begin
+      bank_open[next_slot] = 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo_fields
+    assign undo_code[lane] = undo_wr_i[lane].code;
+    assign undo_idx[lane]  = undo_wr_i[lane].idx;
+  end
+
+  kun_ckpt_banks #(
+      .SLOTS(SLOTS)
+  ) u_banks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (entry_i),
+      .powered_i  (powered),
+      .open_i     (bank_open),
+      .closed_i   (closed_vec),
+      .next_i     (next_vec),
+      .wake_warn_i(wake_warn_i),
+      .wake_all_i (wake_all_q | wake_all_i),
+      .wr_valid_i (undo_take),
+      .wr_slot_i  (undo_slot),
+      .wr_idx_i   (undo_idx),
+      .wr_code_i  (undo_code),
+      .rd_req_i   (rd_req),
+      .rd_addr_i  (rd_addr),
+      .rd_data_o  (rd_data),
+      .pwr_o      (bank_pwr_o),
+      .idle_o     (banks_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Restore
+  // ---------------------------------------------------------------------------
+
+  logic restore_ready;
+
+  always_comb begin
+    restore_ready = banks_idle;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (any_dirty_q[slot] && bank_pwr_o[slot] != PWR_ACTIVE) begin
+        restore_ready = 1'b0;
+      end
+    end
+  end
+
+  kun_ckpt_restore #(
+      .SLOTS(SLOTS)
+  ) u_restore (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (restore_start_i),
+      .head_i          (head_q),
+      .epoch_i         (epoch_q[head_q]),
+      .dirty_i         (dirty_q),
+      .lane_i          (lane_q),
+      .ready_i         (restore_ready),
+      .rd_req_o        (rd_req),
+      .rd_addr_o       (rd_addr),
+      .rd_data_i       (rd_data),
+      .shadow_rd_idx_o (shadow_rd_idx_o),
+      .shadow_rd_code_i(shadow_rd_code_i),
+      .rest_wr_o       (rest_wr_o),
+      .busy_o          (restore_busy),
+      .done_o          (restore_done),
+      .err_o           (err_o)
+  );
+
+  assign restore_done_o = restore_done;
+
+  // ---------------------------------------------------------------------------
+  // Status outputs
+  // ---------------------------------------------------------------------------
+
+  assign slot_ready_o = running_q & ~restore_busy & (used_q < (SLOT_W + 1)'(SLOTS)) &
+      ((mode_i != MODE_ROLLBACK) || (bank_pwr_o[next_slot] != PWR_OFF));
+  assign used_o = used_q;
+  assign all_verified_o = closed_vec == '0;
+
+  assign target_o.valid = running_q;
+  assign target_o.epoch = epoch_q[head_q];
+  assign target_o.count = start_count_q[head_q];
+  assign target_o.start_pc = start_pc_q[head_q];
+  assign target_o.store_seq = start_seq_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT_INIT(slots_power_of_two,
+                   (SLOTS >= 2) && (SLOTS == (1 << SLOT_IDX_W)) && (SLOTS <= NUM_SLOTS))
+
+  `KUN_ASSERT(boundary_needs_slot, (boundary_i.valid && running_q && !entry_i) |-> slot_ready_o,
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(boundary_epoch_in_sequence,
+              (boundary_i.valid && running_q && !entry_i) |-> (boundary_i.epoch == next_epoch(
+              epoch_q[open_q])), clk_i, rst_ni)
+
+  `KUN_ASSERT(allocate_in_order, allocate |=> (open_q == $past(next_slot)), clk_i, rst_ni)
+
+  `KUN_ASSERT(commit_from_head, commit |-> (state_q[head_q] == SLOT_CLOSED), clk_i, rst_ni)
+
+  `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
+
+  `KUN_ASSERT(undo_for_live_epoch,
+              (undo_wr_i[0].valid == undo_take[0]) && (undo_wr_i[1].valid == undo_take[1]), clk_i,
+              rst_ni)
+
+  logic [NUM_LANES-1:0] undo_repeat;
+  logic                 undo_same_entry;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo_repeat
+    assign undo_repeat[lane] = undo_take[lane] & dirty_q[undo_slot[lane]][undo_wr_i[lane].idx];
+  end
+
+  assign undo_same_entry = undo_take[0] & undo_take[1] & (undo_slot[0] == undo_slot[1]) &
+      (undo_wr_i[0].idx == undo_wr_i[1].idx);
+
+  `KUN_ASSERT(one_first_write_per_epoch, (undo_repeat == '0) && !undo_same_entry, clk_i, rst_ni)
+
+  `KUN_ASSERT(no_undo_during_restore, restore_busy |-> (undo_take == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_while_frozen, restore_start_i |-> freeze_i, clk_i, rst_ni)
+
+  // Verified epochs follow one another
+  kun_epoch_t last_verified_q;
+  logic       last_verified_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_verified_q       <= '0;
+      last_verified_valid_q <= 1'b0;
+    end else if (entry_i) begin
+      last_verified_valid_q <= 1'b0;
+    end else if (commit) begin
+      last_verified_q       <= verified_o.epoch;
+      last_verified_valid_q <= 1'b1;
+    end
+  end
+
+  `KUN_ASSERT(verified_in_order,
+              (verified_o.valid && last_verified_valid_q) |-> (verified_o.epoch == next_epoch(
+              last_verified_q)), clk_i, rst_ni)
+
+  `KUN_COVER(buffer_full, used_q == (SLOT_W + 1)'(SLOTS), clk_i, rst_ni)
+
+  `KUN_COVER(commit_with_boundary, commit && allocate, clk_i, rst_ni)
+
+  // ---------------------------------------------------------------------------
+  // Stack invariants
+  // ---------------------------------------------------------------------------
+
+  // Written as single expressions so that a formal harness can prove them at
+  // a reduced slot count.
+
+  logic inv_contiguous;
+  logic inv_free_clean;
+  logic inv_used_count;
+  logic inv_open_on_top;
+
+  always_comb begin
+    logic [SLOT_W:0] in_use;
+    inv_contiguous = 1'b1;
+    inv_free_clean = 1'b1;
+    in_use         = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_t age;
+      age = slot_t'(slot) - head_q;
+      if (!free_vec[slot] != ((SLOT_W + 1)'(age) < used_q)) begin
+        inv_contiguous = 1'b0;
+      end
+      if (free_vec[slot] && dirty_q[slot] != '0) begin
+        inv_free_clean = 1'b0;
+      end
+      in_use += (SLOT_W + 1)'(!free_vec[slot]);
+    end
+    inv_used_count = in_use == used_q;
+    inv_open_on_top = !running_q ||
+        (open_vec[open_q] && (slot_t'(head_q + slot_t'(used_q - 1'b1)) == open_q) &&
+         ($countones(open_vec) == 1));
+  end
+
+`ifndef SYNTHESIS
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      stack_contiguous :
+      assert (inv_contiguous)
+      else $error("assertion %m failed");
+      free_slot_clean :
+      assert (inv_free_clean)
+      else $error("assertion %m failed");
+      used_count :
+      assert (inv_used_count)
+      else $error("assertion %m failed");
+      open_on_top :
+      assert (inv_open_on_top)
+      else $error("assertion %m failed");
+    end
+  end
+`endif
 
 endmodule

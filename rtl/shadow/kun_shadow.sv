@@ -388,35 +388,34 @@ module kun_shadow
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `KUN_ASSERT(
-      one_first_write_per_entry,
-      !(undo_wr_q[0].valid && undo_wr_q[1].valid && undo_wr_q[0].idx == undo_wr_q[1].idx && undo_wr_q[0].epoch == undo_wr_q[1].epoch),
-      clk_i, rst_ni)
+  logic same_entry_undo;
+  logic same_entry_split;
+
+  assign same_entry_undo = undo_wr_q[0].valid & undo_wr_q[1].valid &
+      (undo_wr_q[0].idx == undo_wr_q[1].idx) & (undo_wr_q[0].epoch == undo_wr_q[1].epoch);
+  assign same_entry_split = record_wr[0] & record_wr[1] &
+      (stage_q[0].epoch != stage_q[1].epoch) & (stage_q[0].idx == stage_q[1].idx);
+
+  `KUN_ASSERT(one_first_write_per_entry, !same_entry_undo, clk_i, rst_ni)
 
   `KUN_ASSERT(undo_only_in_rollback, (undo_wr_q[0].valid || undo_wr_q[1].valid) |-> ($past(mode_i)
                                      == MODE_ROLLBACK), clk_i, rst_ni)
 
-  `KUN_ASSERT(index_in_range,
-              (rec_i[0].valid && rec_i[0].shadow_hit) |-> (rec_i[0].shadow_idx <= LAST_ENTRY),
-              clk_i, rst_ni)
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
+    `KUN_ASSERT(
+        record_index_in_range,
+        (rec_i[lane].valid && rec_i[lane].shadow_hit) |-> (rec_i[lane].shadow_idx <= LAST_ENTRY),
+        clk_i, rst_ni)
 
-  `KUN_ASSERT(index_in_range_lane1,
-              (rec_i[1].valid && rec_i[1].shadow_hit) |-> (rec_i[1].shadow_idx <= LAST_ENTRY),
-              clk_i, rst_ni)
-
-  `KUN_ASSERT(
-      restore_index_in_range,
-      (!wr_i[0].valid || wr_i[0].idx <= LAST_ENTRY) && (!wr_i[1].valid || wr_i[1].idx <= LAST_ENTRY),
-      clk_i, rst_ni)
+    `KUN_ASSERT(restore_index_in_range, wr_i[lane].valid |-> (wr_i[lane].idx <= LAST_ENTRY), clk_i,
+                rst_ni)
+  end
 
   `KUN_ASSERT(scrub_pointer_in_range, scrub_ptr_q <= LAST_ENTRY, clk_i, rst_ni)
 
   `KUN_ASSERT(scrub_not_with_record, scrub_write |-> !lane_select[scrub_idx_q], clk_i, rst_ni)
 
-  `KUN_COVER(
-      boundary_between_lanes,
-      record_wr[0] && record_wr[1] && stage_q[0].epoch != stage_q[1].epoch && stage_q[0].idx == stage_q[1].idx,
-      clk_i, rst_ni)
+  `KUN_COVER(boundary_between_lanes, same_entry_split, clk_i, rst_ni)
 
   `KUN_COVER(scrub_corrected, scrub_write, clk_i, rst_ni)
 

@@ -1,0 +1,568 @@
+# =============================================================================
+# lockstep.py
+# Lockstep scoreboard, invariant checkers and fault injection
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from . import kun_types as kt
+from .ref_model import FAULT_ESCALATED, FAULT_HEALTHY, RESP_EXOKAY, RESP_SLVERR
+
+# -----------------------------------------------------------------------------
+# Specification codes
+# -----------------------------------------------------------------------------
+
+ERR_REQ_FETCH = 1
+ERR_REQ_DATA = 2
+ERR_CRC = 3
+ERR_WATCHDOG = 4
+
+FLD_NONE = 0
+FLD_VALID = 1
+FLD_OP = 2
+FLD_ID = 3
+FLD_ADDR = 4
+FLD_SIZE = 5
+FLD_DATA = 6
+FLD_AMO = 7
+FLD_ORDER = 8
+FLD_PC = 9
+FLD_FETCH_VLD = 10
+FLD_FETCH_ID = 11
+FLD_FETCH_ADR = 12
+FLD_SIGNATURE = 13
+
+SRC_COMPARE = 0
+SRC_SIGNATURE = 1
+
+ATOMIC_ID = 0b1000
+
+# Epoch verification follows the trailing core's last record of an epoch by
+# the CRC pipeline and the compare. A store older than the fault is counted
+# as surely verified only when the trailing core presented it this long before
+# the fault pair rose.
+VERIFY_SLACK = 32
+
+
+# -----------------------------------------------------------------------------
+# Expected streams from the Spike trace
+# -----------------------------------------------------------------------------
+
+
+def in_ranges(addr, ranges):
+    return any(base <= addr <= limit for base, limit in ranges)
+
+
+def plain_stores(trace):
+    """Program-order stores that are not atomics, as (index, addr, bytes,
+    value)."""
+    stores = []
+    for step in trace.steps:
+        access = step.access
+        if access is None or access.op != kt.DOP_STORE or step.trap is not None:
+            continue
+        for addr, data, size in step.mems:
+            if data is not None:
+                width = 1 << size
+                stores.append((step.index, addr, width, data & ((1 << (8 * width)) - 1)))
+    return stores
+
+
+def axi_store_beats(write_log, since=0):
+    """Performed AWID 0 beats of a write log, as (addr, bytes, value)."""
+    beats = []
+    for record in write_log[since:]:
+        if record.awid != 0 or record.resp == RESP_SLVERR or record.strb == 0:
+            continue
+        low = (record.strb & -record.strb).bit_length() - 1
+        count = bin(record.strb).count("1")
+        value = int.from_bytes(record.data, "little") >> (8 * low)
+        beats.append(((record.addr & ~7) + low, count, value & ((1 << (8 * count)) - 1)))
+    return beats
+
+
+def atomic_writes(write_log, since=0):
+    return [r for r in write_log[since:] if r.awid == ATOMIC_ID and r.resp != RESP_SLVERR
+            and (not r.exclusive or r.resp == RESP_EXOKAY)]
+
+
+def drain_steps(trace, device_ranges):
+    """Indices of drain points: atomics, fences and device loads."""
+    result = []
+    for step in trace.steps:
+        access = step.access
+        if access is None or step.trap is not None:
+            continue
+        if access.is_drain or (access.op == kt.DOP_LOAD and in_ranges(access.addr, device_ranges)):
+            result.append(step.index)
+    return result
+
+
+def device_store_steps(trace, device_ranges):
+    return [step.index for step in trace.steps
+            if step.access is not None and step.access.op == kt.DOP_STORE and step.trap is None
+            and in_ranges(step.access.addr, device_ranges)]
+
+
+def mandated_boundaries(trace, device_ranges):
+    """Retirement counts at which the specification places a boundary:
+    around every device store and every drain point. Each closes an epoch
+    that holds at least one instruction."""
+    counts = set()
+    for index in drain_steps(trace, device_ranges) + device_store_steps(trace, device_ranges):
+        counts.update((index, index + 1))
+    return {count for count in counts if 0 < count <= len(trace.steps)}
+
+
+def compare_stream(expected, observed, label):
+    """observed must be a prefix of expected. Returns (errors, length)."""
+    errors = []
+    for position, (want, got) in enumerate(zip(expected, observed)):
+        if want != got:
+            errors.append(f"{label}: write {position} expected {_fmt(want)} got {_fmt(got)}")
+            break
+    if len(observed) > len(expected):
+        extra = observed[len(expected)]
+        errors.append(f"{label}: {len(observed) - len(expected)} writes beyond the program's "
+                      f"{len(expected)} stores, first {_fmt(extra)}")
+    return errors, len(observed)
+
+
+def _fmt(item):
+    addr, count, value = item[-3:]
+    return f"[{addr:#x} {count}B {value:#x}]"
+
+
+# -----------------------------------------------------------------------------
+# Port monitor
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class AwRecord:
+    cycle: int
+    awid: int
+    addr: int
+    beats: int
+    size: int
+
+
+@dataclass
+class Escalation:
+    cycle: int = None
+    lead_halt_cycle: int = None
+    trail_halt_cycle: int = None
+    halt_drops: list = field(default_factory=list)
+
+
+class LockstepMonitor:
+    """Samples the top-level ports every cycle for the lockstep checks.
+
+    It keeps the store handshakes of both cores, the retirement counts of
+    the trailing core, the AXI set 0 write addresses, the fault pair and
+    the halt requests, and checks the skew rule between the two cores'
+    inputs while armed.
+    """
+
+    def __init__(self, dut, skew, lead_model, trail_model):
+        self.dut = dut
+        self.skew = skew
+        self.lead = lead_model
+        self.trail = trail_model
+        self.cycle = 0
+        self.errors = []
+        self.stores = ([], [])
+        self.trail_retired = []
+        self.aw = []
+        self.escalation = Escalation()
+        self.fault_values = set()
+        self.set1_active = []
+        self.restore_events = ([], [])
+        self.halt_falls = ([], [])
+
+        # Skew rule
+        self.history = deque(maxlen=8)
+        self.armed = False
+        self.arm_state = None
+        self.disarm_pending = False
+        self.exit_request_cycle = None
+        self.exit_cycle = None
+        self.dependent_pairs = 0
+        self.arm_cycle = None
+        self.skew_errors = 0
+        self.lockstep_window = False
+        self._task = None
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+
+    # Arming follows the resume of the leading core after lockstep entry and
+    # ends at the resume that leaves lockstep, where both cores resume
+    # together.
+    def expect_entry(self, skew=None):
+        if skew is not None:
+            self.skew = skew
+        self.arm_state = "halt"
+
+    def expect_exit(self):
+        self.disarm_pending = True
+        self.exit_request_cycle = self.cycle
+
+    def _sig(self, name):
+        return getattr(self.dut, name)
+
+    def _sample(self):
+        dut = self.dut
+        values = []
+        for core in range(2):
+            prefix = f"core{core}_"
+            restore = kt.RESTORE.unpack(int(self._sig(prefix + "restore_o").value))
+            drsp = kt.DRSP.unpack(int(self._sig(prefix + "drsp_o").value))
+            frsp = kt.FRSP.unpack(int(self._sig(prefix + "frsp_o").value))
+            values.append({
+                "dreq_ready": int(self._sig(prefix + "dreq_ready_o").value),
+                "freq_ready": int(self._sig(prefix + "freq_ready_o").value),
+                "drsp": drsp,
+                "frsp": frsp,
+                "irq": int(self._sig(prefix + "irq_o").value),
+                "halt_req": restore["halt_req"],
+                "halt_drain": restore["halt_drain"],
+                "restore": restore,
+            })
+        return values
+
+    async def _run(self):
+        dut = self.dut
+        previous_halt = [1, 1]
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            self.cycle += 1
+            now = self._sample()
+
+            # Fault pair
+            fault = dut.fault_o.value
+            if not fault.is_resolvable or int(fault) not in (FAULT_HEALTHY, FAULT_ESCALATED):
+                self.errors.append(f"cycle {self.cycle}: fault_o {fault}, only 01 and 10 are allowed")
+            else:
+                value = int(fault)
+                self.fault_values.add(value)
+                if value == FAULT_ESCALATED and self.escalation.cycle is None:
+                    self.escalation.cycle = self.cycle
+                elif value == FAULT_HEALTHY and self.escalation.cycle is not None:
+                    self.errors.append(f"cycle {self.cycle}: fault_o fell back to 01 after escalation")
+
+            # Restore port events and resumes
+            for core in range(2):
+                restore = now[core]["restore"]
+                lanes = [lane for lane in restore["wr"] if lane["valid"]]
+                if lanes or restore["pc_load"] or restore["inv_req"]:
+                    self.restore_events[core].append((self.cycle, len(lanes), restore["pc_load"],
+                                                      restore["pc"], restore["inv_req"]))
+                halt = now[core]["halt_req"]
+                if previous_halt[core] and not halt:
+                    self.halt_falls[core].append(self.cycle)
+                previous_halt[core] = halt
+
+            # Store handshakes and trailing retirement
+            for core, model in enumerate((self.lead, self.trail)):
+                prefix = f"core{core}_"
+                if int(self._sig(prefix + "dreq_valid_i").value) and now[core]["dreq_ready"]:
+                    fields = kt.DREQ.unpack(int(self._sig(prefix + "dreq_i").value))
+                    if fields["op"] == kt.DOP_STORE:
+                        width = 1 << fields["size"]
+                        self.stores[core].append((self.cycle, fields["addr"], width,
+                                                  fields["data"] & ((1 << (8 * width)) - 1)))
+            self._pair_cover(kt.RETIRE_LANES.unpack(int(self._sig("core0_retire_i").value)))
+            lanes = kt.RETIRE_LANES.unpack(int(self._sig("core1_retire_i").value))
+            for lane in lanes:
+                if lane["valid"] and lane["last"]:
+                    self.trail_retired.append(self.cycle)
+
+            # Set 0 write addresses, set 1 activity
+            if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value):
+                self.aw.append(AwRecord(self.cycle, int(dut.m0d_axi_awid_o.value),
+                                        int(dut.m0d_axi_awaddr_o.value),
+                                        int(dut.m0d_axi_awlen_o.value) + 1,
+                                        int(dut.m0d_axi_awsize_o.value)))
+            if self.lockstep_window:
+                busy = [name for name in ("m1f_axi_arvalid_o", "m1d_axi_arvalid_o",
+                                          "m1d_axi_awvalid_o", "m1d_axi_wvalid_o")
+                        if int(self._sig(name).value)]
+                if busy and len(self.set1_active) < 5:
+                    self.set1_active.append((self.cycle, busy))
+
+            # Escalation halt
+            if self.escalation.cycle is not None:
+                for core, attr in ((0, "lead_halt_cycle"), (1, "trail_halt_cycle")):
+                    if now[core]["halt_req"]:
+                        if getattr(self.escalation, attr) is None:
+                            setattr(self.escalation, attr, self.cycle)
+                        if now[core]["halt_drain"] and len(self.escalation.halt_drops) < 5:
+                            self.escalation.halt_drops.append(
+                                f"cycle {self.cycle}: core{core} halt_drain set in the escalation halt")
+                    elif getattr(self.escalation, attr) is not None and len(self.escalation.halt_drops) < 5:
+                        self.escalation.halt_drops.append(
+                            f"cycle {self.cycle}: core{core} halt_req fell after escalation")
+
+            self._skew_rule(now)
+
+    def _pair_cover(self, lanes):
+        """Lane 0 ends an instruction that writes an integer register and
+        lane 1 holds a 32-bit instruction that reads it."""
+        first, second = lanes
+        if not (first["valid"] and second["valid"] and first["last"]):
+            return
+        if first["dest"] != kt.DEST_INT or first["pc"] == second["pc"]:
+            return
+        insn = second["insn"]
+        opcode = insn & 0x7F
+        if opcode in (0x13, 0x1B, 0x03, 0x67):
+            sources = {(insn >> 15) & 0x1F}
+        elif opcode in (0x33, 0x3B, 0x23, 0x63):
+            sources = {(insn >> 15) & 0x1F, (insn >> 20) & 0x1F}
+        else:
+            return
+        if first["dest_idx"] in sources:
+            self.dependent_pairs += 1
+
+    def _skew_rule(self, now):
+        lead_halt = now[0]["halt_req"]
+        if self.arm_state == "halt" and lead_halt:
+            self.arm_state = "resume"
+        elif self.arm_state == "resume" and not lead_halt:
+            self.arm_state = None
+            self.armed = True
+            self.lockstep_window = True
+            self.arm_cycle = self.cycle
+        if self.disarm_pending and self.armed and not lead_halt and self.history and \
+                self.history[-1][0]["halt_req"]:
+            self.armed = False
+            self.disarm_pending = False
+            self.lockstep_window = False
+            self.exit_cycle = self.cycle
+        self.history.append(now)
+        if not self.armed or len(self.history) <= self.skew:
+            return
+        lead = self.history[-1 - self.skew][0]
+        trail = now[1]
+        since = self.cycle - self.arm_cycle
+        names = ["halt_req"]
+        if lead["halt_req"] and trail["halt_req"]:
+            names.append("halt_drain")
+        if since >= self.skew:
+            names += ["dreq_ready", "freq_ready", "irq"]
+        differ = [name for name in names if lead[name] != trail[name]]
+        if since >= self.skew:
+            for name in ("drsp", "frsp"):
+                if lead[name]["valid"] or trail[name]["valid"]:
+                    if lead[name] != trail[name]:
+                        differ.append(name)
+        if differ:
+            self.skew_errors += 1
+            if self.skew_errors <= 6:
+                detail = ", ".join(
+                    f"{name} lead {self._show(lead[name])} trail {self._show(trail[name])}"
+                    for name in differ)
+                self.errors.append(f"cycle {self.cycle}: core1 inputs differ from core0's "
+                                   f"{self.skew} cycles earlier: {detail}")
+
+    @staticmethod
+    def _show(value):
+        if isinstance(value, dict):
+            return "{" + " ".join(f"{k}={v:#x}" for k, v in value.items()) + "}"
+        return str(value)
+
+    # -------------------------------------------------------------------------
+    # Checks after the run
+    # -------------------------------------------------------------------------
+
+    def store_aw_cycles(self):
+        """AW cycle of each AWID 0 beat in order."""
+        cycles = []
+        for record in self.aw:
+            if record.awid == 0:
+                cycles += [record.cycle] * record.beats
+        return cycles
+
+    def gate_errors(self, start=0, end=None):
+        """Each store's AW handshake must come after the trailing core
+        presented the same store (Lockstep Behaviour at the Ports, Store
+        Gating). Only stores and writes in cycles [start, end) count."""
+        def inside(cycle):
+            return cycle >= start and (end is None or cycle < end)
+
+        errors = []
+        aw_cycles = [cycle for cycle in self.store_aw_cycles() if inside(cycle)]
+        lead = [entry for entry in self.stores[0] if inside(entry[0])]
+        trail = [entry for entry in self.stores[1] if inside(entry[0])]
+        for position, cycle in enumerate(aw_cycles):
+            if position >= len(trail):
+                errors.append(f"store {position} on AXI at cycle {cycle}, the trailing core "
+                              f"presented only {len(trail)} stores")
+                break
+            if cycle <= trail[position][0]:
+                errors.append(f"store {position} ({_fmt(trail[position])}) on AXI at cycle {cycle}, "
+                              f"presented by the trailing core at cycle {trail[position][0]}")
+                break
+        for position, (first, second) in enumerate(zip(lead, trail)):
+            if first[1:] != second[1:]:
+                errors.append(f"store {position}: leading {_fmt(first)} trailing {_fmt(second)}")
+                break
+        return errors
+
+    def skew_summary(self):
+        if self.skew_errors > 6:
+            return [f"{self.skew_errors} cycles in all broke the skew rule"]
+        return []
+
+    def set1_errors(self):
+        return [f"cycle {cycle}: AXI set 1 active in lockstep ({', '.join(names)})"
+                for cycle, names in self.set1_active]
+
+    def trail_retire_cycle(self, count):
+        """Cycle in which the trailing core retired retirement count
+        `count` (its step `count` in a run started at lockstep entry)."""
+        if 0 <= count < len(self.trail_retired):
+            return self.trail_retired[count]
+        return None
+
+
+def verified_bounds(stores, drains, device_stores, fault_step, fault_cycle, trail_store_cycles):
+    """Range of store counts that may reach AXI after an escalation.
+
+    The lower end counts the leading core's stores, in order, that were
+    surely in verified epochs: older than a drain point the leading core
+    completed (a drain point waits for every older epoch), or a device store
+    older than the fault whose bracketing epoch the trailing core finished
+    VERIFY_SLACK cycles before the fault pair rose. The upper end counts
+    the stores older than the faulty step, whose epoch can never verify.
+    stores holds the step index of each store in order, and
+    trail_store_cycles the cycles in which the trailing core presented them.
+    """
+    lower = 0
+    device = set(device_stores)
+    for number, index in enumerate(stores):
+        if fault_step is not None and index >= fault_step:
+            break
+        sure = any(index < done for done in drains)
+        if not sure and index in device and fault_cycle is not None:
+            presented = trail_store_cycles[number] if number < len(trail_store_cycles) else None
+            sure = presented is not None and presented + VERIFY_SLACK <= fault_cycle
+        if sure:
+            lower = number + 1
+    if fault_step is None:
+        upper = len(stores)
+    else:
+        upper = sum(1 for index in stores if index < fault_step)
+    return lower, upper
+
+
+# -----------------------------------------------------------------------------
+# Fault injection into one core's ports
+# -----------------------------------------------------------------------------
+
+
+class Injector:
+    """Overrides what one core model drives on its ports.
+
+    Each injection fires once, on a chosen step or fetch, and records the
+    model cycle and the step it hit. Requests and records that the model
+    keeps internally are left alone, so the model still behaves as a
+    healthy core.
+    """
+
+    def __init__(self, model):
+        self.model = model
+        self.fired_cycle = None
+        self.fired_step = None
+        self.description = None
+        self.now = None
+        self._record = model._record
+        self._drive = model._drive
+
+    def _mark(self, step, text):
+        if self.fired_cycle is None:
+            self.fired_cycle = self.now() if self.now else self.model.cycles
+            self.fired_step = step
+            self.description = text
+
+    def _request_step(self):
+        model = self.model
+        if model.dreq_step is None:
+            return None
+        return model.base + model.dreq_step
+
+    # Data request fields
+    def dreq_field(self, step, name, change):
+        def hook(fields, cycle):
+            if self._request_step() == step:
+                old = fields[name]
+                fields[name] = change(old)
+                self._mark(step, f"data request of step {step}: {name} {old:#x} -> {fields[name]:#x}")
+            return fields
+        self.model.dreq_hook = hook
+
+    def dreq_valid_drop(self, step):
+        model = self.model
+
+        def drive(lanes):
+            self._drive(lanes)
+            if self.fired_cycle is None and model.dreq is not None and self._request_step() == step:
+                model.dreq_valid_i.value = 0
+                self._mark(step, f"data request valid of step {step} dropped for one cycle")
+        model._drive = drive
+
+    # Fetch requests
+    def freq_field(self, after_step, name, change):
+        model = self.model
+        state = {"fetch": None}
+
+        def hook(fields, cycle):
+            if self.fired_cycle is None and model.position >= after_step:
+                state["fetch"] = model.fetch_req
+            if state["fetch"] is not None and model.fetch_req == state["fetch"]:
+                old = fields[name]
+                fields[name] = change(old)
+                self._mark(model.position, f"fetch {name} {old:#x} -> {fields[name]:#x}")
+            return fields
+        model.freq_hook = hook
+
+    def freq_valid_drop(self, after_step):
+        model = self.model
+
+        def drive(lanes):
+            self._drive(lanes)
+            if self.fired_cycle is None and model.fetch_req is not None and model.position >= after_step:
+                model.freq_valid_i.value = 0
+                self._mark(model.position, "fetch request valid dropped for one cycle")
+        model._drive = drive
+
+    # Retirement records
+    def record_flip(self, step, name="wdata", bit=0):
+        def record(step_object, rec):
+            fields = self._record(step_object, rec)
+            if step_object.index == step and rec.last and self.fired_cycle is None:
+                fields[name] ^= 1 << bit
+                self._mark(step, f"record of step {step}: {name} bit {bit} flipped")
+            return fields
+        self.model._record = record
+
+    def records_stop(self, step):
+        model = self.model
+        state = {"stopped": False}
+
+        def record(step_object, rec):
+            fields = self._record(step_object, rec)
+            if step_object.index >= step:
+                state["stopped"] = True
+            if state["stopped"]:
+                self._mark(step, f"records from step {step} on withheld")
+                return {}
+            return fields
+        model._record = record

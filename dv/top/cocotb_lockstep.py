@@ -1,0 +1,856 @@
+# =============================================================================
+# cocotb_lockstep.py
+# Detection-only lockstep programs, mismatches and mode changes
+# =============================================================================
+
+import os
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dv.tb import kun_types as kt
+from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
+from dv.tb.env import PROGRAM_DIR, KunTest, TbConfig, run_seed
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, ERR_WATCHDOG, FLD_ADDR,
+                            FLD_AMO, FLD_DATA, FLD_FETCH_ADR, FLD_FETCH_ID, FLD_FETCH_VLD,
+                            FLD_ID, FLD_NONE, FLD_OP, FLD_ORDER, FLD_PC, FLD_SIGNATURE,
+                            FLD_SIZE, FLD_VALID, SRC_COMPARE, SRC_SIGNATURE, Injector,
+                            LockstepMonitor, atomic_writes, axi_store_beats, compare_stream,
+                            device_store_steps, drain_steps, in_ranges, mandated_boundaries,
+                            plain_stores, verified_bounds)
+from dv.tb.ref_model import (ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY, REG_BY_NAME,
+                             STATUS_ESCALATED, STATUS_MODE, STATUS_MODE_BUSY, STATUS_RUNNING,
+                             SetModel)
+from dv.tb.spike_trace import build_program, load_elf
+
+DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
+MODE_DETECT = 1
+
+# Cycle limits of the testbench watchdog
+PROGRAM_CYCLES = 300_000
+ESCALATION_CYCLES = 20_000
+IDLE_CYCLES = 20_000
+HOLD_CYCLES = 1_000
+
+# ERR_INFO bits that the tests predict: VALID, source, field and cause
+ERR_INFO_CHECKED = 0x8000_F0FF
+
+
+def env_int(name, default):
+    return int(str(os.environ.get(name, default)), 0)
+
+
+def env_float(name, default):
+    return float(os.environ.get(name, default))
+
+
+# -----------------------------------------------------------------------------
+# Base test
+# -----------------------------------------------------------------------------
+
+
+class LockstepTest(KunTest):
+    """Common steps of the lockstep tests. Core 0 leads and core 1 trails."""
+
+    default_program = "fences"
+    policy = {}
+
+    def make_config(self):
+        program = os.environ.get("KUN_PROG", self.default_program)
+        return TbConfig(programs=(program, program), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
+                        mode=MODE_DETECT)
+
+    def build_phase(self):
+        super().build_phase()
+        self.skew = env_int("KUN_SKEW", 2)
+
+    @property
+    def lead(self):
+        return self.env.cores[0].model
+
+    @property
+    def trail(self):
+        return self.env.cores[1].model
+
+    @property
+    def trace(self):
+        return self.env.cores[0].trace
+
+    def setup(self):
+        dut = cocotb.top
+        for axi_set in self.env.sets:
+            axi_set.fetch.split = False
+            axi_set.data.split = False
+        self.monitor = LockstepMonitor(dut, self.skew, self.lead, self.trail)
+        self.monitor.start()
+
+    async def write(self, name, value):
+        await self.env.apb.write_reg(name, value)
+        self.env.regs.write(REG_BY_NAME[name].offset, value)
+
+    async def read(self, name):
+        return await self.env.apb.read_reg(name)
+
+    async def start_lockstep(self, pc=None):
+        pc = self.env.cores[0].entry if pc is None else pc
+        await self.program_device_range()
+        for name, value in self.policy.items():
+            await self.write(name, value)
+        await self.env.apb.write_pc("LOCK_PC", pc)
+        await self.write("SKEW", self.skew)
+        await self.write("MODE", MODE_DETECT)
+        self.monitor.expect_entry(self.skew)
+        await self.write("CTRL", 1)
+        status = await self.wait_running()
+        if status & STATUS_MODE != MODE_DETECT:
+            self.errors.append(f"STATUS {status:#x} after START, expected mode 1")
+
+    async def wait_running(self, limit=2000):
+        status = 0
+        for _ in range(limit):
+            status = await self.env.apb.read_reg("STATUS")
+            if status & STATUS_RUNNING and not status & STATUS_MODE_BUSY:
+                return status
+        monitor = self.monitor
+        events = [len(monitor.restore_events[core]) for core in range(2)]
+        acks = [int(getattr(cocotb.top, f"core{core}_halt_ack_i").value) for core in range(2)]
+        raise AssertionError(f"STATUS.RUNNING not set within {limit} reads: STATUS {status:#x}, "
+                             f"restore events {events}, halt_ack {acks}, halt_req falls "
+                             f"{monitor.halt_falls}, fault pair {sorted(monitor.fault_values)}")
+
+    async def wait_done(self, cores, limit=PROGRAM_CYCLES, stop_on_fault=True):
+        dut = cocotb.top
+        waited = 0
+        while not all(core.done for core in cores):
+            await ClockCycles(dut.clk_i, 50)
+            waited += 50
+            if stop_on_fault and self.monitor.escalation.cycle is not None:
+                self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle} "
+                                   f"on a healthy run")
+                return False
+            if waited >= limit:
+                stuck = [f"{core.name} at step {core.position} of {len(core.trace)}"
+                         for core in cores if not core.done]
+                self.errors.append(f"programs not finished after {waited} cycles: {stuck}")
+                return False
+            if any(core.errors for core in cores):
+                await ClockCycles(dut.clk_i, 20)
+                return False
+        return True
+
+    async def wait_idle(self, limit=IDLE_CYCLES, settle=100):
+        dut = cocotb.top
+        for _ in range(limit):
+            await RisingEdge(dut.clk_i)
+            if all(s.data.outstanding_writes == 0 and s.data.outstanding_reads == 0
+                   and s.fetch.outstanding_reads == 0 for s in self.env.sets):
+                await ClockCycles(dut.clk_i, settle)
+                return True
+        self.errors.append(f"AXI not idle after {limit} cycles")
+        return False
+
+    # Checks
+
+    def monitor_errors(self):
+        monitor = self.monitor
+        return (monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
+                + monitor.gate_errors())
+
+    def model_errors(self):
+        errors = []
+        for core in self.env.cores:
+            errors += [f"core{core.index}: {e}" for e in core.errors[:8]]
+        return errors
+
+    def image_errors(self, trace, segments, image, since=0, full=True):
+        """Set 0 against Spike: store stream exactly once and in order,
+        memory bytes, device contents and reads."""
+        errors = []
+        expected = [store[1:] for store in plain_stores(trace)]
+        observed = axi_store_beats(image.write_log, since)
+        found, length = compare_stream(expected, observed, "set 0 stores")
+        errors += found
+        if full and length != len(expected) and not found:
+            errors.append(f"set 0 stores: {length} of {len(expected)} stores written")
+        if full:
+            model = SetModel(trace, segments, RAM_BASE, RAM_SIZE, DEVICE_BASE, DEVICE_SIZE)
+            errors += [f"set 0 memory {e}" for e in model.compare_ram(image.ram)[:10]]
+            for addr, value in sorted(model.final_device().items()):
+                got = image.device.store[addr - DEVICE_BASE]
+                if got != value:
+                    errors.append(f"device byte {addr:#x}: expected {value:#04x} got {got:#04x}")
+                    break
+            reads = dict(image.device.read_counts)
+            if reads != trace.device_reads():
+                errors.append(f"device reads expected {trace.device_reads()} got {reads}")
+        return errors
+
+    async def register_errors(self, healthy=True):
+        errors = []
+        info = await self.read("ERR_INFO")
+        status = await self.read("STATUS")
+        if healthy:
+            if info & ERR_INFO_VALID:
+                errors.append(f"ERR_INFO {info:#010x} on a healthy run")
+            if status & STATUS_ESCALATED:
+                errors.append(f"STATUS {status:#x} shows ESCALATED on a healthy run")
+            for name in ("CNT_MISMATCH", "CNT_ESCALATE"):
+                value = await self.read(name)
+                if value:
+                    errors.append(f"{name} {value} on a healthy run")
+        return errors
+
+    async def report_stalls(self, label):
+        """Leading-core stall cycles, from the core model and from the
+        block's counters, for the stall target."""
+        counters = [await self.read(f"CNT_STALL{k}") for k in range(7)]
+        cycles = await self.read("CNT_CYCLES")
+        epochs = await self.read("CNT_EPOCHS")
+        model = self.lead
+        held = model.stalls["dreq_ready"]
+        share = 100.0 * held / max(1, model.cycles)
+        block = 100.0 * sum(counters[:6]) / max(1, cycles)
+        self.env.logger.info(
+            f"STALL {label}: core model dreq_ready low with a request waiting {held} of "
+            f"{model.cycles} cycles ({share:.2f}%), stalls {model.stalls}; CNT_STALL0-6 "
+            f"{counters} CNT_CYCLES {cycles} ({block:.2f}% caused by the block), "
+            f"CNT_EPOCHS {epochs}")
+        return epochs
+
+    def extra_checks(self):
+        return self.model_errors() + self.monitor_errors()
+
+
+# -----------------------------------------------------------------------------
+# Programs in detection-only lockstep
+# -----------------------------------------------------------------------------
+
+
+@pyuvm.test()
+class LockProgram(LockstepTest):
+    """One program on both cores in mode 1. Load values are checked by the
+    core models, the store stream, memory and device reads against Spike,
+    the skew rule and store gate on the ports, and the fault pair stays
+    01."""
+
+    async def body(self):
+        self.setup()
+        await self.start_lockstep()
+        finished = await self.wait_done([self.lead, self.trail])
+        await self.wait_idle()
+        await self.final_checks(finished)
+
+    async def final_checks(self, finished):
+        trace = self.trace
+        segments = self.env.cores[0].segments
+        image = self.env.sets[0].image
+        self.errors += self.image_errors(trace, segments, image, full=finished)
+        if self.env.sets[1].image.write_log or self.env.sets[1].image.read_log:
+            self.errors.append("AXI set 1 carried transactions in lockstep")
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}, expected 01 only")
+        self.errors += await self.register_errors()
+        epochs = await self.report_stalls(f"{self.cfg.programs[0]} skew {self.skew}")
+        needed = len(mandated_boundaries(trace, DEVICE_RANGES))
+        if finished and epochs < needed:
+            self.errors.append(f"CNT_EPOCHS {epochs}, below the {needed} boundaries placed "
+                               f"around drain points and device stores")
+
+
+# -----------------------------------------------------------------------------
+# Directed mismatches
+# -----------------------------------------------------------------------------
+
+
+def flip(mask):
+    return lambda value: value ^ mask
+
+
+# case: program, injection kind, field or setting, cause, field code, source
+CASES = {
+    "op":          ("atomics", "load",  "op",   flip(1),    ERR_REQ_DATA,  FLD_OP,        SRC_COMPARE),
+    "id":          ("atomics", "load",  "id",   flip(1),    ERR_REQ_DATA,  FLD_ID,        SRC_COMPARE),
+    "addr":        ("atomics", "load",  "addr", flip(0x40), ERR_REQ_DATA,  FLD_ADDR,      SRC_COMPARE),
+    "size":        ("atomics", "load",  "size", flip(1),    ERR_REQ_DATA,  FLD_SIZE,      SRC_COMPARE),
+    "data":        ("atomics", "load",  "data", flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE),
+    "amo":         ("atomics", "amo",   "amo",  flip(1),    ERR_REQ_DATA,  FLD_AMO,       SRC_COMPARE),
+    "order":       ("fences",  "fence", "pred", flip(1),    ERR_REQ_DATA,  FLD_ORDER,     SRC_COMPARE),
+    "pc":          ("atomics", "load",  "pc",   flip(4),    ERR_REQ_DATA,  FLD_PC,        SRC_COMPARE),
+    "store_data":  ("atomics", "store", "data", flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE),
+    "data_valid":  ("atomics", "load",  None,   None,       ERR_REQ_DATA,  FLD_VALID,     SRC_COMPARE),
+    "fetch_id":    ("stores",  "fetch", "id",   flip(1),    ERR_REQ_FETCH, FLD_FETCH_ID,  SRC_COMPARE),
+    "fetch_addr":  ("stores",  "fetch", "addr", flip(0x40), ERR_REQ_FETCH, FLD_FETCH_ADR, SRC_COMPARE),
+    "fetch_valid": ("stores",  "fetch", None,   None,       ERR_REQ_FETCH, FLD_FETCH_VLD, SRC_COMPARE),
+    "crc":         ("atomics", "crc",   "wdata", 0,         ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE),
+    "watchdog":    ("atomics", "stop",  None,   None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE),
+}
+
+CRC_WATCHDOG = 128
+
+
+def pick_step(trace, kind, start):
+    """First step at or after start whose request fits the injection."""
+    for step in trace.steps[start:]:
+        access = step.access
+        if step.trap is not None:
+            continue
+        if kind == "crc":
+            if any(r.dest == kt.DEST_INT for r in step.records):
+                return step.index
+            continue
+        if kind == "stop":
+            return step.index
+        if access is None or access.faults:
+            continue
+        device = in_ranges(access.addr, DEVICE_RANGES)
+        if kind == "load" and access.op == kt.DOP_LOAD and not device:
+            return step.index
+        if kind == "store" and access.op == kt.DOP_STORE and not device:
+            return step.index
+        if kind == "amo" and access.op == kt.DOP_AMO:
+            return step.index
+        if kind == "fence" and access.op == kt.DOP_FENCE:
+            return step.index
+    return None
+
+
+class MismatchTest(LockstepTest):
+    """Shared steps of the directed mismatch tests in mode 1."""
+
+    case = None
+    expected = None
+
+    def make_config(self):
+        self.case = os.environ.get("KUN_CASE", self.case)
+        program = os.environ.get("KUN_PROG", CASES[self.case][0] if self.case in CASES else "atomics")
+        return TbConfig(programs=(program, program), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
+                        mode=MODE_DETECT)
+
+    def first_target(self):
+        """Injections go after the first completed drain point and a third
+        into the program, so verified stores exist ahead of the fault."""
+        drains = drain_steps(self.trace, DEVICE_RANGES)
+        start = len(self.trace.steps) // 3
+        if drains and drains[0] >= start:
+            start = drains[0] + 1
+        return start
+
+    def arm(self):
+        _, kind, name, change, cause, field, source = CASES[self.case]
+        self.expected = (cause, field, source)
+        injector = Injector(self.trail)
+        injector.now = lambda: self.monitor.cycle
+        self.injector = injector
+        start = self.first_target()
+        if kind == "fetch":
+            start = max(24, len(self.trace.steps) // 8)
+            if name is None:
+                injector.freq_valid_drop(start)
+            else:
+                injector.freq_field(start, name, change)
+            self.fault_step = None
+            return True
+        step = pick_step(self.trace, kind, start)
+        if step is None:
+            step = pick_step(self.trace, kind, 0)
+        if step is None:
+            self.errors.append(f"{self.cfg.programs[0]} has no step for a {kind} injection")
+            return False
+        self.fault_step = step
+        if kind == "crc":
+            injector.record_flip(step, name, change)
+        elif kind == "stop":
+            injector.records_stop(step)
+        elif name is None:
+            injector.dreq_valid_drop(step)
+        else:
+            injector.dreq_field(step, name, change)
+        return True
+
+    async def body(self):
+        self.setup()
+        if not self.arm():
+            return
+        if self.case == "watchdog":
+            self.policy = dict(self.policy, CRC_WATCHDOG=CRC_WATCHDOG)
+        await self.start_lockstep()
+        await self.wait_escalation()
+        await self.escalation_checks()
+
+    async def wait_escalation(self):
+        dut = cocotb.top
+        waited = 0
+        while self.monitor.escalation.cycle is None:
+            await ClockCycles(dut.clk_i, 10)
+            waited += 10
+            fired = self.injector.fired_cycle
+            if fired is None and self.lead.done and self.trail.done:
+                self.errors.append("the program ended before the injection point")
+                return
+            if fired is not None and self.monitor.cycle - fired > ESCALATION_CYCLES:
+                break
+            if waited > PROGRAM_CYCLES:
+                break
+        if self.monitor.escalation.cycle is None:
+            self.errors.append(f"no escalation within {ESCALATION_CYCLES} cycles of the injection "
+                               f"({self.injector.description})")
+            return
+        self.env.logger.info(f"injection: {self.injector.description} at cycle "
+                             f"{self.injector.fired_cycle}, fault pair 10 at cycle "
+                             f"{self.monitor.escalation.cycle}")
+        await ClockCycles(dut.clk_i, HOLD_CYCLES)
+        await self.wait_idle()
+
+    async def escalation_checks(self):
+        escalation = self.monitor.escalation
+        if escalation.cycle is None:
+            return
+        dut = cocotb.top
+        errors = self.errors
+        fired = self.injector.fired_cycle
+        if fired is not None and escalation.cycle < fired:
+            errors.append(f"fault pair rose at cycle {escalation.cycle}, before the injection "
+                          f"at cycle {fired}")
+
+        # Registers (Error Logs, Fault Pair)
+        cause, field, source = self.expected
+        want = ERR_INFO_VALID | cause | field << 4 | source << 12
+        info = await self.read("ERR_INFO")
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"ERR_INFO {info:#010x}: cause {info & 0xF} field {info >> 4 & 0xF} "
+                          f"source {info >> 12 & 0xF} valid {info >> 31}, expected cause {cause} "
+                          f"field {field} source {source} valid 1")
+        status = await self.read("STATUS")
+        if not status & STATUS_ESCALATED:
+            errors.append(f"STATUS {status:#x} without ESCALATED after the fault pair rose")
+        escalations = await self.read("CNT_ESCALATE")
+        if escalations != 1:
+            errors.append(f"CNT_ESCALATE {escalations}, expected 1")
+        if await self.read("CNT_MISMATCH") < 1:
+            errors.append("CNT_MISMATCH 0 after a mismatch")
+        if await self.read("ERR_COUNT") < 1:
+            errors.append("ERR_COUNT 0 after a mismatch")
+
+        # Both cores held halted without drain
+        if escalation.lead_halt_cycle is None or escalation.trail_halt_cycle is None:
+            errors.append("halt_req not high on both cores after escalation")
+        errors += escalation.halt_drops
+        for core in range(2):
+            restore = kt.RESTORE.unpack(int(getattr(dut, f"core{core}_restore_o").value))
+            if not restore["halt_req"]:
+                errors.append(f"core{core} halt_req low {HOLD_CYCLES} cycles after escalation")
+        if int(dut.fault_o.value) != FAULT_ESCALATED:
+            errors.append(f"fault_o {dut.fault_o.value} at the end, expected 10 held")
+
+        # Watchdog delay
+        if self.case == "watchdog" and fired is not None:
+            earliest = fired + CRC_WATCHDOG - self.skew - 4
+            if escalation.cycle < earliest:
+                errors.append(f"watchdog escalation at cycle {escalation.cycle}, only "
+                              f"{escalation.cycle - fired} cycles after the trailing records "
+                              f"stopped with CRC_WATCHDOG {CRC_WATCHDOG}")
+
+        errors += self.store_bound_errors()
+
+        # No device read beyond Spike's
+        reads = self.env.sets[0].device.read_counts
+        spike = self.trace.device_reads()
+        extra = {addr: count for addr, count in reads.items() if count > spike.get(addr, 0)}
+        if extra:
+            errors.append(f"device read more often than in Spike: {extra}")
+
+    def store_bound_errors(self):
+        """Stores on AXI after an escalation: a prefix of the program's
+        stores, holding every surely verified store and none from the
+        faulty epoch on (Store Gating, Detection and Escalation)."""
+        monitor = self.monitor
+        escalation = monitor.escalation.cycle
+        stores = plain_stores(self.trace)
+        indices = [store[0] for store in stores]
+        position = self.lead.position
+        drains = [d for d in drain_steps(self.trace, DEVICE_RANGES) if d < position]
+        trail_cycles = [entry[0] for entry in monitor.stores[1]]
+        lower, upper = verified_bounds(indices, drains, device_store_steps(self.trace, DEVICE_RANGES),
+                                       self.fault_step, escalation, trail_cycles)
+        presented = sum(1 for cycle in trail_cycles if cycle < escalation)
+        upper = min(upper, presented)
+        observed = axi_store_beats(self.env.sets[0].image.write_log)
+        errors, length = compare_stream([store[1:] for store in stores], observed, "set 0 stores")
+        self.env.logger.info(f"stores on AXI after escalation: {length}, expected between "
+                             f"{lower} and {upper} (fault step {self.fault_step}, leading core "
+                             f"at step {position})")
+        if length < lower:
+            errors.append(f"{length} stores written, but the first {lower} were verified "
+                          f"and must drain after escalation")
+        if length > upper:
+            errors.append(f"{length} stores written, but only {upper} can be verified (fault "
+                          f"step {self.fault_step}): unverified store {_store(stores, upper)} "
+                          f"reached AXI")
+        return errors
+
+
+def _store(stores, number):
+    if number >= len(stores):
+        return "none"
+    index, addr, width, value = stores[number]
+    return f"step {index} [{addr:#x} {width}B {value:#x}]"
+
+
+@pyuvm.test()
+class LockMismatch(MismatchTest):
+    """One directed mismatch, chosen by KUN_CASE, in the trailing core's
+    requests or records: fault pair 10, cause and field in ERR_INFO, both
+    cores held halted, no unverified store on AXI, verified stores
+    drain."""
+
+
+# -----------------------------------------------------------------------------
+# Mode changes
+# -----------------------------------------------------------------------------
+
+
+@pyuvm.test()
+class ModeSwitch(LockstepTest):
+    """Split mode with a different program per core, a switch to mode 1
+    with stores outstanding, a lockstep program from LOCK_PC, and a switch
+    back to split in which core 0 finishes that program and core 1 runs its
+    own program again."""
+
+    def make_config(self):
+        first = os.environ.get("KUN_PROG0", "stores")
+        second = os.environ.get("KUN_PROG1", "fp")
+        self.lock_program = os.environ.get("KUN_PROGL", "muldiv")
+        return TbConfig(programs=(first, second), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3))
+
+    def set_split_checks(self, split):
+        for axi_set in self.env.sets:
+            axi_set.fetch.split = split
+            axi_set.data.split = split
+
+    async def wait_halted(self, models, limit=5000):
+        dut = cocotb.top
+        for _ in range(limit):
+            await RisingEdge(dut.clk_i)
+            if all(model.state == 2 and model.halt_ack for model in models):
+                return True
+        self.errors.append(f"cores not halted within {limit} cycles of the MODE write")
+        return False
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        self.set_split_checks(True)
+        elf, lock_trace = build_program(self.lock_program, out_dir=PROGRAM_DIR)
+        lock_entry, lock_segments, _ = load_elf(elf)
+        cores = self.env.cores
+        split_traces = [core.trace for core in cores]
+
+        # Split phase
+        await self.program_device_range()
+        await self.start_split(tuple(core.entry for core in cores))
+        await self.wait_running()
+        await ClockCycles(dut.clk_i, env_int("KUN_SWITCH_AFTER", 400))
+        for _ in range(5000):
+            await RisingEdge(dut.clk_i)
+            outstanding = sum(s.data.outstanding_writes for s in self.env.sets)
+            if outstanding and not any(core.model.done for core in cores):
+                break
+        else:
+            self.errors.append("no split-mode store outstanding to switch under")
+            return
+        self.env.logger.info(f"MODE 1 written with {outstanding} writes outstanding, cores at "
+                             f"steps {[core.model.position for core in cores]}")
+
+        # Switch to lockstep
+        await self.env.apb.write_pc("LOCK_PC", lock_entry)
+        await self.write("SKEW", self.skew)
+        self.monitor.expect_entry(self.skew)
+        entry_write = self.monitor.cycle
+        await self.write("MODE", MODE_DETECT)
+        if not await self.wait_halted([core.model for core in cores]):
+            return
+        stopped = [core.model.position for core in cores]
+        for _ in range(IDLE_CYCLES):
+            if any(event[0] > entry_write for core in range(2)
+                   for event in self.monitor.restore_events[core]):
+                break
+            await RisingEdge(dut.clk_i)
+        busy = [s.data.outstanding_writes + s.data.outstanding_reads + s.fetch.outstanding_reads
+                for s in self.env.sets]
+        if any(busy):
+            self.errors.append(f"restore writes of lockstep entry began with AXI busy {busy}")
+            await self.wait_idle(settle=0)
+        for index, axi_set in enumerate(self.env.sets):
+            stores = [store[1:] for store in plain_stores(split_traces[index])
+                      if store[0] < stopped[index]]
+            found, length = compare_stream(stores, axi_store_beats(axi_set.image.write_log),
+                                           f"set {index} split stores")
+            self.errors += found
+            if length != len(stores):
+                self.errors.append(f"set {index}: {length} stores written before lockstep entry, "
+                                   f"core {index} had retired {len(stores)} (stopped at step "
+                                   f"{stopped[index]})")
+        self.env.logger.info(f"cores halted at steps {stopped} for lockstep entry")
+
+        # Memory for the lockstep program on set 0 and a fresh copy of core
+        # 1's program on set 1, as a loader would place them
+        marks = [len(s.image.write_log) for s in self.env.sets]
+        image = self.env.sets[0].image
+        for addr, data in lock_segments:
+            image.load(addr, data)
+        for addr, data in cores[1].segments:
+            self.env.sets[1].image.load(addr, data)
+        for core in cores:
+            core.model.set_trace(lock_trace, 0)
+            core.model.set_resume_count(0)
+        self.set_split_checks(False)
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if self.monitor.armed:
+                break
+        status = await self.wait_running()
+        if status & STATUS_MODE != MODE_DETECT:
+            self.errors.append(f"STATUS {status:#x} after the switch, expected mode 1")
+        lock_start = self.monitor.arm_cycle
+
+        # Lockstep phase, then exit at a third of the program
+        exit_step = len(lock_trace.steps) // 3
+        while self.lead.position < exit_step:
+            await ClockCycles(dut.clk_i, 20)
+            if self.monitor.escalation.cycle is not None or self.lead.done:
+                break
+            if self.monitor.cycle > PROGRAM_CYCLES:
+                self.errors.append("lockstep program stuck before the exit point")
+                return
+        if self.monitor.escalation.cycle is not None:
+            self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle} in lockstep")
+            return
+        await self.env.apb.write_pc("SPLIT_PC1", cores[1].entry)
+        self.monitor.expect_exit()
+        exit_write = self.monitor.cycle
+        await self.write("MODE", 0)
+        if not await self.wait_halted([core.model for core in cores]):
+            return
+        cores[1].model.set_trace(split_traces[1], 0)
+        cores[1].model.set_resume_count(0)
+        self.env.store_monitors[1].board.reset()
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if not self.monitor.armed:
+                break
+        busy = [s.data.outstanding_writes + s.data.outstanding_reads for s in self.env.sets]
+        if any(busy):
+            self.errors.append(f"cores resumed in split mode with AXI busy {busy}")
+        self.set_split_checks(True)
+        self.check_exit(exit_write)
+        status = await self.wait_running()
+        if status & STATUS_MODE != 0:
+            self.errors.append(f"STATUS {status:#x} after the exit, expected mode 0")
+        self.env.logger.info(f"lockstep exit with core 0 at step {self.lead.position}")
+
+        # Split phase to the end
+        finished = await self.wait_done([core.model for core in cores])
+        await self.wait_idle()
+        self.errors += self.monitor.gate_errors(lock_start, self.monitor.exit_cycle)
+        self.errors += self.image_errors(lock_trace, lock_segments, image, marks[0], full=finished)
+        self.errors += self.split_set_errors(split_traces[1], cores[1].segments, marks[1], finished)
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+        self.errors += await self.register_errors()
+        await self.report_stalls(f"mode switch, lockstep {self.lock_program}")
+
+    def monitor_errors(self):
+        monitor = self.monitor
+        return monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
+
+    def check_exit(self, since):
+        """Lockstep exit (Modes, Lockstep Exit): no register write or
+        invalidate, a pc_load to each core, both resume in one cycle."""
+        monitor = self.monitor
+        for core in range(2):
+            events = [e for e in monitor.restore_events[core] if e[0] > since]
+            if any(e[1] or e[4] for e in events):
+                self.errors.append(f"core{core} got register writes or inv_req at lockstep exit")
+            if sum(e[2] for e in events) != 1:
+                self.errors.append(f"core{core} got {sum(e[2] for e in events)} pc_load pulses at "
+                                   f"lockstep exit, expected 1")
+        falls = [[c for c in monitor.halt_falls[core] if c > since] for core in range(2)]
+        if not falls[0] or not falls[1] or falls[0][0] != falls[1][0]:
+            self.errors.append(f"resume after lockstep exit at cycles {falls}, expected one "
+                               f"cycle for both cores")
+
+    def split_set_errors(self, trace, segments, since, finished):
+        image = self.env.sets[1].image
+        errors = []
+        expected = [store[1:] for store in plain_stores(trace)]
+        found, length = compare_stream(expected, axi_store_beats(image.write_log, since),
+                                       "set 1 stores")
+        errors += found
+        if finished and length != len(expected):
+            errors.append(f"set 1 stores: {length} of {len(expected)} written")
+        if finished:
+            model = SetModel(trace, segments, RAM_BASE, RAM_SIZE, DEVICE_BASE, DEVICE_SIZE)
+            errors += [f"set 1 memory {e}" for e in model.compare_ram(image.ram)[:10]]
+        return errors
+
+
+# -----------------------------------------------------------------------------
+# Design review findings
+# -----------------------------------------------------------------------------
+
+
+@pyuvm.test()
+class LaneSplitBoundary(LockProgram):
+    """A boundary after every instruction, so boundaries fall between the
+    lanes of a cycle on dependent pairs. The signatures and shadow must
+    still verify the program, and lockstep exit must load core 0 with the
+    shadow PC."""
+
+    default_program = "fp"
+    policy = {"DIST_MIN": 1, "DIST_MAX": 1}
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        await self.start_lockstep()
+        finished = await self.wait_done([self.lead, self.trail])
+        await self.wait_idle()
+        self.env.logger.info(f"dependent pairs split across lanes on the leading core: "
+                             f"{self.monitor.dependent_pairs}")
+        if not self.monitor.dependent_pairs:
+            self.errors.append("no cycle held a dependent pair in lanes 0 and 1")
+        await self.final_checks(finished)
+        if not finished:
+            return
+
+        # Exit: core 0 resumes at the shadow PC, checked by its model
+        core1 = self.env.cores[1]
+        await self.env.apb.write_pc("SPLIT_PC1", core1.entry)
+        self.monitor.expect_exit()
+        await self.write("MODE", 0)
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if self.trail.state == 2 and self.trail.halt_ack:
+                break
+        self.trail.set_trace(core1.trace, 0)
+        self.trail.set_resume_count(0)
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if not self.monitor.armed:
+                break
+        else:
+            self.errors.append("no resume after the lockstep exit")
+            return
+        self.env.sets[1].data.split = True
+        finished = await self.wait_done([self.trail])
+        await self.wait_idle()
+        if finished:
+            image = self.env.sets[1].image
+            model = SetModel(core1.trace, core1.segments, RAM_BASE, RAM_SIZE, DEVICE_BASE,
+                             DEVICE_SIZE)
+            self.errors += [f"set 1 memory {e}" for e in model.compare_ram(image.ram)[:10]]
+
+
+@pyuvm.test()
+class SlowDeviceStores(MismatchTest):
+    """Slow write responses behind a run of bracketed device stores, then
+    a mismatch on the device load after them: escalation without deadlock,
+    every verified device store written once."""
+
+    case = "device_after_stores"
+
+    def make_config(self):
+        cfg = TbConfig(programs=("device", "device"), seed=run_seed(),
+                       latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
+                       mode=MODE_DETECT)
+        return cfg
+
+    def arm(self):
+        self.env.sets[0].data.latency = env_int("KUN_B_LATENCY", 400)
+        trace = self.trace
+        device_stores = device_store_steps(trace, DEVICE_RANGES)
+        runs, current = [], [device_stores[0]]
+        for index in device_stores[1:]:
+            if index - current[-1] <= 8:
+                current.append(index)
+            else:
+                runs.append(current)
+                current = [index]
+        runs.append(current)
+        longest = max(runs, key=len)
+        load = next((s.index for s in trace.steps[longest[-1]:]
+                     if s.access is not None and s.access.op == kt.DOP_LOAD
+                     and in_ranges(s.access.addr, DEVICE_RANGES)), None)
+        if load is None or len(longest) < 16:
+            self.errors.append(f"device program has no run of device stores followed by a "
+                               f"device load ({len(longest)} stores)")
+            return False
+        self.env.logger.info(f"{len(longest)} device stores from step {longest[0]}, "
+                             f"device load at step {load}")
+        self.expected = (ERR_REQ_DATA, FLD_ADDR, SRC_COMPARE)
+        self.injector = Injector(self.trail)
+        self.injector.now = lambda: self.monitor.cycle
+        self.injector.dreq_field(load, "addr", flip(0x8))
+        self.fault_step = load
+        self.device_run = longest
+        return True
+
+    async def escalation_checks(self):
+        await super().escalation_checks()
+        stores = plain_stores(self.trace)
+        written = len(axi_store_beats(self.env.sets[0].image.write_log))
+        run = [number for number, store in enumerate(stores) if store[0] in set(self.device_run)]
+        drained = sum(1 for number in run if number < written)
+        self.env.logger.info(f"device stores of the run written: {drained} of {len(run)}")
+
+
+@pyuvm.test()
+class StoreBufferRun(LockProgram):
+    """Store-heavy program with slow memory and heavy backpressure, so the
+    store buffer fills and loads forward from it, under every invariant."""
+
+    default_program = "stores"
+
+    def make_config(self):
+        cfg = super().make_config()
+        cfg.latency = env_int("KUN_LATENCY", 100)
+        cfg.stall = env_float("KUN_STALL", 0.5)
+        return cfg
+
+
+@pyuvm.test()
+class BracketedDeviceStore(LockProgram):
+    """Device stores with every other boundary trigger pushed out: each
+    device store is bracketed by boundaries, so CNT_EPOCHS counts them and
+    the store drains soon after the trailing core presents it."""
+
+    default_program = "device"
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 48, "STORE_AGE": 0xFFFF}
+    prompt_cycles = 100
+
+    async def final_checks(self, finished):
+        await super().final_checks(finished)
+        stores = plain_stores(self.trace)
+        device = set(device_store_steps(self.trace, DEVICE_RANGES))
+        aw_cycles = self.monitor.store_aw_cycles()
+        trail = self.monitor.stores[1]
+        delays = []
+        for number, store in enumerate(stores):
+            if store[0] not in device or number >= len(aw_cycles) or number >= len(trail):
+                continue
+            delays.append((aw_cycles[number] - trail[number][0], store[0]))
+        if not delays:
+            self.errors.append("no device store reached AXI")
+            return
+        worst = max(delays)
+        self.env.logger.info(f"device store AW after the trailing core presented it: "
+                             f"worst {worst[0]} cycles (step {worst[1]}), {len(delays)} stores")
+        late = [entry for entry in delays if entry[0] > self.prompt_cycles]
+        if late:
+            self.errors.append(f"{len(late)} device stores reached AXI more than "
+                               f"{self.prompt_cycles} cycles after the trailing core presented "
+                               f"them, worst {worst[0]} at step {worst[1]}")

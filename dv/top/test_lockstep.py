@@ -1,0 +1,62 @@
+# =============================================================================
+# test_lockstep.py
+# Detection-only lockstep tests on the top level
+# =============================================================================
+
+import os
+
+import pytest
+
+from top_build import Job
+
+# Programs per skew for the default run. KUN_LOCK_ALL=1 runs every program
+# at every skew.
+PROGRAMS = [
+    ("fences", 1, 21),
+    ("fp", 1, 22),
+    ("atomics", 2, 23),
+    ("csr", 2, 24),
+    ("device", 3, 25),
+    ("traps", 3, 26),
+    ("stores", 4, 27),
+    ("smoke", 4, 28),
+]
+ALL_PROGRAMS = ["alu_branch", "atomics", "csr", "device", "fences", "fetch_fault", "fp", "lock",
+                "memcpy", "muldiv", "smoke", "store_loop", "stores", "traps"]
+if os.environ.get("KUN_LOCK_ALL") == "1":
+    PROGRAMS = [(name, skew, 100 + 4 * number + skew)
+                for number, name in enumerate(ALL_PROGRAMS) for skew in (1, 2, 3, 4)]
+
+CASES = ["op", "id", "addr", "size", "data", "amo", "order", "pc", "store_data", "data_valid",
+         "fetch_id", "fetch_addr", "fetch_valid", "crc", "watchdog"]
+
+
+def lock_job(testcase, seed, skew, **env):
+    values = {"KUN_SKEW": skew}
+    values.update(env)
+    return Job("cocotb_lockstep", testcase, seed=seed, env=values)
+
+
+JOBS = [lock_job("LockProgram", seed, skew, KUN_PROG=name) for name, skew, seed in PROGRAMS]
+JOBS += [lock_job("LockMismatch", 40 + number, 1 + number % 4, KUN_CASE=case)
+         for number, case in enumerate(CASES)]
+JOBS += [
+    lock_job("ModeSwitch", 60, 2, KUN_PROG0="stores", KUN_PROG1="fp", KUN_PROGL="muldiv"),
+    lock_job("ModeSwitch", 61, 4, KUN_PROG0="atomics", KUN_PROG1="stores", KUN_PROGL="fp"),
+    lock_job("LaneSplitBoundary", 62, 3),
+    lock_job("SlowDeviceStores", 63, 2),
+    lock_job("StoreBufferRun", 64, 3),
+    lock_job("BracketedDeviceStore", 65, 1),
+]
+
+
+def job_id(job):
+    extra = "-".join(str(value) for key, value in sorted(job.env.items()) if key != "KUN_SKEW")
+    name = f"{job.testcase}-{extra}" if extra else job.testcase
+    return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
+
+
+@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
+                                 for job in JOBS])
+def test_lockstep(sim, job):
+    sim(job)

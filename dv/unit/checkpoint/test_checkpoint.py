@@ -1,0 +1,47 @@
+# =============================================================================
+# test_checkpoint.py
+# Build and run the checkpoint unit tests
+# =============================================================================
+
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD = REPO / "build" / "checkpoint"
+SEED = 6161
+
+
+def file_list(path):
+    """Source files of a file list, paths relative to the repository."""
+    files = []
+    for line in (REPO / path).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            files += file_list(line[3:].strip())
+        elif line.endswith(".sv"):
+            files.append(REPO / line)
+    return files
+
+
+def test_checkpoint():
+    runner = get_runner("verilator")
+    runner.build(
+        sources=file_list("rtl/lib/kun_lib.f") + file_list("rtl/checkpoint/kun_checkpoint.f"),
+        includes=[REPO / "rtl/lib"],
+        hdl_toplevel="kun_checkpoint",
+        build_args=["--assert", "-Wno-fatal"],
+        build_dir=BUILD,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module="tb_checkpoint",
+        hdl_toplevel="kun_checkpoint",
+        test_dir=Path(__file__).parent,
+        build_dir=BUILD,
+        seed=SEED,
+        results_xml=str(BUILD / "results.xml"),
+    )
+    tests, failed = get_results(Path(results))
+    assert tests > 0
+    assert failed == 0, f"{failed} of {tests} checkpoint tests failed"
