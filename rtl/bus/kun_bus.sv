@@ -157,7 +157,9 @@ module kun_bus
   `include "kun_assert.svh"
 
   logic                         split;
+  logic                         split_q;
   logic                         lock;
+  logic                         lock_q;
   logic         [NUM_CORES-1:0] fetch_idle;
   logic         [NUM_CORES-1:0] data_rd_idle;
   logic         [NUM_CORES-1:0] data_wr_idle;
@@ -178,8 +180,22 @@ module kun_bus
   logic                         set1_chk_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign split = mode_i == MODE_SPLIT;
-  assign lock  = !split;
+  // The mode is registered here to keep the control unit's decode off the
+  // bus paths. It only changes at a drained boundary, so the extra cycle is
+  // never seen by traffic, and neither mode is active in the first cycle after
+  // reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= 1'b0;
+      lock_q  <= 1'b0;
+    end else begin
+      split_q <= mode_i == MODE_SPLIT;
+      lock_q  <= mode_i != MODE_SPLIT;
+    end
+  end
+
+  assign split = split_q;
+  assign lock  = lock_q;
 
   // ---------------------------------------------------------------------------
   // Fetch masters
