@@ -277,20 +277,25 @@ module kun_shadow
   // Scrub
   // ---------------------------------------------------------------------------
 
-  // One entry is read per cycle and checked in the next. The read is dropped
-  // when a write reaches the entry in the read cycle, and the write-back is
-  // dropped when a write reaches it in the check cycle or no port is idle.
+  // One entry is read per cycle, checked in the next and written back in the
+  // one after. A write to the entry in any of these cycles drops the scrub of
+  // it, and the write-back also waits for an idle write port.
 
   logic                          loaded_q;
   logic       [SHADOW_IDX_W-1:0] scrub_ptr_q;
-  logic                          scrub_valid_q;
-  logic       [SHADOW_IDX_W-1:0] scrub_idx_q;
+  logic                          scrub_read_valid_q;
+  logic       [SHADOW_IDX_W-1:0] scrub_read_idx_q;
   code_t                         scrub_read_q;
+  logic                          scrub_check_valid_q;
+  logic       [SHADOW_IDX_W-1:0] scrub_check_idx_q;
+  logic                          scrub_single_q;
+  logic                          scrub_double_q;
+  code_t                         scrub_fixed;
+  logic                          scrub_single;
+  logic                          scrub_double;
   entry_vec_t                    lane_select;
   logic                          scrub_hit;
   logic                          port_idle;
-  logic                          scrub_single;
-  logic                          scrub_double;
   entry_vec_t                    poison_q;
   entry_vec_t                    poison_d;
   logic                          poison_new;
@@ -306,40 +311,49 @@ module kun_shadow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q      <= 1'b0;
-      scrub_ptr_q   <= '0;
-      scrub_valid_q <= 1'b0;
-      scrub_idx_q   <= '0;
+      loaded_q            <= 1'b0;
+      scrub_ptr_q         <= '0;
+      scrub_read_valid_q  <= 1'b0;
+      scrub_read_idx_q    <= '0;
+      scrub_check_valid_q <= 1'b0;
+      scrub_check_idx_q   <= '0;
+      scrub_single_q      <= 1'b0;
+      scrub_double_q      <= 1'b0;
     end else begin
       if (init_i) begin
         loaded_q <= 1'b1;
       end
-      scrub_ptr_q   <= (scrub_ptr_q == LAST_ENTRY) ? '0 : scrub_ptr_q + 1'b1;
-      scrub_valid_q <= loaded_q & ~init_i & ~lane_select[scrub_ptr_q];
-      scrub_idx_q   <= scrub_ptr_q;
+      scrub_ptr_q         <= (scrub_ptr_q == LAST_ENTRY) ? '0 : scrub_ptr_q + 1'b1;
+      scrub_read_valid_q  <= loaded_q & ~init_i & ~lane_select[scrub_ptr_q];
+      scrub_read_idx_q    <= scrub_ptr_q;
+      scrub_check_valid_q <= scrub_read_valid_q & ~init_i & ~lane_select[scrub_read_idx_q];
+      scrub_check_idx_q   <= scrub_read_idx_q;
+      scrub_single_q      <= scrub_single;
+      scrub_double_q      <= scrub_double;
     end
   end
 
   always_ff @(posedge clk_i) begin
     scrub_read_q <= entry_q[scrub_ptr_q];
+    scrub_code   <= scrub_fixed;
   end
 
   kun_secded72_dec u_scrub_dec (
       .code_i      (scrub_read_q),
       .data_o      (),
-      .code_o      (scrub_code),
+      .code_o      (scrub_fixed),
       .single_err_o(scrub_single),
       .double_err_o(scrub_double)
   );
 
   always_comb begin
     scrub_select = '0;
-    scrub_select[scrub_idx_q] = 1'b1;
+    scrub_select[scrub_check_idx_q] = 1'b1;
   end
 
-  assign scrub_hit   = scrub_valid_q & ~init_i & ~lane_select[scrub_idx_q];
+  assign scrub_hit   = scrub_check_valid_q & ~init_i & ~lane_select[scrub_check_idx_q];
   assign port_idle   = ~(stage_q[0].valid & stage_q[1].valid);
-  assign scrub_write = scrub_hit & scrub_single & port_idle;
+  assign scrub_write = scrub_hit & scrub_single_q & port_idle;
 
   // Poison: set by an uncorrectable scrub, cleared by any full write
   always_comb begin
@@ -347,9 +361,9 @@ module kun_shadow
     poison_new = 1'b0;
     if (init_i) begin
       poison_d = '0;
-    end else if (scrub_hit && scrub_double) begin
-      poison_new = !poison_q[scrub_idx_q];
-      poison_d[scrub_idx_q] = 1'b1;
+    end else if (scrub_hit && scrub_double_q) begin
+      poison_new = !poison_q[scrub_check_idx_q];
+      poison_d[scrub_check_idx_q] = 1'b1;
     end
   end
 
@@ -377,7 +391,7 @@ module kun_shadow
         err_q.cause <= ERR_SHADOW_ECC;
         err_q.field <= FLD_NONE;
         err_q.epoch <= written_epoch_q;
-        err_q.addr  <= PADDR_W'(scrub_idx_q);
+        err_q.addr  <= PADDR_W'(scrub_check_idx_q);
       end
     end
   end
@@ -413,7 +427,7 @@ module kun_shadow
 
   `KUN_ASSERT(scrub_pointer_in_range, scrub_ptr_q <= LAST_ENTRY, clk_i, rst_ni)
 
-  `KUN_ASSERT(scrub_not_with_record, scrub_write |-> !lane_select[scrub_idx_q], clk_i, rst_ni)
+  `KUN_ASSERT(scrub_not_with_record, scrub_write |-> !lane_select[scrub_check_idx_q], clk_i, rst_ni)
 
   `KUN_COVER(boundary_between_lanes, same_entry_split, clk_i, rst_ni)
 

@@ -9,7 +9,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from ecc_model import SECDED72  # noqa: E402
+from ecc_model import SECDED72  # noqa: E402,F401
 from tb.kun_types import Array, Struct  # noqa: E402
 
 # -----------------------------------------------------------------------------

@@ -9,7 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from shadow_model import (CODE_LANES, CSR_BASE, EPOCH_LANES, ERR, ERR_SHADOW_ECC, IDX_LANES,
+from shadow_model import (SECDED72, CODE_LANES, CSR_BASE, EPOCH_LANES, ERR, ERR_SHADOW_ECC, IDX_LANES,
                           MODE_DETECT, MODE_ROLLBACK, NUM_SHADOW, REC_LANES, REST_LANES,
                           UNDO_LANES, ShadowModel, encode)
 
@@ -49,6 +49,7 @@ class Bench:
         self.errors = []
         self.undo_seen = 0
         self.check_undo = True
+        self.undo_by_data = False
 
     async def start(self, mode=MODE_ROLLBACK):
         dut = self.dut
@@ -85,8 +86,12 @@ class Bench:
                 else:
                     assert got["valid"], f"step {self.step_no} lane {lane}: missing undo {want}"
                     key = (got["epoch"]["wrap"], got["epoch"]["slot"])
-                    assert (key, got["idx"], got["code"]) == (want["epoch"], want["idx"],
-                                                               want["code"]), \
+                    code = got["code"]
+                    if self.undo_by_data:
+                        # An upset not yet scrubbed reaches the undo word as it is
+                        code = SECDED72.decode(code)[1]
+                    assert (key, got["idx"], code) == (want["epoch"], want["idx"],
+                                                       want["code"]), \
                         f"step {self.step_no} lane {lane}: undo {got} expected {want}"
                     self.undo_seen += 1
         rd_want = self.expect_rd.pop(self.step_no, None)
@@ -100,10 +105,11 @@ class Bench:
             self.errors.append(err)
 
     async def step(self, recs=None, epochs=None, rd_idx=None, restore=None, init=False,
-                   pc_load=None):
+                   pc_load=None, now=False):
         """One clock cycle of inputs."""
         dut = self.dut
-        await FallingEdge(dut.clk_i)
+        if not now:
+            await FallingEdge(dut.clk_i)
         self.sample()
         self.zero_inputs()
         n = self.step_no
@@ -342,6 +348,36 @@ async def scrub_corrects_single_error(dut):
         assert bench.entry(idx) == bench.model.entries[idx], f"entry {idx} not corrected"
     await bench.read_all()
     assert bench.errors == []
+
+
+@cocotb.test()
+async def scrub_under_traffic(dut):
+    """Upsets during random traffic: scrub and record writes never collide."""
+    rng = random.Random(19)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step(init=True)
+    bench.undo_by_data = True
+    stream = Stream(rng, hot=[A0, 1, 2, 3, 4, 5])
+    upsets = 0
+    for cycle in range(3000):
+        if cycle % 7 == 0:
+            await FallingEdge(dut.clk_i)
+            idx = rng.choice([A0, 1, 2, 3, 4, 5, rng.randrange(NUM_SHADOW)])
+            # One upset per word at a time, and the model keeps the clean word
+            if bench.entry(idx) == bench.model.entries[idx]:
+                bench.poke_entry(idx, bench.entry(idx) ^ (1 << rng.randrange(72)))
+                upsets += 1
+            recs, epochs = stream.cycle()
+            await bench.step(recs, epochs, now=True)
+        else:
+            recs, epochs = stream.cycle()
+            await bench.step(recs, epochs)
+    await bench.settle(2 * NUM_SHADOW + 4)
+    for idx in range(NUM_SHADOW):
+        assert bench.entry(idx) == bench.model.entries[idx], f"entry {idx}"
+    assert upsets > 200, upsets
+    assert bench.errors == [], bench.errors
 
 
 @cocotb.test()
