@@ -18,21 +18,22 @@ const
   SBQ_DEPTH    : NUM_SLOTS + 1;
 
   -- Environment events, each at most once per run
-  ENV_IRQ      : true;
-  ENV_MODE     : true;
-  ENV_HANG     : true;
-  ENV_SLVERR   : true;
-  ENV_REFUSE   : true;
+  ENV_IRQ           : true;
+  ENV_MODE          : true;
+  ENV_HANG          : true;
+  ENV_SLVERR        : true;
+  ENV_REFUSE        : true;
 
   -- Rules under check. Each one set false reproduces a counterexample.
-  RULE_FREEZE      : true;
-  RULE_FLUSH       : true;
-  RULE_HOLD_IRQ    : true;
-  RULE_QUIESCE_CHK : true;
-  RULE_DRAIN_CHK   : true;
-  RULE_DRAIN_CANCEL: true;
-  RULE_BCAST_FIRST : true;
-  RULE_HOLD_MODE   : true;
+  RULE_FREEZE       : true;
+  RULE_FLUSH        : true;
+  RULE_HOLD_IRQ     : true;
+  RULE_QUIESCE_CHK  : true;
+  RULE_DRAIN_CHK    : true;
+  RULE_DRAIN_CANCEL : true;
+  RULE_BCAST_FIRST  : true;
+  RULE_HOLD_MODE    : true;
+  RULE_SQUASH_FIRST : true;
 
   -- Program: two stores, a normal load, a device load and an AMO, then end.
   -- The interrupt handler is one device load of its own.
@@ -188,6 +189,8 @@ var
   io         : IoState;
   io_acc     : AccId;
   io_slot    : SlotId;
+  io_cnt     : Count;
+  io_gen     : 0..MAX_GEN;
   rb_valid   : boolean;
   rb_acc     : AccId;
   rb_slot    : SlotId;
@@ -337,7 +340,7 @@ end;
 
 -- Response to the leading core now and to the trailing core through the
 -- skew delay line; the count tags the instruction it answers
-procedure respond(k : MsgType; a : AccId; cnt : Count);
+procedure respond(k : MsgType; a : AccId; cnt : Count; g : 0..MAX_GEN);
 var m : Msg;
 begin
   undefine m;
@@ -346,7 +349,7 @@ begin
   m.point.cnt := cnt;
   m.point.pos := 0;
   m.point.inh := false;
-  m.gen := gen;
+  m.gen := g;
   for c : CoreId do
     if !RULE_FLUSH | ((seq = SQ_RUN | seq = SQ_MODE_HALT) & !acked[c]) then
       m.core := c;
@@ -598,6 +601,8 @@ begin
   io := IO_IDLE;
   io_acc := ACC_NONE;
   undefine io_slot;
+  undefine io_cnt;
+  undefine io_gen;
   rb_valid := false;
   undefine rb_acc;
   undefine rb_slot;
@@ -937,6 +942,17 @@ begin
   latch();
 end;
 
+-- A faulty core's fetch stream differs from the other core's at any time
+rule "fetch compare mismatch"
+  exists c : CoreId do
+    core[c].bad & core[c].st != C_HALTED
+  endexists
+  & (seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_MODE_DRAIN)
+==>
+begin
+  latch();
+end;
+
 -- -----------------------------------------------------------------------------
 -- io unit: checked accesses and replay buffer
 -- -----------------------------------------------------------------------------
@@ -959,11 +975,13 @@ begin
     else
       chk_req[0] := ACC_NONE;
       chk_req[1] := ACC_NONE;
-      respond(M_CHK_RSP, a, core[0].at.cnt);
+      respond(M_CHK_RSP, a, core[0].at.cnt, gen);
     endif;
   else
     io_acc := a;
     io_slot := top;
+    io_cnt := core[0].at.cnt;
+    io_gen := gen;
     if a = ACC_AMO then
       io := IO_AMO_RD;
     else
@@ -986,11 +1004,13 @@ begin
   if seq = SQ_RUN | seq = SQ_MODE_HALT then
     chk_req[0] := ACC_NONE;
     chk_req[1] := ACC_NONE;
-    respond(M_CHK_RSP, io_acc, core[0].at.cnt);
+    respond(M_CHK_RSP, io_acc, io_cnt, io_gen);
   endif;
   io := IO_IDLE;
   io_acc := ACC_NONE;
   undefine io_slot;
+  undefine io_cnt;
+  undefine io_gen;
 end;
 
 procedure io_abandon();
@@ -998,6 +1018,8 @@ begin
   io := IO_IDLE;
   io_acc := ACC_NONE;
   undefine io_slot;
+  undefine io_cnt;
+  undefine io_gen;
 end;
 
 rule "bus device read response"
@@ -1058,7 +1080,7 @@ begin
   bus_ld := false;
   if seq = SQ_RUN | seq = SQ_MODE_HALT | !RULE_FLUSH then
     if core[0].st = C_WAIT then
-      respond(M_LD_RSP, ACC_NONE, core[0].at.cnt);
+      respond(M_LD_RSP, ACC_NONE, core[0].at.cnt, gen);
     endif;
   endif;
 end;
@@ -1306,7 +1328,8 @@ begin
 end;
 
 rule "sequencer resume"
-  seq = SQ_RESTORE & inv_acked[0] & inv_acked[1] & sb_q.n = 0
+  seq = SQ_RESTORE & inv_acked[0] & inv_acked[1]
+  & (sb_q.n = 0 | !RULE_SQUASH_FIRST)
 ==>
 begin
   for c : CoreId do
