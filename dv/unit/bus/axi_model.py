@@ -7,7 +7,7 @@ import random
 
 from cocotb.triggers import RisingEdge
 
-from bus_types import RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR
+from bus_types import RESP_EXOKAY, RESP_OKAY
 
 
 def default_byte(addr):
@@ -332,6 +332,3 @@ class ExclusiveMonitor:
         for key, (raddr, rbytes) in list(self.resv.items()):
             if raddr < addr + nbytes and addr < raddr + rbytes:
                 del self.resv[key]
-
-
-ERR_RESPS = (RESP_SLVERR, RESP_DECERR)

@@ -9,13 +9,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from axi_model import ERR_RESPS, AxiSlave, ExclusiveMonitor, Memory
+from axi_model import AxiSlave, ExclusiveMonitor, Memory
 from bus_types import (AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU,
                        AMO_OR, AMO_SWAP, AMO_XOR, CHK_AMO, CHK_DEV_LOAD,
-                       CHK_LR, CHK_REQ, CHK_RSP, CHK_SC, DOP_AMO, DOP_FENCE,
+                       CHK_LR, CHK_REQ, CHK_RSP, DOP_AMO, DOP_FENCE,
                        DOP_FENCE_I, DOP_LOAD, DOP_LR, DOP_SC, DOP_STORE, DREQ,
                        DRSP, ERR, ERR_BUS_WRITE, FREQ, FRSP, LD_REQ, LD_RSP,
-                       MODE_SPLIT, RESP_OKAY, WR_BEAT, WR_BURST, WR_DONE,
+                       MODE_SPLIT, WR_BEAT, WR_BURST, WR_DONE,
                        cfg_with_devices)
 
 MASK64 = (1 << 64) - 1
@@ -662,8 +662,3 @@ def random_access(rng, base, span, sizes=(0, 1, 2, 3)):
     addr = base + rng.randrange(0, span, nbytes)
     return addr, size
 
-
-__all__ = ["BusEnv", "FetchDriver", "SplitDriver", "LockDriver", "amo_result",
-           "make_burst", "random_access", "DOP_LOAD", "DOP_STORE", "DOP_AMO",
-           "DOP_LR", "DOP_SC", "DOP_FENCE", "DOP_FENCE_I", "CHK_AMO", "CHK_LR",
-           "CHK_SC", "CHK_DEV_LOAD", "RESP_OKAY", "ERR_RESPS"]

@@ -9,12 +9,12 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from axi_model import Memory
-from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, amo_result,
-                     make_burst, random_access)
+from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
+                     random_access)
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
-                       DOP_SC, DOP_STORE, DRSP, FREQ, MODE_DETECT,
-                       MODE_ROLLBACK, MODE_SPLIT, RESP_DECERR, RESP_SLVERR)
+                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK,
+                       RESP_DECERR, RESP_SLVERR)
 
 # -----------------------------------------------------------------------------
 # Address map of the tests
