@@ -164,9 +164,8 @@ module kun_policy
       retire[lane] = rec_q[lane].valid && rec_q[lane].last;
       store[lane]  = retire[lane] && rec_q[lane].store;
       device[lane] = store[lane] && rec_q[lane].device;
+      irq[lane]    = valid[lane] && rec_q[lane].trap && rec_q[lane].cause.intr;
     end
-    irq[0] = valid[0] && rec_q[0].trap && rec_q[0].cause.intr && at_end_q;
-    irq[1] = valid[1] && rec_q[1].trap && rec_q[1].cause.intr && retire[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -251,7 +250,7 @@ module kun_policy
   assign due_after = {|arise_after, |arise_after[1:0], arise_after[0]};
   assign due_rollback = {|arise_rollback, |arise_rollback[1:0], arise_rollback[0]};
 
-  // An interrupt boundary is taken only at its own position
+  // An interrupt boundary is taken only ahead of its trap record
   assign due_irq = {1'b0, irq[1], irq[0]};
 
   // Close now, at the last position of the cycle

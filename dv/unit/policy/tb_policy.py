@@ -307,14 +307,25 @@ async def device_store_bracketing(dut):
     bench = await make_bench(dut, **QUIET)
     prog = Program()
     records = []
+    device_counts = []
     for index in range(50):
         records += prog.insn(store=index % 5 == 2, device=index % 10 == 2)
+        if index % 10 == 2:
+            device_counts.append(len(records))
         if index == 30:
-            records += prog.insn(store=True, device=True) + prog.insn(store=True, device=True)
+            records += prog.insn(store=True, device=True)
+            device_counts.append(len(records))
+            records += prog.insn(store=True, device=True)
+            device_counts.append(len(records))
     await bench.run_records(records, rng, two=0.7)
     await bench.finish()
-    dev = [b for b in bench.boundaries if b["trigger"] == TRIG_DEVICE]
-    assert len(dev) >= 10, dev
+    # The boundary after a store moves to the next instruction end when the
+    # one before it took the same cycle
+    counts = counts_of(bench, TRIG_DEVICE)
+    for count in device_counts:
+        assert any(count - 1 <= c <= count for c in counts), (count, counts)
+        assert any(count <= c <= count + 2 for c in counts), (count, counts)
+    assert len(counts) >= 2 * len(device_counts) - 2
 
 
 @cocotb.test()
@@ -340,14 +351,23 @@ async def close_now(dut):
         await bench.cycle_in(bench.inputs(close_req=1 if bench.acks == 1 else 0))
     await bench.idle(3)
     assert bench.acks == 2 and len(bench.boundaries) == placed
+    # Empty epoch when the request rises, with an older record arriving in the
+    # last cycle of the hold: the record gets a boundary behind it once a slot
+    # is ready
+    for cycle in range(10):
+        rec = lanes_of(prog.insn()) if cycle == 3 else None
+        await bench.cycle_in(bench.inputs(rec=rec, close_req=int(bench.acks == 2),
+                                          slot_ready=int(cycle not in (4, 5))))
+    await bench.idle(3)
+    assert bench.acks == 3 and bench.boundaries[-1]["count"] == 6
     # No slot for a while
     await bench.run_records(prog.insn() + prog.insn(), rng, gap=0.0)
     for cycle in range(30):
-        held = bench.acks == 2
+        held = bench.acks == 3
         await bench.cycle_in(bench.inputs(close_req=int(held), slot_ready=int(cycle >= 15)))
     await bench.finish()
-    assert bench.acks == 3
-    assert bench.boundaries[-1]["count"] == 7
+    assert bench.acks == 4
+    assert bench.boundaries[-1]["count"] == 8
     assert bench.warn_cycles > 10
 
 
@@ -435,6 +455,15 @@ async def adaptive_distance(dut):
     for group in pack(records, rng):
         await bench.cycle_in(bench.inputs(rec=lanes_of(group), cb_used=7, sb_used=45))
     assert after_rollback(bench, before)[:3] == [10, 10, 10]
+    # A low distance above half the top stays in force
+    bench.cfg.update(dist_min=13)
+    await bench.idle(2)
+    before = len(bench.boundaries)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    records = [r for _ in range(50) for r in prog.insn()]
+    for group in pack(records, rng):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(group), cb_used=8, sb_used=64))
+    assert after_rollback(bench, before)[:2] == [13, 13]
     # Swapped limits are read sanely
     bench.cfg.update(dist_min=6, dist_max=2, mark1=9, mark2=1)
     await bench.idle(2)
