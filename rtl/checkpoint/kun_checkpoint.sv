@@ -456,13 +456,15 @@ module kun_checkpoint
   // Stack invariants
   // ---------------------------------------------------------------------------
 
-  // Written as single expressions so that a formal harness can prove them at
-  // a reduced slot count.
+  // Each invariant is one expression, so a formal harness can prove it at a
+  // reduced slot count. The FORMAL block repeats them for a front end that
+  // defines SYNTHESIS and takes only single-expression properties.
 
   logic inv_contiguous;
   logic inv_free_clean;
   logic inv_used_count;
   logic inv_open_on_top;
+  logic inv_commit_order;
 
   always_comb begin
     logic [SLOT_W:0] in_use;
@@ -484,25 +486,31 @@ module kun_checkpoint
     inv_open_on_top = !running_q ||
         (open_vec[open_q] && (slot_t'(head_q + slot_t'(used_q - 1'b1)) == open_q) &&
          ($countones(open_vec) == 1));
+    inv_commit_order = !commit || (closed_vec[head_q] &&
+        (!last_verified_valid_q || epoch_q[head_q] == next_epoch(last_verified_q)));
   end
 
-`ifndef SYNTHESIS
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      stack_contiguous :
-      assert (inv_contiguous)
-      else $error("assertion %m failed");
-      free_slot_clean :
-      assert (inv_free_clean)
-      else $error("assertion %m failed");
-      used_count :
-      assert (inv_used_count)
-      else $error("assertion %m failed");
-      open_on_top :
-      assert (inv_open_on_top)
-      else $error("assertion %m failed");
-    end
-  end
+  `KUN_ASSERT(stack_contiguous, inv_contiguous, clk_i, rst_ni)
+
+  `KUN_ASSERT(free_slot_clean, inv_free_clean, clk_i, rst_ni)
+
+  `KUN_ASSERT(used_count, inv_used_count, clk_i, rst_ni)
+
+  `KUN_ASSERT(open_on_top, inv_open_on_top, clk_i, rst_ni)
+
+  `KUN_ASSERT(commit_in_order, inv_commit_order, clk_i, rst_ni)
+
+`ifdef FORMAL
+  formal_stack_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_contiguous);
+  formal_free_slot_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_free_clean);
+  formal_used_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_used_count);
+  formal_open_on_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_open_on_top);
+  formal_commit_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_commit_order);
 `endif
 
 endmodule
