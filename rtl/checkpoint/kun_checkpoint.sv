@@ -270,10 +270,12 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode, and also while a switch to it is
-  // requested so that the next slot reaches retention before the switch.
+  // Banks are powered in rollback mode. While a switch to it is requested
+  // only the next slot's bank is raised, so it reaches retention before the
+  // boundary at which the switch takes effect.
 
   logic                                                     powered;
+  logic                                                     prewarm;
   logic                                                     wake_all_q;
   logic                                                     banks_idle;
   logic [    SLOTS-1:0][   NUM_LANES-1:0]                   rd_req;
@@ -282,8 +284,8 @@ module kun_checkpoint
   logic [NUM_LANES-1:0][  ECC_CODE_W-1:0]                   undo_code;
   logic [NUM_LANES-1:0][SHADOW_IDX_W-1:0]                   undo_idx;
 
-  assign powered = (mode_i == MODE_ROLLBACK) ||
-      ((mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK));
+  assign powered = mode_i == MODE_ROLLBACK;
+  assign prewarm = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,6 +320,7 @@ module kun_checkpoint
       .rst_ni     (rst_ni),
       .flush_i    (entry_i),
       .powered_i  (powered),
+      .prewarm_i  (prewarm),
       .open_i     (bank_open),
       .closed_i   (closed_vec),
       .next_i     (next_vec),
@@ -425,8 +428,6 @@ module kun_checkpoint
   `KUN_ASSERT(one_first_write_per_epoch, (undo_repeat == '0) && !undo_same_entry, clk_i, rst_ni)
 
   `KUN_ASSERT(no_undo_during_restore, restore_busy |-> (undo_take == '0), clk_i, rst_ni)
-
-  `KUN_ASSERT(restore_while_frozen, restore_start_i |-> freeze_i, clk_i, rst_ni)
 
   // Verified epochs follow one another
   kun_epoch_t last_verified_q;

@@ -17,6 +17,7 @@ module kun_ckpt_banks
     input  logic                                                         rst_ni,
     input  logic                                                         flush_i,
     input  logic                                                         powered_i,
+    input  logic                                                         prewarm_i,
     input  logic     [    SLOTS-1:0]                                     open_i,
     input  logic     [    SLOTS-1:0]                                     closed_i,
     input  logic     [    SLOTS-1:0]                                     next_i,
@@ -138,7 +139,8 @@ module kun_ckpt_banks
       if (pending[slot]) begin
         pwr_req[slot] = PWR_ACTIVE;
       end else if (!powered_i) begin
-        pwr_req[slot] = PWR_OFF;
+        pwr_req[slot] = !(prewarm_i && next_i[slot]) ? PWR_OFF :
+            wake_warn_i ? PWR_ACTIVE : PWR_RETENTION;
       end else if (open_i[slot] || (closed_i[slot] && (open_q[slot] || hold_q[slot] != '0))) begin
         pwr_req[slot] = PWR_ACTIVE;
       end else if (closed_i[slot]) begin

@@ -135,14 +135,14 @@ class Bench:
 
     # Checks ----------------------------------------------------------------
 
-    def powered(self):
-        return self.mode == MODE_ROLLBACK or (self.mode == MODE_DETECT and
-                                              self.mode_req == MODE_ROLLBACK)
-
     def desired_power(self, index, warn):
         model = self.model
         slot = model.slots[index]
-        if not self.powered():
+        if self.mode != MODE_ROLLBACK:
+            # A requested switch to rollback mode raises only the next bank
+            prewarm = self.mode == MODE_DETECT and self.mode_req == MODE_ROLLBACK
+            if prewarm and slot.state == FREE and index == model.next_slot():
+                return PWR_ACTIVE if warn else PWR_RETENTION
             return PWR_OFF
         if slot.state == OPEN:
             return PWR_ACTIVE
@@ -530,6 +530,30 @@ async def power_over_a_run(dut):
     dut._log.info("active bank-cycles %d of %d (%.1f%%)", bench.active_cycles,
                   bench.cycles * NUM_SLOTS, 100 * share)
     assert share < 0.25, share
+
+
+@cocotb.test()
+async def switch_to_rollback(dut):
+    """A requested switch raises the next bank, then undo logging starts."""
+    rng = random.Random(33)
+    bench = Bench(dut, rng, mode=MODE_DETECT)
+    await bench.start()
+    traffic = Traffic(bench, rng, undo_rate=0.0, boundary_rate=0.05)
+    await enter(bench, traffic)
+    await run(bench, traffic, 300)
+    assert bench.active_cycles == 0
+    bench.mode_req = MODE_ROLLBACK
+    await run(bench, traffic, 40)
+    # The switch takes effect at the next boundary
+    opened = bench.model.open
+    while bench.model.open == opened:
+        await bench.tick(traffic)
+    bench.mode = MODE_ROLLBACK
+    traffic.undo_rate = 0.6
+    traffic.history = []
+    await run(bench, traffic, 600)
+    await rollback(bench, traffic, wait=20)
+    assert len(bench.verified) > 10
 
 
 @cocotb.test()
