@@ -18,7 +18,7 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from sb_model import SIZE_BYTES, Load, Memory, SbModel
+from sb_model import DEPTH, SIZE_BYTES, Load, Memory, SbModel
 
 PERIOD_NS = 10
 
@@ -172,7 +172,6 @@ class Bench:
         self.store_queue: deque = deque()
         self.load_queue: deque = deque()
         self.loads: dict[int, Load] = {}
-        self.responses: list = []
         self.next: dict = {}
         self.wait = (SBW_NONE, 0)
         self.check_wait = False
@@ -292,7 +291,7 @@ class Bench:
                 self.fail(f"used_o {used}, model {model.used}")
             if empty != (model.used == 0):
                 self.fail(f"empty_o {empty} with {model.used} entries in the model")
-        if used == 64:
+        if used == DEPTH:
             self.stats["full"] += 1
             if st_ready:
                 self.fail("store ready with a full buffer")
@@ -351,7 +350,7 @@ class Bench:
             entry = model.store(addr, size, data, device, keep=not squash)
             self.store_words[addr >> 3] = now
             if not squash:
-                entry.slot = self.tail % 64
+                entry.slot = self.tail % DEPTH
                 self.tail += 1
             self.stats["store"] += 1
 

@@ -2,14 +2,6 @@
 # sb_model.py
 # Transaction-level reference model of the store buffer
 # =============================================================================
-"""Reference model of the gated store buffer, written from its description.
-
-The model holds the entries in program order with their epoch, verified flag
-and drain state, the store sequence count and boundary starts, and answers
-what a load must see: for each byte the youngest buffered store that writes
-it, else the memory image. It checks the drain stream beat by beat against the
-verified stores in order.
-"""
 
 from __future__ import annotations
 

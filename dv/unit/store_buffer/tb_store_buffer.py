@@ -6,11 +6,10 @@
 import cocotb
 
 from sb_bench import ERR_SB_ECC, SBW_ALL, SBW_DEVICE, SBW_NONE, SBW_WORD, Bench
-from sb_model import BLOCK, SIZE_BYTES
+from sb_model import BLOCK, EPOCH_MOD, MAX_LIVE_EPOCHS, SIZE_BYTES
 
-NORMAL_BASE = 0x40_0000_0000 >> 2
-DEVICE_BASE = 0x80_0000_0000 >> 1
-MAX_LIVE = 8
+NORMAL_BASE = 0x10_0000_0000
+DEVICE_BASE = 0x40_0000_0000
 
 # -----------------------------------------------------------------------------
 # Epoch bookkeeping of the stimulus
@@ -30,14 +29,14 @@ class Epochs:
         return self.live[-1][0]
 
     def can_open(self) -> bool:
-        return len(self.live) < MAX_LIVE
+        return len(self.live) < MAX_LIVE_EPOCHS
 
     def open(self, lead: int = 0):
         number = self.current + 1
         start = max(self.bench.model.count, self.last_start) + lead
         self.last_start = start
         self.live.append((number, start))
-        self.bench.boundary(number % 16, start)
+        self.bench.boundary(number % EPOCH_MOD, start)
 
     def can_verify(self) -> bool:
         """The oldest epoch is closed, all its stores are in, and no load in
@@ -51,7 +50,7 @@ class Epochs:
 
     def verify(self):
         number, _ = self.live.pop(0)
-        self.bench.verify(number % 16)
+        self.bench.verify(number % EPOCH_MOD)
 
     def rollback(self):
         """Squash and reload the count at the oldest live epoch's start."""
@@ -160,7 +159,7 @@ class Traffic:
             bench.load_queue.clear()
             self.run_words = []
             number, start = self.epochs.rollback()
-            self.pending_load = (start, number % 16)
+            self.pending_load = (start, number % EPOCH_MOD)
             self.quiet = 0
 
 
@@ -365,7 +364,7 @@ async def squash_keeps_verified(dut):
     number, start = epochs.rollback()
     await bench.tick()
     assert bench.model.dropped == 10
-    bench.count_load(start, number % 16)
+    bench.count_load(start, number % EPOCH_MOD)
     await bench.tick()
     await bench.tick()
     for _ in range(10):
