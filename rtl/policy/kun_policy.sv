@@ -206,7 +206,7 @@ module kun_policy
   assign rollback_owed = !restart && rollback_owed_q;
   assign after_armed = (!restart && after_armed_q) || close_after_q;
   assign rollback_armed = (!restart && rollback_armed_q) || resumed_q;
-  assign age_due = !restart && age_active_q && (age_left_q == '0);
+  assign age_due = age_active_q && (age_left_q == '0);
   assign close_ready = close_req_i && (hold_q == CLOSE_HOLD);
 
   // Instructions and stores counted at each position, the owed ones included

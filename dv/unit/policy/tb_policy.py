@@ -275,9 +275,17 @@ async def lane_split_boundary(dut):
     await bench.idle(3)
     for _ in range(3):
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
-    await bench.finish()
+    await bench.idle(2)
     assert counts_of(bench) == [3, 6]
     assert bench.boundaries[0]["start_pc"] == 0x8000_0000 + 12
+    # Odd distance at two instructions a cycle: every other boundary splits
+    # a cycle, and the warning counts the instruction behind it
+    bench.cfg.update(dist_min=17)
+    await bench.idle(2)
+    for _ in range(40):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
+    await bench.finish()
+    assert counts_of(bench)[2:6] == [9, 26, 43, 60], counts_of(bench)
 
 
 @cocotb.test()
@@ -295,9 +303,18 @@ async def store_count_and_age(dut):
     # One store, then nothing: the age limit closes the epoch
     await bench.run_records(prog.insn(store=True), rng, gap=0.0)
     await bench.idle(30)
-    await bench.finish()
     stores = [b for b in bench.boundaries if b["trigger"] == TRIG_STORE]
     assert [b["store_seq"] for b in stores] == [3, 6, 9, 12, 15, 16], stores
+    assert stores[-1]["cycle"] - stores[-2]["cycle"] > 20
+    # Limits of 0 are read as 1
+    bench.cfg.update(store_thresh=0, store_age_limit=0)
+    await bench.idle(2)
+    await bench.run_records(prog.insn() + prog.insn() + prog.insn(store=True) + prog.insn(),
+                            rng, gap=0.0)
+    await bench.idle(4)
+    await bench.finish()
+    stores = [b for b in bench.boundaries if b["trigger"] == TRIG_STORE]
+    assert stores[-1]["store_seq"] == 17 and stores[-1]["count"] == 46, stores[-1]
 
 
 @cocotb.test()
@@ -471,8 +488,16 @@ async def adaptive_distance(dut):
     await bench.cycle_in(bench.inputs(resumed=1))
     records = [r for _ in range(80) for r in prog.insn()]
     await bench.run_records(records, rng)
-    await bench.finish()
     assert set(after_rollback(bench, before)) == {6}
+    # Mark 1 of 1 gives half the top from the first checkpoint after a resume
+    bench.cfg.update(dist_min=3, dist_max=16, mark1=1, mark2=3)
+    await bench.idle(2)
+    before = len(bench.boundaries)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    records = [r for _ in range(40) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    await bench.finish()
+    assert after_rollback(bench, before)[:3] == [8, 8, 16]
 
 
 @cocotb.test()
@@ -538,8 +563,8 @@ async def random_traffic(dut):
     slot_ready = 1
     stop = 0
     for step in range(6000):
-        if step % 1500 == 1499:
-            bench.cfg.update(dist_min=rng.randint(0, 12), dist_max=rng.randint(0, 60),
+        if step % 500 == 499:
+            bench.cfg.update(dist_min=rng.randint(0, 24), dist_max=rng.randint(0, 60),
                              mark1=rng.randint(0, 8), mark2=rng.randint(0, 8),
                              store_thresh=rng.randint(0, 8), store_age_limit=rng.randint(0, 40))
             await bench.idle(3)
