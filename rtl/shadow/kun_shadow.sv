@@ -118,8 +118,28 @@ module kun_shadow
   logic       [NUM_LANES-1:0] record_wr;
   logic       [NUM_LANES-1:0] first;
 
+  logic       [NUM_LANES-1:0] seen;
+  logic       [NUM_LANES-1:0] current;
+
   assign record_wr[0] = stage_q[0].valid & ~stage_q[0].restore;
   assign record_wr[1] = stage_q[1].valid & ~stage_q[1].restore;
+
+  // Lane 1 is checked against the registered vector and lane 0's write in
+  // parallel, rather than through the updated vector, to keep the path short.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      seen[lane]    = |(written_q & stage_q[lane].select);
+      current[lane] = written_valid_q & (written_epoch_q == stage_q[lane].epoch);
+    end
+
+    first[0] = !(current[0] && seen[0]);
+    if (record_wr[0]) begin
+      first[1] = !((stage_q[1].epoch == stage_q[0].epoch) &&
+                   ((current[0] && seen[1]) || (stage_q[0].idx == stage_q[1].idx)));
+    end else begin
+      first[1] = !(current[1] && seen[1]);
+    end
+  end
 
   always_comb begin
     entry_vec_t base;
@@ -130,13 +150,11 @@ module kun_shadow
     written_d       = written_q;
     written_epoch_d = written_epoch_q;
     written_valid_d = written_valid_q;
-    first           = '0;
 
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (record_wr[lane]) begin
         restart = !written_valid_d || (written_epoch_d != stage_q[lane].epoch);
         base = restart ? '0 : written_d;
-        first[lane] = !base[stage_q[lane].idx];
         written_d = base | stage_q[lane].select;
         written_epoch_d = stage_q[lane].epoch;
         written_valid_d = 1'b1;
