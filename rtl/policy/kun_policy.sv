@@ -477,10 +477,12 @@ module kun_policy
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Checker state: last boundary since the most recent count load
+  // Checker state: the last boundary since the most recent count load, and
+  // the open epoch as seen at the outputs
   logic                       restart_seen_q;
   logic                       bound_seen_q;
   logic       [RET_CNT_W-1:0] bound_count_q;
+  logic                       epoch_seen_q;
   kun_epoch_t                 bound_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,14 +490,18 @@ module kun_policy
       restart_seen_q <= 1'b0;
       bound_seen_q   <= 1'b0;
       bound_count_q  <= '0;
+      epoch_seen_q   <= 1'b0;
       bound_epoch_q  <= '0;
     end else begin
       restart_seen_q <= restart;
       if (restart_seen_q) begin
-        bound_seen_q <= 1'b0;
+        bound_seen_q  <= 1'b0;
+        epoch_seen_q  <= 1'b1;
+        bound_epoch_q <= epoch_q;
       end else if (boundary_o.valid) begin
         bound_seen_q  <= 1'b1;
         bound_count_q <= boundary_o.count;
+        epoch_seen_q  <= 1'b1;
         bound_epoch_q <= boundary_o.epoch;
       end
     end
@@ -509,7 +515,7 @@ module kun_policy
               rst_ni)
   `KUN_ASSERT(
       boundary_epoch_steps,
-      (boundary_o.valid && bound_seen_q) |-> (boundary_o.epoch == kun_epoch_t'(bound_epoch_q + 1'b1)),
+      (boundary_o.valid && epoch_seen_q) |-> (boundary_o.epoch == kun_epoch_t'(bound_epoch_q + 1'b1)),
       clk_i, rst_ni)
   `KUN_ASSERT(boundary_after_instruction, placed |-> |(place & eligible & nonempty), clk_i, rst_ni)
   `KUN_ASSERT(close_ack_needs_request, close_ack_o |-> $past(close_req_i), clk_i, rst_ni)
