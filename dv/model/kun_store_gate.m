@@ -225,8 +225,11 @@ var
   sb_n_q    : SbCnt;
   force_in  : boolean;
   next_free : boolean;
+  bottom_q  : SlotId;
+  old_n     : SbCnt;
 begin
   sb_n_q := sb_n;
+  bottom_q := bottom;
   force_in := force_q;
   next_free := slot[next_slot(top)].st = S_FREE;
 
@@ -291,24 +294,6 @@ begin
     squash_q := false;
   endif;
 
-  -- broadcast of the previous cycle's verify sets the bits of the
-  -- registered entries
-  if bcast_q.valid then
-    for i : SbIdx do
-      if i < sb_n then
-        if sb[i].epoch = bcast_q.epoch then
-          sb[i].verified := true;
-        endif;
-      endif;
-    endfor;
-  endif;
-  bcast_q.valid := verify;
-  if verify then
-    bcast_q.epoch := ver_e;
-  else
-    undefine bcast_q.epoch;
-  endif;
-
   -- trailing core
   switch trail
     case T_CRC_GOOD:
@@ -346,6 +331,7 @@ begin
   -- leading core: a store into the open epoch, then a boundary. A store
   -- waits while the threshold boundary is pending or the buffer was full at
   -- the start of the cycle.
+  old_n := sb_n;
   store := seq != SQ_ESC & (lead = L_STORE | pend_q);
   if store then
     if (RULE_THRESH_STALL & force_in) | sb_n_q = SB_DEPTH then
@@ -383,7 +369,7 @@ begin
   -- sequencer
   if latch then
     seq := SQ_HALT;
-    target := bottom;
+    target := bottom_q;
   elsif seq = SQ_HALT & quiesced then
     assert slot[target].st != S_FREE "restore target already verified";
     assert target = bottom "restore target is not the oldest unverified epoch";
@@ -425,6 +411,24 @@ begin
     force_q := false;
     undefine target;
     seq := SQ_RUN;
+  endif;
+
+  -- broadcast of the previous cycle's verify sets the bits of the entries
+  -- that were registered at the start of this cycle
+  if bcast_q.valid then
+    for i : SbIdx do
+      if i < sb_n & i < old_n then
+        if sb[i].epoch = bcast_q.epoch then
+          sb[i].verified := true;
+        endif;
+      endif;
+    endfor;
+  endif;
+  bcast_q.valid := verify;
+  if verify then
+    bcast_q.epoch := ver_e;
+  else
+    undefine bcast_q.epoch;
   endif;
 end;
 endruleset;
