@@ -114,6 +114,7 @@ class Bench:
         self.expected = self.model.out
         self.errors = []
         self.boundaries = []
+        self.places = {}
         self.acks = 0
         self.warn_cycles = 0
         self.cycle = 0
@@ -187,6 +188,15 @@ class Bench:
         if warn != exp.wake_warn:
             self._error(f"cycle {self.cycle}: wake_warn {warn}, model {exp.wake_warn}")
         if bnd["valid"]:
+            if not rec[0]["valid"]:
+                place = "idle"
+            elif rec[1]["valid"] and epochs[0] != epochs[1]:
+                place = "split"
+            elif epochs[0] == bnd["epoch"]:
+                place = "ahead"
+            else:
+                place = "behind"
+            self.places[place] = self.places.get(place, 0) + 1
             self.boundaries.append(dict(bnd, cycle=self.cycle))
         self.acks += ack
         self.warn_cycles += warn
@@ -552,29 +562,27 @@ async def split_mode_places_nothing(dut):
     assert counts_of(bench) == [10]
 
 
-@cocotb.test()
-async def random_traffic(dut):
-    """Random records, pulses, slot stalls, stops and configuration."""
-    rng = random.Random(22)
+async def random_run(dut, seed, steps, two_lane, slot_flip):
+    rng = random.Random(seed)
     bench = await make_bench(dut, dist_min=6, dist_max=40, mark1=4, mark2=9, store_thresh=5,
                              store_age_limit=30, cb_util_mark=5, sb_util_mark=20)
     prog = Program()
     close_state = 0
     slot_ready = 1
     stop = 0
-    for step in range(6000):
+    for step in range(steps):
         if step % 500 == 499:
             bench.cfg.update(dist_min=rng.randint(0, 24), dist_max=rng.randint(0, 60),
                              mark1=rng.randint(0, 8), mark2=rng.randint(0, 8),
                              store_thresh=rng.randint(0, 8), store_age_limit=rng.randint(0, 40))
             await bench.idle(3)
-        if rng.random() < 0.05:
+        if rng.random() < slot_flip:
             slot_ready = 1 - slot_ready if slot_ready else int(rng.random() < 0.3)
         if rng.random() < 0.01:
             stop = 1 - stop
         group = []
         if close_state == 0 and rng.random() < 0.8:
-            for _ in range(rng.choice([1, 1, 2])):
+            for _ in range(2 if rng.random() < two_lane else 1):
                 kind = rng.random()
                 group += prog.insn(records=rng.choice([1, 1, 1, 2, 3]) if kind > 0.3 else 1,
                                    store=kind < 0.2, device=kind < 0.05,
@@ -602,6 +610,22 @@ async def random_traffic(dut):
             pending = pending[2:]
     await bench.finish()
     kinds = {b["trigger"] for b in bench.boundaries}
-    dut._log.info("%d boundaries, triggers %s, %d acks", len(bench.boundaries), sorted(kinds),
-                  bench.acks)
+    dut._log.info("%d boundaries, triggers %s, places %s, %d acks", len(bench.boundaries),
+                  sorted(kinds), bench.places, bench.acks)
+    return bench, kinds
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random records, pulses, slot stalls, stops and configuration."""
+    bench, kinds = await random_run(dut, seed=22, steps=6000, two_lane=0.33, slot_flip=0.05)
     assert {TRIG_INSN, TRIG_STORE, TRIG_DEVICE, TRIG_CLOSE, TRIG_ROLLBACK} <= kinds
+    assert set(bench.places) == {"idle", "split", "ahead", "behind"}
+
+
+@cocotb.test()
+async def random_dense_traffic(dut):
+    """Random traffic at two instructions a cycle with frequent slot stalls."""
+    bench, kinds = await random_run(dut, seed=23, steps=6000, two_lane=0.8, slot_flip=0.15)
+    assert {TRIG_INSN, TRIG_STORE, TRIG_DEVICE, TRIG_IRQ, TRIG_CLOSE} <= kinds
+    assert set(bench.places) == {"idle", "split", "ahead", "behind"}
