@@ -208,7 +208,6 @@ class Bench:
             self._check_idle()
         else:
             self._compare()
-        inp.cfg = dict(self.cfg) if inp.cfg is None else inp.cfg
         self._apply(inp)
         if not self.in_reset:
             self.expected = self.model.step(inp)
