@@ -7,19 +7,26 @@
 
 module kun_sb_epoch
   import kun_pkg::*;
-(
-    input  logic          clk_i,
-    input  logic          rst_ni,
+#(
+    parameter int unsigned DEPTH = SB_DEPTH
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Only the start fields of a boundary and of the rollback target are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kun_boundary_t boundary_i,
-    input  logic          count_load_i,
-    input  kun_target_t   target_i,
+    input  kun_boundary_t                     boundary_i,
+    input  logic                              count_load_i,
+    input  kun_target_t                       target_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          store_i,
-    output kun_epoch_t    epoch_o
+    input  logic                              store_i,
+    output kun_epoch_t                        epoch_o,
+    output logic                              retag_o,
+    output logic                              retag_all_o,
+    output logic          [$clog2(DEPTH)-1:0] retag_count_o,
+    output kun_epoch_t                        retag_epoch_o
 );
 
+  localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned NUM_START = NUM_SLOTS;
   localparam int unsigned START_IDX_W = SLOT_W;
 
@@ -48,9 +55,11 @@ module kun_sb_epoch
   logic       [  NUM_START-1:0] match;
   logic       [  NUM_START-1:0] newest;
   logic                         bypass;
+  logic                         late;
   logic                         table_write;
   kun_epoch_t                   table_epoch;
   logic       [STORE_SEQ_W-1:0] lead;
+  logic       [STORE_SEQ_W-1:0] lag;
 
   // Match on the next store's number
   always_comb begin
@@ -70,11 +79,15 @@ module kun_sb_epoch
     end
   end
 
-  // A boundary that starts at the current count is taken in its own cycle.
+  // A boundary that starts at the current count is taken in its own cycle. One
+  // that starts below it is late, because stores of its epoch arrived first.
+  assign lead   = boundary_i.store_seq - count_q;
+  assign lag    = count_q - boundary_i.store_seq;
   assign bypass = boundary_i.valid && (boundary_i.store_seq == count_q);
+  assign late   = boundary_i.valid && !count_load_i && lead[STORE_SEQ_W-1];
 
   always_comb begin
-    if (bypass) begin
+    if (bypass || late) begin
       epoch_o = boundary_i.epoch;
     end else if (|match) begin
       epoch_o = table_epoch;
@@ -87,7 +100,7 @@ module kun_sb_epoch
   // Next state
   // ---------------------------------------------------------------------------
 
-  assign table_write = boundary_i.valid && (count_load_i || !bypass);
+  assign table_write = boundary_i.valid && (count_load_i || !(bypass || late));
 
   always_comb begin
     pending_d = pending_q & ~match;
@@ -128,19 +141,49 @@ module kun_sb_epoch
   end
 
   // ---------------------------------------------------------------------------
+  // Late boundaries
+  // ---------------------------------------------------------------------------
+
+  // The stores already taken from a late boundary's start on are the youngest
+  // entries, as many as the count is ahead of the start. They are retagged in
+  // the next cycle, which is early enough because their epoch cannot verify
+  // before it has been closed by a later boundary.
+
+  logic                   retag_q;
+  logic                   retag_all_q;
+  logic       [IDX_W-1:0] retag_count_q;
+  kun_epoch_t             retag_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retag_q <= 1'b0;
+    end else begin
+      retag_q <= late;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    retag_all_q   <= |lag[STORE_SEQ_W-1:IDX_W];
+    retag_count_q <= lag[IDX_W-1:0];
+    retag_epoch_q <= boundary_i.epoch;
+  end
+
+  assign retag_o       = retag_q;
+  assign retag_all_o   = retag_all_q;
+  assign retag_count_o = retag_count_q;
+  assign retag_epoch_o = retag_epoch_q;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(start_table_no_overflow,
               table_write |-> (count_load_i || !pending_q[wr_q] || match[wr_q]), clk_i, rst_ni)
 
-  // A boundary must reach the buffer no later than the first store of its
-  // epoch, or that store would keep the older tag.
-  assign lead = boundary_i.store_seq - count_q;
-
-  `KUN_ASSERT(boundary_not_late, (boundary_i.valid && !count_load_i) |-> !lead[STORE_SEQ_W-1],
-              clk_i, rst_ni)
+  `KUN_ASSERT(late_boundary_no_pending, late |-> (pending_q == '0), clk_i, rst_ni)
 
   `KUN_COVER(empty_epoch_start, $countones(match) > 1, clk_i, rst_ni)
+
+  `KUN_COVER(late_boundary, late, clk_i, rst_ni)
 
 endmodule

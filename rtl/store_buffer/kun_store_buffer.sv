@@ -172,15 +172,45 @@ module kun_store_buffer
   // Store epoch
   // ---------------------------------------------------------------------------
 
-  kun_sb_epoch u_epoch (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .boundary_i  (boundary_i),
-      .count_load_i(count_load_i),
-      .target_i    (target_i),
-      .store_i     (store_fire),
-      .epoch_o     (store_epoch)
+  logic                   retag;
+  logic                   retag_all;
+  idx_t                   retag_count;
+  kun_epoch_t             retag_epoch;
+  idx_t                   retag_tail_q;
+  logic       [DEPTH-1:0] retag_hit;
+
+  kun_sb_epoch #(
+      .DEPTH(DEPTH)
+  ) u_epoch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (boundary_i),
+      .count_load_i (count_load_i),
+      .target_i     (target_i),
+      .store_i      (store_fire),
+      .epoch_o      (store_epoch),
+      .retag_o      (retag),
+      .retag_all_o  (retag_all),
+      .retag_count_o(retag_count),
+      .retag_epoch_o(retag_epoch)
   );
+
+  // Entries taken before a late boundary are counted back from the tail of
+  // the boundary's cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retag_tail_q <= '0;
+    end else begin
+      retag_tail_q <= tail_idx;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      retag_hit[i] = retag && valid_q[i] &&
+          (retag_all || (idx_t'(retag_tail_q - idx_t'(i) - idx_t'(1)) < retag_count));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -216,6 +246,11 @@ module kun_store_buffer
       size_q[tail_idx]      <= st_req_i.size;
       device_q[tail_idx]    <= st_device_i;
       epoch_q[tail_idx]     <= store_epoch;
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      if (retag_hit[i]) begin
+        epoch_q[i] <= retag_epoch;
+      end
     end
   end
 
@@ -438,6 +473,10 @@ module kun_store_buffer
   end
 
   `KUN_ASSERT(verified_run_from_head, verified_gap == '0, clk_i, rst_ni)
+
+  // An epoch verifies only some cycles after the boundary that closes it, so
+  // the retag after a late boundary lands before any verification can use it.
+  `KUN_ASSERT(no_verify_during_retag, retag |-> !verified_i.valid, clk_i, rst_ni)
 
   `KUN_COVER(buffer_full, full, clk_i, rst_ni)
 

@@ -12,6 +12,7 @@ valid in the same cycle, so the handshakes are known before the edge.
 
 from __future__ import annotations
 
+import os
 import random
 from collections import deque
 
@@ -163,6 +164,7 @@ class Bench:
         self.err_reports: list[dict] = []
         self.now = 0
         self.expected_errs: list = []
+        self.trace = bool(os.environ.get("SB_TRACE"))
         self.last_flush = -100
         self.squash_cycle = -100
         self.driven_wait = (0, 0)
@@ -332,6 +334,10 @@ class Bench:
             self.stats["done"] += 1
             if done["err"]:
                 self.expect_err(ERR_BUS_WRITE, done["addr"], done["epoch"])
+
+        if self.trace and (boundary or verified is not None or squash or count_load):
+            self.dut._log.info(f"cycle {now}: count {model.count} boundary {boundary} "
+                               f"verified {verified} squash {squash} count_load {count_load}")
 
         if boundary is not None:
             model.boundary(*boundary)

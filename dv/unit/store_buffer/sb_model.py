@@ -107,7 +107,12 @@ class SbModel:
     # -------------------------------------------------------------------------
 
     def boundary(self, epoch: int, start: int):
+        """A boundary may arrive after stores of its own epoch, which then
+        take its tag."""
         self.starts.append((start, epoch))
+        for entry in self.entries:
+            if entry.seq >= start:
+                entry.epoch = epoch
 
     def count_load(self, seq: int, epoch: int):
         self.count = seq

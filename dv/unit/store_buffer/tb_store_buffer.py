@@ -23,6 +23,7 @@ class Epochs:
         self.bench = bench
         self.live = [(number, start)]
         self.last_start = start
+        self.opened = -100
 
     @property
     def current(self) -> int:
@@ -33,15 +34,17 @@ class Epochs:
 
     def open(self, lead: int = 0):
         number = self.current + 1
-        start = max(self.bench.model.count, self.last_start) + lead
+        start = max(self.bench.model.count + lead, self.last_start)
         self.last_start = start
+        self.opened = self.bench.now
         self.live.append((number, start))
         self.bench.boundary(number % EPOCH_MOD, start)
 
     def can_verify(self) -> bool:
-        """The oldest epoch is closed, all its stores are in, and no load in
-        flight is older than one of its stores."""
-        if len(self.live) < 2:
+        """The oldest epoch is closed, not in the cycle just after its
+        boundary, all its stores are in, and no load in flight is older than
+        one of its stores."""
+        if len(self.live) < 2 or self.bench.now < self.opened + 2:
             return False
         end = self.live[1][1]
         if self.bench.model.count < end:
@@ -145,7 +148,7 @@ class Traffic:
             bench.load(normal_addr(rng, size), size)
 
         if rng.random() < self.boundary_rate and self.epochs.can_open():
-            self.epochs.open(lead=rng.choice([0, 0, 0, 1, 2]))
+            self.epochs.open(lead=rng.choice([0, 0, 0, 1, 2, -1, -2, -3]))
         elif rng.random() < self.verify_rate and self.epochs.can_verify():
             self.epochs.verify()
 
@@ -559,10 +562,14 @@ async def epoch_tags(dut):
     for _ in range(4):
         bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
     await bench.settle()
+    epochs.open(lead=-1)
+    await bench.tick()
     tags = [entry.epoch for entry in bench.model.entries]
-    assert tags == [0, 0, 0, 2, 2, 2, 3, 3], tags
+    assert tags == [0, 0, 0, 2, 2, 2, 3, 4], tags
+    bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+    await bench.settle()
 
-    for expected in (3, 3, 6):
+    for expected in (3, 3, 6, 7):
         epochs.verify()
         await bench.run(60)
         assert len(bench.model.written) == expected, (len(bench.model.written), expected)
@@ -581,9 +588,9 @@ async def epoch_tags(dut):
     await bench.settle()
     epochs.verify()
     await bench.run(60)
-    assert len(bench.model.written) == 9
-    await finish_traffic(bench, epochs)
     assert len(bench.model.written) == 10
+    await finish_traffic(bench, epochs)
+    assert len(bench.model.written) == 11
     bench.finish()
 
 
