@@ -50,6 +50,8 @@ module kun_sb_epoch
   logic       [START_IDX_W-1:0] wr_d;
   logic       [STORE_SEQ_W-1:0] count_q;
   logic       [STORE_SEQ_W-1:0] count_d;
+  logic       [STORE_SEQ_W-1:0] count_next_q;
+  logic       [STORE_SEQ_W-1:0] count_next_d;
   kun_epoch_t                   current_q;
   kun_epoch_t                   current_d;
   logic       [  NUM_START-1:0] match;
@@ -60,6 +62,9 @@ module kun_sb_epoch
   kun_epoch_t                   table_epoch;
   logic       [STORE_SEQ_W-1:0] lead;
   logic       [STORE_SEQ_W-1:0] lag;
+
+  // The count and its successor are both kept, so a store only selects
+  // between them and the increment runs off the ready path.
 
   // Match on the next store's number
   always_comb begin
@@ -103,15 +108,17 @@ module kun_sb_epoch
   assign table_write = boundary_i.valid && (count_load_i || !(bypass || late));
 
   always_comb begin
-    pending_d = pending_q & ~match;
-    wr_d      = wr_q;
-    count_d   = count_q + STORE_SEQ_W'(store_i);
-    current_d = epoch_o;
+    pending_d    = pending_q & ~match;
+    wr_d         = wr_q;
+    count_d      = store_i ? count_next_q : count_q;
+    count_next_d = store_i ? count_next_q + 1'b1 : count_next_q;
+    current_d    = epoch_o;
 
     if (count_load_i) begin
-      pending_d = '0;
-      count_d   = target_i.store_seq;
-      current_d = target_i.epoch;
+      pending_d    = '0;
+      count_d      = target_i.store_seq;
+      count_next_d = target_i.store_seq + 1'b1;
+      current_d    = target_i.epoch;
     end
 
     if (table_write) begin
@@ -122,15 +129,17 @@ module kun_sb_epoch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      wr_q      <= '0;
-      count_q   <= '0;
-      current_q <= '0;
+      pending_q    <= '0;
+      wr_q         <= '0;
+      count_q      <= '0;
+      count_next_q <= STORE_SEQ_W'(1);
+      current_q    <= '0;
     end else begin
-      pending_q <= pending_d;
-      wr_q      <= wr_d;
-      count_q   <= count_d;
-      current_q <= current_d;
+      pending_q    <= pending_d;
+      wr_q         <= wr_d;
+      count_q      <= count_d;
+      count_next_q <= count_next_d;
+      current_q    <= current_d;
     end
   end
 
