@@ -63,9 +63,6 @@ module kun_sb_epoch
   logic       [STORE_SEQ_W-1:0] lead;
   logic       [STORE_SEQ_W-1:0] lag;
 
-  // The count and its successor are both kept, so a store only selects
-  // between them and the increment runs off the ready path.
-
   // Match on the next store's number
   always_comb begin
     for (int i = 0; i < NUM_START; i++) begin
@@ -107,6 +104,8 @@ module kun_sb_epoch
 
   assign table_write = boundary_i.valid && (count_load_i || !(bypass || late));
 
+  // The count and its successor are both kept, so a store only selects
+  // between them and the increment runs off the ready path.
   always_comb begin
     pending_d    = pending_q & ~match;
     wr_d         = wr_q;
