@@ -127,7 +127,7 @@ REG_BY_OFFSET = {reg.offset: reg for reg in REGISTERS}
 FREE_RUNNING = {"CNT_CYCLES", "CNT_GATED"}
 
 # Offsets between and after the mapped registers, all word aligned
-UNMAPPED_OFFSETS = sorted(set(range(0x058, 0x080, 4)) | {0x118, 0x11C}
+UNMAPPED_OFFSETS = sorted(set(range(0x058, 0x080, 4)) | {0x118, 0x11C, 0x15C}
                           | set(range(0x184, 0x1000, 0x7C)) | {0xFFC})
 
 

@@ -8,8 +8,8 @@ import random
 import pyuvm
 
 from dv.tb.env import KunTest
-from dv.tb.ref_model import (FREE_RUNNING, REG_BY_NAME, REGISTERS, UNMAPPED_OFFSETS,
-                             strb_mask)
+from dv.tb.ref_model import (FREE_RUNNING, REG_BY_NAME, REGISTERS, STATUS_MODE_BUSY,
+                             UNMAPPED_OFFSETS, strb_mask)
 
 ILLEGAL = [
     ("MODE", 3),
@@ -165,3 +165,34 @@ class RegByteStrobes(RegisterTest):
                                label="STORE_THRESH")
         await self.read_check(REG_BY_NAME["STORE_THRESH"])
         assert strb_mask(0b0101) == 0x00FF_00FF
+
+
+@pyuvm.test()
+class RegModeBusy(RegisterTest):
+    """A write to MODE or SKEW while STATUS.MODE_BUSY is set is refused.
+    The change from split to lockstep writes every shadow entry to both
+    cores, which keeps MODE_BUSY set for far longer than one transfer."""
+
+    async def body(self):
+        regs = self.env.regs
+        await self.start_split()
+        await self.wait_running()
+        await self.write_check(REG_BY_NAME["MODE"].offset, 1, label="MODE")
+        regs.mode_busy = True
+        await self.write_check(REG_BY_NAME["SKEW"].offset, 3, label="SKEW while busy")
+        await self.write_check(REG_BY_NAME["MODE"].offset, 0, label="MODE while busy")
+        await self.read_check(REG_BY_NAME["SKEW"])
+        await self.read_check(REG_BY_NAME["MODE"])
+        for _ in range(2000):
+            status = await self.env.apb.read_reg("STATUS")
+            if not status & STATUS_MODE_BUSY:
+                break
+        else:
+            self.errors.append("MODE_BUSY still set 2000 reads after the change to lockstep")
+            return
+        regs.mode_busy = False
+        regs.mode = 1
+        if status & 3 != 1:
+            self.errors.append(f"STATUS mode {status & 3} after the change, expected 1")
+        await self.write_check(REG_BY_NAME["SKEW"].offset, 3, label="SKEW after the change")
+        await self.read_check(REG_BY_NAME["SKEW"])

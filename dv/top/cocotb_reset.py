@@ -47,8 +47,10 @@ def reset_violations(dut):
         if not restore.is_resolvable:
             errors.append(f"{prefix}restore_o unknown")
         elif int(restore) != kt.RESTORE.pack(halt_req=1):
-            fields = {key: value for key, value in kt.RESTORE.unpack(int(restore)).items()
-                      if value and key != "wr"}
+            unpacked = kt.RESTORE.unpack(int(restore))
+            fields = {key: value for key, value in unpacked.items() if value and key != "wr"}
+            for lane, write in enumerate(unpacked["wr"]):
+                fields.update({f"wr[{lane}].{key}": value for key, value in write.items() if value})
             errors.append(f"{prefix}restore_o fields {fields}, expected halt_req alone")
     for prefix, names in AXI_VALIDS.items():
         for name in names:

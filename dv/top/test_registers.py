@@ -7,7 +7,8 @@ import pytest
 
 from top_build import Job
 
-TESTS = ["RegResetValues", "RegReadWrite", "RegUnmapped", "RegIllegalValues", "RegByteStrobes"]
+TESTS = ["RegResetValues", "RegReadWrite", "RegUnmapped", "RegIllegalValues", "RegByteStrobes",
+         "RegModeBusy"]
 JOBS = [Job("cocotb_registers", name, seed=1) for name in TESTS]
 
 
