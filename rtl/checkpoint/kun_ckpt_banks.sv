@@ -45,23 +45,33 @@ module kun_ckpt_banks
     logic [ECC_CODE_W-1:0]   code;
   } queued_t;
 
-  kun_pwr_e [    SLOTS-1:0][NUM_LANES-1:0] ram_pwr;
+  kun_pwr_e [SLOTS-1:0][NUM_LANES-1:0] ram_pwr;
 
   // ---------------------------------------------------------------------------
   // Wake queues
   // ---------------------------------------------------------------------------
 
-  // A write goes straight to its RAM when the lane queue is empty and the
-  // bank is active. Otherwise it waits in the queue, which keeps the lane's
-  // writes in order.
+  // A write goes straight to the write stage when the lane queue is empty and
+  // the bank is active. Otherwise it waits in the queue, which keeps the
+  // lane's writes in order. The write stage is a register, so the RAM address
+  // never waits on the bank-state lookup.
 
-  logic     [NUM_LANES-1:0]                direct;
-  logic     [NUM_LANES-1:0]                push;
-  logic     [NUM_LANES-1:0]                push_ready;
-  logic     [NUM_LANES-1:0]                pop;
-  logic     [NUM_LANES-1:0]                queue_valid;
-  logic     [NUM_LANES-1:0]                queue_empty;
-  queued_t  [NUM_LANES-1:0]                queue_head;
+  typedef struct packed {
+    logic                    valid;
+    logic [SLOTS-1:0]        select;
+    logic [SHADOW_IDX_W-1:0] idx;
+    logic [ECC_CODE_W-1:0]   code;
+  } write_t;
+
+  logic    [NUM_LANES-1:0] direct;
+  logic    [NUM_LANES-1:0] push;
+  logic    [NUM_LANES-1:0] push_ready;
+  logic    [NUM_LANES-1:0] pop;
+  logic    [NUM_LANES-1:0] queue_valid;
+  logic    [NUM_LANES-1:0] queue_empty;
+  queued_t [NUM_LANES-1:0] queue_head;
+  queued_t [NUM_LANES-1:0] chosen;
+  write_t  [NUM_LANES-1:0] write_q;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_queue
 
@@ -75,6 +85,7 @@ module kun_ckpt_banks
         (pwr_o[wr_slot_i[lane]] == PWR_ACTIVE);
     assign push[lane] = wr_valid_i[lane] & ~direct[lane];
     assign pop[lane] = queue_valid[lane] & (pwr_o[queue_head[lane].slot] == PWR_ACTIVE);
+    assign chosen[lane] = direct[lane] ? entry : queue_head[lane];
 
     kun_fifo #(
         .WIDTH($bits(queued_t)),
@@ -94,9 +105,21 @@ module kun_ckpt_banks
         .full_o      ()
     );
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[lane] <= '0;
+      end else begin
+        write_q[lane].valid <= (direct[lane] | pop[lane]) & ~flush_i;
+        write_q[lane].select <= '0;
+        write_q[lane].select[chosen[lane].slot] <= 1'b1;
+        write_q[lane].idx <= chosen[lane].idx;
+        write_q[lane].code <= chosen[lane].code;
+      end
+    end
+
   end
 
-  assign idle_o = &queue_empty;
+  assign idle_o = (&queue_empty) & ~write_q[0].valid & ~write_q[1].valid;
 
   // ---------------------------------------------------------------------------
   // Power requests
@@ -104,7 +127,8 @@ module kun_ckpt_banks
 
   // A bank stays active for CLOSE_HOLD cycles after its slot closes, so undo
   // writes of the closed epoch still in the shadow pipeline land directly. A
-  // queued write wakes its bank in any mode, so no write is ever lost.
+  // queued write wakes its bank in any mode, so no write is ever lost, and a
+  // write entering the write stage holds its bank active for the next cycle.
 
   logic     [SLOTS-1:0]             open_q;
   logic     [SLOTS-1:0][HOLD_W-1:0] hold_q;
@@ -134,6 +158,7 @@ module kun_ckpt_banks
       pending[slot] = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         pending[slot] |= queue_valid[lane] & (queue_head[lane].slot == SLOT_IDX_W'(slot));
+        pending[slot] |= direct[lane] & (wr_slot_i[lane] == SLOT_IDX_W'(slot));
       end
 
       if (pending[slot]) begin
@@ -163,29 +188,12 @@ module kun_ckpt_banks
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
-      logic                  direct_here;
-      logic                  pop_here;
       logic                  req;
       logic [RAM_ADDR_W-1:0] addr;
-      logic [ECC_CODE_W-1:0] wdata;
 
-      assign direct_here = direct[lane] & (wr_slot_i[lane] == SLOT_IDX_W'(slot));
-      assign pop_here = pop[lane] & (queue_head[lane].slot == SLOT_IDX_W'(slot));
-      assign ram_write[slot][lane] = direct_here | pop_here;
+      assign ram_write[slot][lane] = write_q[lane].valid & write_q[lane].select[slot];
       assign req = ram_write[slot][lane] | rd_req_i[slot][lane];
-
-      always_comb begin
-        if (direct_here) begin
-          addr  = RAM_ADDR_W'(wr_idx_i[lane]);
-          wdata = wr_code_i[lane];
-        end else if (pop_here) begin
-          addr  = RAM_ADDR_W'(queue_head[lane].idx);
-          wdata = queue_head[lane].code;
-        end else begin
-          addr  = RAM_ADDR_W'(rd_addr_i[slot][lane]);
-          wdata = '0;
-        end
-      end
+      assign addr = RAM_ADDR_W'(ram_write[slot][lane] ? write_q[lane].idx : rd_addr_i[slot][lane]);
 
       kun_sram #(
           .WORDS   (UNDO_WORDS),
@@ -200,7 +208,7 @@ module kun_ckpt_banks
           .req_i       (req),
           .we_i        (ram_write[slot][lane]),
           .addr_i      (addr),
-          .wdata_i     (wdata),
+          .wdata_i     (write_q[lane].code),
           .rdata_o     (rd_data_o[slot][lane]),
           .access_err_o(access_err[slot][lane])
       );
