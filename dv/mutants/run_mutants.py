@@ -7,7 +7,7 @@
   --draw UNIT COUNT   shuffle the unit's RTL lines with shuf and add COUNT rows
                       (half control, half datapath) to mutants.tsv
   --list              print the table
-  --ci                run every row whose unit is enabled in ci_units.txt
+  --ci [--only ID..]  run every row whose unit is enabled in ci_units.txt
 
 Each mutant is applied to a copy of the repository under build/mutants/ and
 the row's test is run there. A mutant is killed when that test fails,
@@ -158,9 +158,11 @@ def run_one(row):
     return row, "killed", tail
 
 
-def run_ci(jobs):
+def run_ci(jobs, only=None):
     enabled = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
     rows = [row for row in load_table() if row["unit"] in enabled]
+    if only:
+        rows = [row for row in rows if row["id"] in only]
     if not rows:
         print("no mutant rows enabled")
         return 1
@@ -192,6 +194,7 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*", help="row ids to run")
     args = parser.parse_args()
     if args.draw:
         draw(args.draw[0], int(args.draw[1]), args.test or f"dv/unit/{args.draw[0]}")
@@ -201,7 +204,7 @@ def main():
             print("\t".join(row[field] for field in FIELDS))
         return 0
     if args.ci:
-        return run_ci(args.jobs)
+        return run_ci(args.jobs, args.only)
     parser.print_help()
     return 2
 

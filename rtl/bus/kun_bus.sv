@@ -168,6 +168,9 @@ module kun_bus
   logic                         err_valid_q;
   kun_err_t                     err_q;
   kun_err_t                     err_d;
+  logic                         fetch0_device;
+  logic                         fetch0_refused;
+  kun_err_t                     refused_err;
 
   // Set 1 has no lockstep sources, so these outputs are left unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -201,6 +204,16 @@ module kun_bus
   // Fetch masters
   // ---------------------------------------------------------------------------
 
+  // In lockstep a fetch is not compared before it issues, so a line in a
+  // device range is refused with error beats instead of reading the device.
+  kun_bus_dev_match u_fetch0_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (fetch_req_i[0].addr),
+      .hit_o   (fetch0_device)
+  );
+
   kun_bus_fetch u_fetch0 (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -208,6 +221,8 @@ module kun_bus
       .fetch_valid_i(fetch_valid_i[0]),
       .fetch_ready_o(fetch_ready_o[0]),
       .fetch_req_i  (fetch_req_i[0]),
+      .refuse_i     (lock && fetch0_device),
+      .refused_o    (fetch0_refused),
       .fetch_rsp_o  (fetch_rsp_o[0]),
       .idle_o       (fetch_idle[0]),
       .axi_arid_o   (m0f_axi_arid_o),
@@ -236,6 +251,8 @@ module kun_bus
       .fetch_valid_i(fetch_valid_i[1]),
       .fetch_ready_o(fetch_ready_o[1]),
       .fetch_req_i  (fetch_req_i[1]),
+      .refuse_i     (1'b0),
+      .refused_o    (),
       .fetch_rsp_o  (fetch_rsp_o[1]),
       .idle_o       (fetch_idle[1]),
       .axi_arid_o   (m1f_axi_arid_o),
@@ -410,8 +427,24 @@ module kun_bus
 
   // Set 0 reports first, and set 1 holds its error until the port is free
   assign set_err_ready[0] = 1'b1;
-  assign set_err_ready[1] = !set_err[0].valid;
-  assign err_d = set_err[0].valid ? set_err[0] : set_err[1];
+  assign set_err_ready[1] = !set_err[0].valid && !fetch0_refused;
+
+  always_comb begin
+    refused_err       = '0;
+    refused_err.valid = 1'b1;
+    refused_err.cause = ERR_FETCH_DEVICE;
+    refused_err.field = FLD_FETCH_ADR;
+    refused_err.addr  = fetch_req_i[0].addr;
+  end
+
+  always_comb begin
+    err_d = set_err[1];
+    if (set_err[0].valid) begin
+      err_d = set_err[0];
+    end else if (fetch0_refused) begin
+      err_d = refused_err;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,6 +481,8 @@ module kun_bus
               split |-> !(ld_ready_o || wr_burst_ready_o || wr_beat_ready_o || chk_ready_o), clk_i,
               rst_ni)
 
-  `KUN_ASSERT(error_one_cycle, err_o.valid |-> (err_o.cause == ERR_BUS_WRITE), clk_i, rst_ni)
+  `KUN_ASSERT(error_cause_known,
+              err_o.valid |-> ((err_o.cause == ERR_BUS_WRITE) || (err_o.cause == ERR_FETCH_DEVICE)),
+              clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,8 @@ module kun_bus_fetch
     input  logic                       fetch_valid_i,
     output logic                       fetch_ready_o,
     input  kun_freq_t                  fetch_req_i,
+    input  logic                       refuse_i,
+    output logic                       refused_o,
     output kun_frsp_t                  fetch_rsp_o,
     output logic                       idle_o,
     output logic      [  AXI_ID_W-1:0] axi_arid_o,
@@ -40,31 +42,40 @@ module kun_bus_fetch
 
   localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_OUTSTAND + 1);
   localparam logic [OUT_CNT_W-1:0] CNT_MAX = OUT_CNT_W'(AXI_MAX_OUTSTAND);
+  localparam int unsigned BEAT_CNT_W = $clog2(FETCH_BEATS);
 
   typedef struct packed {
     logic [FETCH_ID_W-1:0] id;
     logic [PADDR_W-1:0]    addr;
   } ar_t;
 
-  logic                      slice_ready;
-  logic                      slice_valid;
-  ar_t                       slice_data;
-  ar_t                       ar_out;
-  logic                      ar_fire;
-  logic                      last_fire;
-  logic      [OUT_CNT_W-1:0] count_q;
-  logic      [OUT_CNT_W-1:0] count_d;
-  logic                      rready_q;
-  logic                      rsp_valid_q;
-  kun_frsp_t                 rsp_q;
-  kun_frsp_t                 rsp_d;
+  logic                       slice_ready;
+  logic                       slice_valid;
+  ar_t                        slice_data;
+  ar_t                        ar_out;
+  logic                       ar_fire;
+  logic                       last_fire;
+  logic      [ OUT_CNT_W-1:0] count_q;
+  logic                       refuse_fire;
+  logic                       axi_beat;
+  logic                       gen_active_q;
+  logic                       gen_step;
+  logic      [FETCH_ID_W-1:0] gen_id_q;
+  logic      [BEAT_CNT_W-1:0] gen_beat_q;
+  logic      [ OUT_CNT_W-1:0] count_d;
+  logic                       rready_q;
+  logic                       rsp_valid_q;
+  kun_frsp_t                  rsp_q;
+  kun_frsp_t                  rsp_d;
 
   // ---------------------------------------------------------------------------
   // Line requests
   // ---------------------------------------------------------------------------
 
-  assign fetch_ready_o = enable_i && slice_ready && (count_q != CNT_MAX);
-  assign slice_valid   = fetch_valid_i && fetch_ready_o;
+  assign fetch_ready_o = enable_i && slice_ready && (count_q != CNT_MAX) && !gen_active_q;
+  assign refuse_fire   = fetch_valid_i && fetch_ready_o && refuse_i;
+  assign slice_valid   = fetch_valid_i && fetch_ready_o && !refuse_i;
+  assign refused_o     = refuse_fire;
   assign ar_fire       = slice_valid;
   assign slice_data    = '{id: fetch_req_i.id, addr: fetch_req_i.addr};
 
@@ -100,16 +111,45 @@ module kun_bus_fetch
   // reset and each beat is registered straight to the response port.
   assign axi_rready_o = rready_q;
 
+  // A refused line is answered with eight error beats of zero data, placed
+  // in cycles without an AXI beat.
+  assign axi_beat = axi_rvalid_i && rready_q;
+  assign gen_step = gen_active_q && !axi_beat;
+
   always_comb begin
     rsp_d       = '0;
-    rsp_d.valid = axi_rvalid_i && rready_q;
+    rsp_d.valid = axi_beat;
     rsp_d.id    = axi_rid_i[FETCH_ID_W-1:0];
     rsp_d.data  = axi_rdata_i;
     rsp_d.last  = axi_rlast_i;
     rsp_d.err   = axi_rresp_i[1];
+    if (gen_step) begin
+      rsp_d.valid = 1'b1;
+      rsp_d.id    = gen_id_q;
+      rsp_d.data  = '0;
+      rsp_d.last  = (gen_beat_q == BEAT_CNT_W'(FETCH_BEATS - 1));
+      rsp_d.err   = 1'b1;
+    end
   end
 
-  assign last_fire = rsp_d.valid && axi_rlast_i;
+  assign last_fire = axi_beat && axi_rlast_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_active_q <= 1'b0;
+      gen_id_q     <= '0;
+      gen_beat_q   <= '0;
+    end else if (refuse_fire) begin
+      gen_active_q <= 1'b1;
+      gen_id_q     <= fetch_req_i.id;
+      gen_beat_q   <= '0;
+    end else if (gen_step) begin
+      gen_beat_q <= gen_beat_q + BEAT_CNT_W'(1);
+      if (gen_beat_q == BEAT_CNT_W'(FETCH_BEATS - 1)) begin
+        gen_active_q <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     fetch_rsp_o       = rsp_q;
@@ -151,7 +191,7 @@ module kun_bus_fetch
     end
   end
 
-  assign idle_o = (count_q == '0) && !rsp_valid_q;
+  assign idle_o = (count_q == '0) && !rsp_valid_q && !gen_active_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -161,6 +201,8 @@ module kun_bus_fetch
 
   `KUN_ASSERT(ar_payload_stable, (axi_arvalid_o && !axi_arready_i) |=> $stable(ar_out), clk_i,
               rst_ni)
+
+  `KUN_ASSERT(refused_line_not_on_axi, refuse_fire |-> !slice_valid, clk_i, rst_ni)
 
   `KUN_ASSERT(count_bounded, count_q <= CNT_MAX, clk_i, rst_ni)
 

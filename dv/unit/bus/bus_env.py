@@ -14,7 +14,7 @@ from bus_types import (AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU,
                        AMO_OR, AMO_SWAP, AMO_XOR, CHK_AMO, CHK_DEV_LOAD,
                        CHK_LR, CHK_REQ, CHK_RSP, DOP_AMO, DOP_FENCE,
                        DOP_FENCE_I, DOP_LOAD, DOP_LR, DOP_SC, DOP_STORE, DREQ,
-                       DRSP, ERR, ERR_BUS_WRITE, FREQ, FRSP, LD_REQ, LD_RSP,
+                       DRSP, ERR, ERR_BUS_WRITE, ERR_FETCH_DEVICE, FLD_FETCH_ADR, FREQ, FRSP, LD_REQ, LD_RSP,
                        MODE_SPLIT, WR_BEAT, WR_BURST, WR_DONE,
                        cfg_with_devices)
 
@@ -106,6 +106,7 @@ class BusEnv:
         self.monitor = ExclusiveMonitor() if monitor else None
         self.errors = []
         self.err_seen = []
+        self.fetch_refused = []
         self.cycle = 0
         self.in_reset = True
         dut.rst_ni.value = 0
@@ -153,6 +154,10 @@ class BusEnv:
             if not int(self.dut.rst_ni.value):
                 continue
             err = ERR.unpack(self.dut.err_o.value)
+            if err["valid"] and err["cause"] == ERR_FETCH_DEVICE:
+                self.check(err["field"] == FLD_FETCH_ADR, "refused fetch field")
+                self.fetch_refused.append(err["addr"])
+                continue
             if err["valid"]:
                 self.check(err["cause"] == ERR_BUS_WRITE, f"error cause {err['cause']}")
                 self.check(err["field"] == 0 and err["epoch"] == 0, "error field or epoch not zero")

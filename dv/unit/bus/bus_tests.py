@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from axi_model import Memory
 from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
                      random_access)
-from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC,
+from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
                        DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK,
                        RESP_DECERR, RESP_SLVERR)
@@ -624,3 +624,41 @@ class _AnyRecord(dict):
 
     def get(self, key, default=None):
         return {"cache": 3, "b_done": 1 << 30}
+
+
+# -----------------------------------------------------------------------------
+# Lockstep fetch from a device range
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def lockstep_device_fetch_refused(dut):
+    """A lockstep fetch to a device range gets eight error beats and no AR."""
+    env = BusEnv(dut, seed=91)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    dut.mode_i.value = MODE_DETECT
+    await env.start()
+    await ClockCycles(dut.clk_i, 2)
+    beats = []
+    sent = False
+    for _ in range(200):
+        await RisingEdge(dut.clk_i)
+        if sent and int(dut.fetch_ready_o.value) & 1:
+            env.fetch_valid.set(0, 0)
+        rsp = FRSP.unpack(int(dut.fetch_rsp_o.value) & ((1 << FRSP.width) - 1))
+        if rsp["valid"]:
+            beats.append(rsp)
+        if not sent:
+            env.fetch_req.set(0, FREQ.pack(id=2, addr=DEV_BASE + 0x40))
+            env.fetch_valid.set(0, 1)
+            sent = True
+        if len(beats) == 8:
+            break
+    env.fetch_valid.set(0, 0)
+    await ClockCycles(dut.clk_i, 10)
+    env.check(len(beats) == 8, f"{len(beats)} beats for a refused line")
+    env.check(all(b["err"] == 1 and b["data"] == 0 and b["id"] == 2 for b in beats),
+              "refused beats carry err, zero data and the request id")
+    env.check([b["last"] for b in beats] == [0] * 7 + [1], "last on the eighth beat")
+    env.check(len(env.slaves["m0f_axi"].ar_log) == 0, "refused line reached AXI")
+    env.check(env.fetch_refused == [DEV_BASE + 0x40], f"refusal log {env.fetch_refused}")
+    finish(env)

@@ -231,3 +231,24 @@ async def count_load_sets_store_count(dut):
     await bench.present(req, dict(req))
     await bench.idle(5)
     assert int(dut.store_seq_o.value) == 1235
+
+
+@cocotb.test()
+async def stuck_comparator_fails_selftest(dut):
+    """A comparator whose field differences stick at equal fails the self-test."""
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 0
+    # The fault is injected from the testbench: the registered differences
+    # are overwritten in the middle of every cycle.
+    for _ in range(1500):
+        await FallingEdge(dut.clk_i)
+        dut.diff_q.value = 0
+        if not int(dut.selftest_busy_o.value):
+            break
+    await bench.idle(4)
+    assert int(dut.selftest_fail_o.value) == 1
+    assert bench.errors and bench.errors[0][0] == ERR_SELFTEST, bench.errors

@@ -258,3 +258,24 @@ async def count_load_restarts_counts(dut):
     await ReadOnly()
     assert int(dut.lead_count_o.value) == 1000
     assert int(dut.trail_count_o.value) == 1000
+
+
+@cocotb.test()
+async def flush_at_watchdog_limit_is_silent(dut):
+    """A flush in the cycle the watchdog reaches its limit reports nothing."""
+    rng = random.Random(16)
+    bench = Bench(dut)
+    await bench.start(watchdog=30)
+    stream = [[random_record(rng)] for _ in range(6)] + [[] for _ in range(4)]
+    cocotb.start_soon(bench.run(stream, {3: (1, 4)}, drop_trail_after=0))
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+        if int(dut.wait_q.value) == 30:
+            dut.flush_i.value = 1
+            await FallingEdge(dut.clk_i)
+            dut.flush_i.value = 0
+            break
+    else:
+        assert False, "watchdog counter never reached its limit"
+    await ClockCycles(dut.clk_i, 10)
+    assert not any(cause == ERR_WATCHDOG for cause, _ in bench.errors), bench.errors
