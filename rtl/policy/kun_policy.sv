@@ -271,19 +271,24 @@ module kun_policy
   kun_epoch_t                 next_epoch;
   kun_epoch_t                 open_epoch;
 
-  assign allowed = !stop_i && slot_ready_i && (mode_i != MODE_SPLIT) && !restart;
+  // The checkpoint unit counts a boundary only once it sees it on
+  // boundary_o, so slot_ready_i in that cycle still describes the slot the
+  // boundary takes. No boundary is placed in that cycle, to avoid opening a
+  // slot whose readiness was never shown.
+  assign allowed = !stop_i && slot_ready_i && !boundary_o.valid && (mode_i != MODE_SPLIT) &&
+      !restart;
 
   // The earliest position wins. Later dues in the same cycle are owed to the
   // next cycle, so at most one boundary is placed per cycle.
   assign place[0] = allowed && candidate[0];
   assign place[1] = allowed && candidate[1] && !candidate[0];
   assign place[2] = allowed && candidate[2] && !candidate[1] && !candidate[0];
-  assign placed   = |place;
+  assign placed = |place;
 
-  assign later    = place[0] ? 3'b110 : place[1] ? 3'b100 : place[2] ? 3'b000 : 3'b111;
+  assign later = place[0] ? 3'b110 : place[1] ? 3'b100 : place[2] ? 3'b000 : 3'b111;
 
   // A count load or reset reopens the epoch ahead of lane 0
-  assign reopen   = place | {2'b00, restart};
+  assign reopen = place | {2'b00, restart};
 
   always_comb begin
     if (|(place & due_rollback)) begin
@@ -508,6 +513,7 @@ module kun_policy
   end
 
   `KUN_ASSERT(one_boundary_per_cycle, $onehot0(place), clk_i, rst_ni)
+  `KUN_ASSERT(boundaries_two_cycles_apart, boundary_o.valid |=> !boundary_o.valid, clk_i, rst_ni)
   `KUN_ASSERT(boundary_needs_slot, boundary_o.valid |-> $past(slot_ready_i && !stop_i), clk_i,
               rst_ni)
   `KUN_ASSERT(boundary_count_rises,

@@ -261,7 +261,9 @@ class PolicyModel:
                            for pos in range(3)]
         due[TRIG_INSN] = [insns_at[pos] >= self.dist for pos in range(3)]
 
-        allowed = (not inp.stop) and bool(inp.slot_ready) and inp.mode != MODE_SPLIT and not restart
+        # slot_ready does not yet count a boundary still on the output
+        allowed = (not inp.stop and bool(inp.slot_ready) and not self.out.boundary["valid"]
+                   and inp.mode != MODE_SPLIT and not restart)
         chosen = None
         if allowed:
             for pos in range(3):

@@ -284,8 +284,10 @@ async def lane_split_boundary(dut):
     await bench.idle(3)
     for _ in range(3):
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
-    await bench.idle(2)
+    await bench.idle(3)
+    # The second boundary waits a cycle behind the first at the same count
     assert counts_of(bench) == [3, 6]
+    assert bench.boundaries[1]["cycle"] - bench.boundaries[0]["cycle"] == 2
     assert bench.boundaries[0]["start_pc"] == 0x8000_0000 + 12
     # Odd distance at two instructions a cycle: every other boundary splits
     # a cycle, and the warning counts the instruction behind it
@@ -345,13 +347,15 @@ async def device_store_bracketing(dut):
             device_counts.append(len(records))
     await bench.run_records(records, rng, two=0.7)
     await bench.finish()
-    # The boundary after a store moves to the next instruction end when the
-    # one before it took the same cycle
+    # The boundary after a store moves on when the one before it took the
+    # same cycle, and no boundary follows another in the next cycle, so it
+    # can land up to two cycles of records later. A store close behind
+    # another one can lose its boundary ahead for the same reason.
     counts = counts_of(bench, TRIG_DEVICE)
     for count in device_counts:
-        assert any(count - 1 <= c <= count for c in counts), (count, counts)
-        assert any(count <= c <= count + 2 for c in counts), (count, counts)
-    assert len(counts) >= 2 * len(device_counts) - 2
+        if all(count - other > 4 for other in device_counts if other < count):
+            assert count - 1 in counts, (count, counts)
+        assert any(count <= c <= count + 4 for c in counts), (count, counts)
 
 
 @cocotb.test()
