@@ -12,9 +12,9 @@ rtl/ingress/kun_ingress.sv
 rtl/compare/kun_compare.sv
 rtl/signature/kun_sig_engine.sv
 rtl/signature/kun_signature.sv
-rtl/policy/kun_policy.sv
-rtl/shadow/kun_shadow.sv
-rtl/checkpoint/kun_checkpoint.sv
+-f rtl/policy/kun_policy.f
+-f rtl/shadow/kun_shadow.f
+-f rtl/checkpoint/kun_checkpoint.f
 -f rtl/store_buffer/kun_store_buffer.f
 rtl/io/kun_io.sv
 rtl/rollback_seq/kun_rollback_seq.sv

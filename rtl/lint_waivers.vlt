@@ -18,10 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: '*_i'
 // Status outputs of library blocks that a unit does not need are left open.
 lint_off -rule PINCONNECTEMPTY
 
-// Shells of units whose bodies are not built yet hold their outputs idle.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/policy/kun_policy.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/shadow/kun_shadow.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/checkpoint/kun_checkpoint.sv"
 
 // Every load reaching the io unit is a device load, so its device flag is
 // implied. The records and the configuration are kept on its port for the
