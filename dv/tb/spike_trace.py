@@ -57,6 +57,14 @@ or before ``near`` (else the first after it).
 data)``, AMO and successful SC writes included. ``trace.final_memory(base,
 size, initial)`` applies them to an image.
 
+``trace.device_reads() -> {addr: count}``: loads, LR and AMO reads that
+Spike performed in the device range, per byte address of the access.
+
+Spike runs with ``-l --log-commits`` (the trap lines carry epc and tval)
+and a device tree of its own (``--dtb``) holding the two memories and no
+devices, because Spike's default tree puts a UART on top of the device
+range and needs dtc.
+
 Step
 ----
 ``index``, ``pc``, ``insn`` (0 when the fetch itself faulted), ``length``
