@@ -1,0 +1,567 @@
+# =============================================================================
+# tb_io.py
+# IO unit drain points, replay and interrupt tests
+# =============================================================================
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from tb.kun_types import (  # noqa: E402
+    DOP_AMO,
+    DOP_FENCE,
+    DOP_FENCE_I,
+    DOP_LOAD,
+    DOP_LR,
+    DOP_SC,
+    DREQ,
+    DRSP,
+)
+from io_model import (  # noqa: E402
+    CHK_REQ,
+    CHK_RSP,
+    ERR,
+    ERR_REPLAY,
+    MODE_DETECT,
+    MODE_ROLLBACK,
+    REC_LANES,
+    SB_WAIT,
+    VERIFIED,
+    ReplayEntry,
+    checked_access,
+    in_device,
+    make_cfg,
+    store_wait,
+)
+
+SEED = 7321
+CLOCK_NS = 2
+MAX_REPORT = 12
+POINT_WATCHDOG = 300
+
+OUTPUTS = ["req_ready_o", "rsp_o", "close_req_o", "close_after_o", "sb_wait_o", "chk_valid_o",
+           "chk_req_o", "idle_o", "lead_irq_o", "err_o"]
+INPUTS = ["cfg_i", "mode_i", "req_valid_i", "req_i", "req_device_i", "rsp_ready_i", "rec_i",
+          "close_ack_i", "all_verified_i", "verified_i", "sb_wait_clear_i", "drain_ok_i",
+          "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "irq_sync_i",
+          "bus_err_irq_i"]
+
+# -----------------------------------------------------------------------------
+# Requests
+# -----------------------------------------------------------------------------
+
+
+def make_req(rng, op=None):
+    op = op if op is not None else rng.choice(
+        [DOP_LOAD, DOP_AMO, DOP_LR, DOP_SC, DOP_FENCE, DOP_FENCE_I])
+    req = {"op": op, "id": rng.randrange(8), "pc": 0x8000_0000 + 4 * rng.randrange(1 << 16)}
+    if op == DOP_LOAD:
+        req["addr"] = rng.choice([0x00_1000_0000, 0x00_2000_0000]) + 8 * rng.randrange(16)
+        req["size"] = rng.randrange(4)
+        req["addr"] &= ~((1 << req["size"]) - 1)
+    elif op in (DOP_AMO, DOP_LR, DOP_SC):
+        base = 0x00_1000_0000 if rng.random() < 0.3 else 0x8000_0000
+        req["addr"] = base + 8 * rng.randrange(64)
+        req["size"] = rng.choice([2, 3])
+        req["aq"] = rng.randrange(2)
+        req["rl"] = rng.randrange(2)
+        if op != DOP_LR:
+            req["data"] = rng.getrandbits(32 if req["size"] == 2 else 64)
+        if op == DOP_AMO:
+            req["amo"] = rng.randrange(9)
+    elif op == DOP_FENCE:
+        req["pred"] = rng.randrange(16)
+        req["succ"] = rng.randrange(16)
+    return DREQ.unpack(DREQ.pack(req))
+
+
+class Point:
+    """One drain point and what the testbench expects of it."""
+
+    def __init__(self, req, replay=None):
+        self.req = req
+        self.device = int(in_device(req["addr"]))
+        self.wait = store_wait(req, self.device)
+        self.access = checked_access(req, self.device)
+        self.replay = replay
+        self.accept = None
+        self.close_seen = None
+        self.ack = None
+        self.verified_at = None
+        self.clear_from = None
+        self.clear_at = None
+        self.drain_ok_at = None
+        self.chk_done = None
+        self.chk_rsp_at = None
+        self.chk_rsp = None
+        self.rsp_first = None
+        self.rsp_word = None
+        self.rsp_taken = None
+        self.rec_at = None
+        self.close_after = None
+        self.err_seen = None
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+
+class Bench:
+    def __init__(self, dut, seed, mode=MODE_DETECT):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.mode = mode
+        self.inputs = {name: 0 for name in INPUTS}
+        self.inputs.update(cfg_i=make_cfg(mode), mode_i=mode)
+        self.history = []
+        self.errors = []
+        self.replay = ReplayEntry()
+        self.irq_ones = False
+        self.irq_value = 0
+        self.hold_from = None
+        self.hold_until = None
+        self.irq_skip = set()
+        self.completed = []
+
+    def error(self, text):
+        self.errors.append(f"cycle {len(self.history) - 1}: {text}")
+
+    def finish(self):
+        if self.errors:
+            shown = "\n".join(self.errors[:MAX_REPORT])
+            raise AssertionError(f"{len(self.errors)} errors, first ones:\n{shown}")
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.clk_check_i, CLOCK_NS, unit="ns").start())
+        await self.reset()
+
+    async def reset(self, cycles=3, check=False):
+        saved = dict(self.inputs)
+        for _ in range(cycles):
+            s = await self.step(reset=True)
+            if check:
+                for name in ("req_ready_o", "close_req_o", "close_after_o", "chk_valid_o",
+                             "lead_irq_o"):
+                    if s[name]:
+                        self.error(f"{name} is {s[name]:#x} during reset")
+                if DRSP.unpack(s["rsp_o"])["valid"] or ERR.unpack(s["err_o"])["valid"]:
+                    self.error("rsp_o or err_o valid during reset")
+        self.inputs = saved
+        self.replay.reset()
+        self.irq_skip.add(len(self.history))
+
+    def drive_irq(self):
+        if self.irq_ones:
+            self.irq_value = 0xF
+        elif self.rng.random() < 0.15:
+            self.irq_value = self.rng.randrange(16)
+        self.inputs["irq_sync_i"] = self.irq_value & 7
+        self.inputs["bus_err_irq_i"] = self.irq_value >> 3
+
+    async def step(self, reset=False):
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0 if reset else 1
+        for name, value in self.inputs.items():
+            getattr(self.dut, name).value = value
+        await ReadOnly()
+        sample = dict(self.inputs)
+        for name in OUTPUTS:
+            sample[name] = int(getattr(self.dut, name).value)
+        sample["reset"] = reset
+        self.history.append(sample)
+        if not reset:
+            self.check_irq(len(self.history) - 1)
+        return sample
+
+    def check_irq(self, t):
+        if t == 0 or t in self.irq_skip or self.history[t - 1]["reset"]:
+            return
+        s = self.history[t]
+        prev = self.history[t - 1]
+        held = self.hold_from is not None and t >= self.hold_from and (
+            self.hold_until is None or t <= self.hold_until)
+        free = self.hold_from is None or t < self.hold_from - 1 or (
+            self.hold_until is not None and t > self.hold_until + 6)
+        if held and s["lead_irq_o"] != 0:
+            self.error(f"lead_irq_o is {s['lead_irq_o']:#x} while a replayed access is pending")
+        elif free:
+            expected = (prev["bus_err_irq_i"] << 3) | prev["irq_sync_i"]
+            if s["lead_irq_o"] != expected:
+                self.error(f"lead_irq_o is {s['lead_irq_o']:#x}, expected {expected:#x} from the "
+                           "previous cycle's inputs")
+
+    async def idle(self, cycles, **pulse):
+        """Idle cycles; keyword inputs are driven in the first cycle only."""
+        for k in range(cycles):
+            self.drive_irq()
+            self.inputs.update(req_valid_i=0, close_ack_i=0, drain_ok_i=0, chk_rsp_i=0,
+                               rec_i=0, rsp_ready_i=self.rng.randrange(2),
+                               all_verified_i=self.rng.randrange(2),
+                               sb_wait_clear_i=self.rng.randrange(2),
+                               chk_ready_i=self.rng.randrange(2), verified_i=0, resumed_i=0,
+                               quiesce_i=0, squash_i=0)
+            if k == 0:
+                self.inputs.update(pulse)
+            s = await self.step()
+            self.check_idle(s)
+
+    def check_idle(self, s):
+        if s["chk_valid_o"]:
+            self.error("chk_valid_o with no drain point")
+        if s["close_after_o"]:
+            self.error("close_after_o with no drain point")
+        if DRSP.unpack(s["rsp_o"])["valid"]:
+            self.error("rsp_o valid with no drain point")
+        if ERR.unpack(s["err_o"])["valid"]:
+            self.error(f"unexpected err_o {ERR.unpack(s['err_o'])}")
+
+    async def resume(self):
+        """Quiesce, then the resume pulse of a rollback."""
+        self.inputs["quiesce_i"] = 1
+        for _ in range(3):
+            s = await self.step()
+            self.check_idle(s)
+        self.inputs["quiesce_i"] = 0
+        await self.idle(1, resumed_i=1)
+        resume_cycle = len(self.history) - 1
+        self.replay.resumed()
+        return resume_cycle
+
+    # -------------------------------------------------------------------------
+    # Drain points
+    # -------------------------------------------------------------------------
+
+    async def run(self, points, overlap=0.0, stop_on_err=False):
+        """Run drain points one after another; next requests may wait on the port."""
+        rng = self.rng
+        queue = list(points)
+        active = None
+        start = len(self.history)
+        while queue or active is not None:
+            t = len(self.history)
+            if t - start > POINT_WATCHDOG * (len(points) + 1):
+                self.error("watchdog: drain points did not finish")
+                return
+            if active is not None and t - active.accept > POINT_WATCHDOG:
+                self.error(f"watchdog: drain point {active.req} stuck")
+                return
+            pending = queue[0] if queue and (active is None or rng.random() < overlap) else None
+
+            self.drive_irq()
+            inputs = self.inputs
+            inputs["req_valid_i"] = int(pending is not None)
+            inputs["req_i"] = DREQ.pack(pending.req) if pending else 0
+            inputs["req_device_i"] = pending.device if pending else 0
+            inputs["resumed_i"] = 0
+            inputs["quiesce_i"] = 0
+            inputs["verified_i"] = 0
+            inputs["chk_ready_i"] = int(rng.random() < 0.6)
+            inputs["rsp_ready_i"] = int(rng.random() < 0.5)
+            if active is None:
+                inputs.update(close_ack_i=0, drain_ok_i=0, chk_rsp_i=0, rec_i=0,
+                              all_verified_i=rng.randrange(2), sb_wait_clear_i=0)
+            else:
+                a = active
+                inputs["close_ack_i"] = int(a.ack == t)
+                inputs["all_verified_i"] = int(a.verified_at is not None and t >= a.verified_at)
+                inputs["drain_ok_i"] = int(a.drain_ok_at == t)
+                if a.clear_at is None and a.clear_from is not None and t >= a.clear_from:
+                    shown = SB_WAIT.unpack(self.history[-1]["sb_wait_o"])
+                    kind, addr = a.wait
+                    if shown["kind"] == kind and (addr is None or shown["addr"] == addr):
+                        a.clear_at = t
+                inputs["sb_wait_clear_i"] = int(a.clear_at is not None)
+                inputs["chk_rsp_i"] = CHK_RSP.pack(a.chk_rsp) if a.chk_rsp_at == t else 0
+                inputs["rec_i"] = REC_LANES.pack([{"valid": 1, "last": 1, "pc": a.req["pc"]}, {}]) \
+                    if a.rec_at == t else 0
+
+            s = await self.step()
+            err = ERR.unpack(s["err_o"])
+
+            if active is not None:
+                self.watch(active, s, t, err)
+                if active.err_seen is not None and stop_on_err:
+                    return
+                if active.close_after is not None:
+                    self.completed.append(active)
+                    active = None
+            else:
+                self.check_idle(s)
+
+            if pending is not None and s["req_ready_o"]:
+                if active is not None:
+                    self.error(f"request {pending.req} accepted while a drain point is in "
+                               "progress")
+                    return
+                active = queue.pop(0)
+                active.accept = t
+                active.drain_ok_at = t + rng.randint(1, 12)
+                if active.replay is None:
+                    active.replay = self.replay.lookup(active.req)
+
+    def watch(self, a, s, t, err):
+        rng = self.rng
+        kind, addr = a.wait
+        miss = a.replay is not None and a.replay[0] == "miss"
+
+        if err["valid"]:
+            if miss and err["cause"] == ERR_REPLAY:
+                if a.err_seen is None:
+                    a.err_seen = t
+            else:
+                self.error(f"unexpected err_o {err} for {a.req}")
+        if t > a.accept and s["req_ready_o"] and not s["close_after_o"] and a.err_seen is None:
+            self.error("req_ready_o high while a drain point is in progress")
+
+        # Epoch close handshake
+        if s["close_req_o"]:
+            if a.close_seen is None:
+                a.close_seen = t
+                a.ack = t + rng.randint(1, 4)
+            elif a.ack is not None and t > a.ack:
+                self.error("close_req_o still high after close_ack_i")
+        elif a.close_seen is not None and t <= a.ack:
+            self.error("close_req_o fell before close_ack_i")
+        if a.ack == t:
+            a.verified_at = t + rng.randint(1, 6)
+            a.clear_from = t + 1 + rng.randint(0, 6)
+
+        # Checked access
+        if s["chk_valid_o"]:
+            ready_all = (a.drain_ok_at is not None and a.drain_ok_at <= t
+                         and a.verified_at is not None and a.verified_at <= t
+                         and a.clear_at is not None and a.clear_at <= t)
+            if not ready_all:
+                self.error(f"access issued before drain_ok, all_verified and the store wait "
+                           f"(drain_ok {a.drain_ok_at}, all_verified {a.verified_at}, clear "
+                           f"{a.clear_at})")
+            if a.access is None or (a.replay is not None and a.replay[0] == "hit") or miss:
+                self.error(f"chk access {CHK_REQ.unpack(s['chk_req_o'])} for {a.req} where none "
+                           "is expected")
+            elif a.chk_done is not None:
+                self.error("second chk access for one drain point")
+            elif s["chk_ready_i"]:
+                seen = CHK_REQ.unpack(s["chk_req_o"])
+                if seen != a.access:
+                    self.error(f"chk_req_o {seen}, expected {a.access}")
+                a.chk_done = t
+                a.chk_rsp_at = t + rng.randint(1, 5)
+                a.chk_rsp = {"valid": 1, "data": rng.getrandbits(64),
+                             "err": int(rng.random() < 0.15), "wrote": 1}
+
+        # Response to the core
+        rsp = DRSP.unpack(s["rsp_o"])
+        if rsp["valid"]:
+            if a.rsp_taken is not None:
+                self.error("rsp_o valid again after it was taken")
+            if a.rsp_first is None:
+                a.rsp_first = t
+                a.rsp_word = s["rsp_o"]
+                expected = self.expected_rsp(a)
+                if expected is not None and rsp != expected:
+                    self.error(f"rsp_o {rsp}, expected {expected} for {a.req}")
+                if a.access is not None and a.replay is None and a.chk_rsp_at is None:
+                    self.error("rsp_o before any access")
+            elif s["rsp_o"] != a.rsp_word:
+                self.error("rsp_o changed before rsp_ready_i")
+            if s["rsp_ready_i"] and a.rsp_taken is None:
+                a.rsp_taken = t
+                a.rec_at = t + rng.randint(1, 3)
+                if a.replay is not None and a.replay[0] == "hit" and self.hold_from is not None:
+                    self.hold_until = t
+                if a.access is not None and a.replay is None:
+                    self.replay.access_done(a.req, (a.chk_rsp["data"], a.chk_rsp["err"]))
+
+        if s["close_after_o"]:
+            if a.rsp_taken is None or a.rsp_taken >= t:
+                self.error("close_after_o before the response was taken")
+            a.close_after = t
+
+    def expected_rsp(self, a):
+        base = {"valid": 1, "id": a.req["id"]}
+        if a.replay is not None and a.replay[0] == "hit":
+            return dict(base, data=a.replay[1][0], err=a.replay[1][1])
+        if a.replay is not None:
+            return None
+        if a.access is None:
+            return dict(base, data=0, err=0)
+        if a.chk_rsp is None:
+            return dict(base, data=-1, err=0)
+        return dict(base, data=a.chk_rsp["data"], err=a.chk_rsp["err"])
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+def every_kind(rng):
+    reqs = [make_req(rng, DOP_LOAD), make_req(rng, DOP_FENCE_I)]
+    for rl in (0, 1):
+        for op in (DOP_AMO, DOP_LR, DOP_SC):
+            req = make_req(rng, op)
+            req["rl"] = rl
+            reqs.append(req)
+    for pred in (0b0000, 0b0001, 0b0100, 0b0010, 0b1000, 0b1111):
+        req = make_req(rng, DOP_FENCE)
+        req["pred"] = {"i": pred >> 3, "o": (pred >> 2) & 1, "r": (pred >> 1) & 1,
+                       "w": pred & 1}
+        reqs.append(req)
+    return reqs
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def drain_point_kinds(dut):
+    """Each drain-point kind: store wait, access, response and epoch handshakes."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    await bench.idle(4)
+    points = [Point(req) for req in every_kind(bench.rng)]
+    await bench.run(points)
+    for point in points:
+        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
+    if len(bench.completed) != len(points):
+        bench.error(f"{len(bench.completed)} of {len(points)} drain points completed")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def drain_point_random_order(dut):
+    """Random arrival order of the gate conditions, with the next request waiting."""
+    for mode in (MODE_DETECT, MODE_ROLLBACK):
+        bench = Bench(dut, SEED + mode, mode)
+        if mode == MODE_DETECT:
+            await bench.start()
+        else:
+            await bench.reset()
+        points = []
+        for _ in range(120):
+            points.append(Point(make_req(bench.rng)))
+        await bench.run(points, overlap=0.6)
+        if len(bench.completed) != len(points):
+            bench.error(f"{len(bench.completed)} of {len(points)} drain points completed")
+        bench.finish()
+
+
+async def replay_setup(bench, op):
+    req = make_req(bench.rng, op)
+    first = Point(req)
+    await bench.run([first])
+    await bench.idle(3)
+    return req, first
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def replay_hit_after_resume(dut):
+    """An identical drain point after a resume is answered from the kept result."""
+    bench = Bench(dut, SEED + 10)
+    await bench.start()
+    bench.irq_ones = True
+    for op in (DOP_LOAD, DOP_AMO, DOP_SC, DOP_LR):
+        req, first = await replay_setup(bench, op)
+        if first.chk_done is None:
+            bench.error(f"first {req} issued no access")
+        bench.hold_from = await bench.resume() + 2
+        bench.hold_until = None
+        await bench.idle(5)
+        again = Point(dict(req))
+        await bench.run([again])
+        if again.replay is None or again.replay[0] != "hit":
+            bench.error("the model did not arm the replay entry")
+        await bench.idle(10)
+        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
+        await bench.idle(3)
+        bench.hold_from = bench.hold_until = None
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def replay_mismatch_reports(dut):
+    """A different drain point after a resume reports ERR_REPLAY."""
+    bench = Bench(dut, SEED + 11)
+    await bench.start()
+    for op, field in ((DOP_AMO, "data"), (DOP_LOAD, "addr"), (DOP_SC, "data")):
+        req, _ = await replay_setup(bench, op)
+        bench.hold_from = await bench.resume() + 2
+        bench.hold_until = None
+        other = dict(req)
+        other[field] = req[field] ^ 0x8
+        point = Point(other)
+        await bench.run([point], stop_on_err=True)
+        if point.err_seen is None:
+            bench.error(f"no ERR_REPLAY for {other} after {req} was kept")
+        await bench.reset()
+        bench.hold_from = None
+        await bench.idle(2)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def replay_released_by_verified(dut):
+    """After verified_i the kept result is gone and the access is issued again."""
+    bench = Bench(dut, SEED + 12)
+    await bench.start()
+    for op in (DOP_LOAD, DOP_AMO):
+        req, _ = await replay_setup(bench, op)
+        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
+        bench.replay.verified()
+        await bench.idle(2)
+        await bench.resume()
+        again = Point(dict(req))
+        await bench.run([again])
+        if again.chk_done is None:
+            bench.error(f"{req} after a verified epoch was not issued again")
+        await bench.idle(2, verified_i=VERIFIED.pack({"valid": 1}))
+        bench.replay.verified()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def interrupt_register(dut):
+    """lead_irq_o follows the interrupt inputs one cycle later."""
+    bench = Bench(dut, SEED + 13)
+    await bench.start()
+    await bench.idle(300)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_mid_drain_point(dut):
+    """A reset while a drain point waits, then a drain point in the first cycle after it."""
+    bench = Bench(dut, SEED + 14)
+    await bench.start()
+    req, _ = await replay_setup(bench, DOP_AMO)
+
+    # Stop a second drain point while it waits for drain_ok
+    waiting = Point(make_req(bench.rng, DOP_LOAD))
+    bench.inputs.update(req_valid_i=1, req_i=DREQ.pack(waiting.req), req_device_i=1,
+                        close_ack_i=0, drain_ok_i=0, all_verified_i=0, sb_wait_clear_i=0)
+    for _ in range(6):
+        s = await bench.step()
+        bench.inputs["req_valid_i"] = 0
+        bench.inputs["close_ack_i"] = int(s["close_req_o"])
+    await bench.reset(cycles=3, check=True)
+
+    # Request presented in the first cycle after reset
+    first = Point(dict(req))
+    first_cycle = len(bench.history)
+    await bench.run([first])
+    if first.accept != first_cycle:
+        bench.error(f"request presented in the first cycle after reset taken at cycle "
+                    f"{first.accept}, expected {first_cycle}")
+    await bench.idle(2)
+    await bench.reset()
+
+    # The kept result did not survive the reset
+    await bench.resume()
+    again = Point(dict(req))
+    await bench.run([again])
+    if again.chk_done is None:
+        bench.error("drain point after reset and resume answered without an access")
+    bench.finish()
