@@ -19,7 +19,8 @@ RUN_DIR = BUILD_DIR / "runs"
 WHOLE_LIST = REPO / "rtl" / "kun_dcls.f"
 
 # Verilator settings: assertions on, X and uninitialized state randomized at
-# run time from the seed
+# run time from the seed. The model is compiled with -O2 because the default
+# size optimization runs the top level about four times slower.
 BUILD_ARGS = [
     "--assert",
     "-Wno-fatal",
@@ -27,6 +28,8 @@ BUILD_ARGS = [
     "-Wno-style",
     "--x-assign", "unique",
     "--x-initial", "unique",
+    "-O3",
+    "-CFLAGS", "-O2",
 ]
 
 
