@@ -1,0 +1,42 @@
+# =============================================================================
+# test_rollback_seq.py
+# Build and run the rollback sequencer unit tests
+# =============================================================================
+
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD = REPO / "build" / "rollback_seq"
+SEED = 9191
+UNIT_SOURCES = ["rtl/rollback_seq/kun_rollback_seq.sv"]
+
+
+def library_sources():
+    lines = (REPO / "rtl/lib/kun_lib.f").read_text().splitlines()
+    return [REPO / line.strip() for line in lines
+            if line.strip() and not line.strip().startswith(("//", "#", "+"))]
+
+
+def test_rollback_seq():
+    runner = get_runner("verilator")
+    runner.build(
+        sources=library_sources() + [REPO / name for name in UNIT_SOURCES],
+        includes=[REPO / "rtl/lib"],
+        hdl_toplevel="kun_rollback_seq",
+        build_args=["--assert", "-Wno-fatal"],
+        build_dir=BUILD,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module="tb_rollback_seq",
+        hdl_toplevel="kun_rollback_seq",
+        test_dir=Path(__file__).parent,
+        build_dir=BUILD,
+        seed=SEED,
+        results_xml=str(BUILD / "results.xml"),
+    )
+    tests, failed = get_results(Path(results))
+    assert tests > 0
+    assert failed == 0, f"{failed} of {tests} rollback_seq tests failed"
