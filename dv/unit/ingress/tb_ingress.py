@@ -106,7 +106,7 @@ def random_freq(rng):
     return {"id": rng.randrange(4), "addr": (0x8000_0000 + 64 * rng.randrange(256))}
 
 
-def random_retire(rng, ranges_ok=True):
+def random_retire(rng):
     if rng.random() < 0.3:
         return RETIRE.unpack(0)
     rec = {"valid": 1, "last": rng.randrange(2), "pc": rng.getrandbits(64),

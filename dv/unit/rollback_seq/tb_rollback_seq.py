@@ -40,12 +40,13 @@ SEED = 9191
 CLOCK_NS = 2
 MAX_REPORT = 12
 SEQ_WATCHDOG = 600
+CFG_TIMEOUT = 400
 
 OUTPUTS = ["mode_o", "skew_o", "mode_busy_o", "core_restore_o", "restore_start_o",
            "shadow_init_o", "freeze_o", "squash_o", "flush_o", "quiesce_o", "policy_stop_o",
            "resumed_o", "wake_all_o", "count_load_o", "epoch_entry_o", "close_req_o",
            "escalate_o", "err_o"]
-PULSES = ["restore_start_o", "shadow_init_o", "squash_o", "resumed_o", "count_load_o",
+RESET_LOW = ["restore_start_o", "shadow_init_o", "squash_o", "resumed_o", "count_load_o",
           "epoch_entry_o", "close_req_o", "escalate_o", "freeze_o", "flush_o", "quiesce_o"]
 
 # -----------------------------------------------------------------------------
@@ -135,10 +136,8 @@ class Bench:
                 core.update(t, {"halt_req": 1, "inv_req": 0})
         return s
 
-    async def run(self, cycles, hook=None):
+    async def run(self, cycles):
         for _ in range(cycles):
-            if hook is not None:
-                hook(self.now)
             await self.step()
 
     async def wait_for(self, what, condition, limit=SEQ_WATCHDOG):
@@ -315,6 +314,7 @@ def check_entry(bench, history, begin, end, skew, mode, what):
     if trail != lead + skew:
         bench.error(f"{what}: trailing core resumes at {trail}, expected {lead + skew} "
                     f"(skew {skew})")
+    bench.dut._log.info(f"{what}: drain {[(t, history[t]['restore'][0]['halt_drain'], history[t]['restore'][0]['halt_req']) for t in range(begin, init + 1)]}")
     bench.dut._log.info(f"{what}: shadow_init {init}, writes {write_cycles[0] if write_cycles else None}"
                         f"..{write_cycles[-1] if write_cycles else None} ({len(writes[0])}), "
                         f"pc_load {marks['pc_load']}, inv_req {marks['inv_req']}, inv_ack "
@@ -378,7 +378,7 @@ async def start_lockstep(bench, mode, skew, idle_delay=10, what="lockstep start"
     bench.cfg = make_cfg(mode, skew, CFG_TIMEOUT)
     bench.rd_idle = [0, 1]
     begin = await bench.pulse_start()
-    await bench.run(idle_delay, hook=lambda t: None)
+    await bench.run(idle_delay)
     bench.rd_idle = [1, 1]
     await entry_tail(bench, begin, mode, skew, what)
     return begin
@@ -394,9 +394,6 @@ async def entry_tail(bench, begin, mode, skew, what, skew_write=True):
     lead = check_entry(bench, bench.history, begin, bench.now, skew, mode, what)
     if lead is not None:
         check_busy(bench, bench.history, begin, lead, bench.now, what)
-
-
-CFG_TIMEOUT = 400
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -642,7 +639,7 @@ async def reset_mid_entry(dut):
                                             (r["halt_drain"], r["pc_load"], r["pc"], r["inv_req"])) \
                     or any(lane["valid"] or lane["data"] for lane in r["wr"]):
                 bench.error(f"core {n} restore port {s['restore'][n]} during reset")
-        for name in PULSES:
+        for name in RESET_LOW:
             if s[name]:
                 bench.error(f"{name} high during reset")
     if writing is None:
@@ -668,9 +665,13 @@ async def timeout_case(bench, what, kind, idle_low, timeout):
         raised = await bench.wait_for(f"{what} inv_req", lambda s: s["restore"][0]["inv_req"])
     if raised is None:
         return
-    bench.rd_idle = [1, 0]
+    if kind == "halt":
+        bench.rd_idle = [1, 0]
+    else:
+        bench.wr_idle = [0, 1]
     await bench.run(idle_low)
     bench.rd_idle = [1, 1]
+    bench.wr_idle = [1, 1]
     escalate = await bench.wait_for(f"{what} escalation", lambda s: s["escalate_o"],
                                     timeout + idle_low + 40)
     if escalate is None:
@@ -695,5 +696,5 @@ async def acknowledge_timeout(dut):
     bench.cfg = make_cfg(MODE_SPLIT, 2, 20)
     await bench.reset()
     await bench.run(8)
-    await timeout_case(bench, "invalidate acknowledge timeout", "inv", idle_low=0, timeout=20)
+    await timeout_case(bench, "invalidate acknowledge timeout", "inv", idle_low=12, timeout=20)
     bench.finish()
