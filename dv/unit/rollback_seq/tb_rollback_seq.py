@@ -249,6 +249,8 @@ def check_entry(bench, history, begin, end, skew, mode, what):
     for n in range(2):
         if not history[init]["halt_ack"][n] or not halt(history[init], n):
             bench.error(f"{what}: shadow_init_o at {init} before core {n} is halted")
+        if not history[init]["restore"][n]["halt_drain"]:
+            bench.error(f"{what}: core {n} halt at shadow_init_o is not a draining halt")
     if not history[init]["idle"]:
         bench.error(f"{what}: shadow_init_o at {init} before the bus was idle")
     for t in range(begin, init + 1):
@@ -314,7 +316,6 @@ def check_entry(bench, history, begin, end, skew, mode, what):
     if trail != lead + skew:
         bench.error(f"{what}: trailing core resumes at {trail}, expected {lead + skew} "
                     f"(skew {skew})")
-    bench.dut._log.info(f"{what}: drain {[(t, history[t]['restore'][0]['halt_drain'], history[t]['restore'][0]['halt_req']) for t in range(begin, init + 1)]}")
     bench.dut._log.info(f"{what}: shadow_init {init}, writes {write_cycles[0] if write_cycles else None}"
                         f"..{write_cycles[-1] if write_cycles else None} ({len(writes[0])}), "
                         f"pc_load {marks['pc_load']}, inv_req {marks['inv_req']}, inv_ack "
