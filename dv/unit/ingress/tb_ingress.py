@@ -273,12 +273,16 @@ def check_latency(bench, name, history, source, sink, max_latency=2, start=0):
 # -----------------------------------------------------------------------------
 
 
+def valid_only(beat):
+    return beat if beat["valid"] else {"valid": 0}
+
+
 def check_skew_lines(bench, history, skew, start=0):
     views = {
         "dreq_ready": lambda s, n: core_dreq_ready(s, n),
         "freq_ready": lambda s, n: core_freq_ready(s, n),
-        "drsp": lambda s, n: DRSP_CORES.unpack(s["core_drsp_o"])[n],
-        "frsp": lambda s, n: FRSP_CORES.unpack(s["core_frsp_o"])[n],
+        "drsp": lambda s, n: valid_only(DRSP_CORES.unpack(s["core_drsp_o"])[n]),
+        "frsp": lambda s, n: valid_only(FRSP_CORES.unpack(s["core_frsp_o"])[n]),
         "irq": lambda s, n: IRQ_CORES.unpack(s["core_irq_o"])[n],
     }
     for name, view in views.items():
