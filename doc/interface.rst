@@ -105,9 +105,12 @@ otherwise. Every register returns to its reset value, the first-error log and
 counters are cleared, and an escalation is cleared.
 
 A transfer can start in the first cycle after reset ends. The APB slave accepts
-a setup phase in that cycle. Both cores are still halted then (section 4.2),
-so the core request ports carry no requests until CTRL.START has released the
-cores. Once the cores run in split mode, ``core<N>_dreq_ready_o`` and
+a setup phase in that cycle. Every ready output toward the cores and every AXI
+ready output is still low in that first cycle and can rise from the second, so
+a request presented in the first cycle after reset is held by its valid and
+accepted no earlier than the second cycle. Both cores are still halted then
+(section 4.2), so the core request ports carry no requests until CTRL.START
+has released the cores. Once the cores run in split mode, ``core<N>_dreq_ready_o`` and
 ``core<N>_freq_ready_o`` depend only on the capacity of the core's own AXI set,
 and a request can be accepted in the first cycle after ``halt_req`` falls.
 

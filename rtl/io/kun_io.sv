@@ -132,7 +132,7 @@ module kun_io
     unique case (state_q)
       IO_IDLE: begin
         cmp_seen_d = drain_ok_i;
-        if (req_valid_i && lockstep) begin
+        if (req_valid_i && req_ready_o) begin
           held_d  = req_i;
           state_d = IO_CLOSE;
         end
@@ -225,6 +225,18 @@ module kun_io
     end
   end
 
+  // The request port opens one cycle after reset, like every core-facing
+  // ready of the block.
+  logic live_q;
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_check_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= IO_IDLE;
@@ -255,7 +267,7 @@ module kun_io
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign req_ready_o   = (state_q == IO_IDLE) && lockstep;
+  assign req_ready_o   = (state_q == IO_IDLE) && lockstep && live_q;
   assign close_req_o   = (state_q == IO_CLOSE);
   assign close_after_o = close_after_q;
   assign rsp_o         = (state_q == IO_RESPOND) ? rsp_q : '0;

@@ -548,13 +548,14 @@ async def reset_mid_drain_point(dut):
         bench.inputs["close_ack_i"] = int(s["close_req_o"])
     await bench.reset(cycles=3, check=True)
 
-    # Request presented in the first cycle after reset
+    # Request presented in the first cycle after reset: ready is low in that
+    # cycle, so it is taken in the second
     first = Point(dict(req))
     first_cycle = len(bench.history)
     await bench.run([first])
-    if first.accept != first_cycle:
+    if first.accept != first_cycle + 1:
         bench.error(f"request presented in the first cycle after reset taken at cycle "
-                    f"{first.accept}, expected {first_cycle}")
+                    f"{first.accept}, expected {first_cycle + 1}")
     await bench.idle(2)
     await bench.reset()
 
