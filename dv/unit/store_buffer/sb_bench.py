@@ -542,6 +542,12 @@ class Bench:
                   if rep["cause"] == ERR_BUS_WRITE]
         if writes != expected:
             self.fail(f"write error reports {writes}, expected {expected}")
+        # Uncorrectable reports only for the loads a test aimed at upsets
+        allowed = getattr(self, "ecc_loads", set())
+        stray = [rep for rep in self.err_reports
+                 if rep["cause"] == ERR_SB_ECC and rep["addr"] not in allowed]
+        if stray:
+            self.fail(f"{len(stray)} uncorrectable reports without an upset, first {stray[0]}")
         assert not self.errors, "\n".join(self.errors[:20])
 
     # -------------------------------------------------------------------------
