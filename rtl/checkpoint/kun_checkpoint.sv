@@ -40,7 +40,6 @@ module kun_checkpoint
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(SLOTS - 1);
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
-  typedef logic [NUM_SHADOW-1:0] entry_vec_t;
 
   // Epoch identifiers run through the slots in order and flip the wrap bit
   // each time the slot index returns to zero.
