@@ -273,10 +273,16 @@ module kun_policy
 
   // The checkpoint unit counts a boundary only once it sees it on
   // boundary_o, so slot_ready_i in that cycle still describes the slot the
-  // boundary takes. No boundary is placed in that cycle, to avoid opening a
-  // slot whose readiness was never shown.
-  assign allowed = !stop_i && slot_ready_i && !boundary_o.valid && (mode_i != MODE_SPLIT) &&
-      !restart;
+  // boundary takes. In rollback mode the slot after it has its bank off, and
+  // no boundary is placed in that cycle. Detection-only mode needs no bank,
+  // so a second boundary may follow at once while a slot beyond the one being
+  // taken is free and no switch to rollback mode is requested.
+  logic                       follow_ok;
+
+  assign follow_ok = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_DETECT) &&
+      (cb_used_i < (SLOT_W + 1)'(NUM_SLOTS - 1));
+  assign allowed = !stop_i && slot_ready_i && (!boundary_o.valid || follow_ok) &&
+      (mode_i != MODE_SPLIT) && !restart;
 
   // The earliest position wins. Later dues in the same cycle are owed to the
   // next cycle, so at most one boundary is placed per cycle.
@@ -513,7 +519,8 @@ module kun_policy
   end
 
   `KUN_ASSERT(one_boundary_per_cycle, $onehot0(place), clk_i, rst_ni)
-  `KUN_ASSERT(boundaries_two_cycles_apart, boundary_o.valid |=> !boundary_o.valid, clk_i, rst_ni)
+  `KUN_ASSERT(boundary_follows_in_detect, boundary_o.valid |=> (!boundary_o.valid || $past
+                                          (follow_ok)), clk_i, rst_ni)
   `KUN_ASSERT(boundary_needs_slot, boundary_o.valid |-> $past(slot_ready_i && !stop_i), clk_i,
               rst_ni)
   `KUN_ASSERT(boundary_count_rises,

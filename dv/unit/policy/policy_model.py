@@ -22,6 +22,7 @@ MODE_SPLIT = 0
 MODE_DETECT = 1
 MODE_ROLLBACK = 2
 
+NUM_SLOTS = 8
 CNT_MAX = (1 << 32) - 1
 RET_MASK = (1 << 64) - 1
 SEQ_MASK = (1 << 32) - 1
@@ -46,7 +47,7 @@ def empty_rec() -> dict:
 
 
 def default_cfg() -> dict:
-    return {"dist_min": 128, "dist_max": 1024, "mark1": 8, "mark2": 32, "cb_util_mark": 6,
+    return {"mode_req": MODE_ROLLBACK, "dist_min": 128, "dist_max": 1024, "mark1": 8, "mark2": 32, "cb_util_mark": 6,
             "sb_util_mark": 48, "store_thresh": 32, "store_age_limit": 256}
 
 
@@ -261,8 +262,12 @@ class PolicyModel:
                            for pos in range(3)]
         due[TRIG_INSN] = [insns_at[pos] >= self.dist for pos in range(3)]
 
-        # slot_ready does not yet count a boundary still on the output
-        allowed = (not inp.stop and bool(inp.slot_ready) and not self.out.boundary["valid"]
+        # slot_ready does not yet count a boundary still on the output. In
+        # detection-only mode a free slot beyond that one is enough.
+        follow_ok = (inp.mode == MODE_DETECT and inp.cfg["mode_req"] == MODE_DETECT
+                     and inp.cb_used < NUM_SLOTS - 1)
+        allowed = (not inp.stop and bool(inp.slot_ready)
+                   and (not self.out.boundary["valid"] or follow_ok)
                    and inp.mode != MODE_SPLIT and not restart)
         chosen = None
         if allowed:

@@ -15,6 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from tb.kun_types import Array, Struct  # noqa: E402
 from policy_model import (  # noqa: E402
+    MODE_DETECT,
+    MODE_ROLLBACK,
     MODE_SPLIT,
     TRIG_CLOSE,
     TRIG_DEVICE,
@@ -295,8 +297,29 @@ async def lane_split_boundary(dut):
     await bench.idle(2)
     for _ in range(40):
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
-    await bench.finish()
+    await bench.idle(3)
     assert counts_of(bench)[2:6] == [9, 26, 43, 60], counts_of(bench)
+    # Detection-only mode lets boundaries follow in consecutive cycles while
+    # slots are spare, and spaces them once only one is left
+    bench.cfg.update(dist_min=2, mode_req=MODE_DETECT)
+    await bench.idle(2, mode=MODE_DETECT)
+    first = len(bench.boundaries)
+    for used in [2] * 14 + [7] * 6:
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()),
+                                          mode=MODE_DETECT, cb_used=used))
+    await bench.idle(2, mode=MODE_DETECT, cb_used=7)
+    cycles = [b["cycle"] for b in bench.boundaries[first:]]
+    steps = [b - a for a, b in zip(cycles, cycles[1:])]
+    assert steps.count(1) >= 3 and steps[-2:] == [2, 2], cycles
+    # A requested switch to rollback mode spaces them as well
+    bench.cfg.update(mode_req=MODE_ROLLBACK)
+    first = len(bench.boundaries)
+    for _ in range(8):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()),
+                                          mode=MODE_DETECT, cb_used=2))
+    await bench.finish()
+    cycles = [b["cycle"] for b in bench.boundaries[first:]]
+    assert len(cycles) >= 3 and all(b - a == 2 for a, b in zip(cycles, cycles[1:])), cycles
 
 
 @cocotb.test()
@@ -565,10 +588,10 @@ async def split_mode_places_nothing(dut):
     assert counts_of(bench) == [10]
 
 
-async def random_run(dut, seed, steps, two_lane, slot_flip):
+async def random_run(dut, seed, steps, two_lane, slot_flip, mode):
     rng = random.Random(seed)
     bench = await make_bench(dut, dist_min=6, dist_max=40, mark1=4, mark2=9, store_thresh=5,
-                             store_age_limit=30, cb_util_mark=5, sb_util_mark=20)
+                             store_age_limit=30, cb_util_mark=5, sb_util_mark=20, mode_req=mode)
     prog = Program()
     close_state = 0
     slot_ready = 1
@@ -592,7 +615,7 @@ async def random_run(dut, seed, steps, two_lane, slot_flip):
                                    trap=0.3 < kind < 0.33, intr=0.3 < kind < 0.32)
         pending = group[2:]
         inp = bench.inputs(rec=lanes_of(group[:2]), slot_ready=slot_ready, stop=stop,
-                           cb_used=rng.randint(0, 8), sb_used=rng.randint(0, 64))
+                           cb_used=rng.randint(0, 8), sb_used=rng.randint(0, 64), mode=mode)
         if close_state == 0 and rng.random() < 0.01:
             close_state = 1
         if close_state:
@@ -609,7 +632,8 @@ async def random_run(dut, seed, steps, two_lane, slot_flip):
             close_state = 0
         while pending:
             await bench.cycle_in(bench.inputs(rec=lanes_of(pending[:2]), slot_ready=slot_ready,
-                                              stop=stop, close_req=int(close_state > 0)))
+                                              stop=stop, close_req=int(close_state > 0),
+                                              mode=mode))
             pending = pending[2:]
     await bench.finish()
     kinds = {b["trigger"] for b in bench.boundaries}
@@ -621,14 +645,17 @@ async def random_run(dut, seed, steps, two_lane, slot_flip):
 @cocotb.test()
 async def random_traffic(dut):
     """Random records, pulses, slot stalls, stops and configuration."""
-    bench, kinds = await random_run(dut, seed=22, steps=6000, two_lane=0.33, slot_flip=0.05)
+    bench, kinds = await random_run(dut, seed=22, steps=6000, two_lane=0.33, slot_flip=0.05,
+                                    mode=MODE_ROLLBACK)
     assert {TRIG_INSN, TRIG_STORE, TRIG_DEVICE, TRIG_CLOSE, TRIG_ROLLBACK} <= kinds
     assert set(bench.places) == {"idle", "split", "ahead", "behind"}
 
 
 @cocotb.test()
 async def random_dense_traffic(dut):
-    """Random traffic at two instructions a cycle with frequent slot stalls."""
-    bench, kinds = await random_run(dut, seed=23, steps=6000, two_lane=0.8, slot_flip=0.15)
+    """Random traffic at two instructions a cycle with frequent slot stalls, in
+    detection-only mode."""
+    bench, kinds = await random_run(dut, seed=23, steps=6000, two_lane=0.8, slot_flip=0.15,
+                                    mode=MODE_DETECT)
     assert {TRIG_INSN, TRIG_STORE, TRIG_DEVICE, TRIG_IRQ, TRIG_CLOSE} <= kinds
     assert set(bench.places) == {"idle", "split", "ahead", "behind"}
