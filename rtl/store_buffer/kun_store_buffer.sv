@@ -474,9 +474,12 @@ module kun_store_buffer
 
   `KUN_ASSERT(verified_run_from_head, verified_gap == '0, clk_i, rst_ni)
 
-  // An epoch verifies only some cycles after the boundary that closes it, so
-  // the retag after a late boundary lands before any verification can use it.
-  `KUN_ASSERT(no_verify_during_retag, retag |-> !verified_i.valid, clk_i, rst_ni)
+  // The epoch a late boundary opens verifies only after a later boundary has
+  // closed it, so the retag lands before a verification can use the new tag.
+  // Older epochs may verify in the retag cycle, because their tags are not
+  // touched.
+  `KUN_ASSERT(no_verify_during_retag,
+              retag |-> !(verified_i.valid && (verified_i.epoch == retag_epoch)), clk_i, rst_ni)
 
   `KUN_COVER(buffer_full, full, clk_i, rst_ni)
 
