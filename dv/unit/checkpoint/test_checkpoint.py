@@ -45,3 +45,29 @@ def test_checkpoint():
     tests, failed = get_results(Path(results))
     assert tests > 0
     assert failed == 0, f"{failed} of {tests} checkpoint tests failed"
+
+
+def test_undo_pair():
+    runner = get_runner("verilator")
+    build = REPO / "build" / "checkpoint" / "pair"
+    runner.build(
+        sources=file_list("rtl/lib/kun_lib.f") + file_list("rtl/shadow/kun_shadow.f") +
+        file_list("rtl/checkpoint/kun_checkpoint.f") +
+        [Path(__file__).parent / "kun_undo_pair_tb.sv"],
+        includes=[REPO / "rtl/lib"],
+        hdl_toplevel="kun_undo_pair_tb",
+        build_args=["--assert", "-Wno-fatal"],
+        build_dir=build,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module="tb_undo_pair",
+        hdl_toplevel="kun_undo_pair_tb",
+        test_dir=Path(__file__).parent,
+        build_dir=build,
+        seed=SEED,
+        results_xml=str(build / "results.xml"),
+    )
+    tests, failed = get_results(Path(results))
+    assert tests > 0
+    assert failed == 0, f"{failed} of {tests} shadow and checkpoint tests failed"
