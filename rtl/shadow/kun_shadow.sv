@@ -89,7 +89,7 @@ module kun_shadow
 
   end
 
-  // A new init or restore discards records still in the stage.
+  // Init discards records still in the stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
