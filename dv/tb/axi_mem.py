@@ -121,17 +121,21 @@ class MemImage:
     """Memory shared by the fetch and data master of one AXI set.
 
     RAM is a flat byte array. The device model, when given, serves its own
-    range. Every other address answers SLVERR unless listed in ok_ranges.
+    range. Every other address answers SLVERR. With exclusive_fail, that
+    share of exclusive writes fail as if another master had written the
+    word, which a program without SC can absorb.
     """
 
     def __init__(self, name="set0", ram_base=RAM_BASE, ram_size=RAM_SIZE,
-                 device=None, exclusive_monitor=True):
+                 device=None, exclusive_monitor=True, exclusive_fail=0.0, seed=1):
         self.name = name
         self.ram_base = ram_base
         self.ram_size = ram_size
         self.ram = bytearray(ram_size)
         self.device = device
         self.exclusive_monitor = exclusive_monitor
+        self.exclusive_fail = exclusive_fail
+        self.random = random.Random(seed)
         self.error_ranges = []
         self.read_error_ranges = []
         self.write_error_ranges = []
@@ -249,9 +253,12 @@ class MemImage:
             resp = AxiResp.SLVERR
         elif lock:
             held = self.reservations.get((port, awid)) if self.exclusive_monitor else None
-            if held is not None and held[0] == addresses[0] and held[1] == length * len(addresses):
+            lost = self.exclusive_fail and self.random.random() < self.exclusive_fail
+            if lost:
+                self.reservations.pop((port, awid), None)
+            elif held is not None and held[0] == addresses[0] and held[1] == length * len(addresses):
                 resp = AxiResp.EXOKAY
-            else:
+            if resp != AxiResp.EXOKAY:
                 perform = False
         for index, (addr, (data, strb)) in enumerate(zip(addresses, beats)):
             lane = addr & ~(BEAT_BYTES - 1)

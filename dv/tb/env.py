@@ -41,6 +41,7 @@ class TbConfig:
     stall: float = 0.3
     reorder: bool = True
     exclusive_monitor: bool = True
+    exclusive_fail: float = 0.0
     mode: int = 0
     timeout_cycles: int = 400_000
     extra: dict = field(default_factory=dict)
@@ -235,7 +236,8 @@ class AxiSet(uvm_component):
         dut = cocotb.top
         self.device = Device(DEVICE_BASE, DEVICE_SIZE, name=f"device{self.index}")
         self.image = MemImage(f"set{self.index}", RAM_BASE, RAM_SIZE, device=self.device,
-                              exclusive_monitor=cfg.exclusive_monitor)
+                              exclusive_monitor=cfg.exclusive_monitor,
+                              exclusive_fail=cfg.exclusive_fail, seed=cfg.seed * 16 + self.index)
         fetch, data = AXI_PREFIXES[self.index]
         seed = cfg.seed * 16 + self.index * 2
         self.fetch = AxiSlavePort(dut, fetch, self.image, dut.clk_i, seed=seed,

@@ -25,6 +25,7 @@ def env_config():
         latency=int(os.environ.get("KUN_LATENCY", 40)),
         stall=float(os.environ.get("KUN_STALL", 0.3)),
         exclusive_monitor=os.environ.get("KUN_EXCL", "1") != "0",
+        exclusive_fail=float(os.environ.get("KUN_XFAIL", 0)),
     )
 
 
@@ -33,7 +34,13 @@ class ProgramTest(KunTest):
         return env_config()
 
     def extra_checks(self):
-        return self.program_errors()
+        errors = self.program_errors()
+        if self.cfg.exclusive_fail:
+            refused = sum(1 for axi_set in self.env.sets for record in axi_set.image.write_log
+                          if record.exclusive and record.resp == 0)
+            if not refused:
+                errors.append("no exclusive write was refused, so no AMO retry was exercised")
+        return errors
 
 
 @pyuvm.test()

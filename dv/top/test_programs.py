@@ -29,6 +29,7 @@ JOBS = [program_job("SplitPrograms", first, second, seed) for first, second, see
 JOBS += [
     program_job("SplitPrograms", "lock", "atomics", 8, KUN_EXCL="0"),
     program_job("SplitPrograms", "device", "memcpy", 9, KUN_STALL="0.7"),
+    program_job("SplitPrograms", "lock", "muldiv", 13, KUN_XFAIL="0.5"),
     program_job("WriteErrorLastStore", "stores", "alu_branch", 10),
     program_job("WriteErrorMidProgram", "fp", "memcpy", 11),
     program_job("ResetMidProgram", "memcpy", "lock", 12),
