@@ -8,7 +8,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[3]
-BUILD = REPO / "build" / "checkpoint"
+BUILD = REPO / "build" / "checkpoint" / "unit"
 SEED = 6161
 
 
