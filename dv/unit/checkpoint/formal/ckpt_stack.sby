@@ -22,13 +22,14 @@ prep -top kun_ckpt_formal
 async2sync
 
 [files]
-../../../../rtl/pkg/kun_pkg.sv
-../../../../rtl/lib/kun_ecc_pkg.sv
-../../../../rtl/lib/kun_assert.svh
-../../../../rtl/lib/kun_secded72_dec.sv
-../../../../rtl/lib/kun_fifo.sv
-../../../../rtl/lib/kun_sram.sv
-../../../../rtl/checkpoint/kun_ckpt_banks.sv
-../../../../rtl/checkpoint/kun_ckpt_restore.sv
-../../../../rtl/checkpoint/kun_checkpoint.sv
-kun_ckpt_formal.sv
+# Paths are relative to the repository root, where sby is started
+rtl/pkg/kun_pkg.sv
+rtl/lib/kun_ecc_pkg.sv
+rtl/lib/kun_assert.svh
+rtl/lib/kun_secded72_dec.sv
+rtl/lib/kun_fifo.sv
+rtl/lib/kun_sram.sv
+rtl/checkpoint/kun_ckpt_banks.sv
+rtl/checkpoint/kun_ckpt_restore.sv
+rtl/checkpoint/kun_checkpoint.sv
+dv/unit/checkpoint/formal/kun_ckpt_formal.sv
