@@ -141,6 +141,15 @@ def _fmt(item):
 # Port monitor
 # -----------------------------------------------------------------------------
 
+RESTORE_HALT = 225
+RESTORE_DRAIN = 224
+RESTORE_EVENTS = 1 << 223 | 1 << 144 | 1 << 65 | 1
+DREQ_OP = 187
+RSP_VALID = 68
+LANE0_LAST = 246
+LANE1_LAST = 494
+SAMPLE_NAMES = ("dreq_ready", "freq_ready", "drsp", "frsp", "irq", "halt_req", "halt_drain")
+
 
 @dataclass
 class AwRecord:
@@ -183,6 +192,8 @@ class LockstepMonitor:
         self.set1_active = []
         self.restore_events = ([], [])
         self.halt_falls = ([], [])
+        self.halt_rises = ([], [])
+        self.first_skew_error = None
 
         # Skew rule
         self.history = deque(maxlen=8)
@@ -215,28 +226,31 @@ class LockstepMonitor:
     def _sig(self, name):
         return getattr(self.dut, name)
 
-    def _sample(self):
-        dut = self.dut
-        values = []
+    def _handles(self):
+        self.ports = []
         for core in range(2):
             prefix = f"core{core}_"
-            restore = kt.RESTORE.unpack(int(self._sig(prefix + "restore_o").value))
-            drsp = kt.DRSP.unpack(int(self._sig(prefix + "drsp_o").value))
-            frsp = kt.FRSP.unpack(int(self._sig(prefix + "frsp_o").value))
-            values.append({
-                "dreq_ready": int(self._sig(prefix + "dreq_ready_o").value),
-                "freq_ready": int(self._sig(prefix + "freq_ready_o").value),
-                "drsp": drsp,
-                "frsp": frsp,
-                "irq": int(self._sig(prefix + "irq_o").value),
-                "halt_req": restore["halt_req"],
-                "halt_drain": restore["halt_drain"],
-                "restore": restore,
-            })
+            self.ports.append({name: self._sig(prefix + name) for name in (
+                "restore_o", "drsp_o", "frsp_o", "dreq_ready_o", "freq_ready_o", "irq_o",
+                "dreq_valid_i", "dreq_i", "retire_i")})
+        self.set1 = [self._sig(name) for name in ("m1f_axi_arvalid_o", "m1d_axi_arvalid_o",
+                                                   "m1d_axi_awvalid_o", "m1d_axi_wvalid_o")]
+
+    def _sample(self):
+        """Per core: dreq_ready, freq_ready, drsp, frsp, irq, halt_req,
+        halt_drain and the raw restore word."""
+        values = []
+        for ports in self.ports:
+            restore = int(ports["restore_o"].value)
+            values.append((int(ports["dreq_ready_o"].value), int(ports["freq_ready_o"].value),
+                           int(ports["drsp_o"].value), int(ports["frsp_o"].value),
+                           int(ports["irq_o"].value), restore >> RESTORE_HALT & 1,
+                           restore >> RESTORE_DRAIN & 1, restore))
         return values
 
     async def _run(self):
         dut = self.dut
+        self._handles()
         previous_halt = [1, 1]
         while True:
             await RisingEdge(dut.clk_i)
@@ -259,29 +273,35 @@ class LockstepMonitor:
 
             # Restore port events and resumes
             for core in range(2):
-                restore = now[core]["restore"]
-                lanes = [lane for lane in restore["wr"] if lane["valid"]]
-                if lanes or restore["pc_load"] or restore["inv_req"]:
+                raw = now[core][7]
+                if raw & RESTORE_EVENTS:
+                    restore = kt.RESTORE.unpack(raw)
+                    lanes = [lane for lane in restore["wr"] if lane["valid"]]
                     self.restore_events[core].append((self.cycle, len(lanes), restore["pc_load"],
                                                       restore["pc"], restore["inv_req"]))
-                halt = now[core]["halt_req"]
+                halt = now[core][5]
                 if previous_halt[core] and not halt:
                     self.halt_falls[core].append(self.cycle)
+                if halt and not previous_halt[core]:
+                    self.halt_rises[core].append(self.cycle)
                 previous_halt[core] = halt
 
-            # Store handshakes and trailing retirement
-            for core, model in enumerate((self.lead, self.trail)):
-                prefix = f"core{core}_"
-                if int(self._sig(prefix + "dreq_valid_i").value) and now[core]["dreq_ready"]:
-                    fields = kt.DREQ.unpack(int(self._sig(prefix + "dreq_i").value))
-                    if fields["op"] == kt.DOP_STORE:
+            # Store handshakes and retirement
+            for core in range(2):
+                ports = self.ports[core]
+                if now[core][0] and int(ports["dreq_valid_i"].value):
+                    raw = int(ports["dreq_i"].value)
+                    if raw >> DREQ_OP & 7 == kt.DOP_STORE:
+                        fields = kt.DREQ.unpack(raw)
                         width = 1 << fields["size"]
                         self.stores[core].append((self.cycle, fields["addr"], width,
                                                   fields["data"] & ((1 << (8 * width)) - 1)))
-            self._pair_cover(kt.RETIRE_LANES.unpack(int(self._sig("core0_retire_i").value)))
-            lanes = kt.RETIRE_LANES.unpack(int(self._sig("core1_retire_i").value))
-            for lane in lanes:
-                if lane["valid"] and lane["last"]:
+            lead = int(self.ports[0]["retire_i"].value)
+            if lead >> (LANE1_LAST + 1) & 1 and lead >> (LANE0_LAST + 1) & 1:
+                self._pair_cover(kt.RETIRE_LANES.unpack(lead))
+            trail = int(self.ports[1]["retire_i"].value)
+            for last in (LANE0_LAST, LANE1_LAST):
+                if trail >> last & 3 == 3:
                     self.trail_retired.append(self.cycle)
 
             # Set 0 write addresses, set 1 activity
@@ -291,19 +311,17 @@ class LockstepMonitor:
                                         int(dut.m0d_axi_awlen_o.value) + 1,
                                         int(dut.m0d_axi_awsize_o.value)))
             if self.lockstep_window:
-                busy = [name for name in ("m1f_axi_arvalid_o", "m1d_axi_arvalid_o",
-                                          "m1d_axi_awvalid_o", "m1d_axi_wvalid_o")
-                        if int(self._sig(name).value)]
+                busy = [handle._name for handle in self.set1 if int(handle.value)]
                 if busy and len(self.set1_active) < 5:
                     self.set1_active.append((self.cycle, busy))
 
             # Escalation halt
             if self.escalation.cycle is not None:
                 for core, attr in ((0, "lead_halt_cycle"), (1, "trail_halt_cycle")):
-                    if now[core]["halt_req"]:
+                    if now[core][5]:
                         if getattr(self.escalation, attr) is None:
                             setattr(self.escalation, attr, self.cycle)
-                        if now[core]["halt_drain"] and len(self.escalation.halt_drops) < 5:
+                        if now[core][6] and len(self.escalation.halt_drops) < 5:
                             self.escalation.halt_drops.append(
                                 f"cycle {self.cycle}: core{core} halt_drain set in the escalation halt")
                     elif getattr(self.escalation, attr) is not None and len(self.escalation.halt_drops) < 5:
@@ -332,7 +350,7 @@ class LockstepMonitor:
             self.dependent_pairs += 1
 
     def _skew_rule(self, now):
-        lead_halt = now[0]["halt_req"]
+        lead_halt = now[0][5]
         if self.arm_state == "halt" and lead_halt:
             self.arm_state = "resume"
         elif self.arm_state == "resume" and not lead_halt:
@@ -341,7 +359,7 @@ class LockstepMonitor:
             self.lockstep_window = True
             self.arm_cycle = self.cycle
         if self.disarm_pending and self.armed and not lead_halt and self.history and \
-                self.history[-1][0]["halt_req"]:
+                self.history[-1][0][5]:
             self.armed = False
             self.disarm_pending = False
             self.lockstep_window = False
@@ -351,32 +369,38 @@ class LockstepMonitor:
             return
         lead = self.history[-1 - self.skew][0]
         trail = now[1]
-        since = self.cycle - self.arm_cycle
-        names = ["halt_req"]
-        if lead["halt_req"] and trail["halt_req"]:
-            names.append("halt_drain")
-        if since >= self.skew:
-            names += ["dreq_ready", "freq_ready", "irq"]
-        differ = [name for name in names if lead[name] != trail[name]]
-        if since >= self.skew:
-            for name in ("drsp", "frsp"):
-                if lead[name]["valid"] or trail[name]["valid"]:
-                    if lead[name] != trail[name]:
-                        differ.append(name)
+        differ = []
+        if lead[5] != trail[5]:
+            differ.append(5)
+        if lead[5] and trail[5] and lead[6] != trail[6]:
+            differ.append(6)
+
+        # Ready, responses and interrupts count while the trailing core
+        # runs, which is when it can see them.
+        if self.cycle - self.arm_cycle >= self.skew and not lead[5] and not trail[5]:
+            differ += [index for index in (0, 1, 4) if lead[index] != trail[index]]
+            for index in (2, 3):
+                if (lead[index] >> RSP_VALID & 1 or trail[index] >> RSP_VALID & 1) \
+                        and lead[index] != trail[index]:
+                    differ.append(index)
         if differ:
             self.skew_errors += 1
+            if self.skew_errors == 1:
+                self.first_skew_error = self.cycle
             if self.skew_errors <= 6:
-                detail = ", ".join(
-                    f"{name} lead {self._show(lead[name])} trail {self._show(trail[name])}"
-                    for name in differ)
+                detail = ", ".join(f"{SAMPLE_NAMES[index]} lead {lead[index]:#x} trail "
+                                   f"{trail[index]:#x}" for index in differ)
                 self.errors.append(f"cycle {self.cycle}: core1 inputs differ from core0's "
                                    f"{self.skew} cycles earlier: {detail}")
 
-    @staticmethod
-    def _show(value):
-        if isinstance(value, dict):
-            return "{" + " ".join(f"{k}={v:#x}" for k, v in value.items()) + "}"
-        return str(value)
+    def skew_summary(self):
+        if self.skew_errors > 6:
+            text = f"{self.skew_errors} cycles in all broke the skew rule"
+            if self.escalation.cycle is not None:
+                text += (f" (fault pair rose at cycle {self.escalation.cycle}, halt_req rose at "
+                         f"{self.halt_rises[0][-1:]} on core0 and {self.halt_rises[1][-1:]} on core1)")
+            return [text]
+        return []
 
     # -------------------------------------------------------------------------
     # Checks after the run
@@ -390,7 +414,7 @@ class LockstepMonitor:
                 cycles += [record.cycle] * record.beats
         return cycles
 
-    def gate_errors(self, start=0, end=None):
+    def gate_errors(self, start=0, end=None, compare=True):
         """Each store's AW handshake must come after the trailing core
         presented the same store (Lockstep Behaviour at the Ports, Store
         Gating). Only stores and writes in cycles [start, end) count."""
@@ -410,16 +434,11 @@ class LockstepMonitor:
                 errors.append(f"store {position} ({_fmt(trail[position])}) on AXI at cycle {cycle}, "
                               f"presented by the trailing core at cycle {trail[position][0]}")
                 break
-        for position, (first, second) in enumerate(zip(lead, trail)):
+        for position, (first, second) in enumerate(zip(lead, trail) if compare else ()):
             if first[1:] != second[1:]:
                 errors.append(f"store {position}: leading {_fmt(first)} trailing {_fmt(second)}")
                 break
         return errors
-
-    def skew_summary(self):
-        if self.skew_errors > 6:
-            return [f"{self.skew_errors} cycles in all broke the skew rule"]
-        return []
 
     def set1_errors(self):
         return [f"cycle {cycle}: AXI set 1 active in lockstep ({', '.join(names)})"

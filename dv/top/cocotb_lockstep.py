@@ -32,6 +32,7 @@ PROGRAM_CYCLES = 300_000
 ESCALATION_CYCLES = 20_000
 IDLE_CYCLES = 20_000
 HOLD_CYCLES = 1_000
+PROGRESS_CYCLES = 5_000
 
 # ERR_INFO bits that the tests predict: VALID, source, field and cause
 ERR_INFO_CHECKED = 0x8000_F0FF
@@ -121,24 +122,59 @@ class LockstepTest(KunTest):
                              f"{monitor.halt_falls}, fault pair {sorted(monitor.fault_values)}")
 
     async def wait_done(self, cores, limit=PROGRAM_CYCLES, stop_on_fault=True):
+        """Waits for the models to finish. No retirement on any core for
+        PROGRESS_CYCLES ends the wait as a hang."""
         dut = cocotb.top
         waited = 0
+        last = [core.position for core in cores]
+        quiet = 0
         while not all(core.done for core in cores):
             await ClockCycles(dut.clk_i, 50)
             waited += 50
             if stop_on_fault and self.monitor.escalation.cycle is not None:
                 self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle} "
                                    f"on a healthy run")
+                self.errors += await self.state_dump()
                 return False
-            if waited >= limit:
+            now = [core.position for core in cores]
+            quiet = 0 if now != last else quiet + 50
+            last = now
+            if waited >= limit or quiet >= PROGRESS_CYCLES:
                 stuck = [f"{core.name} at step {core.position} of {len(core.trace)}"
                          for core in cores if not core.done]
-                self.errors.append(f"programs not finished after {waited} cycles: {stuck}")
+                self.errors.append(f"hang: no retirement for {quiet} cycles ({waited} in all), "
+                                   f"{stuck}")
+                self.errors += await self.state_dump()
                 return False
             if any(core.errors for core in cores):
                 await ClockCycles(dut.clk_i, 20)
                 return False
         return True
+
+    async def state_dump(self):
+        """Port and register state for a failure report."""
+        monitor = self.monitor
+        sets = self.env.sets
+        lines = [f"stores presented lead {len(monitor.stores[0])} trail {len(monitor.stores[1])}, "
+                 f"AWID 0 beats {len(monitor.store_aw_cycles())}, "
+                 f"set 0 writes done {len(axi_store_beats(sets[0].image.write_log))}, "
+                 f"outstanding set 0 wr {sets[0].data.outstanding_writes} "
+                 f"rd {sets[0].data.outstanding_reads} fetch {sets[0].fetch.outstanding_reads}"]
+        names = ["STATUS", "ERR_INFO", "ERR_COUNT", "CNT_EPOCHS", "CNT_MISMATCH", "CNT_CYCLES"]
+        names += [f"CNT_STALL{k}" for k in range(7)]
+        values = []
+        for name in names:
+            try:
+                values.append(f"{name} {await self.read(name):#x}")
+            except Exception as error:
+                values.append(f"{name} unreadable ({error})")
+        lines.append(", ".join(values))
+        for core, model in enumerate((self.lead, self.trail)):
+            request = model.dreq
+            text = "none" if request is None else f"op {request['op']} addr {request['addr']:#x}"
+            lines.append(f"core{core} request waiting: {text}, data ids out "
+                         f"{sorted(model.data_out)}, state {model.state}, stalls {model.stalls}")
+        return lines
 
     async def wait_idle(self, limit=IDLE_CYCLES, settle=100):
         dut = cocotb.top
@@ -212,6 +248,9 @@ class LockstepTest(KunTest):
         held = model.stalls["dreq_ready"]
         share = 100.0 * held / max(1, model.cycles)
         block = 100.0 * sum(counters[:6]) / max(1, cycles)
+        if held and sum(counters) < held:
+            self.errors.append(f"CNT_STALL0-6 sum to {sum(counters)}, but the leading core's "
+                               f"request was held by dreq_ready low for {held} cycles")
         self.env.logger.info(
             f"STALL {label}: core model dreq_ready low with a request waiting {held} of "
             f"{model.cycles} cycles ({share:.2f}%), stalls {model.stalls}; CNT_STALL0-6 "
@@ -268,23 +307,25 @@ def flip(mask):
     return lambda value: value ^ mask
 
 
-# case: program, injection kind, field or setting, cause, field code, source
+# case: program, injection kind, field, change, cause, field code, source,
+# and whether the fault goes after the first completed drain point
 CASES = {
-    "op":          ("atomics", "load",  "op",   flip(1),    ERR_REQ_DATA,  FLD_OP,        SRC_COMPARE),
-    "id":          ("atomics", "load",  "id",   flip(1),    ERR_REQ_DATA,  FLD_ID,        SRC_COMPARE),
-    "addr":        ("atomics", "load",  "addr", flip(0x40), ERR_REQ_DATA,  FLD_ADDR,      SRC_COMPARE),
-    "size":        ("atomics", "load",  "size", flip(1),    ERR_REQ_DATA,  FLD_SIZE,      SRC_COMPARE),
-    "data":        ("atomics", "load",  "data", flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE),
-    "amo":         ("atomics", "amo",   "amo",  flip(1),    ERR_REQ_DATA,  FLD_AMO,       SRC_COMPARE),
-    "order":       ("fences",  "fence", "pred", flip(1),    ERR_REQ_DATA,  FLD_ORDER,     SRC_COMPARE),
-    "pc":          ("atomics", "load",  "pc",   flip(4),    ERR_REQ_DATA,  FLD_PC,        SRC_COMPARE),
-    "store_data":  ("atomics", "store", "data", flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE),
-    "data_valid":  ("atomics", "load",  None,   None,       ERR_REQ_DATA,  FLD_VALID,     SRC_COMPARE),
-    "fetch_id":    ("stores",  "fetch", "id",   flip(1),    ERR_REQ_FETCH, FLD_FETCH_ID,  SRC_COMPARE),
-    "fetch_addr":  ("stores",  "fetch", "addr", flip(0x40), ERR_REQ_FETCH, FLD_FETCH_ADR, SRC_COMPARE),
-    "fetch_valid": ("stores",  "fetch", None,   None,       ERR_REQ_FETCH, FLD_FETCH_VLD, SRC_COMPARE),
-    "crc":         ("atomics", "crc",   "wdata", 0,         ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE),
-    "watchdog":    ("atomics", "stop",  None,   None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE),
+    "op":          ("fp",      "load",  "op",    flip(1),    ERR_REQ_DATA,  FLD_OP,        SRC_COMPARE,   False),
+    "id":          ("fp",      "load",  "id",    flip(1),    ERR_REQ_DATA,  FLD_ID,        SRC_COMPARE,   False),
+    "addr":        ("fp",      "load",  "addr",  flip(0x40), ERR_REQ_DATA,  FLD_ADDR,      SRC_COMPARE,   False),
+    "size":        ("fp",      "load",  "size",  flip(1),    ERR_REQ_DATA,  FLD_SIZE,      SRC_COMPARE,   False),
+    "data":        ("fp",      "load",  "data",  flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE,   False),
+    "amo":         ("atomics", "amo",   "amo",   flip(1),    ERR_REQ_DATA,  FLD_AMO,       SRC_COMPARE,   False),
+    "order":       ("fences",  "fence", "pred",  flip(1),    ERR_REQ_DATA,  FLD_ORDER,     SRC_COMPARE,   False),
+    "pc":          ("fp",      "load",  "pc",    flip(4),    ERR_REQ_DATA,  FLD_PC,        SRC_COMPARE,   False),
+    "store_data":  ("fp",      "store", "data",  flip(1),    ERR_REQ_DATA,  FLD_DATA,      SRC_COMPARE,   False),
+    "data_valid":  ("fp",      "load",  None,    None,       ERR_REQ_DATA,  FLD_VALID,     SRC_COMPARE,   False),
+    "fetch_id":    ("stores",  "fetch", "id",    flip(1),    ERR_REQ_FETCH, FLD_FETCH_ID,  SRC_COMPARE,   False),
+    "fetch_addr":  ("stores",  "fetch", "addr",  flip(0x40), ERR_REQ_FETCH, FLD_FETCH_ADR, SRC_COMPARE,   False),
+    "fetch_valid": ("stores",  "fetch", None,    None,       ERR_REQ_FETCH, FLD_FETCH_VLD, SRC_COMPARE,   False),
+    "crc":         ("fp",      "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, False),
+    "crc_late":    ("atomics", "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, True),
+    "watchdog":    ("fp",      "stop",  None,    None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, False),
 }
 
 CRC_WATCHDOG = 128
@@ -329,24 +370,27 @@ class MismatchTest(LockstepTest):
                         latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
                         mode=MODE_DETECT)
 
-    def first_target(self):
-        """Injections go after the first completed drain point and a third
-        into the program, so verified stores exist ahead of the fault."""
+    def first_target(self, late):
+        """Early faults go an eighth into the program. Late ones go after
+        the first drain point and a third into the program, so verified
+        stores are still draining at the escalation."""
+        steps = len(self.trace.steps)
+        if not late:
+            return steps // 8
         drains = drain_steps(self.trace, DEVICE_RANGES)
-        start = len(self.trace.steps) // 3
+        start = steps // 3
         if drains and drains[0] >= start:
             start = drains[0] + 1
         return start
 
     def arm(self):
-        _, kind, name, change, cause, field, source = CASES[self.case]
+        _, kind, name, change, cause, field, source, late = CASES[self.case]
         self.expected = (cause, field, source)
         injector = Injector(self.trail)
         injector.now = lambda: self.monitor.cycle
         self.injector = injector
-        start = self.first_target()
+        start = self.first_target(late)
         if kind == "fetch":
-            start = max(24, len(self.trace.steps) // 8)
             if name is None:
                 injector.freq_valid_drop(start)
             else:
@@ -383,6 +427,8 @@ class MismatchTest(LockstepTest):
     async def wait_escalation(self):
         dut = cocotb.top
         waited = 0
+        last = (self.lead.position, self.trail.position)
+        quiet = 0
         while self.monitor.escalation.cycle is None:
             await ClockCycles(dut.clk_i, 10)
             waited += 10
@@ -392,16 +438,27 @@ class MismatchTest(LockstepTest):
                 return
             if fired is not None and self.monitor.cycle - fired > ESCALATION_CYCLES:
                 break
+            now = (self.lead.position, self.trail.position)
+            quiet = 0 if now != last else quiet + 10
+            last = now
+            if fired is None and quiet >= PROGRESS_CYCLES:
+                self.errors.append(f"hang before the injection point: no retirement for {quiet} "
+                                   f"cycles, cores at steps {now}")
+                self.errors += await self.state_dump()
+                return
             if waited > PROGRAM_CYCLES:
                 break
         if self.monitor.escalation.cycle is None:
             self.errors.append(f"no escalation within {ESCALATION_CYCLES} cycles of the injection "
                                f"({self.injector.description})")
             return
+        await ClockCycles(dut.clk_i, HOLD_CYCLES)
+        monitor = self.monitor
         self.env.logger.info(f"injection: {self.injector.description} at cycle "
                              f"{self.injector.fired_cycle}, fault pair 10 at cycle "
-                             f"{self.monitor.escalation.cycle}")
-        await ClockCycles(dut.clk_i, HOLD_CYCLES)
+                             f"{monitor.escalation.cycle}, halt_req rose at cycles "
+                             f"{monitor.halt_rises[0][-1:]} (core0) and "
+                             f"{monitor.halt_rises[1][-1:]} (core1)")
         await self.wait_idle()
 
     async def escalation_checks(self):
@@ -461,6 +518,11 @@ class MismatchTest(LockstepTest):
         extra = {addr: count for addr, count in reads.items() if count > spike.get(addr, 0)}
         if extra:
             errors.append(f"device read more often than in Spike: {extra}")
+
+    def monitor_errors(self):
+        monitor = self.monitor
+        return (monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
+                + monitor.gate_errors(compare=False))
 
     def store_bound_errors(self):
         """Stores on AXI after an escalation: a prefix of the program's
@@ -538,6 +600,7 @@ class ModeSwitch(LockstepTest):
             if all(model.state == 2 and model.halt_ack for model in models):
                 return True
         self.errors.append(f"cores not halted within {limit} cycles of the MODE write")
+        self.errors += await self.state_dump()
         return False
 
     async def body(self):
@@ -579,6 +642,11 @@ class ModeSwitch(LockstepTest):
                    for event in self.monitor.restore_events[core]):
                 break
             await RisingEdge(dut.clk_i)
+        else:
+            self.errors.append(f"no restore-port write within {IDLE_CYCLES} cycles of the "
+                               f"halt for lockstep entry")
+            self.errors += await self.state_dump()
+            return
         busy = [s.data.outstanding_writes + s.data.outstanding_reads + s.fetch.outstanding_reads
                 for s in self.env.sets]
         if any(busy):
@@ -612,6 +680,11 @@ class ModeSwitch(LockstepTest):
             await RisingEdge(dut.clk_i)
             if self.monitor.armed:
                 break
+        else:
+            self.errors.append(f"leading core not resumed within {IDLE_CYCLES} cycles of the "
+                               f"lockstep entry writes")
+            self.errors += await self.state_dump()
+            return
         status = await self.wait_running()
         if status & STATUS_MODE != MODE_DETECT:
             self.errors.append(f"STATUS {status:#x} after the switch, expected mode 1")
@@ -619,12 +692,17 @@ class ModeSwitch(LockstepTest):
 
         # Lockstep phase, then exit at a third of the program
         exit_step = len(lock_trace.steps) // 3
+        last, quiet = self.lead.position, 0
         while self.lead.position < exit_step:
             await ClockCycles(dut.clk_i, 20)
             if self.monitor.escalation.cycle is not None or self.lead.done:
                 break
-            if self.monitor.cycle > PROGRAM_CYCLES:
-                self.errors.append("lockstep program stuck before the exit point")
+            quiet = 0 if self.lead.position != last else quiet + 20
+            last = self.lead.position
+            if quiet >= PROGRESS_CYCLES:
+                self.errors.append(f"hang in lockstep before the exit point: core 0 at step "
+                                   f"{last} of {self.lock_program} for {quiet} cycles")
+                self.errors += await self.state_dump()
                 return
         if self.monitor.escalation.cycle is not None:
             self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle} in lockstep")
@@ -642,6 +720,11 @@ class ModeSwitch(LockstepTest):
             await RisingEdge(dut.clk_i)
             if not self.monitor.armed:
                 break
+        else:
+            self.errors.append(f"no resume within {IDLE_CYCLES} cycles of the halt for "
+                               f"lockstep exit")
+            self.errors += await self.state_dump()
+            return
         busy = [s.data.outstanding_writes + s.data.outstanding_reads for s in self.env.sets]
         if any(busy):
             self.errors.append(f"cores resumed in split mode with AXI busy {busy}")

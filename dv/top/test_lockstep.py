@@ -28,7 +28,7 @@ if os.environ.get("KUN_LOCK_ALL") == "1":
                 for number, name in enumerate(ALL_PROGRAMS) for skew in (1, 2, 3, 4)]
 
 CASES = ["op", "id", "addr", "size", "data", "amo", "order", "pc", "store_data", "data_valid",
-         "fetch_id", "fetch_addr", "fetch_valid", "crc", "watchdog"]
+         "fetch_id", "fetch_addr", "fetch_valid", "crc", "crc_late", "watchdog"]
 
 
 def lock_job(testcase, seed, skew, **env):
