@@ -31,8 +31,10 @@ module kun_reset_sync (
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // These checks watch the reset itself, so they are never disabled.
-  `KUN_ASSERT(assert_follows_input, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  // These checks watch the reset itself, so they are never disabled. A reset
+  // that is already low when simulation starts gives no falling edge, so the
+  // output is checked from the second edge of a reset on.
+  `KUN_ASSERT(assert_follows_input, (!rst_ni && $past(!rst_ni)) |-> !rst_no, clk_i, 1'b1)
 
   `KUN_ASSERT(release_after_two_edges, $rose(rst_no) |-> ($past(rst_ni) && $past(rst_ni, 2)),
               clk_i, 1'b1)

@@ -473,7 +473,7 @@ module kun_rollback_seq
   // Verification stops and responses to the cores stop once escalated
   assign freeze_o = escalate_q;
   assign flush_o = escalate_q;
-  assign policy_stop_o = (state_q != SEQ_RUN_LOCK);
+  assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_CLOSE);
   assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
 
   // Rollback is not built yet: a mismatch escalates in both lockstep modes.
