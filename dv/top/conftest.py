@@ -39,7 +39,8 @@ class SimPool:
         except Exception as error:
             self.build_error = f"top-level build failed: {error}\n{top_build.tail(log)}"
             return
-        for job in jobs:
+        # Longest runs start first so that they do not set the end time
+        for job in sorted(jobs, key=lambda job: -job.cost):
             self.submit(job)
 
     def submit(self, job):

@@ -19,17 +19,22 @@ PAIRS = [
 ]
 
 
+# Relative run time of each program, to start the longest runs first
+COST = {"lock": 6, "memcpy": 3, "alu_branch": 3, "store_loop": 2, "atomics": 2}
+
+
 def program_job(testcase, first, second, seed, **extra):
     env = {"KUN_PROG0": first, "KUN_PROG1": second}
     env.update(extra)
-    return Job("cocotb_programs", testcase, seed=seed, env=env)
+    cost = max(COST.get(first, 1), COST.get(second, 1)) + (2 if testcase == "ResetMidProgram" else 0)
+    return Job("cocotb_programs", testcase, seed=seed, env=env, cost=cost)
 
 
 JOBS = [program_job("SplitPrograms", first, second, seed) for first, second, seed in PAIRS]
 JOBS += [
     program_job("SplitPrograms", "lock", "atomics", 8, KUN_EXCL="0"),
     program_job("SplitPrograms", "device", "memcpy", 9, KUN_STALL="0.7"),
-    program_job("SplitPrograms", "lock", "muldiv", 13, KUN_XFAIL="0.5"),
+    program_job("SplitPrograms", "lock", "muldiv", 13, KUN_XFAIL="0.25"),
     program_job("WriteErrorLastStore", "stores", "alu_branch", 10),
     program_job("WriteErrorMidProgram", "fp", "memcpy", 11),
     program_job("ResetMidProgram", "memcpy", "lock", 12),

@@ -118,6 +118,7 @@ class Job:
     testcase: str
     seed: int = 1
     env: dict = field(default_factory=dict)
+    cost: int = 1
 
     @property
     def name(self):
@@ -159,7 +160,9 @@ def run(job):
             timescale=("1ns", "1ps"),
             log_file=log,
         )
-    except Exception as error:
+    except (Exception, SystemExit) as error:
+        # The runner exits with SystemExit when a test case fails. The result
+        # file then tells which one.
         if not results.exists():
             return Result(job, False, f"simulation did not finish: {error}", log)
     return _read_results(job, results, log)
