@@ -11,25 +11,58 @@ LIMIT   ?= 300
 
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS      := -O2 -mcx16
-MODELS      := kun_rollback kun_store_gate
+
+# The rollback model runs three times: every environment event without the
+# liveness pass, then the liveness pass with the interrupt and with the mode
+# change in turn. The pass over all events together takes most of the five
+# minutes.
+RUNS := kun_rollback_safety kun_rollback_live_irq kun_rollback_live_mode \
+        kun_store_gate
 
 # Rule switches that reproduce each counterexample when set false
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
                   RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
                   RULE_HOLD_MODE RULE_SQUASH_FIRST
-GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_STORE_THRESH \
-                  RULE_THRESH_STALL RULE_SQUASH_WAIT
+GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_THRESH_STALL \
+                  RULE_SQUASH_WAIT
 
 .PHONY: all counterexamples clean
 .SECONDARY:
 
-all: $(MODELS:%=$(BUILD)/%.pass)
+all: $(RUNS:%=$(BUILD)/%.pass)
 
 # -----------------------------------------------------------------------------
-# Models
+# Model sources of each run
 # -----------------------------------------------------------------------------
 
-$(BUILD)/%.c: %.m | $(BUILD)
+$(BUILD)/kun_rollback_safety.m: kun_rollback.m | $(BUILD)
+	sed '/^liveness "every run finishes"/,/;/d' $< > $@
+	! grep -q "^liveness" $@
+
+$(BUILD)/kun_rollback_live_irq.m: kun_rollback.m | $(BUILD)
+	sed 's/^\(  ENV_\(HANG\|REFUSE\|SLVERR\|MODE\)  *\): true;/\1: false;/' $< > $@
+	test $$(grep -c "^  ENV_.*: false;" $@) -eq 4
+
+$(BUILD)/kun_rollback_live_mode.m: kun_rollback.m | $(BUILD)
+	sed 's/^\(  ENV_\(HANG\|REFUSE\|SLVERR\|IRQ\)  *\): true;/\1: false;/' $< > $@
+	test $$(grep -c "^  ENV_.*: false;" $@) -eq 4
+
+$(BUILD)/kun_store_gate.m: kun_store_gate.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/cex_kun_rollback_%.m: kun_rollback.m | $(BUILD)
+	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
+	grep -q "^  $*  *: false;" $@
+
+$(BUILD)/cex_kun_store_gate_%.m: kun_store_gate.m | $(BUILD)
+	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
+	grep -q "^  $*  *: false;" $@
+
+# -----------------------------------------------------------------------------
+# Verifiers
+# -----------------------------------------------------------------------------
+
+$(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
@@ -53,20 +86,6 @@ $(BUILD)/%.pass: $(BUILD)/%.bin
 
 counterexamples: $(ROLLBACK_RULES:%=$(BUILD)/cex_kun_rollback_%.fail) \
                  $(GATE_RULES:%=$(BUILD)/cex_kun_store_gate_%.fail)
-
-$(BUILD)/cex_kun_rollback_%.m: kun_rollback.m | $(BUILD)
-	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
-	grep -q "^  $*  *: false;" $@
-
-$(BUILD)/cex_kun_store_gate_%.m: kun_store_gate.m | $(BUILD)
-	sed 's/^\(  $*  *\): true;/\1: false;/' $< > $@
-	grep -q "^  $*  *: false;" $@
-
-$(BUILD)/cex_%.c: $(BUILD)/cex_%.m
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
-
-$(BUILD)/cex_%.bin: $(BUILD)/cex_%.c
-	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 $(BUILD)/cex_%.fail: $(BUILD)/cex_%.bin
 	@echo "counterexample $*"

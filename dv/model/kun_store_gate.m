@@ -86,6 +86,7 @@ var
   target    : SlotId;
   fault_pair: boolean;
   squash_q  : boolean;
+  calm      : boolean;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -194,6 +195,7 @@ begin
   undefine target;
   fault_pair := false;
   squash_q := false;
+  calm := false;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -207,10 +209,11 @@ rule "cycle"
   (lead = L_NONE | seq = SQ_RUN | (seq = SQ_HALT & lead = L_STORE))
   & (trail = T_NONE | seq != SQ_ESC)
   & (trail != T_CRC_GOOD | any_closed_without_crc())
-  & (trail != T_CRC_BAD | any_closed_without_crc())
+  & (trail != T_CRC_BAD | (any_closed_without_crc() & !calm))
   & (trail != T_COMPARE | any_uncompared())
   & (bus = B_NONE | sent_n > 0)
-  & (!mismatch | seq = SQ_RUN)
+  & (bus != B_SLVERR | !calm)
+  & (!mismatch | (seq = SQ_RUN & !calm))
   & (!quiesced | seq = SQ_HALT)
 ==>
 var
@@ -433,6 +436,15 @@ begin
 end;
 endruleset;
 
+-- From here on no error is injected, so the liveness check below cannot be
+-- met by a rollback that a later error starts
+rule "errors stop"
+  !calm
+==>
+begin
+  calm := true;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Properties
 -- -----------------------------------------------------------------------------
@@ -448,7 +460,7 @@ invariant "no epoch fills the store buffer"
   !RULE_STORE_THRESH | slot[top].st != S_OPEN | slot[top].nst <= STORE_THRESH;
 
 liveness "the pipeline empties"
-  sb_n = 0 & (seq = SQ_ESC
+  !calm | sb_n = 0 & (seq = SQ_ESC
               | (seq = SQ_RUN & forall s : SlotId do
                                   s = top | slot[s].st = S_FREE
                                 endforall));
