@@ -19,8 +19,8 @@ RUN_DIR = BUILD_DIR / "runs"
 WHOLE_LIST = REPO / "rtl" / "kun_dcls.f"
 
 # Verilator settings: assertions on, X and uninitialized state randomized at
-# run time from the seed. The model is compiled with -O2 because the default
-# size optimization runs the top level about four times slower.
+# run time from the seed. The C++ keeps Verilator's default -Os, because -O2
+# saved only a fifth of the run time and cost more in the build.
 BUILD_ARGS = [
     "--assert",
     "-Wno-fatal",
@@ -28,8 +28,6 @@ BUILD_ARGS = [
     "-Wno-style",
     "--x-assign", "unique",
     "--x-initial", "unique",
-    "-O3",
-    "-CFLAGS", "-O2",
 ]
 
 
