@@ -331,15 +331,35 @@ class LockProgram(LockstepTest):
     async def body(self):
         self.setup()
         await self.start_lockstep()
+        self.irq_changes = 0
+        toggler = cocotb.start_soon(self.toggle_irqs())
         finished = await self.wait_done([self.lead, self.trail])
+        toggler.cancel()
         await self.wait_drained(len(plain_stores(self.trace)) if finished else 0)
         await self.final_checks(finished)
+
+    async def toggle_irqs(self):
+        """Random levels on both interrupt inputs, so the skew rule covers
+        irq_o. mie and mstatus.MIE stay 0 in the programs, so a core
+        takes none of them."""
+        dut = cocotb.top
+        while True:
+            await ClockCycles(dut.clk_i, self.random.randrange(20, 200))
+            value = self.random.randrange(8)
+            self.irq_changes += value != int(dut.irq0_i.value)
+            dut.irq0_i.value = value
+            dut.irq1_i.value = self.random.randrange(8)
 
     async def final_checks(self, finished):
         trace = self.trace
         segments = self.env.cores[0].segments
         image = self.env.sets[0].image
         self.errors += self.image_errors(trace, segments, image, full=finished)
+        changes = getattr(self, "irq_changes", 0)
+        if changes > 2 and not self.lead.irq_log:
+            self.errors.append(f"irq0_i changed {changes} times but core0_irq_o never changed")
+        self.env.logger.info(f"irq0_i changes {changes}, irq_o changes seen by core0 "
+                             f"{len(self.lead.irq_log)} and core1 {len(self.trail.irq_log)}")
         if self.env.sets[1].image.write_log or self.env.sets[1].image.read_log:
             self.errors.append("AXI set 1 carried transactions in lockstep")
         if self.monitor.fault_values != {FAULT_HEALTHY}:
