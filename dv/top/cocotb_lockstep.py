@@ -312,6 +312,22 @@ class LockstepTest(KunTest):
             f"CNT_EPOCHS {epochs}")
         return epochs
 
+    def check_exit(self, since):
+        """Lockstep exit (Modes, Lockstep Exit): no register write or
+        invalidate, a pc_load to each core, both resume in one cycle."""
+        monitor = self.monitor
+        for core in range(2):
+            events = [e for e in monitor.restore_events[core] if e[0] > since]
+            if any(e[1] or e[4] for e in events):
+                self.errors.append(f"core{core} got register writes or inv_req at lockstep exit")
+            if sum(e[2] for e in events) != 1:
+                self.errors.append(f"core{core} got {sum(e[2] for e in events)} pc_load pulses at "
+                                   f"lockstep exit, expected 1")
+        falls = [[c for c in monitor.halt_falls[core] if c > since] for core in range(2)]
+        if not falls[0] or not falls[1] or falls[0][0] != falls[1][0]:
+            self.errors.append(f"resume after lockstep exit at cycles {falls}, expected one "
+                               f"cycle for both cores")
+
     def extra_checks(self):
         return self.model_errors() + self.monitor_errors()
 
@@ -857,22 +873,6 @@ class ModeSwitch(LockstepTest):
         monitor = self.monitor
         return monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
 
-    def check_exit(self, since):
-        """Lockstep exit (Modes, Lockstep Exit): no register write or
-        invalidate, a pc_load to each core, both resume in one cycle."""
-        monitor = self.monitor
-        for core in range(2):
-            events = [e for e in monitor.restore_events[core] if e[0] > since]
-            if any(e[1] or e[4] for e in events):
-                self.errors.append(f"core{core} got register writes or inv_req at lockstep exit")
-            if sum(e[2] for e in events) != 1:
-                self.errors.append(f"core{core} got {sum(e[2] for e in events)} pc_load pulses at "
-                                   f"lockstep exit, expected 1")
-        falls = [[c for c in monitor.halt_falls[core] if c > since] for core in range(2)]
-        if not falls[0] or not falls[1] or falls[0][0] != falls[1][0]:
-            self.errors.append(f"resume after lockstep exit at cycles {falls}, expected one "
-                               f"cycle for both cores")
-
     def split_set_errors(self, trace, segments, since, finished):
         image = self.env.sets[1].image
         errors = []
@@ -930,6 +930,7 @@ class LaneSplitBoundary(LockProgram):
         core1 = self.env.cores[1]
         await self.env.apb.write_pc("SPLIT_PC1", core1.entry)
         self.monitor.expect_exit()
+        exit_write = self.monitor.cycle
         await self.write("MODE", 0)
         for _ in range(IDLE_CYCLES):
             await RisingEdge(dut.clk_i)
@@ -944,6 +945,7 @@ class LaneSplitBoundary(LockProgram):
         else:
             self.errors.append("no resume after the lockstep exit")
             return
+        self.check_exit(exit_write)
         self.env.sets[1].data.split = True
         finished = await self.wait_done([self.trail])
         await self.wait_idle()
