@@ -94,8 +94,15 @@ def draw(unit, count, test):
     taken = {(row["file"], row["line"]) for row in rows}
     candidates = []
     for path in unit_sources(unit):
+        checker = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if SKIP_LINE.match(text) or "KUN_ASSERT" in text:
+            # Checker-only code under `ifndef SYNTHESIS is not design logic
+            if text.strip().startswith("`ifndef SYNTHESIS"):
+                checker = True
+            elif checker and text.strip().startswith("`endif"):
+                checker = False
+                continue
+            if checker or SKIP_LINE.match(text) or "KUN_ASSERT" in text:
                 continue
             candidates.append(f"{path.relative_to(ROOT)}:{number}")
     seed = hashlib.sha256(f"kun-mutants-{unit}".encode()).digest() * 4096
@@ -131,6 +138,52 @@ def draw(unit, count, test):
 # Running
 # -----------------------------------------------------------------------------
 
+EQY_MARK = "equivalent:"
+EQY_SCRIPT = """[gold]
+read_slang --top {top} --unroll-limit=1000000 -I {gold}/rtl/lib {gold_files}
+prep -top {top}
+
+[gate]
+read_slang --top {top} --unroll-limit=1000000 -I {gate}/rtl/lib {gate_files}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc bitwuzla
+"""
+
+
+def prove_equivalent(row, copy):
+    """Run eqy on the unit's synthesis view, original against mutant."""
+    unit = row["unit"]
+    top = f"kun_{unit}"
+    listing = ROOT / "rtl" / unit / f"{top}.f"
+    library = ROOT / "rtl" / "lib" / "kun_lib.f"
+    files = [line.strip() for line in library.read_text().splitlines()
+             if line.strip().endswith(".sv")]
+    if listing.exists():
+        files += [line.strip() for line in listing.read_text().splitlines()
+                  if line.strip().endswith(".sv")]
+    else:
+        files.append(f"rtl/{unit}/{top}.sv")
+    script = EQY_SCRIPT.format(top=top, gold=ROOT, gate=copy,
+                               gold_files=" ".join(str(ROOT / name) for name in files),
+                               gate_files=" ".join(str(copy / name) for name in files))
+    work = copy / "eqy"
+    work.mkdir(exist_ok=True)
+    (work / "mutant.eqy").write_text(script)
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy", "-d", "run"], cwd=work,
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "timeout", ""
+    tail = (result.stdout + result.stderr)[-3000:]
+    if result.returncode == 0 and "Successfully proved" in result.stdout:
+        return "equivalent", tail
+    return "not-proved", tail
+
+
 def run_one(row):
     copy = WORK / f"m{row['id']}"
     if copy.exists():
@@ -140,10 +193,16 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line-gone", ""
+        # Edits above the line move it: find the text again if it is unique
+        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return row, "line-gone", ""
+        index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    if row["waiver"].startswith(EQY_MARK):
+        return row, *prove_equivalent(row, copy)
     env = dict(os.environ, KUN_MUTANT="1")
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]], cwd=copy,
@@ -171,13 +230,15 @@ def run_ci(jobs, only=None):
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, tail in pool.map(run_one, rows):
             status = verdict
-            if verdict == "survived" and row["waiver"]:
+            if verdict == "equivalent":
+                status = "equivalent"
+            elif verdict == "survived" and row["waiver"]:
                 status = "waived"
                 waived += 1
-            elif verdict != "killed":
+            elif verdict not in ("killed", "equivalent"):
                 failures += 1
             print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status}")
-            if status not in ("killed", "waived"):
+            if status not in ("killed", "waived", "equivalent"):
                 print(tail)
     if waived > 2:
         print(f"{waived} waived survivors, at most 2 are allowed")

@@ -31,7 +31,8 @@ module kun_checkpoint
     input  logic               [  NUM_LANES-1:0][  ECC_CODE_W-1:0] shadow_rd_code_i,
     output kun_rest_wr_lanes_t                                     rest_wr_o,
     output kun_pwr_e           [      SLOTS-1:0]                   bank_pwr_o,
-    output kun_err_t                                               err_o
+    output kun_err_t                                               err_o,
+    output logic                                                   ecc_corrected_o
 );
 
   `include "kun_assert.svh"
@@ -370,7 +371,8 @@ module kun_checkpoint
       .rest_wr_o       (rest_wr_o),
       .busy_o          (restore_busy),
       .done_o          (restore_done),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .corrected_o     (ecc_corrected_o)
   );
 
   assign restore_done_o = restore_done;

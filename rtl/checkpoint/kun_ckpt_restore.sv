@@ -25,7 +25,8 @@ module kun_ckpt_restore
     output kun_rest_wr_lanes_t rest_wr_o,
     output logic busy_o,
     output logic done_o,
-    output kun_err_t err_o
+    output kun_err_t err_o,
+    output logic corrected_o
 );
 
   `include "kun_assert.svh"
@@ -239,23 +240,27 @@ module kun_ckpt_restore
   kun_err_t                                     err_q;
   logic               [NUM_LANES-1:0][XLEN-1:0] data;
   logic               [NUM_LANES-1:0]           double_err;
+  logic               [NUM_LANES-1:0]           single_err;
+  logic                                         corrected_q;
 
   for (genvar port = 0; port < NUM_LANES; port++) begin : g_decode
     kun_secded72_dec u_dec (
         .code_i      (word_q[port].code),
         .data_o      (data[port]),
         .code_o      (),
-        .single_err_o(),
+        .single_err_o(single_err[port]),
         .double_err_o(double_err[port])
     );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rest_wr_q <= '0;
-      done_q    <= 1'b0;
-      err_q     <= '0;
+      rest_wr_q   <= '0;
+      done_q      <= 1'b0;
+      err_q       <= '0;
+      corrected_q <= 1'b0;
     end else begin
+      corrected_q <= |(single_err &{word_q[1].valid, word_q[0].valid});
       for (int port = 0; port < NUM_LANES; port++) begin
         rest_wr_q[port].valid <= word_q[port].valid;
         rest_wr_q[port].idx   <= word_q[port].idx;
@@ -292,5 +297,7 @@ module kun_ckpt_restore
   `KUN_ASSERT(one_read_per_ram, !(issue[1] && conflict), clk_i, rst_ni)
 
   `KUN_COVER(pair_in_one_ram, (state_q == WALK_RUN) && conflict, clk_i, rst_ni)
+
+  assign corrected_o = corrected_q;
 
 endmodule

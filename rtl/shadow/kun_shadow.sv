@@ -21,7 +21,8 @@ module kun_shadow
     input  logic                                                 pc_load_i,
     input  logic               [     XLEN-1:0]                   pc_i,
     output logic               [     XLEN-1:0]                   pc_o,
-    output kun_err_t                                             err_o
+    output kun_err_t                                             err_o,
+    output logic                                                 ecc_corrected_o
 );
 
   `include "kun_assert.svh"
@@ -369,9 +370,10 @@ module kun_shadow
     scrub_select[scrub_check_idx_q] = 1'b1;
   end
 
-  assign scrub_hit   = scrub_check_valid_q & ~init_i & ~lane_select[scrub_check_idx_q];
-  assign port_idle   = ~(stage_q[0].valid & stage_q[1].valid);
+  assign scrub_hit = scrub_check_valid_q & ~init_i & ~lane_select[scrub_check_idx_q];
+  assign port_idle = ~(stage_q[0].valid & stage_q[1].valid);
   assign scrub_write = scrub_hit & scrub_single_q & port_idle;
+  assign ecc_corrected_o = scrub_write;
 
   // Poison: set by an uncorrectable scrub, cleared by any full write
   always_comb begin

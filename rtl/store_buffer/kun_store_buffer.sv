@@ -49,7 +49,8 @@ module kun_store_buffer
     output logic                       wait_clear_o,
     output logic          [SB_IDX_W:0] used_o,
     output logic                       empty_o,
-    output kun_err_t                   err_o
+    output kun_err_t                   err_o,
+    output logic                       ecc_corrected_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -514,5 +515,18 @@ module kun_store_buffer
   end
   `undef KUN_SB_PROVE
 `endif
+
+  // Corrected upsets toward the event counters
+  logic ecc_corrected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_q <= 1'b0;
+    end else begin
+      ecc_corrected_q <= drain_corrected || lookup_corrected;
+    end
+  end
+
+  assign ecc_corrected_o = ecc_corrected_q;
 
 endmodule

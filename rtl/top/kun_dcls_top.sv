@@ -349,6 +349,9 @@ module kun_dcls_top
   logic                                                   restore_done;
   kun_target_t                                            target;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
+  logic                                                   sb_ecc_corrected;
+  logic                                                   shadow_ecc_corrected;
+  logic                                                   ckpt_ecc_corrected;
 
   // Sequencer controls
   logic                                                   freeze;
@@ -604,21 +607,22 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   kun_shadow u_shadow (
-      .clk_i      (clk_check),
-      .rst_ni     (rst_n),
-      .mode_i     (mode),
-      .rec_i      (epoch_rec),
-      .rec_epoch_i(epoch_rec_epoch),
-      .undo_wr_o  (undo_wr),
-      .rd_idx_i   (shadow_rd_idx),
-      .rd_code_o  (shadow_rd_code),
-      .wr_i       (rest_wr),
-      .init_i     (shadow_init),
-      .entry_pc_i (cfg.lock_entry_pc),
-      .pc_load_i  (count_load),
-      .pc_i       (target.start_pc),
-      .pc_o       (shadow_pc),
-      .err_o      (err_src[ERR_SRC_SHADOW])
+      .clk_i          (clk_check),
+      .rst_ni         (rst_n),
+      .mode_i         (mode),
+      .rec_i          (epoch_rec),
+      .rec_epoch_i    (epoch_rec_epoch),
+      .undo_wr_o      (undo_wr),
+      .rd_idx_i       (shadow_rd_idx),
+      .rd_code_o      (shadow_rd_code),
+      .wr_i           (rest_wr),
+      .init_i         (shadow_init),
+      .entry_pc_i     (cfg.lock_entry_pc),
+      .pc_load_i      (count_load),
+      .pc_i           (target.start_pc),
+      .pc_o           (shadow_pc),
+      .err_o          (err_src[ERR_SRC_SHADOW]),
+      .ecc_corrected_o(shadow_ecc_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -649,7 +653,8 @@ module kun_dcls_top
       .shadow_rd_code_i(shadow_rd_code),
       .rest_wr_o       (rest_wr),
       .bank_pwr_o      (bank_pwr),
-      .err_o           (err_src[ERR_SRC_CKPT])
+      .err_o           (err_src[ERR_SRC_CKPT]),
+      .ecc_corrected_o (ckpt_ecc_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -690,7 +695,8 @@ module kun_dcls_top
       .wait_clear_o    (sb_wait_clear),
       .used_o          (sb_used),
       .empty_o         (sb_empty),
-      .err_o           (err_src[ERR_SRC_SB])
+      .err_o           (err_src[ERR_SRC_SB]),
+      .ecc_corrected_o (sb_ecc_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -888,6 +894,7 @@ module kun_dcls_top
     events.rollback       = restore_start;
     events.escalate       = escalate;
     events.replay_hit     = 1'b0;
+    events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
     events.check_gated    = !check_clk_en;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       events.bank_active[slot] = (bank_pwr[slot] == PWR_ACTIVE);

@@ -566,3 +566,34 @@ async def reset_mid_drain_point(dut):
     if again.chk_done is None:
         bench.error("drain point after reset and resume answered without an access")
     bench.finish()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def stale_verified_after_close(dut):
+    """The verified state is not trusted until the closed epoch can show in it."""
+    bench = Bench(dut, SEED + 20)
+    await bench.start()
+    req = make_req(bench.rng, DOP_LOAD)
+    bench.inputs.update(req_valid_i=1, req_i=DREQ.pack(req), req_device_i=1, all_verified_i=1,
+                        sb_wait_clear_i=1, drain_ok_i=0, chk_ready_i=1, rsp_ready_i=1)
+    # The checkpoint unit still shows every epoch verified in the three cycles
+    # after the close acknowledge, then sees the closed epoch
+    acked = None
+    for t in range(40):
+        s = await bench.step()
+        if s["req_ready_o"]:
+            bench.inputs["req_valid_i"] = 0
+        bench.inputs["drain_ok_i"] = int(t == 3)
+        if s["close_req_o"] and acked is None:
+            bench.inputs["close_ack_i"] = 1
+            acked = t
+        else:
+            bench.inputs["close_ack_i"] = 0
+        if acked is not None:
+            bench.inputs["all_verified_i"] = int(t - acked < 3 or t - acked > 20)
+        if s["chk_valid_o"] and acked is not None and t - acked <= 20:
+            bench.error(f"access issued {t - acked} cycles after the close, before the closed "
+                        "epoch verified")
+    if acked is None:
+        bench.error("no close request")
+    bench.finish()

@@ -659,6 +659,12 @@ async def timeout_case(bench, what, kind, idle_low, timeout):
         bench.cores[1].never_ack_halt = True
         bench.cfg = make_cfg(MODE_DETECT, 2, timeout)
         raised = await bench.wait_for(f"{what} halt", lambda s: halt(s, 1), 20)
+    elif kind == "exit":
+        await start_lockstep(bench, MODE_DETECT, 2, what=f"{what} entry")
+        await bench.run(10)
+        bench.cores[1].never_ack_halt = True
+        bench.cfg = make_cfg(MODE_SPLIT, 2, timeout)
+        raised = await bench.wait_for(f"{what} halt", lambda s: halt(s, 1), 80)
     else:
         bench.cores[0].never_ack_inv = True
         bench.cfg = make_cfg(MODE_DETECT, 2, timeout)
@@ -698,4 +704,9 @@ async def acknowledge_timeout(dut):
     await bench.reset()
     await bench.run(8)
     await timeout_case(bench, "invalidate acknowledge timeout", "inv", idle_low=12, timeout=20)
+    bench.cores = [CoreModel(bench.rng), CoreModel(bench.rng)]
+    bench.cfg = make_cfg(MODE_SPLIT, 2, 20)
+    await bench.reset()
+    await bench.run(8)
+    await timeout_case(bench, "exit halt acknowledge timeout", "exit", idle_low=10, timeout=20)
     bench.finish()
