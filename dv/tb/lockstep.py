@@ -85,11 +85,6 @@ def axi_store_beats(write_log, since=0):
     return beats
 
 
-def atomic_writes(write_log, since=0):
-    return [r for r in write_log[since:] if r.awid == ATOMIC_ID and r.resp != RESP_SLVERR
-            and (not r.exclusive or r.resp == RESP_EXOKAY)]
-
-
 def drain_steps(trace, device_ranges):
     """Indices of drain points: atomics, fences and device loads."""
     result = []
@@ -106,16 +101,6 @@ def device_store_steps(trace, device_ranges):
     return [step.index for step in trace.steps
             if step.access is not None and step.access.op == kt.DOP_STORE and step.trap is None
             and in_ranges(step.access.addr, device_ranges)]
-
-
-def mandated_boundaries(trace, device_ranges):
-    """Retirement counts at which the specification places a boundary:
-    around every device store and every drain point. Each closes an epoch
-    that holds at least one instruction."""
-    counts = set()
-    for index in drain_steps(trace, device_ranges) + device_store_steps(trace, device_ranges):
-        counts.update((index, index + 1))
-    return {count for count in counts if 0 < count <= len(trace.steps)}
 
 
 def compare_stream(expected, observed, label):
@@ -146,8 +131,8 @@ RESTORE_DRAIN = 224
 RESTORE_EVENTS = 1 << 223 | 1 << 144 | 1 << 65 | 1
 DREQ_OP = 187
 RSP_VALID = 68
-LANE0_LAST = 246
-LANE1_LAST = 494
+LANE0_VALID = 247
+LANE1_VALID = 495
 SAMPLE_NAMES = ("dreq_ready", "freq_ready", "drsp", "frsp", "irq", "halt_req", "halt_drain")
 
 
@@ -171,21 +156,17 @@ class Escalation:
 class LockstepMonitor:
     """Samples the top-level ports every cycle for the lockstep checks.
 
-    It keeps the store handshakes of both cores, the retirement counts of
-    the trailing core, the AXI set 0 write addresses, the fault pair and
-    the halt requests, and checks the skew rule between the two cores'
-    inputs while armed.
+    It keeps the store handshakes of both cores, the AXI set 0 write
+    addresses, restore-port events, the fault pair and the halt requests,
+    and checks the skew rule between the two cores' inputs while armed.
     """
 
-    def __init__(self, dut, skew, lead_model, trail_model):
+    def __init__(self, dut, skew):
         self.dut = dut
         self.skew = skew
-        self.lead = lead_model
-        self.trail = trail_model
         self.cycle = 0
         self.errors = []
         self.stores = ([], [])
-        self.trail_retired = []
         self.aw = []
         self.escalation = Escalation()
         self.fault_values = set()
@@ -286,7 +267,7 @@ class LockstepMonitor:
                     self.halt_rises[core].append(self.cycle)
                 previous_halt[core] = halt
 
-            # Store handshakes and retirement
+            # Store handshakes and lane cover
             for core in range(2):
                 ports = self.ports[core]
                 if now[core][0] and int(ports["dreq_valid_i"].value):
@@ -297,12 +278,8 @@ class LockstepMonitor:
                         self.stores[core].append((self.cycle, fields["addr"], width,
                                                   fields["data"] & ((1 << (8 * width)) - 1)))
             lead = int(self.ports[0]["retire_i"].value)
-            if lead >> (LANE1_LAST + 1) & 1 and lead >> (LANE0_LAST + 1) & 1:
+            if lead >> LANE1_VALID & 1 and lead >> LANE0_VALID & 1:
                 self._pair_cover(kt.RETIRE_LANES.unpack(lead))
-            trail = int(self.ports[1]["retire_i"].value)
-            for last in (LANE0_LAST, LANE1_LAST):
-                if trail >> last & 3 == 3:
-                    self.trail_retired.append(self.cycle)
 
             # Set 0 write addresses, set 1 activity
             if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value):
@@ -444,12 +421,6 @@ class LockstepMonitor:
         return [f"cycle {cycle}: AXI set 1 active in lockstep ({', '.join(names)})"
                 for cycle, names in self.set1_active]
 
-    def trail_retire_cycle(self, count):
-        """Cycle in which the trailing core retired retirement count
-        `count` (its step `count` in a run started at lockstep entry)."""
-        if 0 <= count < len(self.trail_retired):
-            return self.trail_retired[count]
-        return None
 
 
 def verified_bounds(stores, drains, device_stores, fault_step, fault_cycle, trail_store_cycles):

@@ -16,8 +16,8 @@ from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, ERR_WATCHDOG, 
                             FLD_AMO, FLD_DATA, FLD_FETCH_ADR, FLD_FETCH_ID, FLD_FETCH_VLD,
                             FLD_ID, FLD_NONE, FLD_OP, FLD_ORDER, FLD_PC, FLD_SIGNATURE,
                             FLD_SIZE, FLD_VALID, SRC_COMPARE, SRC_SIGNATURE, Injector,
-                            LockstepMonitor, atomic_writes, axi_store_beats, compare_stream,
-                            device_store_steps, drain_steps, in_ranges, mandated_boundaries,
+                            LockstepMonitor, axi_store_beats, compare_stream,
+                            device_store_steps, drain_steps, in_ranges,
                             plain_stores, verified_bounds)
 from dv.tb.ref_model import (ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY, REG_BY_NAME,
                              STATUS_ESCALATED, STATUS_MODE, STATUS_MODE_BUSY, STATUS_RUNNING,
@@ -124,7 +124,7 @@ class LockstepTest(KunTest):
             axi_set.fetch.split = False
             axi_set.data.split = False
         allow_device_loads(self.env.sets[0].data)
-        self.monitor = LockstepMonitor(dut, self.skew, self.lead, self.trail)
+        self.monitor = LockstepMonitor(dut, self.skew)
         self.monitor.start()
 
     async def write(self, name, value):
@@ -694,7 +694,6 @@ class ModeSwitch(LockstepTest):
     split_first = True
 
     async def body(self):
-        dut = cocotb.top
         self.setup()
         self.set_split_checks(True)
         for core in self.env.cores:
