@@ -136,7 +136,6 @@ class MemImage:
         self.exclusive_monitor = exclusive_monitor
         self.exclusive_fail = exclusive_fail
         self.random = random.Random(seed)
-        self.error_ranges = []
         self.read_error_ranges = []
         self.write_error_ranges = []
         self.pending_write_errors = []

@@ -11,7 +11,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
@@ -19,7 +19,7 @@ from . import kun_types as kt
 from .apb import ApbDriver
 from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE, AxiSlavePort, MemImage
 from .device import Device
-from .ref_model import (FAULT_HEALTHY, RESP_SLVERR, RegModel, SetModel, StoreScoreboard,
+from .ref_model import (FAULT_HEALTHY, RegModel, SetModel, StoreScoreboard,
                         performed_writes)
 
 # The clock runs at the target period of 1.74 ns on a 1 ps time step.
@@ -560,15 +560,3 @@ class KunTest(uvm_test):
                 self.errors.append(f"fault_o {value} at {get_sim_time('ns')} ns, "
                                    f"expected {expected:02b}")
                 return
-
-    async def settle(self):
-        await ReadOnly()
-
-
-def slverr_writes(image):
-    return [record for record in image.write_log if record.resp == RESP_SLVERR]
-
-
-__all__ = ["TbConfig", "KunEnv", "KunTest", "IdleCore", "ProgramCore", "AxiSet",
-           "StoreScoreboard", "reset", "assert_reset", "release_reset", "start_clock",
-           "slverr_writes"]
