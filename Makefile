@@ -12,7 +12,7 @@ JOBS       ?= 4
 # Lint waivers, each with its reason, live in the waiver file.
 VLT_WAIVER := rtl/lint_waivers.vlt
 
-.PHONY: ci lint elab test test-unit test-top model mutants mutants-list clean
+.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -47,6 +47,10 @@ mutants:
 
 model:
 	$(MAKE) -C dv/model
+
+formal:
+	mkdir -p $(BUILD)/formal
+	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list

@@ -147,10 +147,9 @@ prep -top {top}
 read_slang --top {top} --unroll-limit=1000000 -I {gate}/rtl/lib {gate_files}
 prep -top {top}
 
-[strategy sby]
-use sby
-depth 4
-engine smtbmc bitwuzla
+[strategy sat]
+use sat
+depth 2
 """
 
 
@@ -174,7 +173,7 @@ def prove_equivalent(row, copy):
     work.mkdir(exist_ok=True)
     (work / "mutant.eqy").write_text(script)
     try:
-        result = subprocess.run(["eqy", "-f", "mutant.eqy", "-d", "run"], cwd=work,
+        result = subprocess.run(["eqy", "-j", "4", "-f", "mutant.eqy", "-d", "run"], cwd=work,
                                 capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return "timeout", ""
