@@ -23,8 +23,8 @@ RUNS := kun_rollback_safety kun_rollback_live_irq kun_rollback_live_mode \
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
                   RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
                   RULE_HOLD_MODE RULE_SQUASH_FIRST
-GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_THRESH_STALL \
-                  RULE_SQUASH_WAIT
+GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_STORE_THRESH \
+                  RULE_THRESH_STALL RULE_SQUASH_WAIT
 
 .PHONY: all counterexamples clean
 .SECONDARY:
@@ -90,9 +90,11 @@ counterexamples: $(ROLLBACK_RULES:%=$(BUILD)/cex_kun_rollback_%.fail) \
 $(BUILD)/cex_%.fail: $(BUILD)/cex_%.bin
 	@echo "counterexample $*"
 	@timeout $(LIMIT) $< > $(BUILD)/cex_$*.log 2>&1; rc=$$?; \
-	if [ $$rc -eq 124 ] || ! grep -q "error trace for" $(BUILD)/cex_$*.log; then \
+	if [ $$rc -eq 124 ] || ! grep -q "error trace for\|property .* violated" \
+	     $(BUILD)/cex_$*.log; then \
 	  echo "  no counterexample, see $(BUILD)/cex_$*.log"; exit 1; fi; \
 	grep -A2 "error trace for" $(BUILD)/cex_$*.log | tail -1; \
+	grep "property .* violated" $(BUILD)/cex_$*.log || true; \
 	echo "  trace of $$(grep -c ' fired\.' $(BUILD)/cex_$*.log) steps"
 	@touch $@
 

@@ -338,7 +338,7 @@ begin
 end;
 
 -- Response to the leading core now and to the trailing core through the
--- skew delay line; the count tags the instruction it answers
+-- skew delay line, tagged with the count of the instruction it answers
 procedure respond(k : MsgType; a : AccId; cnt : Count; g : boolean);
 var m : Msg;
 begin

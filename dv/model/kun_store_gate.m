@@ -268,7 +268,7 @@ begin
     undefine sb[sb_n];
     sent_n := sent_n - 1;
     if bus = B_SLVERR & seq != SQ_ESC then
-      -- a lockstep store error escalates; unverified entries are dropped
+      -- lockstep store error: escalate, drop the unverified tail
       fault_pair := true;
       seq := SQ_ESC;
       latch := false;
