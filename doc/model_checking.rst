@@ -713,12 +713,13 @@ event together. The items below are outside the models by choice.
   in both cores never yields equal values. Byte merging, forwarding to loads
   and the three-stage lookup are not modeled.
 - Store-buffer ECC and the triplicated strobes with their voter. They are
-  data-path rules with no ordering of their own and are covered by the
+  data-path rules with no ordering of their own and are left to the ECC
   injection tests.
 - The undo banks, their power states and wake latency, the restore walk and
-  the register writes. A restore is one message per core with the target
-  point, and minstret and mcycle are part of that point, so the model
-  checks only that both cores receive the same one.
+  the register writes. A restore is one message per core carrying the
+  target slot's start point, the same for both cores, and the retirement
+  count in it stands for minstret. The mcycle value and the stopping of the
+  core counters while halted are not modeled.
 - Fetches. The fetch compare is a mismatch source, and the rule that a
   lockstep fetch to a device range returns the fetch error flag without an
   AXI read is not modeled.
@@ -727,9 +728,9 @@ event together. The items below are outside the models by choice.
 - Write bursts. Each store is one write.
 - The CRC watchdog, the comparator self-test, detection-only mode and mode
   entry into lockstep.
-- In the rollback model, cycle timing. The skew is the ordering of the
-  trailing core behind the leading core, and the store threshold, buffer
-  full and slot stalls are met only at the sizes of the program. In the
-  store gate model, the cores, the io unit and the replay buffer.
+- In the rollback model, cycle timing, the store threshold and a full store
+  buffer. The skew is the ordering of the trailing core behind the leading
+  core. In the store gate model, the cores, the io unit and the replay
+  buffer.
 - More than two faults, more than one interrupt, mode change, hang, SLVERR
   or refusal in a run, and a retry limit other than 2.
