@@ -126,9 +126,9 @@ an error on any other message.
 ---------------------------
 
 Both cores run the same program, given in the table. The epochs follow the
-policy's device trigger and the post-rollback trigger, so the program forms
-four epochs in a fault-free run and needs slot reuse in a run with a
-rollback.
+policy's device, interrupt and post-rollback triggers. A fault-free run
+without the interrupt forms four epochs, so the ring of three slots wraps
+even without a rollback.
 
 .. list-table:: Program of the rollback model
    :header-rows: 1
