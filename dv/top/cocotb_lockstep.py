@@ -682,8 +682,10 @@ class LockMismatch(MismatchTest):
 class ModeSwitch(LockstepTest):
     """Split mode with a different program per core, a switch to mode 1
     with stores outstanding, a lockstep program from LOCK_PC, and a switch
-    back to split in which core 0 finishes that program and core 1 runs its
-    own program again."""
+    back to split in which core 0 finishes that program and core 1 runs it
+    again from its entry on set 1. Lockstep exit gives no invalidate, so
+    core 1 keeps the lockstep program's lines in its instruction cache and
+    must run code that set 1 holds at the same addresses."""
 
     def make_config(self):
         first = os.environ.get("KUN_PROG0", "stores")
@@ -726,14 +728,15 @@ class ModeSwitch(LockstepTest):
                 return
         else:
             marks = [0, 0]
-            for addr, data in lock_segments:
-                image.load(addr, data)
+            for axi_set in self.env.sets:
+                for addr, data in lock_segments:
+                    axi_set.image.load(addr, data)
             for core in cores:
                 core.model.set_trace(lock_trace, 0)
                 core.model.set_resume_count(0)
             self.set_split_checks(False)
             await self.start_lockstep(lock_entry)
-        await self.lockstep_to_split(lock_trace, lock_segments, split_traces, marks)
+        await self.lockstep_to_split(lock_trace, lock_segments, marks)
 
     async def split_to_lockstep(self, lock_trace, lock_entry, lock_segments, split_traces):
         """Split phase, then the switch to mode 1 with stores outstanding.
@@ -792,14 +795,12 @@ class ModeSwitch(LockstepTest):
                                    f"{stopped[index]})")
         self.env.logger.info(f"cores halted at steps {stopped} for lockstep entry")
 
-        # Memory for the lockstep program on set 0 and a fresh copy of core
-        # 1's program on set 1, as a loader would place them
+        # Fresh copies of the lockstep program on both sets, as a loader
+        # would place them
         marks = [len(s.image.write_log) for s in self.env.sets]
-        image = self.env.sets[0].image
-        for addr, data in lock_segments:
-            image.load(addr, data)
-        for addr, data in cores[1].segments:
-            self.env.sets[1].image.load(addr, data)
+        for axi_set in self.env.sets:
+            for addr, data in lock_segments:
+                axi_set.image.load(addr, data)
         for core in cores:
             core.model.set_trace(lock_trace, 0)
             core.model.set_resume_count(0)
@@ -818,7 +819,7 @@ class ModeSwitch(LockstepTest):
             self.errors.append(f"STATUS {status:#x} after the switch, expected mode 1")
         return marks
 
-    async def lockstep_to_split(self, lock_trace, lock_segments, split_traces, marks):
+    async def lockstep_to_split(self, lock_trace, lock_segments, marks):
         """Lockstep phase, exit at a third of the lockstep program, and the
         split phase to the end of both programs."""
         dut = cocotb.top
@@ -851,7 +852,7 @@ class ModeSwitch(LockstepTest):
         await self.write("MODE", 0)
         if not await self.wait_halted([core.model for core in cores]):
             return
-        cores[1].model.set_trace(split_traces[1], 0)
+        cores[1].model.set_trace(lock_trace, 0)
         cores[1].model.set_resume_count(0)
         self.env.store_monitors[1].board.reset()
         for _ in range(IDLE_CYCLES):
@@ -878,7 +879,7 @@ class ModeSwitch(LockstepTest):
         await self.wait_drained(len(plain_stores(lock_trace)) if finished else 0, marks[0])
         self.errors += self.monitor.gate_errors(lock_start, self.monitor.exit_cycle)
         self.errors += self.image_errors(lock_trace, lock_segments, image, marks[0], full=finished)
-        self.errors += self.split_set_errors(split_traces[1], cores[1].segments, marks[1], finished)
+        self.errors += self.split_set_errors(lock_trace, lock_segments, marks[1], finished)
         if self.monitor.fault_values != {FAULT_HEALTHY}:
             self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
         self.errors += await self.register_errors()
@@ -907,7 +908,7 @@ class ModeSwitch(LockstepTest):
 class LockstepExit(ModeSwitch):
     """Mode 1 from START, then a switch to split a third into the program:
     core 0 finishes the program in split mode from the shadow PC and core 1
-    runs its own program from SPLIT_PC1."""
+    runs it again from SPLIT_PC1 on set 1."""
 
     split_first = False
 

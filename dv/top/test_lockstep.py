@@ -43,7 +43,7 @@ JOBS += [lock_job("LockMismatch", 40 + number, 1 + number % 4, KUN_CASE=case)
 JOBS += [
     lock_job("ModeSwitch", 60, 2, KUN_PROG0="stores", KUN_PROG1="fp", KUN_PROGL="muldiv"),
     lock_job("ModeSwitch", 61, 4, KUN_PROG0="atomics", KUN_PROG1="stores", KUN_PROGL="fp"),
-    lock_job("LockstepExit", 66, 1, KUN_PROG0="muldiv", KUN_PROG1="fp", KUN_PROGL="muldiv"),
+    lock_job("LockstepExit", 66, 1, KUN_PROG0="muldiv", KUN_PROG1="muldiv", KUN_PROGL="muldiv"),
     lock_job("LaneSplitBoundary", 62, 3),
     lock_job("SlowDeviceStores", 63, 2),
     lock_job("StoreBufferRun", 64, 3),
