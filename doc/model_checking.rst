@@ -490,9 +490,10 @@ in section 7 were shown necessary by a trace.
 
 Each counterexample below was found by a model run and is reproduced by
 ``make -C dv/model counterexamples`` with its rule switched off. The search
-is multi-threaded, so the trace found, and its length, can change from one
-run to the next. The length given is that of the last run. The table
-summarises each trace and names the rule that fixes it.
+is multi-threaded, so the trace found, and its length (5 to 71 steps so
+far), can change from one run to the next. The summaries give the case that
+the traces of several runs share. The table also names the rule that fixes
+each one.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -503,7 +504,7 @@ summarises each trace and names the rule that fixes it.
      - Summary
      - Fix
    * - RB-1
-     - ``RULE_FREEZE``, restore target already verified (19 steps)
+     - ``RULE_FREEZE``, restore target already verified
      - The leading core closes the first epoch, which holds store 0, at the
        device load. A fault in the leading core is caught by the fetch
        compare and the first epoch is latched as the target. The trailing
@@ -512,31 +513,29 @@ summarises each trace and names the rule that fixes it.
        free.
      - M1
    * - RB-2
-     - ``RULE_FLUSH``, response to a core that is not waiting (8 steps)
+     - ``RULE_FLUSH``, response to a core that is not waiting
      - The leading core's load is on the bus when a fetch mismatch is
        latched. The load data is queued toward the leading core before its
        halt acknowledge and delivered after it.
      - M2
    * - RB-3
-     - ``RULE_HOLD_IRQ``, device load performed twice (71 steps)
-     - A second fault, found after the device load completed, rolls back
-       into the device-load epoch with its replay entry pending. After the
-       resume both cores take the interrupt before the replayed access. The
-       trap epoch verifies in the reopened slot and frees the replay entry,
-       the handler's own device load is issued, and the program's device
-       load is then issued to the bus again.
+     - ``RULE_HOLD_IRQ``, device load performed twice
+     - A fault rolls back into the device-load epoch after the read has
+       completed into the replay buffer. After the resume both cores take
+       the interrupt before the replayed access. The trap epoch verifies in
+       the reopened slot and frees the replay entry, the handler's own
+       device load is issued, and the program's device load is then issued
+       to the bus again.
      - M3
    * - RB-4
-     - ``RULE_QUIESCE_CHK``, response to a core that is not waiting (33
-       steps)
-     - A fetch mismatch is latched while the handler's device load is on
-       the bus. The restore does not wait for it, the cores resume, and the
-       read data reaches the restored leading core, which is not waiting for
-       it. An earlier run showed the same with the atomic's exclusive write.
+     - ``RULE_QUIESCE_CHK``, response to a core that is not waiting
+     - A fetch mismatch is latched while a device load is on the bus. The
+       restore does not wait for it, the cores resume, and the read data
+       reaches the restored leading core, which is not waiting for it. One
+       run showed the same with the atomic's exclusive write.
      - M4
    * - RB-5
-     - ``RULE_DRAIN_CHK``, response to a core that is not waiting (41
-       steps)
+     - ``RULE_DRAIN_CHK``, response to a core that is not waiting
      - After a rollback, the draining halt for a mode change reaches the
        leading core while its device load is on the bus. The core
        acknowledges without waiting and the read data then arrives at the
@@ -545,65 +544,64 @@ summarises each trace and names the rule that fixes it.
        mode.
      - M5
    * - RB-6
-     - ``RULE_DRAIN_CANCEL``, deadlock (13 steps)
-     - The leading core waits for its handler device load when the draining
-       halt reaches it. The trailing core's fault then fails the signature
-       compare and the sequencer latches. The io unit issues nothing during
-       a rollback and the draining core keeps waiting for the access, so
-       its acknowledge never comes.
+     - ``RULE_DRAIN_CANCEL``, deadlock
+     - The leading core waits for a device load when the draining halt
+       reaches it. A fault is then detected (signature or fetch compare)
+       and the sequencer latches. The io unit issues nothing during a
+       rollback and the draining core keeps waiting for the access, so its
+       acknowledge never comes.
      - M6
    * - RB-7
-     - ``RULE_BCAST_FIRST``, store reached AXI before its epoch verified (55
-       steps)
+     - ``RULE_BCAST_FIRST``, store reached AXI before its epoch verified
      - After a rollback the ring of three slots wraps. A verified broadcast
        for a slot is still queued when that slot opens again for the epoch
        of store 1, and it sets store 1's verified bit. Store 1 drains before
        its own epoch is checked.
      - M7
    * - RB-8
-     - ``RULE_HOLD_MODE``, replay entry left at a mode switch (50 steps)
-     - A signature mismatch during a draining halt rolls back into the
-       handler's device-load epoch with its read complete. The mode change
+     - ``RULE_HOLD_MODE``, replay entry left at a mode switch
+     - A fault found during a draining halt rolls back into a device-load
+       epoch with its read complete. The mode change
        starts its draining halt at once after the resume, both cores stop
        before the replayed access, and the subsystem switches to split mode
        with the entry still held. The split-mode core would read the device
        again.
      - M8
    * - RB-9
-     - ``RULE_SQUASH_FIRST``, squash dropped a verified store (26 steps)
+     - ``RULE_SQUASH_FIRST``, squash dropped a verified store
      - The squash is still queued at the store buffer when the cores
        resume. Store 0 is executed again, compared and verified, and the
        late squash then drops it.
      - M9
    * - SG-1
-     - ``RULE_KILL_INFLIGHT``, restore target already verified (7 steps)
+     - ``RULE_KILL_INFLIGHT``, restore target already verified
      - An epoch with stores closes and its trailing CRC arrives. A mismatch
        arrives in the cycle in which the verify stage commits that epoch.
        The latch takes the bottom pointer of that cycle, which the commit
        moves past, and the restore finds the target free.
      - M1
    * - SG-2
-     - ``RULE_VERIFIED_BIT``, escalation dropped a verified store (11 steps)
+     - ``RULE_VERIFIED_BIT``, escalation dropped a verified store
      - Two stores of the first epoch verify and wait for AXI. A rollback
        frees a younger slot, and after one more boundary a live epoch has
        the same slot and wrap bit as those stores. The tag lookup sees them
        as unverified, and the escalation after an SLVERR drops them.
      - M10
    * - SG-3
-     - ``RULE_STORE_THRESH``, liveness violated (12 steps)
+     - ``RULE_STORE_THRESH``, liveness violated
      - With no store threshold, four stores enter one open epoch. Three fill
        the buffer and the fourth waits, so the core retires nothing more,
        the open epoch cannot close, and nothing verifies or drains.
      - M11
    * - SG-4
-     - ``RULE_THRESH_STALL``, no epoch fills the store buffer (4 steps)
+     - ``RULE_THRESH_STALL``, no epoch fills the store buffer
      - The second store reaches the threshold and a mismatch stops the
        policy in the same cycle. The third store joins the open epoch past
        the threshold. Here the epoch is squashed and nothing is lost, but
        the buffer sizing relies on the threshold being exact.
      - M11
    * - SG-5
-     - ``RULE_SQUASH_WAIT``, escalation dropped a verified store (10 steps)
+     - ``RULE_SQUASH_WAIT``, escalation dropped a verified store
      - An epoch with three stores verifies, and a store write is answered
        SLVERR in the next cycle, while the broadcast is still in flight.
        The escalation drops the entries before their verified bits are set.
