@@ -490,7 +490,7 @@ in section 7 were shown necessary by a trace.
 
 Each counterexample below was found by a model run and is reproduced by
 ``make -C dv/model counterexamples`` with its rule switched off. The search
-is multi-threaded, so the trace found, and its length (5 to 71 steps so
+is multi-threaded, so the trace found, and its length (4 to 71 steps so
 far), can change from one run to the next. The summaries give the case that
 the traces of several runs share. The table also names the rule that fixes
 each one.
