@@ -784,9 +784,10 @@ The entry values of mcycle and minstret are zero.
 
 A change from either lockstep mode to split mode proceeds in the order below.
 
-1. Close the open epoch at the current retirement count.
-2. Halt both cores with ``halt_drain`` set, the trailing core SKEW cycles after
+1. Halt both cores with ``halt_drain`` set, the trailing core SKEW cycles after
    the leading core, and wait for both ``halt_ack_i``.
+2. Close the open epoch at the retirement count where the cores stopped, so
+   that it holds every instruction they completed.
 3. Wait until the last epoch has verified, every store has been written and
    acknowledged, and no AXI transaction is outstanding.
 4. Give core 0 a ``pc_load`` with the shadow PC, which is the next PC of core

@@ -433,7 +433,7 @@ module kun_bus
     refused_err       = '0;
     refused_err.valid = 1'b1;
     refused_err.cause = ERR_FETCH_DEVICE;
-    refused_err.field = FLD_FETCH_ADR;
+    refused_err.field = FLD_NONE;
     refused_err.addr  = fetch_req_i[0].addr;
   end
 

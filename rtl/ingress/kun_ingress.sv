@@ -58,7 +58,8 @@ module kun_ingress
     output logic                                               cmp_trail_freq_valid_o,
     output kun_freq_t                                          cmp_trail_freq_o,
     output kun_rec_lanes_t                                     lead_rec_o,
-    output kun_rec_lanes_t                                     trail_rec_o
+    output kun_rec_lanes_t                                     trail_rec_o,
+    output logic              [ NUM_STALL-1:0]                 stall_o
 );
 
   `include "kun_assert.svh"
@@ -324,6 +325,29 @@ module kun_ingress
       for (int core = 0; core < NUM_CORES; core++) begin
         core_drsp_o[core].valid = 1'b0;
         core_frsp_o[core].valid = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leading-core stall cause
+  // ---------------------------------------------------------------------------
+
+  // A cycle in which the leading core holds a data request that is not taken
+  // is charged to what blocks the oldest queued request.
+  logic lead_held;
+
+  assign lead_held = ports_live_q && core_dreq_valid_i[LEAD] && !core_dreq_ready_o[LEAD];
+
+  always_comb begin
+    stall_o = '0;
+    if (lead_held) begin
+      if (lockstep && lead_out_valid && to_store && !st_ready_i) begin
+        stall_o[STALL_SB_FULL] = 1'b1;
+      end else if (lockstep && lead_out_valid && to_check && !chk_ready_i) begin
+        stall_o[STALL_DRAIN] = 1'b1;
+      end else begin
+        stall_o[STALL_BUS] = 1'b1;
       end
     end
   end

@@ -25,7 +25,10 @@ module kun_reset_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  // The input is also ANDed in, so the output is low from the first moment
+  // of a reset even where the flops saw no falling edge, as at the start of a
+  // simulation that begins in reset.
+  assign rst_no = sync_q && rst_ni;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -251,23 +251,25 @@ module kun_rollback_seq
       // Lockstep running and exit
       SEQ_RUN_LOCK: begin
         if (cfg_i.mode_req == MODE_SPLIT) begin
-          state_d = SEQ_EXIT_CLOSE;
+          halt_d  = '1;
+          drain_d = 1'b1;
+          state_d = SEQ_EXIT_HALT;
         end else if (cfg_i.mode_req != mode_q) begin
           mode_d = cfg_i.mode_req;
         end
       end
 
-      SEQ_EXIT_CLOSE: begin
-        if (close_ack_i) begin
-          halt_d  = '1;
-          drain_d = 1'b1;
-          state_d = SEQ_EXIT_HALT;
-        end
-      end
-
+      // The cores stop first, so the epoch closed next holds every
+      // instruction they completed.
       SEQ_EXIT_HALT: begin
         waiting_ack = !(&core_halt_ack_i);
         if (&core_halt_ack_i) begin
+          state_d = SEQ_EXIT_CLOSE;
+        end
+      end
+
+      SEQ_EXIT_CLOSE: begin
+        if (close_ack_i) begin
           state_d = SEQ_EXIT_DRAIN;
         end
       end
@@ -389,8 +391,10 @@ module kun_rollback_seq
       if (idx >= SHADOW_IDX_W'(SHADOW_CSR_BASE)) begin
         value = CSR_RESET[idx-SHADOW_IDX_W'(SHADOW_CSR_BASE)];
       end
-      entry_wr[lane]       = shadow_rwr(idx, value);
-      entry_wr[lane].valid = (state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(NUM_SHADOW));
+      entry_wr[lane] = '0;
+      if ((state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(NUM_SHADOW))) begin
+        entry_wr[lane] = shadow_rwr(idx, value);
+      end
     end
   end
 
@@ -413,19 +417,18 @@ module kun_rollback_seq
     end
   end
 
-  // The delayed copy is used only while lockstep runs. Entry halts and
-  // escalation reach both cores at once.
   logic [$clog2(MAX_SKEW)-1:0] skew_tap;
 
   assign skew_tap = $clog2(MAX_SKEW)'(skew_q - SKEW_W'(1));
 
+  // In the lockstep modes the trailing core's halt follows the leading one by
+  // the skew, escalation included. In split mode both cores are driven alike.
   always_comb begin
-    trail_halt  = halt_line_q[skew_tap];
-    trail_drain = drain_line_q[skew_tap];
-    if ((state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_CLOSE) &&
-        (state_q != SEQ_EXIT_HALT) && (state_q != SEQ_ENTRY_INV)) begin
-      trail_halt  = halt_q[TRAIL];
-      trail_drain = drain_q;
+    trail_halt  = halt_q[TRAIL];
+    trail_drain = drain_q;
+    if (mode_q != MODE_SPLIT) begin
+      trail_halt  = halt_line_q[skew_tap];
+      trail_drain = drain_line_q[skew_tap];
     end
   end
 

@@ -162,7 +162,7 @@ module kun_signature
         watchdog_fired_q <= 1'b1;
         err_q.valid      <= 1'b1;
         err_q.cause      <= ERR_WATCHDOG;
-        err_q.field      <= FLD_SIGNATURE;
+        err_q.field      <= FLD_NONE;
         err_q.epoch      <= lead_head.epoch;
       end
     end

@@ -349,6 +349,7 @@ module kun_dcls_top
   logic                                                   restore_done;
   kun_target_t                                            target;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
+  logic               [  NUM_STALL-1:0]                   lead_stall;
   logic                                                   sb_ecc_corrected;
   logic                                                   shadow_ecc_corrected;
   logic                                                   ckpt_ecc_corrected;
@@ -520,7 +521,8 @@ module kun_dcls_top
       .cmp_trail_freq_valid_o(cmp_trail_freq_valid),
       .cmp_trail_freq_o      (cmp_trail_freq),
       .lead_rec_o            (lead_rec),
-      .trail_rec_o           (trail_rec)
+      .trail_rec_o           (trail_rec),
+      .stall_o               (lead_stall)
   );
 
   // ---------------------------------------------------------------------------
@@ -896,6 +898,13 @@ module kun_dcls_top
     events.replay_hit     = 1'b0;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
     events.check_gated    = !check_clk_en;
+
+    // A stall during a mode change is charged to the mode change
+    events.stall          = lead_stall;
+    if (mode_busy && |lead_stall) begin
+      events.stall             = '0;
+      events.stall[STALL_MODE] = 1'b1;
+    end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       events.bank_active[slot] = (bank_pwr[slot] == PWR_ACTIVE);
     end

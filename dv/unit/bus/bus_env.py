@@ -155,7 +155,7 @@ class BusEnv:
                 continue
             err = ERR.unpack(self.dut.err_o.value)
             if err["valid"] and err["cause"] == ERR_FETCH_DEVICE:
-                self.check(err["field"] == FLD_FETCH_ADR, "refused fetch field")
+                self.check(err["field"] == 0, "refused fetch field")
                 self.fetch_refused.append(err["addr"])
                 continue
             if err["valid"]:

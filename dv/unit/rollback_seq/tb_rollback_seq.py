@@ -474,8 +474,9 @@ async def lockstep_exit(dut):
         bench.cfg = make_cfg(MODE_SPLIT, skew, CFG_TIMEOUT)
         bench.all_verified = bench.sb_empty = bench.io_idle = 0
         bench.rd_idle = [0, 0]
-        close = await bench.wait_for(f"{what} close_req_o", lambda s: s["close_req_o"], 20)
-        lead = await bench.wait_for(f"{what} leading halt", lambda s: halt(s, 0), 60)
+        # The cores halt first, then the last epoch is closed where they stopped
+        lead = await bench.wait_for(f"{what} leading halt", lambda s: halt(s, 0), 20)
+        close = await bench.wait_for(f"{what} close_req_o", lambda s: s["close_req_o"], 80)
         if lead is None or close is None:
             bench.finish()
         await bench.run(skew + 10)
@@ -504,9 +505,9 @@ async def lockstep_exit(dut):
         else:
             if any(not history[t]["close_req_o"] for t in range(close, ack)):
                 bench.error(f"{what}: close_req_o fell before close_ack_i")
-            if lead <= ack:
-                bench.error(f"{what}: leading halt at {lead} before close_ack_i at {ack}")
         trail = first(history, lead, end, lambda s: halt(s, 1))
+        if trail is not None and close <= trail:
+            bench.error(f"{what}: close_req_o at {close} before the trailing halt at {trail}")
         if trail != lead + skew:
             bench.error(f"{what}: trailing halt at {trail}, expected {lead + skew}")
         for n, t in ((0, lead), (1, trail)):
