@@ -102,7 +102,8 @@ below and no port accepts a transfer.
 
 Data fields of outputs whose valid is low are zero during reset and undefined
 otherwise. Every register returns to its reset value, the first-error log and
-counters are cleared, and an escalation is cleared.
+counters are cleared, and an escalation is cleared. A response to an AXI
+transaction issued before the reset is never delivered to a core.
 
 A transfer can start in the first cycle after reset ends. The APB slave accepts
 a setup phase in that cycle. Every ready output toward the cores and every AXI
@@ -589,7 +590,9 @@ tables.
      - Level. The core halts while it is high. Its deassertion is the resume.
    * - ``halt_drain``
      - [224]
-     - Qualifies ``halt_req``. Constant while ``halt_req`` is high.
+     - Qualifies ``halt_req``. Constant while ``halt_req`` is high, except
+       that it falls when a mismatch or escalation is latched during a
+       draining halt (see the rules below).
    * - ``wr[1]``
      - [223:145]
      - Register write, lane 1 (``kun_rwr_t``)
@@ -643,9 +646,22 @@ The restore port follows the rules below.
 * With ``halt_drain`` set, the core stops fetching and issuing new
   instructions, lets each issued device load, AMO, LR, SC and fence complete,
   presents every store of a retired instruction on the data port, abandons the
-  rest, and only then raises ``halt_ack_i``. Responses are delivered until
-  ``halt_ack_i`` rises and dropped after it. Its next PC is the PC after its
-  last completed instruction. This halt is used for mode changes.
+  rest, and only then raises ``halt_ack_i``. A drain-point access that the
+  core has presented is completed before the acknowledge. Responses are
+  delivered until ``halt_ack_i`` rises and dropped after it. Its next PC is
+  the PC after its last completed instruction. This halt is used for mode
+  changes. In lockstep the trailing core stops at the retirement count at
+  which the leading core acknowledged.
+* A mismatch or escalation latched while a draining halt is in progress
+  clears ``halt_drain`` on both cores (on the trailing core SKEW cycles
+  later), so a core that is still draining stops at once instead of waiting
+  for an access that will no longer be issued.
+* From the cycle a core acknowledges a halt until it is resumed, no data or
+  fetch response is delivered to it, and the delay line toward the trailing
+  core is cleared at its acknowledge. The gate is the acknowledge and not the
+  core's halted state, because the trailing core resumes SKEW cycles after the
+  leading core and must still receive what the leading core received after
+  its own resume.
 * ``halt_ack_i`` is a level, high while the core is halted, and falls within
   one cycle after ``halt_req`` falls.
 * Register writes, ``pc_load`` and ``inv_req`` are given only while
@@ -660,14 +676,19 @@ The restore port follows the rules below.
   sequence.
 * The core's mcycle and minstret do not count while the core is halted.
 * In the lockstep modes the trailing core's ``halt_req`` and ``halt_drain``
-  are the leading core's delayed by SKEW cycles, so both cores stop at the same
-  instruction and resume SKEW cycles apart. Register writes, ``pc_load`` and
-  ``inv_req`` are given to both cores in the same cycles.
+  are always the leading core's delayed by SKEW cycles, in every state of the
+  block and for the escalation halt too, so both cores stop at the same
+  instruction and resume SKEW cycles apart. In split mode both cores are
+  driven in the same cycle. Register writes, ``pc_load`` and ``inv_req`` are
+  given to both cores in the same cycles in every mode.
 
 The block waits at most ACK_TIMEOUT cycles for ``halt_ack_i`` after raising
 ``halt_req``, and for ``inv_ack_i`` after ``inv_req``. Cycles in which an AXI
 transaction of the block is outstanding, or in which the core's data request is
-held by ``dreq_ready_o`` low, are not counted. Expiry escalates (section 8).
+held by ``dreq_ready_o`` low, are not counted. ACK_TIMEOUT must be set above
+the acknowledge time of a healthy core without bus waits, so that only a core
+that never answers reaches it. Expiry escalates (section 8), and the
+escalation neither restores nor resumes the cores.
 
 3.7 Interrupt Outputs
 ---------------------
@@ -740,8 +761,10 @@ are in section 9.
 
 After reset both cores are held halted. Software programs the registers and
 then writes CTRL.START. STATUS.MODE_BUSY is set from the START write until the
-cores are released, and STATUS.RUNNING is set when they are. CTRL.START is
-acted on once after reset and later writes of it are ignored.
+cores are released, and STATUS.RUNNING is clear during that time. STATUS.RUNNING
+is set in the cycle after MODE_BUSY falls at the end of the start, and it
+stays set through every later mode change until the next reset clears it.
+CTRL.START is acted on once after reset and later writes of it are ignored.
 
 If MODE is 0 at START, the block gives core 0 a ``pc_load`` with SPLIT_PC0 and
 core 1 a ``pc_load`` with SPLIT_PC1, and then deasserts both ``halt_req`` in
@@ -760,7 +783,9 @@ the store buffer is empty and no AXI transaction is outstanding. STATUS.MODE_BUS
 is set from the MODE write until the new mode is in force, and a write to MODE
 or SKEW while it is set is refused with PSLVERR. Every halt for a mode change
 uses the draining halt (``halt_drain`` set), so a store that has retired but
-not yet been presented is never lost.
+not yet been presented is never lost. A mode change does not start its
+draining halt while a replay entry waits for its access to be executed again
+after a rollback, so no replay entry is left behind at a switch.
 
 4.4 Lockstep Entry
 ------------------
@@ -850,12 +875,21 @@ An epoch verifies when both CRCs are present and equal, every store that
 retired in it has been presented by both cores and compared equal, and every
 older epoch has verified. Verification is therefore in order.
 
+The last epoch of a program stays open until a trigger closes it: the store
+age limit, the distance, or a drain point. Its stores drain only then, so a
+testbench that ends a program must wait at least STORE_AGE cycles after the
+last store before it checks memory.
+
 5.4 Store Gating
 ----------------
 
 Each store of the leading core enters the store buffer (64 entries). A full
 store buffer holds ``dreq_ready_o`` low, and the trailing core sees that low
-SKEW cycles later. The following hold in both lockstep modes:
+SKEW cycles later. The store threshold St (at most 48) is below the buffer
+depth, so no single epoch can fill the buffer. While a store-threshold
+boundary waits for a free checkpoint slot, the next store request is held
+with ``dreq_ready_o`` low, so no epoch ever holds more than St stores. The
+following hold in both lockstep modes:
 
 * No store reaches AXI before its epoch has verified.
 * Every verified store is written exactly once, in program order, across any
@@ -910,10 +944,19 @@ A mismatch is a request compare failure, a CRC compare failure, a CRC watchdog
 expiry, or a re-executed drain-point access that differs from its replay entry.
 In mode 1 every mismatch escalates. On escalation the fault pair goes to 10,
 both cores are halted (without drain) and held halted, unverified stores are
-dropped, and verified stores still drain to AXI.
+dropped, and verified stores still drain to AXI. The unverified stores are
+dropped only in a cycle with no verification in flight toward the store
+buffer, so a store whose epoch verified in the cycles just before the
+escalation is still written.
 
 5.8 Rollback
 ------------
+
+The rollback sequence is not built yet. The restore walk driven by the
+sequencer, the replay of drain-point accesses on re-execution and the retry
+counting are missing, so every rule in this section, in section 9.2 and in
+section 10 is the design's target and cannot yet be observed at the ports.
+CNT_ROLLBACK and CNT_REPLAY stay 0. Detection-only lockstep (mode 1) is built.
 
 In mode 2 a mismatch starts a rollback. Verification and commit stop at once.
 The target is the oldest epoch not verified at that moment, and every younger
@@ -927,10 +970,63 @@ first sign of progress past the restore point. A mismatch found while the
 counter equals RETRY_LIMIT escalates instead of starting a rollback, so at most
 RETRY_LIMIT rollbacks are made without progress.
 
+A rollback can start while a device load or atomic is on the bus, because the
+fetch compare can find a fault at any time. The quiesce waits for that access
+to finish (section 9.2).
+
 From detection to the first fetch request of the leading core at the restored
 PC takes at most 200 cycles, not counting cycles spent waiting for outstanding
 AXI responses. The planned sequence takes at most 115 cycles with a core that
 acknowledges a halt within 8 cycles.
+
+5.9 Boundary Placement
+----------------------
+
+The policy places boundaries on the leading core's records, always after an
+instruction's last record, for the triggers of the Architecture document,
+section 9. Split mode places no boundary. The rules below hold for the policy
+as built.
+
+* At most one boundary is placed per cycle. When several triggers are due in
+  one cycle, the earliest position in the cycle wins and the others are
+  carried to the next cycle.
+* In rollback mode no boundary is placed while the previous boundary is still
+  on the policy's output. In detection-only mode a boundary can follow at once
+  while a further slot is free.
+* No boundary is placed in the first two cycles after reset or in a cycle in
+  which the retirement count is loaded.
+* Configuration is sampled one cycle before a decision. The distance D and the
+  store threshold St are fixed when an epoch opens, and the store age limit
+  when the epoch's first store arrives.
+* Stores are counted on store records with ``last`` set.
+* A device store is bracketed by a boundary before its record and one after
+  it. A "before" boundary that cannot be placed in its cycle is placed at the
+  next instruction end.
+* An interrupt boundary is skipped if another boundary is placed earlier in
+  the same cycle.
+* A close request for an empty epoch is acknowledged without a boundary.
+* A drain point's close request is served only after the request has been
+  held for 4 cycles, so every record older than the drain point has reached
+  the policy.
+
+Back-to-back device stores in rollback mode can lose one of their bracketing
+boundaries, because the second boundary falls while the first is still on the
+policy's output. This is a limitation of the policy as built.
+
+Register values that the policy cannot use are treated as given in the table.
+
+.. list-table:: Policy values out of range
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Value
+     - Treated as
+   * - D of 0, St of 0, STORE_AGE of 0
+     - 1
+   * - DIST_MAX below DIST_MIN
+     - DIST_MIN
+   * - MARK2 below MARK1
+     - MARK1
 
 6 AXI4 Masters
 ==============
@@ -1001,7 +1097,8 @@ fetch masters have only the AR and R channels.
    * - ``<p>awcache_o``, ``<p>arcache_o``
      - out
      - 4
-     - 0011 normal memory, 0000 device range
+     - 0011 normal memory and every fetch, 0000 data access to a device
+       range
    * - ``<p>awprot_o``, ``<p>arprot_o``
      - out
      - 3
@@ -1041,7 +1138,7 @@ fetch masters have only the AR and R channels.
    * - ``<p>bvalid_i``, ``<p>bready_o``
      - in, out
      - 1
-     - ``bready_o`` is high at all times outside reset
+     - ``bready_o`` is high from the second cycle after reset
    * - ``<p>rid_i``, ``<p>rdata_i``, ``<p>rresp_i``, ``<p>rlast_i``
      - in
      - 4, 64, 2, 1
@@ -1049,7 +1146,7 @@ fetch masters have only the AR and R channels.
    * - ``<p>rvalid_i``, ``<p>rready_o``
      - in, out
      - 1
-     - ``rready_o`` is high at all times outside reset
+     - ``rready_o`` is high from the second cycle after reset
 
 Each master keeps at most 16 transactions outstanding per direction. A read
 error (RRESP SLVERR or DECERR) never stalls the master.
@@ -1113,8 +1210,10 @@ are combined into one INCR burst of up to 8 beats. Its AWADDR is the first
 store's address rounded down to 8 bytes, AWSIZE is 3, and each beat carries one
 store's data and strobes. Device stores are never combined.
 
-In split mode a device-range access uses AxCACHE 0000 as in lockstep, and each
-set issues only its own core's accesses.
+In split mode a data access to a device range uses AxCACHE 0000 as in
+lockstep, and each set issues only its own core's accesses. A fetch to a
+device range in split mode is issued like any other fetch, with ARCACHE 0011.
+Only lockstep refuses it (section 9.1).
 
 6.3 Atomics
 -----------
@@ -1153,7 +1252,8 @@ STATUS.BUS_ERR, which raises bit 3 of both cores' interrupt lines while
 IRQ_EN[0] is set. In the lockstep modes a write error also escalates (fault
 pair 10, cause ERR_BUS_WRITE), because the store cannot be repeated and memory
 would otherwise differ silently from the program. In split mode a write error
-is logged and interrupts only.
+is logged and interrupts only. There ERR_ADDR holds the AWADDR, the epoch
+and field of ERR_INFO are 0, and ERR_COUNT counts the error like any other.
 
 7 APB4 Registers
 ================
@@ -1283,7 +1383,9 @@ The control and status registers are listed in the table.
 7.3 Entry PCs
 -------------
 
-The entry PC registers are listed in the table.
+The entry PC registers are listed in the table. Every value is accepted, with
+no alignment check in the block, and the core takes the bits that its own PC
+rules allow.
 
 .. list-table:: Entry PC registers
    :header-rows: 1
@@ -1328,8 +1430,8 @@ The entry PC registers are listed in the table.
 7.4 Policy and Recovery Limits
 ------------------------------
 
-The policy thresholds and recovery limits are listed in the table. A new
-policy threshold takes effect at the next boundary.
+The policy thresholds and recovery limits are listed in the table. When a new
+policy threshold takes effect is given in section 5.9.
 
 .. list-table:: Policy and limit registers
    :header-rows: 1
@@ -1539,9 +1641,10 @@ The cause codes of ERR_INFO[3:0] are given in the table.
      - Fetch to a device range in lockstep, answered with the fetch error
        flag
 
-The field codes of ERR_INFO[7:4] are given in the table. They name the request
-field that differed for causes 1 and 2, and are FLD_SIGNATURE for cause 3 and
-FLD_NONE otherwise.
+The field codes of ERR_INFO[7:4] are given in the table. For causes 1 and 2
+they name the request field that differed. FLD_SIGNATURE is used for ERR_CRC
+only, and every other cause, ERR_WATCHDOG and ERR_FETCH_DEVICE included, logs
+FLD_NONE.
 
 .. list-table:: ``kun_field_e``
    :header-rows: 1
@@ -1616,7 +1719,7 @@ The source unit index of ERR_INFO[15:12] is given in the table.
 
 The counters are listed in the table. All are 32 bits, wrap, and are cleared
 by CTRL.CNT_CLR. An event counter counts one per cycle in which its event is
-signalled.
+signalled, except CNT_ESCALATE, which counts escalations.
 
 .. list-table:: Counter registers
    :header-rows: 1
@@ -1646,12 +1749,13 @@ signalled.
      - CNT_ESCALATE
      - RO
      - 0
-     - Escalations
+     - Escalations, one per rising edge of the escalation, not per cycle
    * - 0x130
      - CNT_ECC
      - RO
      - 0
-     - Corrected single-bit errors
+     - Cycles in which the store buffer (forward or drain), the shadow scrub
+       or the restore walk corrected a single-bit error
    * - 0x134
      - CNT_REPLAY
      - RO
@@ -1671,7 +1775,8 @@ signalled.
      - CNT_STALL\ *k*
      - RO
      - 0
-     - Leading-core stall cycles by cause *k* (``kun_stall_e``), *k* = 0 to 6
+     - Leading-core stall cycles by cause *k* (``kun_stall_e``), *k* = 0 to 6,
+       counted as given below
    * - 0x160 + 4 *s*
      - CNT_BANK\ *s*
      - RO
@@ -1684,36 +1789,43 @@ signalled.
      - 2 bits per slot *s* at [2\ *s*\ +1:2\ *s*\ ], ``kun_pwr_e`` of undo
        bank *s*
 
-The stall causes *k* are given in the table.
+A stall cycle is a cycle in which the leading core holds a data request that
+is not taken (``dreq_valid_i`` high, ``dreq_ready_o`` low). Each such cycle is
+counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
 
 .. list-table:: ``kun_stall_e``
    :header-rows: 1
-   :widths: 8 30 62
+   :widths: 8 22 70
 
    * - *k*
      - Name
-     - Stall of the leading core's request ports
+     - Counted when
    * - 0
      - STALL_SB_FULL
-     - Store buffer full
+     - The request waiting at the head is a store and the store buffer is full
    * - 1
      - STALL_DRAIN
-     - Drain point waiting
+     - The request waiting at the head is a drain point waiting in the io unit
    * - 2
      - STALL_NO_SLOT
-     - No free checkpoint slot
+     - Not counted separately yet
    * - 3
      - STALL_BANK_WAKE
-     - Undo bank waking
+     - Not counted separately yet
    * - 4
      - STALL_ROLLBACK
-     - Rollback in progress
+     - Not counted separately yet
    * - 5
      - STALL_MODE
-     - Mode change in progress
+     - A mode change or start is in progress (STATUS.MODE_BUSY set), whatever
+       holds the request
    * - 6
      - STALL_BUS
-     - AXI backpressure
+     - Every other stall cycle, which is AXI backpressure
+
+Causes 2 (no free slot), 3 (bank wake) and 4 (rollback) are not yet told
+apart. CNT_STALL2 to CNT_STALL4 stay 0, and such cycles are counted under
+cause 0, 1, 5 or 6 by the rules of the table.
 
 The undo bank power states of BANK_STATE are 0 off, 1 retention and 2 active
 (``kun_pwr_e``).
@@ -1773,7 +1885,7 @@ table, with the cause logged in ERR_INFO.
      - 10
 
 In split mode a write error response is logged in ERR_INFO and BUS_ERR_ADDR
-and does not escalate. A fetch to a device range in lockstep is logged with
+(section 6.4) and does not escalate. A fetch to a device range in lockstep is logged with
 cause 13 and does not escalate. Corrected single-bit errors are counted in
 CNT_ECC and are not logged in ERR_INFO.
 
@@ -1870,8 +1982,8 @@ given in the table.
    * - Verified stores draining when a rollback starts
      - They keep draining. Each is written exactly once and in order.
    * - Unverified stores when a rollback starts
-     - Dropped from the tail of the store buffer. They are presented again
-       by the re-executed instructions.
+     - Dropped from the tail of the store buffer before either core is
+       resumed. They are presented again by the re-executed instructions.
    * - Normal load or fetch outstanding at the halt
      - The AXI read completes and its response is dropped.
    * - Device load issued before the halt
@@ -1913,7 +2025,8 @@ rules below make this hold.
 * After a resume, while the replay buffer holds an entry for an access not yet
   re-executed, bits [3:0] of both cores' ``irq_o`` are held at 0 until that
   access's instruction completes. A handler's own device accesses therefore
-  never come before the replayed one.
+  never come before the replayed one. This rule applies to the rollback
+  sequence, which is not built yet (section 5.8).
 
 9.4 Registers and Mode Changes
 ------------------------------
@@ -1930,7 +2043,9 @@ in the table.
    * - MODE or SKEW write while STATUS.MODE_BUSY is set
      - Refused with PSLVERR, no effect
    * - Policy threshold write
-     - Takes effect at the next boundary
+     - Sampled one cycle before the next decision. D and St apply from the
+       next epoch opened, the store age limit from the next epoch's first
+       store (section 5.9).
    * - Device range write while accesses run
      - Takes effect at once. Software must change a range only while no
        access to it is in flight.
@@ -1949,7 +2064,8 @@ in the table.
 =================================
 
 A rollback in mode 2 appears at the ports in the order below. Times are from
-detection, the cycle in which the mismatch is registered.
+detection, the cycle in which the mismatch is registered. The sequence is the
+design's target and is not built yet (section 5.8).
 
 1. Within 2 cycles ``halt_req`` rises to the leading core with ``halt_drain``
    clear, and SKEW cycles later to the trailing core. No new AXI read is
