@@ -14,8 +14,10 @@ Kununurra-DCLS Design Review
 The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. Each finding below was checked against the
 plan, and the plan was changed as stated. The table gives the failing case, its
-severity, the fix and the test or run that will cover it. No lockstep test has
-been written yet, so every test is marked not yet covered.
+severity, the fix and the unit or top-level test that covers it in the
+repository now. The rollback sequence is not built yet, so no finding is
+covered by a top-level rollback test, and detection-only lockstep is covered
+where the finding applies to it.
 
 .. list-table:: First review findings
    :header-rows: 1
@@ -34,8 +36,9 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - Verification and commit freeze when the mismatch is latched, and every
        epoch unverified at that moment is restored.
-     - Directed mismatch with the trailing core still inside the previous
-       epoch holding stores. Not yet covered.
+     - Unit test ``dv/unit/checkpoint`` (freeze stops verification and
+       commit, in-order resume after). Rollback at the top level not yet
+       covered.
    * - 2
      - A boundary splits a cycle between a ``lui a0`` in lane 0 (end of epoch
        E) and a dependent ``addi a0`` in lane 1 (start of E+1). Lane 1 saves
@@ -44,8 +47,9 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - Lane 1's old value bypasses lane 0's same-cycle write and forwards from
        writes in flight. Start PC and counts come from lane 0 on a split cycle.
-     - Directed boundary between dependent lanes, rollback into the new
-       epoch, state compared with Spike. Not yet covered.
+     - Unit tests ``dv/unit/shadow`` and ``dv/unit/checkpoint`` (``lui`` and
+       ``addi`` across the lanes, rollback to the new epoch). Top-level test
+       ``dv/top/cocotb_lockstep.py`` LaneSplitBoundary, detection only.
    * - 3
      - An epoch with a device load is rolled back and a timer interrupt rises
        meanwhile. Both cores take the interrupt first, and the handler's device
@@ -54,8 +58,8 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - After a resume, interrupt delivery is held while a replay entry is
        pending, until the replayed access completes.
-     - Fault in an epoch holding a device read, with an interrupt raised
-       during the rollback. Not yet covered.
+     - Unit test ``dv/unit/io`` (interrupts held while a replayed access is
+       pending). Top level not yet covered.
    * - 4
      - After split-to-lockstep entry or a rollback, the cores' caches, TLBs and
        predictors differ, one core misses where the other hits, and a healthy
@@ -63,8 +67,9 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - The restore port's invalidate resets all timing-relevant core state.
        Lockstep entry and every rollback invalidate.
-     - Split-to-lockstep test with different split programs, and the injection
-       campaign with no false escalation. Not yet covered.
+     - Top-level test ``dv/top/cocotb_lockstep.py`` ModeSwitch (split to
+       lockstep with a different program per core). Injection campaign not
+       yet written.
    * - 5
      - Store-buffer epoch tags wrap while verified device stores wait behind a
        slow bridge. The head then looks unverified, so a drain point deadlocks
@@ -72,8 +77,9 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - Each entry has a verified bit set by broadcast. Drain gate and squash
        use the bit.
-     - Slow B responses with many bracketed device stores, then a drain point
-       and a mismatch. Not yet covered.
+     - Unit test ``dv/unit/store_buffer`` (verified bit, squash keeps
+       verified stores). Top-level test ``dv/top/cocotb_lockstep.py``
+       SlowDeviceStores.
    * - 6
      - With one code per store-buffer entry, a forward merged from several
        entries cannot be corrected, and an address upset silently gains or
@@ -81,15 +87,15 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - Per-byte codes decoded after the byte select, and an address code word
        matched within Hamming distance 1. Distance 2 escalates.
-     - ECC injection on data, strobe and address bits with forwarding. Not
-       yet covered.
+     - Unit test ``dv/unit/store_buffer`` (upsets on data bytes, strobe
+       copies and address bits, with forwarding).
    * - 7
      - The forwarding compare, youngest select over 64 entries, 64-to-1 select
        and decode need about 22 gate levels, twice the cycle.
      - Serious
      - Three-stage lookup. An entry freed by B is not reallocated while a
        lookup that saw it is in flight.
-     - make synth timing report. Not yet run.
+     - ``make synth`` timing report. Not yet run.
    * - 8
      - Every drain point waited for the whole store buffer to empty (53 to 108
        cycles), so lock or polling loops stall 10 to 25%.
@@ -97,15 +103,17 @@ been written yet, so every test is marked not yet covered.
      - Drain points wait for older epochs to verify and only for the older
        stores they must follow. A store-age trigger closes epochs with waiting
        stores.
-     - Stall measurement with a lock loop and a device-polling loop. Not yet
-       covered.
+     - The lockstep tests print the stall counts, but the stall target is
+       not measured yet.
    * - 9
      - Single-beat drain writes 16 stores per 40-cycle round trip, so a 4 KB
        memset takes about 1,200 cycles instead of 512.
      - Serious
      - Ascending stores within one 64-byte block of normal memory drain as one
        burst of up to 8 beats.
-     - Stall measurement on memset and memcpy programs. Not yet covered.
+     - Burst combining in unit test ``dv/unit/store_buffer``. The lockstep
+       tests print the stall counts, but the stall target is not measured
+       yet.
    * - 10
      - An AMO's exclusive write is still on AXI when a mismatch quiesces.
        Quiesce waited only for reads, so the re-executed AMO updates the
@@ -114,8 +122,7 @@ been written yet, so every test is marked not yet covered.
      - Quiesce waits for an issued device load or atomic. A completed one goes
        to the replay buffer, and one whose write never issued or was refused is
        abandoned.
-     - Mismatch during an AMO with slow B, memory compared with Spike. Not yet
-       covered.
+     - Not built (rollback). Not yet covered.
    * - 11
      - A permanent fault on trailing lane 1 lets one instruction through per
        rollback. The forced post-rollback epoch verifies each time and clears
@@ -123,8 +130,7 @@ been written yet, so every test is marked not yet covered.
      - Serious
      - The retry counter is cleared only when an epoch opened after the forced
        post-rollback epoch verifies. Retirement counts are absolute.
-     - Permanent-fault test, escalation after RETRY_LIMIT rollbacks. Not yet
-       covered.
+     - Not built (rollback). Not yet covered.
    * - 12
      - A detection-only to rollback switch opens the first epoch on an off
        bank, and chains of short epochs open slots before their banks reach
@@ -133,21 +139,22 @@ been written yet, so every test is marked not yet covered.
      - A slot is never opened before its bank reaches retention. Optional
        boundaries wait, drain points stall, forced boundaries are deferred, and
        the mode switch waits for such a boundary.
-     - Mismatch while banks are waking, and a mode switch under traffic. Not
-       yet covered.
+     - Unit test ``dv/unit/checkpoint`` (in rollback mode a slot is ready
+       only once its bank is out of the off state, checked every cycle, and
+       the wake queue keeps every undo write). Top level not yet covered.
    * - 13
      - A device store is known only from its request, which can come after its
        record, so the boundary before it cannot be placed.
      - Minor
      - A store's record carries its address in the write-data field, and the
        device check runs one stage ahead of the policy.
-     - Bracketed device store with boundaries checked. Not yet covered.
+     - Top-level test ``dv/top/cocotb_lockstep.py`` BracketedDeviceStore.
    * - 14
      - Each 96-by-72 undo array needs a 128x64 and a 512x8 macro, 32 macros in
        all.
      - Minor
      - Accepted and recorded in the plan.
-     - make synth and make pnr. Not yet run.
+     - ``make synth`` and ``make pnr``. Not yet run.
 
 2 Second Review
 ===============
@@ -173,7 +180,8 @@ same columns.
      - Strobes are held in triplicate with a majority voter ahead of the
        youngest-byte select. Data bytes keep their (13,8) code, decoded after
        the select.
-     - Strobe upset injection with forwarding. Not yet covered.
+     - Unit test ``dv/unit/store_buffer`` (upsets on every strobe copy,
+       with forwarding).
    * - 16
      - A split-to-lockstep change loses stores that have retired but were not
        yet presented, and a lockstep-to-split change strands the trailing
@@ -182,15 +190,17 @@ same columns.
      - Mode changes use the draining halt, the trailing core's halt is delayed
        by the skew, and the last epoch is closed, verified and drained before
        the switch.
-     - Split-to-lockstep switch with stores outstanding, and lockstep exit
-       under store traffic. Not yet covered.
+     - Unit test ``dv/unit/rollback_seq`` (draining halts at entry and
+       exit). Top-level test ``dv/top/cocotb_lockstep.py`` ModeSwitch and
+       LockstepExit.
    * - 17
      - A core that never acknowledges a halt or an invalidate hangs the
        recovery while the fault pair reads healthy.
      - Serious
      - ACK_TIMEOUT bounds both acknowledges, bus waits excluded, and expiry
        escalates.
-     - Core model that withholds each acknowledge. Not yet covered.
+     - Unit test ``dv/unit/rollback_seq`` (acknowledge timeouts for the
+       entry halt, the invalidate and the exit halt).
    * - 18
      - minstret and mcycle were not restored, so after a rollback the two
        cores read different counter values and a healthy pair mismatches.
@@ -198,19 +208,125 @@ same columns.
      - minstret is restored from the target's start retirement count and
        mcycle from the block's cycle count, the same to both cores, and the
        counters stop while a core is halted.
-     - Counter reads after a rollback in both cores. Not yet covered.
+     - Not built (rollback). Not yet covered.
    * - 19
      - A corrupted fetch address in the leading core can read a device before
        any comparison.
      - Serious
      - In lockstep a fetch to a device range is answered with the fetch error
        flag and no AXI read.
-     - Fetch into a device range in lockstep, device read count checked. Not
-       yet covered.
+     - Unit test ``dv/unit/bus`` (``lockstep_device_fetch_refused``).
    * - 20
      - A failed store write leaves memory different from the program while the
        fault pair reads healthy.
      - Serious
      - In the lockstep modes a write error response escalates, besides the log
        and the interrupt.
-     - Write error injection in lockstep and in split mode. Not yet covered.
+     - Unit test ``dv/unit/rollback_seq`` (ERR_BUS_WRITE escalates in
+       lockstep and not in split mode) and ``dv/unit/store_buffer`` (write
+       error reports). A top-level lockstep write error test is not yet
+       written.
+
+3 Model Checking Counterexamples
+================================
+
+The Murphi models of the rollback handshake and the store gate found the
+failing cases below, each described in the Model Checking document,
+section 7. Each is fixed by a rule of that document, section 6, and the rule
+is stated in the interface specification or the architecture. Most of them
+concern the rollback sequence, which is not built yet. The table uses the
+same columns as above.
+
+.. list-table:: Model checking counterexamples
+   :header-rows: 1
+   :widths: 6 36 9 27 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RB-1
+     - The target epoch verifies and commits during the halt, so the restore
+       finds its slot free.
+     - Serious
+     - M1
+     - Directed RTL test not yet written
+   * - RB-2
+     - A normal load's data reaches the leading core after its halt
+       acknowledge.
+     - Serious
+     - M2
+     - Directed RTL test not yet written
+   * - RB-3
+     - An interrupt taken before the replayed device load lets the handler
+       free the replay entry, so the device is read twice.
+     - Serious
+     - M3
+     - Directed RTL test not yet written
+   * - RB-4
+     - The restore does not wait for a device load on the bus, and its data
+       reaches the restored core.
+     - Serious
+     - M4
+     - Directed RTL test not yet written
+   * - RB-5
+     - A core acknowledges a draining halt with its device load still on the
+       bus, and the data arrives at the halted core.
+     - Serious
+     - M5
+     - Directed RTL test not yet written
+   * - RB-6
+     - A mismatch during a draining halt leaves a core waiting for an access
+       that is never issued, so its acknowledge never comes.
+     - Serious
+     - M6
+     - Directed RTL test not yet written
+   * - RB-7
+     - A late verified broadcast for a reopened slot marks a new store
+       verified before its own epoch is checked.
+     - Serious
+     - M7
+     - Directed RTL test not yet written
+   * - RB-8
+     - A mode change switches to split mode with a replay entry still held,
+       so the device would be read again.
+     - Serious
+     - M8
+     - Directed RTL test not yet written
+   * - RB-9
+     - A squash applied after the resume drops a re-executed store that has
+       already verified.
+     - Serious
+     - M9
+     - Directed RTL test not yet written
+   * - SG-1
+     - A mismatch in the cycle of a commit latches a bottom pointer that the
+       commit moves past, so the target is free.
+     - Serious
+     - M1
+     - Directed RTL test not yet written
+   * - SG-2
+     - An epoch tag that aliases a live epoch makes the escalation drop
+       verified stores.
+     - Serious
+     - M10
+     - Directed RTL test not yet written
+   * - SG-3
+     - Without a store threshold the stores of one epoch fill the buffer and
+       nothing can verify or drain.
+     - Serious
+     - M11
+     - Directed RTL test not yet written
+   * - SG-4
+     - A store joins the open epoch past the threshold while the threshold
+       boundary waits.
+     - Minor
+     - M11
+     - Directed RTL test not yet written
+   * - SG-5
+     - An escalation in the cycle after a verify drops the stores before
+       their verified bits are set.
+     - Serious
+     - M12
+     - Directed RTL test not yet written

@@ -762,8 +762,8 @@ are in section 9.
 After reset both cores are held halted. Software programs the registers and
 then writes CTRL.START. STATUS.MODE_BUSY is set from the START write until the
 cores are released, and STATUS.RUNNING is clear during that time. STATUS.RUNNING
-is set in the cycle after MODE_BUSY falls at the end of the start, and it
-stays set through every later mode change until the next reset clears it.
+is set once MODE_BUSY has fallen at the end of the start, and it stays set
+through every later mode change until the next reset clears it.
 CTRL.START is acted on once after reset and later writes of it are ignored.
 
 If MODE is 0 at START, the block gives core 0 a ``pc_load`` with SPLIT_PC0 and
