@@ -9,8 +9,16 @@ Kununurra-DCLS Verification Plan
 ===================================
 
 Status is given for every item as it stands in the repository: *exists* means
-the item is committed and runs, *planned* means it is not yet written. No
-lockstep test exists yet, and no formal, coverage or mutant run has been made.
+the item is committed and runs, *planned* means it is not yet written. Split
+mode and detection-only lockstep are built and tested at the top level. The
+rollback sequence (restore walk driven by the sequencer, replay on
+re-execution, retry counting) is not built, so every rollback test at the top
+level is planned.
+
+CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
+mutant run and every unit and top-level test. The Murphi models (``make
+model``) and the formal proof (``make formal``) run outside CI. Coverage is not
+yet measured.
 
 1 Testbench
 ===========
@@ -28,8 +36,9 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Bare-metal C and assembly programs in ``dv/tests/cases``, built with
-       gcc-riscv64-unknown-elf and run on Spike with ``--log-commits``
+     - Fourteen bare-metal C and assembly programs in ``dv/tests/cases``,
+       built with gcc-riscv64-unknown-elf and run on Spike with
+       ``--log-commits``
      - Exists
    * - Trace builder and parser
      - Turn a Spike commit log into retirement records and memory accesses
@@ -38,10 +47,11 @@ values come from the model or from Spike. The table lists its components.
      - Replays a trace into the retirement, data and fetch ports, answers the
        restore port, checks every load value, and can inject a fault into one
        core's records or requests
-     - Planned
+     - Exists
    * - AXI memory
      - Slave with 40-cycle latency, random backpressure on every channel,
-       programmable SLVERR on reads and writes, and an exclusive monitor
+       programmable SLVERR on reads and writes, and an exclusive monitor that
+       can refuse a share of exclusive writes
      - Exists
    * - Device model
      - Device range with counted reads, so a second read of one access is
@@ -55,8 +65,12 @@ values come from the model or from Spike. The table lists its components.
        and memory image, used as the scoreboard
      - Exists (registers and split mode)
    * - Scoreboard checks
-     - Final memory image against Spike's, restored state against Spike's at
-       the rollback point, store gate and exactly-once order on AXI
+     - Memory image, store stream and device reads against Spike, exactly
+       once and in order on AXI, the lockstep port skew, and after an
+       escalation only a verified prefix of the stores on AXI
+     - Exists
+   * - Restored-state check
+     - Restored state against Spike's at the rollback point
      - Planned
 
 2 Tests
@@ -68,77 +82,144 @@ from random initial state with assertions on.
 2.1 Unit Tests
 --------------
 
-Only the hardest units and the library get their own testbench. The table lists
-the unit tests.
+Each unit and the library has its own testbench in ``dv/unit``, and every
+one of them runs in CI. The table lists them.
 
 .. list-table:: Unit tests
    :header-rows: 1
-   :widths: 24 58 18
+   :widths: 22 60 18
 
-   * - Unit
+   * - Folder
      - Content
      - Status
-   * - Library: SEC-DED codes
-     - Every single-bit error corrected and every double-bit error detected,
-       for the (72,64), (13,8) and (44,37) codes, and the distance-1
-       address match
+   * - ``lib``
+     - SEC-DED codes (every single error corrected, every double error
+       detected, address match at distance 1), FIFO and register slice
+       against a queue model, RAM wrapper in each power state with and
+       without the macro models, clock gate and synchronizers
      - Exists
-   * - Library: FIFO and register slice
-     - Against a queue model with random valid and ready
+   * - ``compare``
+     - Equal streams with store counts and drain release, every field
+       reported, self-test around traffic and with a stuck comparator, split
+       mode, count load
      - Exists
-   * - Library: RAM wrapper
-     - Read and write in each power state, against a RAM model
+   * - ``signature``
+     - Healthy pairs against the CRC model, a boundary between lanes, a
+       trailing difference, the watchdog, close with no record, count load,
+       flush at the watchdog limit
      - Exists
-   * - Library: clock gate and synchronizers
-     - Gating, synchronizer delay, reset release after two edges
+   * - ``ingress``
+     - Lockstep routing and skew lines at every skew, trailing requests kept
+       local, split routing, flush, reset and the first cycle after it
      - Exists
-   * - Compare
-     - Every field difference, valid on one side, store count, drain release,
-       self-test
+   * - ``shadow``
+     - Undo writes against a model, a boundary between dependent lanes,
+       same-cycle writes, forwarding, detection-only mode, restore writes and
+       PC load, scrub with single and double errors under traffic, reset
      - Exists
-   * - Bus
-     - Every transaction kind of the interface specification, section 6, the
-       atomic engine with and without a monitor, errors, 16 outstanding,
-       split-mode ordering
-     - Planned
-   * - Control
-     - Every register, reset value, illegal value, PSTRB, PSLVERR and wait
-       state, counters and error log
-     - Planned
-   * - Store buffer
-     - Forwarding against a byte model, drain order, bursts, squash, ECC
-       injection
-     - Planned
-   * - Checkpoint and shadow
-     - First-write detection with same-cycle lanes, restore source selection,
-       power states and wake
-     - Planned
+   * - ``checkpoint``
+     - In-order verification, a full buffer, freeze, bank power in each
+       mode, the switch to rollback mode, the wake queue, restores against a
+       model with undo-word upsets and the longest walk, reset. A second
+       bench joins the shadow and checkpoint and rolls back across a
+       ``lui``/``addi`` pair split between the lanes.
+     - Exists
+   * - ``store_buffer``
+     - Forwarding of every size and offset, forwarding from issued stores,
+       burst combining, a full buffer, squash, drain-point waits, upsets on
+       data, strobe copies and address, write and read errors, epoch tags,
+       random traffic with and without squashes, reset, split mode, an entry
+       freed during a lookup
+     - Exists
+   * - ``policy``
+     - Every trigger against a cycle model, adaptive distance, count load and
+       stop, reset, split mode, and random runs in both lockstep modes
+     - Exists
+   * - ``io``
+     - Each drain-point kind, random order of the gate conditions, replay hit,
+       replay mismatch and release, interrupt delivery and hold, reset
+     - Exists
+   * - ``rollback_seq``
+     - Start in split and lockstep at every skew, split to lockstep, lockstep
+       exit, escalation causes in each mode, reset, acknowledge timeouts
+     - Exists
+   * - ``bus``
+     - Fetch bursts and errors, split traffic of every size and offset,
+       split ordering, write errors on both sets, outstanding limits,
+       atomics, lockstep sources and reservations, the refused lockstep
+       device fetch, reset, and a run against the cocotbext-axi RAM
+     - Exists
+   * - ``control``
+     - Every register against the C header, unmapped and read-only
+       addresses, illegal values, writes while busy, strobes, random accesses
+       against a model, error log, bus error, fault pair, counters, clock
+       enable, start and status, reset, back-to-back transfers
+     - Exists
+   * - ``core_model``
+     - Trace parser, decode and packing, the test programs on Spike, and the
+       core model on a stand-in harness
+     - Exists
 
 2.2 Top-Level Tests
 -------------------
 
-The table lists the top-level tests by feature.
+The top-level tests are in ``dv/top`` and run in CI. The table lists them by
+feature.
 
 .. list-table:: Top-level tests
    :header-rows: 1
-   :widths: 26 56 18
+   :widths: 24 58 18
 
    * - Feature
      - Test
      - Status
+   * - Start-up
+     - StartHaltedUntilStart and StartIgnoredTwice
+     - Exists
    * - Reset
-     - Reset alone, reset in mid-traffic on every port, and an access in the
-       first cycle after reset ends (APB, then core requests once released)
-     - Planned
-   * - Split mode
-     - Every test program on both cores at once, memory image against Spike,
-       write and read errors
-     - Planned
+     - ResetMidTraffic, ResetDuringApbAccess and ResetMidProgram: outputs
+       against the reset table, an APB access in the first cycle after reset,
+       programs run to completion after a reset
+     - Exists
    * - Registers
-     - Register map through APB against the reference model
-     - Planned
+     - RegResetValues, RegReadWrite, RegUnmapped, RegIllegalValues,
+       RegByteStrobes and RegModeBusy against the reference model
+     - Exists
+   * - Split mode
+     - SplitPrograms: every program in one pair, with variants for a slave
+       without an exclusive monitor, heavy backpressure and refused exclusive
+       writes. WriteErrorLastStore and WriteErrorMidProgram.
+     - Exists
    * - Detection-only lockstep
-     - Every test program, and a directed mismatch that raises the fault pair
+     - LockProgram: eight programs at skews 1 to 4 with random interrupt
+       levels (every program at every skew with ``KUN_LOCK_ALL=1``).
+       LockMismatch: 16 directed mismatches, one per request field, CRC and
+       watchdog case, each raising the fault pair.
+     - Exists
+   * - Store path
+     - StoreBufferRun (full buffer and forwarding under backpressure),
+       BracketedDeviceStore, SlowDeviceStores (slow B responses behind
+       device stores, then a mismatch)
+     - Exists
+   * - Lane split
+     - LaneSplitBoundary: a boundary after every instruction, detection only
+     - Exists
+   * - Mode changes
+     - ModeSwitch (split to mode 1 with stores outstanding, exit, split to
+       the end) and LockstepExit
+     - Exists
+   * - Switch between the lockstep modes
+     - Under traffic
+     - Planned
+   * - Lockstep write error
+     - SLVERR on a store in lockstep, escalation and verified stores written
+       once
+     - Planned
+   * - Device fetch
+     - Fetch into a device range in lockstep, no AXI read, error beats
+     - Planned
+   * - Acknowledge timeout
+     - Core model that withholds a halt or invalidate acknowledge
      - Planned
    * - Rollback
      - Injection into records, requests and shadow state, restored state and
@@ -150,16 +231,6 @@ The table lists the top-level tests by feature.
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
        read counts
-     - Planned
-   * - Mode changes
-     - Split to lockstep with stores outstanding, lockstep exit, switch
-       between the lockstep modes under traffic
-     - Planned
-   * - Acknowledge timeout
-     - Core model that withholds a halt or invalidate acknowledge
-     - Planned
-   * - Device fetch
-     - Fetch into a device range in lockstep, no AXI read, error beats
      - Planned
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback
@@ -177,34 +248,93 @@ the table.
 
 .. list-table:: Corner cases
    :header-rows: 1
-   :widths: 50 32 18
+   :widths: 40 36 24
 
    * - Case
      - Check
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Planned
+     - Planned. SlowDeviceStores covers the mismatch during a slow drain
+       without the SLVERR.
    * - A fault in an epoch that holds a device read
      - Device read once, replayed value returned
      - Planned
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Planned
+     - Unit test in ``dv/unit/checkpoint``. Top level planned.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
-     - Planned
+     - Planned. LockProgram toggles the interrupt inputs at random.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
-     - Planned
+     - Exists (ModeSwitch)
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
+     - Planned
+
+2.4 Counterexample Tests
+------------------------
+
+Each counterexample of the Murphi models, listed in the Model Checking
+document, section 7, gets a directed RTL test with the stimulus and expected
+outcome given there. All 14 are planned, and most need the rollback sequence.
+
+.. list-table:: Counterexample tests
+   :header-rows: 1
+   :widths: 12 64 24
+
+   * - Trace
+     - Stimulus in short
+     - Status
+   * - RB-1
+     - Fetch fault before the trailing core presents the closed epoch's store
+     - Planned
+   * - RB-2
+     - Fetch mismatch while a slow normal load is outstanding
+     - Planned
+   * - RB-3
+     - Fault in a device-load epoch, interrupt raised during the rollback
+     - Planned
+   * - RB-4
+     - Fetch mismatch while a device load or an AMO write waits on AXI
+     - Planned
+   * - RB-5
+     - Lockstep exit while a device load waits on a slow slave
+     - Planned
+   * - RB-6
+     - Lockstep exit while a device load waits, then a CRC mismatch
+     - Planned
+   * - RB-7
+     - Short epochs with one store each, a rollback, slots reopened at once
+     - Planned
+   * - RB-8
+     - Fault after a device read, lockstep exit in the cycle after the resume
+     - Planned
+   * - RB-9
+     - Rollback to an epoch that starts with a store, shortest restore walk
+     - Planned
+   * - SG-1
+     - Mismatch in the cycle of the bottom epoch's last store compare
+     - Planned
+   * - SG-2
+     - Verified store held by a slow B, rollback, reopened wrap bit, SLVERR
+     - Planned
+   * - SG-3
+     - Run of stores at the largest threshold with a slow trailing core
+     - Planned
+   * - SG-4
+     - Store while a threshold boundary waits for a slot, and at a mismatch
+     - Planned
+   * - SG-5
+     - SLVERR in the cycle after an epoch verifies
      - Planned
 
 3 Cover Points
 ==============
 
-The cover points below are collected at the top level and must all be hit.
+The cover points below are to be collected at the top level and must all be
+hit. None is collected yet.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -224,32 +354,38 @@ The cover points below are collected at the top level and must all be hit.
 4 Invariants
 ============
 
-The invariants below are checked by the scoreboard in every test, and the first
-two also by assertions and formal proof.
+The invariants and the checks that hold them are given in the table.
 
 .. list-table:: Invariants
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
    * - Invariant
      - Check
    * - No store reaches AXI before its epoch verifies
-     - Scoreboard against the model's verified epochs, SVA, SymbiYosys
+     - Store buffer assertion on every drain read, and the lockstep
+       scoreboard after an escalation. The formal proof is not yet written.
    * - Every verified store is written exactly once and in order, across any
        number of rollbacks
-     - Scoreboard on the AW and W channels, SVA
+     - Scoreboard on the AW and W channels. Across rollbacks it is planned.
    * - Either the final memory image equals Spike's or the fault pair rises
-     - End-of-test check
+     - End-of-test check in the split and lockstep tests
    * - No device load or atomic is performed twice
      - Device model read counts
    * - A rollback restores exactly the state at the oldest unverified boundary
-     - Restore-port writes against Spike's state at that retirement count
+     - Unit level in the shadow and checkpoint pair. Restore-port writes
+       against Spike's state at the top level are planned.
+   * - Slots are allocated at the top and committed from the bottom in order
+     - Checkpoint assertions and the formal proof. The restore target is
+       checked against the model in the checkpoint unit test.
 
 5 Targets
 =========
 
 The targets are the requirements' figures, measured on the team's programs
 with the testbench memory at 40 cycles of latency. None has been measured yet.
+The lockstep tests print the stall counters, but no figure is claimed from
+them.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -267,7 +403,9 @@ with the testbench memory at 40 cycles of latency. None has been measured yet.
        thresholds
      - 3%
      - Sum of CNT_STALL0 to CNT_STALL5 over CNT_CYCLES for each program.
-       CNT_STALL6 (AXI backpressure) is not caused by the block.
+       CNT_STALL6 (AXI backpressure) is not caused by the block. Until causes
+       2 to 4 are counted separately, their cycles fall under the other
+       causes.
    * - Undo banks out of the active state, error-free rollback mode
      - 70% of bank-cycles
      - 1 minus the sum of CNT_BANK0 to CNT_BANK7 over 8 times CNT_CYCLES
@@ -281,9 +419,9 @@ with the testbench memory at 40 cycles of latency. None has been measured yet.
 6 Formal
 ========
 
-SymbiYosys proves two properties at small sizes, each written as an immediate
-or single-expression assertion for Yosys and also as concurrent SVA run in
-Verilator.
+``make formal`` runs SymbiYosys outside CI. The properties are written as
+single-expression assertions for Yosys and also as concurrent SVA run in
+Verilator. The table gives each proof.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -292,41 +430,43 @@ Verilator.
    * - Property
      - Size and engine
      - Status
+   * - Checkpoint stack: live slots contiguous from the bottom, the open slot
+       on top, free slots with no dirty bit, the used count exact, and
+       commits from the bottom in epoch order
+     - Checkpoint at 4 slots, unbounded proof (abc pdr), with a cover task
+       to depth 12
+     - Exists, outside CI
    * - Store gate: no AXI write of an entry without its verified bit, and
        entries leave in allocation order
      - Store buffer at 4 entries, unbounded proof (abc pdr)
-     - Planned
-   * - Checkpoint stack: slots allocated at the top, committed from the
-       bottom, restore target is the oldest unverified slot
-     - Checkpoint buffer at 4 entries, unbounded proof (abc pdr)
-     - Planned
+     - Planned, not yet written
 
-A bounded proof, where one is used, states its depth here. An undecided proof
-counts as a failure.
+An undecided proof counts as a failure.
 
 7 Model Checking
 ================
 
 The rollback handshake with outstanding loads, device replay and a second fault
-is model-checked with rumur (Murphi) before its RTL is written. The models,
+and the store gate pipeline are model-checked with rumur (Murphi). The models,
 what they check, what they leave out and each counterexample are described in
-the Model Checking document. ``make model`` runs them
-outside CI.
+the Model Checking document. ``make model`` runs them outside CI.
 
 8 Mutants
 =========
 
-Thirty one-line RTL faults are drawn once with shuf across the units, half in
-control logic, each with an operator from a fixed list. They are kept in one
-table in the mutant folder as old text, new text
-and the test that catches each. Each is applied to a copy of the design and run
-against its test. A survivor gets a new test or is proved equivalent with eqy
-or mcy, with at most two waived, each with a reason. A unit's share joins CI
-when its own tests first pass. No mutant run has been made yet.
+The 30 mutants are the rows of ``dv/mutants/mutants.tsv``. Each row is a
+deliberate one-line fault, drawn with shuf across the units, half on control
+lines and half on datapath lines, and applied only to a copy of the RTL. Its
+row names the test that must catch it. ``make mutants`` runs the rows of every
+unit listed in ``dv/mutants/ci_units.txt``, which holds all eleven units, and
+is part of ``make ci``. A survivor fails the run unless its row gives a reason.
+Two rows carry a written waiver (compare and io reset values that no output
+can show), and one policy row is proved equivalent with eqy because it changes
+only checker state.
 
 9 Coverage Goals
 ================
 
 Once every unit runs at the top level, ``make coverage`` must reach 90% of the
 RTL's lines and branches, every exclusion with a reason, and every cover point
-of section 3. Coverage has not been run yet.
+of section 3. Coverage is not yet measured.
