@@ -159,10 +159,17 @@ An epoch verifies when both CRCs are present and equal, every store that
 retired in it has been presented by both cores and compared equal, and every
 older epoch has verified. A verified slot is committed at once, its bank is
 switched off, and a broadcast sets the verified bit of its stores in the store
-buffer. When the sequencer latches a mismatch, verification and commit freeze.
-The rollback target is the oldest epoch unverified at that moment, and every
-younger epoch is restored with it, because a commit during the rollback would
-free a bank and drain stores that the restore still needs.
+buffer. When the sequencer latches a mismatch, verification and commit freeze
+in the cycle of detection. A verify that meets its condition in that cycle is
+cancelled, and the target is the bottom slot of that same cycle, so a commit
+cannot move the bottom pointer past the target while the latch is taken. Every
+younger epoch is restored with the target, because a commit during the
+rollback would free a bank and drain stores that the restore still needs.
+
+The verified broadcast carries the slot index and the wrap bit, and it sets
+only entries that were allocated before it. A slot freed by a commit is not
+opened again until its broadcast has reached the store buffer, so a late
+broadcast can never mark a store of the slot's next epoch.
 
 5 Store Path
 ============
@@ -180,13 +187,15 @@ the data code is decoded after the byte select. The address is held as a
 within Hamming distance 1 of the encoded load address, so a single upset
 neither gains nor loses a forward. Distance 2 is an uncorrectable error.
 
-Every entry has a verified bit set by the checkpoint unit's broadcast. The head
-drains when its bit is set, so tags are compared only while their epoch is live
-and never alias, however long a verified store waits for AXI. Stores drain in
+Every entry has a verified bit set by the checkpoint unit's broadcast. The
+drain gate and the squash read that bit, and the epoch tag is never looked up
+among the live epochs for this purpose, because a tag can alias a younger live
+epoch once the slot ring wraps while a verified store waits for AXI. Stores drain in
 order with one AXI identifier and up to 16 writes outstanding. Consecutive
 stores to ascending words of one 64-byte block of normal memory form one INCR
 burst of up to 8 beats, so sequential stores drain at one beat per cycle.
-Device stores are never combined. An entry is freed by its B response.
+Device stores are never combined. An entry is freed by its B response and can
+be allocated again in the next cycle at the earliest.
 
 On rollback the entries without their verified bit are dropped from the tail.
 Verified entries keep draining throughout. A write error response cannot be
@@ -265,15 +274,22 @@ in an undo word or a poisoned shadow entry escalates.
 8 Rollback Sequence
 ===================
 
+The rollback sequence is not built yet. The sequencer runs start-up, lockstep
+entry and exit and escalation, and the checkpoint, shadow, store buffer and io
+units hold their rollback paths with unit tests, but the restore walk driven by
+the sequencer, the replay on re-execution and the retry counting are missing.
+This section describes the design's target. Detection-only lockstep is built.
+
 The sequencer steps through the states below. Detection also starts the wake of
 every unverified bank.
 
 1. Halt. Freeze verification and commit, raise halt to both cores (the trailing
    one skew cycles later), stop the policy and issue no new reads.
 2. Quiesce. Wait for both halt acknowledges, every outstanding read, and an
-   issued device load or atomic. Load and fetch responses are dropped. A
-   drain-point access that completed, including an AMO or SC whose write
-   returned EXOKAY, goes to the replay buffer. An atomic whose write never
+   issued device load or atomic. Load and fetch responses are dropped. The
+   result of an issued device load or atomic goes to the replay buffer and
+   never to a core. A drain-point access that completed, including an AMO or
+   SC whose write returned EXOKAY, is kept there. An atomic whose write never
    issued or was refused left memory unchanged and is abandoned. Verified
    stores keep draining.
 3. Restore. Walk the entries, set both retirement counts to the target slot's
@@ -281,6 +297,10 @@ every unverified bank.
 4. Resume. Load the PC, resume the leading core and the trailing core skew
    cycles later. The restored epoch reopens in the target slot, and the policy
    forces a boundary after the first completed instruction.
+
+The policy places no boundary while the sequencer halts the cores. The forced
+post-rollback boundary waits for a slot that is free and whose verified
+broadcast has been applied in the store buffer.
 
 Each rollback increments a retry counter, which is cleared only when an epoch
 opened after the forced post-rollback epoch verifies. A permanent fault that
@@ -334,23 +354,29 @@ a free slot whose bank has reached retention.
 Modes change only at a drained boundary, where every epoch has verified, the
 store buffer is empty and no transaction is outstanding. Every halt for a mode
 change is a draining halt, in which each core presents every retired store
-before it acknowledges, and the trailing core's halt is delayed by the skew.
+before it acknowledges. In the lockstep modes the trailing core's halt request
+and drain flag are always the leading core's delayed by the skew, through a
+delay line in the sequencer that runs in every state, escalation included.
 Entering lockstep halts both cores, waits for their transactions, loads the
 shadow with the entry state, writes it to both cores, invalidates both and
 resumes them with the skew, because the cores' caches and predictors would
-otherwise differ and a healthy pair would mismatch. Leaving lockstep closes,
-verifies and drains the last epoch, halts both cores, loads core 1's PC from
-its split entry register and resumes both, core 0 continuing at the shadow
-PC. A switch between the two lockstep modes needs no halt and takes effect at a
+otherwise differ and a healthy pair would mismatch. Leaving lockstep first
+halts both cores, then asks the policy to close the last epoch at the count
+where they stopped, waits until it has verified and drained, loads core 1's PC
+from its split entry register and resumes both, core 0 continuing at the
+shadow PC. Halting first means the closed epoch holds every instruction the
+cores completed. A switch between the two lockstep modes needs no halt and takes effect at a
 boundary.
 
 11 Timing and Area Plan
 =======================
 
 At 575 MHz a cycle is 1.74 ns and a 32-bit add takes about 1.1 ns at the slow
-corner, about ten gate levels per cycle. The paths below are pipelined by plan.
+corner, about ten gate levels per cycle. The paths below are pipelined in the
+RTL as given in the table. No synthesis has been run, so none of them is yet
+confirmed by a timing report.
 
-.. list-table:: Planned pipelining
+.. list-table:: Pipelining
    :header-rows: 1
    :widths: 40 60
 
@@ -369,6 +395,13 @@ corner, about ten gate levels per cycle. The paths below are pipelined by plan.
      - Two cycles
    * - APB read multiplexer
      - Registered, one wait state
+   * - Undo write toward the RAMs
+     - Registered ahead of the RAMs, so the address never waits on the
+       bank-state lookup
+   * - Shadow scrub
+     - Three cycles
+   * - Atomic add and compare
+     - 32-bit halves over two cycles
 
 The undo RAMs are sixteen 96-by-72 arrays behind ``kun_sram``, each tiled from
 a 128x64 and a 512x8 macro on ASAP7, 32 macros in all. The shadow (about 7,000
