@@ -8,11 +8,15 @@
 Kununurra-DCLS Units
 =====================
 
-Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset). The checking
-units (compare, policy, signature, shadow, checkpoint and store buffer) take the
-gated clock, and ingress and io take both clocks, so their split-mode paths run
-while the checking clock is stopped. Port groups are given by name. Types are
-the package's.
+Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset), and every
+unit but the sequencer, which drives it, takes ``mode_i``. The checking units
+(compare, policy, signature, shadow, checkpoint and store buffer) take the
+gated clock, and ingress and io also take the gated clock as ``clk_check_i``,
+so their split-mode paths run while the checking clock is stopped. Port groups
+are given by name, and the clock, reset and mode are left out of the tables.
+Types are the package's. The shadow, checkpoint and store buffer each report
+a corrected single-bit error on ``ecc_corrected_o``, which control counts in
+CNT_ECC.
 
 1 Ingress
 =========
@@ -45,7 +49,8 @@ response, ready and interrupt toward the trailing core by the skew.
      - ``chk_*``, ``chk_device_o``, ``chk_rsp_i``, ``chk_rsp_ready_o``
      - io
    * - Compare feeds
-     - ``cmp_lead_*``, ``cmp_trail_*``
+     - ``cmp_lead_dreq_*`` with ``cmp_lead_dreq_device_o``,
+       ``cmp_trail_dreq_*``, ``cmp_lead_freq_*``, ``cmp_trail_freq_*``
      - compare
    * - Records
      - ``lead_rec_o``, ``trail_rec_o``
@@ -53,13 +58,24 @@ response, ready and interrupt toward the trailing core by the skew.
    * - Interrupts
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_i``
      - synchronizer, control, io
+   * - Stall cause
+     - ``stall_o``
+     - control
    * - Control
-     - ``cfg_i``, ``mode_i``, ``skew_i``, ``flush_i``
+     - ``cfg_i``, ``skew_i``, ``flush_i``
      - control, sequencer
 
-The records are registered once at capture. The device-range check on a
-store's record address takes one stage, ahead of the policy. The delay lines
-are shift registers of depth 4 tapped at the skew.
+The records are registered once at capture (``kun_ingress_format``), and the
+device-range check on a store's record address takes one stage, ahead of the
+policy. The leading core's data requests pass through a two-entry queue rather
+than a register slice, so that a rollback can drop a request that was accepted
+but not yet routed. The delay lines
+(``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
+ready toward the cores is qualified by a flop that is clear in reset and in
+the first cycle after it. A halt without drain stops every response toward
+that core. ``stall_o`` names the cause of a leading-core stall cycle: store
+buffer full, drain point waiting in io, or otherwise the bus. The top level
+charges a stall during a mode change or start to the mode cause instead.
 
 2 Compare
 =========
@@ -80,7 +96,8 @@ between live requests.
      - Ports
      - Peer
    * - Requests
-     - ``lead_dreq_*``, ``trail_dreq_*``, ``lead_freq_*``, ``trail_freq_*``
+     - ``lead_dreq_*`` with ``lead_dreq_device_i``, ``trail_dreq_*``,
+       ``lead_freq_*``, ``trail_freq_*``
      - ingress
    * - Store and drain status
      - ``store_seq_o``, ``drain_ok_o``
@@ -95,8 +112,10 @@ between live requests.
      - ``err_o``
      - control, sequencer
 
-The comparison is one stage. State is the store sequence count and the
-self-test counter.
+The comparison has three stages: input capture (where the self-test patterns
+are injected on idle cycles), field differences and verdicts. A self-test
+verdict therefore arrives two cycles after its injection. State is the store
+sequence count and the self-test counter.
 
 3 Signature
 ===========
@@ -126,12 +145,17 @@ arrives more than CRC_WATCHDOG cycles after the leading one is a mismatch.
    * - Rollback
      - ``flush_i``, ``count_load_i``, ``target_i``
      - sequencer, checkpoint
+   * - Configuration
+     - ``cfg_i`` (CRC_WATCHDOG)
+     - control
    * - Error
      - ``err_o``
      - control, sequencer
 
-The pipeline has two stages: the whole fold of two records in the first and
-the state loop in the second. State is the two CRC registers, the two
+Each core has one engine (``kun_sig_engine``) of two stages: the close
+position, count and whole fold of two records in the first, and the state
+loop with the epoch close in the second. At most one epoch closes per engine
+per cycle. State is the two CRC registers, the two
 retirement counts, a queue of pending boundary counts and a queue of leading
 CRCs awaiting their trailing partners.
 
@@ -160,16 +184,18 @@ lane 0 write to the same entry and forwards from writes still in the pipeline.
    * - Restore
      - ``rd_idx_i``, ``rd_code_o``, ``wr_i``
      - checkpoint
-   * - Entry state
-     - ``init_i``, ``entry_pc_i``, ``pc_o``
+   * - Entry state and PC
+     - ``init_i``, ``entry_pc_i``, ``pc_load_i``, ``pc_i``, ``pc_o``
      - sequencer, control
    * - Error
-     - ``err_o``
+     - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
 
-The old-value read is a registered 95-to-1 selection followed by the undo
-write. State is the entry array, the PC, the per-epoch dirty bits needed for
-first-write detection, the poison bits and the scrub pointer.
+The pipeline has two stages, encode with index decode and then first-write
+detection, followed by the registered 95-to-1 old-value read and the undo
+write. The scrub takes three cycles per entry (read, check, write back) and
+never collides with a record write. State is the entry array, the PC, the
+written vector of the current epoch, the poison bits and the scrub pointer.
 
 5 Checkpoint
 ============
@@ -188,9 +214,9 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - Ports
      - Peer
    * - Boundaries and undo
-     - ``boundary_i``, ``undo_wr_i``, ``wake_warn_i``, ``slot_ready_o``,
-       ``used_o``
-     - policy, shadow
+     - ``entry_i``, ``boundary_i``, ``undo_wr_i``, ``wake_warn_i``,
+       ``slot_ready_o``, ``used_o``
+     - sequencer, policy, shadow
    * - Verification
      - ``sig_result_i``, ``store_seq_i``, ``verified_o``,
        ``all_verified_o``
@@ -203,15 +229,20 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - ``shadow_rd_idx_o``, ``shadow_rd_code_i``, ``rest_wr_o``
      - shadow, sequencer
    * - Power
-     - ``bank_pwr_o``
+     - ``cfg_i``, ``bank_pwr_o``
      - control
    * - Error
-     - ``err_o``
+     - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
 
-Source selection takes two cycles and the walk runs through the (72,64)
-decoder in a pipeline of up to four stages. State is the slot array, the bank
-power state machines, the wake queue and the walk pointer.
+The banks, wake queues and power requests are in ``kun_ckpt_banks`` and the
+source selection and walk in ``kun_ckpt_restore``. Undo writes are registered
+ahead of the RAMs, so the address never waits on the bank-state lookup. In
+rollback mode ``slot_ready_o`` is high only when the next slot's bank is out of
+the off state. In detection-only mode every bank stays off. Source selection
+takes two cycles and the walk runs through the (72,64) decoder in a pipeline
+of up to four stages. State is the slot array, the bank power state machines,
+the wake queues and the walk pointer.
 
 6 Store Buffer
 ==============
@@ -247,13 +278,20 @@ drain point when the older stores it must follow have drained.
      - ``squash_i``, ``flush_i``, ``count_load_i``
      - sequencer
    * - Status
-     - ``used_o``, ``empty_o``, ``err_o``
+     - ``used_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
      - policy, sequencer, control
 
-The load lookup has three stages (address compare, youngest select, byte
-select with decode). State is the 64-entry array (address code word, byte
-lanes with (13,8) codes and triplicated strobes, epoch tag, verified bit,
-device bit), head, drain and tail pointers, and the per-load snapshots.
+The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
+store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
+``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
+its epoch's boundary is retagged when the boundary arrives. The load lookup
+has a probe-encode stage and then three stages (address compare with voted
+strobes, youngest select, byte select with decode). The drain reads and
+decodes an entry in two stages before the burst build. An entry is freed only
+by the B response of an outstanding burst. State is the 64-entry array
+(address code word, byte lanes with (13,8) codes and triplicated strobes,
+epoch tag, verified bit, device bit), head, drain and tail pointers, and the
+load slots.
 
 7 Policy
 ========
@@ -280,16 +318,24 @@ boundary.
    * - Utilization
      - ``cb_used_i``, ``sb_used_i``
      - checkpoint, store buffer
-   * - Drain points
-     - ``close_req_i``, ``close_ack_o``
-     - io
+   * - Drain points and exit
+     - ``close_req_i``, ``close_ack_o``, ``close_after_i``
+     - io, sequencer
    * - Sequencer
-     - ``stop_i``, ``resumed_i``, ``target_i``
+     - ``stop_i``, ``resumed_i``, ``count_load_i``, ``target_i``
      - sequencer, checkpoint
+   * - Configuration
+     - ``cfg_i``
+     - control
 
-The decision takes ``POLICY_LAT`` (2) cycles from a record at the input. State
-is the instruction and store counts of the open epoch, the oldest store's age,
-the count of checkpoints since the last rollback and the current epoch.
+The close request is the OR of the io unit's and the sequencer's, the latter
+for lockstep exit. The decision takes ``POLICY_LAT`` (2) cycles from a record
+at the input. Stage 1 (``kun_policy_count``) forms the absolute counts and
+lane flags, and ``kun_policy_distance`` registers the configuration and sets
+D. The rules of the policy as built are given in the interface specification,
+section 5.9. State is the instruction and store counts of the open epoch, the
+oldest store's age, the close hold count, the count of checkpoints since the
+last rollback and the current epoch.
 
 8 IO
 ====
@@ -312,8 +358,8 @@ access is pending after a resume.
      - ``req_*``, ``req_device_i``, ``rsp_o``, ``rsp_ready_i``
      - ingress
    * - Epochs
-     - ``rec_i``, ``close_req_o``, ``close_ack_i``, ``all_verified_i``,
-       ``verified_i``
+     - ``rec_i``, ``close_req_o``, ``close_ack_i``, ``close_after_o``,
+       ``all_verified_i``, ``verified_i``
      - policy, checkpoint
    * - Stores and compare
      - ``sb_wait_o``, ``sb_wait_clear_i``, ``drain_ok_i``
@@ -331,9 +377,11 @@ access is pending after a resume.
      - ``err_o``
      - control, sequencer
 
-State is the drain-point state machine (one access at a time, as the ordering
-rules allow no more), the replay buffer entry with its epoch, and the interrupt
-hold flag.
+The request port opens one cycle after reset, like every core-facing port, and
+takes a request only on its handshake. A replay entry is released once the
+epoch after every older one verifies. State is the drain-point state machine
+(one access at a time, as the ordering rules allow no more), the replay buffer
+entry with its epoch, and the interrupt hold flag.
 
 9 Rollback Sequencer
 ====================
@@ -359,10 +407,14 @@ skew and enforces ACK_TIMEOUT.
      - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
        ``all_verified_i``, ``io_idle_i``
      - bus, store buffer, checkpoint, io
-   * - Restore
+   * - Restore and entry
      - ``target_i``, ``shadow_pc_i``, ``rest_wr_i``, ``restore_start_o``,
-       ``restore_done_i``, ``shadow_init_o``, ``count_load_o``
+       ``restore_done_i``, ``shadow_init_o``, ``count_load_o``,
+       ``epoch_entry_o``
      - checkpoint, shadow
+   * - Epoch close at exit
+     - ``close_req_o``, ``close_ack_i``
+     - policy
    * - Controls
      - ``freeze_o``, ``squash_o``, ``flush_o``, ``quiesce_o``,
        ``policy_stop_o``, ``resumed_o``, ``wake_all_o``
@@ -371,8 +423,16 @@ skew and enforces ACK_TIMEOUT.
      - ``err_i``, ``escalate_o``, ``err_o``
      - every unit, control
 
-State is the sequence state machine, the retry counter, the acknowledge timer,
-the skew delay of the trailing core's halt and the cycle count used for mcycle.
+The sequencer as built runs start-up, lockstep entry, lockstep exit (draining
+halt first, then the close of the last epoch) and escalation. The rollback
+restore, the retry counter and the mcycle count are not built yet, and
+``restore_start_o``, ``quiesce_o``, ``resumed_o`` and ``wake_all_o`` are held
+low. Escalation overrides every state, clears ``halt_drain``, raises
+``squash_o`` and holds ``freeze_o``. The
+trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
+4 tapped at the skew in both lockstep modes, and equal the leading core's in
+split mode. State is the sequence state machine, the acknowledge timer and the
+halt delay line.
 
 10 Bus
 ======
@@ -413,8 +473,9 @@ ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
      - ``m0f_axi_*``, ``m0d_axi_*``, ``m1f_axi_*``, ``m1d_axi_*``
      - top-level AXI ports
 
-State is the outstanding tables per direction
-(16 each), the atomic engine and the local reservation.
+The mode is registered inside the unit. The atomic engine splits its add and
+compare into 32-bit halves over two cycles. State is the outstanding tables
+per direction (16 each), the atomic engine and the local reservation.
 
 11 Control
 ==========
@@ -447,5 +508,7 @@ holds the fault pair as two complementary flops.
      - ``bus_err_irq_o``, ``check_clk_en_o``, ``fault_o``
      - ingress, io, clock gate, top level
 
-The read multiplexer is registered, which gives the APB wait state. State is
-the register file, the error log, the counters and the fault flops.
+The read multiplexer is registered, which gives the APB wait state. STATUS.RUNNING
+is set after the first busy period that follows the START pulse. Escalation is
+counted on its rising edge. State is the register file, the run state, the
+error log, the counters and the fault flops.
