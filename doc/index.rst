@@ -31,11 +31,13 @@ The documents are listed in the table.
    * - `Units <units.rst>`_
      - Job, port groups, pipeline and state of each unit
    * - `Model Checking <model_checking.rst>`_
-     - Murphi models of the rollback handshake and their results
+     - Murphi models of the rollback handshake and the store gate, their
+       results, rules and counterexamples
    * - `Verification Plan <verification_plan.rst>`_
-     - Testbench, tests, cover points, invariants, targets, formal, mutants
-       and coverage
+     - Testbench, tests and their status, cover points, invariants, targets,
+       formal, mutants and coverage
    * - `Design Review <design_review.rst>`_
-     - Failing cases found in review, their fixes and covering tests
+     - Failing cases found in review and by the models, their fixes and
+       covering tests
    * - `Known Issues <known_issues.rst>`_
      - Features not yet built and checks not yet run
