@@ -1447,7 +1447,8 @@ policy threshold takes effect is given in section 5.9.
      - RW
      - 128
      - [31:0] minimum checkpoint distance Dmin in instructions, 1 or more.
-       0 is illegal.
+       0 is illegal. It is judged alone, so a value above DIST_MAX is
+       accepted (section 5.9).
    * - 0x034
      - DIST_MAX
      - RW
@@ -1817,11 +1818,11 @@ counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
      - Not counted separately yet
    * - 5
      - STALL_MODE
-     - A mode change or start is in progress (STATUS.MODE_BUSY set), whatever
-       holds the request
+     - A mode change or start is in progress, whatever holds the request
    * - 6
      - STALL_BUS
-     - Every other stall cycle, which is AXI backpressure
+     - Every other stall cycle, counted as AXI backpressure. In split mode
+       every stall cycle of core 0 outside a mode change is counted here.
 
 Causes 2 (no free slot), 3 (bank wake) and 4 (rollback) are not yet told
 apart. CNT_STALL2 to CNT_STALL4 stay 0, and such cycles are counted under
