@@ -1,0 +1,868 @@
+# =============================================================================
+# cocotb_counterexamples.py
+# Directed tests from the protocol model counterexamples
+# =============================================================================
+
+import os
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses, env_float,
+                             env_int)
+from dv.tb import kun_types as kt
+from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
+from dv.tb.counterexamples import RollbackWatch, TransientFault
+from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
+from dv.tb.lockstep import (RESTORE_DRAIN, RESTORE_HALT, axi_store_beats, compare_stream,
+                            in_ranges, plain_stores)
+from dv.tb.ref_model import (ERR_BUS_WRITE, FAULT_ESCALATED, FAULT_HEALTHY, RESP_SLVERR,
+                             STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE, SetModel)
+
+DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
+
+# Cycle limits
+TEST_CYCLES = 400_000
+RUN_CYCLES = 150_000
+EVENT_CYCLES = 20_000
+SLOW_LATENCY = 400
+HELD_LATENCY = 1_500
+RECOVERY_CYCLES = 200
+READY_LOW_CYCLES = 2_000
+
+
+def counterexample(cls):
+    """Registers a test with a simulation-time watchdog of TEST_CYCLES."""
+    return pyuvm.test(timeout_time=TEST_CYCLES * CLOCK_PERIOD_PS, timeout_unit="ps")(cls)
+
+
+def device_loads(trace):
+    return [step.index for step in trace.steps
+            if step.access is not None and step.trap is None and step.access.op == kt.DOP_LOAD
+            and in_ranges(step.access.addr, DEVICE_RANGES)]
+
+
+def store_beats(write_log):
+    """AWID 0 beats in order, SLVERR ones included, as (addr, bytes,
+    value, resp)."""
+    beats = []
+    for record in write_log:
+        if record.awid != 0 or record.strb == 0:
+            continue
+        low = (record.strb & -record.strb).bit_length() - 1
+        count = bin(record.strb).count("1")
+        value = int.from_bytes(record.data, "little") >> (8 * low)
+        beats.append(((record.addr & ~7) + low, count, value & ((1 << (8 * count)) - 1),
+                      record.resp))
+    return beats
+
+
+# -----------------------------------------------------------------------------
+# Base test
+# -----------------------------------------------------------------------------
+
+
+class CounterexampleTest(LockstepTest):
+    """Shared steps: lockstep start in the chosen mode, a one-shot fault,
+    the run to the end of the program and the checks after a rollback."""
+
+    program = "device"
+    mode = 2
+    latency = 40
+    stall = 0.3
+    policy = {}
+
+    def make_config(self):
+        self.mode = env_int("KUN_MODE", self.mode)
+        return TbConfig(programs=(self.program, self.program), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", self.latency),
+                        stall=env_float("KUN_STALL", self.stall), mode=self.mode)
+
+    def build_phase(self):
+        super().build_phase()
+        self.skew = env_int("KUN_SKEW", 4)
+
+    def setup(self):
+        super().setup()
+        dut = cocotb.top
+        self.stores = plain_stores(self.trace)
+        self.watch = RollbackWatch(dut, [self.lead, self.trail], self.stores)
+        self.watch.start()
+        self.fault = None
+
+    def now(self):
+        return self.monitor.cycle
+
+    def inject(self, model):
+        self.fault = TransientFault(model, self.now)
+        return self.fault
+
+    async def start_lockstep(self, pc=None):
+        pc = self.env.cores[0].entry if pc is None else pc
+        await self.program_device_range()
+        for name, value in self.policy.items():
+            await self.write(name, value)
+        await self.env.apb.write_pc("LOCK_PC", pc)
+        await self.write("SKEW", self.skew)
+        await self.write("MODE", self.mode)
+        self.monitor.expect_entry(self.skew)
+        await self.write("CTRL", 1)
+        status = await self.wait_running()
+        if status & STATUS_MODE != self.mode:
+            self.errors.append(f"STATUS {status:#x} after START, expected mode {self.mode}")
+
+    async def until(self, condition, limit, what, healthy=True):
+        """Waits for condition. With healthy set, the fault pair rising
+        ends the wait as a failure."""
+        dut = cocotb.top
+        for _ in range(limit):
+            if condition():
+                return True
+            if healthy and self.monitor.escalation.cycle is not None:
+                self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle} "
+                                   f"while waiting for {what}")
+                return False
+            await RisingEdge(dut.clk_i)
+        self.errors.append(f"{what} not seen within {limit} cycles")
+        return False
+
+    async def run_to_end(self):
+        finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
+        await self.wait_drained(len(self.stores) if finished else 0)
+        return finished
+
+    # Checks
+
+    def check_phase(self):
+        errors = list(self.errors)
+        for axi_set in self.env.sets:
+            errors += axi_set.protocol_errors()[:20]
+        if not getattr(self, "watch", None) or not self.watch.halts:
+            for monitor in self.env.store_monitors:
+                errors += monitor.board.errors[:10]
+        errors += self.extra_checks()
+        if errors:
+            raise AssertionError("\n".join(errors[:40]))
+
+    def monitor_errors(self):
+        monitor = self.monitor
+        errors = monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
+        watch = getattr(self, "watch", None)
+        if watch is not None:
+            errors += watch.errors
+            errors += watch.gate_errors(monitor.store_aw_cycles(), monitor.exit_cycle)
+        return errors
+
+    def fault_fired(self):
+        if self.fault is None or self.fault.fired_cycle is None:
+            self.errors.append("the fault was never injected")
+            return False
+        self.env.logger.info(f"fault: {self.fault.description} at cycle {self.fault.fired_cycle}")
+        return True
+
+    async def rollback_checks(self, finished, target_limit=None):
+        """A single transient fault in mode 2: one rollback to an epoch that
+        starts no later than the fault, fault pair 01 throughout, and the
+        program's memory image, store stream and device reads as Spike
+        gives them."""
+        watch = self.watch
+        for line in watch.rollback_summary():
+            self.env.logger.info(line)
+        self.fault_fired()
+        rollbacks = [halt for halt in watch.rollbacks
+                     if self.fault and self.fault.fired_cycle is not None
+                     and halt.halt_cycle >= self.fault.fired_cycle]
+        if not rollbacks:
+            self.errors.append("no restore with a minstret write followed the fault")
+        else:
+            first = rollbacks[0]
+            limit = target_limit
+            if self.fault.fired_position is not None:
+                limit = self.fault.fired_position if limit is None else min(limit, self.fault.fired_position)
+            if limit is not None and first.minstret > limit:
+                self.errors.append(f"restore target starts at retirement count {first.minstret}, "
+                                   f"after step {limit}, which it must hold")
+            if first.resume_cycle is None:
+                self.errors.append("the cores were not resumed after the restore")
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)} after one "
+                               f"transient fault, expected 01 only")
+        for name, low in (("CNT_ROLLBACK", 1), ("CNT_MISMATCH", 1)):
+            value = await self.read(name)
+            if value < low:
+                self.errors.append(f"{name} {value}, expected at least {low}")
+        escalations = await self.read("CNT_ESCALATE")
+        if escalations:
+            self.errors.append(f"CNT_ESCALATE {escalations} after one transient fault")
+        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
+                                         self.env.sets[0].image, full=finished)
+
+    # Mode change to split
+
+    def set_split_checks(self, split):
+        for axi_set in self.env.sets:
+            axi_set.fetch.split = split
+            axi_set.data.split = split
+
+    async def request_exit(self):
+        await self.env.apb.write_pc("SPLIT_PC1", self.env.cores[1].entry)
+        self.monitor.expect_exit()
+        self.exit_write = self.monitor.cycle
+        await self.write("MODE", 0)
+
+    async def wait_both_halted(self):
+        return await self.until(lambda: all(model.state == 2 and model.halt_ack
+                                            for model in (self.lead, self.trail)),
+                                EVENT_CYCLES, "both cores halted for the lockstep exit")
+
+    async def split_phase(self):
+        """After the exit halt: core 1 runs the program again on set 1, core
+        0 finishes it on set 0 from the shadow PC."""
+        dut = cocotb.top
+        core1 = self.env.cores[1]
+        self.trail.set_trace(core1.trace, 0)
+        self.trail.set_resume_count(0)
+        self.env.store_monitors[1].board.reset()
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if not self.monitor.armed:
+                break
+        else:
+            self.errors.append("no resume after the lockstep exit halt")
+            return False
+        self.set_split_checks(True)
+        self.check_exit(self.exit_write)
+        status = await self.wait_running()
+        if status & STATUS_MODE != 0:
+            self.errors.append(f"STATUS {status:#x} after the exit, expected mode 0")
+        finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
+        await self.wait_drained(len(self.stores) if finished else 0)
+        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
+                                         self.env.sets[0].image, full=finished)
+        if finished:
+            image = self.env.sets[1].image
+            model = SetModel(core1.trace, core1.segments, RAM_BASE, RAM_SIZE, DEVICE_BASE,
+                             DEVICE_SIZE)
+            self.errors += [f"set 1 memory {e}" for e in model.compare_ram(image.ram)[:10]]
+            reads = dict(image.device.read_counts)
+            if reads != core1.trace.device_reads():
+                self.errors.append(f"set 1 device reads expected {core1.trace.device_reads()} "
+                                   f"got {reads}")
+        return finished
+
+    async def slow_device_load(self, step):
+        """Waits until the leading core's device load of step is on the bus
+        to a slave answering after SLOW_LATENCY cycles."""
+        data = self.env.sets[0].data
+        if not await self.until(lambda: self.lead.position >= step, RUN_CYCLES,
+                                f"leading core at the device load of step {step}"):
+            return False
+        data.latency = SLOW_LATENCY
+        opened = len(self.watch.atomic_reads)
+        found = await self.until(lambda: len(self.watch.atomic_reads) > opened, EVENT_CYCLES,
+                                 f"AXI read of the device load of step {step}")
+        data.latency = self.latency
+        return found
+
+
+# -----------------------------------------------------------------------------
+# Rollback handshake counterexamples
+# -----------------------------------------------------------------------------
+
+
+@counterexample
+class FrozenTarget(CounterexampleTest):
+    """RB-1. The epoch holding a store closes at a device load, and a
+    fetch fault of the leading core is caught before the trailing core
+    presents that store. The epoch must not verify during the halt."""
+
+    async def body(self):
+        self.setup()
+        loads = device_loads(self.trace)
+        numbers = {store[0]: number for number, store in enumerate(self.stores)}
+        load, store = None, None
+        for index in loads:
+            before = [step for step in numbers if step < index]
+            if before and index - max(before) <= 8:
+                load, store = index, max(before)
+                break
+        if load is None:
+            load = loads[0]
+            store = max(step for step in numbers if step < load)
+        number = numbers[store]
+        self.env.logger.info(f"store of step {store} ahead of the device load of step {load}")
+        self.inject(self.lead).spurious_fetch(
+            lambda: self.lead.position >= load
+            and not any(entry[1] == number for entry in self.watch.presented[1]))
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=store)
+
+
+@counterexample
+class LoadAfterAck(CounterexampleTest):
+    """RB-2. A normal load is on the bus with 40 cycles of latency when a
+    fetch mismatch is found. No beat of its response may reach a core
+    after that core's halt acknowledge."""
+
+    program = "stores"
+
+    async def body(self):
+        self.setup()
+        start = len(self.trace.steps) // 3
+        load = next(step.index for step in self.trace.steps[start:]
+                    if step.access is not None and step.trap is None
+                    and step.access.op == kt.DOP_LOAD)
+        lead = self.lead
+        self.inject(self.trail).spurious_fetch(
+            lambda: load - lead.base in lead.data_out.values())
+        self.env.logger.info(f"fault while the load of step {load} is outstanding")
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=load)
+
+
+@counterexample
+class ReplayBeforeInterrupt(CounterexampleTest):
+    """RB-3. A CRC fault in the epoch of a completed device load, with the
+    external interrupt raised during the rollback. irq_o must stay 0 after
+    the resume until the replayed device load has completed."""
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        loads = device_loads(self.trace)
+        load = loads[len(loads) // 4]
+        self.inject(self.trail).record_flip(load)
+        await self.start_lockstep()
+        dut.irq0_i.value = 0
+        cocotb.start_soon(self.interrupt(load))
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=load)
+        replays = await self.read("CNT_REPLAY")
+        if replays < 1:
+            self.errors.append("CNT_REPLAY 0, the device load was not answered from the replay "
+                               "buffer")
+        self.errors += self.irq_errors
+
+    async def interrupt(self, load):
+        dut = cocotb.top
+        self.irq_errors = []
+        watch = self.watch
+        if not await self.until(lambda: self.fault.fired_cycle is not None, RUN_CYCLES,
+                                "the CRC fault"):
+            return
+        halts = len(watch.halts)
+        if not await self.until(lambda: len(watch.halts) > halts, EVENT_CYCLES,
+                                "the rollback halt"):
+            return
+        dut.irq0_i.value = 0b100
+        halt = watch.halts[-1]
+        if not await self.until(lambda: halt.resume_cycle is not None, EVENT_CYCLES,
+                                "the resume after the rollback"):
+            return
+        while self.lead.position <= load and not self.lead.done:
+            if int(dut.core0_irq_o.value) & 0xF:
+                self.irq_errors.append(f"cycle {self.now()}: core0_irq_o "
+                                       f"{int(dut.core0_irq_o.value):#x} before the replayed "
+                                       f"device load of step {load} completed")
+                break
+            await RisingEdge(dut.clk_i)
+        if not await self.until(lambda: int(dut.core0_irq_o.value) & 0b100, 200,
+                                "core0_irq_o[2] after the replayed device load"):
+            self.irq_errors.append("the held interrupt was never delivered")
+        dut.irq0_i.value = 0
+
+
+@counterexample
+class QuiesceOnAccess(CounterexampleTest):
+    """RB-4. A fetch mismatch while a device load waits for a slow R
+    response (KUN_PART=device), or while an AMO's exclusive write waits for
+    a slow B response (KUN_PART=amo). The restore starts only after the
+    response, which goes to the replay buffer and to no core."""
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "device")
+        self.program = "device" if self.part == "device" else "atomics"
+        return super().make_config()
+
+    async def body(self):
+        self.setup()
+        if self.part == "device":
+            await self.device_part()
+        else:
+            await self.amo_part()
+
+    async def device_part(self):
+        loads = device_loads(self.trace)
+        load = loads[len(loads) // 3]
+        reads = self.watch.atomic_reads
+        self.inject(self.trail).spurious_fetch(
+            lambda: self.lead.position == load and reads and reads[-1][2] is None
+            and self.now() > reads[-1][0] + 20)
+        await self.start_lockstep()
+        cocotb.start_soon(self.slow_device_load(load))
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=load)
+        self.order_errors(reads, "device read R")
+        replays = await self.read("CNT_REPLAY")
+        if replays < 1:
+            self.errors.append("CNT_REPLAY 0 after a rollback over a completed device load")
+
+    async def amo_part(self):
+        amos = [step.index for step in self.trace.steps
+                if step.access is not None and step.trap is None and step.access.op == kt.DOP_AMO]
+        amo = amos[len(amos) // 3]
+        writes = self.watch.atomic_writes
+        data = self.env.sets[0].data
+        self.inject(self.trail).spurious_fetch(
+            lambda: self.lead.position == amo and writes and writes[-1][2] is None
+            and self.now() > writes[-1][0] + 20)
+        await self.start_lockstep()
+
+        async def slow():
+            if await self.until(lambda: self.lead.position >= amo, RUN_CYCLES,
+                                f"leading core at the AMO of step {amo}"):
+                data.latency = SLOW_LATENCY
+                count = len(writes)
+                await self.until(lambda: len(writes) > count, EVENT_CYCLES,
+                                 f"exclusive write of the AMO of step {amo}")
+                await ClockCycles(cocotb.top.clk_i, 30)
+                data.latency = self.latency
+        cocotb.start_soon(slow())
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=amo)
+        self.order_errors(writes, "exclusive write B")
+        expected = len(amos) + sum(1 for step in self.trace.steps
+                                   if step.access is not None and step.trap is None
+                                   and step.access.op == kt.DOP_SC)
+        if len(writes) > expected:
+            self.errors.append(f"{len(writes)} exclusive writes on AXI for {expected} atomics, "
+                               f"an atomic was performed twice")
+
+    def order_errors(self, accesses, label):
+        """The restore writes of the rollback come after the response of
+        the access that was open at the fault."""
+        fired = self.fault.fired_cycle if self.fault else None
+        rollbacks = [halt for halt in self.watch.rollbacks
+                     if fired is not None and halt.halt_cycle >= fired]
+        open_at_fault = [entry for entry in accesses
+                         if fired is not None and entry[0] <= fired
+                         and (entry[2] is None or entry[2] > fired)]
+        if not open_at_fault:
+            self.errors.append(f"no access was waiting for its {label} at the fault")
+            return
+        if not rollbacks:
+            return
+        response = open_at_fault[-1][2]
+        start = rollbacks[0].first_write_cycle
+        if response is None or start is None or start <= response:
+            self.errors.append(f"restore writes began at cycle {start}, before the {label} at "
+                               f"cycle {response}")
+
+
+@counterexample
+class DrainDeviceLoad(CounterexampleTest):
+    """RB-5. A lockstep exit requested while a device load is on the bus
+    to a slow slave. Both cores complete the load before acknowledging, at
+    the same retirement count, and the device sees one read."""
+
+    async def body(self):
+        self.setup()
+        for core in self.env.cores:
+            drop_abandoned_responses(core.model)
+        loads = device_loads(self.trace)
+        load = loads[len(loads) // 3]
+        await self.start_lockstep()
+        if not await self.slow_device_load(load):
+            return
+        await self.request_exit()
+        if not await self.wait_both_halted():
+            return
+        stopped = (self.lead.position, self.trail.position)
+        self.env.logger.info(f"cores halted at steps {stopped} for the exit")
+        if stopped[0] <= load:
+            self.errors.append(f"leading core acknowledged at step {stopped[0]} before its "
+                               f"device load of step {load} completed")
+        if stopped[0] != stopped[1]:
+            self.errors.append(f"cores stopped at steps {stopped}, expected one retirement count")
+        await self.split_phase()
+
+
+@counterexample
+class DrainCancel(CounterexampleTest):
+    """RB-6. A lockstep exit requested while a device load waits, and a
+    fetch mismatch found before the acknowledges. A CRC mismatch cannot be
+    pending there, because the device load waits for every older epoch to
+    verify, so the fetch compare gives the mismatch. halt_drain must fall,
+    the rollback complete within the recovery budget and the acknowledge
+    limit must not expire."""
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        for core in self.env.cores:
+            drop_abandoned_responses(core.model)
+        loads = device_loads(self.trace)
+        load = loads[len(loads) // 3]
+        lead, trail = self.lead, self.trail
+        self.inject(trail).spurious_fetch(
+            lambda: lead.state == 1 and lead.halt_drain and trail.state == 1
+            and not lead.halt_ack)
+        await self.start_lockstep()
+        if not await self.slow_device_load(load):
+            return
+        await self.request_exit()
+        if not await self.until(lambda: self.fault.fired_cycle is not None, EVENT_CYCLES,
+                                "the fetch mismatch during the draining halt"):
+            return
+        fired = self.fault.fired_cycle
+
+        # halt_drain falls with halt_req held
+        cleared = False
+        for _ in range(EVENT_CYCLES):
+            restore = int(dut.core0_restore_o.value)
+            if restore >> RESTORE_HALT & 1 and not restore >> RESTORE_DRAIN & 1:
+                cleared = True
+                break
+            await RisingEdge(dut.clk_i)
+        if not cleared:
+            self.errors.append("core0 halt_drain did not fall after the mismatch")
+        if not await self.until(lambda: any(halt.halt_cycle >= fired - 2 * self.skew
+                                            and halt.first_fetch_cycle is not None
+                                            for halt in self.watch.halts
+                                            if halt.minstret is not None),
+                                EVENT_CYCLES, "a restore and the first fetch after it"):
+            self.errors.append(f"halts {self.watch.rollback_summary()}")
+            return
+        rollback = [halt for halt in self.watch.rollbacks if halt.first_fetch_cycle is not None][-1]
+        recovery = rollback.first_fetch_cycle - fired - rollback.axi_wait_cycles
+        self.env.logger.info(f"recovery {recovery} cycles without AXI waits")
+        if recovery > RECOVERY_CYCLES:
+            self.errors.append(f"recovery took {recovery} cycles without AXI waits, the budget "
+                               f"is {RECOVERY_CYCLES}")
+
+        # The mode change still takes effect
+        if not await self.wait_both_halted():
+            return
+        await self.split_phase()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}, the acknowledge "
+                               f"limit must not expire")
+        if await self.read("CNT_ROLLBACK") < 1:
+            self.errors.append("CNT_ROLLBACK 0 after the mismatch in the draining halt")
+
+
+@counterexample
+class BroadcastFirst(CounterexampleTest):
+    """RB-7. Epochs of one store each, a rollback, then a boundary after
+    every instruction, so slots are reopened as soon as they are freed. No
+    store may reach AXI before its own epoch verified."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 1, "DIST_MAX": 1, "STORE_THRESH": 1}
+
+    async def body(self):
+        self.setup()
+        start = len(self.trace.steps) // 3
+        self.inject(self.trail).spurious_fetch(lambda: self.trail.position >= start)
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished)
+
+
+@counterexample
+class ModeAfterReplay(CounterexampleTest):
+    """RB-8. A CRC fault in a device load's epoch after the read
+    completed, and a lockstep exit requested at the resume. The draining
+    halt must wait for the replayed device load, and the device sees one
+    read."""
+
+    async def body(self):
+        self.setup()
+        for core in self.env.cores:
+            drop_abandoned_responses(core.model)
+        loads = device_loads(self.trace)
+        load = loads[len(loads) // 4]
+        self.inject(self.trail).record_flip(load)
+        await self.start_lockstep()
+        await self.env.apb.write_pc("SPLIT_PC1", self.env.cores[1].entry)
+        if not await self.until(lambda: self.fault.fired_cycle is not None, RUN_CYCLES,
+                                "the CRC fault"):
+            return
+        fired = self.fault.fired_cycle
+        if not await self.until(lambda: any(halt.halt_cycle >= fired and halt.resume_cycle
+                                            and halt.minstret is not None
+                                            for halt in self.watch.halts),
+                                EVENT_CYCLES, "the resume after the rollback"):
+            return
+        self.monitor.expect_exit()
+        self.exit_write = self.monitor.cycle
+        await self.write("MODE", 0)
+        if not await self.wait_both_halted():
+            return
+        stopped = (self.lead.position, self.trail.position)
+        if stopped[0] <= load:
+            self.errors.append(f"cores stopped for the exit at step {stopped[0]}, before the "
+                               f"replayed device load of step {load}")
+        if await self.read("CNT_REPLAY") < 1:
+            self.errors.append("CNT_REPLAY 0 after the rollback into the device load's epoch")
+        await self.split_phase()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+
+
+@counterexample
+class SquashFirst(CounterexampleTest):
+    """RB-9. A data mismatch on a store that starts its epoch. The squash
+    must be applied before the first resume, so the re-executed store is
+    written once."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 1, "DIST_MAX": 1}
+
+    async def body(self):
+        self.setup()
+        store = next(entry[0] for entry in self.stores
+                     if entry[0] >= len(self.trace.steps) // 3)
+        self.inject(self.trail).dreq_field(store, "data", 1)
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=store)
+
+
+# -----------------------------------------------------------------------------
+# Store gate counterexamples
+# -----------------------------------------------------------------------------
+
+
+@counterexample
+class KillInflight(CounterexampleTest):
+    """SG-1. A mismatch in the cycle in which the trailing core presents
+    the last store of the bottom epoch. The epoch must not commit."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 1, "DIST_MAX": 1}
+
+    async def body(self):
+        self.setup()
+        store = next(entry[0] for entry in self.stores
+                     if entry[0] >= len(self.trace.steps) // 3)
+        trail = self.trail
+        self.inject(trail).spurious_fetch(
+            lambda: trail.dreq is not None and trail.base + trail.dreq_step == store)
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        await self.rollback_checks(finished, target_limit=store)
+
+
+@counterexample
+class VerifiedBit(CounterexampleTest):
+    """SG-2. A verified store held on AXI by a slow B response, a rollback,
+    boundaries after every instruction, then an SLVERR. The held store is
+    written exactly once, the drain stays in order, and the fault pair
+    rises only at the write error."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 1, "DIST_MAX": 1}
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        data = self.env.sets[0].data
+        image = self.env.sets[0].image
+        held = len(self.stores) // 3
+        failing = held + 6
+        addr = self.stores[failing][1]
+        earlier = sum(1 for store in self.stores[:failing] if store[1] & ~7 == addr & ~7)
+        image.fail_next_write(addr, skip=earlier)
+        aw = self.monitor.store_aw_cycles
+        self.inject(self.trail).spurious_fetch(lambda: len(aw()) > held)
+        await self.start_lockstep()
+        if not await self.until(lambda: len(self.watch.presented[0]) >= held, RUN_CYCLES,
+                                f"store {held} presented"):
+            return
+        data.latency = HELD_LATENCY
+        if not await self.until(lambda: self.fault.fired_cycle is not None, EVENT_CYCLES,
+                                f"store {held} on AXI"):
+            return
+        fired = self.fault.fired_cycle
+        await ClockCycles(dut.clk_i, 200)
+        data.latency = self.latency
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, RUN_CYCLES,
+                                "the escalation after the write error", healthy=False):
+            return
+        await ClockCycles(dut.clk_i, 1000)
+        await self.wait_idle()
+
+        # Rollback first, escalation at the write error
+        errors = self.errors
+        beats = store_beats(image.write_log)
+        failed = [number for number, beat in enumerate(beats) if beat[3] == RESP_SLVERR]
+        if not any(halt.halt_cycle >= fired and halt.minstret is not None
+                   for halt in self.watch.halts):
+            errors.append("no rollback after the fetch mismatch")
+        if not failed:
+            errors.append("no store write was answered SLVERR")
+        status = await self.read("STATUS")
+        if not status & STATUS_ESCALATED or not status & STATUS_BUS_ERR:
+            errors.append(f"STATUS {status:#x}, expected ESCALATED and BUS_ERR")
+        if await self.read("CNT_ESCALATE") != 1:
+            errors.append("CNT_ESCALATE is not 1")
+        errors += self.stream_errors(beats, held + 1)
+        errors += self.watch.gate_errors(self.monitor.store_aw_cycles())
+
+    def stream_errors(self, beats, least):
+        expected = [store[1:] for store in self.stores]
+        observed = [beat[:3] for beat in beats]
+        errors, length = compare_stream(expected, observed, "set 0 stores")
+        if length < least:
+            errors.append(f"{length} stores written, the first {least} were verified")
+        return errors
+
+
+@counterexample
+class StoreThreshold(CounterexampleTest):
+    """SG-3. A store-heavy program with the store threshold at 48, the
+    largest skew and slow write responses. Threshold boundaries close the
+    epochs, the stores drain and dreq_ready_o is never held low for long."""
+
+    program = "stores"
+    latency = 100
+    stall = 0.5
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 48, "STORE_AGE": 2048}
+
+    async def body(self):
+        self.setup()
+        self.longest = 0
+        cocotb.start_soon(self.ready_watch())
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
+                                         self.env.sets[0].image, full=finished)
+        self.errors += await self.register_errors()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+        epochs = await self.read("CNT_EPOCHS")
+        least = -(-len(self.stores) // 48)
+        self.env.logger.info(f"CNT_EPOCHS {epochs}, longest dreq_ready low {self.longest} cycles")
+        if epochs < least:
+            self.errors.append(f"CNT_EPOCHS {epochs} for {len(self.stores)} stores with a "
+                               f"threshold of 48")
+        if self.longest > READY_LOW_CYCLES:
+            self.errors.append(f"dreq_ready_o held a store for {self.longest} cycles")
+
+    async def ready_watch(self):
+        dut = cocotb.top
+        run = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.core0_dreq_valid_i.value) and not int(dut.core0_dreq_ready_o.value):
+                run += 1
+                self.longest = max(self.longest, run)
+            else:
+                run = 0
+
+
+@counterexample
+class ThresholdStall(CounterexampleTest):
+    """SG-4. A store threshold of 1 with slots scarce, so a store meets a
+    threshold boundary waiting for a slot (KUN_PART=slot), and a mismatch
+    in the cycle the trailing core presents a store in mode 1
+    (KUN_PART=mismatch). No epoch holds more than one store, so the stores
+    written never outnumber the epochs verified."""
+
+    program = "stores"
+    latency = 100
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 1, "STORE_AGE": 512}
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "slot")
+        if self.part == "mismatch":
+            self.mode = 1
+        return super().make_config()
+
+    async def body(self):
+        self.setup()
+        if self.part == "slot":
+            await self.start_lockstep()
+            finished = await self.run_to_end()
+            self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
+                                             self.env.sets[0].image, full=finished)
+            self.errors += await self.register_errors()
+            epochs = await self.read("CNT_EPOCHS")
+            if finished and epochs < len(self.stores):
+                self.errors.append(f"CNT_EPOCHS {epochs} for {len(self.stores)} stores with a "
+                                   f"threshold of 1: an epoch held more than one store")
+            return
+        store = next(entry[0] for entry in self.stores
+                     if entry[0] >= len(self.trace.steps) // 3)
+        trail = self.trail
+        self.inject(trail).spurious_fetch(
+            lambda: trail.dreq is not None and trail.base + trail.dreq_step == store)
+        await self.start_lockstep()
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, RUN_CYCLES,
+                                "the escalation", healthy=False):
+            return
+        self.fault_fired()
+        await ClockCycles(cocotb.top.clk_i, 1000)
+        await self.wait_idle()
+        written = len(axi_store_beats(self.env.sets[0].image.write_log))
+        epochs = await self.read("CNT_EPOCHS")
+        errors, length = compare_stream([entry[1:] for entry in self.stores],
+                                        axi_store_beats(self.env.sets[0].image.write_log),
+                                        "set 0 stores")
+        self.errors += errors
+        number = next(n for n, entry in enumerate(self.stores) if entry[0] == store)
+        self.env.logger.info(f"{written} stores written, CNT_EPOCHS {epochs}, fault at store "
+                             f"{number}")
+        if written != epochs:
+            self.errors.append(f"{written} stores written after the escalation, but "
+                               f"{epochs} epochs of one store verified")
+        if written > number:
+            self.errors.append(f"store {number}, presented with the mismatch, reached AXI")
+
+
+@counterexample
+class SquashWait(CounterexampleTest):
+    """SG-5. Epochs of three stores and a store write answered SLVERR while
+    later epochs verify. The fault pair rises, every store of a verified
+    epoch is written, and only unverified stores are dropped."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 3, "STORE_AGE": 512}
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        image = self.env.sets[0].image
+        failing = 3 * (len(self.stores) // 9)
+        addr = self.stores[failing][1]
+        earlier = sum(1 for store in self.stores[:failing] if store[1] & ~7 == addr & ~7)
+        image.fail_next_write(addr, skip=earlier)
+        await self.start_lockstep()
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, RUN_CYCLES,
+                                "the escalation after the write error", healthy=False):
+            return
+        await ClockCycles(dut.clk_i, 1000)
+        await self.wait_idle()
+        beats = store_beats(image.write_log)
+        info = await self.read("ERR_INFO")
+        status = await self.read("STATUS")
+        epochs = await self.read("CNT_EPOCHS")
+        if info & 0xF != ERR_BUS_WRITE:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {ERR_BUS_WRITE}")
+        if not status & STATUS_ESCALATED or not status & STATUS_BUS_ERR:
+            self.errors.append(f"STATUS {status:#x}, expected ESCALATED and BUS_ERR")
+        if int(dut.fault_o.value) != FAULT_ESCALATED:
+            self.errors.append(f"fault_o {dut.fault_o.value}, expected 10")
+        errors, length = compare_stream([store[1:] for store in self.stores],
+                                        [beat[:3] for beat in beats], "set 0 stores")
+        self.errors += errors
+        verified = min(3 * epochs, len(self.stores))
+        self.env.logger.info(f"{length} stores written, CNT_EPOCHS {epochs}, SLVERR on store "
+                             f"{failing}")
+        if length != verified:
+            self.errors.append(f"{length} stores written after the escalation, but {epochs} "
+                               f"epochs of three stores verified ({verified} stores)")
