@@ -190,20 +190,27 @@ module kun_ingress
   trail_in_t lead_inputs;
   trail_in_t trail_inputs;
 
-  assign lead_inputs = '{
-          dreq_ready: lead_in_ready && ports_live_q,
-          drsp: lead_drsp,
-          freq_ready: fetch_ready_i[LEAD] && ports_live_q,
-          frsp: fetch_rsp_i[LEAD],
-          irq: lead_irq_i
-      };
+  // A halt without drain stops responses to the leading core at once. The
+  // trailing core sees the same stream SKEW cycles later, so it stops at its
+  // own halt and the two cores keep identical inputs.
+  always_comb begin
+    lead_inputs = '{
+        dreq_ready: lead_in_ready && ports_live_q,
+        drsp: lead_drsp,
+        freq_ready: fetch_ready_i[LEAD] && ports_live_q,
+        frsp: fetch_rsp_i[LEAD],
+        irq: lead_irq_i
+    };
+    lead_inputs.drsp.valid = lead_drsp.valid && !flush_i;
+    lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i;
+  end
 
   kun_skew_line #(
       .WIDTH($bits(trail_in_t))
   ) u_trail_inputs (
       .clk_i  (clk_check_i),
       .rst_ni (rst_ni),
-      .flush_i(flush_i || split),
+      .flush_i(split),
       .skew_i (skew_i),
       .data_i (lead_inputs),
       .data_o (trail_inputs)
@@ -320,8 +327,8 @@ module kun_ingress
       core_irq_o[TRAIL]        = trail_inputs.irq;
     end
 
-    // No response reaches a core after a halt without drain
-    if (flush_i) begin
+    // In split mode no response reaches either core after a halt without drain
+    if (flush_i && split) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         core_drsp_o[core].valid = 1'b0;
         core_frsp_o[core].valid = 1'b0;

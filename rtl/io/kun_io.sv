@@ -85,6 +85,8 @@ module kun_io
   logic                     hold_irq_q;
   logic                     close_after_d;
   logic                     close_after_q;
+  logic                     dropped_d;
+  logic                     dropped_q;
   kun_err_t                 err_d;
   kun_err_t                 err_q;
 
@@ -127,6 +129,7 @@ module kun_io
     replay_armed_d = replay_armed_q;
     hold_irq_d     = hold_irq_q;
     close_after_d  = 1'b0;
+    dropped_d      = dropped_q;
     err_d          = '0;
 
     unique case (state_q)
@@ -183,7 +186,10 @@ module kun_io
       end
 
       IO_ACCESS: begin
-        if (chk_rsp_i.valid) begin
+        if (chk_rsp_i.valid && dropped_q) begin
+          dropped_d = 1'b0;
+          state_d   = IO_IDLE;
+        end else if (chk_rsp_i.valid) begin
           rsp_d.valid    = 1'b1;
           rsp_d.id       = held_q.id;
           rsp_d.data     = chk_rsp_i.data;
@@ -220,8 +226,12 @@ module kun_io
 
     // A halt drops the held request. An issued access runs to its end during
     // the quiesce, so its result can be kept for replay.
-    if (squash_i || (quiesce_i && (state_q != IO_ACCESS) && (state_q != IO_ISSUE))) begin
+    // An access already handed to the bus runs to its end: after a squash
+    // its result is dropped, during a quiesce it is kept for replay.
+    if ((squash_i || quiesce_i) && (state_q != IO_ACCESS) && (state_q != IO_ISSUE)) begin
       state_d = IO_IDLE;
+    end else if (squash_i) begin
+      dropped_d = 1'b1;
     end
   end
 
@@ -248,6 +258,7 @@ module kun_io
       replay_armed_q <= 1'b0;
       hold_irq_q     <= 1'b0;
       close_after_q  <= 1'b0;
+      dropped_q      <= 1'b0;
       err_q          <= '0;
     end else begin
       state_q        <= state_d;
@@ -259,6 +270,7 @@ module kun_io
       replay_armed_q <= replay_armed_d;
       hold_irq_q     <= hold_irq_d;
       close_after_q  <= close_after_d;
+      dropped_q      <= dropped_d;
       err_q          <= err_d;
     end
   end

@@ -892,15 +892,20 @@ module kun_dcls_top
   always_comb begin
     events                = '0;
     events.epoch_verified = verified.valid;
-    events.mismatch       = |{err_src[ERR_SRC_COMPARE].valid, err_src[ERR_SRC_SIG].valid};
     events.rollback       = restore_start;
     events.escalate       = escalate;
     events.replay_hit     = 1'b0;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
     events.check_gated    = !check_clk_en;
+    for (int src = 0; src < NUM_ERR_SRC; src++) begin
+      if (err_src[src].valid && (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC,
+                                                             ERR_WATCHDOG, ERR_REPLAY})) begin
+        events.mismatch = 1'b1;
+      end
+    end
 
     // A stall during a mode change is charged to the mode change
-    events.stall          = lead_stall;
+    events.stall = lead_stall;
     if (mode_busy && |lead_stall) begin
       events.stall             = '0;
       events.stall[STALL_MODE] = 1'b1;

@@ -595,7 +595,9 @@ async def split_routing(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def flush_empties_skew_lines(dut):
-    """No response reaches a core while flush_i is high, and the lines are emptied."""
+    """No response reaches the leading core while flush_i is high, and the
+    trailing core keeps seeing exactly the leading core's inputs SKEW cycles
+    later, so it stops getting responses SKEW cycles after the leading core."""
     skew = 3
     bench = await open_bench(dut, SEED + 3, MODE_ROLLBACK, skew=skew)
     await lockstep_run(bench, skew, MODE_ROLLBACK, cycles=600, flush_rate=0.05,
@@ -607,18 +609,12 @@ async def flush_empties_skew_lines(dut):
         frsp = FRSP_CORES.unpack(s["core_frsp_o"])
         if s["flush_i"]:
             flushes += 1
-            for n in range(2):
-                if drsp[n]["valid"] or frsp[n]["valid"]:
-                    bench.error(f"cycle {t}: core {n} gets a response while flush_i is high")
-        if t > 0 and history[t - 1]["flush_i"] and not s["flush_i"]:
-            for later in range(t, min(t + skew, len(history))):
-                if history[later]["flush_i"]:
-                    break
-                drsp1 = DRSP_CORES.unpack(history[later]["core_drsp_o"])[1]
-                frsp1 = FRSP_CORES.unpack(history[later]["core_frsp_o"])[1]
-                if drsp1["valid"] or frsp1["valid"]:
-                    bench.error(f"cycle {later}: core 1 gets a response from before the flush "
-                                f"that ended at cycle {t - 1}")
+            if drsp[0]["valid"] or frsp[0]["valid"]:
+                bench.error(f"cycle {t}: core 0 gets a response while flush_i is high")
+        if t >= skew and history[t - skew]["flush_i"]:
+            if drsp[1]["valid"] or frsp[1]["valid"]:
+                bench.error(f"cycle {t}: core 1 gets a response {skew} cycles after a flush "
+                            "cycle of the leading core")
     if flushes == 0:
         bench.error("no flush was applied")
     bench.finish()
