@@ -39,7 +39,7 @@ test-top:
 	$(PYTHON) -m pytest -q dv/top
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --ci
+	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Outside the per-landing run

@@ -1,44 +1,107 @@
 ..
    ============================================================================
    known_issues.rst
-   Features not yet built, checks not yet run
+   Features not yet built, failing tests, checks not yet run
    ============================================================================
 
 ============================
 Kununurra-DCLS Known Issues
 ============================
 
-The table lists every feature not yet built, every check not yet run and every
-target not yet measured, each with its reason.
+1 Features Not Yet Built
+========================
 
-.. list-table:: Known issues
+Split mode and lockstep with detection only are built. The table lists what is
+missing from the design as specified.
+
+.. list-table:: Features not yet built
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 60
 
-   * - Issue
+   * - Feature
+     - State and reason
+   * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
+       by the sequencer, minstret and mcycle restore, replay on re-execution,
+       retry counting and escalation after RETRY_LIMIT
+     - The checkpoint unit's restore walk, the undo banks and the io unit's
+       replay buffer are built and unit-tested, but the sequencer does not run
+       the rollback. In mode 2 a mismatch escalates as in mode 1.
+   * - Switch between the two lockstep modes at a boundary
+     - The sequencer applies a change between modes 1 and 2 at once, not at the
+       first boundary whose slot's bank has reached retention.
+   * - CNT_REPLAY and CNT_ROLLBACK
+     - Both stay 0, because no replay or rollback happens yet.
+   * - Stall causes 2 (no free slot), 3 (bank wake) and 4 (rollback)
+     - Such stalls are counted as cause 1 (drain point) or 6 (bus).
+   * - Stores stalled while a store-threshold boundary is pending
+     - The policy places the threshold boundary after the instruction that
+       reaches STORE_THRESH, but a store that arrives before the boundary is
+       placed joins the epoch, so an epoch can hold STORE_THRESH + 1 stores.
+       With STORE_THRESH at most 48 the buffer of 64 cannot fill with one epoch.
+   * - Back-to-back device stores in rollback mode
+     - The policy places no boundary while one is still on its output in mode 2,
+       so one of two adjacent device stores can lose a bracketing boundary.
+   * - minstret after a restore
+     - The retirement count counts records with last set, trap records
+       included, while minstret counts retired instructions. A restore from the
+       retirement count would give a different minstret than the program
+       expects. The rule has to change before the rollback is built.
+
+2 Failing and Expected-to-Fail Tests
+====================================
+
+A test that fails stays in the suite. Tests that fail because a feature of
+section 1 is missing are marked as expected failures, so they run in CI
+without failing it. The table names each one.
+
+.. list-table:: Expected failures in ``make test``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
      - Reason
-   * - Checking units not yet built: ingress lockstep path, signature,
-       shadow, checkpoint, store buffer, policy, io, and the rollback sequencer
-       beyond split start
-     - Built in order after the split-mode path. The top level holds shells
-       for them.
-   * - Compare is built and unit-tested but not yet exercised at the top level
-     - It needs the ingress lockstep path to receive requests.
-   * - Lockstep modes (detection only and rollback) not yet available
-     - They need every checking unit.
-   * - No top-level test in the suite yet
-     - The split-mode tests are being written. Lockstep tests wait for the
-       checking units and the core model.
-   * - Core model replaying Spike traces into the core ports not yet written
-     - Needed first by the top-level tests.
-   * - Formal proofs not yet run
-     - The store buffer and checkpoint unit they cover are not built.
-   * - Coverage not yet run
-     - CI adds it once every unit runs at the top level.
-   * - Mutant runs not yet made
-     - A unit's share joins CI when its own tests first pass.
-   * - make synth and make pnr not yet run
-     - The full design is not yet built. No timing or area figure is claimed.
-   * - None of the four targets measured yet
-     - Each needs lockstep operation, or split mode at the top level for the
-       gating figure.
+   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
+       RB-9, SG-1, SG-2
+     - Each needs the rollback sequence, which is not built: mode 2 escalates on
+       a mismatch.
+   * - ``dv/top/test_counterexamples.py`` RB-4
+     - Needs the rollback sequence (quiesce with a device load or an AMO on the
+       bus).
+   * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
+     - An epoch can hold STORE_THRESH + 1 stores (section 1).
+
+3 Checks Not Yet Run
+====================
+
+The table lists every check of the verification and sign-off rules that has not
+been run, and every target not yet measured.
+
+.. list-table:: Checks not yet run
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Reason
+   * - Coverage (line, branch and cover points)
+     - CI adds it once the rollback mode runs at the top level.
+   * - Formal in CI
+     - ``make formal`` proves the checkpoint stack invariants at four slots
+       outside CI. The store-gate proof is not yet written.
+   * - ``make synth`` and ``make pnr``
+     - Not run. No timing or area figure is claimed. Gate-depth estimates of
+       the store-buffer youngest select and the checkpoint's store-count
+       compare are above ten levels, so timing at 575 MHz is open.
+   * - Recovery latency, under 200 cycles
+     - Needs the rollback sequence.
+   * - Stall cycles at most 3% in error-free rollback mode
+     - Not measured. The lockstep tests print the leading core's stall counts
+       and CNT_STALL per program in mode 1 only.
+   * - Undo banks out of the active state for 70% of bank-cycles; checking
+       units gated for 99% of cycles in split mode
+     - Not measured. CNT_BANK and CNT_GATED exist but no test reads them
+       against the target yet.
+   * - 99% of single transient injections recovered
+     - Needs the rollback sequence.
+   * - verible-verilog-lint
+     - Not run in CI. Its default naming rule rejects the upper-case constant
+       names of the house style.

@@ -52,6 +52,17 @@ class SplitPrograms(ProgramTest):
     async def body(self):
         cocotb.start_soon(self.watch_fault_pair(FAULT_HEALTHY))
         await self.run_programs()
+        await self.measure_gating()
+
+    async def measure_gating(self):
+        """Split-mode target: checking units clock-gated for 99% of cycles."""
+        cycles = await self.env.apb.read_reg("CNT_CYCLES")
+        gated = await self.env.apb.read_reg("CNT_GATED")
+        share = gated / cycles if cycles else 0.0
+        cocotb.top._log.info(f"GATING split mode: {gated} of {cycles} cycles gated ({100 * share:.2f}%)")
+        if share < 0.99:
+            self.errors.append(f"checking clock gated for {100 * share:.2f}% of cycles, "
+                                     "below the 99% target")
 
 
 # -----------------------------------------------------------------------------
