@@ -1,0 +1,93 @@
+# Kununurra-DCLS
+
+Kununurra-DCLS is a dual-core lockstep and rollback subsystem for a pair of
+RV64GC cores that each retire up to two instructions per cycle. It runs the
+cores either independently (split mode) or in delayed lockstep with 1 to 4
+cycles of skew, checks each epoch with a CRC-64 retirement signature, compares
+every outbound request field by field, and holds stores in a 64-entry gated
+store buffer until their epoch verifies. It is written in synthesizable
+SystemVerilog for one clock (target 575 MHz on ASAP7) and attaches to the SoC
+through AXI4 masters, an APB4 register slave, interrupt lines and a two-rail
+fault pair.
+
+## Block Diagram
+
+```
+            core 0                                  core 1
+   retire  data  fetch  restore            retire  data  fetch  restore
+      |      |     |       ^                  |      |     |       ^
+ +----v------v-----v-------|------------------v------v-----v-------|-----+
+ |  ingress: capture, routing, record format, skew lines (lead -> trail) |
+ |     |            |             |                     |                |
+ |  policy --> signature (CRC-64 x2)   compare (lead vs trail requests)  |
+ |     |            |                         |                          |
+ |  shadow --> checkpoint (8 slots, undo banks) <-- verified epochs      |
+ |                  |                                                    |
+ |  store buffer (64, SEC-DED, gated drain)   io (drain points, replay)  |
+ |                  |                          |                         |
+ |  rollback sequencer (start, entry, exit, escalation)                  |
+ |                  |                          |                         |
+ |  bus: AXI4 set 0 (fetch, data) and set 1 (split only)                 |
+ |  control: APB4 registers, counters, clock enables, fault pair         |
+ +------|-------------------|-----------------|-------------------|------+
+     AXI set 0           AXI set 1          APB4           fault_o[1:0]
+```
+
+## Features
+
+The table gives each feature and its state in this repository.
+
+| Feature | State |
+|---|---|
+| Split mode: two independent cores, each on its own AXI set | Built, tested at the top level |
+| APB4 registers, first-error log, event and stall counters, fault pair | Built, tested |
+| AXI4 masters with 16 outstanding per direction, atomic engine, error mapping, lockstep refusal of device-range fetches | Built, tested |
+| Lockstep with detection only: skew lines, request compare with self-test, CRC-64 signatures, policy, shadow, checkpoint slots, gated store buffer with ECC and forwarding, drain points, mode entry and exit, escalation | Built, tested at the top level at skews 1 to 4 |
+| Lockstep with rollback | Undo banks, restore walk and replay buffer built and unit-tested; the rollback sequence itself is not built, so a mismatch in mode 2 escalates |
+
+The interface is specified in `doc/interface.rst`, the design in
+`doc/architecture.rst` and `doc/units.rst`, the protocol models in
+`doc/model_checking.rst`, and the open items in `doc/known_issues.rst`.
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| `rtl/` | The RTL, one module per file, and the file lists (`rtl/kun_dcls.f` for the whole design) |
+| `dv/` | cocotb testbench: core models, AXI and APB models, reference model, unit and top-level tests, test programs (`dv/tests/cases/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
+| `doc/` | Specification and design documents (reStructuredText) |
+| `syn/` | Elaboration script |
+| `sw/include/` | `kun_dcls_regs.h`, the register header for software |
+
+## Running
+
+The test command is `make ci`, which runs `lint`, `elab`, `mutants` and
+`test` in that order. `.ci/run` installs what the run needs (the RISC-V
+cross compiler from Debian and the Python packages of
+`dv/requirements.txt`) and then calls it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation build and on the macro build (`KUN_SRAM_MACRO`), waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
+| `make test` | Unit tests (`dv/unit`) and top-level tests (`dv/top`), cocotb on Verilator with assertions on and fixed seeds |
+| `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
+| `make model` | The Murphi models with rumur from Debian (outside CI, about six minutes) |
+| `make formal` | SymbiYosys proof of the checkpoint stack invariants at four slots (outside CI) |
+
+Spike comes from the PyPI package `spike`, which ships the simulator binary.
+Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
+
+## Measured Results
+
+The figures below come from the runs named with them. Every other target of
+the requirements is unmeasured and listed in `doc/known_issues.rst`.
+
+| Figure | Target | Measured | Run |
+|---|---|---|---|
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in each split program run (CNT_GATED against CNT_CYCLES) | `make test-top`, `SplitPrograms` runs |
+| Top-level tests | | 57 pass, 12 expected failures (rollback not built, store threshold) | `make test-top` |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | see the `make mutants` summary | `make mutants` |
+
+Recovery latency, stall cycles in rollback mode, undo-bank residency,
+recovered injections, timing and area have not been measured.
