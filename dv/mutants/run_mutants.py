@@ -192,11 +192,12 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it: find the text again if it is unique
+        # Edits above the line move it: take the same text nearest to where
+        # the line was drawn
         found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
+        if not found:
             return row, "line-gone", ""
-        index = found[0]
+        index = min(found, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
