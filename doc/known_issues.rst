@@ -105,3 +105,6 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
+   * - Per-landing CI time
+     - ``.ci/run`` takes about 15 minutes on 8 cores against an aim of ten,
+       mostly the mutant runs and the top-level simulations.
