@@ -51,6 +51,7 @@ model:
 formal:
 	mkdir -p $(BUILD)/formal
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
+	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list

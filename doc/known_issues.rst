@@ -85,8 +85,10 @@ been run, and every target not yet measured.
    * - Coverage (line, branch and cover points)
      - CI adds it once the rollback mode runs at the top level.
    * - Formal in CI
-     - ``make formal`` proves the checkpoint stack invariants at four slots
-       outside CI. The store-gate proof is not yet written.
+     - ``make formal`` runs outside CI. It proves the checkpoint stack
+       invariants at four slots (unbounded) and checks the store gate and the
+       in-order drain of a four-entry store buffer to a bounded depth of 14
+       cycles from reset. An unbounded store-gate proof has not finished.
    * - ``make synth`` and ``make pnr``
      - Not run. No timing or area figure is claimed. Gate-depth estimates of
        the store-buffer youngest select and the checkpoint's store-count

@@ -364,7 +364,8 @@ The invariants and the checks that hold them are given in the table.
      - Check
    * - No store reaches AXI before its epoch verifies
      - Store buffer assertion on every drain read, and the lockstep
-       scoreboard after an escalation. The formal proof is not yet written.
+       scoreboard after an escalation, and a bounded formal check at four
+       entries (``make formal``).
    * - Every verified store is written exactly once and in order, across any
        number of rollbacks
      - Scoreboard on the AW and W channels. Across rollbacks it is planned.
@@ -438,8 +439,9 @@ Verilator. The table gives each proof.
      - Exists, outside CI
    * - Store gate: no AXI write of an entry without its verified bit, and
        entries leave in allocation order
-     - Store buffer at 4 entries, unbounded proof (abc pdr)
-     - Planned, not yet written
+     - Store buffer at 4 entries, bounded model check to depth 14 from reset
+       (smtbmc with bitwuzla); an unbounded proof has not finished
+     - Exists, outside CI, bounded
 
 An undecided proof counts as a failure.
 
