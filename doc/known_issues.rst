@@ -107,6 +107,10 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
+   * - Top-level write error in lockstep
+     - The escalation on a write error response in modes 1 and 2 is checked
+       by the sequencer and store-buffer unit tests. A top-level lockstep test
+       that injects SLVERR on a drained store is not yet written.
    * - Per-landing CI time
      - ``.ci/run`` takes about 15 minutes on 8 cores against an aim of ten,
        mostly the mutant runs and the top-level simulations.
