@@ -33,7 +33,7 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(PYTHON) -m pytest -q -n $(JOBS) dv/unit
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv/unit
 
 test-top:
 	$(PYTHON) -m pytest -q dv/top

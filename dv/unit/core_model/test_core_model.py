@@ -36,6 +36,10 @@ def harness():
     return runner
 
 
+# Every case runs the one harness binary; under pytest-xdist --dist loadgroup
+# the group keeps them on one worker so no worker rebuilds it while another
+# is executing it.
+@pytest.mark.xdist_group("core_model")
 @pytest.mark.parametrize("testcase", TESTS)
 def test_core_model(harness, testcase):
     env = {
