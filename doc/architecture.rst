@@ -268,8 +268,9 @@ entry is read from its source RAM, or from the shadow if it has no source,
 corrected, written back into the shadow and sent to both cores' restore ports.
 Two entries in the same RAM cost an extra cycle, so the walk takes at most 95
 cycles. The restore PC is the oldest unverified slot's start PC. mcycle and
-minstret are written from the block's counts rather than the shadow, because
-the cores do not report counter increments as records. An uncorrectable error
+minstret are written from the block's counter mirrors rather than the
+shadow, because the cores do not report counter increments as records and a
+trap record ends an instruction that does not retire. An uncorrectable error
 in an undo word or a poisoned shadow entry escalates.
 
 8 Rollback Sequence

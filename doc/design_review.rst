@@ -205,8 +205,9 @@ same columns.
      - minstret and mcycle were not restored, so after a rollback the two
        cores read different counter values and a healthy pair mismatches.
      - Serious
-     - minstret is restored from the target's start retirement count and
-       mcycle from the block's cycle count, the same to both cores, and the
+     - minstret and mcycle are restored from counter mirrors kept on the
+       leading core's stream (instret skips trap records and follows CSR
+       writes, mcycle moves on with time), the same to both cores, and the
        counters stop while a core is halted.
      - Not built (rollback). Not yet covered.
    * - 19

@@ -2076,9 +2076,8 @@ design's target and is not built yet (section 5.8).
 3. Every shadow entry is written to both cores in parallel, two per cycle,
    with ``dest`` and ``idx`` as in section 3.6: 31 integer, 32 FP and 32 CSR
    writes, each with its value at the target boundary. The order of the
-   writes is free. minstret is written with the target slot's start
-   retirement count, and mcycle with the block's count of cycles since
-   lockstep entry, the same values to both cores.
+   writes is free. minstret and mcycle are written from the block's counter
+   mirrors below, the same values to both cores.
 4. ``inv_req`` is given to both cores during the writes, and ``pc_load`` with
    the target slot's start PC.
 5. After the last write and both ``inv_ack_i`` pulses, ``halt_req`` falls for
@@ -2086,6 +2085,34 @@ design's target and is not built yet (section 5.8).
 
 Both retirement counts are set to the target slot's start count. The policy
 places a boundary after the first instruction completed after the resume.
+
+The retirement count cannot stand for minstret, because a record with
+``trap`` set also carries ``last`` and an instruction that traps does not
+retire. The block therefore keeps, on the leading core's stream, two counter
+mirrors that follow the privileged architecture's rules.
+
+.. list-table:: Counter mirrors
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Mirror
+     - Behaviour
+   * - instret
+     - Zero at lockstep entry. Loaded with ``wdata`` by a record that writes
+       CSR 0xB02, without the writing instruction's own increment. Otherwise
+       incremented by each record with ``last`` set and ``trap`` clear. Saved
+       in the slot at every boundary, and written to minstret on a restore
+       from the target slot.
+   * - mcycle
+     - Zero at lockstep entry. Incremented in every cycle in which the
+       leading core is not halted, and loaded with ``wdata`` by a record that
+       writes CSR 0xB00. At every boundary the slot keeps the mirror's
+       offset against a free-running cycle count, and a restore writes that
+       offset plus the current free-running count, so time moves on across
+       a rollback and a write in a discarded epoch is undone.
+
+The shadow entries of minstret and mcycle (indices 1 and 2) are not sent on a
+restore. The mirrors take their place.
 
 The recovery time is measured from detection to the cycle in which the leading
 core's first fetch request after the resume is presented, less the cycles

@@ -41,11 +41,9 @@ missing from the design as specified.
    * - Back-to-back device stores in rollback mode
      - The policy places no boundary while one is still on its output in mode 2,
        so one of two adjacent device stores can lose a bracketing boundary.
-   * - minstret after a restore
-     - The retirement count counts records with last set, trap records
-       included, while minstret counts retired instructions. A restore from the
-       retirement count would give a different minstret than the program
-       expects. The rule has to change before the rollback is built.
+   * - Counter mirrors for minstret and mcycle
+     - Specified with the rollback sequence (interface, Rollback Sequence) and
+       not built. They are needed only by the restore.
 
 2 Failing and Expected-to-Fail Tests
 ====================================

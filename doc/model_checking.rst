@@ -716,8 +716,8 @@ event together. The items below are outside the models by choice.
 - The undo banks, their power states and wake latency, the restore walk and
   the register writes. A restore is one message per core carrying the
   target slot's start point, the same for both cores, and the retirement
-  count in it stands for minstret. The mcycle value and the stopping of the
-  core counters while halted are not modeled.
+  count in it stands for the instret mirror. The mcycle mirror and the
+  stopping of the core counters while halted are not modeled.
 - Fetches. The fetch compare is a mismatch source, and the rule that a
   lockstep fetch to a device range returns the fetch error flag without an
   AXI read is not modeled.

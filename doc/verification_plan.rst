@@ -233,7 +233,9 @@ feature.
        read counts
      - Planned
    * - Counters after rollback
-     - mcycle and minstret equal in both cores after a rollback
+     - mcycle and minstret equal in both cores after a rollback, and
+       minstret equal to Spike's when the discarded epoch holds a trap and a
+       write to minstret
      - Planned
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
