@@ -175,14 +175,14 @@ class MemImage:
         if writes:
             self.write_error_ranges.append((low, high))
 
-    def fail_next_write(self, addr, count=1, skip=0):
-        """SLVERR for count write bursts that touch addr, after skip
-        others that touch it have passed."""
-        self.pending_write_errors.append([addr, count, skip])
+    def fail_next_write(self, addr, count=1, skip=0, resp=AxiResp.SLVERR):
+        """resp (SLVERR or DECERR) for count write bursts that touch addr,
+        after skip others that touch it have passed."""
+        self.pending_write_errors.append([addr, count, skip, resp])
 
-    def fail_next_read(self, addr, count=1, skip=0):
-        """SLVERR for count read bursts that touch addr, after skip."""
-        self.pending_read_errors.append([addr, count, skip])
+    def fail_next_read(self, addr, count=1, skip=0, resp=AxiResp.SLVERR):
+        """resp for count read bursts that touch addr, after skip."""
+        self.pending_read_errors.append([addr, count, skip, resp])
 
     def _decode_error(self, addr, length, ranges):
         if any(low <= addr + length - 1 and addr <= high for low, high in ranges):
@@ -191,14 +191,16 @@ class MemImage:
 
     @staticmethod
     def _take_pending(pending, low, high):
+        """The error response of the first pending entry that matches, or
+        None."""
         for entry in pending:
             if low <= entry[0] <= high and entry[1] > 0:
                 if entry[2] > 0:
                     entry[2] -= 1
                     continue
                 entry[1] -= 1
-                return True
-        return False
+                return entry[3]
+        return None
 
     # Transactions
 
@@ -210,14 +212,13 @@ class MemImage:
         high = max(addresses) + length - 1
         resp = AxiResp.OKAY
         error = self._take_pending(self.pending_read_errors, low, high)
-        if not error:
-            error = any(self._decode_error(a, length, self.read_error_ranges)
-                        for a in addresses)
-        if not error and fetch and self.in_device(low, high - low + 1):
-            error = True
+        if error is None and (any(self._decode_error(a, length, self.read_error_ranges)
+                                  for a in addresses)
+                              or fetch and self.in_device(low, high - low + 1)):
+            error = AxiResp.SLVERR
         beats = []
-        if error:
-            resp = AxiResp.SLVERR
+        if error is not None:
+            resp = error
             beats = [0] * len(addresses)
         else:
             for addr in addresses:
@@ -244,12 +245,12 @@ class MemImage:
         now = get_sim_time("ns")
         resp = AxiResp.OKAY
         error = self._take_pending(self.pending_write_errors, low, high)
-        if not error:
-            error = any(self._decode_error(a, length, self.write_error_ranges)
-                        for a in addresses)
-        perform = not error
-        if error:
-            resp = AxiResp.SLVERR
+        if error is None and any(self._decode_error(a, length, self.write_error_ranges)
+                                 for a in addresses):
+            error = AxiResp.SLVERR
+        perform = error is None
+        if error is not None:
+            resp = error
         elif lock:
             held = self.reservations.get((port, awid)) if self.exclusive_monitor else None
             lost = self.exclusive_fail and self.random.random() < self.exclusive_fail
@@ -295,8 +296,8 @@ class AxiSlavePort:
     Every channel gets random backpressure with probability stall (ready
     low for AR, AW and W, valid gaps on R and B), from its own seeded
     generator. Responses come no earlier than latency cycles after the
-    address handshake. Reads of different IDs can return out of order when
-    reorder is set.
+    address handshake, or write_latency cycles for B when it is set. Reads
+    of different IDs can return out of order when reorder is set.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -307,6 +308,7 @@ class AxiSlavePort:
         self.image = image
         self.clock = clock
         self.latency = latency
+        self.write_latency = None
         self.stall = stall
         self.has_write = write
         self.fetch = fetch
@@ -609,7 +611,8 @@ class AxiSlavePort:
                 if beats[0][1] != expected:
                     self.protocol_errors.append(f"{self.prefix} W {write.addr:#x}: WSTRB "
                                                 f"{beats[0][1]:08b}, expected {expected:08b}")
-            write.ready_cycle = max(write.accept_cycle + self.latency, beats[-1][3] + 1)
+            latency = self.latency if self.write_latency is None else self.write_latency
+            write.ready_cycle = max(write.accept_cycle + latency, beats[-1][3] + 1)
             self.b_queue.append(write)
 
     def _drive_aw_w(self):

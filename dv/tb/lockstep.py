@@ -10,7 +10,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from . import kun_types as kt
-from .ref_model import FAULT_ESCALATED, FAULT_HEALTHY, RESP_EXOKAY, RESP_SLVERR
+from .ref_model import FAULT_ESCALATED, FAULT_HEALTHY, RESP_DECERR, RESP_EXOKAY, RESP_SLVERR
 
 # -----------------------------------------------------------------------------
 # Specification codes
@@ -76,7 +76,7 @@ def axi_store_beats(write_log, since=0):
     """Performed AWID 0 beats of a write log, as (addr, bytes, value)."""
     beats = []
     for record in write_log[since:]:
-        if record.awid != 0 or record.resp == RESP_SLVERR or record.strb == 0:
+        if record.awid != 0 or record.resp in (RESP_SLVERR, RESP_DECERR) or record.strb == 0:
             continue
         low = (record.strb & -record.strb).bit_length() - 1
         count = bin(record.strb).count("1")

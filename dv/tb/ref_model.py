@@ -41,6 +41,7 @@ ERR_INFO_VALID = 1 << 31
 RESP_OKAY = 0
 RESP_EXOKAY = 1
 RESP_SLVERR = 2
+RESP_DECERR = 3
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -278,7 +279,7 @@ def performed_writes(write_log):
     """AXI writes that changed memory, as (addr, size, data) per beat."""
     result = []
     for record in write_log:
-        if record.resp == RESP_SLVERR:
+        if record.resp in (RESP_SLVERR, RESP_DECERR):
             continue
         if record.exclusive and record.resp != RESP_EXOKAY:
             continue
