@@ -115,13 +115,15 @@ class IdleCore(uvm_component):
     It follows halt_req with halt_ack one cycle later, answers inv_req with
     an inv_ack pulse and records every restore-port event. After a resume
     it can fetch a list of lines, up to four at a time, from the first
-    cycle on, to check that the port accepts requests at once.
+    cycle on, to check that the port accepts requests at once. With
+    acknowledge cleared it never raises halt_ack again once it falls.
     """
 
     def build_phase(self):
         self.dut = cocotb.top
         self.core = self.index
         self.fetch_lines = []
+        self.acknowledge = True
         self.clear()
 
     def clear(self):
@@ -209,7 +211,7 @@ class IdleCore(uvm_component):
                     presenting = ident
                     if self.first_present_cycle is None:
                         self.first_present_cycle = self.cycle + 1
-            halt_ack.value = halt
+            halt_ack.value = halt if self.acknowledge else 0
             previous_halt = halt
 
     def _beat(self, beat):

@@ -1,0 +1,70 @@
+# =============================================================================
+# test_errors.py
+# Bus error and corner-case tests on the top level
+# =============================================================================
+
+import pytest
+
+from top_build import Job
+
+MODULE = "cocotb_errors"
+SLVERR = 2
+DECERR = 3
+
+# test case, seed, cost, settings
+CASES = [
+    ("WriteErrorFence",        70, 1, {"KUN_SKEW": 1, "KUN_RESP": SLVERR}),
+    ("WriteErrorFence",        71, 1, {"KUN_SKEW": 4, "KUN_RESP": DECERR, "KUN_FENCE": 6}),
+    ("WriteErrorStream",       72, 2, {"KUN_SKEW": 3, "KUN_RESP": SLVERR}),
+    ("WriteErrorStream",       73, 2, {"KUN_SKEW": 2, "KUN_RESP": DECERR}),
+    ("MismatchThenWriteError", 74, 3, {"KUN_SKEW": 2}),
+    ("MismatchThenWriteError", 75, 3, {"KUN_SKEW": 4, "KUN_RESP": DECERR}),
+    ("InterruptAtBoundary",    76, 4, {"KUN_SKEW": 1}),
+    ("InterruptAtBoundary",    77, 3, {"KUN_SKEW": 3, "KUN_PROG": "fp"}),
+    ("ResetInLockstep",        78, 2, {"KUN_SKEW": 2}),
+    ("StallCauses",            79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 150}),
+    ("SlowWriteResponses",     79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200}),
+    ("SlowWriteResponses",     79, 4, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200, "KUN_PROG": "memcpy"}),
+    ("SlowWriteResponses",     79, 1, {"KUN_SKEW": 3, "KUN_B_LATENCY": 40, "KUN_PROG": "memcpy",
+                                       "KUN_STALL": 0.8}),
+    ("DeviceFetch",            81, 1, {"KUN_SKEW": 3}),
+    ("AckTimeout",             82, 1, {"KUN_SKEW": 2, "KUN_MODE": 0}),
+    ("AckTimeout",             83, 1, {"KUN_SKEW": 3, "KUN_MODE": 1}),
+]
+
+OVERFILL = ("the store buffer takes more than 64 stores not yet acknowledged by B (66 seen) "
+            "and CNT_STALL0 counts load stalls and stores held below 64 entries")
+XFAIL = {
+    "StallCauses-b_latency150-skew3-s79": OVERFILL,
+    "SlowWriteResponses-b_latency200-skew3-s79":
+        "store buffer assertion verified_run_from_head fails with B responses 200 cycles late",
+    "SlowWriteResponses-b_latency40-progmemcpy-skew3-stall0.8-s79":
+        "store buffer assertion verified_run_from_head fails under 80% backpressure",
+    "SlowWriteResponses-b_latency200-progmemcpy-skew3-s79":
+        "hang with 66 unverified stores in the store buffer and AXI idle, CNT_EPOCHS stops",
+    "AckTimeout-mode1-skew3-s83":
+        "the trailing core's acknowledge is timed from the leading core's halt_req, so the "
+        "timeout expires SKEW cycles early",
+}
+
+
+def job_id(job):
+    extra = "-".join(f"{key[4:].lower()}{value}" for key, value in sorted(job.env.items()))
+    return f"{job.testcase}-{extra}-s{job.seed}"
+
+
+def params():
+    result = []
+    for testcase, seed, cost, env in CASES:
+        job = Job(MODULE, testcase, seed=seed, cost=cost, env=dict(env))
+        marks = [pytest.mark.sim(job)]
+        reason = XFAIL.get(job_id(job))
+        if reason:
+            marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        result.append(pytest.param(job, marks=marks, id=job_id(job)))
+    return result
+
+
+@pytest.mark.parametrize("job", params())
+def test_errors(sim, job):
+    sim(job)
