@@ -69,6 +69,30 @@ without failing it. The table names each one.
        bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - An epoch can hold STORE_THRESH + 1 stores (section 1).
+   * - ``dv/top/test_errors.py`` SlowWriteResponses with the traps program
+       and B responses 200 cycles late (seed 79, skew 3)
+     - The store-buffer assertion ``verified_run_from_head`` fails in a
+       healthy mode-1 run.
+   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
+       and 80% backpressure at 40 cycles of latency (seed 79, skew 3)
+     - The same assertion fails after about 800 cycles.
+   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
+       and B responses 200 cycles late (seed 79, skew 3)
+     - The run hangs with 535 stores taken from the leading core and 469
+       written, AXI idle and CNT_EPOCHS stopped, so 66 stores wait in a
+       64-entry buffer and no epoch verifies.
+   * - ``dv/top/test_errors.py`` StallCauses (traps, B responses 150 cycles
+       late, seed 79, skew 3)
+     - CNT_STALL0 is 79 where the counter table gives 48 to 56. It counts
+       cycles in which a load is held, and stores held while fewer than 64
+       stores are unacknowledged. The sum of the counters matches. The port
+       takes up to 66 stores that have no B response yet.
+   * - ``dv/top/test_errors.py`` AckTimeout at the exit from mode 1 (seed 83,
+       skew 3)
+     - The fault pair rises 63 cycles after the trailing core's halt_req
+       with ACK_TIMEOUT 64. Its acknowledge is timed from the leading
+       core's halt_req, so a trailing core that answers within ACK_TIMEOUT
+       can be escalated.
 
 3 Checks Not Yet Run
 ====================
@@ -107,10 +131,9 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Top-level write error in lockstep
-     - The escalation on a write error response in modes 1 and 2 is checked
-       by the sequencer and store-buffer unit tests. A top-level lockstep test
-       that injects SLVERR on a drained store is not yet written.
+   * - Top-level write error in mode 2
+     - The top-level write error tests run in mode 1. In mode 2 only SquashWait
+       (SG-5) injects SLVERR at the top level, and it is expected to fail.
    * - Per-landing CI time
      - ``.ci/run`` takes about 15 minutes on 8 cores against an aim of ten,
        mostly the mutant runs and the top-level simulations.

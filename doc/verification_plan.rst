@@ -179,7 +179,9 @@ feature.
    * - Reset
      - ResetMidTraffic, ResetDuringApbAccess and ResetMidProgram: outputs
        against the reset table, an APB access in the first cycle after reset,
-       programs run to completion after a reset
+       programs run to completion after a reset. ResetInLockstep: reset in
+       mode 1 with writes and reads in flight, ready outputs in the first two
+       cycles, registers back at reset values, two split programs after it.
      - Exists
    * - Registers
      - RegResetValues, RegReadWrite, RegUnmapped, RegIllegalValues,
@@ -212,15 +214,27 @@ feature.
      - Under traffic
      - Planned
    * - Lockstep write error
-     - SLVERR on a store in lockstep, escalation and verified stores written
-       once
-     - Planned
+     - WriteErrorFence: SLVERR or DECERR on a store before a write fence, so
+       exactly the stores older than the fence are written. WriteErrorStream:
+       the same in a store-heavy program with slow B responses. Each checks
+       the fault pair, ERR_INFO, ERR_ADDR, BUS_ERR_ADDR, the bus-error
+       interrupt, the escalation halt, the store stream and memory.
+     - Exists
+   * - Slow write responses
+     - SlowWriteResponses: a lockstep program with B responses 200 cycles
+       late. StallCauses: the same at 150 cycles with every stall cycle
+       given its cause from the port signals and checked against
+       CNT_STALL0 to CNT_STALL6.
+     - Exists, expected to fail (Known Issues, section 2)
    * - Device fetch
-     - Fetch into a device range in lockstep, no AXI read, error beats
-     - Planned
+     - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
+       error beats to both cores, cause 13 logged without escalation
+     - Exists
    * - Acknowledge timeout
-     - Core model that withholds a halt or invalidate acknowledge
-     - Planned
+     - AckTimeout: core 1 withholds the halt acknowledge of the entry to
+       mode 1 and of the exit from it, escalation with cause 11 after
+       ACK_TIMEOUT
+     - Exists, the exit case expected to fail (Known Issues, section 2)
    * - Rollback
      - Injection into records, requests and shadow state, restored state and
        memory against Spike, recovery time
@@ -255,8 +269,8 @@ the table.
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Planned. SlowDeviceStores covers the mismatch during a slow drain
-       without the SLVERR.
+     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). Mode 2
+       planned.
    * - A fault in an epoch that holds a device read
      - Device read once, replayed value returned
      - Planned
@@ -265,7 +279,9 @@ the table.
      - Unit test in ``dv/unit/checkpoint``. Top level planned.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
-     - Planned. LockProgram toggles the interrupt inputs at random.
+     - Exists in mode 1 (InterruptAtBoundary). The core models take no
+       interrupt, so the check is the retirement count at which each core
+       first sees every irq_o change.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
      - Exists (ModeSwitch)
@@ -334,7 +350,8 @@ outcome given there. All 14 are planned, and most need the rollback sequence.
 ==============
 
 The cover points below are to be collected at the top level and must all be
-hit. None is collected yet.
+hit. None is collected yet. For split mode and detection-only lockstep the
+table after the list gives the directed tests that reach each point, or none.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -350,6 +367,45 @@ hit. None is collected yet.
 * AMO against a slave with and without an exclusive monitor, SC success and
   failure.
 * 16 outstanding transactions per direction on each master.
+
+The coverage of these points in modes 0 and 1 by directed tests is given in
+the table.
+
+.. list-table:: Cover points in modes 0 and 1
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Cover point
+     - Directed tests
+   * - Modes 0 and 1, split to mode 1, mode 1 to split
+     - LockProgram, SplitPrograms, ModeSwitch, LockstepExit
+   * - SKEW 1 to 4
+     - LockProgram
+   * - Instruction, store age, store threshold, device and mode triggers,
+       and a split between lanes
+     - LaneSplitBoundary and InterruptAtBoundary (instruction), every
+       LockProgram run (store age closes the last epoch), ThresholdStall in
+       mode 1 (threshold, expected to fail), BracketedDeviceStore, LockstepExit
+   * - Interrupt trigger
+     - None, because no program takes an interrupt
+   * - Mismatch causes 1 to 4
+     - LockMismatch
+   * - Escalation causes 10, 11 and 13 (logged only)
+     - WriteErrorFence, WriteErrorStream, AckTimeout, DeviceFetch
+   * - Escalation causes 6, 7 and 9
+     - None at the top level, because the testbench has no way to upset the
+       comparator, store buffer or shadow
+   * - Store buffer full
+     - StoreBufferRun, SlowWriteResponses, StallCauses
+   * - Bursts of each length 1 to 8, a load fully forwarded, a load merged
+       from several entries
+     - None that records them
+   * - Drain points answered by issue
+     - LockProgram with the atomics, fences and device programs
+   * - AMO with and without an exclusive monitor, SC success and failure
+     - SplitPrograms with its variants. None in mode 1.
+   * - 16 outstanding transactions per direction
+     - None that records them
 
 4 Invariants
 ============
