@@ -83,10 +83,12 @@ without failing it. The table names each one.
        64-entry buffer and no epoch verifies.
    * - ``dv/top/test_errors.py`` StallCauses (traps, B responses 150 cycles
        late, seed 79, skew 3)
-     - CNT_STALL0 is 79 where the counter table gives 48 to 56. It counts
-       cycles in which a load is held, and stores held while fewer than 64
-       stores are unacknowledged. The sum of the counters matches. The port
-       takes up to 66 stores that have no B response yet.
+     - CNT_STALL0 is 79 and CNT_STALL6 10, where the counter table gives
+       48 to 56 and 33 to 41. The 89 stall cycles sum correctly, but the
+       extra cycles under cause 0 can only come from the 24 in which a load
+       was held or the 9 in which a store was held with 58 to 63 stores
+       unacknowledged. The port takes up to 66 stores that have no B
+       response yet.
    * - ``dv/top/test_errors.py`` AckTimeout at the exit from mode 1 (seed 83,
        skew 3)
      - The fault pair rises 63 cycles after the trailing core's halt_req

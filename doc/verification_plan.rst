@@ -230,6 +230,10 @@ feature.
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
        error beats to both cores, cause 13 logged without escalation
      - Exists
+   * - Atomics without an exclusive monitor in lockstep
+     - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
+       in a plain write
+     - Exists
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
        mode 1 and of the exit from it, escalation with cause 11 after
@@ -403,7 +407,9 @@ the table.
    * - Drain points answered by issue
      - LockProgram with the atomics, fences and device programs
    * - AMO with and without an exclusive monitor, SC success and failure
-     - SplitPrograms with its variants. None in mode 1.
+     - SplitPrograms with its variants. In mode 1, LockProgram with the
+       atomics program and LockNoMonitor without a monitor. SC failure in
+       mode 1 has none.
    * - 16 outstanding transactions per direction
      - None that records them
 

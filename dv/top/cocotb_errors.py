@@ -1073,3 +1073,39 @@ class AckTimeout(KunTest):
             errors.append(f"fault_o {dut.fault_o.value} at the end, expected 10")
         errors += monitor.errors[:8] + monitor.skew_summary()
         self.env.logger.info(f"ERR_INFO {info:#010x} ERR_COUNT {values['ERR_COUNT']}")
+
+
+# -----------------------------------------------------------------------------
+# Atomics without an exclusive monitor
+# -----------------------------------------------------------------------------
+
+
+@errors_test
+class LockNoMonitor(LockProgram):
+    """The atomics program in mode 1 against a slave with no exclusive
+    monitor. Every exclusive read is answered OKAY, so each AMO and each SC
+    after an LR ends in one plain write with ID 1000 (AXI4 Masters,
+    Atomics), and the program must run as Spike ran it."""
+
+    default_program = "atomics"
+
+    def make_config(self):
+        cfg = super().make_config()
+        cfg.exclusive_monitor = False
+        return cfg
+
+    async def final_checks(self, finished):
+        await super().final_checks(finished)
+        image = self.env.sets[0].image
+        reads = [record for record in image.read_log if record.arid == 0b1000 and record.exclusive]
+        writes = [record for record in image.write_log if record.awid == 0b1000]
+        locked = [record for record in writes if record.exclusive]
+        self.env.logger.info(f"{len(reads)} exclusive reads, {len(writes)} writes with ID 1000, "
+                             f"{len(locked)} of them exclusive")
+        if not reads or not writes:
+            self.errors.append("no atomic reached the slave")
+        if locked:
+            self.errors.append(f"{len(locked)} exclusive writes after exclusive reads answered "
+                               f"OKAY, expected plain writes")
+        if any(record.resp != RESP_OKAY for record in reads):
+            self.errors.append("an exclusive read was not answered OKAY")

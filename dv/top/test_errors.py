@@ -30,10 +30,11 @@ CASES = [
     ("DeviceFetch",            81, 1, {"KUN_SKEW": 3}),
     ("AckTimeout",             82, 1, {"KUN_SKEW": 2, "KUN_MODE": 0}),
     ("AckTimeout",             83, 1, {"KUN_SKEW": 3, "KUN_MODE": 1}),
+    ("LockNoMonitor",          84, 2, {"KUN_SKEW": 2}),
 ]
 
-OVERFILL = ("the store buffer takes more than 64 stores not yet acknowledged by B (66 seen) "
-            "and CNT_STALL0 counts load stalls and stores held below 64 entries")
+OVERFILL = ("CNT_STALL0 takes stall cycles of loads or of stores held below 64 "
+            "unacknowledged stores, and the port takes 66 stores without a B response")
 XFAIL = {
     "StallCauses-b_latency150-skew3-s79": OVERFILL,
     "SlowWriteResponses-b_latency200-skew3-s79":
