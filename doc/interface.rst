@@ -821,6 +821,11 @@ A change from either lockstep mode to split mode proceeds in the order below.
    given.
 5. Resume both cores in the same cycle.
 
+Boundaries are placed as in lockstep operation until both cores have
+acknowledged in step 1. A drain point that the leading core presented before
+its halt therefore has its epoch closed and completes, and store-threshold
+boundaries keep the epochs of the stores presented during the halt within St.
+
 4.6 Switch Between the Lockstep Modes
 -------------------------------------
 

@@ -476,8 +476,13 @@ module kun_rollback_seq
   // Verification stops and responses to the cores stop once escalated
   assign freeze_o = escalate_q;
   assign flush_o = escalate_q;
-  assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_CLOSE);
   assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
+
+  // The policy keeps running through the draining halt of the exit. A drain
+  // point the leading core presented before the halt needs its epoch closed
+  // before it can complete, and the core acknowledges only after that.
+  assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_HALT) &&
+                         (state_q != SEQ_EXIT_CLOSE);
 
   // Rollback is not built yet: a mismatch escalates in both lockstep modes.
   assign restore_start_o = 1'b0;
@@ -496,6 +501,8 @@ module kun_rollback_seq
               rst_ni)
   `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
   `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
+  `KUN_ASSERT(policy_runs_while_draining, (state_q == SEQ_EXIT_HALT) |-> !policy_stop_o, clk_i,
+              rst_ni)
   `KUN_ASSERT(skew_in_range, (skew_q >= SKEW_W'(1)) && (skew_q <= SKEW_W'(MAX_SKEW)), clk_i, rst_ni)
 
 endmodule

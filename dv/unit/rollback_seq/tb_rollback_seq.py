@@ -711,3 +711,25 @@ async def acknowledge_timeout(dut):
     await bench.run(8)
     await timeout_case(bench, "exit halt acknowledge timeout", "exit", idle_low=10, timeout=20)
     bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def policy_runs_in_exit_halt(dut):
+    """The policy keeps placing boundaries while the cores drain for the exit,
+    so a drain point presented before the halt has its epoch closed."""
+    bench = await open_bench(dut, SEED + 80, skew=3)
+    await start_lockstep(bench, MODE_DETECT, 3, what="entry before exit")
+    await bench.run(10)
+    for core in bench.cores:
+        core.halt_delay = (30, 40)
+    bench.cfg = make_cfg(MODE_SPLIT, 3, CFG_TIMEOUT)
+    lead = await bench.wait_for("exit halt", lambda s: halt(s, 0), 20)
+    close = await bench.wait_for("exit close_req_o", lambda s: s["close_req_o"], 80)
+    if lead is None or close is None:
+        bench.finish()
+    stopped = cycles_where(bench.history, lead, close, lambda s: s["policy_stop_o"])
+    if stopped:
+        bench.error(f"policy_stop_o high at {stopped[:6]} while the cores drain for the exit "
+                    f"(halt at {lead}, close at {close})")
+    await bench.wait_for("exit release", lambda s: not halt(s, 0) and not s["mode_busy_o"], 100)
+    bench.finish()
