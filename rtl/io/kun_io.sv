@@ -119,6 +119,9 @@ module kun_io
     end
   end
 
+  // A compare verdict can come before its request reaches io, while the
+  // request still waits behind a store in the ingress queue. The verdict is
+  // kept until the drain point uses it.
   always_comb begin
     state_d        = state_q;
     held_d         = held_q;
@@ -134,7 +137,6 @@ module kun_io
 
     unique case (state_q)
       IO_IDLE: begin
-        cmp_seen_d = drain_ok_i;
         if (req_valid_i && req_ready_o) begin
           held_d  = req_i;
           state_d = IO_CLOSE;
@@ -157,6 +159,7 @@ module kun_io
 
       IO_WAIT: begin
         if (all_verified_i && sb_wait_clear_i && cmp_seen_q) begin
+          cmp_seen_d = 1'b0;
           if (replay_match) begin
             rsp_d          = replay_q.rsp;
             replay_armed_d = 1'b0;
@@ -224,10 +227,14 @@ module kun_io
       hold_irq_d     = 1'b1;
     end
 
-    // A halt drops the held request. An issued access runs to its end during
-    // the quiesce, so its result can be kept for replay.
+    // A halt drops the held request and its compare verdict. An issued
+    // access runs to its end during the quiesce, so its result can be kept
+    // for replay.
     // An access already handed to the bus runs to its end: after a squash
     // its result is dropped, during a quiesce it is kept for replay.
+    if (squash_i || quiesce_i) begin
+      cmp_seen_d = 1'b0;
+    end
     if ((squash_i || quiesce_i) && (state_q != IO_ACCESS) && (state_q != IO_ISSUE)) begin
       state_d = IO_IDLE;
     end else if (squash_i) begin
@@ -322,7 +329,9 @@ module kun_io
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `KUN_ASSERT(issue_after_compare, chk_valid_o |-> cmp_seen_q, clk_check_i, rst_ni)
+  `KUN_ASSERT(issue_after_compare, (state_q == IO_WAIT && state_d == IO_ISSUE) |-> cmp_seen_q,
+              clk_check_i, rst_ni)
+  `KUN_ASSERT(one_compared_point, drain_ok_i |-> !cmp_seen_q, clk_check_i, rst_ni)
   `KUN_ASSERT(issue_after_verify, (state_q == IO_WAIT && state_d == IO_ISSUE) |-> all_verified_i,
               clk_check_i, rst_ni)
   `KUN_ASSERT(one_response, rsp_o.valid |-> (state_q == IO_RESPOND), clk_check_i, rst_ni)

@@ -597,3 +597,43 @@ async def stale_verified_after_close(dut):
     if acked is None:
         bench.error("no close request")
     bench.finish()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def compare_before_request(dut):
+    """The trailing copy of a drain point can compare equal while the
+    request still waits behind a store in the ingress queue. The verdict
+    is kept until the request arrives and the access is then issued."""
+    bench = Bench(dut, SEED + 21)
+    await bench.start()
+    for op, early in ((DOP_AMO, 2), (DOP_LOAD, 6), (DOP_FENCE_I, 3)):
+        req = make_req(bench.rng, op)
+        expects_access = checked_access(req, int(in_device(req["addr"]))) is not None
+        bench.inputs.update(req_valid_i=0, all_verified_i=1, sb_wait_clear_i=1, chk_ready_i=1,
+                            rsp_ready_i=1, close_ack_i=0, chk_rsp_i=0)
+        for t in range(early):
+            bench.inputs["drain_ok_i"] = int(t == 0)
+            await bench.step()
+        bench.inputs.update(drain_ok_i=0, req_valid_i=1, req_i=DREQ.pack(req),
+                            req_device_i=int(in_device(req["addr"])))
+        issued = answered = False
+        for _ in range(60):
+            s = await bench.step()
+            if s["req_ready_o"]:
+                bench.inputs["req_valid_i"] = 0
+            bench.inputs["close_ack_i"] = int(s["close_req_o"] and not bench.inputs["close_ack_i"])
+            bench.inputs["chk_rsp_i"] = 0
+            if s["chk_valid_o"]:
+                issued = True
+                bench.inputs["chk_rsp_i"] = CHK_RSP.pack({"valid": 1, "data": 5})
+            if DRSP.unpack(s["rsp_o"])["valid"]:
+                answered = True
+                break
+        if expects_access and not issued:
+            bench.error(f"op {op}: no access issued after a compare verdict {early} cycles ahead "
+                        "of the request")
+        if not answered:
+            bench.error(f"op {op}: no response after a compare verdict {early} cycles ahead of the "
+                        "request")
+        await bench.reset()
+    bench.finish()
