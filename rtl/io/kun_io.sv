@@ -227,11 +227,9 @@ module kun_io
       hold_irq_d     = 1'b1;
     end
 
-    // A halt drops the held request and its compare verdict. An issued
-    // access runs to its end during the quiesce, so its result can be kept
-    // for replay.
-    // An access already handed to the bus runs to its end: after a squash
-    // its result is dropped, during a quiesce it is kept for replay.
+    // A halt drops the held request and its compare verdict. An access
+    // already handed to the bus runs to its end: after a squash its result
+    // is dropped, during a quiesce it is kept for replay.
     if (squash_i || quiesce_i) begin
       cmp_seen_d = 1'b0;
     end
