@@ -37,7 +37,7 @@ response, ready and interrupt toward the trailing core by the skew.
      - Peer
    * - Cores
      - ``core_retire_i``, ``core_dreq_*``, ``core_drsp_o``, ``core_freq_*``,
-       ``core_frsp_o``, ``core_irq_o``
+       ``core_frsp_o``, ``core_halt_ack_i``, ``core_irq_o``
      - Top-level core ports
    * - Split data and fetch
      - ``split_dreq_*``, ``split_drsp_i``, ``fetch_*``, ``fetch_rsp_i``
@@ -73,9 +73,11 @@ but not yet routed. The delay lines
 (``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
 ready toward the cores is qualified by a flop that is clear in reset and in
 the first cycle after it. A halt without drain stops every response toward
-that core. ``stall_o`` names the cause of a leading-core stall cycle: store
-buffer full, drain point waiting in io, or otherwise the bus. The top level
-charges a stall during a mode change or start to the mode cause instead.
+that core, and so does the core's halt acknowledge, which also clears the
+delay line when the trailing core gives it. ``stall_o`` names the cause of a
+leading-core stall cycle: store buffer full, drain point waiting in io, or
+otherwise the bus. The top level charges a stall during a mode change or start
+to the mode cause instead.
 
 2 Compare
 =========

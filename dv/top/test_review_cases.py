@@ -12,6 +12,7 @@ MODULE = "cocotb_review_cases"
 # test case, seed, skew, cost
 CASES = [
     ("ExitAtDrainPoint",   31, 2, 2),
+    ("SplitAckResponses",  32, 3, 2),
 ]
 
 

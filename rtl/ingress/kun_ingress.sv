@@ -22,6 +22,7 @@ module kun_ingress
     output logic              [ NUM_CORES-1:0]                 core_freq_ready_o,
     input  kun_freq_t         [ NUM_CORES-1:0]                 core_freq_i,
     output kun_frsp_t         [ NUM_CORES-1:0]                 core_frsp_o,
+    input  logic              [ NUM_CORES-1:0]                 core_halt_ack_i,
     output logic              [ NUM_CORES-1:0][CORE_IRQ_W-1:0] core_irq_o,
     input  logic              [ NUM_CORES-1:0][   NUM_IRQ-1:0] irq_sync_i,
     input  logic                                               bus_err_irq_i,
@@ -190,9 +191,10 @@ module kun_ingress
   trail_in_t lead_inputs;
   trail_in_t trail_inputs;
 
-  // A halt without drain stops responses to the leading core at once. The
-  // trailing core sees the same stream SKEW cycles later, so it stops at its
-  // own halt and the two cores keep identical inputs.
+  // A halt without drain, and the leading core's acknowledge, stop its
+  // responses at once. The trailing core sees the same stream SKEW cycles
+  // later, so it stops at its own halt and the two cores keep identical
+  // inputs.
   always_comb begin
     lead_inputs = '{
         dreq_ready: lead_in_ready && ports_live_q,
@@ -201,16 +203,32 @@ module kun_ingress
         frsp: fetch_rsp_i[LEAD],
         irq: lead_irq_i
     };
-    lead_inputs.drsp.valid = lead_drsp.valid && !flush_i;
-    lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i;
+    lead_inputs.drsp.valid = lead_drsp.valid && !flush_i && !core_halt_ack_i[LEAD];
+    lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i && !core_halt_ack_i[LEAD];
   end
+
+  // The line is cleared when the trailing core acknowledges a halt, and only
+  // then. It must keep what the leading core receives after its resume while
+  // the trailing core, SKEW cycles behind, still holds its acknowledge.
+  logic trail_ack_q;
+  logic trail_ack_rise;
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trail_ack_q <= 1'b0;
+    end else begin
+      trail_ack_q <= core_halt_ack_i[TRAIL];
+    end
+  end
+
+  assign trail_ack_rise = core_halt_ack_i[TRAIL] && !trail_ack_q;
 
   kun_skew_line #(
       .WIDTH($bits(trail_in_t))
   ) u_trail_inputs (
       .clk_i  (clk_check_i),
       .rst_ni (rst_ni),
-      .flush_i(split),
+      .flush_i(split || trail_ack_rise),
       .skew_i (skew_i),
       .data_i (lead_inputs),
       .data_o (trail_inputs)
@@ -327,9 +345,10 @@ module kun_ingress
       core_irq_o[TRAIL]        = trail_inputs.irq;
     end
 
-    // In split mode no response reaches either core after a halt without drain
-    if (flush_i && split) begin
-      for (int core = 0; core < NUM_CORES; core++) begin
+    // In split mode no response reaches either core after a halt without
+    // drain, and in every mode none reaches a core that acknowledges a halt
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if ((flush_i && split) || core_halt_ack_i[core]) begin
         core_drsp_o[core].valid = 1'b0;
         core_frsp_o[core].valid = 1'b0;
       end
@@ -368,5 +387,11 @@ module kun_ingress
   `KUN_ASSERT(no_response_collision, !(ld_rsp_i.valid && chk_rsp_i.valid && chk_rsp_ready_o),
               clk_i, rst_ni)
   `KUN_ASSERT(trail_fetch_not_on_bus, lockstep |-> !fetch_valid_o[TRAIL], clk_i, rst_ni)
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate
+    `KUN_ASSERT(no_response_after_ack,
+                core_halt_ack_i[core] |-> !(core_drsp_o[core].valid || core_frsp_o[core].valid),
+                clk_i, rst_ni)
+  end
 
 endmodule

@@ -485,6 +485,7 @@ module kun_dcls_top
       .core_freq_ready_o     (core_freq_ready),
       .core_freq_i           (core_freq),
       .core_frsp_o           (core_frsp),
+      .core_halt_ack_i       (core_halt_ack),
       .core_irq_o            (core_irq),
       .irq_sync_i            (irq_sync),
       .bus_err_irq_i         (bus_err_irq),

@@ -66,7 +66,7 @@ INPUTS = [
     "cfg_i", "mode_i", "skew_i", "flush_i", "core_retire_i", "core_dreq_valid_i", "core_dreq_i",
     "core_freq_valid_i", "core_freq_i", "irq_sync_i", "bus_err_irq_i", "lead_irq_i",
     "split_dreq_ready_i", "split_drsp_i", "fetch_ready_i", "fetch_rsp_i", "st_ready_i",
-    "ld_ready_i", "ld_rsp_i", "chk_ready_i", "chk_rsp_i",
+    "ld_ready_i", "ld_rsp_i", "chk_ready_i", "chk_rsp_i", "core_halt_ack_i",
 ]
 
 # -----------------------------------------------------------------------------
@@ -723,4 +723,63 @@ async def reset_mid_traffic(dut):
         await bench.step()
     compare_streams(bench, "load after reset", accepted_dreqs(bench.history, 0),
                     port_transfers(bench.history, "ld_valid_o", "ld_ready_i", "ld_req_o", DREQ))
+    bench.finish()
+
+
+def response_valids(s, n):
+    return (DRSP_CORES.unpack(s["core_drsp_o"])[n]["valid"],
+            FRSP_CORES.unpack(s["core_frsp_o"])[n]["valid"])
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def responses_stop_at_acknowledge(dut):
+    """No response reaches a core in a cycle in which it acknowledges a halt,
+    in split mode and in lockstep, and the trailing line is cleared when the
+    trailing core acknowledges."""
+    skew = 3
+    bench = await open_bench(dut, SEED + 6, MODE_SPLIT, skew=skew)
+
+    # Split mode: each core's responses follow its own acknowledge
+    acks = {0: range(20, 30), 1: range(25, 40)}
+    for t in range(60):
+        bench.inputs.update(
+            core_halt_ack_i=sum(int(t in acks[n]) << n for n in range(2)),
+            split_drsp_i=DRSP_CORES.pack([{"valid": 1, "id": 1, "data": t}] * 2),
+            fetch_rsp_i=FRSP_CORES.pack([{"valid": 1, "id": 2, "data": t}] * 2))
+        s = await bench.step()
+        for n in range(2):
+            expected = int(t not in acks[n])
+            if response_valids(s, n) != (expected, expected):
+                bench.error(f"split cycle {t}: core {n} response valids {response_valids(s, n)} "
+                            f"with halt_ack_i {int(t in acks[n])}")
+
+    # Lockstep: the trailing core acknowledges SKEW cycles after the leading
+    # core, and once more on its own, briefly, to show the line clear
+    bench.inputs.update(cfg_i=make_cfg(MODE_DETECT, skew), mode_i=MODE_DETECT, split_drsp_i=0,
+                        core_halt_ack_i=0, fetch_rsp_i=0)
+    await bench.reset()
+    lead_ack = range(20, 30)
+    trail_ack = set(range(20 + skew, 30 + skew)) | {50}
+    rises = [t for t in sorted(trail_ack) if t - 1 not in trail_ack]
+    cleared = {t for r in rises for t in range(r + 1, r + skew + 1)}
+    lead_seen = {}
+    for t in range(70):
+        bench.inputs.update(
+            core_halt_ack_i=int(t in lead_ack) | (int(t in trail_ack) << 1),
+            ld_rsp_i=DRSP.pack({"valid": 1, "id": 3, "data": t}),
+            fetch_rsp_i=FRSP_CORES.pack([{"valid": 1, "id": 1, "data": t}, {}]))
+        s = await bench.step()
+        lead = response_valids(s, 0)
+        lead_seen[t] = lead
+        expected = (int(t not in lead_ack),) * 2
+        if lead != expected:
+            bench.error(f"lockstep cycle {t}: core 0 response valids {lead}, expected {expected}")
+        if t >= skew + 1:
+            trail = response_valids(s, 1)
+            blocked = t in trail_ack or t in cleared
+            expected = (0, 0) if blocked else lead_seen[t - skew]
+            if trail != expected:
+                bench.error(f"lockstep cycle {t}: core 1 response valids {trail}, expected "
+                            f"{expected} (halt_ack_i {int(t in trail_ack)}, cleared "
+                            f"{int(t in cleared)})")
     bench.finish()
