@@ -954,6 +954,12 @@ dropped only in a cycle with no verification in flight toward the store
 buffer, so a store whose epoch verified in the cycles just before the
 escalation is still written.
 
+Detection is the cycle in which the escalating event is registered, as in
+section 10. A store is still written after an escalation when its epoch's CRC
+pair and the epoch's last store were compared equal no later than the
+detection cycle, and the same holds for every older epoch. The stores of
+every other epoch are dropped.
+
 5.8 Rollback
 ------------
 

@@ -429,8 +429,9 @@ The sequencer as built runs start-up, lockstep entry, lockstep exit (draining
 halt first, then the close of the last epoch) and escalation. The rollback
 restore, the retry counter and the mcycle count are not built yet, and
 ``restore_start_o``, ``quiesce_o``, ``resumed_o`` and ``wake_all_o`` are held
-low. Escalation overrides every state, clears ``halt_drain``, raises
-``squash_o`` and holds ``freeze_o``. The
+low. Escalation overrides every state and clears ``halt_drain``. From the
+next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
+so a compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
 split mode. State is the sequence state machine, the acknowledge timer and the

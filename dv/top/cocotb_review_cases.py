@@ -5,17 +5,27 @@
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
-from cocotb_counterexamples import RUN_CYCLES, CounterexampleTest
+from cocotb_counterexamples import EVENT_CYCLES, RUN_CYCLES, CounterexampleTest
 from cocotb_lockstep import ModeSwitch, drop_abandoned_responses
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS, PROGRAM_DIR
-from dv.tb.lockstep import RSP_VALID, plain_stores
+from dv.tb.lockstep import RSP_VALID, axi_store_beats, plain_stores
 from dv.tb.ref_model import FAULT_HEALTHY
 from dv.tb.spike_trace import build_program, load_elf
 
 TEST_CYCLES = 400_000
+
+# Internal signals read by the escalation case
+SLOTS = 8
+SEQ_W = 32
+EPOCH_W = 4
+ERR_REQ_FETCH = 1
+FLD_FETCH_ADR = 12
+ERR_VALID_BIT = 52
+ERR_CAUSE_LSB = 48
+ERR_FIELD_LSB = 44
 
 
 def review_test(cls):
@@ -26,6 +36,10 @@ def review_test(cls):
 def steps_of(trace, op):
     return [step.index for step in trace.steps
             if step.access is not None and step.trap is None and step.access.op == op]
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
 
 
 # -----------------------------------------------------------------------------
@@ -151,3 +165,83 @@ class SplitAckResponses(ModeSwitch):
                 for name, handle in (("drsp_o", drsp), ("frsp_o", frsp)):
                     if int(handle.value) >> RSP_VALID & 1:
                         self.delivered.append((cycle, core, name))
+
+
+# -----------------------------------------------------------------------------
+# Verification in flight at an escalation
+# -----------------------------------------------------------------------------
+
+
+@review_test
+class VerifyAtEscalation(CounterexampleTest):
+    """A request mismatch is registered in the cycle in which the oldest
+    unverified epoch's CRC pair is reported equal, with every store of that
+    epoch already compared. The epoch verified no later than the detection
+    cycle, so its stores are written and no younger store is. The mismatch
+    is written into the compare unit's error register, so it is registered
+    in exactly the chosen cycle."""
+
+    program = "stores"
+    mode = 1
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 4, "STORE_AGE": 512}
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        await self.start_lockstep()
+        start = len(self.trace.steps) // 3
+        checkpoint = dut.u_checkpoint
+        signature = dut.u_signature
+        compare = dut.u_compare
+        chosen = None
+        for _ in range(RUN_CYCLES):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if self.lead.position < start:
+                continue
+            result = int(signature.result_o.value)
+            valid, epoch, match = result >> 5 & 1, result >> 1 & 0xF, result & 1
+            if not (valid and match):
+                continue
+            head = int(checkpoint.head_q.value)
+            following = (head + 1) % SLOTS
+            epochs = int(checkpoint.epoch_q.value)
+            starts = int(checkpoint.start_seq_q.value)
+            if field(epochs, head, EPOCH_W) != epoch:
+                continue
+            first = field(starts, head, SEQ_W)
+            end = field(starts, following, SEQ_W)
+            compared = int(compare.store_seq_q.value)
+            if end > first and compared >= end:
+                chosen = (epoch, first, end, compared)
+                break
+        if chosen is None:
+            self.errors.append("no epoch with stores was reported equal after its stores")
+            return
+        await Timer(1, unit="ps")
+        report = (1 << ERR_VALID_BIT) | (ERR_REQ_FETCH << ERR_CAUSE_LSB) \
+            | (FLD_FETCH_ADR << ERR_FIELD_LSB)
+        compare.err_q.value = report
+        detection = self.monitor.cycle
+        epoch, first, end, compared = chosen
+        self.env.logger.info(f"cycle {detection}: epoch {epoch:#x} (stores {first} to {end - 1}) "
+                             f"reported equal with {compared} stores compared, request "
+                             f"mismatch registered in the same cycle")
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, EVENT_CYCLES,
+                                "the escalation", healthy=False):
+            return
+        await ClockCycles(dut.clk_i, 1000)
+        await self.wait_idle()
+        written = len(axi_store_beats(self.env.sets[0].image.write_log))
+        epochs = await self.read("CNT_EPOCHS")
+        self.env.logger.info(f"{written} stores written, CNT_EPOCHS {epochs}")
+        if written < end:
+            self.errors.append(f"{written} stores written, but the epoch holding stores {first} "
+                               f"to {end - 1} verified by the detection cycle")
+        if written > end:
+            self.errors.append(f"{written} stores written, store {end} of a younger epoch "
+                               f"reached AXI after the escalation")
+
+    def monitor_errors(self):
+        monitor = self.monitor
+        return monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()

@@ -13,6 +13,7 @@ MODULE = "cocotb_review_cases"
 CASES = [
     ("ExitAtDrainPoint",   31, 2, 2),
     ("SplitAckResponses",  32, 3, 2),
+    ("VerifyAtEscalation", 33, 2, 1),
 ]
 
 

@@ -469,12 +469,29 @@ module kun_rollback_seq
   assign shadow_init_o = shadow_init_q;
   assign epoch_entry_o = epoch_entry_q;
   assign count_load_o = count_load_q;
-  assign squash_o = squash_q;
   assign escalate_o = escalate_q;
   assign err_o = err_q;
 
-  // Verification stops and responses to the cores stop once escalated
-  assign freeze_o = escalate_q;
+  // Responses to the cores stop once escalated. Verification runs one cycle
+  // longer, because a compare result registered with the escalating error
+  // reaches the checkpoint unit's commit a cycle after it. The squash comes
+  // in the first frozen cycle, when no verify can still reach the store
+  // buffer.
+  logic freeze_q;
+  logic squash_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_q      <= 1'b0;
+      squash_late_q <= 1'b0;
+    end else begin
+      freeze_q      <= escalate_q;
+      squash_late_q <= squash_q;
+    end
+  end
+
+  assign freeze_o = freeze_q;
+  assign squash_o = squash_late_q;
   assign flush_o = escalate_q;
   assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
 
@@ -501,6 +518,7 @@ module kun_rollback_seq
               rst_ni)
   `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
   `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
+  `KUN_ASSERT(squash_when_frozen, squash_o |-> freeze_o, clk_i, rst_ni)
   `KUN_ASSERT(policy_runs_while_draining, (state_q == SEQ_EXIT_HALT) |-> !policy_stop_o, clk_i,
               rst_ni)
   `KUN_ASSERT(skew_in_range, (skew_q >= SKEW_W'(1)) && (skew_q <= SKEW_W'(MAX_SKEW)), clk_i, rst_ni)

@@ -567,10 +567,18 @@ async def escalation_case(bench, start_mode, cause, escalates, skew=2):
         return
     for t in range(begin, len(history)):
         s = history[t]
-        if not s["escalate_o"] or not s["freeze_o"] or not s["flush_o"]:
-            bench.error(f"{what}: escalate {s['escalate_o']} freeze {s['freeze_o']} flush "
-                        f"{s['flush_o']} at {t}, expected all held high")
+        if not s["escalate_o"] or not s["flush_o"]:
+            bench.error(f"{what}: escalate {s['escalate_o']} flush {s['flush_o']} at {t}, "
+                        f"expected both held high")
             break
+
+    # Verification runs for one more cycle, so an epoch whose last compare
+    # result was registered with the error still commits. The squash comes
+    # in the first frozen cycle.
+    frozen = cycles_where(history, detect, len(history), lambda s: s["freeze_o"])
+    if not frozen or frozen[0] != begin + 1 or frozen != list(range(begin + 1, len(history))):
+        bench.error(f"{what}: freeze_o from {frozen[:1]}, expected held from {begin + 1}, one "
+                    f"cycle after escalate_o")
     for t in range(begin + skew + 2, len(history)):
         s = history[t]
         for n in range(2):
@@ -580,10 +588,8 @@ async def escalation_case(bench, start_mode, cause, escalates, skew=2):
                             f"at {t}, expected held halt without drain")
                 return
     squash = cycles_where(history, detect, len(history), lambda s: s["squash_o"])
-    if not squash or squash[0] > detect + 4 or squash != list(range(squash[0],
-                                                                     squash[-1] + 1)) \
-            or squash[-1] == len(history) - 1:
-        bench.error(f"{what}: squash_o at {squash}, expected one pulse")
+    if squash != [begin + 1]:
+        bench.error(f"{what}: squash_o at {squash}, expected one pulse at {begin + 1}")
     check_quiet_restore_port(bench, history, begin, len(history), what)
 
 
