@@ -770,7 +770,9 @@ If MODE is 0 at START, the block gives core 0 a ``pc_load`` with SPLIT_PC0 and
 core 1 a ``pc_load`` with SPLIT_PC1, and then deasserts both ``halt_req`` in
 the same cycle. No register write and no invalidate is given. If MODE is 1 or
 2 at START, the lockstep entry sequence of section 4.4 runs instead, with SKEW
-as written at START.
+as written at START. The cores are then already halted from reset, so step 1
+of that sequence only waits for both ``halt_ack_i`` and ``halt_drain`` stays
+clear.
 
 Before START, writes to MODE and SKEW only store the value.
 

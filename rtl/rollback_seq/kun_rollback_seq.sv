@@ -169,13 +169,14 @@ module kun_rollback_seq
     waiting_ack   = 1'b0;
 
     unique case (state_q)
+      // The cores are halted since reset without drain, and halt_drain may
+      // not change while halt_req is high, so a lockstep START keeps it clear
       SEQ_RESET_HALT: begin
         if (start_i) begin
           skew_d = cfg_i.skew;
           if (cfg_i.mode_req == MODE_SPLIT) begin
             state_d = SEQ_SPLIT_ACK;
           end else begin
-            drain_d = 1'b1;
             state_d = SEQ_ENTRY_HALT;
           end
         end
@@ -518,6 +519,8 @@ module kun_rollback_seq
               rst_ni)
   `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
   `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
+  `KUN_ASSERT(drain_steady_while_halted, (halt_q[LEAD] && $past(halt_q[LEAD]) && !escalate_q) |->
+              $stable(drain_q), clk_i, rst_ni)
   `KUN_ASSERT(squash_when_frozen, squash_o |-> freeze_o, clk_i, rst_ni)
   `KUN_ASSERT(policy_runs_while_draining, (state_q == SEQ_EXIT_HALT) |-> !policy_stop_o, clk_i,
               rst_ni)

@@ -230,8 +230,10 @@ def check_split_release(bench, history, begin, end, pcs, what):
     return max(falls)
 
 
-def check_entry(bench, history, begin, end, skew, mode, what):
-    """Lockstep entry from cycle begin: order, entry writes, PC, invalidate, resume."""
+def check_entry(bench, history, begin, end, skew, mode, what, draining=True):
+    """Lockstep entry from cycle begin: order, entry writes, PC, invalidate,
+    resume. A START entry finds the cores halted since reset, so their halt
+    stays without drain, and halt_drain never changes while halt_req is high."""
     inits = cycles_where(history, begin, end, lambda s: s["shadow_init_o"])
     entries = cycles_where(history, begin, end, lambda s: s["epoch_entry_o"])
     counts = cycles_where(history, begin, end, lambda s: s["count_load_o"])
@@ -249,8 +251,14 @@ def check_entry(bench, history, begin, end, skew, mode, what):
     for n in range(2):
         if not history[init]["halt_ack"][n] or not halt(history[init], n):
             bench.error(f"{what}: shadow_init_o at {init} before core {n} is halted")
-        if not history[init]["restore"][n]["halt_drain"]:
-            bench.error(f"{what}: core {n} halt at shadow_init_o is not a draining halt")
+        if history[init]["restore"][n]["halt_drain"] != int(draining):
+            kind = "a draining halt" if draining else "the halt from reset"
+            bench.error(f"{what}: core {n} halt at shadow_init_o is not {kind}")
+        for t in range(max(begin, 1), end):
+            now, before = history[t]["restore"][n], history[t - 1]["restore"][n]
+            if now["halt_req"] and before["halt_req"] and now["halt_drain"] != before["halt_drain"]:
+                bench.error(f"{what}: core {n} halt_drain changes at {t} while halt_req is high")
+                break
     if not history[init]["idle"]:
         bench.error(f"{what}: shadow_init_o at {init} before the bus was idle")
     for t in range(begin, init + 1):
@@ -381,18 +389,18 @@ async def start_lockstep(bench, mode, skew, idle_delay=10, what="lockstep start"
     begin = await bench.pulse_start()
     await bench.run(idle_delay)
     bench.rd_idle = [1, 1]
-    await entry_tail(bench, begin, mode, skew, what)
+    await entry_tail(bench, begin, mode, skew, what, draining=False)
     return begin
 
 
-async def entry_tail(bench, begin, mode, skew, what, skew_write=True):
+async def entry_tail(bench, begin, mode, skew, what, skew_write=True, draining=True):
     # SKEW changes after START must not move the trailing core
     if skew_write:
         bench.cfg = make_cfg(mode, (skew % 4) + 1, CFG_TIMEOUT)
     await bench.wait_for(f"{what} release", lambda s: not halt(s, 0) and not halt(s, 1))
     bench.cfg = make_cfg(mode, skew, CFG_TIMEOUT)
     await bench.run(10)
-    lead = check_entry(bench, bench.history, begin, bench.now, skew, mode, what)
+    lead = check_entry(bench, bench.history, begin, bench.now, skew, mode, what, draining)
     if lead is not None:
         check_busy(bench, bench.history, begin, lead, bench.now, what)
 
