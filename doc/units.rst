@@ -403,8 +403,9 @@ skew and enforces ACK_TIMEOUT.
      - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``
      - control, every unit
    * - Cores
-     - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``
-     - top-level restore ports
+     - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``,
+       ``core_held_i``
+     - top-level restore and data ports
    * - Quiesce status
      - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
        ``all_verified_i``, ``io_idle_i``

@@ -19,6 +19,7 @@ module kun_rollback_seq
     input  logic               [  NUM_CORES-1:0] core_inv_ack_i,
     input  logic               [  NUM_CORES-1:0] bus_rd_idle_i,
     input  logic               [  NUM_CORES-1:0] bus_wr_idle_i,
+    input  logic               [  NUM_CORES-1:0] core_held_i,
     input  logic                                 sb_empty_i,
     input  logic                                 all_verified_i,
     input  logic                                 io_idle_i,
@@ -307,12 +308,13 @@ module kun_rollback_seq
       state_d    = SEQ_ESCALATED;
     end
 
-    // Waits for an acknowledge do not count while the bus is busy
+    // Waits for an acknowledge do not count while the bus is busy or while a
+    // core's data request is held by ready low
     wait_d = wait_q;
     if (!waiting_ack || (state_d != state_q)) begin
       wait_d = '0;
     end else if (bus_idle && (wait_q != cfg_i.ack_timeout)) begin
-      wait_d = wait_q + CYCLE_LIMIT_W'(1);
+      wait_d = wait_q + CYCLE_LIMIT_W'(!(|core_held_i));
     end
   end
 

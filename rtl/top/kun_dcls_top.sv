@@ -288,6 +288,7 @@ module kun_dcls_top
   kun_frsp_t          [  NUM_CORES-1:0]                   fetch_rsp;
   logic               [  NUM_CORES-1:0]                   bus_rd_idle;
   logic               [  NUM_CORES-1:0]                   bus_wr_idle;
+  logic               [  NUM_CORES-1:0]                   core_held;
 
   // Leading core requests in lockstep
   logic                                                   st_valid;
@@ -426,6 +427,9 @@ module kun_dcls_top
   // Rollback sequencer
   // ---------------------------------------------------------------------------
 
+  // A core's data request held by ready low does not count toward ACK_TIMEOUT
+  assign core_held = core_dreq_valid & ~core_dreq_ready;
+
   kun_rollback_seq u_rollback_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -440,6 +444,7 @@ module kun_dcls_top
       .core_inv_ack_i (core_inv_ack),
       .bus_rd_idle_i  (bus_rd_idle),
       .bus_wr_idle_i  (bus_wr_idle),
+      .core_held_i    (core_held),
       .sb_empty_i     (sb_empty),
       .all_verified_i (all_verified),
       .io_idle_i      (io_idle),

@@ -70,6 +70,7 @@ class Bench:
         self.sb_empty = 1
         self.all_verified = 1
         self.io_idle = 1
+        self.held = [0, 0]
         self.close_ack_at = None
         self.close_ack_delay = (1, 4)
 
@@ -102,6 +103,7 @@ class Bench:
         dut.core_inv_ack_i.value = acks[0][1] | (acks[1][1] << 1)
         dut.bus_rd_idle_i.value = self.rd_idle[0] | (self.rd_idle[1] << 1)
         dut.bus_wr_idle_i.value = self.wr_idle[0] | (self.wr_idle[1] << 1)
+        dut.core_held_i.value = self.held[0] | (self.held[1] << 1)
         dut.sb_empty_i.value = self.sb_empty
         dut.all_verified_i.value = self.all_verified
         dut.io_idle_i.value = self.io_idle
@@ -747,3 +749,37 @@ async def policy_runs_in_exit_halt(dut):
                     f"(halt at {lead}, close at {close})")
     await bench.wait_for("exit release", lambda s: not halt(s, 0) and not s["mode_busy_o"], 100)
     bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def held_request_pauses_timeout(dut):
+    """Cycles in which a core's data request is held by ready low do not
+    count toward ACK_TIMEOUT, with the bus idle, for either core."""
+    timeout, held_cycles = 20, 30
+    for core in (0, 1):
+        bench = Bench(dut, SEED + 90 + core)
+        if core == 0:
+            await bench.start_clock()
+        bench.cfg = make_cfg(MODE_SPLIT, 2, timeout)
+        await bench.reset()
+        await bench.run(8)
+        what = f"exit halt with core {core}'s request held"
+        await start_lockstep(bench, MODE_DETECT, 2, what=f"{what}, entry")
+        await bench.run(10)
+        bench.cores[1].never_ack_halt = True
+        bench.cfg = make_cfg(MODE_SPLIT, 2, timeout)
+        raised = await bench.wait_for(f"{what}: halt", lambda s: halt(s, 1), 80)
+        if raised is None:
+            bench.finish()
+        bench.held[core] = 1
+        await bench.run(held_cycles)
+        bench.held[core] = 0
+        escalate = await bench.wait_for(f"{what}: escalation", lambda s: s["escalate_o"],
+                                        timeout + held_cycles + 40)
+        if escalate is not None:
+            low = raised + timeout + held_cycles - 2
+            high = raised + timeout + held_cycles + 4
+            if not low <= escalate <= high:
+                bench.error(f"{what}: escalation at {escalate}, expected {low} to {high} "
+                            f"(halt at {raised}, timeout {timeout}, {held_cycles} held cycles)")
+        bench.finish()
