@@ -91,6 +91,12 @@ been run, and every target not yet measured.
      - Not run. No timing or area figure is claimed. Gate-depth estimates of
        the store-buffer youngest select and the checkpoint's store-count
        compare are above ten levels, so timing at 575 MHz is open.
+   * - Device-range check on the leading core's data request
+     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
+       and the ingress queue and skew-line registers, behind the core port's
+       input delay. Only the range enables and the OR across the ranges are
+       behind the registers. Whether the path meets 575 MHz is open until
+       synthesis is run.
    * - Recovery latency, under 200 cycles
      - Needs the rollback sequence.
    * - Stall cycles at most 3% in error-free rollback mode

@@ -100,21 +100,40 @@ module kun_ingress
     kun_dreq_t req;
   } lead_req_t;
 
-  logic      lead_port_device;
-  logic      lead_in_valid;
-  logic      lead_in_ready;
-  logic      lead_out_valid;
-  logic      lead_out_ready;
-  lead_req_t lead_out;
-  logic      lead_accept;
+  // A request address against the bounds of every device range
+  typedef struct packed {
+    logic [NUM_DEV_RANGES-1:0] above_base;
+    logic [NUM_DEV_RANGES-1:0] below_limit;
+  } dev_bounds_t;
 
-  kun_bus_dev_match u_lead_device (
-      .enable_i(cfg_i.dev_enable),
-      .base_i  (cfg_i.dev_base),
-      .limit_i (cfg_i.dev_limit),
-      .addr_i  (core_dreq_i[LEAD].addr),
-      .hit_o   (lead_port_device)
-  );
+  typedef struct packed {
+    dev_bounds_t bounds;
+    kun_dreq_t   req;
+  } lead_entry_t;
+
+  function automatic logic in_device(input logic [NUM_DEV_RANGES-1:0] enable,
+                                     input dev_bounds_t bounds);
+    return |(enable & bounds.above_base & bounds.below_limit);
+  endfunction
+
+  dev_bounds_t lead_bounds;
+  logic        lead_in_valid;
+  logic        lead_in_ready;
+  logic        lead_out_valid;
+  logic        lead_out_ready;
+  lead_entry_t lead_head;
+  lead_req_t   lead_out;
+  logic        lead_accept;
+
+  // Only the bound compares sit between the core port and the queue and
+  // skew line registers. The range enables and the OR across the ranges are
+  // applied behind them, to keep the path from core_dreq_i short.
+  always_comb begin
+    for (int range = 0; range < NUM_DEV_RANGES; range++) begin
+      lead_bounds.above_base[range]  = core_dreq_i[LEAD].addr >= cfg_i.dev_base[range];
+      lead_bounds.below_limit[range] = core_dreq_i[LEAD].addr <= cfg_i.dev_limit[range];
+    end
+  end
 
   assign lead_in_valid = lockstep && ports_live_q && core_dreq_valid_i[LEAD];
   assign lead_accept   = lead_in_valid && lead_in_ready;
@@ -122,7 +141,7 @@ module kun_ingress
   // A two-entry queue rather than a register slice, so that a rollback can
   // drop a request that was accepted but not yet routed.
   kun_fifo #(
-      .WIDTH($bits(lead_req_t)),
+      .WIDTH($bits(lead_entry_t)),
       .DEPTH(2)
   ) u_lead_queue (
       .clk_i       (clk_check_i),
@@ -130,14 +149,17 @@ module kun_ingress
       .flush_i     (flush_i || split),
       .push_valid_i(lead_in_valid),
       .push_ready_o(lead_in_ready),
-      .push_data_i ({lead_port_device, core_dreq_i[LEAD]}),
+      .push_data_i ({lead_bounds, core_dreq_i[LEAD]}),
       .pop_valid_o (lead_out_valid),
       .pop_ready_i (lead_out_ready),
-      .pop_data_o  (lead_out),
+      .pop_data_o  (lead_head),
       .count_o     (),
       .empty_o     (),
       .full_o      ()
   );
+
+  assign lead_out.device = in_device(cfg_i.dev_enable, lead_head.bounds);
+  assign lead_out.req    = lead_head.req;
 
   logic to_store;
   logic to_load;
@@ -239,11 +261,11 @@ module kun_ingress
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic      dreq_valid;
-    logic      dreq_device;
-    kun_dreq_t dreq;
-    logic      freq_valid;
-    kun_freq_t freq;
+    logic        dreq_valid;
+    dev_bounds_t dreq_bounds;
+    kun_dreq_t   dreq;
+    logic        freq_valid;
+    kun_freq_t   freq;
   } lead_seen_t;
 
   lead_seen_t lead_seen;
@@ -256,7 +278,7 @@ module kun_ingress
                              fetch_ready_i[LEAD];
   assign lead_seen = '{
           dreq_valid: lead_accept,
-          dreq_device: lead_port_device,
+          dreq_bounds: lead_bounds,
           dreq: core_dreq_i[LEAD],
           freq_valid: lead_fetch_accept,
           freq: core_freq_i[LEAD]
@@ -278,7 +300,7 @@ module kun_ingress
 
   assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid;
   assign cmp_lead_dreq_o        = lead_delayed.dreq;
-  assign cmp_lead_dreq_device_o = lead_delayed.dreq_device;
+  assign cmp_lead_dreq_device_o = in_device(cfg_i.dev_enable, lead_delayed.dreq_bounds);
   assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid;
   assign cmp_lead_freq_o        = lead_delayed.freq;
   assign cmp_trail_dreq_valid_o = trail_dreq_accept;

@@ -40,6 +40,7 @@ from ingress_model import (  # noqa: E402
     MODE_SPLIT,
     REC_LANES,
     RETIRE_CORES,
+    PADDR_MASK,
     edge_addresses,
     format_record,
     make_cfg,
@@ -782,4 +783,70 @@ async def responses_stop_at_acknowledge(dut):
                 bench.error(f"lockstep cycle {t}: core 1 response valids {trail}, expected "
                             f"{expected} (halt_ack_i {int(t in trail_ack)}, cleared "
                             f"{int(t in cleared)})")
+    bench.finish()
+
+
+# Every range in use, one disabled, one of a single byte, one at each end of
+# the address space
+BOUND_RANGES = [
+    (1, 0x00_0000_0000, 0x00_0000_0007),
+    (1, 0x00_1000_0000, 0x00_1000_0FFF),
+    (1, 0x00_2000_0010, 0x00_2000_0010),
+    (0, 0x00_3000_0000, 0x00_3000_FFFF),
+    (1, 0x00_4000_0001, 0x00_4FFF_FFFE),
+    (1, 0x7F_FFFF_FFF0, 0x80_0000_000F),
+    (1, 0x90_0000_0000, 0x90_0000_0000),
+    (1, 0xFF_FFFF_FFF8, 0xFF_FFFF_FFFF),
+]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def device_bounds_every_range(dut):
+    """Byte addresses at, inside and just outside the bounds of all eight
+    ranges: loads, stores and AMOs are routed and flagged as device accesses
+    exactly when an enabled range holds them, on the bus ports and on the
+    compare feed."""
+    addresses = []
+    for _, base, limit in BOUND_RANGES:
+        addresses += [(base - 1) & PADDR_MASK, base, (base + limit) // 2, limit,
+                      (limit + 1) & PADDR_MASK]
+    bench = await open_bench(dut, SEED + 7, MODE_DETECT)
+    for skew in (1, 4):
+        bench.inputs.update(cfg_i=make_cfg(MODE_DETECT, skew, BOUND_RANGES), skew_i=skew,
+                            st_ready_i=1, ld_ready_i=1, chk_ready_i=1)
+        await bench.reset()
+        requests = []
+        for addr in addresses:
+            for op in (DOP_LOAD, DOP_STORE, DOP_AMO):
+                req = {"op": op, "id": 0 if op == DOP_STORE else 2, "addr": addr, "size": 0,
+                       "pc": 0x8000_0000 + 4 * len(requests)}
+                if op != DOP_LOAD:
+                    req["data"] = len(requests)
+                requests.append(DREQ.unpack(DREQ.pack(req)))
+        pending = list(requests)
+        for _ in range(len(requests) * 3 + 20):
+            req = pending[0] if pending else None
+            bench.inputs.update(core_dreq_valid_i=int(req is not None),
+                                core_dreq_i=DREQ_CORES.pack([req or 0, 0]))
+            s = await bench.step()
+            if req is not None and core_dreq_ready(s, 0):
+                pending.pop(0)
+        history = bench.history
+        routed = {"st": [], "ld": [], "chk": []}
+        for req in requests:
+            port, device = route(req, BOUND_RANGES)
+            routed[port].append((0, (req, device) if port != "ld" else req))
+        observed = {
+            "st": port_transfers(history, "st_valid_o", "st_ready_i", "st_req_o", DREQ,
+                                 extra="st_device_o"),
+            "ld": port_transfers(history, "ld_valid_o", "ld_ready_i", "ld_req_o", DREQ),
+            "chk": port_transfers(history, "chk_valid_o", "chk_ready_i", "chk_req_o", DREQ,
+                                  extra="chk_device_o"),
+        }
+        for port in routed:
+            compare_streams(bench, f"skew {skew} {port}", routed[port], observed[port])
+        compare_streams(bench, f"skew {skew} compare feed",
+                        [(0, (req, route(req, BOUND_RANGES)[1])) for req in requests],
+                        port_transfers(history, "cmp_lead_dreq_valid_o", None, "cmp_lead_dreq_o",
+                                       DREQ, extra="cmp_lead_dreq_device_o"))
     bench.finish()
