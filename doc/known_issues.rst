@@ -97,6 +97,13 @@ been run, and every target not yet measured.
        input delay. Only the range enables and the OR across the ranges are
        behind the registers. Whether the path meets 575 MHz is open until
        synthesis is run.
+   * - Top-level tests of a drain point compared before io takes it, and of
+       the acknowledge limit with a held request
+     - Both are covered by unit tests (io and sequencer). At the top level
+       the first needs a program with more than 64 stores ahead of a store
+       and a drain point that does not wait for them, and the second a store
+       buffer full of unverified stores with the bus idle. No test program
+       reaches either.
    * - Recovery latency, under 200 cycles
      - Needs the rollback sequence.
    * - Stall cycles at most 3% in error-free rollback mode
