@@ -770,7 +770,9 @@ If MODE is 0 at START, the block gives core 0 a ``pc_load`` with SPLIT_PC0 and
 core 1 a ``pc_load`` with SPLIT_PC1, and then deasserts both ``halt_req`` in
 the same cycle. No register write and no invalidate is given. If MODE is 1 or
 2 at START, the lockstep entry sequence of section 4.4 runs instead, with SKEW
-as written at START.
+as written at START. The cores are then already halted from reset, so step 1
+of that sequence only waits for both ``halt_ack_i`` and ``halt_drain`` stays
+clear.
 
 Before START, writes to MODE and SKEW only store the value.
 
@@ -820,6 +822,11 @@ A change from either lockstep mode to split mode proceeds in the order below.
    core 1 a ``pc_load`` with SPLIT_PC1. No register write and no invalidate is
    given.
 5. Resume both cores in the same cycle.
+
+Boundaries are placed as in lockstep operation until both cores have
+acknowledged in step 1. A drain point that the leading core presented before
+its halt therefore has its epoch closed and completes, and store-threshold
+boundaries keep the epochs of the stores presented during the halt within St.
 
 4.6 Switch Between the Lockstep Modes
 -------------------------------------
@@ -948,6 +955,12 @@ dropped, and verified stores still drain to AXI. The unverified stores are
 dropped only in a cycle with no verification in flight toward the store
 buffer, so a store whose epoch verified in the cycles just before the
 escalation is still written.
+
+Detection is the cycle in which the escalating event is registered, as in
+section 10. A store is still written after an escalation when its epoch's CRC
+pair and the epoch's last store were compared equal no later than the
+detection cycle, and the same holds for every older epoch. The stores of
+every other epoch are dropped.
 
 5.8 Rollback
 ------------

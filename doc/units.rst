@@ -37,7 +37,7 @@ response, ready and interrupt toward the trailing core by the skew.
      - Peer
    * - Cores
      - ``core_retire_i``, ``core_dreq_*``, ``core_drsp_o``, ``core_freq_*``,
-       ``core_frsp_o``, ``core_irq_o``
+       ``core_frsp_o``, ``core_halt_ack_i``, ``core_irq_o``
      - Top-level core ports
    * - Split data and fetch
      - ``split_dreq_*``, ``split_drsp_i``, ``fetch_*``, ``fetch_rsp_i``
@@ -73,9 +73,11 @@ but not yet routed. The delay lines
 (``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
 ready toward the cores is qualified by a flop that is clear in reset and in
 the first cycle after it. A halt without drain stops every response toward
-that core. ``stall_o`` names the cause of a leading-core stall cycle: store
-buffer full, drain point waiting in io, or otherwise the bus. The top level
-charges a stall during a mode change or start to the mode cause instead.
+that core, and so does the core's halt acknowledge, which also clears the
+delay line when the trailing core gives it. ``stall_o`` names the cause of a
+leading-core stall cycle: store buffer full, drain point waiting in io, or
+otherwise the bus. The top level charges a stall during a mode change or start
+to the mode cause instead.
 
 2 Compare
 =========
@@ -401,8 +403,9 @@ skew and enforces ACK_TIMEOUT.
      - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``
      - control, every unit
    * - Cores
-     - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``
-     - top-level restore ports
+     - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``,
+       ``core_held_i``
+     - top-level restore and data ports
    * - Quiesce status
      - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
        ``all_verified_i``, ``io_idle_i``
@@ -427,8 +430,9 @@ The sequencer as built runs start-up, lockstep entry, lockstep exit (draining
 halt first, then the close of the last epoch) and escalation. The rollback
 restore, the retry counter and the mcycle count are not built yet, and
 ``restore_start_o``, ``quiesce_o``, ``resumed_o`` and ``wake_all_o`` are held
-low. Escalation overrides every state, clears ``halt_drain``, raises
-``squash_o`` and holds ``freeze_o``. The
+low. Escalation overrides every state and clears ``halt_drain``. From the
+next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
+so a compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
 split mode. State is the sequence state machine, the acknowledge timer and the

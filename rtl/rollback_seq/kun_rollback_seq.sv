@@ -19,6 +19,7 @@ module kun_rollback_seq
     input  logic               [  NUM_CORES-1:0] core_inv_ack_i,
     input  logic               [  NUM_CORES-1:0] bus_rd_idle_i,
     input  logic               [  NUM_CORES-1:0] bus_wr_idle_i,
+    input  logic               [  NUM_CORES-1:0] core_held_i,
     input  logic                                 sb_empty_i,
     input  logic                                 all_verified_i,
     input  logic                                 io_idle_i,
@@ -169,13 +170,14 @@ module kun_rollback_seq
     waiting_ack   = 1'b0;
 
     unique case (state_q)
+      // The cores are halted since reset without drain, and halt_drain may
+      // not change while halt_req is high, so a lockstep START keeps it clear
       SEQ_RESET_HALT: begin
         if (start_i) begin
           skew_d = cfg_i.skew;
           if (cfg_i.mode_req == MODE_SPLIT) begin
             state_d = SEQ_SPLIT_ACK;
           end else begin
-            drain_d = 1'b1;
             state_d = SEQ_ENTRY_HALT;
           end
         end
@@ -306,12 +308,13 @@ module kun_rollback_seq
       state_d    = SEQ_ESCALATED;
     end
 
-    // Waits for an acknowledge do not count while the bus is busy
+    // Waits for an acknowledge do not count while the bus is busy or while a
+    // core's data request is held by ready low
     wait_d = wait_q;
     if (!waiting_ack || (state_d != state_q)) begin
       wait_d = '0;
     end else if (bus_idle && (wait_q != cfg_i.ack_timeout)) begin
-      wait_d = wait_q + CYCLE_LIMIT_W'(1);
+      wait_d = wait_q + CYCLE_LIMIT_W'(!(|core_held_i));
     end
   end
 
@@ -469,15 +472,37 @@ module kun_rollback_seq
   assign shadow_init_o = shadow_init_q;
   assign epoch_entry_o = epoch_entry_q;
   assign count_load_o = count_load_q;
-  assign squash_o = squash_q;
   assign escalate_o = escalate_q;
   assign err_o = err_q;
 
-  // Verification stops and responses to the cores stop once escalated
-  assign freeze_o = escalate_q;
+  // Responses to the cores stop once escalated. Verification runs one cycle
+  // longer, because a compare result registered with the escalating error
+  // reaches the checkpoint unit's commit a cycle after it. The squash comes
+  // in the first frozen cycle, when no verify can still reach the store
+  // buffer.
+  logic freeze_q;
+  logic squash_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_q      <= 1'b0;
+      squash_late_q <= 1'b0;
+    end else begin
+      freeze_q      <= escalate_q;
+      squash_late_q <= squash_q;
+    end
+  end
+
+  assign freeze_o = freeze_q;
+  assign squash_o = squash_late_q;
   assign flush_o = escalate_q;
-  assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_CLOSE);
   assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
+
+  // The policy keeps running through the draining halt of the exit. A drain
+  // point the leading core presented before the halt needs its epoch closed
+  // before it can complete, and the core acknowledges only after that.
+  assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_HALT) &&
+                         (state_q != SEQ_EXIT_CLOSE);
 
   // Rollback is not built yet: a mismatch escalates in both lockstep modes.
   assign restore_start_o = 1'b0;
@@ -496,6 +521,11 @@ module kun_rollback_seq
               rst_ni)
   `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
   `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
+  `KUN_ASSERT(drain_steady_while_halted, (halt_q[LEAD] && $past(halt_q[LEAD]) && !escalate_q) |->
+              $stable(drain_q), clk_i, rst_ni)
+  `KUN_ASSERT(squash_when_frozen, squash_o |-> freeze_o, clk_i, rst_ni)
+  `KUN_ASSERT(policy_runs_while_draining, (state_q == SEQ_EXIT_HALT) |-> !policy_stop_o, clk_i,
+              rst_ni)
   `KUN_ASSERT(skew_in_range, (skew_q >= SKEW_W'(1)) && (skew_q <= SKEW_W'(MAX_SKEW)), clk_i, rst_ni)
 
 endmodule

@@ -70,6 +70,7 @@ class Bench:
         self.sb_empty = 1
         self.all_verified = 1
         self.io_idle = 1
+        self.held = [0, 0]
         self.close_ack_at = None
         self.close_ack_delay = (1, 4)
 
@@ -102,6 +103,7 @@ class Bench:
         dut.core_inv_ack_i.value = acks[0][1] | (acks[1][1] << 1)
         dut.bus_rd_idle_i.value = self.rd_idle[0] | (self.rd_idle[1] << 1)
         dut.bus_wr_idle_i.value = self.wr_idle[0] | (self.wr_idle[1] << 1)
+        dut.core_held_i.value = self.held[0] | (self.held[1] << 1)
         dut.sb_empty_i.value = self.sb_empty
         dut.all_verified_i.value = self.all_verified
         dut.io_idle_i.value = self.io_idle
@@ -230,8 +232,10 @@ def check_split_release(bench, history, begin, end, pcs, what):
     return max(falls)
 
 
-def check_entry(bench, history, begin, end, skew, mode, what):
-    """Lockstep entry from cycle begin: order, entry writes, PC, invalidate, resume."""
+def check_entry(bench, history, begin, end, skew, mode, what, draining=True):
+    """Lockstep entry from cycle begin: order, entry writes, PC, invalidate,
+    resume. A START entry finds the cores halted since reset, so their halt
+    stays without drain, and halt_drain never changes while halt_req is high."""
     inits = cycles_where(history, begin, end, lambda s: s["shadow_init_o"])
     entries = cycles_where(history, begin, end, lambda s: s["epoch_entry_o"])
     counts = cycles_where(history, begin, end, lambda s: s["count_load_o"])
@@ -249,8 +253,14 @@ def check_entry(bench, history, begin, end, skew, mode, what):
     for n in range(2):
         if not history[init]["halt_ack"][n] or not halt(history[init], n):
             bench.error(f"{what}: shadow_init_o at {init} before core {n} is halted")
-        if not history[init]["restore"][n]["halt_drain"]:
-            bench.error(f"{what}: core {n} halt at shadow_init_o is not a draining halt")
+        if history[init]["restore"][n]["halt_drain"] != int(draining):
+            kind = "a draining halt" if draining else "the halt from reset"
+            bench.error(f"{what}: core {n} halt at shadow_init_o is not {kind}")
+        for t in range(max(begin, 1), end):
+            now, before = history[t]["restore"][n], history[t - 1]["restore"][n]
+            if now["halt_req"] and before["halt_req"] and now["halt_drain"] != before["halt_drain"]:
+                bench.error(f"{what}: core {n} halt_drain changes at {t} while halt_req is high")
+                break
     if not history[init]["idle"]:
         bench.error(f"{what}: shadow_init_o at {init} before the bus was idle")
     for t in range(begin, init + 1):
@@ -381,18 +391,18 @@ async def start_lockstep(bench, mode, skew, idle_delay=10, what="lockstep start"
     begin = await bench.pulse_start()
     await bench.run(idle_delay)
     bench.rd_idle = [1, 1]
-    await entry_tail(bench, begin, mode, skew, what)
+    await entry_tail(bench, begin, mode, skew, what, draining=False)
     return begin
 
 
-async def entry_tail(bench, begin, mode, skew, what, skew_write=True):
+async def entry_tail(bench, begin, mode, skew, what, skew_write=True, draining=True):
     # SKEW changes after START must not move the trailing core
     if skew_write:
         bench.cfg = make_cfg(mode, (skew % 4) + 1, CFG_TIMEOUT)
     await bench.wait_for(f"{what} release", lambda s: not halt(s, 0) and not halt(s, 1))
     bench.cfg = make_cfg(mode, skew, CFG_TIMEOUT)
     await bench.run(10)
-    lead = check_entry(bench, bench.history, begin, bench.now, skew, mode, what)
+    lead = check_entry(bench, bench.history, begin, bench.now, skew, mode, what, draining)
     if lead is not None:
         check_busy(bench, bench.history, begin, lead, bench.now, what)
 
@@ -567,10 +577,18 @@ async def escalation_case(bench, start_mode, cause, escalates, skew=2):
         return
     for t in range(begin, len(history)):
         s = history[t]
-        if not s["escalate_o"] or not s["freeze_o"] or not s["flush_o"]:
-            bench.error(f"{what}: escalate {s['escalate_o']} freeze {s['freeze_o']} flush "
-                        f"{s['flush_o']} at {t}, expected all held high")
+        if not s["escalate_o"] or not s["flush_o"]:
+            bench.error(f"{what}: escalate {s['escalate_o']} flush {s['flush_o']} at {t}, "
+                        f"expected both held high")
             break
+
+    # Verification runs for one more cycle, so an epoch whose last compare
+    # result was registered with the error still commits. The squash comes
+    # in the first frozen cycle.
+    frozen = cycles_where(history, detect, len(history), lambda s: s["freeze_o"])
+    if not frozen or frozen[0] != begin + 1 or frozen != list(range(begin + 1, len(history))):
+        bench.error(f"{what}: freeze_o from {frozen[:1]}, expected held from {begin + 1}, one "
+                    f"cycle after escalate_o")
     for t in range(begin + skew + 2, len(history)):
         s = history[t]
         for n in range(2):
@@ -580,10 +598,8 @@ async def escalation_case(bench, start_mode, cause, escalates, skew=2):
                             f"at {t}, expected held halt without drain")
                 return
     squash = cycles_where(history, detect, len(history), lambda s: s["squash_o"])
-    if not squash or squash[0] > detect + 4 or squash != list(range(squash[0],
-                                                                     squash[-1] + 1)) \
-            or squash[-1] == len(history) - 1:
-        bench.error(f"{what}: squash_o at {squash}, expected one pulse")
+    if squash != [begin + 1]:
+        bench.error(f"{what}: squash_o at {squash}, expected one pulse at {begin + 1}")
     check_quiet_restore_port(bench, history, begin, len(history), what)
 
 
@@ -711,3 +727,59 @@ async def acknowledge_timeout(dut):
     await bench.run(8)
     await timeout_case(bench, "exit halt acknowledge timeout", "exit", idle_low=10, timeout=20)
     bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def policy_runs_in_exit_halt(dut):
+    """The policy keeps placing boundaries while the cores drain for the exit,
+    so a drain point presented before the halt has its epoch closed."""
+    bench = await open_bench(dut, SEED + 80, skew=3)
+    await start_lockstep(bench, MODE_DETECT, 3, what="entry before exit")
+    await bench.run(10)
+    for core in bench.cores:
+        core.halt_delay = (30, 40)
+    bench.cfg = make_cfg(MODE_SPLIT, 3, CFG_TIMEOUT)
+    lead = await bench.wait_for("exit halt", lambda s: halt(s, 0), 20)
+    close = await bench.wait_for("exit close_req_o", lambda s: s["close_req_o"], 80)
+    if lead is None or close is None:
+        bench.finish()
+    stopped = cycles_where(bench.history, lead, close, lambda s: s["policy_stop_o"])
+    if stopped:
+        bench.error(f"policy_stop_o high at {stopped[:6]} while the cores drain for the exit "
+                    f"(halt at {lead}, close at {close})")
+    await bench.wait_for("exit release", lambda s: not halt(s, 0) and not s["mode_busy_o"], 100)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def held_request_pauses_timeout(dut):
+    """Cycles in which a core's data request is held by ready low do not
+    count toward ACK_TIMEOUT, with the bus idle, for either core."""
+    timeout, held_cycles = 20, 30
+    for core in (0, 1):
+        bench = Bench(dut, SEED + 90 + core)
+        if core == 0:
+            await bench.start_clock()
+        bench.cfg = make_cfg(MODE_SPLIT, 2, timeout)
+        await bench.reset()
+        await bench.run(8)
+        what = f"exit halt with core {core}'s request held"
+        await start_lockstep(bench, MODE_DETECT, 2, what=f"{what}, entry")
+        await bench.run(10)
+        bench.cores[1].never_ack_halt = True
+        bench.cfg = make_cfg(MODE_SPLIT, 2, timeout)
+        raised = await bench.wait_for(f"{what}: halt", lambda s: halt(s, 1), 80)
+        if raised is None:
+            bench.finish()
+        bench.held[core] = 1
+        await bench.run(held_cycles)
+        bench.held[core] = 0
+        escalate = await bench.wait_for(f"{what}: escalation", lambda s: s["escalate_o"],
+                                        timeout + held_cycles + 40)
+        if escalate is not None:
+            low = raised + timeout + held_cycles - 2
+            high = raised + timeout + held_cycles + 4
+            if not low <= escalate <= high:
+                bench.error(f"{what}: escalation at {escalate}, expected {low} to {high} "
+                            f"(halt at {raised}, timeout {timeout}, {held_cycles} held cycles)")
+        bench.finish()
