@@ -36,6 +36,7 @@ module kun_ingress
     input  kun_frsp_t         [ NUM_CORES-1:0]                 fetch_rsp_i,
     output logic                                               st_valid_o,
     input  logic                                               st_ready_i,
+    input  logic                                               st_hold_i,
     output kun_dreq_t                                          st_req_o,
     output logic                                               st_device_o,
     output logic                                               ld_valid_o,
@@ -138,6 +139,8 @@ module kun_ingress
       .full_o      ()
   );
 
+  // A store held by the policy's threshold hold stays at the queue head, so
+  // the queue fills and the ready falls as it does for a full store buffer.
   logic to_store;
   logic to_load;
   logic to_check;
@@ -146,7 +149,7 @@ module kun_ingress
   assign to_load      = (lead_out.req.op == DOP_LOAD) && !lead_out.device;
   assign to_check     = !to_store && !to_load;
 
-  assign st_valid_o   = lead_out_valid && to_store;
+  assign st_valid_o   = lead_out_valid && to_store && !st_hold_i;
   assign st_req_o     = lead_out.req;
   assign st_device_o  = lead_out.device;
   assign ld_valid_o   = lead_out_valid && to_load;
@@ -158,7 +161,7 @@ module kun_ingress
   always_comb begin
     lead_out_ready = chk_ready_i;
     if (to_store) begin
-      lead_out_ready = st_ready_i;
+      lead_out_ready = st_ready_i && !st_hold_i;
     end else if (to_load) begin
       lead_out_ready = ld_ready_i;
     end
@@ -351,6 +354,8 @@ module kun_ingress
     if (lead_held) begin
       if (lockstep && lead_out_valid && to_store && !st_ready_i) begin
         stall_o[STALL_SB_FULL] = 1'b1;
+      end else if (lockstep && lead_out_valid && to_store && st_hold_i) begin
+        stall_o[STALL_NO_SLOT] = 1'b1;
       end else if (lockstep && lead_out_valid && to_check && !chk_ready_i) begin
         stall_o[STALL_DRAIN] = 1'b1;
       end else begin
@@ -364,6 +369,7 @@ module kun_ingress
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(one_route, $onehot0({st_valid_o, ld_valid_o, chk_valid_o}), clk_i, rst_ni)
+  `KUN_ASSERT(held_store_not_routed, st_hold_i |-> !st_valid_o, clk_i, rst_ni)
   `KUN_ASSERT(ready_only_when_live, |core_dreq_ready_o |-> ports_live_q, clk_i, rst_ni)
   `KUN_ASSERT(no_response_collision, !(ld_rsp_i.valid && chk_rsp_i.valid && chk_rsp_ready_o),
               clk_i, rst_ni)

@@ -26,7 +26,9 @@ module kun_policy
     input  logic           [   SB_IDX_W:0] sb_used_i,
     input  logic                           close_req_i,
     output logic                           close_ack_o,
-    output logic                           wake_warn_o
+    output logic                           wake_warn_o,
+    input  logic                           store_take_i,
+    output logic                           store_hold_o
 );
 
   // Positions in a cycle: 0 ahead of lane 0, 1 after lane 0, 2 after lane 1
@@ -429,6 +431,87 @@ module kun_policy
   end
 
   // ---------------------------------------------------------------------------
+  // Store hold
+  // ---------------------------------------------------------------------------
+
+  // Stores are counted again as the store buffer takes them, in the frame of
+  // store_seq. Once the open epoch has taken its threshold of stores, the
+  // next one is held at the data port until a boundary opens a new epoch.
+  // Every term of the hold comes from flops, and the hold is itself a flop,
+  // so the store handshake only picks between two compares.
+
+  logic [STORE_SEQ_W-1:0] taken_q;
+  logic [STORE_SEQ_W-1:0] taken_d;
+  logic [STORE_SEQ_W-1:0] taken_next_q;
+  logic [STORE_SEQ_W-1:0] taken_next_d;
+  logic [STORE_SEQ_W-1:0] open_seq_q;
+  logic [STORE_SEQ_W-1:0] open_seq_d;
+  logic [   THRESH_W-1:0] open_thresh_q;
+  logic [   THRESH_W-1:0] open_thresh_d;
+  logic                   store_hold_q;
+  logic                   store_hold_d;
+
+  logic [   THRESH_W-1:0] cfg_thresh;
+  logic [   THRESH_W-1:0] hold_thresh;
+  logic [STORE_SEQ_W-1:0] store_limit;
+  logic [STORE_SEQ_W-1:0] over_now;
+  logic [STORE_SEQ_W-1:0] over_next;
+
+  // The epoch a boundary or restart opens starts at that position's store
+  // count, with the threshold of the same decision.
+  always_comb begin
+    open_seq_d    = open_seq_q;
+    open_thresh_d = open_thresh_q;
+    for (int pos = NUM_POS - 1; pos >= 0; pos--) begin
+      if (reopen[pos]) begin
+        open_seq_d    = store_seq_q[pos];
+        open_thresh_d = store_left[0];
+      end
+    end
+  end
+
+  // The configured threshold reaches the hold a cycle before the epoch copy
+  // does. Taking the lower of the two keeps a lowered threshold exact for the
+  // epoch that the next decision opens.
+  assign cfg_thresh  = (cfg_i.store_thresh == '0) ? THRESH_W'(1) : cfg_i.store_thresh;
+  assign hold_thresh = (cfg_thresh < open_thresh_q) ? cfg_thresh : open_thresh_q;
+  assign store_limit = open_seq_q + STORE_SEQ_W'(hold_thresh);
+  assign over_now    = taken_q - store_limit;
+  assign over_next   = taken_next_q - store_limit;
+
+  always_comb begin
+    taken_d      = store_take_i ? taken_next_q : taken_q;
+    taken_next_d = store_take_i ? taken_next_q + 1'b1 : taken_next_q;
+    if (count_load_i) begin
+      taken_d      = target_i.store_seq;
+      taken_next_d = target_i.store_seq + 1'b1;
+    end
+  end
+
+  // A stop lifts the hold, because a draining halt waits for every retired
+  // store to be presented and no boundary can be placed until it ends.
+  assign store_hold_d = !stop_i && !restart && !count_load_i &&
+      (store_take_i ? !over_next[STORE_SEQ_W-1] : !over_now[STORE_SEQ_W-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q       <= '0;
+      taken_next_q  <= STORE_SEQ_W'(1);
+      open_seq_q    <= '0;
+      open_thresh_q <= THRESH_W'(1);
+      store_hold_q  <= 1'b0;
+    end else begin
+      taken_q       <= taken_d;
+      taken_next_q  <= taken_next_d;
+      open_seq_q    <= open_seq_d;
+      open_thresh_q <= open_thresh_d;
+      store_hold_q  <= store_hold_d;
+    end
+  end
+
+  assign store_hold_o = store_hold_q;
+
+  // ---------------------------------------------------------------------------
   // Output stage
   // ---------------------------------------------------------------------------
 
@@ -533,6 +616,24 @@ module kun_policy
   `KUN_ASSERT(boundary_after_instruction, placed |-> |(place & eligible & nonempty), clk_i, rst_ni)
   `KUN_ASSERT(close_ack_needs_request, close_ack_o |-> $past(close_req_i), clk_i, rst_ni)
   `KUN_ASSERT(no_boundary_on_restart, restart |-> !placed, clk_i, rst_ni)
+
+  // Stores taken into the open epoch stay within its threshold, except just
+  // after a stop or restart has lifted the hold
+  logic [STORE_SEQ_W-1:0] epoch_taken;
+
+  assign epoch_taken = taken_q - open_seq_q;
+
+  `KUN_ASSERT(held_store_not_taken, store_hold_o |-> !store_take_i, clk_i, rst_ni)
+  `KUN_ASSERT(epoch_stores_within_threshold,
+              (store_take_i && !epoch_taken[STORE_SEQ_W-1] && !$past(
+              stop_i || restart || count_load_i)) |-> (epoch_taken < STORE_SEQ_W'(open_thresh_q)),
+              clk_i, rst_ni)
+
+  // An epoch passes its threshold by retirement only while its boundary is refused
+  `KUN_ASSERT(threshold_boundary_when_allowed,
+              (!restart && allowed && (store_left_q == '0) && |(eligible & nonempty)) |-> placed,
+              clk_i, rst_ni)
+  `KUN_COVER(store_held, store_hold_o, clk_i, rst_ni)
 `endif
 
 endmodule

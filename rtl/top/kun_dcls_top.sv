@@ -292,6 +292,8 @@ module kun_dcls_top
   // Leading core requests in lockstep
   logic                                                   st_valid;
   logic                                                   st_ready;
+  logic                                                   st_hold;
+  logic                                                   st_take;
   kun_dreq_t                                              st_req;
   logic                                                   st_device;
   logic                                                   ld_valid;
@@ -499,6 +501,7 @@ module kun_dcls_top
       .fetch_rsp_i           (fetch_rsp),
       .st_valid_o            (st_valid),
       .st_ready_i            (st_ready),
+      .st_hold_i             (st_hold),
       .st_req_o              (st_req),
       .st_device_o           (st_device),
       .ld_valid_o            (ld_valid),
@@ -560,6 +563,7 @@ module kun_dcls_top
   // Drain points and the lockstep exit both ask for a close at the current
   // count. They never overlap, because the exit halts the cores first.
   assign policy_close_req = close_req || seq_close_req;
+  assign st_take          = st_valid && st_ready;
 
   kun_policy u_policy (
       .clk_i        (clk_check),
@@ -580,7 +584,9 @@ module kun_dcls_top
       .sb_used_i    (sb_used),
       .close_req_i  (policy_close_req),
       .close_ack_o  (close_ack),
-      .wake_warn_o  (wake_warn)
+      .wake_warn_o  (wake_warn),
+      .store_take_i (st_take),
+      .store_hold_o (st_hold)
   );
 
   // ---------------------------------------------------------------------------

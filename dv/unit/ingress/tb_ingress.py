@@ -49,6 +49,7 @@ from ingress_model import (  # noqa: E402
 
 SEED = 5150
 CLOCK_NS = 2
+STALL_NO_SLOT = 2
 MAX_REPORT = 12
 
 OUTPUTS = [
@@ -59,14 +60,14 @@ OUTPUTS = [
     "cmp_lead_dreq_valid_o", "cmp_lead_dreq_o", "cmp_lead_dreq_device_o",
     "cmp_trail_dreq_valid_o", "cmp_trail_dreq_o",
     "cmp_lead_freq_valid_o", "cmp_lead_freq_o", "cmp_trail_freq_valid_o", "cmp_trail_freq_o",
-    "lead_rec_o", "trail_rec_o",
+    "lead_rec_o", "trail_rec_o", "stall_o",
 ]
 
 INPUTS = [
     "cfg_i", "mode_i", "skew_i", "flush_i", "core_retire_i", "core_dreq_valid_i", "core_dreq_i",
     "core_freq_valid_i", "core_freq_i", "irq_sync_i", "bus_err_irq_i", "lead_irq_i",
     "split_dreq_ready_i", "split_drsp_i", "fetch_ready_i", "fetch_rsp_i", "st_ready_i",
-    "ld_ready_i", "ld_rsp_i", "chk_ready_i", "chk_rsp_i",
+    "st_hold_i", "ld_ready_i", "ld_rsp_i", "chk_ready_i", "chk_rsp_i",
 ]
 
 # -----------------------------------------------------------------------------
@@ -392,7 +393,7 @@ def check_records(bench, history):
 
 
 async def lockstep_run(bench, skew, mode, cycles, flush_rate=0.0, response_rate=0.3,
-                       drain=24):
+                       drain=24, hold_rate=0.0):
     rng = bench.rng
     data0 = CoreSource(rng, 0.5, random_dreq)
     fetch0 = CoreSource(rng, 0.3, random_freq)
@@ -420,6 +421,8 @@ async def lockstep_run(bench, skew, mode, cycles, flush_rate=0.0, response_rate=
         inputs["core_retire_i"] = RETIRE_CORES.pack([random_lanes(rng), random_lanes(rng)])
 
         inputs["st_ready_i"] = int(rng.random() < 0.7)
+        if hold_rate and rng.random() < hold_rate:
+            inputs["st_hold_i"] = int(not inputs["st_hold_i"] and not stopping)
         inputs["ld_ready_i"] = int(rng.random() < 0.7)
         inputs["chk_ready_i"] = int(rng.random() < 0.7)
         inputs["fetch_ready_i"] = rng.randrange(4)
@@ -498,6 +501,51 @@ async def lockstep_routing_and_skew(dut):
         for port, count in counts.items():
             if count < 10:
                 bench.error(f"skew {skew}: only {count} transfers on {port}")
+    bench.finish()
+
+
+def check_stall_causes(bench, history):
+    """One cause per cycle in which core 0 holds a request that is not
+    taken, and the threshold cause only while the hold is set. The first
+    cycle after reset has the ports closed and counts nothing."""
+    held = 0
+    for t, s in enumerate(history[1:], start=1):
+        stalled = core_dreq_valid(s, 0) and not core_dreq_ready(s, 0)
+        if bin(s["stall_o"]).count("1") != int(bool(stalled)):
+            bench.error(f"cycle {t}: stall_o {s['stall_o']:07b} with core 0 stalled {stalled}")
+            return 0
+        if (s["stall_o"] >> STALL_NO_SLOT) & 1:
+            held += 1
+            if not s["st_hold_i"]:
+                bench.error(f"cycle {t}: threshold stall counted without the hold")
+                return 0
+    return held
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def threshold_hold(dut):
+    """The policy's store hold keeps stores off the store port, the ready
+    toward core 0 falls once the queue fills, core 1 sees that ready SKEW
+    cycles later, and the stall is counted as cause 2."""
+    bench = Bench(dut, SEED + 6)
+    await bench.start_clocks()
+    for skew, mode in ((1, MODE_DETECT), (4, MODE_ROLLBACK)):
+        bench.inputs = {name: 0 for name in INPUTS}
+        bench.inputs.update(cfg_i=make_cfg(mode, skew), mode_i=mode, skew_i=skew)
+        await bench.reset()
+        await lockstep_run(bench, skew, mode, cycles=800, hold_rate=0.15)
+        history = bench.history
+        check_skew_lines(bench, history, skew)
+        check_lockstep_routing(bench, history)
+        check_compare_feeds(bench, history)
+        for t, s in enumerate(history):
+            if s["st_hold_i"] and s["st_valid_o"]:
+                bench.error(f"cycle {t}: st_valid_o high while the hold is set")
+                break
+        held = check_stall_causes(bench, history)
+        dut._log.info(f"skew {skew}: {held} cycles counted as threshold stalls")
+        if held < 10:
+            bench.error(f"skew {skew}: only {held} threshold stall cycles")
     bench.finish()
 
 

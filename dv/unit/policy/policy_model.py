@@ -67,6 +67,7 @@ class Inputs:
     cb_used: int = 0
     sb_used: int = 0
     mode: int = MODE_ROLLBACK
+    store_take: int = 0
     cfg: dict = field(default_factory=default_cfg)
 
 
@@ -77,12 +78,13 @@ class Outputs:
     boundary: dict
     close_ack: int
     wake_warn: int
+    store_hold: int = 0
 
 
 def idle_outputs() -> Outputs:
     return Outputs([empty_rec(), empty_rec()], [0, 0],
                    {"valid": 0, "trigger": 0, "epoch": 0, "count": 0, "start_pc": 0,
-                    "store_seq": 0}, 0, 0)
+                    "store_seq": 0}, 0, 0, 0)
 
 
 # -----------------------------------------------------------------------------
@@ -157,6 +159,10 @@ class PolicyModel:
         self.rollback_owed = False
         self.since_rollback = 0
         self.hold = 0
+        # Stores taken at the data port and the open epoch's share of them
+        self.taken = 0
+        self.open_seq = 0
+        self.open_thresh = 1
         self.init = INIT_CYCLES
         self.cycle = 0
         self.out = idle_outputs()
@@ -208,6 +214,15 @@ class PolicyModel:
         restart = init or bool(stage["load"])
         busy = inp.cb_used >= cfg["cb_util_mark"] and inp.sb_used >= cfg["sb_util_mark"]
         age_due_state = self.age_deadline is not None and self.cycle >= self.age_deadline
+
+        # Store hold for the next cycle, from the state ahead of this decision.
+        # The lower of the epoch's threshold and the configured one is used.
+        limit = (self.open_seq + min(self.open_thresh, store_threshold(inp.cfg))) & SEQ_MASK
+        taken_next = (self.taken + inp.store_take) & SEQ_MASK
+        over = (taken_next - limit) & SEQ_MASK
+        store_hold = (not inp.stop and not restart and not inp.count_load
+                      and over < (1 << 31))
+        self.taken = inp.target["store_seq"] if inp.count_load else taken_next
 
         # Wake warning from the state ahead of this decision
         warn = (not init) and (
@@ -306,6 +321,9 @@ class PolicyModel:
         self.rollback_armed = rollback_armed and not (retire[0] or retire[1])
 
         # Open epoch counts
+        if chosen is not None or restart:
+            self.open_seq = stage["seqs"][0 if chosen is None else chosen]
+            self.open_thresh = store_threshold(cfg)
         if chosen is not None:
             self.since_rollback = min(self.since_rollback + 1, CNT_MAX)
             self.dist = distance(cfg, self.since_rollback, busy)
@@ -328,4 +346,5 @@ class PolicyModel:
             self.init -= 1
 
         return Outputs([dict(r) for r in rec], rec_epoch, boundary,
-                       int(bool(close_served or close_empty)), int(bool(warn)))
+                       int(bool(close_served or close_empty)), int(bool(warn)),
+                       int(store_hold))

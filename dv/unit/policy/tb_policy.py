@@ -97,6 +97,10 @@ def pack(records, rng, two=0.5, gap=0.1):
     return cycles
 
 
+def stores_in(group):
+    return sum(1 for r in group if r["valid"] and r["last"] and r["store"])
+
+
 def lanes_of(group):
     rec = [empty_rec(), empty_rec()]
     for lane, r in enumerate(group):
@@ -119,6 +123,8 @@ class Bench:
         self.places = {}
         self.acks = 0
         self.warn_cycles = 0
+        self.hold_cycles = 0
+        self.takes = []
         self.cycle = 0
         self.in_reset = True
         self.cfg = default_cfg()
@@ -156,6 +162,7 @@ class Bench:
         dut.cb_used_i.value = inp.cb_used
         dut.sb_used_i.value = inp.sb_used
         dut.mode_i.value = inp.mode
+        dut.store_take_i.value = inp.store_take
         cfg = dict(inp.cfg)
         dut.cfg_i.value = CFG.pack(cfg)
 
@@ -166,7 +173,8 @@ class Bench:
 
     def _check_idle(self):
         dut = self.dut
-        if int(dut.boundary_o.value) != 0 or int(dut.close_ack_o.value) or int(dut.wake_warn_o.value):
+        if (int(dut.boundary_o.value) != 0 or int(dut.close_ack_o.value)
+                or int(dut.wake_warn_o.value) or int(dut.store_hold_o.value)):
             self._error(f"cycle {self.cycle}: outputs not idle in reset")
 
     def _compare(self):
@@ -177,6 +185,7 @@ class Bench:
         bnd = BOUNDARY.unpack(dut.boundary_o.value)
         ack = int(dut.close_ack_o.value)
         warn = int(dut.wake_warn_o.value)
+        hold = int(dut.store_hold_o.value)
         if LANES.pack(rec) != LANES.pack(exp.rec):
             self._error(f"cycle {self.cycle}: rec_o differs")
         for lane in range(2):
@@ -189,6 +198,8 @@ class Bench:
             self._error(f"cycle {self.cycle}: close_ack {ack}, model {exp.close_ack}")
         if warn != exp.wake_warn:
             self._error(f"cycle {self.cycle}: wake_warn {warn}, model {exp.wake_warn}")
+        if hold != exp.store_hold:
+            self._error(f"cycle {self.cycle}: store_hold {hold}, model {exp.store_hold}")
         if bnd["valid"]:
             if not rec[0]["valid"]:
                 place = "idle"
@@ -202,14 +213,24 @@ class Bench:
             self.boundaries.append(dict(bnd, cycle=self.cycle))
         self.acks += ack
         self.warn_cycles += warn
+        self.hold_cycles += hold
 
     async def cycle_in(self, inp):
+        """Applies one cycle's inputs. inp can be a function of the store hold
+        the block shows in this cycle, for a core that waits on it."""
         await FallingEdge(self.dut.clk_i)
         self.cycle += 1
         if self.in_reset:
             self._check_idle()
         else:
             self._compare()
+        held = int(self.dut.store_hold_o.value)
+        if callable(inp):
+            inp = inp(held)
+        # A store is taken only while the hold shown in this cycle is low
+        inp.store_take = int(bool(inp.store_take) and not self.in_reset and not held)
+        if inp.store_take:
+            self.takes.append(self.cycle)
         self._apply(inp)
         if not self.in_reset:
             self.expected = self.model.step(inp)
@@ -349,6 +370,95 @@ async def store_count_and_age(dut):
     await bench.finish()
     stores = [b for b in bench.boundaries if b["trigger"] == TRIG_STORE]
     assert stores[-1]["store_seq"] == 17 and stores[-1]["count"] == 46, stores[-1]
+
+
+@cocotb.test()
+async def store_hold_keeps_epoch_at_threshold(dut):
+    """A core that retires a store only in the cycle its request is taken.
+    With the hold, no epoch holds more than STORE_THRESH stores, in both
+    lockstep modes and while boundaries wait for a slot."""
+    rng = random.Random(24)
+    bench = await make_bench(dut, **QUIET)
+    for mode, thresh in ((MODE_DETECT, 1), (MODE_ROLLBACK, 1), (MODE_DETECT, 3),
+                         (MODE_ROLLBACK, 3)):
+        bench.cfg.update(store_thresh=thresh, mode_req=mode)
+        await bench.reset()
+        first = len(bench.boundaries)
+        prog = Program()
+        kinds = [rng.random() < 0.6 for _ in range(400)]
+        state = {"index": 0, "slot_low": 0}
+
+        def retire(held, kinds=kinds, prog=prog, mode=mode, state=state):
+            if state["slot_low"] == 0 and rng.random() < 0.05:
+                state["slot_low"] = rng.randint(3, 12)
+            state["slot_low"] = max(0, state["slot_low"] - 1)
+            group = []
+            took = 0
+            while len(group) < 2 and state["index"] < len(kinds) and rng.random() > 0.1:
+                store = kinds[state["index"]]
+                if store:
+                    if took or held:
+                        break
+                    took = 1
+                group += prog.insn(store=store)
+                state["index"] += 1
+            inp = bench.inputs(rec=lanes_of(group), mode=mode,
+                               slot_ready=int(state["slot_low"] == 0))
+            inp.store_take = took
+            return inp
+
+        while state["index"] < len(kinds):
+            await bench.cycle_in(retire)
+        await bench.idle(6, mode=mode)
+        seqs = [0] + [b["store_seq"] for b in bench.boundaries[first:]]
+        sizes = [b - a for a, b in zip(seqs, seqs[1:])]
+        dut._log.info("mode %d, threshold %d: %d epochs, largest %d stores, %d held cycles",
+                      mode, thresh, len(sizes), max(sizes), bench.hold_cycles)
+        assert max(sizes) == thresh, (mode, thresh, sizes)
+    assert bench.hold_cycles > 0
+    await bench.finish()
+
+
+@cocotb.test()
+async def store_hold_with_late_presentation(dut):
+    """Stores retire freely and are presented later. A store is taken into
+    the open epoch only while fewer than STORE_THRESH of its stores have
+    been taken, and the hold ends once the boundary opens a new epoch."""
+    rng = random.Random(25)
+    bench = await make_bench(dut, **dict(QUIET, store_thresh=2))
+    prog = Program()
+    backlog = 0
+    slot_low = 0
+    for cycle in range(1500):
+        if slot_low == 0 and rng.random() < 0.04:
+            slot_low = rng.randint(3, 20)
+        slot_low = max(0, slot_low - 1)
+        group = []
+        if rng.random() < 0.8:
+            for _ in range(2 if rng.random() < 0.5 else 1):
+                group += prog.insn(store=rng.random() < 0.5)
+        backlog += stores_in(group)
+        inp = bench.inputs(rec=lanes_of(group), slot_ready=int(slot_low == 0),
+                           mode=MODE_DETECT if cycle < 750 else MODE_ROLLBACK)
+        inp.store_take = int(backlog > 0 and rng.random() < 0.7)
+        await bench.cycle_in(inp)
+        backlog -= inp.store_take
+    await bench.idle(6)
+    await bench.finish()
+    starts = [(b["cycle"], b["store_seq"]) for b in bench.boundaries]
+    open_start = 0
+    taken = 0
+    over = []
+    for cycle in bench.takes:
+        for seen, seq in starts:
+            if seen <= cycle:
+                open_start = seq
+        if taken >= open_start and taken - open_start >= 2:
+            over.append((cycle, taken, open_start))
+        taken += 1
+    assert not over, over[:4]
+    assert bench.hold_cycles > 50 and len(bench.takes) > 300, (bench.hold_cycles,
+                                                                len(bench.takes))
 
 
 @cocotb.test()
@@ -596,6 +706,7 @@ async def random_run(dut, seed, steps, two_lane, slot_flip, mode):
     close_state = 0
     slot_ready = 1
     stop = 0
+    backlog = 0
     for step in range(steps):
         if step % 500 == 499:
             bench.cfg.update(dist_min=rng.randint(0, 24), dist_max=rng.randint(0, 60),
@@ -627,18 +738,27 @@ async def random_run(dut, seed, steps, two_lane, slot_flip, mode):
             inp.count_load = 1
             inp.target = {"epoch": rng.randint(0, 15), "count": rng.getrandbits(64),
                           "start_pc": rng.getrandbits(64), "store_seq": rng.getrandbits(32)}
+            backlog = 0
+        backlog += stores_in(group[:2])
+        inp.store_take = int(backlog > 0 and rng.random() < 0.6)
         await bench.cycle_in(inp)
+        backlog -= inp.store_take
         if bench.expected.close_ack or close_state > 200:
             close_state = 0
         while pending:
-            await bench.cycle_in(bench.inputs(rec=lanes_of(pending[:2]), slot_ready=slot_ready,
-                                              stop=stop, close_req=int(close_state > 0),
-                                              mode=mode))
+            inp = bench.inputs(rec=lanes_of(pending[:2]), slot_ready=slot_ready, stop=stop,
+                               close_req=int(close_state > 0), mode=mode)
+            backlog += stores_in(pending[:2])
+            inp.store_take = int(backlog > 0 and rng.random() < 0.6)
+            await bench.cycle_in(inp)
+            backlog -= inp.store_take
             pending = pending[2:]
     await bench.finish()
     kinds = {b["trigger"] for b in bench.boundaries}
-    dut._log.info("%d boundaries, triggers %s, places %s, %d acks", len(bench.boundaries),
-                  sorted(kinds), bench.places, bench.acks)
+    dut._log.info("%d boundaries, triggers %s, places %s, %d acks, %d stores taken, %d held "
+                  "cycles", len(bench.boundaries), sorted(kinds), bench.places, bench.acks,
+                  len(bench.takes), bench.hold_cycles)
+    assert bench.hold_cycles > 0
     return bench, kinds
 
 
