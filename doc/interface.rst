@@ -1011,7 +1011,9 @@ as built.
 
 Back-to-back device stores in rollback mode can lose one of their bracketing
 boundaries, because the second boundary falls while the first is still on the
-policy's output. This is a limitation of the policy as built.
+policy's output. The checkpoint unit cannot open the slot after the next one
+at that point, because its undo bank is still off. This is a limitation of
+the design as built.
 
 Register values that the policy cannot use are treated as given in the table.
 

@@ -39,8 +39,15 @@ missing from the design as specified.
        placed joins the epoch, so an epoch can hold STORE_THRESH + 1 stores.
        With STORE_THRESH at most 48 the buffer of 64 cannot fill with one epoch.
    * - Back-to-back device stores in rollback mode
-     - The policy places no boundary while one is still on its output in mode 2,
-       so one of two adjacent device stores can lose a bracketing boundary.
+     - No boundary is placed in the cycle after another in mode 2, because
+       the slot after the next one has its undo bank off and cannot be
+       opened. The boundary between two adjacent device stores is then merged
+       with the one after the second store. A pair can need boundaries in
+       three consecutive cycles, so the banks of the two slots beyond the
+       next one would have to be out of the off state, while the
+       architecture keeps only the next slot's bank there. In both modes two
+       device stores retired in one cycle share the boundary after the second
+       one, as the interface specification allows.
    * - minstret after a restore
      - The retirement count counts records with last set, trap records
        included, while minstret counts retired instructions. A restore from the
@@ -69,6 +76,9 @@ without failing it. The table names each one.
        bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - An epoch can hold STORE_THRESH + 1 stores (section 1).
+   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
+     - Back-to-back device stores in rollback mode (section 1). Marked
+       ``expect_fail`` in cocotb.
 
 3 Checks Not Yet Run
 ====================

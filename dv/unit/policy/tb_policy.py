@@ -491,6 +491,56 @@ async def device_store_bracketing(dut):
         assert any(count <= c <= count + 4 for c in counts), (count, counts)
 
 
+async def device_pairs(dut, mode):
+    """Two device stores in a row, in consecutive cycles and in one cycle.
+    Returns the boundary counts that the interface rules call for and the
+    policy did not place: right before and right after each store, except
+    that the boundary between two stores of one cycle is deferred to the end
+    of the second one."""
+    bench = await make_bench(dut, **dict(QUIET, mode_req=mode))
+    prog = Program()
+    needed = []
+    count = 0
+    # Records per cycle: D a device store, I any other instruction
+    for layout in (["ID", "D"], ["I", "D", "D"], ["I", "D", "D", "I"], ["I", "DD", "I"]):
+        await bench.idle(4, mode=mode)
+        stores = []
+        for cycle in layout:
+            group = []
+            for kind in cycle:
+                group += prog.insn(store=kind == "D", device=kind == "D")
+                count += 1
+                if kind == "D":
+                    stores.append(count)
+            await bench.cycle_in(bench.inputs(rec=lanes_of(group), mode=mode))
+        first, second = stores
+        one_cycle = "DD" in layout
+        needed += [first - 1, second] + ([] if one_cycle else [first])
+        await bench.idle(4, mode=mode)
+    await bench.finish()
+    counts = counts_of(bench)
+    missing = sorted(set(needed) - set(counts))
+    dut._log.info("mode %d: boundaries at %s, missing %s", mode, counts, missing)
+    return missing
+
+
+@cocotb.test()
+async def adjacent_device_stores_detect(dut):
+    """Detection-only mode: two device stores in a row are each bracketed."""
+    missing = await device_pairs(dut, MODE_DETECT)
+    assert not missing, missing
+
+
+# Expected to fail, as listed in the Known Issues, section 2. The boundary
+# after the first store falls in the cycle after the one before it, where
+# rollback mode places none.
+@cocotb.test(expect_fail=True)
+async def adjacent_device_stores_rollback(dut):
+    """Rollback mode: two device stores in a row are each bracketed."""
+    missing = await device_pairs(dut, MODE_ROLLBACK)
+    assert not missing, missing
+
+
 @cocotb.test()
 async def close_now(dut):
     """Close requests with records pending, on an empty epoch, and with no slot."""
