@@ -323,10 +323,16 @@ same columns as above.
        boundary waits.
      - Minor
      - M11
-     - Directed RTL test not yet written
+     - Unit tests ``dv/unit/policy`` (store hold, and at most STORE_THRESH
+       stores an epoch for a core that retires a store as it is taken) and
+       ``dv/unit/ingress`` (hold through the skew line). Top-level test
+       ``dv/top/test_counterexamples.py`` SG-4, expected to fail as listed
+       in the known issues.
    * - SG-5
      - An escalation in the cycle after a verify drops the stores before
        their verified bits are set.
      - Serious
      - M12
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-5, expected to
+       fail as listed in the known issues. Every store written in it belongs
+       to a verified epoch.

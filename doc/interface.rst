@@ -886,10 +886,25 @@ last store before it checks memory.
 Each store of the leading core enters the store buffer (64 entries). A full
 store buffer holds ``dreq_ready_o`` low, and the trailing core sees that low
 SKEW cycles later. The store threshold St (at most 48) is below the buffer
-depth, so no single epoch can fill the buffer. While a store-threshold
-boundary waits for a free checkpoint slot, the next store request is held
-with ``dreq_ready_o`` low, so no epoch ever holds more than St stores. The
-following hold in both lockstep modes:
+depth, so no single epoch can fill the buffer.
+
+Once the store buffer has taken St stores of the open epoch, the next store
+request is held until a boundary opens a new epoch. The held store waits at
+the head of the leading core's two-entry request queue, ``dreq_ready_o`` falls
+once the queue is full, and the trailing core sees the same ready SKEW cycles
+later. The hold is lifted while boundaries are stopped (in split mode, during
+a mode change and after an escalation), because a draining halt must see
+every retired store presented.
+
+A store is presented no earlier than it retires, so the hold bounds an epoch's
+stores only through the core. An epoch holds at most St stores when its
+threshold boundary is placed in the cycle it becomes due, or when the core
+stops retiring stores while its oldest store waits. The boundary can be late
+because it waits for a free slot, or in rollback mode for the undo bank of the
+next slot to leave the off state, which takes about ten cycles after the
+previous boundary. Stores that the core retires meanwhile join the open epoch.
+
+The following hold in both lockstep modes:
 
 * No store reaches AXI before its epoch has verified.
 * Every verified store is written exactly once, in program order, across any
@@ -1002,6 +1017,9 @@ as built.
 * A device store is bracketed by a boundary before its record and one after
   it. A "before" boundary that cannot be placed in its cycle is placed at the
   next instruction end.
+* The store threshold counts retired stores for the boundary and taken stores
+  for the hold of section 5.4. The hold is computed one cycle ahead and ends
+  two cycles after the decision that places the boundary.
 * An interrupt boundary is skipped if another boundary is placed earlier in
   the same cycle.
 * A close request for an empty epoch is acknowledged without a boundary.
@@ -1811,7 +1829,9 @@ counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
      - The request waiting at the head is a drain point waiting in the io unit
    * - 2
      - STALL_NO_SLOT
-     - Not counted separately yet
+     - The request waiting at the head is a store held because the open epoch
+       has reached St stores in the store buffer (section 5.4), and the store
+       buffer is not full
    * - 3
      - STALL_BANK_WAKE
      - Not counted separately yet
@@ -1826,9 +1846,11 @@ counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
      - Every other stall cycle, counted as AXI backpressure. In split mode
        every stall cycle of core 0 outside a mode change is counted here.
 
-Causes 2 (no free slot), 3 (bank wake) and 4 (rollback) are not yet told
-apart. CNT_STALL2 to CNT_STALL4 stay 0, and such cycles are counted under
-cause 0, 1, 5 or 6 by the rules of the table.
+Cause 2 counts the store-threshold hold whatever delays its boundary,
+whether a free slot or the next slot's bank. Causes 3 (bank wake) and 4
+(rollback) are not yet told apart, and a drain point waiting for a free slot
+is counted under cause 1. CNT_STALL3 and CNT_STALL4 stay 0, and such cycles
+are counted under cause 0, 1, 2, 5 or 6 by the rules of the table.
 
 The undo bank power states of BANK_STATE are 0 off, 1 retention and 2 active
 (``kun_pwr_e``).

@@ -31,13 +31,20 @@ missing from the design as specified.
        first boundary whose slot's bank has reached retention.
    * - CNT_REPLAY and CNT_ROLLBACK
      - Both stay 0, because no replay or rollback happens yet.
-   * - Stall causes 2 (no free slot), 3 (bank wake) and 4 (rollback)
-     - Such stalls are counted as cause 1 (drain point) or 6 (bus).
-   * - Stores stalled while a store-threshold boundary is pending
-     - The policy places the threshold boundary after the instruction that
-       reaches STORE_THRESH, but a store that arrives before the boundary is
-       placed joins the epoch, so an epoch can hold STORE_THRESH + 1 stores.
-       With STORE_THRESH at most 48 the buffer of 64 cannot fill with one epoch.
+   * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
+       point waiting for a slot
+     - Such stalls are counted as cause 1 (drain point), 2 (store-threshold
+       hold) or 6 (bus).
+   * - At most STORE_THRESH stores in an epoch
+     - The store hold keeps the open epoch's share of the store buffer at
+       STORE_THRESH, but a store is presented no earlier than it retires, and
+       retirement has no backpressure. A threshold boundary that cannot be
+       placed when it is due lets the stores retired meanwhile join the
+       epoch. It waits for a free slot, and in rollback mode for the next
+       slot's undo bank, which leaves the off state about ten cycles after
+       the previous boundary. The buffer of 64 cannot fill with one epoch
+       while the core holds at most 14 retired stores that it has not yet
+       presented.
    * - Back-to-back device stores in rollback mode
      - No boundary is placed in the cycle after another in mode 2, because
        the slot after the next one has its undo bank off and cannot be
@@ -75,7 +82,13 @@ without failing it. The table names each one.
      - Needs the rollback sequence (quiesce with a device load or an AMO on the
        bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - An epoch can hold STORE_THRESH + 1 stores (section 1).
+     - Both run in mode 2, where a boundary can follow another only after
+       about ten cycles, and the core model retires stores without waiting
+       for them to be presented. Epochs then hold more than STORE_THRESH
+       stores (section 1). SG-4 counts 42 epochs for 80 stores at a
+       threshold of 1. In SG-5 the 32 stores written are exactly those of
+       the 7 verified epochs, which hold 3 to 5 stores each, so no
+       unverified store reached AXI.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.

@@ -45,6 +45,9 @@ response, ready and interrupt toward the trailing core by the skew.
    * - Lockstep stores and loads
      - ``st_*``, ``st_device_o``, ``ld_*``, ``ld_rsp_i``
      - store buffer
+   * - Store hold
+     - ``st_hold_i``
+     - policy
    * - Checked accesses
      - ``chk_*``, ``chk_device_o``, ``chk_rsp_i``, ``chk_rsp_ready_o``
      - io
@@ -73,9 +76,12 @@ but not yet routed. The delay lines
 (``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
 ready toward the cores is qualified by a flop that is clear in reset and in
 the first cycle after it. A halt without drain stops every response toward
-that core. ``stall_o`` names the cause of a leading-core stall cycle: store
-buffer full, drain point waiting in io, or otherwise the bus. The top level
-charges a stall during a mode change or start to the mode cause instead.
+that core. A store is kept at the queue head while the policy's store hold
+(``st_hold_i``) is set, so the ready toward both cores falls as it does for a
+full store buffer. ``stall_o`` names the cause of a leading-core stall cycle.
+The causes are a full store buffer, the store hold, a drain point waiting in
+io, and otherwise the bus. The top level charges a stall during a mode change
+or start to the mode cause instead.
 
 2 Compare
 =========
@@ -321,6 +327,9 @@ boundary.
    * - Drain points and exit
      - ``close_req_i``, ``close_ack_o``, ``close_after_i``
      - io, sequencer
+   * - Store hold
+     - ``store_take_i``, ``store_hold_o``
+     - store buffer handshake, ingress
    * - Sequencer
      - ``stop_i``, ``resumed_i``, ``count_load_i``, ``target_i``
      - sequencer, checkpoint
@@ -335,7 +344,9 @@ lane flags, and ``kun_policy_distance`` registers the configuration and sets
 D. The rules of the policy as built are given in the interface specification,
 section 5.9. State is the instruction and store counts of the open epoch, the
 oldest store's age, the close hold count, the count of checkpoints since the
-last rollback and the current epoch.
+last rollback and the current epoch. The store hold keeps its own count of
+the stores the store buffer has taken, with the open epoch's first store
+number and threshold, and registers the hold from them one cycle ahead.
 
 8 IO
 ====

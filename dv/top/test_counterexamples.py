@@ -11,10 +11,12 @@ MODULE = "cocotb_counterexamples"
 ROLLBACK = "mode 2 escalates on a mismatch, the rollback sequence is not built"
 IO_ASSERT = ("a mismatch while a device load or AMO waits for its response fails the io "
              "assertion access_only_when_busy, in mode 1 too, and mode 2 has no rollback")
-THRESHOLD = ("an epoch takes one store past STORE_THRESH (CNT_EPOCHS 41 for 80 stores at "
-             "threshold 1), and at escalation the trailing core's readies fall without the skew")
-SLVERR = ("after the SLVERR escalation more stores are written than the verified epochs of "
-          "STORE_THRESH stores hold")
+THRESHOLD = ("in mode 2 a boundary follows another only after about ten cycles, and the core "
+             "model retires stores without waiting to present them, so epochs hold more than "
+             "STORE_THRESH stores (CNT_EPOCHS 42 for 80 stores at threshold 1); the mismatch "
+             "part passes")
+SLVERR = ("in mode 2 epochs hold 3 to 5 stores at threshold 3 for the same reason, so the 32 "
+          "stores written, all of verified epochs, are more than three per verified epoch")
 
 # trace: test case, seed, cost, extra settings per run, reason when known to fail
 CASES = [
