@@ -160,6 +160,8 @@ module kun_bus
   logic                         split_q;
   logic                         lock;
   logic                         lock_q;
+  kun_mode_e                    mode_q;
+  logic                         mode_change;
   logic         [NUM_CORES-1:0] fetch_idle;
   logic         [NUM_CORES-1:0] data_rd_idle;
   logic         [NUM_CORES-1:0] data_wr_idle;
@@ -191,14 +193,19 @@ module kun_bus
     if (!rst_ni) begin
       split_q <= 1'b0;
       lock_q  <= 1'b0;
+      mode_q  <= MODE_SPLIT;
     end else begin
       split_q <= mode_i == MODE_SPLIT;
       lock_q  <= mode_i != MODE_SPLIT;
+      mode_q  <= mode_i;
     end
   end
 
   assign split = split_q;
   assign lock  = lock_q;
+
+  // Every mode change drops the local reservations of both sets
+  assign mode_change = mode_i != mode_q;
 
   // ---------------------------------------------------------------------------
   // Fetch masters
@@ -283,6 +290,7 @@ module kun_bus
       .rst_ni          (rst_ni),
       .split_i         (split),
       .lock_i          (lock),
+      .resv_clear_i    (mode_change),
       .dev_enable_i    (cfg_i.dev_enable),
       .dev_base_i      (cfg_i.dev_base),
       .dev_limit_i     (cfg_i.dev_limit),
@@ -353,6 +361,7 @@ module kun_bus
       .rst_ni          (rst_ni),
       .split_i         (split),
       .lock_i          (1'b0),
+      .resv_clear_i    (mode_change),
       .dev_enable_i    (cfg_i.dev_enable),
       .dev_base_i      (cfg_i.dev_base),
       .dev_limit_i     (cfg_i.dev_limit),

@@ -8,6 +8,7 @@ module kun_bus_atomic
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  logic                                           resv_clear_i,
     input  logic         [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -176,6 +177,11 @@ module kun_bus_atomic
     end
     if (resv_set) begin
       resv_valid_d = 1'b1;
+    end
+    // A clear in the cycle an LR returns wins, because a failed SC is always
+    // allowed and a stale reservation is not.
+    if (resv_clear_i) begin
+      resv_valid_d = 1'b0;
     end
   end
 
@@ -435,6 +441,8 @@ module kun_bus_atomic
 
   assign amo_retry = (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) &&
       (req_q.op == CHK_AMO);
+
+  `KUN_ASSERT(reservation_cleared, resv_clear_i |=> !resv_valid_q, clk_i, rst_ni)
 
   `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
 

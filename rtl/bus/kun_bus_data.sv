@@ -10,6 +10,7 @@ module kun_bus_data
     input  logic                                            rst_ni,
     input  logic                                            split_i,
     input  logic                                            lock_i,
+    input  logic                                            resv_clear_i,
     input  logic          [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic          [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic          [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -321,6 +322,7 @@ module kun_bus_data
   kun_bus_atomic u_atomic (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .resv_clear_i    (resv_clear_i),
       .dev_enable_i    (dev_enable_i),
       .dev_base_i      (dev_base_i),
       .dev_limit_i     (dev_limit_i),

@@ -662,3 +662,44 @@ async def lockstep_device_fetch_refused(dut):
     env.check(len(env.slaves["m0f_axi"].ar_log) == 0, "refused line reached AXI")
     env.check(env.fetch_refused == [DEV_BASE + 0x40], f"refusal log {env.fetch_refused}")
     finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Reservation across mode changes
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def mode_change_clears_reservation(dut):
+    """An LR before a mode change leaves no reservation for an SC after it."""
+    env = BusEnv(dut, seed=95)
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    split = SplitDriver(env, 0)
+    lock = LockDriver(env)
+    split.start()
+    lock.start()
+    addr = LOCK_CHK_BASE + 0x200
+
+    # Split LR, then lockstep SC with no LR of its own
+    split.queue.append({"op": DOP_LR, "addr": addr, "size": 3})
+    await wait_idle(env, [split])
+    dut.mode_i.value = MODE_DETECT
+    await ClockCycles(dut.clk_i, 4)
+    slave.aw_log.clear()
+    lock.chks.append({"op": CHK_SC, "addr": addr, "size": 3, "data": 0x5151})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 1, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC without a reservation wrote {slave.aw_log}")
+
+    # Lockstep LR in mode 1, SC after the change to mode 2
+    lock.chks.append({"op": CHK_LR, "addr": addr + 8, "size": 3})
+    await wait_idle(env, [lock])
+    dut.mode_i.value = MODE_ROLLBACK
+    lock.resv = None
+    await ClockCycles(dut.clk_i, 4)
+    lock.chks.append({"op": CHK_SC, "addr": addr + 8, "size": 3, "data": 0x6262})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 3, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC after a mode change wrote {slave.aw_log}")
+    compare_memory(env, [(addr, 16)])
+    finish(env)
