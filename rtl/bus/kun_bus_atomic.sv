@@ -306,8 +306,9 @@ module kun_bus_atomic
           result_d = read_value;
           excl_d   = (r_resp_i == RESP_EXOKAY);
           if (r_resp_i[1]) begin
-            err_d   = 1'b1;
-            state_d = ST_DONE;
+            err_d    = 1'b1;
+            result_d = '0;
+            state_d  = ST_DONE;
           end else if (req_q.op == CHK_AMO) begin
             state_d = ST_ALU;
           end else begin
@@ -344,8 +345,9 @@ module kun_bus_atomic
       ST_BWAIT: begin
         if (b_valid_i) begin
           if (b_resp_i[1]) begin
-            err_d   = 1'b1;
-            state_d = ST_DONE;
+            err_d    = 1'b1;
+            result_d = '0;
+            state_d  = ST_DONE;
           end else if (excl_q && (b_resp_i == RESP_OKAY)) begin
             // Exclusive write refused: an AMO starts again from the read,
             // an SC fails.
@@ -443,6 +445,8 @@ module kun_bus_atomic
       (req_q.op == CHK_AMO);
 
   `KUN_ASSERT(reservation_cleared, resv_clear_i |=> !resv_valid_q, clk_i, rst_ni)
+
+  `KUN_ASSERT(error_without_data, (rsp_o.valid && rsp_o.err) |-> (rsp_o.data == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
 

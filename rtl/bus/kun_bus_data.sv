@@ -194,6 +194,7 @@ module kun_bus_data
   logic          [                 MAX_LOADS-1:0]              load_word_match;
   logic                                                        load_hazard;
   logic          [                      XLEN-1:0]              load_data;
+  logic          [                      XLEN-1:0]              load_value;
 
   // Plain writes
   logic                                                        wt_push_valid;
@@ -512,6 +513,9 @@ module kun_bus_data
       .data_o  (load_data)
   );
 
+  // A read error returns zero data
+  assign load_value = r_out.resp[1] ? '0 : load_data;
+
   always_comb begin
     load_count_d = load_count_q;
     if (load_fire && !load_done) begin
@@ -544,7 +548,7 @@ module kun_bus_data
     end else if (sp_fence_valid && sp_fence_ready) begin
       drsp_d = '{valid: 1'b1, id: sp_fence_id, data: '0, err: 1'b0};
     end else if (split_i && load_done) begin
-      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_data, err: r_out.resp[1]};
+      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_value, err: r_out.resp[1]};
     end
   end
 
@@ -552,7 +556,7 @@ module kun_bus_data
     ld_rsp_d = '{
         valid: lock_i && load_done,
         id: r_out.id[DATA_ID_W-1:0],
-        data: load_data,
+        data: load_value,
         err: r_out.resp[1]
     };
   end
@@ -855,6 +859,10 @@ module kun_bus_data
   `KUN_ASSERT(w_valid_held, (axi_wvalid_o && !axi_wready_i) |=> axi_wvalid_o, clk_i, rst_ni)
 
   `KUN_ASSERT(w_payload_stable, (axi_wvalid_o && !axi_wready_i) |=> $stable(w_out), clk_i, rst_ni)
+
+  // Responses
+  `KUN_ASSERT(error_without_data, (drsp_o.valid && drsp_o.err) |-> (drsp_o.data == '0), clk_i,
+              rst_ni)
 
   // Outstanding limits
   `KUN_ASSERT(loads_bounded, load_count_q <= LOAD_CNT_W'(MAX_LOADS), clk_i, rst_ni)

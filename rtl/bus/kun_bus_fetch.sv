@@ -120,7 +120,7 @@ module kun_bus_fetch
     rsp_d       = '0;
     rsp_d.valid = axi_beat;
     rsp_d.id    = axi_rid_i[FETCH_ID_W-1:0];
-    rsp_d.data  = axi_rdata_i;
+    rsp_d.data  = axi_rresp_i[1] ? '0 : axi_rdata_i;
     rsp_d.last  = axi_rlast_i;
     rsp_d.err   = axi_rresp_i[1];
     if (gen_step) begin
@@ -203,6 +203,9 @@ module kun_bus_fetch
               rst_ni)
 
   `KUN_ASSERT(refused_line_not_on_axi, refuse_fire |-> !slice_valid, clk_i, rst_ni)
+
+  `KUN_ASSERT(error_beat_without_data, (fetch_rsp_o.valid && fetch_rsp_o.err) |->
+              (fetch_rsp_o.data == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(count_bounded, count_q <= CNT_MAX, clk_i, rst_ni)
 

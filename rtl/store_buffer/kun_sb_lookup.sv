@@ -456,7 +456,7 @@ module kun_sb_lookup
     rsp_d = '{
         valid: rsp_send,
         id: id_q[rsp_slot],
-        data: rsp_merge & size_mask(size_q[rsp_slot]),
+        data: err_q[rsp_slot] ? '0 : rsp_merge & size_mask(size_q[rsp_slot]),
         err: err_q[rsp_slot]
     };
   end
@@ -567,6 +567,9 @@ module kun_sb_lookup
                               (bus_ld_req_o)), clk_i, rst_ni)
 
   `KUN_ASSERT(lookup_slot_owned, s1_valid_q |-> (state_q[s1_slot_q] == SLOT_LOOKUP), clk_i, rst_ni)
+
+  `KUN_ASSERT(error_without_data, (ld_rsp_o.valid && ld_rsp_o.err) |-> (ld_rsp_o.data == '0), clk_i,
+              rst_ni)
 
   `KUN_COVER(forward_full, s3_valid_q && covered, clk_i, rst_ni)
 

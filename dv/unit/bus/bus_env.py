@@ -268,9 +268,10 @@ class FetchDriver:
             return
         line = queue[0]
         addr = line["addr"] + 8 * line["beat"]
-        env.check(rsp["data"] == env.mem.read(addr, 8),
+        err = env.is_err(addr)
+        env.check(rsp["data"] == (0 if err else env.mem.read(addr, 8)),
                   f"fetch {self.index}: data at {addr:#x} {rsp['data']:#x}")
-        env.check(rsp["err"] == int(env.is_err(addr)),
+        env.check(rsp["err"] == int(err),
                   f"fetch {self.index}: err flag at {addr:#x}")
         env.check(rsp["last"] == int(line["beat"] == 7), f"fetch {self.index}: last flag")
         line["beat"] += 1
@@ -419,7 +420,9 @@ class SplitDriver:
             return
         self.responses += 1
         env.check(rsp["err"] == exp["err"], f"{tag}: err {rsp['err']} for {exp}")
-        if not exp["err"] and not exp.get("ignore_data"):
+        if rsp["err"]:
+            env.check(rsp["data"] == 0, f"{tag}: data {rsp['data']:#x} with err")
+        elif not exp.get("ignore_data"):
             env.check(rsp["data"] == exp["data"],
                       f"{tag}: data {rsp['data']:#x} expected {exp['data']:#x} for {exp}")
         op = exp["op"]
@@ -604,7 +607,9 @@ class LockDriver:
             env.check(ld is not None, f"lockstep load id {rsp['id']} not asked")
             if ld is not None:
                 env.check(rsp["err"] == ld["err"], f"lockstep load err at {ld['addr']:#x}")
-                if not ld["err"]:
+                if rsp["err"]:
+                    env.check(rsp["data"] == 0, f"lockstep load data {rsp['data']:#x} with err")
+                elif not ld["err"]:
                     env.check(rsp["data"] == ld["data"],
                               f"lockstep load data {rsp['data']:#x} expected {ld['data']:#x}")
         done = WR_DONE.unpack(dut.wr_done_o.value)
@@ -625,7 +630,9 @@ class LockDriver:
                 self.chk_done += 1
                 tag = f"chk {exp['req']}"
                 env.check(chk["err"] == exp["err"], f"{tag}: err {chk['err']}")
-                if not exp["err"] and not exp["ignore_data"]:
+                if chk["err"]:
+                    env.check(chk["data"] == 0, f"{tag}: data {chk['data']:#x} with err")
+                elif not exp["err"] and not exp["ignore_data"]:
                     env.check(chk["data"] == exp["data"],
                               f"{tag}: data {chk['data']:#x} expected {exp['data']:#x}")
                 env.check(chk["wrote"] == exp["wrote"], f"{tag}: wrote {chk['wrote']}")

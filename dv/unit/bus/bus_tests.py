@@ -703,3 +703,52 @@ async def mode_change_clears_reservation(dut):
     env.check(not slave.aw_log, f"SC after a mode change wrote {slave.aw_log}")
     compare_memory(env, [(addr, 16)])
     finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Error responses
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def error_responses_carry_zero_data(dut):
+    """Every response with err set carries zero data, whatever RDATA held."""
+    env = BusEnv(dut, seed=96)
+    write_only = (ERR_BASE + 0x300, ERR_BASE + 0x3FF, RESP_SLVERR, "w")
+    env.set_errors(ERR_RANGES + FETCH_ERR_RANGES + [write_only])
+    await env.start()
+    fetch = FetchDriver(env, 0)
+    split = SplitDriver(env, 0)
+    fetch.start()
+    split.start()
+    env.check(env.mem.read(ERR_BASE + 0x220, 8) != 0, "error range reads as zero")
+
+    # Split mode: fetch, loads and atomics with read or write errors
+    fetch.queue.append(ERR_BASE + 0x200)
+    split.queue += [
+        {"op": DOP_LOAD, "addr": ERR_BASE + 0x10, "size": 3},
+        {"op": DOP_LOAD, "addr": ERR_BASE + 0x134, "size": 2},
+        {"op": DOP_AMO, "addr": ERR_BASE + 0x18, "size": 3, "amo": 1, "data": 1},
+        {"op": DOP_LR, "addr": ERR_BASE + 0x20, "size": 3},
+        {"op": DOP_AMO, "addr": ERR_BASE + 0x308, "size": 3, "amo": 1, "data": 1,
+         "override": {"err": 1}},
+    ]
+    await wait_idle(env, [fetch, split])
+    env.check(fetch.lines_done == 1 and split.responses == 5,
+              f"lines {fetch.lines_done}, responses {split.responses}")
+
+    # Lockstep: fetch, store-buffer loads and checked accesses
+    dut.mode_i.value = MODE_DETECT
+    await ClockCycles(dut.clk_i, 4)
+    lock = LockDriver(env)
+    lock.start()
+    fetch.queue.append(ERR_BASE + 0x200)
+    lock.loads += [{"addr": ERR_BASE + 0x40, "size": 3}, {"addr": ERR_BASE + 0x141, "size": 0}]
+    lock.chks += [
+        {"op": CHK_DEV_LOAD, "addr": ERR_BASE + 0x48, "size": 3},
+        {"op": CHK_AMO, "addr": ERR_BASE + 0x50, "size": 2, "amo": 0, "data": 7},
+        {"op": CHK_AMO, "addr": ERR_BASE + 0x310, "size": 3, "amo": 4, "data": 7},
+    ]
+    await wait_idle(env, [fetch, lock])
+    env.check(fetch.lines_done == 2 and lock.chk_done == 3,
+              f"lines {fetch.lines_done}, checked accesses {lock.chk_done}")
+    finish(env)

@@ -503,6 +503,8 @@ class Bench:
         self.stats["rsp"] += 1
         if entry.covered():
             self.stats["forward_full"] += 1
+        if rsp["err"] and rsp["data"]:
+            self.fail(f"load {entry.addr:#x} answered with err and data {rsp['data']:#x}")
         if entry.ecc_err:
             if not rsp["err"]:
                 self.fail(f"load {entry.addr:#x} over an uncorrectable entry answered without err")

@@ -705,3 +705,40 @@ async def free_during_lookup(dut):
         await finish_traffic(bench, epochs)
         await bench.reset_now()
     bench.finish()
+
+
+@cocotb.test()
+async def error_responses_carry_zero_data(dut):
+    """A load answered with err carries zero data, also when some of its bytes
+    were forwarded from the buffer."""
+    bench = Bench(dut, seed=106)
+    rng = bench.rng
+    await bench.start()
+    base = NORMAL_BASE + 0x5000
+
+    # Read errors under partly forwarded loads
+    bench.store(base + 2, 1, 0xA5C3)
+    bench.store(base + 9, 0, 0x7E)
+    await bench.settle()
+    bench.bus.r_err_rate = 1.0
+    for addr, size in ((base, 3), (base + 8, 3), (base, 2), (base + 8, 1)):
+        bench.load(addr, size)
+        await bench.settle()
+    bench.bus.r_err_rate = 0.0
+    assert bench.stats["rsp"] == 4, bench.stats
+
+    # An uncorrectable lane under a fully forwarded load
+    bench.store(base + 16, 3, rng.getrandbits(64) | 1)
+    await bench.settle()
+    await bench.run(2)
+    slot = bench.model.entries[-1].slot
+    bench.flip_lane(slot, 0, [2, 6])
+    await bench.tick()
+    bench.ecc_loads = {base + 16}
+    bench.load(base + 16, 3)
+    await bench.settle()
+    assert bench.stats["rsp"] == 5, bench.stats
+    bench.squash(flush=True)
+    await bench.tick()
+    await bench.drain()
+    bench.finish()
