@@ -461,11 +461,11 @@ module kun_bus_data
       .out_data_o (r_out)
   );
 
-  // Atomic responses go out first on the split response port, and a load
-  // beat waits in the slice for that cycle.
+  // Atomic and fence responses go out first on the split response port, and
+  // a load beat waits in the slice for that cycle.
   assign at_r_valid  = r_out_valid && r_out.id[AXI_ID_W-1];
   assign r_load      = r_out_valid && !r_out.id[AXI_ID_W-1];
-  assign r_out_ready = r_out.id[AXI_ID_W-1] || !(split_i && at_rsp.valid);
+  assign r_out_ready = r_out.id[AXI_ID_W-1] || !(split_i && (at_rsp.valid || sp_fence_valid));
   assign load_done   = r_load && r_out_ready;
 
   always_ff @(posedge clk_i) begin
@@ -537,8 +537,6 @@ module kun_bus_data
   // Core responses
   // ---------------------------------------------------------------------------
 
-  // Fences only pass once every read has returned, so a fence answer never
-  // meets a load beat.
   assign sp_fence_ready = split_i && !at_rsp.valid;
 
   always_comb begin
@@ -895,7 +893,8 @@ module kun_bus_data
   `KUN_ASSERT(modes_exclusive, !(split_i && lock_i), clk_i, rst_ni)
 
   `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp.valid,
-                                             sp_fence_valid && sp_fence_ready}), clk_i, rst_ni)
+                                             sp_fence_valid && sp_fence_ready,
+                                             split_i && load_done}), clk_i, rst_ni)
 
   `KUN_ASSERT(beat_queue_bounded, beat_queue_full |-> (32'(beat_queue_count) == BEAT_QUEUE_DEPTH),
               clk_i, rst_ni)

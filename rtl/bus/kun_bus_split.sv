@@ -58,14 +58,15 @@ module kun_bus_split
     logic [XLEN-1:0]       data;
     kun_amo_e              amo;
     logic                  device;
+    logic                  fence_writes;
     logic [AXI_DATA_W-1:0] lane_data;
     logic [AXI_STRB_W-1:0] lane_strb;
   } stage_t;
 
   logic                                  queue_valid;
   logic                                  queue_pop;
-  // Ordering bits, fence sets and PC are not needed by the bus: every
-  // atomic and fence is ordered against all older writes.
+  // Ordering bits, the successor set and PC are not needed by the bus:
+  // every atomic is ordered against all older writes.
   /* verilator lint_off UNUSEDSIGNAL */
   kun_dreq_t                             queue_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -136,15 +137,16 @@ module kun_bus_split
 
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
-      stage_q.op        <= queue_data.op;
-      stage_q.id        <= queue_data.id;
-      stage_q.addr      <= queue_data.addr;
-      stage_q.size      <= queue_data.size;
-      stage_q.data      <= queue_data.data;
-      stage_q.amo       <= queue_data.amo;
-      stage_q.device    <= device_hit;
-      stage_q.lane_data <= queue_data.data << {queue_data.addr[2:0], 3'b000};
-      stage_q.lane_strb <= size_strb(queue_data.addr[2:0], queue_data.size);
+      stage_q.op           <= queue_data.op;
+      stage_q.id           <= queue_data.id;
+      stage_q.addr         <= queue_data.addr;
+      stage_q.size         <= queue_data.size;
+      stage_q.data         <= queue_data.data;
+      stage_q.amo          <= queue_data.amo;
+      stage_q.device       <= device_hit;
+      stage_q.fence_writes <= (queue_data.op == DOP_FENCE_I) || queue_data.pred.w;
+      stage_q.lane_data    <= queue_data.data << {queue_data.addr[2:0], 3'b000};
+      stage_q.lane_strb    <= size_strb(queue_data.addr[2:0], queue_data.size);
     end
   end
 
@@ -159,7 +161,8 @@ module kun_bus_split
   assign query_addr_o = stage_q.addr;
   assign load_clear = stage_q.device ? writes_done_i : !word_hazard_i;
 
-  // Nothing passes an atomic in progress
+  // Nothing passes an atomic in progress. A FENCE without pred.w orders no
+  // older write, so it is answered without waiting for older accesses.
   always_comb begin
     ld_valid_o    = 1'b0;
     st_valid_o    = 1'b0;
@@ -169,7 +172,7 @@ module kun_bus_split
       ld_valid_o    = is_load && load_clear;
       st_valid_o    = is_store && !read_hazard_i;
       at_valid_o    = is_atomic && writes_done_i;
-      fence_valid_o = is_fence && writes_done_i && reads_done_i;
+      fence_valid_o = is_fence && (!stage_q.fence_writes || (writes_done_i && reads_done_i));
     end
   end
 

@@ -310,6 +310,7 @@ class SplitDriver:
         self.seq = 0
         self.sc_success = 0
         self.sc_fail = 0
+        self.rsp_log = []
 
     def start(self):
         cocotb.start_soon(self.run())
@@ -356,7 +357,7 @@ class SplitDriver:
                 req = self.current
                 env.dreq.set(self.index, DREQ.pack(
                     op=req["op"], id=req["id"], addr=req["addr"], size=req.get("size", 3),
-                    data=req.get("data", 0), amo=req.get("amo", 0),
+                    data=req.get("data", 0), amo=req.get("amo", 0), pred=req.get("pred", 0),
                     pc=env.rng.getrandbits(64)))
                 env.dreq_valid.set(self.index, 1)
             else:
@@ -372,7 +373,8 @@ class SplitDriver:
         err = env.is_err(addr)
         self.seq += 1
         exp = {"op": op, "addr": addr, "older_stores": self.stores_accepted, "seq": self.seq,
-               "device": env.is_dev(addr), "err": int(err), "data": 0}
+               "device": env.is_dev(addr), "err": int(err), "data": 0,
+               "pred_w": bool(req.get("pred", 0) & 1)}
         if op == DOP_LOAD:
             exp["data"] = env.ref.read(addr, nbytes)
         elif op == DOP_STORE:
@@ -427,7 +429,9 @@ class SplitDriver:
                       f"{tag}: data {rsp['data']:#x} expected {exp['data']:#x} for {exp}")
         op = exp["op"]
         slave = self.slave
-        if op in (DOP_FENCE, DOP_FENCE_I):
+        self.rsp_log.append({"op": op, "seq": exp["seq"], "b_done": slave.plain_b_count,
+                             "older_reads": self.expected_older_reads(exp)})
+        if op == DOP_FENCE_I or (op == DOP_FENCE and exp["pred_w"]):
             env.check(slave.plain_b_count >= exp["older_stores"], f"{tag}: fence before older B")
             env.check(not self.expected_older_reads(exp), f"{tag}: fence before older reads")
         elif op == DOP_LOAD:

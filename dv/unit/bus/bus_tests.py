@@ -72,7 +72,8 @@ def random_split_ops(rng, base, count, span=256, atomics=True, lrsc=True):
             op = rng.choice([DOP_LOAD, DOP_STORE])
             ops.append({"op": op, "addr": addr, "size": size, "data": rng.getrandbits(64)})
         elif pick < 0.84:
-            ops.append({"op": rng.choice([DOP_FENCE, DOP_FENCE_I]), "addr": 0})
+            op = rng.choice([DOP_FENCE, DOP_FENCE_I])
+            ops.append({"op": op, "addr": 0, "pred": rng.randrange(16) if op == DOP_FENCE else 0})
         elif pick < 0.92 and atomics:
             addr, size = random_access(rng, base, span, sizes=(2, 3))
             ops.append({"op": DOP_AMO, "addr": addr, "size": size,
@@ -236,7 +237,7 @@ async def split_ordering(dut):
 
     # Device load, fence and AMO wait for every older B
     for op in ({"op": DOP_LOAD, "addr": DEV_BASE + 0x40, "size": 2},
-               {"op": DOP_FENCE, "addr": 0},
+               {"op": DOP_FENCE, "addr": 0, "pred": 0b0001},
                {"op": DOP_FENCE_I, "addr": 0},
                {"op": DOP_AMO, "addr": base + 24, "size": 3, "amo": 1, "data": 5}):
         drv.queue.append({"op": DOP_STORE, "addr": base + 32, "size": 3, "data": 7})
@@ -751,4 +752,39 @@ async def error_responses_carry_zero_data(dut):
     await wait_idle(env, [fetch, lock])
     env.check(fetch.lines_done == 2 and lock.chk_done == 3,
               f"lines {fetch.lines_done}, checked accesses {lock.chk_done}")
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Split-mode fences
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def split_fence_without_pred_w(dut):
+    """A split-mode FENCE without pred.w is answered without waiting for older
+    accesses, and one with pred.w waits for every older B."""
+    env = BusEnv(dut, seed=97)
+    env.set_latency((40, 40), (40, 40))
+    await env.start()
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0x1800
+
+    drv.queue += [
+        {"op": DOP_STORE, "addr": base, "size": 3, "data": 0x1234},
+        {"op": DOP_LOAD, "addr": base + 8, "size": 3},
+        {"op": DOP_FENCE, "addr": 0, "pred": 0b1110},
+        {"op": DOP_STORE, "addr": base + 16, "size": 3, "data": 0x5678},
+        {"op": DOP_FENCE, "addr": 0, "pred": 0b0001},
+    ]
+    await wait_idle(env, [drv])
+    fences = [rec for rec in drv.rsp_log if rec["op"] == DOP_FENCE]
+    env.check(len(fences) == 2, f"fence responses {drv.rsp_log}")
+    if len(fences) == 2:
+        early, late = fences
+        env.check(early["b_done"] == 0 and early["older_reads"],
+                  f"FENCE without pred.w waited for older accesses: {early}")
+        env.check(late["b_done"] == 2 and not late["older_reads"],
+                  f"FENCE with pred.w passed older accesses: {late}")
+    compare_memory(env, [(base, 24)])
     finish(env)
