@@ -490,6 +490,11 @@ module kun_bus
               split |-> !(ld_ready_o || wr_burst_ready_o || wr_beat_ready_o || chk_ready_o), clk_i,
               rst_ni)
 
+  // A set-0 error comes only from a split-mode write, and the mode changes only
+  // once that write's response has left, so a lockstep refusal never meets it.
+  `KUN_ASSERT(refusal_never_meets_set0_error, !(set_err[0].valid && fetch0_refused), clk_i,
+              rst_ni)
+
   `KUN_ASSERT(error_cause_known,
               err_o.valid |-> ((err_o.cause == ERR_BUS_WRITE) || (err_o.cause == ERR_FETCH_DEVICE)),
               clk_i, rst_ni)

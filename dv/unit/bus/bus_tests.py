@@ -13,7 +13,7 @@ from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
                      random_access)
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
-                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK,
+                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK, MODE_SPLIT,
                        RESP_DECERR, RESP_SLVERR)
 
 # -----------------------------------------------------------------------------
@@ -787,4 +787,47 @@ async def split_fence_without_pred_w(dut):
         env.check(late["b_done"] == 2 and not late["older_reads"],
                   f"FENCE with pred.w passed older accesses: {late}")
     compare_memory(env, [(base, 24)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Error reports around a mode change
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def write_error_then_refused_fetch(dut):
+    """A split-mode write error and a lockstep fetch refusal right after the
+    mode change are both reported. The mode changes only once set 0 is idle,
+    as the sequencer does, at each of the first cycles it could, and the
+    fetch comes in the first cycle the bus has registered the new mode."""
+    env = BusEnv(dut, seed=98)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_errors(ERR_RANGES)
+    env.set_latency((3, 3), (6, 6))
+    await env.start()
+    split = SplitDriver(env, 0)
+    split.start()
+    for delay in range(4):
+        dut.mode_i.value = MODE_SPLIT
+        await ClockCycles(dut.clk_i, 4)
+        err_addr = ERR_BASE + 8 * delay
+        fetch_addr = DEV_BASE + 0x40 * delay
+        split.queue.append({"op": DOP_STORE, "addr": err_addr, "size": 3, "data": delay})
+        await env.wait_until(lambda: split.stores_accepted == delay + 1, 200, "store taken")
+        await env.wait_until(lambda: int(dut.wr_idle_o.value) & int(dut.rd_idle_o.value) & 1,
+                             200, "set 0 idle")
+        await ClockCycles(dut.clk_i, delay)
+        dut.mode_i.value = MODE_DETECT
+        await RisingEdge(dut.clk_i)
+        env.fetch_req.set(0, FREQ.pack(id=1, addr=fetch_addr))
+        env.fetch_valid.set(0, 1)
+        await env.wait_until(lambda: int(dut.fetch_ready_o.value) & 1, 50, "fetch taken")
+        await RisingEdge(dut.clk_i)
+        env.fetch_valid.set(0, 0)
+        await ClockCycles(dut.clk_i, 20)
+        env.check(env.err_seen == [ERR_BASE + 8 * d for d in range(delay + 1)],
+                  f"delay {delay}: write errors {[hex(a) for a in env.err_seen]}")
+        env.check(env.fetch_refused == [DEV_BASE + 0x40 * d for d in range(delay + 1)],
+                  f"delay {delay}: refusals {[hex(a) for a in env.fetch_refused]}")
+    env.check(not env.slaves["m0f_axi"].ar_log, "a refused line reached AXI")
     finish(env)
