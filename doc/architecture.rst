@@ -393,6 +393,9 @@ confirmed by a timing report.
      - Registered 95-to-1 read ahead of the undo write
    * - Device-range compare on the record path
      - One stage ahead of the policy
+   * - Device-range compare of a lockstep fetch
+     - Request registered, then the range compares registered, then the
+       refusal ahead of the AR slice
    * - Restore source selection
      - Two cycles
    * - APB read multiplexer

@@ -473,8 +473,12 @@ ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
      - ``m0f_axi_*``, ``m0d_axi_*``, ``m1f_axi_*``, ``m1d_axi_*``
      - top-level AXI ports
 
-The mode is registered inside the unit. The atomic engine splits its add and
-compare into 32-bit halves over two cycles. State is the outstanding tables
+The mode is registered inside the unit. In lockstep a fetch request is
+registered, then the compares against the device ranges are registered, and
+only then is the line issued or refused, so its AR leaves three cycles after
+the request is taken at the earliest, against one cycle in split mode. The
+atomic engine splits its add and compare into 32-bit
+halves over two cycles. State is the outstanding tables
 per direction (16 each), the atomic engine and the local reservation.
 
 11 Control

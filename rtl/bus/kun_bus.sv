@@ -170,8 +170,8 @@ module kun_bus
   logic                         err_valid_q;
   kun_err_t                     err_q;
   kun_err_t                     err_d;
-  logic                         fetch0_device;
   logic                         fetch0_refused;
+  logic         [  PADDR_W-1:0] fetch0_refused_addr;
   kun_err_t                     refused_err;
 
   // Set 1 has no lockstep sources, so these outputs are left unread
@@ -211,74 +211,72 @@ module kun_bus
   // Fetch masters
   // ---------------------------------------------------------------------------
 
-  // In lockstep a fetch is not compared before it issues, so a line in a
-  // device range is refused with error beats instead of reading the device.
-  kun_bus_dev_match u_fetch0_device (
-      .enable_i(cfg_i.dev_enable),
-      .base_i  (cfg_i.dev_base),
-      .limit_i (cfg_i.dev_limit),
-      .addr_i  (fetch_req_i[0].addr),
-      .hit_o   (fetch0_device)
-  );
-
   kun_bus_fetch u_fetch0 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (1'b1),
-      .fetch_valid_i(fetch_valid_i[0]),
-      .fetch_ready_o(fetch_ready_o[0]),
-      .fetch_req_i  (fetch_req_i[0]),
-      .refuse_i     (lock && fetch0_device),
-      .refused_o    (fetch0_refused),
-      .fetch_rsp_o  (fetch_rsp_o[0]),
-      .idle_o       (fetch_idle[0]),
-      .axi_arid_o   (m0f_axi_arid_o),
-      .axi_araddr_o (m0f_axi_araddr_o),
-      .axi_arlen_o  (m0f_axi_arlen_o),
-      .axi_arsize_o (m0f_axi_arsize_o),
-      .axi_arburst_o(m0f_axi_arburst_o),
-      .axi_arlock_o (m0f_axi_arlock_o),
-      .axi_arcache_o(m0f_axi_arcache_o),
-      .axi_arprot_o (m0f_axi_arprot_o),
-      .axi_arqos_o  (m0f_axi_arqos_o),
-      .axi_arvalid_o(m0f_axi_arvalid_o),
-      .axi_arready_i(m0f_axi_arready_i),
-      .axi_rid_i    (m0f_axi_rid_i),
-      .axi_rdata_i  (m0f_axi_rdata_i),
-      .axi_rresp_i  (m0f_axi_rresp_i),
-      .axi_rlast_i  (m0f_axi_rlast_i),
-      .axi_rvalid_i (m0f_axi_rvalid_i),
-      .axi_rready_o (m0f_axi_rready_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (1'b1),
+      .check_i       (lock),
+      .dev_enable_i  (cfg_i.dev_enable),
+      .dev_base_i    (cfg_i.dev_base),
+      .dev_limit_i   (cfg_i.dev_limit),
+      .fetch_valid_i (fetch_valid_i[0]),
+      .fetch_ready_o (fetch_ready_o[0]),
+      .fetch_req_i   (fetch_req_i[0]),
+      .refused_o     (fetch0_refused),
+      .refused_addr_o(fetch0_refused_addr),
+      .fetch_rsp_o   (fetch_rsp_o[0]),
+      .idle_o        (fetch_idle[0]),
+      .axi_arid_o    (m0f_axi_arid_o),
+      .axi_araddr_o  (m0f_axi_araddr_o),
+      .axi_arlen_o   (m0f_axi_arlen_o),
+      .axi_arsize_o  (m0f_axi_arsize_o),
+      .axi_arburst_o (m0f_axi_arburst_o),
+      .axi_arlock_o  (m0f_axi_arlock_o),
+      .axi_arcache_o (m0f_axi_arcache_o),
+      .axi_arprot_o  (m0f_axi_arprot_o),
+      .axi_arqos_o   (m0f_axi_arqos_o),
+      .axi_arvalid_o (m0f_axi_arvalid_o),
+      .axi_arready_i (m0f_axi_arready_i),
+      .axi_rid_i     (m0f_axi_rid_i),
+      .axi_rdata_i   (m0f_axi_rdata_i),
+      .axi_rresp_i   (m0f_axi_rresp_i),
+      .axi_rlast_i   (m0f_axi_rlast_i),
+      .axi_rvalid_i  (m0f_axi_rvalid_i),
+      .axi_rready_o  (m0f_axi_rready_o)
   );
 
   kun_bus_fetch u_fetch1 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (split),
-      .fetch_valid_i(fetch_valid_i[1]),
-      .fetch_ready_o(fetch_ready_o[1]),
-      .fetch_req_i  (fetch_req_i[1]),
-      .refuse_i     (1'b0),
-      .refused_o    (),
-      .fetch_rsp_o  (fetch_rsp_o[1]),
-      .idle_o       (fetch_idle[1]),
-      .axi_arid_o   (m1f_axi_arid_o),
-      .axi_araddr_o (m1f_axi_araddr_o),
-      .axi_arlen_o  (m1f_axi_arlen_o),
-      .axi_arsize_o (m1f_axi_arsize_o),
-      .axi_arburst_o(m1f_axi_arburst_o),
-      .axi_arlock_o (m1f_axi_arlock_o),
-      .axi_arcache_o(m1f_axi_arcache_o),
-      .axi_arprot_o (m1f_axi_arprot_o),
-      .axi_arqos_o  (m1f_axi_arqos_o),
-      .axi_arvalid_o(m1f_axi_arvalid_o),
-      .axi_arready_i(m1f_axi_arready_i),
-      .axi_rid_i    (m1f_axi_rid_i),
-      .axi_rdata_i  (m1f_axi_rdata_i),
-      .axi_rresp_i  (m1f_axi_rresp_i),
-      .axi_rlast_i  (m1f_axi_rlast_i),
-      .axi_rvalid_i (m1f_axi_rvalid_i),
-      .axi_rready_o (m1f_axi_rready_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (split),
+      .check_i       (1'b0),
+      .dev_enable_i  (cfg_i.dev_enable),
+      .dev_base_i    (cfg_i.dev_base),
+      .dev_limit_i   (cfg_i.dev_limit),
+      .fetch_valid_i (fetch_valid_i[1]),
+      .fetch_ready_o (fetch_ready_o[1]),
+      .fetch_req_i   (fetch_req_i[1]),
+      .refused_o     (),
+      .refused_addr_o(),
+      .fetch_rsp_o   (fetch_rsp_o[1]),
+      .idle_o        (fetch_idle[1]),
+      .axi_arid_o    (m1f_axi_arid_o),
+      .axi_araddr_o  (m1f_axi_araddr_o),
+      .axi_arlen_o   (m1f_axi_arlen_o),
+      .axi_arsize_o  (m1f_axi_arsize_o),
+      .axi_arburst_o (m1f_axi_arburst_o),
+      .axi_arlock_o  (m1f_axi_arlock_o),
+      .axi_arcache_o (m1f_axi_arcache_o),
+      .axi_arprot_o  (m1f_axi_arprot_o),
+      .axi_arqos_o   (m1f_axi_arqos_o),
+      .axi_arvalid_o (m1f_axi_arvalid_o),
+      .axi_arready_i (m1f_axi_arready_i),
+      .axi_rid_i     (m1f_axi_rid_i),
+      .axi_rdata_i   (m1f_axi_rdata_i),
+      .axi_rresp_i   (m1f_axi_rresp_i),
+      .axi_rlast_i   (m1f_axi_rlast_i),
+      .axi_rvalid_i  (m1f_axi_rvalid_i),
+      .axi_rready_o  (m1f_axi_rready_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -443,7 +441,7 @@ module kun_bus
     refused_err.valid = 1'b1;
     refused_err.cause = ERR_FETCH_DEVICE;
     refused_err.field = FLD_NONE;
-    refused_err.addr  = fetch_req_i[0].addr;
+    refused_err.addr  = fetch0_refused_addr;
   end
 
   always_comb begin

@@ -6,36 +6,40 @@
 module kun_bus_fetch
   import kun_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       enable_i,
-    input  logic                       fetch_valid_i,
-    output logic                       fetch_ready_o,
-    input  kun_freq_t                  fetch_req_i,
-    input  logic                       refuse_i,
-    output logic                       refused_o,
-    output kun_frsp_t                  fetch_rsp_o,
-    output logic                       idle_o,
-    output logic      [  AXI_ID_W-1:0] axi_arid_o,
-    output logic      [AXI_ADDR_W-1:0] axi_araddr_o,
-    output logic      [ AXI_LEN_W-1:0] axi_arlen_o,
-    output logic      [           2:0] axi_arsize_o,
-    output logic      [           1:0] axi_arburst_o,
-    output logic                       axi_arlock_o,
-    output logic      [           3:0] axi_arcache_o,
-    output logic      [           2:0] axi_arprot_o,
-    output logic      [           3:0] axi_arqos_o,
-    output logic                       axi_arvalid_o,
-    input  logic                       axi_arready_i,
-    input  logic      [  AXI_ID_W-1:0] axi_rid_i,
-    input  logic      [AXI_DATA_W-1:0] axi_rdata_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        enable_i,
+    input  logic                                        check_i,
+    input  logic      [NUM_DEV_RANGES-1:0]              dev_enable_i,
+    input  logic      [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
+    input  logic      [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
+    input  logic                                        fetch_valid_i,
+    output logic                                        fetch_ready_o,
+    input  kun_freq_t                                   fetch_req_i,
+    output logic                                        refused_o,
+    output logic      [       PADDR_W-1:0]              refused_addr_o,
+    output kun_frsp_t                                   fetch_rsp_o,
+    output logic                                        idle_o,
+    output logic      [      AXI_ID_W-1:0]              axi_arid_o,
+    output logic      [    AXI_ADDR_W-1:0]              axi_araddr_o,
+    output logic      [     AXI_LEN_W-1:0]              axi_arlen_o,
+    output logic      [               2:0]              axi_arsize_o,
+    output logic      [               1:0]              axi_arburst_o,
+    output logic                                        axi_arlock_o,
+    output logic      [               3:0]              axi_arcache_o,
+    output logic      [               2:0]              axi_arprot_o,
+    output logic      [               3:0]              axi_arqos_o,
+    output logic                                        axi_arvalid_o,
+    input  logic                                        axi_arready_i,
+    input  logic      [      AXI_ID_W-1:0]              axi_rid_i,
+    input  logic      [    AXI_DATA_W-1:0]              axi_rdata_i,
     // Only RRESP[1] is read: SLVERR and DECERR both mean an error
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [           1:0] axi_rresp_i,
+    input  logic      [               1:0]              axi_rresp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       axi_rlast_i,
-    input  logic                       axi_rvalid_i,
-    output logic                       axi_rready_o
+    input  logic                                        axi_rlast_i,
+    input  logic                                        axi_rvalid_i,
+    output logic                                        axi_rready_o
 );
 
   `include "kun_assert.svh"
@@ -49,17 +53,27 @@ module kun_bus_fetch
     logic [PADDR_W-1:0]    addr;
   } ar_t;
 
+  logic                       take;
+  logic                       advance;
+  logic                       reg_valid_q;
+  ar_t                        reg_q;
+  logic [NUM_DEV_RANGES-1:0]  reg_range;
+  logic                       check_valid_q;
+  ar_t                        check_q;
+  logic [NUM_DEV_RANGES-1:0]  check_range_q;
+  logic                       check_device;
+  logic                       check_move;
   logic                       slice_ready;
   logic                       slice_valid;
   ar_t                        slice_data;
   ar_t                        ar_out;
-  logic                       ar_fire;
   logic                       last_fire;
   logic      [ OUT_CNT_W-1:0] count_q;
   logic                       refuse_fire;
   logic                       axi_beat;
   logic                       gen_active_q;
   logic                       gen_step;
+  logic                       gen_last;
   logic      [FETCH_ID_W-1:0] gen_id_q;
   logic      [BEAT_CNT_W-1:0] gen_beat_q;
   logic      [ OUT_CNT_W-1:0] count_d;
@@ -72,12 +86,61 @@ module kun_bus_fetch
   // Line requests
   // ---------------------------------------------------------------------------
 
+  // In split mode a request goes straight into the AR slice. In lockstep it
+  // is registered first, the range compares of the registered address are
+  // registered next, and only then is the line issued or refused, so neither
+  // the core's port nor the compares share a cycle with the refusal. Both
+  // registers advance only while the slice and the error-beat generator are
+  // free, which the ready requires too, so the ready comes from flops alone and
+  // the registers never overflow. The mode changes only with no fetch in
+  // flight, so the two paths never hold lines at once.
   assign fetch_ready_o = enable_i && slice_ready && (count_q != CNT_MAX) && !gen_active_q;
-  assign refuse_fire   = fetch_valid_i && fetch_ready_o && refuse_i;
-  assign slice_valid   = fetch_valid_i && fetch_ready_o && !refuse_i;
-  assign refused_o     = refuse_fire;
-  assign ar_fire       = slice_valid;
-  assign slice_data    = '{id: fetch_req_i.id, addr: fetch_req_i.addr};
+  assign take          = fetch_valid_i && fetch_ready_o;
+  assign advance       = slice_ready && !gen_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_valid_q   <= 1'b0;
+      check_valid_q <= 1'b0;
+    end else if (advance) begin
+      reg_valid_q   <= take && check_i;
+      check_valid_q <= reg_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      reg_q <= '{id: fetch_req_i.id, addr: fetch_req_i.addr};
+    end
+    if (advance && reg_valid_q) begin
+      check_q       <= reg_q;
+      check_range_q <= reg_range;
+    end
+  end
+
+  // Per-range hits, registered before their reduction
+  always_comb begin
+    for (int r = 0; r < NUM_DEV_RANGES; r++) begin
+      reg_range[r] = dev_enable_i[r] && (reg_q.addr >= dev_base_i[r]) &&
+          (reg_q.addr <= dev_limit_i[r]);
+    end
+  end
+
+  assign check_device   = |check_range_q;
+  assign check_move     = advance && check_valid_q;
+  assign refuse_fire    = check_move && check_device;
+  assign refused_o      = refuse_fire;
+  assign refused_addr_o = check_q.addr;
+
+  always_comb begin
+    if (check_i) begin
+      slice_valid = check_move && !check_device;
+      slice_data  = check_q;
+    end else begin
+      slice_valid = take;
+      slice_data  = '{id: fetch_req_i.id, addr: fetch_req_i.addr};
+    end
+  end
 
   kun_axi_slice #(
       .WIDTH($bits(ar_t))
@@ -141,7 +204,7 @@ module kun_bus_fetch
       gen_beat_q   <= '0;
     end else if (refuse_fire) begin
       gen_active_q <= 1'b1;
-      gen_id_q     <= fetch_req_i.id;
+      gen_id_q     <= check_q.id;
       gen_beat_q   <= '0;
     end else if (gen_step) begin
       gen_beat_q <= gen_beat_q + BEAT_CNT_W'(1);
@@ -174,13 +237,12 @@ module kun_bus_fetch
   // Outstanding count
   // ---------------------------------------------------------------------------
 
+  // A line counts from its acceptance until its last beat, real or generated.
+  // A generated beat never falls in a cycle with an AXI beat.
+  assign gen_last = gen_step && (gen_beat_q == BEAT_CNT_W'(FETCH_BEATS - 1));
+
   always_comb begin
-    count_d = count_q;
-    if (ar_fire && !last_fire) begin
-      count_d = count_q + 1'b1;
-    end else if (!ar_fire && last_fire) begin
-      count_d = count_q - 1'b1;
-    end
+    count_d = count_q + OUT_CNT_W'(take) - OUT_CNT_W'(last_fire || gen_last);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,6 +268,10 @@ module kun_bus_fetch
 
   `KUN_ASSERT(error_beat_without_data, (fetch_rsp_o.valid && fetch_rsp_o.err) |->
               (fetch_rsp_o.data == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(registers_counted, (reg_valid_q || check_valid_q) |-> (count_q != '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(split_path_empty, !check_i |-> !(reg_valid_q || check_valid_q), clk_i, rst_ni)
 
   `KUN_ASSERT(count_bounded, count_q <= CNT_MAX, clk_i, rst_ni)
 
