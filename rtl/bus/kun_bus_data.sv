@@ -262,6 +262,17 @@ module kun_bus_data
   logic          [                   PADDR_W-1:0]              err_addr_q;
   logic                                                        err_new;
 
+  // Clear in reset only, for the fixed AXI fields
+  logic                                                        live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Split-mode front
   // ---------------------------------------------------------------------------
@@ -432,13 +443,14 @@ module kun_bus_data
       .out_data_o (ar_out)
   );
 
+  // The fixed fields read zero in reset like the rest of the payload
   assign axi_arid_o    = ar_out.id;
   assign axi_araddr_o  = ar_out.addr;
   assign axi_arlen_o   = '0;
   assign axi_arsize_o  = {1'b0, ar_out.size};
-  assign axi_arburst_o = BURST_INCR;
+  assign axi_arburst_o = live_q ? BURST_INCR : 2'b00;
   assign axi_arlock_o  = ar_out.lock;
-  assign axi_arcache_o = ar_out.device ? CACHE_DEVICE : CACHE_NORMAL;
+  assign axi_arcache_o = (live_q && !ar_out.device) ? CACHE_NORMAL : CACHE_DEVICE;
   assign axi_arprot_o  = 3'b000;
   assign axi_arqos_o   = '0;
 
@@ -559,19 +571,19 @@ module kun_bus_data
     };
   end
 
+  // The response data is reset, because it reaches the core's port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drsp_valid_q   <= 1'b0;
+      drsp_q         <= '0;
       ld_rsp_valid_q <= 1'b0;
+      ld_rsp_q       <= '0;
     end else begin
       drsp_valid_q   <= drsp_d.valid;
+      drsp_q         <= drsp_d;
       ld_rsp_valid_q <= ld_rsp_d.valid;
+      ld_rsp_q       <= ld_rsp_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    drsp_q   <= drsp_d;
-    ld_rsp_q <= ld_rsp_d;
   end
 
   always_comb begin
@@ -698,9 +710,9 @@ module kun_bus_data
   assign axi_awaddr_o  = aw_out.addr;
   assign axi_awlen_o   = AXI_LEN_W'(aw_out.beats_m1);
   assign axi_awsize_o  = {1'b0, aw_out.size};
-  assign axi_awburst_o = BURST_INCR;
+  assign axi_awburst_o = live_q ? BURST_INCR : 2'b00;
   assign axi_awlock_o  = aw_out.lock;
-  assign axi_awcache_o = aw_out.device ? CACHE_DEVICE : CACHE_NORMAL;
+  assign axi_awcache_o = (live_q && !aw_out.device) ? CACHE_NORMAL : CACHE_DEVICE;
   assign axi_awprot_o  = 3'b000;
   assign axi_awqos_o   = '0;
 

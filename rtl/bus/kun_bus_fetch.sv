@@ -77,6 +77,7 @@ module kun_bus_fetch
   logic      [FETCH_ID_W-1:0] gen_id_q;
   logic      [BEAT_CNT_W-1:0] gen_beat_q;
   logic      [ OUT_CNT_W-1:0] count_d;
+  logic                       live_q;
   logic                       rready_q;
   logic                       rsp_valid_q;
   kun_frsp_t                  rsp_q;
@@ -155,16 +156,25 @@ module kun_bus_fetch
       .out_data_o (ar_out)
   );
 
-  // One 64-byte line per request, marked as an instruction access
+  // One 64-byte line per request, marked as an instruction access. The fixed
+  // fields read zero in reset like the rest of the payload.
   assign axi_arid_o    = AXI_ID_W'(ar_out.id);
   assign axi_araddr_o  = ar_out.addr;
-  assign axi_arlen_o   = AXI_LEN_W'(FETCH_BEATS - 1);
-  assign axi_arsize_o  = 3'd3;
-  assign axi_arburst_o = 2'b01;
+  assign axi_arlen_o   = live_q ? AXI_LEN_W'(FETCH_BEATS - 1) : '0;
+  assign axi_arsize_o  = live_q ? 3'd3 : 3'd0;
+  assign axi_arburst_o = live_q ? 2'b01 : 2'b00;
   assign axi_arlock_o  = 1'b0;
-  assign axi_arcache_o = 4'b0011;
-  assign axi_arprot_o  = 3'b100;
+  assign axi_arcache_o = live_q ? 4'b0011 : 4'b0000;
+  assign axi_arprot_o  = live_q ? 3'b100 : 3'b000;
   assign axi_arqos_o   = 4'd0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read beats
@@ -223,14 +233,12 @@ module kun_bus_fetch
     if (!rst_ni) begin
       rready_q    <= 1'b0;
       rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
     end else begin
       rready_q    <= 1'b1;
       rsp_valid_q <= rsp_d.valid;
+      rsp_q       <= rsp_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rsp_q <= rsp_d;
   end
 
   // ---------------------------------------------------------------------------

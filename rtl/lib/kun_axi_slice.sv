@@ -35,7 +35,8 @@ module kun_axi_slice #(
   // ---------------------------------------------------------------------------
 
   // Input ready comes straight from a flop, so there is no combinational path
-  // from out_ready_i, and it stays low in reset.
+  // from out_ready_i, and it stays low in reset. The output data is reset too,
+  // because it often drives a port that must read zero in reset.
   assign in_ready_o  = in_ready_q;
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
@@ -68,17 +69,18 @@ module kun_axi_slice #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
+      out_data_q   <= '0;
       skid_valid_q <= 1'b0;
       in_ready_q   <= 1'b0;
     end else begin
       out_valid_q  <= out_valid_d;
+      out_data_q   <= out_data_d;
       skid_valid_q <= skid_valid_d;
       in_ready_q   <= ~skid_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_data_q  <= out_data_d;
     skid_data_q <= skid_data_d;
   end
 

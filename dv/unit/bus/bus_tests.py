@@ -831,3 +831,60 @@ async def write_error_then_refused_fetch(dut):
                   f"delay {delay}: refusals {[hex(a) for a in env.fetch_refused]}")
     env.check(not env.slaves["m0f_axi"].ar_log, "a refused line reached AXI")
     finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Outputs during reset
+# -----------------------------------------------------------------------------
+
+AXI_PAYLOADS = {
+    "f": ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot",
+          "arqos"),
+    "d": ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot",
+          "awqos", "wdata", "wstrb", "wlast", "arid", "araddr", "arlen", "arsize", "arburst",
+          "arlock", "arcache", "arprot", "arqos"),
+}
+
+
+def nonzero_in_reset(dut):
+    """Data fields of the AXI and response outputs that are not zero."""
+    found = []
+    for s in range(2):
+        for kind, names in AXI_PAYLOADS.items():
+            for name in names:
+                handle = getattr(dut, f"m{s}{kind}_axi_{name}")
+                if not handle.value.is_resolvable or int(handle.value):
+                    found.append(f"m{s}{kind}_axi_{name}={handle.value}")
+    for name in ("drsp_o", "fetch_rsp_o"):
+        value = getattr(dut, name).value
+        if not value.is_resolvable or int(value):
+            found.append(f"{name}={value}")
+    return found
+
+
+@cocotb.test()
+async def payloads_zero_in_reset(dut):
+    """Every AXI payload and response data field is zero while reset is held,
+    also after traffic has left values in the output registers."""
+    env = BusEnv(dut, seed=99)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_backpressure(0.5, 0.3)
+    await env.start()
+    rng = env.rng
+    fetch = [FetchDriver(env, s) for s in range(2)]
+    split = [SplitDriver(env, s) for s in range(2)]
+    for s in range(2):
+        fetch[s].queue = [FETCH_BASE[s] + 64 * rng.randrange(64) for _ in range(10)]
+        split[s].queue = random_split_ops(rng, DATA_BASE[s], 60, lrsc=False)
+        fetch[s].start()
+        split[s].start()
+    await ClockCycles(dut.clk_i, 120)
+    dut.rst_ni.value = 0
+    for drv in fetch + split:
+        drv.queue = []
+    for cycle in range(4):
+        await RisingEdge(dut.clk_i)
+        found = nonzero_in_reset(dut)
+        env.check(not found, f"reset cycle {cycle}: {found}")
+    dut.rst_ni.value = 1
+    finish(env)

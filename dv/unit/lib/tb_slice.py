@@ -139,3 +139,24 @@ async def ready_has_no_path_from_output(dut):
         dut.out_ready_i.value = rng.random() < 0.4
         await FallingEdge(dut.clk_i)
     assert seen == {False, True}
+
+
+@cocotb.test()
+async def data_zero_in_reset(dut):
+    """The output data reads zero from the assertion of reset, after traffic
+    has left a value in both registers."""
+    idle(dut)
+    await clocking.start(dut)
+    dut.in_valid_i.value = 1
+    dut.in_data_i.value = 0xA5A5A5A5
+    dut.out_ready_i.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.out_data_o.value) == 0xA5A5A5A5
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    assert int(dut.out_data_o.value) == 0, "output data not cleared by reset"
+    await FallingEdge(dut.clk_i)
+    assert int(dut.out_data_o.value) == 0
+    idle(dut)
+    dut.rst_ni.value = 1
