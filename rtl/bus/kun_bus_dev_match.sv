@@ -26,4 +26,14 @@ module kun_bus_dev_match
 
   assign hit_o = |range_hit;
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT_FINAL(hit_needs_enabled_range, !hit_o || (|enable_i))
+
+  for (genvar r = 0; r < NUM_DEV_RANGES; r++) begin : g_check
+    `KUN_ASSERT_FINAL(inverted_range_never_hits, (base_i[r] <= limit_i[r]) || !range_hit[r])
+  end
+
 endmodule

@@ -27,4 +27,15 @@ module kun_bus_lane_extract
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT_FINAL(lowest_byte_at_offset, data_o[7:0] == data_i[{offset_i, 3'b000}+:8])
+
+  `KUN_ASSERT_FINAL(zero_extended,
+                    ((size_i == SIZE_D) || (data_o[XLEN-1:32] == '0)) &&
+                    ((size_i == SIZE_D) || (size_i == SIZE_W) || (data_o[31:16] == '0)) &&
+                    ((size_i != SIZE_B) || (data_o[15:8] == '0)))
+
 endmodule
