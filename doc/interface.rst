@@ -893,7 +893,7 @@ following hold in both lockstep modes:
 
 * No store reaches AXI before its epoch has verified.
 * Every verified store is written exactly once, in program order, across any
-  number of rollbacks.
+  number of rollbacks, unless it has an uncorrectable error (section 5.5).
 
 Stores drain from the head of the buffer with AWID 0. The burst rules are in
 section 6.
@@ -914,6 +914,12 @@ SEC-DED code decoded after the select. A single upset in a strobe or a data
 byte is therefore corrected and never changes which store a load sees. The
 store address is a (44,37) SEC-DED code word. A single upset neither gains nor
 loses a forward, and a double upset escalates.
+
+A draining store whose address or one of whose written bytes has an
+uncorrectable error is never written, because its address or data can no
+longer be trusted. It is reported with cause ERR_SB_ECC, which escalates, and
+it leaves the buffer without an AXI transaction once every older write has
+been acknowledged. The stores before and after it drain as usual.
 
 5.6 Drain Points
 ----------------

@@ -288,7 +288,9 @@ its epoch's boundary is retagged when the boundary arrives. The load lookup
 has a probe-encode stage and then three stages (address compare with voted
 strobes, youngest select, byte select with decode). The drain reads and
 decodes an entry in two stages before the burst build. An entry is freed only
-by the B response of an outstanding burst. State is the 64-entry array
+by the B response of an outstanding burst, except a store with an uncorrectable
+address or written byte, which forms a header of its own marked for drop and is
+freed without a write once no burst is outstanding. State is the 64-entry array
 (address code word, byte lanes with (13,8) codes and triplicated strobes,
 epoch tag, verified bit, device bit), head, drain and tail pointers, and the
 load slots.

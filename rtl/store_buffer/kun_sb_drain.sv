@@ -122,6 +122,7 @@ module kun_sb_drain
   logic       [    AXI_DATA_W-1:0]                     dc_data_q;
   logic       [         LANES-1:0]                     dc_strb_q;
   logic                                                dc_device_q;
+  logic                                                dc_bad_q;
   kun_epoch_t                                          dc_epoch_q;
   kun_err_t                                            ecc_err_q;
 
@@ -176,6 +177,7 @@ module kun_sb_drain
     dc_data_q   <= lane_data;
     dc_strb_q   <= strb;
     dc_device_q <= rd_device_q;
+    dc_bad_q    <= addr_double || (|(lane_double & strb));
     dc_epoch_q  <= rd_epoch_q;
   end
 
@@ -188,7 +190,14 @@ module kun_sb_drain
 
   // A burst stays open while each next store falls on the next word of the
   // same block. It closes when a store does not join, when it reaches the last
-  // word of the block, or in the first cycle without a store.
+  // word of the block, or in the first cycle without a store. A store with an
+  // uncorrectable address or written byte forms a burst of its own marked for
+  // drop, like a device store, so that no other store shares its header.
+
+  typedef struct packed {
+    logic          drop;
+    kun_wr_burst_t burst;
+  } header_t;
 
   logic                        open_q;
   logic                        open_d;
@@ -202,13 +211,18 @@ module kun_sb_drain
   kun_size_e                   open_size_d;
   logic                        open_device_q;
   logic                        open_device_d;
+  logic                        open_drop_q;
+  logic                        open_drop_d;
   kun_epoch_t                  open_epoch_q;
   kun_epoch_t                  open_epoch_d;
   logic                        join_open;
   logic                        hdr_push;
   kun_wr_burst_t               hdr;
+  logic                        hdr_drop;
   logic                        hdr_valid;
   logic                        hdr_pop;
+  header_t                     hdr_in;
+  header_t                     hdr_out;
   kun_wr_burst_t               hdr_head;
 
   function automatic kun_wr_burst_t make_burst(
@@ -223,7 +237,7 @@ module kun_sb_drain
     return burst;
   endfunction
 
-  assign join_open = open_q && !open_device_q && !dc_device_q &&
+  assign join_open = open_q && !open_device_q && !dc_device_q && !open_drop_q && !dc_bad_q &&
       (dc_word_q[WORD_W-1:3] == open_addr_q[PADDR_W-1:6]) && (open_last_q != LAST_WORD) &&
       (dc_word_q[2:0] == open_last_q + 3'd1);
 
@@ -234,9 +248,11 @@ module kun_sb_drain
     open_beats_d  = open_beats_q;
     open_size_d   = open_size_q;
     open_device_d = open_device_q;
+    open_drop_d   = open_drop_q;
     open_epoch_d  = open_epoch_q;
     hdr_push      = 1'b0;
     hdr           = make_burst(open_addr_q, open_beats_q, open_size_q, open_device_q, open_epoch_q);
+    hdr_drop      = open_drop_q;
 
     if (dc_valid_q && join_open) begin
       open_last_d  = dc_word_q[2:0];
@@ -254,11 +270,13 @@ module kun_sb_drain
       open_beats_d  = '0;
       open_size_d   = dc_size_q;
       open_device_d = dc_device_q;
+      open_drop_d   = dc_bad_q;
       open_epoch_d  = dc_epoch_q;
       // Without an open burst the new store can close at once.
-      if (!open_q && (dc_device_q || (dc_word_q[2:0] == LAST_WORD))) begin
+      if (!open_q && (dc_device_q || dc_bad_q || (dc_word_q[2:0] == LAST_WORD))) begin
         hdr_push = 1'b1;
         hdr      = make_burst(open_addr_d, '0, dc_size_q, dc_device_q, dc_epoch_q);
+        hdr_drop = dc_bad_q;
         open_d   = 1'b0;
       end
     end else if (open_q) begin
@@ -281,6 +299,7 @@ module kun_sb_drain
     open_beats_q  <= open_beats_d;
     open_size_q   <= open_size_d;
     open_device_q <= open_device_d;
+    open_drop_q   <= open_drop_d;
     open_epoch_q  <= open_epoch_d;
   end
 
@@ -289,7 +308,8 @@ module kun_sb_drain
   // ---------------------------------------------------------------------------
 
   // Every queued header has at least one queued beat, because beats wait for
-  // their header to be sent, so the header queue never fills first.
+  // their header to be sent, so the header queue never fills first. A dropped
+  // store's beat is queued too and is discarded with its header.
 
   beat_t               beat_in;
   logic                beat_valid;
@@ -303,12 +323,15 @@ module kun_sb_drain
   logic                done_valid;
   logic  [ FREE_W-1:0] done_head;
   logic                aw_fire;
+  logic                drop_fire;
   logic                w_fire;
   logic                w_last;
   logic  [BEATS_W-1:0] w_count_q;
 
+  assign hdr_in = '{drop: hdr_drop, burst: hdr};
+
   kun_fifo #(
-      .WIDTH($bits(kun_wr_burst_t)),
+      .WIDTH($bits(header_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_header (
       .clk_i       (clk_i),
@@ -316,10 +339,10 @@ module kun_sb_drain
       .flush_i     (1'b0),
       .push_valid_i(hdr_push),
       .push_ready_o(),
-      .push_data_i (hdr),
+      .push_data_i (hdr_in),
       .pop_valid_o (hdr_valid),
       .pop_ready_i (hdr_pop),
-      .pop_data_o  (hdr_head),
+      .pop_data_o  (hdr_out),
       .count_o     (),
       .empty_o     (),
       .full_o      ()
@@ -384,17 +407,23 @@ module kun_sb_drain
   );
 
   // Write address
-  assign wr_burst_valid_o = hdr_valid && done_ready && len_ready;
+  assign hdr_head         = hdr_out.burst;
+  assign wr_burst_valid_o = hdr_valid && !hdr_out.drop && done_ready && len_ready;
   assign wr_burst_o       = hdr_head;
   assign aw_fire          = wr_burst_valid_o && wr_burst_ready_i;
-  assign hdr_pop          = aw_fire;
+
+  // A dropped store leaves once every older write has been acknowledged, so
+  // it is freed in order and no write response can fall in the same cycle.
+  // Its beat is then at the head of the beat queue.
+  assign drop_fire        = hdr_valid && hdr_out.drop && !done_valid && !len_valid && beat_valid;
+  assign hdr_pop          = aw_fire || drop_fire;
 
   // Write data, only for bursts whose address is out
   assign wr_beat_valid_o  = beat_valid && len_valid;
   assign w_last           = w_count_q == len_head;
   assign wr_beat_o        = '{data: beat_head.data, strb: beat_head.strb, last: w_last};
   assign w_fire           = wr_beat_valid_o && wr_beat_ready_i;
-  assign beat_pop         = w_fire;
+  assign beat_pop         = w_fire || drop_fire;
   assign len_pop          = w_fire && w_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,8 +440,8 @@ module kun_sb_drain
 
   // A response with no burst outstanding frees nothing, and the assertion
   // below reports it.
-  assign free_o = wr_done_i.valid && done_valid;
-  assign free_count_o = done_head;
+  assign free_o = (wr_done_i.valid && done_valid) || drop_fire;
+  assign free_count_o = drop_fire ? FREE_W'(1) : done_head;
 
   assign bus_err_o = '{
           valid: wr_done_i.valid && wr_done_i.err,
@@ -432,6 +461,13 @@ module kun_sb_drain
               clk_i, rst_ni)
 
   `KUN_ASSERT(device_single, (hdr_push && hdr.device) |-> (hdr.beats_m1 == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(drop_alone, drop_fire |-> (!wr_done_i.valid && (hdr_head.beats_m1 == '0)), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(bad_store_alone, (dc_valid_q && dc_bad_q) |-> !join_open, clk_i, rst_ni)
+
+  `KUN_ASSERT(drop_never_written, (hdr_valid && hdr_out.drop) |-> !wr_burst_valid_o, clk_i, rst_ni)
 
   `KUN_ASSERT(done_for_issued_burst, wr_done_i.valid |-> done_valid, clk_i, rst_ni)
 

@@ -286,6 +286,11 @@ class Bench:
         used = int(dut.used_o.value)
         empty = int(dut.empty_o.value)
 
+        # A store with an uncorrectable upset leaves without a write once it
+        # reaches the head.
+        while used < model.used and model.discard_head():
+            self.head += 1
+
         # The tail is rebuilt in the cycle after a squash, so the count is
         # checked from the cycle after that.
         if now != self.squash_cycle + 1:

@@ -29,6 +29,7 @@ class Store:
     epoch: int
     verified: bool = False
     issued: bool = False
+    corrupt: bool = False
 
     @property
     def word(self) -> int:
@@ -101,6 +102,7 @@ class SbModel:
         self.beat_queue: list[tuple[Store, int, int]] = []
         self.written: list[Store] = []
         self.dropped = 0
+        self.discarded: list[Store] = []
 
     # -------------------------------------------------------------------------
     # Epochs
@@ -175,12 +177,20 @@ class SbModel:
     # Drain check
     # -------------------------------------------------------------------------
 
+    def discard_head(self) -> bool:
+        """Free an uncorrectable store at the head without a write."""
+        if not self.entries or not self.entries[0].corrupt:
+            return False
+        self.discarded.append(self.entries.pop(0))
+        return True
+
     def take_burst(self, addr: int, beats: int, size: int, device: bool, epoch: int) -> list:
         """Match a write burst with the next stores in order and check it.
+        A store with an uncorrectable upset is never written.
 
         Returns a list of error strings, empty when the burst is legal."""
         errors = []
-        pending = [entry for entry in self.entries if not entry.issued]
+        pending = [entry for entry in self.entries if not entry.issued and not entry.corrupt]
         if len(pending) < beats:
             return [f"burst of {beats} beats at {addr:#x} with {len(pending)} stores waiting"]
         stores = pending[:beats]

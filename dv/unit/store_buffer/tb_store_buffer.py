@@ -742,3 +742,47 @@ async def error_responses_carry_zero_data(dut):
     await bench.tick()
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def uncorrectable_store_not_written(dut):
+    """A verified store whose address or a written lane has a double upset is
+    reported and freed without a write, and the stores around it drain."""
+    bench = Bench(dut, seed=107)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.hold_b = True
+    bench.bus.release = 0
+    base = NORMAL_BASE + 0x6000
+    addrs = [base, base + 0x100, base + 0x200, base + 0x300, base + 0x400]
+    bench.store(addrs[0], 3, rng.getrandbits(64))
+    bench.store(addrs[1], 3, rng.getrandbits(64))
+    bench.store(addrs[2], 2, rng.getrandbits(32))
+    bench.store(addrs[3], 3, rng.getrandbits(64))
+    bench.store(addrs[4], 3, rng.getrandbits(64))
+    await bench.settle()
+    await bench.run(2)
+    entries = bench.model.entries
+    bench.flip_addr(entries[1].slot, [4, 30])
+    bench.flip_lane(entries[2].slot, 1, [0, 7])
+    entries[1].corrupt = True
+    entries[2].corrupt = True
+    await bench.tick()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    await bench.run(30)
+    # The first store is written, and the upset store behind it waits for
+    # that write's response before it leaves.
+    assert bench.stats["burst"] == 1, bench.stats
+    bench.bus.hold_b = False
+    await bench.drain()
+    written = [entry.addr for entry in bench.model.written]
+    assert written == [addrs[0], addrs[3], addrs[4]], [hex(a) for a in written]
+    assert len(bench.model.discarded) == 2
+    assert [burst["addr"] for burst in bench.bus.aw_log] == written, bench.bus.aw_log
+    ecc = [rep for rep in bench.err_reports if rep["cause"] == ERR_SB_ECC]
+    assert len(ecc) == 2 and ecc[1]["addr"] == addrs[2], ecc
+    bench.ecc_loads = {rep["addr"] for rep in ecc}
+    bench.finish()
