@@ -12,7 +12,7 @@ JOBS       ?= 4
 # Lint waivers, each with its reason, live in the waiver file.
 VLT_WAIVER := rtl/lint_waivers.vlt
 
-.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list clean
+.PHONY: ci lint elab test test-unit test-top model formal depth mutants mutants-list clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -47,6 +47,9 @@ mutants:
 
 model:
 	$(MAKE) -C dv/model
+
+depth:
+	$(PYTHON) syn/depth.py
 
 formal:
 	mkdir -p $(BUILD)/formal

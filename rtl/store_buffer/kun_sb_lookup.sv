@@ -170,6 +170,7 @@ module kun_sb_lookup
   logic  [LANES-1:0][DEPTH-1:0] s2_cand_q;
   vec_t                         s2_younger_q;
   vec_t                         s2_unc_q;
+  vec_t                         s2_fixed_q;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_match
     logic hit_raw;
@@ -210,12 +211,14 @@ module kun_sb_lookup
     end
   end
 
+  // Corrected strobes are registered per entry and reduced in stage 2
   always_ff @(posedge clk_i) begin
     s2_slot_q    <= s1_slot_q;
     s2_mask_q    <= s1_mask_q;
     s2_cand_q    <= cand;
     s2_younger_q <= younger;
     s2_unc_q     <= unc;
+    s2_fixed_q   <= hit & differ;
   end
 
   // ---------------------------------------------------------------------------
@@ -363,7 +366,7 @@ module kun_sb_lookup
 
   assign lane_err_o = lane_err_q;
 
-  assign corrected_o = (s1_valid_q && (|(hit & differ))) ||
+  assign corrected_o = (s2_valid_q && (|s2_fixed_q)) ||
                        (s3_valid_q && (|(lane_single & s3_cover_q)));
 
   // ---------------------------------------------------------------------------

@@ -26,14 +26,15 @@ module kun_sb_wait
 
   // The word compare takes two registered stages. Its result is used only
   // while the request is unchanged across both, so a clear never answers a
-  // different request.
+  // different request. The compare of each entry is registered before the
+  // reduction, which keeps the reduction off the compare's cycle.
 
   logic         [SB_ADDR_CODE_W-1:0] probe_code;
   logic         [SB_ADDR_CODE_W-1:0] code_q;
   kun_sb_wait_t                      req_q;
   kun_sb_wait_t                      req2_q;
   logic         [         DEPTH-1:0] present;
-  logic                              present_q;
+  logic         [         DEPTH-1:0] present_q;
   logic                              word_clear;
   logic                              device_clear;
 
@@ -61,11 +62,11 @@ module kun_sb_wait
     if (!rst_ni) begin
       req_q     <= '{kind: SBW_NONE, addr: '0};
       req2_q    <= '{kind: SBW_NONE, addr: '0};
-      present_q <= 1'b1;
+      present_q <= '1;
     end else begin
       req_q     <= wait_i;
       req2_q    <= req_q;
-      present_q <= |present;
+      present_q <= present;
     end
   end
 
@@ -73,7 +74,7 @@ module kun_sb_wait
     code_q <= probe_code;
   end
 
-  assign word_clear = !present_q && (req_q.addr[PADDR_W-1:3] == wait_i.addr[PADDR_W-1:3]) &&
+  assign word_clear = !(|present_q) && (req_q.addr[PADDR_W-1:3] == wait_i.addr[PADDR_W-1:3]) &&
       (req2_q.addr[PADDR_W-1:3] == wait_i.addr[PADDR_W-1:3]) && (req_q.kind == SBW_WORD) &&
       (req2_q.kind == SBW_WORD);
 
