@@ -213,8 +213,9 @@ section 4 (Checkpoint Allocation).
 A normal load takes a snapshot at request time of the youngest byte for each of
 its bytes across every valid entry, including entries written but not yet
 acknowledged, and keeps it until the R data returns and is merged. After the
-load address is encoded, the lookup takes three stages (address compare,
-youngest select, byte select with decode).
+load address is encoded, the lookup takes four stages: the address compare,
+the youngest candidate of each group of eight entries with its lane read, the
+youngest group, and the byte decode.
 An entry freed by a B response is not reallocated while a lookup that saw it is
 in flight. A load covered entirely by the snapshot completes without an AXI
 read.
@@ -385,8 +386,8 @@ confirmed by a timing report.
    * - Path
      - Plan
    * - Store-buffer forwarding lookup
-     - Probe encode, then three stages: address compare, youngest select,
-       byte select with decode
+     - Probe encode, then four stages: address compare, youngest in each
+       group of eight entries, youngest group, byte decode
    * - CRC-64 fold of two records
      - Whole fold in the first stage, state loop in the second
    * - Shadow old-value read with ECC encode

@@ -709,7 +709,7 @@ event together. The items below are outside the models by choice.
 
 - Data values. Stores, loads and CRCs carry only good or faulty, and a fault
   in both cores never yields equal values. Byte merging, forwarding to loads
-  and the three-stage lookup are not modeled.
+  and the lookup pipeline are not modeled.
 - Store-buffer ECC and the triplicated strobes with their voter. They are
   data-path rules with no ordering of their own and are left to the ECC
   injection tests.

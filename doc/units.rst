@@ -285,8 +285,9 @@ The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
 store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
 ``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
 its epoch's boundary is retagged when the boundary arrives. The load lookup
-has a probe-encode stage and then three stages (address compare with voted
-strobes, youngest select, byte select with decode). The drain reads and
+has a probe-encode stage and then four stages (address compare with voted
+strobes, youngest candidate per group of eight entries with the lane read,
+youngest group, byte decode). The drain reads and
 decodes an entry in two stages before the burst build. An entry is freed only
 by the B response of an outstanding burst, except a store with an uncorrectable
 address or written byte, which forms a header of its own marked for drop and is

@@ -23,6 +23,7 @@ LIB = ["rtl/pkg/kun_pkg.sv", "rtl/lib/kun_ecc_pkg.sv", "rtl/lib/kun_sb_lane_dec.
 MODULES = [
     ("kun_bus_fetch", ["rtl/bus/kun_bus_fetch.sv"]),
     ("kun_sb_wait", ["rtl/store_buffer/kun_sb_wait.sv"]),
+    ("kun_sb_lookup", ["rtl/store_buffer/kun_sb_lookup.sv"]),
 ]
 
 

@@ -39,6 +39,9 @@ module kun_sb_lookup
   localparam int unsigned LANES = AXI_STRB_W;
   localparam int unsigned NUM_SLOT = MAX_LOADS;
   localparam int unsigned SLOT_IDX_W = DATA_ID_W;
+  localparam int unsigned GROUP = (DEPTH < 8) ? DEPTH : 8;
+  localparam int unsigned GROUPS = DEPTH / GROUP;
+  localparam int unsigned PICK_W = (GROUPS > GROUP) ? GROUPS : GROUP;
 
   typedef enum logic [2:0] {
     SLOT_IDLE   = 3'd0,
@@ -49,16 +52,23 @@ module kun_sb_lookup
   } slot_state_e;
 
   typedef logic [DEPTH-1:0] vec_t;
+  typedef logic [PICK_W-1:0] pick_t;
   typedef logic [SLOT_IDX_W-1:0] slot_t;
 
-  // Highest set bit of a vector, one-hot, through a log-depth suffix OR
-  function automatic vec_t highest(input vec_t x);
-    vec_t above;
+  // Highest set bit, one-hot, through a log-depth suffix OR
+  function automatic pick_t highest(input pick_t x);
+    pick_t above;
     above = x;
-    for (int s = 1; s < DEPTH; s = s * 2) begin
+    for (int s = 1; s < PICK_W; s = s * 2) begin
       above = above | (above >> s);
     end
     return x & ~(above >> 1);
+  endfunction
+
+  // Youngest member: the highest one below the load's position, or else the
+  // highest one, which is an older entry that wrapped
+  function automatic pick_t youngest(input pick_t members, input pick_t below);
+    return (|(members & below)) ? highest(members & below) : highest(members);
   endfunction
 
   // Lowest set bit of a vector, one-hot, through a log-depth prefix OR
@@ -100,13 +110,15 @@ module kun_sb_lookup
   logic        [NUM_SLOT-1:0]                free;
   logic        [NUM_SLOT-1:0]                done;
   slot_t                                     alloc_slot;
-  slot_t                                     rsp_slot;
+  logic        [NUM_SLOT-1:0]                rsp_pick;
   logic                                      accept;
 
+  // SLOT_DONE is the only state with bit 2 set, so one bit marks it and the
+  // response pick starts a level earlier.
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
       free[s] = state_q[s] == SLOT_IDLE;
-      done[s] = state_q[s] == SLOT_DONE;
+      done[s] = state_q[s][2];
     end
   end
 
@@ -115,10 +127,17 @@ module kun_sb_lookup
     for (int s = NUM_SLOT - 1; s >= 0; s--) begin
       if (free[s]) alloc_slot = slot_t'(s);
     end
-    rsp_slot = '0;
-    for (int s = NUM_SLOT - 1; s >= 0; s--) begin
-      if (done[s]) rsp_slot = slot_t'(s);
+  end
+
+  // The lowest finished slot answers first, picked one-hot so that the
+  // response multiplexers need no index decode.
+  always_comb begin
+    logic [NUM_SLOT-1:0] below;
+    below = done;
+    for (int s = 1; s < NUM_SLOT; s = s * 2) begin
+      below = below | (below << s);
     end
+    rsp_pick = done & ~(below << 1);
   end
 
   assign ld_ready_o = enable_i && (|free);
@@ -222,38 +241,55 @@ module kun_sb_lookup
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: youngest entry per byte
+  // Stage 2: youngest entry per byte within each group of eight
   // ---------------------------------------------------------------------------
 
   // Entries below the load's position are younger than those at or above it,
-  // which are older entries that wrapped. The youngest candidate is the highest
-  // one below the position, or else the highest one overall.
+  // which are older entries that wrapped. Every group picks its youngest
+  // candidate per byte and reads that entry's lane code and epoch. Stage 3
+  // then picks among the groups by the same rule, because a group with a
+  // candidate below the position is younger than every group without one.
 
-  logic       [LANES-1:0][DEPTH-1:0] sel;
-  logic       [LANES-1:0]            held;
-  vec_t                              unc_first;
-  vec_t                              s3_unc_first_q;
-  kun_epoch_t                        unc_epoch;
-  logic                              s3_valid_q;
-  slot_t                             s3_slot_q;
-  logic       [LANES-1:0]            s3_mask_q;
-  logic       [LANES-1:0][DEPTH-1:0] s3_sel_q;
-  logic       [LANES-1:0]            s3_cover_q;
-  logic                              s3_unc_q;
-  kun_err_t                          addr_err_q;
+  logic       [LANES-1:0][GROUPS-1:0]                     group_any;
+  logic       [LANES-1:0][GROUPS-1:0]                     group_young;
+  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] group_code;
+  kun_epoch_t [LANES-1:0][GROUPS-1:0]                     group_epoch;
+  vec_t                                                   unc_first;
+  vec_t                                                   s3_unc_first_q;
+  kun_epoch_t                                             unc_epoch;
+  logic                                                   s3_valid_q;
+  slot_t                                                  s3_slot_q;
+  logic       [LANES-1:0]                                 s3_mask_q;
+  logic       [LANES-1:0][GROUPS-1:0]                     s3_any_q;
+  logic       [LANES-1:0][GROUPS-1:0]                     s3_young_q;
+  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] s3_code_q;
+  kun_epoch_t [LANES-1:0][GROUPS-1:0]                     s3_epoch_q;
+  logic                                                   s3_unc_q;
+  logic                                                   fixed_strobe;
 
   always_comb begin
     for (int b = 0; b < LANES; b++) begin
-      if (|(s2_cand_q[b] & s2_younger_q)) begin
-        sel[b] = highest(s2_cand_q[b] & s2_younger_q);
-      end else begin
-        sel[b] = highest(s2_cand_q[b]);
+      for (int g = 0; g < GROUPS; g++) begin
+        pick_t members;
+        pick_t below;
+        pick_t pick;
+        members           = pick_t'(s2_cand_q[b][g*GROUP+:GROUP]);
+        below             = pick_t'(s2_younger_q[g*GROUP+:GROUP]);
+        pick              = youngest(members, below);
+        group_any[b][g]   = |members;
+        group_young[b][g] = |(members & below);
+        group_code[b][g]  = '0;
+        group_epoch[b][g] = '0;
+        for (int k = 0; k < GROUP; k++) begin
+          group_code[b][g] |= pick[k] ? entry_lane_i[g*GROUP+k][b] : '0;
+          group_epoch[b][g] |= pick[k] ? entry_epoch_i[g*GROUP+k] : '0;
+        end
       end
-      held[b] = |s2_cand_q[b];
     end
   end
 
-  assign unc_first = lowest(s2_unc_q);
+  assign unc_first    = lowest(s2_unc_q);
+  assign fixed_strobe = s2_valid_q && (|s2_fixed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,14 +302,76 @@ module kun_sb_lookup
   always_ff @(posedge clk_i) begin
     s3_slot_q      <= s2_slot_q;
     s3_mask_q      <= s2_mask_q;
-    s3_sel_q       <= sel;
-    s3_cover_q     <= held;
+    s3_any_q       <= group_any;
+    s3_young_q     <= group_young;
+    s3_code_q      <= group_code;
+    s3_epoch_q     <= group_epoch;
     s3_unc_q       <= |s2_unc_q;
     s3_unc_first_q <= unc_first;
   end
 
-  // The epoch of an uncorrectable address is picked in stage 3, off the
-  // select path.
+  // ---------------------------------------------------------------------------
+  // Stage 3: youngest group per byte and decode
+  // ---------------------------------------------------------------------------
+
+  // Every group's code is decoded while the youngest group is picked, so the
+  // decode and the pick run side by side.
+
+  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_DATA_W-1:0] group_data;
+  logic       [LANES-1:0][GROUPS-1:0]                     group_single;
+  logic       [LANES-1:0][GROUPS-1:0]                     group_double;
+  logic       [LANES-1:0][SB_LANE_DATA_W-1:0]             pick_data;
+  logic       [LANES-1:0]                                 pick_single;
+  logic       [LANES-1:0]                                 pick_double;
+  kun_epoch_t [LANES-1:0]                                 pick_epoch;
+  logic       [LANES-1:0]                                 held;
+  logic                                                   s4_valid_q;
+  slot_t                                                  s4_slot_q;
+  logic       [LANES-1:0]                                 s4_mask_q;
+  logic       [LANES-1:0][SB_LANE_DATA_W-1:0]             s4_data_q;
+  logic       [LANES-1:0]                                 s4_single_q;
+  logic       [LANES-1:0]                                 s4_double_q;
+  kun_epoch_t [LANES-1:0]                                 s4_epoch_q;
+  logic       [LANES-1:0]                                 s4_cover_q;
+  logic                                                   s4_unc_q;
+  kun_err_t                                               addr_err_q;
+
+  for (genvar b = 0; b < LANES; b++) begin : g_lane
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      // The corrected code word is not kept, only its data byte.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [SB_LANE_CODE_W-1:0] fixed;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      kun_sb_lane_dec u_dec (
+          .code_i      (s3_code_q[b][g]),
+          .data_o      (group_data[b][g]),
+          .code_o      (fixed),
+          .single_err_o(group_single[b][g]),
+          .double_err_o(group_double[b][g])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < LANES; b++) begin
+      pick_t pick;
+      pick           = youngest(pick_t'(s3_any_q[b]), pick_t'(s3_young_q[b]));
+      held[b]        = |s3_any_q[b];
+      pick_data[b]   = '0;
+      pick_single[b] = 1'b0;
+      pick_double[b] = 1'b0;
+      pick_epoch[b]  = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        pick_data[b] |= pick[g] ? group_data[b][g] : '0;
+        pick_single[b] |= pick[g] && group_single[b][g];
+        pick_double[b] |= pick[g] && group_double[b][g];
+        pick_epoch[b] |= pick[g] ? s3_epoch_q[b][g] : '0;
+      end
+    end
+  end
+
+  // The epoch of an uncorrectable address is picked here, off the select path
   always_comb begin
     unc_epoch = '0;
     for (int i = 0; i < DEPTH; i++) begin
@@ -283,8 +381,10 @@ module kun_sb_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
       addr_err_q <= '0;
     end else begin
+      s4_valid_q <= s3_valid_q;
       addr_err_q <= '{
           valid: s3_valid_q && s3_unc_q,
           cause: ERR_SB_ECC,
@@ -295,58 +395,58 @@ module kun_sb_lookup
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    s4_slot_q  <= s3_slot_q;
+    s4_mask_q  <= s3_mask_q;
+    s4_data_q   <= pick_data;
+    s4_single_q <= pick_single;
+    s4_double_q <= pick_double;
+    s4_epoch_q  <= pick_epoch;
+    s4_cover_q  <= held;
+    s4_unc_q    <= s3_unc_q;
+  end
+
   assign addr_err_o = addr_err_q;
 
   // ---------------------------------------------------------------------------
-  // Stage 3: byte select and decode
+  // Stage 4: slot update
   // ---------------------------------------------------------------------------
 
-  logic       [LANES-1:0][SB_LANE_CODE_W-1:0] lane_code;
-  logic       [LANES-1:0][SB_LANE_DATA_W-1:0] lane_data;
-  kun_epoch_t [LANES-1:0]                     lane_epoch;
-  logic       [LANES-1:0]                     lane_single;
-  logic       [LANES-1:0]                     lane_double;
   logic       [LANES-1:0]                     lane_bad;
+  logic       [LANES-1:0]                     bad_q;
+  kun_epoch_t [LANES-1:0]                     bad_epoch_q;
+  logic                                       bad_valid_q;
+  slot_t                                      bad_slot_q;
   logic       [LANES-1:0]                     bad_first;
   kun_epoch_t                                 bad_epoch;
   logic                                       covered;
   kun_err_t                                   lane_err_q;
+  logic                                       corrected_q;
 
-  always_comb begin
-    for (int b = 0; b < LANES; b++) begin
-      lane_code[b]  = '0;
-      lane_epoch[b] = '0;
-      for (int i = 0; i < DEPTH; i++) begin
-        lane_code[b] |= s3_sel_q[b][i] ? entry_lane_i[i][b] : '0;
-        lane_epoch[b] |= s3_sel_q[b][i] ? entry_epoch_i[i] : '0;
-      end
+  assign lane_bad = s4_double_q & s4_cover_q;
+  assign covered  = (s4_cover_q & s4_mask_q) == s4_mask_q;
+
+  // The epoch of the first bad byte is picked a cycle later, off the decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_valid_q <= 1'b0;
+    end else begin
+      bad_valid_q <= s4_valid_q && (|lane_bad);
     end
   end
 
-  for (genvar b = 0; b < LANES; b++) begin : g_lane
-    // The corrected code word is not kept, only its data byte.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [SB_LANE_CODE_W-1:0] fixed;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    kun_sb_lane_dec u_dec (
-        .code_i      (lane_code[b]),
-        .data_o      (lane_data[b]),
-        .code_o      (fixed),
-        .single_err_o(lane_single[b]),
-        .double_err_o(lane_double[b])
-    );
+  always_ff @(posedge clk_i) begin
+    bad_q       <= lane_bad;
+    bad_epoch_q <= s4_epoch_q;
+    bad_slot_q  <= s4_slot_q;
   end
 
-  assign lane_bad = lane_double & s3_cover_q;
-  assign covered  = (s3_cover_q & s3_mask_q) == s3_mask_q;
-
   always_comb begin
-    bad_first = lane_bad & ~(lane_bad << 1) & ~(lane_bad << 2) & ~(lane_bad << 3) &
-        ~(lane_bad << 4) & ~(lane_bad << 5) & ~(lane_bad << 6) & ~(lane_bad << 7);
+    bad_first = bad_q & ~(bad_q << 1) & ~(bad_q << 2) & ~(bad_q << 3) & ~(bad_q << 4) &
+        ~(bad_q << 5) & ~(bad_q << 6) & ~(bad_q << 7);
     bad_epoch = '0;
     for (int b = 0; b < LANES; b++) begin
-      bad_epoch |= bad_first[b] ? lane_epoch[b] : '0;
+      bad_epoch |= bad_first[b] ? bad_epoch_q[b] : '0;
     end
   end
 
@@ -355,19 +455,27 @@ module kun_sb_lookup
       lane_err_q <= '0;
     end else begin
       lane_err_q <= '{
-          valid: s3_valid_q && (|lane_bad),
+          valid: bad_valid_q,
           cause: ERR_SB_ECC,
           field: FLD_NONE,
           epoch: bad_epoch,
-          addr: addr_q[s3_slot_q]
+          addr: addr_q[bad_slot_q]
       };
     end
   end
 
   assign lane_err_o = lane_err_q;
 
-  assign corrected_o = (s2_valid_q && (|s2_fixed_q)) ||
-                       (s3_valid_q && (|(lane_single & s3_cover_q)));
+  // Corrections are counted from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q <= 1'b0;
+    end else begin
+      corrected_q <= fixed_strobe || (s4_valid_q && (|(s4_single_q & s4_cover_q)));
+    end
+  end
+
+  assign corrected_o = corrected_q;
 
   // ---------------------------------------------------------------------------
   // Bus reads
@@ -383,7 +491,7 @@ module kun_sb_lookup
   kun_ld_req_t bus_req_q;
   logic        issue_drop;
 
-  assign issue_push = s3_valid_q && !covered && !discard_q[s3_slot_q] && !flush_i;
+  assign issue_push = s4_valid_q && !covered && !discard_q[s4_slot_q] && !flush_i;
 
   // Every slot holds at most one place in the queue, so it never fills.
   kun_fifo #(
@@ -395,7 +503,7 @@ module kun_sb_lookup
       .flush_i     (1'b0),
       .push_valid_i(issue_push),
       .push_ready_o(),
-      .push_data_i (s3_slot_q),
+      .push_data_i (s4_slot_q),
       .pop_valid_o (issue_valid),
       .pop_ready_i (issue_pop),
       .pop_data_o  (issue_slot),
@@ -439,29 +547,51 @@ module kun_sb_lookup
   // Snapshot bytes sit in their lanes and read data comes right-justified, so
   // the snapshot is shifted down by the offset before the merge.
 
-  logic      [      2:0]                     rsp_offset;
-  logic      [ XLEN-1:0]                     rsp_snap;
-  logic      [LANES-1:0]                     rsp_cover;
-  logic      [LANES-1:0][SB_LANE_DATA_W-1:0] rsp_merge;
-  logic                                      rsp_send;
-  kun_drsp_t                                 rsp_q;
-  kun_drsp_t                                 rsp_d;
+  // A slot with an error keeps no byte, so its data is zero.
 
-  assign rsp_send   = (|done) && !flush_i;
-  assign rsp_offset = addr_q[rsp_slot][2:0];
-  assign rsp_snap   = snap_q[rsp_slot] >> {rsp_offset, 3'b000};
-  assign rsp_cover  = cover_q[rsp_slot] >> rsp_offset;
+  logic      [DATA_ID_W-1:0]                     rsp_id;
+  logic                                          rsp_err;
+  logic      [          2:0]                     rsp_offset;
+  logic      [     XLEN-1:0]                     rsp_snap_lanes;
+  logic      [    LANES-1:0]                     rsp_cover_lanes;
+  logic      [     XLEN-1:0]                     rsp_mem;
+  logic      [     XLEN-1:0]                     rsp_keep;
+  logic      [     XLEN-1:0]                     rsp_snap;
+  logic      [    LANES-1:0]                     rsp_cover;
+  logic      [    LANES-1:0][SB_LANE_DATA_W-1:0] rsp_merge;
+  logic                                          rsp_send;
+  kun_drsp_t                                     rsp_q;
+  kun_drsp_t                                     rsp_d;
+
+  assign rsp_send = (|done) && !flush_i;
+
+  always_comb begin
+    rsp_id          = '0;
+    rsp_err         = 1'b0;
+    rsp_offset      = '0;
+    rsp_snap_lanes  = '0;
+    rsp_cover_lanes = '0;
+    rsp_mem         = '0;
+    rsp_keep        = '0;
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      rsp_id          |= rsp_pick[s] ? id_q[s] : '0;
+      rsp_err         |= rsp_pick[s] && err_q[s];
+      rsp_offset      |= rsp_pick[s] ? addr_q[s][2:0] : '0;
+      rsp_snap_lanes  |= rsp_pick[s] ? snap_q[s] : '0;
+      rsp_cover_lanes |= rsp_pick[s] ? cover_q[s] : '0;
+      rsp_mem         |= rsp_pick[s] ? mem_q[s] : '0;
+      rsp_keep        |= (rsp_pick[s] && !err_q[s]) ? size_mask(size_q[s]) : '0;
+    end
+  end
+
+  assign rsp_snap  = rsp_snap_lanes >> {rsp_offset, 3'b000};
+  assign rsp_cover = rsp_cover_lanes >> rsp_offset;
 
   always_comb begin
     for (int b = 0; b < LANES; b++) begin
-      rsp_merge[b] = rsp_cover[b] ? rsp_snap[8*b+:8] : mem_q[rsp_slot][8*b+:8];
+      rsp_merge[b] = rsp_cover[b] ? rsp_snap[8*b+:8] : rsp_mem[8*b+:8];
     end
-    rsp_d = '{
-        valid: rsp_send,
-        id: id_q[rsp_slot],
-        data: err_q[rsp_slot] ? '0 : rsp_merge & size_mask(size_q[rsp_slot]),
-        err: err_q[rsp_slot]
-    };
+    rsp_d = '{valid: rsp_send, id: rsp_id, data: rsp_merge & rsp_keep, err: rsp_err};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -493,14 +623,14 @@ module kun_sb_lookup
       err_d[alloc_slot]     = 1'b0;
     end
 
-    if (s3_valid_q) begin
-      err_d[s3_slot_q] = s3_unc_q || (|lane_bad);
-      if (discard_q[s3_slot_q] || flush_i) begin
-        state_d[s3_slot_q] = SLOT_IDLE;
+    if (s4_valid_q) begin
+      err_d[s4_slot_q] = s4_unc_q || (|lane_bad);
+      if (discard_q[s4_slot_q] || flush_i) begin
+        state_d[s4_slot_q] = SLOT_IDLE;
       end else if (covered) begin
-        state_d[s3_slot_q] = SLOT_DONE;
+        state_d[s4_slot_q] = SLOT_DONE;
       end else begin
-        state_d[s3_slot_q] = SLOT_ISSUE;
+        state_d[s4_slot_q] = SLOT_ISSUE;
       end
     end
 
@@ -513,8 +643,10 @@ module kun_sb_lookup
       state_d[rd_slot] = (discard_q[rd_slot] || flush_i) ? SLOT_IDLE : SLOT_DONE;
     end
 
-    if (rsp_send) begin
-      state_d[rsp_slot] = SLOT_IDLE;
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      if (rsp_send && rsp_pick[s]) begin
+        state_d[s] = SLOT_IDLE;
+      end
     end
 
     if (flush_i) begin
@@ -546,9 +678,9 @@ module kun_sb_lookup
       addr_q[alloc_slot] <= ld_req_i.addr;
       size_q[alloc_slot] <= ld_req_i.size;
     end
-    if (s3_valid_q) begin
-      snap_q[s3_slot_q]  <= lane_data;
-      cover_q[s3_slot_q] <= s3_cover_q;
+    if (s4_valid_q) begin
+      snap_q[s4_slot_q]  <= s4_data_q;
+      cover_q[s4_slot_q] <= s4_cover_q;
     end
     if (bus_ld_rsp_i.valid) begin
       mem_q[rd_slot] <= bus_ld_rsp_i.data;
@@ -574,8 +706,14 @@ module kun_sb_lookup
   `KUN_ASSERT(error_without_data, (ld_rsp_o.valid && ld_rsp_o.err) |-> (ld_rsp_o.data == '0), clk_i,
               rst_ni)
 
-  `KUN_COVER(forward_full, s3_valid_q && covered, clk_i, rst_ni)
+  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_slot_check
+    `KUN_ASSERT(done_by_one_bit, state_q[s][2] == (state_q[s] == SLOT_DONE), clk_i, rst_ni)
+  end
 
-  `KUN_COVER(forward_partial, s3_valid_q && !covered && (|s3_cover_q), clk_i, rst_ni)
+  `KUN_ASSERT(held_only_in_mask, s3_valid_q |-> ((held & ~s3_mask_q) == '0), clk_i, rst_ni)
+
+  `KUN_COVER(forward_full, s4_valid_q && covered, clk_i, rst_ni)
+
+  `KUN_COVER(forward_partial, s4_valid_q && !covered && (|s4_cover_q), clk_i, rst_ni)
 
 endmodule

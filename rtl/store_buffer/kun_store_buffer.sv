@@ -89,9 +89,9 @@ module kun_store_buffer
   // ---------------------------------------------------------------------------
 
   // Allocation counts free entries from the head of one cycle earlier. A
-  // lookup reads the lanes of the entries it matched two cycles after the
-  // compare, so an entry freed by a write response is not rewritten before
-  // that read.
+  // lookup reads the lanes of the entries it matched one cycle after the
+  // compare and the epoch of an uncorrectable one two cycles after it, so an
+  // entry freed by a write response is not rewritten before those reads.
 
   logic alive_q;
   ptr_t head_q;
