@@ -17,8 +17,9 @@ level is planned.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
-model``) and the formal proof (``make formal``) run outside CI. Coverage is not
-yet measured.
+model``), the formal proof (``make formal``) and the logic-depth check of the
+fetch master, drain-point wait and store-buffer lookup (``make depth``) run
+outside CI. Coverage is not yet measured.
 
 1 Testbench
 ===========
@@ -129,7 +130,8 @@ one of them runs in CI. The table lists them.
        burst combining, a full buffer, squash, drain-point waits, upsets on
        data, strobe copies and address, write and read errors, epoch tags,
        random traffic with and without squashes, reset, split mode, an entry
-       freed during a lookup
+       freed during a lookup, zero data with an error, an uncorrectable store
+       not written
      - Exists
    * - ``policy``
      - Every trigger against a cycle model, adaptive distance, count load and
@@ -147,7 +149,10 @@ one of them runs in CI. The table lists them.
      - Fetch bursts and errors, split traffic of every size and offset,
        split ordering, write errors on both sets, outstanding limits,
        atomics, lockstep sources and reservations, the refused lockstep
-       device fetch, reset, and a run against the cocotbext-axi RAM
+       device fetch, reset, and a run against the cocotbext-axi RAM. Directed
+       cases cover the reservation across a mode change, zero data with an
+       error, a FENCE with and without pred.w, a write error and a refusal
+       around a mode change, and the payloads during reset.
      - Exists
    * - ``control``
      - Every register against the C header, unmapped and read-only
