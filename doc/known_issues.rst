@@ -137,9 +137,10 @@ been run, and every target not yet measured.
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
    * - ``make synth`` and ``make pnr``
-     - Not run. No timing or area figure is claimed. Gate-depth estimates of
-       the store-buffer youngest select and the checkpoint's store-count
-       compare are above ten levels, so timing at 575 MHz is open.
+     - Not run. No timing or area figure is claimed. The store-buffer
+       youngest select and lookup were split into more stages after a
+       gate-depth estimate, and the checkpoint's store-count compare is
+       estimated above ten levels, so timing at 575 MHz is open.
    * - Device-range check on the leading core's data request
      - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
        and the ingress queue and skew-line registers, behind the core port's

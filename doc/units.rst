@@ -292,10 +292,13 @@ The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
 store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
 ``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
 its epoch's boundary is retagged when the boundary arrives. The load lookup
-has a probe-encode stage and then three stages (address compare with voted
-strobes, youngest select, byte select with decode). The drain reads and
+has a probe-encode stage and then four stages (address compare with voted
+strobes, youngest candidate per group of eight entries with the lane read,
+youngest group, byte decode). The drain reads and
 decodes an entry in two stages before the burst build. An entry is freed only
-by the B response of an outstanding burst. State is the 64-entry array
+by the B response of an outstanding burst, except a store with an uncorrectable
+address or written byte, which forms a header of its own marked for drop and is
+freed without a write once no burst is outstanding. State is the 64-entry array
 (address code word, byte lanes with (13,8) codes and triplicated strobes,
 epoch tag, verified bit, device bit), head, drain and tail pointers, and the
 load slots.
@@ -487,8 +490,12 @@ ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
      - ``m0f_axi_*``, ``m0d_axi_*``, ``m1f_axi_*``, ``m1d_axi_*``
      - top-level AXI ports
 
-The mode is registered inside the unit. The atomic engine splits its add and
-compare into 32-bit halves over two cycles. State is the outstanding tables
+The mode is registered inside the unit. In lockstep a fetch request is
+registered, then the compares against the device ranges are registered, and
+only then is the line issued or refused, so its AR leaves three cycles after
+the request is taken at the earliest, against one cycle in split mode. The
+atomic engine splits its add and compare into 32-bit
+halves over two cycles. State is the outstanding tables
 per direction (16 each), the atomic engine and the local reservation.
 
 11 Control

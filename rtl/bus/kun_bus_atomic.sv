@@ -8,6 +8,7 @@ module kun_bus_atomic
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  logic                                           resv_clear_i,
     input  logic         [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -177,6 +178,11 @@ module kun_bus_atomic
     if (resv_set) begin
       resv_valid_d = 1'b1;
     end
+    // A clear in the cycle an LR returns wins, because a failed SC is always
+    // allowed and a stale reservation is not.
+    if (resv_clear_i) begin
+      resv_valid_d = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,8 +306,9 @@ module kun_bus_atomic
           result_d = read_value;
           excl_d   = (r_resp_i == RESP_EXOKAY);
           if (r_resp_i[1]) begin
-            err_d   = 1'b1;
-            state_d = ST_DONE;
+            err_d    = 1'b1;
+            result_d = '0;
+            state_d  = ST_DONE;
           end else if (req_q.op == CHK_AMO) begin
             state_d = ST_ALU;
           end else begin
@@ -338,8 +345,9 @@ module kun_bus_atomic
       ST_BWAIT: begin
         if (b_valid_i) begin
           if (b_resp_i[1]) begin
-            err_d   = 1'b1;
-            state_d = ST_DONE;
+            err_d    = 1'b1;
+            result_d = '0;
+            state_d  = ST_DONE;
           end else if (excl_q && (b_resp_i == RESP_OKAY)) begin
             // Exclusive write refused: an AMO starts again from the read,
             // an SC fails.
@@ -435,6 +443,10 @@ module kun_bus_atomic
 
   assign amo_retry = (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) &&
       (req_q.op == CHK_AMO);
+
+  `KUN_ASSERT(reservation_cleared, resv_clear_i |=> !resv_valid_q, clk_i, rst_ni)
+
+  `KUN_ASSERT(error_without_data, (rsp_o.valid && rsp_o.err) |-> (rsp_o.data == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
 

@@ -10,6 +10,7 @@ module kun_bus_data
     input  logic                                            rst_ni,
     input  logic                                            split_i,
     input  logic                                            lock_i,
+    input  logic                                            resv_clear_i,
     input  logic          [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic          [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic          [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -193,6 +194,7 @@ module kun_bus_data
   logic          [                 MAX_LOADS-1:0]              load_word_match;
   logic                                                        load_hazard;
   logic          [                      XLEN-1:0]              load_data;
+  logic          [                      XLEN-1:0]              load_value;
 
   // Plain writes
   logic                                                        wt_push_valid;
@@ -260,6 +262,17 @@ module kun_bus_data
   logic          [                   PADDR_W-1:0]              err_addr_q;
   logic                                                        err_new;
 
+  // Clear in reset only, for the fixed AXI fields
+  logic                                                        live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Split-mode front
   // ---------------------------------------------------------------------------
@@ -321,6 +334,7 @@ module kun_bus_data
   kun_bus_atomic u_atomic (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .resv_clear_i    (resv_clear_i),
       .dev_enable_i    (dev_enable_i),
       .dev_base_i      (dev_base_i),
       .dev_limit_i     (dev_limit_i),
@@ -429,13 +443,14 @@ module kun_bus_data
       .out_data_o (ar_out)
   );
 
+  // The fixed fields read zero in reset like the rest of the payload
   assign axi_arid_o    = ar_out.id;
   assign axi_araddr_o  = ar_out.addr;
   assign axi_arlen_o   = '0;
   assign axi_arsize_o  = {1'b0, ar_out.size};
-  assign axi_arburst_o = BURST_INCR;
+  assign axi_arburst_o = live_q ? BURST_INCR : 2'b00;
   assign axi_arlock_o  = ar_out.lock;
-  assign axi_arcache_o = ar_out.device ? CACHE_DEVICE : CACHE_NORMAL;
+  assign axi_arcache_o = (live_q && !ar_out.device) ? CACHE_NORMAL : CACHE_DEVICE;
   assign axi_arprot_o  = 3'b000;
   assign axi_arqos_o   = '0;
 
@@ -458,11 +473,11 @@ module kun_bus_data
       .out_data_o (r_out)
   );
 
-  // Atomic responses go out first on the split response port, and a load
-  // beat waits in the slice for that cycle.
+  // Atomic and fence responses go out first on the split response port, and
+  // a load beat waits in the slice for that cycle.
   assign at_r_valid  = r_out_valid && r_out.id[AXI_ID_W-1];
   assign r_load      = r_out_valid && !r_out.id[AXI_ID_W-1];
-  assign r_out_ready = r_out.id[AXI_ID_W-1] || !(split_i && at_rsp.valid);
+  assign r_out_ready = r_out.id[AXI_ID_W-1] || !(split_i && (at_rsp.valid || sp_fence_valid));
   assign load_done   = r_load && r_out_ready;
 
   always_ff @(posedge clk_i) begin
@@ -510,6 +525,9 @@ module kun_bus_data
       .data_o  (load_data)
   );
 
+  // A read error returns zero data
+  assign load_value = r_out.resp[1] ? '0 : load_data;
+
   always_comb begin
     load_count_d = load_count_q;
     if (load_fire && !load_done) begin
@@ -531,8 +549,6 @@ module kun_bus_data
   // Core responses
   // ---------------------------------------------------------------------------
 
-  // Fences only pass once every read has returned, so a fence answer never
-  // meets a load beat.
   assign sp_fence_ready = split_i && !at_rsp.valid;
 
   always_comb begin
@@ -542,7 +558,7 @@ module kun_bus_data
     end else if (sp_fence_valid && sp_fence_ready) begin
       drsp_d = '{valid: 1'b1, id: sp_fence_id, data: '0, err: 1'b0};
     end else if (split_i && load_done) begin
-      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_data, err: r_out.resp[1]};
+      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_value, err: r_out.resp[1]};
     end
   end
 
@@ -550,24 +566,24 @@ module kun_bus_data
     ld_rsp_d = '{
         valid: lock_i && load_done,
         id: r_out.id[DATA_ID_W-1:0],
-        data: load_data,
+        data: load_value,
         err: r_out.resp[1]
     };
   end
 
+  // The response data is reset, because it reaches the core's port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drsp_valid_q   <= 1'b0;
+      drsp_q         <= '0;
       ld_rsp_valid_q <= 1'b0;
+      ld_rsp_q       <= '0;
     end else begin
       drsp_valid_q   <= drsp_d.valid;
+      drsp_q         <= drsp_d;
       ld_rsp_valid_q <= ld_rsp_d.valid;
+      ld_rsp_q       <= ld_rsp_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    drsp_q   <= drsp_d;
-    ld_rsp_q <= ld_rsp_d;
   end
 
   always_comb begin
@@ -694,9 +710,9 @@ module kun_bus_data
   assign axi_awaddr_o  = aw_out.addr;
   assign axi_awlen_o   = AXI_LEN_W'(aw_out.beats_m1);
   assign axi_awsize_o  = {1'b0, aw_out.size};
-  assign axi_awburst_o = BURST_INCR;
+  assign axi_awburst_o = live_q ? BURST_INCR : 2'b00;
   assign axi_awlock_o  = aw_out.lock;
-  assign axi_awcache_o = aw_out.device ? CACHE_DEVICE : CACHE_NORMAL;
+  assign axi_awcache_o = (live_q && !aw_out.device) ? CACHE_NORMAL : CACHE_DEVICE;
   assign axi_awprot_o  = 3'b000;
   assign axi_awqos_o   = '0;
 
@@ -854,6 +870,10 @@ module kun_bus_data
 
   `KUN_ASSERT(w_payload_stable, (axi_wvalid_o && !axi_wready_i) |=> $stable(w_out), clk_i, rst_ni)
 
+  // Responses
+  `KUN_ASSERT(error_without_data, (drsp_o.valid && drsp_o.err) |-> (drsp_o.data == '0), clk_i,
+              rst_ni)
+
   // Outstanding limits
   `KUN_ASSERT(loads_bounded, load_count_q <= LOAD_CNT_W'(MAX_LOADS), clk_i, rst_ni)
 
@@ -885,7 +905,8 @@ module kun_bus_data
   `KUN_ASSERT(modes_exclusive, !(split_i && lock_i), clk_i, rst_ni)
 
   `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp.valid,
-                                             sp_fence_valid && sp_fence_ready}), clk_i, rst_ni)
+                                             sp_fence_valid && sp_fence_ready,
+                                             split_i && load_done}), clk_i, rst_ni)
 
   `KUN_ASSERT(beat_queue_bounded, beat_queue_full |-> (32'(beat_queue_count) == BEAT_QUEUE_DEPTH),
               clk_i, rst_ni)

@@ -268,9 +268,10 @@ class FetchDriver:
             return
         line = queue[0]
         addr = line["addr"] + 8 * line["beat"]
-        env.check(rsp["data"] == env.mem.read(addr, 8),
+        err = env.is_err(addr)
+        env.check(rsp["data"] == (0 if err else env.mem.read(addr, 8)),
                   f"fetch {self.index}: data at {addr:#x} {rsp['data']:#x}")
-        env.check(rsp["err"] == int(env.is_err(addr)),
+        env.check(rsp["err"] == int(err),
                   f"fetch {self.index}: err flag at {addr:#x}")
         env.check(rsp["last"] == int(line["beat"] == 7), f"fetch {self.index}: last flag")
         line["beat"] += 1
@@ -309,6 +310,7 @@ class SplitDriver:
         self.seq = 0
         self.sc_success = 0
         self.sc_fail = 0
+        self.rsp_log = []
 
     def start(self):
         cocotb.start_soon(self.run())
@@ -355,7 +357,7 @@ class SplitDriver:
                 req = self.current
                 env.dreq.set(self.index, DREQ.pack(
                     op=req["op"], id=req["id"], addr=req["addr"], size=req.get("size", 3),
-                    data=req.get("data", 0), amo=req.get("amo", 0),
+                    data=req.get("data", 0), amo=req.get("amo", 0), pred=req.get("pred", 0),
                     pc=env.rng.getrandbits(64)))
                 env.dreq_valid.set(self.index, 1)
             else:
@@ -371,7 +373,8 @@ class SplitDriver:
         err = env.is_err(addr)
         self.seq += 1
         exp = {"op": op, "addr": addr, "older_stores": self.stores_accepted, "seq": self.seq,
-               "device": env.is_dev(addr), "err": int(err), "data": 0}
+               "device": env.is_dev(addr), "err": int(err), "data": 0,
+               "pred_w": bool(req.get("pred", 0) & 1)}
         if op == DOP_LOAD:
             exp["data"] = env.ref.read(addr, nbytes)
         elif op == DOP_STORE:
@@ -419,12 +422,16 @@ class SplitDriver:
             return
         self.responses += 1
         env.check(rsp["err"] == exp["err"], f"{tag}: err {rsp['err']} for {exp}")
-        if not exp["err"] and not exp.get("ignore_data"):
+        if rsp["err"]:
+            env.check(rsp["data"] == 0, f"{tag}: data {rsp['data']:#x} with err")
+        elif not exp.get("ignore_data"):
             env.check(rsp["data"] == exp["data"],
                       f"{tag}: data {rsp['data']:#x} expected {exp['data']:#x} for {exp}")
         op = exp["op"]
         slave = self.slave
-        if op in (DOP_FENCE, DOP_FENCE_I):
+        self.rsp_log.append({"op": op, "seq": exp["seq"], "b_done": slave.plain_b_count,
+                             "older_reads": self.expected_older_reads(exp)})
+        if op == DOP_FENCE_I or (op == DOP_FENCE and exp["pred_w"]):
             env.check(slave.plain_b_count >= exp["older_stores"], f"{tag}: fence before older B")
             env.check(not self.expected_older_reads(exp), f"{tag}: fence before older reads")
         elif op == DOP_LOAD:
@@ -604,7 +611,9 @@ class LockDriver:
             env.check(ld is not None, f"lockstep load id {rsp['id']} not asked")
             if ld is not None:
                 env.check(rsp["err"] == ld["err"], f"lockstep load err at {ld['addr']:#x}")
-                if not ld["err"]:
+                if rsp["err"]:
+                    env.check(rsp["data"] == 0, f"lockstep load data {rsp['data']:#x} with err")
+                elif not ld["err"]:
                     env.check(rsp["data"] == ld["data"],
                               f"lockstep load data {rsp['data']:#x} expected {ld['data']:#x}")
         done = WR_DONE.unpack(dut.wr_done_o.value)
@@ -625,7 +634,9 @@ class LockDriver:
                 self.chk_done += 1
                 tag = f"chk {exp['req']}"
                 env.check(chk["err"] == exp["err"], f"{tag}: err {chk['err']}")
-                if not exp["err"] and not exp["ignore_data"]:
+                if chk["err"]:
+                    env.check(chk["data"] == 0, f"{tag}: data {chk['data']:#x} with err")
+                elif not exp["err"] and not exp["ignore_data"]:
                     env.check(chk["data"] == exp["data"],
                               f"{tag}: data {chk['data']:#x} expected {exp['data']:#x}")
                 env.check(chk["wrote"] == exp["wrote"], f"{tag}: wrote {chk['wrote']}")

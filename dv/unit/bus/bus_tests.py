@@ -13,7 +13,7 @@ from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
                      random_access)
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
-                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK,
+                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK, MODE_SPLIT,
                        RESP_DECERR, RESP_SLVERR)
 
 # -----------------------------------------------------------------------------
@@ -72,7 +72,8 @@ def random_split_ops(rng, base, count, span=256, atomics=True, lrsc=True):
             op = rng.choice([DOP_LOAD, DOP_STORE])
             ops.append({"op": op, "addr": addr, "size": size, "data": rng.getrandbits(64)})
         elif pick < 0.84:
-            ops.append({"op": rng.choice([DOP_FENCE, DOP_FENCE_I]), "addr": 0})
+            op = rng.choice([DOP_FENCE, DOP_FENCE_I])
+            ops.append({"op": op, "addr": 0, "pred": rng.randrange(16) if op == DOP_FENCE else 0})
         elif pick < 0.92 and atomics:
             addr, size = random_access(rng, base, span, sizes=(2, 3))
             ops.append({"op": DOP_AMO, "addr": addr, "size": size,
@@ -236,7 +237,7 @@ async def split_ordering(dut):
 
     # Device load, fence and AMO wait for every older B
     for op in ({"op": DOP_LOAD, "addr": DEV_BASE + 0x40, "size": 2},
-               {"op": DOP_FENCE, "addr": 0},
+               {"op": DOP_FENCE, "addr": 0, "pred": 0b0001},
                {"op": DOP_FENCE_I, "addr": 0},
                {"op": DOP_AMO, "addr": base + 24, "size": 3, "amo": 1, "data": 5}):
         drv.queue.append({"op": DOP_STORE, "addr": base + 32, "size": 3, "data": 7})
@@ -661,4 +662,229 @@ async def lockstep_device_fetch_refused(dut):
     env.check([b["last"] for b in beats] == [0] * 7 + [1], "last on the eighth beat")
     env.check(len(env.slaves["m0f_axi"].ar_log) == 0, "refused line reached AXI")
     env.check(env.fetch_refused == [DEV_BASE + 0x40], f"refusal log {env.fetch_refused}")
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Reservation across mode changes
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def mode_change_clears_reservation(dut):
+    """An LR before a mode change leaves no reservation for an SC after it."""
+    env = BusEnv(dut, seed=95)
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    split = SplitDriver(env, 0)
+    lock = LockDriver(env)
+    split.start()
+    lock.start()
+    addr = LOCK_CHK_BASE + 0x200
+
+    # Split LR, then lockstep SC with no LR of its own
+    split.queue.append({"op": DOP_LR, "addr": addr, "size": 3})
+    await wait_idle(env, [split])
+    dut.mode_i.value = MODE_DETECT
+    await ClockCycles(dut.clk_i, 4)
+    slave.aw_log.clear()
+    lock.chks.append({"op": CHK_SC, "addr": addr, "size": 3, "data": 0x5151})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 1, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC without a reservation wrote {slave.aw_log}")
+
+    # Lockstep LR in mode 1, SC after the change to mode 2
+    lock.chks.append({"op": CHK_LR, "addr": addr + 8, "size": 3})
+    await wait_idle(env, [lock])
+    dut.mode_i.value = MODE_ROLLBACK
+    lock.resv = None
+    await ClockCycles(dut.clk_i, 4)
+    lock.chks.append({"op": CHK_SC, "addr": addr + 8, "size": 3, "data": 0x6262})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 3, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC after a mode change wrote {slave.aw_log}")
+    compare_memory(env, [(addr, 16)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Error responses
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def error_responses_carry_zero_data(dut):
+    """Every response with err set carries zero data, whatever RDATA held."""
+    env = BusEnv(dut, seed=96)
+    write_only = (ERR_BASE + 0x300, ERR_BASE + 0x3FF, RESP_SLVERR, "w")
+    env.set_errors(ERR_RANGES + FETCH_ERR_RANGES + [write_only])
+    await env.start()
+    fetch = FetchDriver(env, 0)
+    split = SplitDriver(env, 0)
+    fetch.start()
+    split.start()
+    env.check(env.mem.read(ERR_BASE + 0x220, 8) != 0, "error range reads as zero")
+
+    # Split mode: fetch, loads and atomics with read or write errors
+    fetch.queue.append(ERR_BASE + 0x200)
+    split.queue += [
+        {"op": DOP_LOAD, "addr": ERR_BASE + 0x10, "size": 3},
+        {"op": DOP_LOAD, "addr": ERR_BASE + 0x134, "size": 2},
+        {"op": DOP_AMO, "addr": ERR_BASE + 0x18, "size": 3, "amo": 1, "data": 1},
+        {"op": DOP_LR, "addr": ERR_BASE + 0x20, "size": 3},
+        {"op": DOP_AMO, "addr": ERR_BASE + 0x308, "size": 3, "amo": 1, "data": 1,
+         "override": {"err": 1}},
+    ]
+    await wait_idle(env, [fetch, split])
+    env.check(fetch.lines_done == 1 and split.responses == 5,
+              f"lines {fetch.lines_done}, responses {split.responses}")
+
+    # Lockstep: fetch, store-buffer loads and checked accesses
+    dut.mode_i.value = MODE_DETECT
+    await ClockCycles(dut.clk_i, 4)
+    lock = LockDriver(env)
+    lock.start()
+    fetch.queue.append(ERR_BASE + 0x200)
+    lock.loads += [{"addr": ERR_BASE + 0x40, "size": 3}, {"addr": ERR_BASE + 0x141, "size": 0}]
+    lock.chks += [
+        {"op": CHK_DEV_LOAD, "addr": ERR_BASE + 0x48, "size": 3},
+        {"op": CHK_AMO, "addr": ERR_BASE + 0x50, "size": 2, "amo": 0, "data": 7},
+        {"op": CHK_AMO, "addr": ERR_BASE + 0x310, "size": 3, "amo": 4, "data": 7},
+    ]
+    await wait_idle(env, [fetch, lock])
+    env.check(fetch.lines_done == 2 and lock.chk_done == 3,
+              f"lines {fetch.lines_done}, checked accesses {lock.chk_done}")
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Split-mode fences
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def split_fence_without_pred_w(dut):
+    """A split-mode FENCE without pred.w is answered without waiting for older
+    accesses, and one with pred.w waits for every older B."""
+    env = BusEnv(dut, seed=97)
+    env.set_latency((40, 40), (40, 40))
+    await env.start()
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0x1800
+
+    drv.queue += [
+        {"op": DOP_STORE, "addr": base, "size": 3, "data": 0x1234},
+        {"op": DOP_LOAD, "addr": base + 8, "size": 3},
+        {"op": DOP_FENCE, "addr": 0, "pred": 0b1110},
+        {"op": DOP_STORE, "addr": base + 16, "size": 3, "data": 0x5678},
+        {"op": DOP_FENCE, "addr": 0, "pred": 0b0001},
+    ]
+    await wait_idle(env, [drv])
+    fences = [rec for rec in drv.rsp_log if rec["op"] == DOP_FENCE]
+    env.check(len(fences) == 2, f"fence responses {drv.rsp_log}")
+    if len(fences) == 2:
+        early, late = fences
+        env.check(early["b_done"] == 0 and early["older_reads"],
+                  f"FENCE without pred.w waited for older accesses: {early}")
+        env.check(late["b_done"] == 2 and not late["older_reads"],
+                  f"FENCE with pred.w passed older accesses: {late}")
+    compare_memory(env, [(base, 24)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Error reports around a mode change
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def write_error_then_refused_fetch(dut):
+    """A split-mode write error and a lockstep fetch refusal right after the
+    mode change are both reported. The mode changes only once set 0 is idle,
+    as the sequencer does, at each of the first cycles it could, and the
+    fetch comes in the first cycle the bus has registered the new mode."""
+    env = BusEnv(dut, seed=98)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_errors(ERR_RANGES)
+    env.set_latency((3, 3), (6, 6))
+    await env.start()
+    split = SplitDriver(env, 0)
+    split.start()
+    for delay in range(4):
+        dut.mode_i.value = MODE_SPLIT
+        await ClockCycles(dut.clk_i, 4)
+        err_addr = ERR_BASE + 8 * delay
+        fetch_addr = DEV_BASE + 0x40 * delay
+        split.queue.append({"op": DOP_STORE, "addr": err_addr, "size": 3, "data": delay})
+        await env.wait_until(lambda: split.stores_accepted == delay + 1, 200, "store taken")
+        await env.wait_until(lambda: int(dut.wr_idle_o.value) & int(dut.rd_idle_o.value) & 1,
+                             200, "set 0 idle")
+        await ClockCycles(dut.clk_i, delay)
+        dut.mode_i.value = MODE_DETECT
+        await RisingEdge(dut.clk_i)
+        env.fetch_req.set(0, FREQ.pack(id=1, addr=fetch_addr))
+        env.fetch_valid.set(0, 1)
+        await env.wait_until(lambda: int(dut.fetch_ready_o.value) & 1, 50, "fetch taken")
+        await RisingEdge(dut.clk_i)
+        env.fetch_valid.set(0, 0)
+        await ClockCycles(dut.clk_i, 20)
+        env.check(env.err_seen == [ERR_BASE + 8 * d for d in range(delay + 1)],
+                  f"delay {delay}: write errors {[hex(a) for a in env.err_seen]}")
+        env.check(env.fetch_refused == [DEV_BASE + 0x40 * d for d in range(delay + 1)],
+                  f"delay {delay}: refusals {[hex(a) for a in env.fetch_refused]}")
+    env.check(not env.slaves["m0f_axi"].ar_log, "a refused line reached AXI")
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Outputs during reset
+# -----------------------------------------------------------------------------
+
+AXI_PAYLOADS = {
+    "f": ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot",
+          "arqos"),
+    "d": ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot",
+          "awqos", "wdata", "wstrb", "wlast", "arid", "araddr", "arlen", "arsize", "arburst",
+          "arlock", "arcache", "arprot", "arqos"),
+}
+
+
+def nonzero_in_reset(dut):
+    """Data fields of the AXI and response outputs that are not zero."""
+    found = []
+    for s in range(2):
+        for kind, names in AXI_PAYLOADS.items():
+            for name in names:
+                handle = getattr(dut, f"m{s}{kind}_axi_{name}")
+                if not handle.value.is_resolvable or int(handle.value):
+                    found.append(f"m{s}{kind}_axi_{name}={handle.value}")
+    for name in ("drsp_o", "fetch_rsp_o"):
+        value = getattr(dut, name).value
+        if not value.is_resolvable or int(value):
+            found.append(f"{name}={value}")
+    return found
+
+
+@cocotb.test()
+async def payloads_zero_in_reset(dut):
+    """Every AXI payload and response data field is zero while reset is held,
+    also after traffic has left values in the output registers."""
+    env = BusEnv(dut, seed=99)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_backpressure(0.5, 0.3)
+    await env.start()
+    rng = env.rng
+    fetch = [FetchDriver(env, s) for s in range(2)]
+    split = [SplitDriver(env, s) for s in range(2)]
+    for s in range(2):
+        fetch[s].queue = [FETCH_BASE[s] + 64 * rng.randrange(64) for _ in range(10)]
+        split[s].queue = random_split_ops(rng, DATA_BASE[s], 60, lrsc=False)
+        fetch[s].start()
+        split[s].start()
+    await ClockCycles(dut.clk_i, 120)
+    dut.rst_ni.value = 0
+    for drv in fetch + split:
+        drv.queue = []
+    for cycle in range(4):
+        await RisingEdge(dut.clk_i)
+        found = nonzero_in_reset(dut)
+        env.check(not found, f"reset cycle {cycle}: {found}")
+    dut.rst_ni.value = 1
     finish(env)

@@ -286,6 +286,11 @@ class Bench:
         used = int(dut.used_o.value)
         empty = int(dut.empty_o.value)
 
+        # A store with an uncorrectable upset leaves without a write once it
+        # reaches the head.
+        while used < model.used and model.discard_head():
+            self.head += 1
+
         # The tail is rebuilt in the cycle after a squash, so the count is
         # checked from the cycle after that.
         if now != self.squash_cycle + 1:
@@ -503,6 +508,8 @@ class Bench:
         self.stats["rsp"] += 1
         if entry.covered():
             self.stats["forward_full"] += 1
+        if rsp["err"] and rsp["data"]:
+            self.fail(f"load {entry.addr:#x} answered with err and data {rsp['data']:#x}")
         if entry.ecc_err:
             if not rsp["err"]:
                 self.fail(f"load {entry.addr:#x} over an uncorrectable entry answered without err")
