@@ -1493,7 +1493,8 @@ policy threshold takes effect is given in section 5.9.
      - CRC_WATCHDOG
      - RW
      - 512
-     - [15:0] cycles the trailing signature may lag the leading one
+     - [15:0] cycles the trailing signature may lag the leading one. A new
+       value applies to epochs that the leading core closes after the write.
    * - 0x054
      - ACK_TIMEOUT
      - RW

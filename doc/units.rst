@@ -157,7 +157,9 @@ position, count and whole fold of two records in the first, and the state
 loop with the epoch close in the second. At most one epoch closes per engine
 per cycle. State is the two CRC registers, the two
 retirement counts, a queue of pending boundary counts and a queue of leading
-CRCs awaiting their trailing partners.
+CRCs awaiting their trailing partners. Each leading CRC is queued with the
+cycle in which its partner becomes late, so every epoch is timed from its own
+leading close.
 
 4 Shadow
 ========

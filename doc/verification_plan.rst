@@ -106,7 +106,8 @@ one of them runs in CI. The table lists them.
    * - ``signature``
      - Healthy pairs against the CRC model, a boundary between lanes, a
        trailing difference, the watchdog, close with no record, count load,
-       flush at the watchdog limit
+       flush at the watchdog limit, the watchdog timed from each leading
+       close, a trailing close at the limit and one cycle past it
      - Exists
    * - ``ingress``
      - Lockstep routing and skew lines at every skew, trailing requests kept

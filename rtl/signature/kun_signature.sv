@@ -73,16 +73,43 @@ module kun_signature
   // Closed epochs waiting for their partner
   // ---------------------------------------------------------------------------
 
-  logic    lead_waiting;
-  logic    trail_waiting;
-  logic    pair;
-  closed_t lead_head;
-  closed_t trail_head;
-  logic    lead_push_ready;
-  logic    trail_push_ready;
+  localparam int unsigned STAMP_W = CYCLE_LIMIT_W + 1;
+
+  typedef struct packed {
+    closed_t            closed;
+    logic [STAMP_W-1:0] due;
+  } lead_entry_t;
+
+  logic               lead_waiting;
+  logic               trail_waiting;
+  logic               pair;
+  closed_t            lead_head;
+  closed_t            trail_head;
+  lead_entry_t        lead_push;
+  lead_entry_t        lead_pop;
+  logic               lead_push_ready;
+  logic               trail_push_ready;
+  logic [STAMP_W-1:0] now_q;
+
+  // Cycle stamp
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + STAMP_W'(1);
+    end
+  end
+
+  // Each leading close carries the first cycle in which its partner is late.
+  // The stamp is one bit wider than CRC_WATCHDOG, so the sign of the wrapped
+  // difference is exact until a head has been late for 2**16 cycles. A head
+  // that late always follows one whose watchdog has already fired.
+  assign lead_push.closed = lead_closed;
+  assign lead_push.due    = now_q + STAMP_W'(cfg_i.crc_watchdog) + STAMP_W'(1);
+  assign lead_head        = lead_pop.closed;
 
   kun_fifo #(
-      .WIDTH($bits(closed_t)),
+      .WIDTH($bits(lead_entry_t)),
       .DEPTH(NUM_SLOTS)
   ) u_lead_closed (
       .clk_i       (clk_i),
@@ -90,10 +117,10 @@ module kun_signature
       .flush_i     (flush_i || count_load_i),
       .push_valid_i(lead_close),
       .push_ready_o(lead_push_ready),
-      .push_data_i (lead_closed),
+      .push_data_i (lead_push),
       .pop_valid_o (lead_waiting),
       .pop_ready_i (pair),
-      .pop_data_o  (lead_head),
+      .pop_data_o  (lead_pop),
       .count_o     (),
       .empty_o     (),
       .full_o      ()
@@ -123,17 +150,19 @@ module kun_signature
   // Verdicts and trailing watchdog
   // ---------------------------------------------------------------------------
 
-  logic            [CYCLE_LIMIT_W-1:0] wait_q;
-  logic                                watchdog_fired_q;
-  logic                                match;
-  kun_sig_result_t                     result_q;
-  kun_err_t                            err_q;
+  logic               [STAMP_W-1:0] late_by;
+  logic                             lead_overdue;
+  logic                             watchdog_fired_q;
+  logic                             match;
+  kun_sig_result_t                  result_q;
+  kun_err_t                         err_q;
 
-  assign match = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
+  assign match        = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
+  assign late_by      = now_q - lead_pop.due;
+  assign lead_overdue = lead_waiting && !late_by[STAMP_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q           <= '0;
       watchdog_fired_q <= 1'b0;
       result_q         <= '0;
       err_q            <= '0;
@@ -151,14 +180,10 @@ module kun_signature
         err_q.epoch <= lead_head.epoch;
       end
 
-      // The watchdog counts while the oldest leading signature has no
-      // trailing partner, and reports once per wait.
+      // Once per leading signature that is still unpaired at its due cycle
       if (flush_i || count_load_i || !lead_waiting || trail_waiting) begin
-        wait_q           <= '0;
         watchdog_fired_q <= 1'b0;
-      end else if (wait_q != cfg_i.crc_watchdog) begin
-        wait_q <= wait_q + CYCLE_LIMIT_W'(1);
-      end else if (!watchdog_fired_q && lockstep) begin
+      end else if (lead_overdue && !watchdog_fired_q && lockstep) begin
         watchdog_fired_q <= 1'b1;
         err_q.valid      <= 1'b1;
         err_q.cause      <= ERR_WATCHDOG;

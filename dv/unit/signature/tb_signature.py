@@ -72,6 +72,10 @@ class Bench:
         self.results = []
         self.errors = []
         self.closes = []
+        self.cycle = 0
+        self.error_cycles = []
+        self.lead_close_cycles = []
+        self.trail_close_cycles = []
 
     async def start(self, watchdog=200):
         dut = self.dut
@@ -89,14 +93,19 @@ class Bench:
         while True:
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
+            self.cycle += 1
             result = RESULT.unpack(int(self.dut.result_o.value))
             if result["valid"]:
                 self.results.append((result["epoch"]["slot"], result["match"]))
             err = ERR.unpack(int(self.dut.err_o.value))
             if err["valid"]:
                 self.errors.append((err["cause"], err["epoch"]["slot"]))
+                self.error_cycles.append((err["cause"], err["epoch"]["slot"], self.cycle))
             if int(self.dut.u_lead.close_valid_o.value):
                 self.closes.append(int(self.dut.u_lead.close_crc_o.value))
+                self.lead_close_cycles.append(self.cycle)
+            if int(self.dut.u_trail.close_valid_o.value):
+                self.trail_close_cycles.append(self.cycle)
 
     async def run(self, cycles, boundaries, skew=2, corrupt=None, drop_trail_after=None):
         """cycles: list of per-cycle lane lists; boundaries: {cycle_index: (slot, count)}."""
@@ -270,12 +279,56 @@ async def flush_at_watchdog_limit_is_silent(dut):
     cocotb.start_soon(bench.run(stream, {3: (1, 4)}, drop_trail_after=0))
     for _ in range(200):
         await FallingEdge(dut.clk_i)
-        if int(dut.wait_q.value) == 30:
+        if int(dut.lead_overdue.value):
             dut.flush_i.value = 1
             await FallingEdge(dut.clk_i)
             dut.flush_i.value = 0
             break
     else:
-        assert False, "watchdog counter never reached its limit"
+        assert False, "the leading signature never became overdue"
     await ClockCycles(dut.clk_i, 10)
     assert not any(cause == ERR_WATCHDOG for cause, _ in bench.errors), bench.errors
+
+
+@cocotb.test()
+async def watchdog_times_each_leading_close(dut):
+    """Each leading close starts its own watchdog, not the moment it reaches the queue head."""
+    rng = random.Random(17)
+    bench = Bench(dut)
+    await bench.start(watchdog=512)
+    stream = [[random_record(rng)] for _ in range(20)] + [[] for _ in range(4)]
+    # Epoch 0 ends at cycle 4, epoch 1 ten cycles later
+    boundaries = {4: (1, 5), 14: (2, 15)}
+    await bench.run(stream, boundaries, skew=490, drop_trail_after=5)
+    await ClockCycles(dut.clk_i, 600)
+    lead_a, lead_b = bench.lead_close_cycles[:2]
+    assert lead_b - lead_a == 10, bench.lead_close_cycles
+    assert len(bench.trail_close_cycles) == 1, bench.trail_close_cycles
+    assert bench.trail_close_cycles[0] - lead_a <= 512
+    watchdog = [(slot, cycle) for cause, slot, cycle in bench.error_cycles if cause == ERR_WATCHDOG]
+    # The close is pushed one cycle after close_valid and the error is registered
+    assert watchdog == [(1, lead_b + 512 + 2)], (watchdog, lead_b)
+
+
+async def trail_lag_watchdog(dut, lag):
+    """Watchdog errors for one epoch whose trailing close comes lag cycles late."""
+    rng = random.Random(18)
+    bench = Bench(dut)
+    await bench.start(watchdog=60)
+    stream = [[random_record(rng)] for _ in range(8)] + [[] for _ in range(4)]
+    await bench.run(stream, {4: (1, 5)}, skew=lag)
+    await ClockCycles(dut.clk_i, 20)
+    assert bench.trail_close_cycles[0] - bench.lead_close_cycles[0] == lag
+    return [cause for cause, _, _ in bench.error_cycles if cause == ERR_WATCHDOG]
+
+
+@cocotb.test()
+async def watchdog_quiet_at_limit(dut):
+    """A trailing close exactly CRC_WATCHDOG cycles late is in time."""
+    assert await trail_lag_watchdog(dut, 60) == []
+
+
+@cocotb.test()
+async def watchdog_fires_past_limit(dut):
+    """A trailing close one cycle past CRC_WATCHDOG is a mismatch."""
+    assert await trail_lag_watchdog(dut, 61) == [ERR_WATCHDOG]
