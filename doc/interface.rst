@@ -2059,8 +2059,10 @@ in the table.
        stores and they are compared before the switch.
    * - CTRL.START written again
      - Ignored
-   * - CTRL.ERR_CLR in the cycle an error is reported
-     - The new error is logged as the first error after the clear.
+   * - CTRL.ERR_CLR while an error is reported
+     - The clear takes effect in the first access cycle of the write. An error
+       reported in either access cycle is logged and counted as the first
+       error after the clear. One reported in the setup cycle is cleared.
 
 10 Rollback Sequence at the Ports
 =================================

@@ -153,7 +153,8 @@ one of them runs in CI. The table lists them.
    * - ``control``
      - Every register against the C header, unmapped and read-only
        addresses, illegal values, writes while busy, strobes, random accesses
-       against a model, error log, bus error, fault pair, counters, clock
+       against a model, error log, an error in each cycle of an ERR_CLR
+       write, bus error, fault pair, counters, clock
        enable, start and status, reset, back-to-back transfers
      - Exists
    * - ``core_model``

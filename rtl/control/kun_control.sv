@@ -164,7 +164,6 @@ module kun_control
   logic                                   selftest_d;
   logic                                   selftest_q;
   logic                                   err_clr_d;
-  logic                                   err_clr_q;
   logic                                   cnt_clr_d;
   logic                                   cnt_clr_q;
   logic                                   bus_clr_d;
@@ -546,13 +545,11 @@ module kun_control
     if (!rst_ni) begin
       start_q    <= 1'b0;
       selftest_q <= 1'b0;
-      err_clr_q  <= 1'b0;
       cnt_clr_q  <= 1'b0;
       bus_clr_q  <= 1'b0;
     end else begin
       start_q    <= start_d;
       selftest_q <= selftest_d;
-      err_clr_q  <= err_clr_d;
       cnt_clr_q  <= cnt_clr_d;
       bus_clr_q  <= bus_clr_d;
     end
@@ -650,11 +647,13 @@ module kun_control
   // Error log
   // ---------------------------------------------------------------------------
 
+  // The clear is applied in the decode cycle of the write, ahead of that
+  // cycle's errors, so a report in either access cycle is kept.
   kun_control_errlog u_errlog (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .err_i      (err_i),
-      .clear_i    (err_clr_q),
+      .clear_i    (err_clr_d),
       .bus_clear_i(bus_clr_q),
       .first_err_o(first_err),
       .first_src_o(first_src),

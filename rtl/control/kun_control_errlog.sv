@@ -171,4 +171,7 @@ module kun_control_errlog
 
   `KUN_ASSERT(bus_err_set, any_bus |=> bus_err_q, clk_i, rst_ni)
 
+  `KUN_ASSERT(error_at_clear_kept, (clear_i && any_err) |=> (first_err_q.valid ##1 (count_q != '0)),
+              clk_i, rst_ni)
+
 endmodule

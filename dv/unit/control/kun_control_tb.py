@@ -553,6 +553,37 @@ async def test_first_error_log(dut):
     assert await apb.read(0x10C) == 0
 
 
+async def clear_with_error(dut, apb, phase):
+    """Writes ERR_CLR over a full log and reports a signature error in one
+    cycle of the transfer: 0 SETUP, 1 and 2 the ACCESS cycles."""
+    await report_errors(dut, {rm.ERR_SRC_IO: err_word(cause=rm.ERR_SB_ECC)})
+    await ClockCycles(dut.clk_i, 2)
+    apb.setup(0x004, True, rm.CTRL_ERR_CLR, 0xF)
+    for cycle in range(3):
+        if cycle == phase:
+            dut.err_i.value = err_word(cause=rm.ERR_CRC, epoch=0x3) << (rm.ERR_W * rm.ERR_SRC_SIG)
+        await ReadOnly()
+        assert dut.pready_o.value == int(cycle == 2)
+        await RisingEdge(dut.clk_i)
+        dut.err_i.value = 0
+        dut.penable_i.value = 1
+    apb.idle()
+    await ClockCycles(dut.clk_i, 2)
+    return await apb.read(0x100), await apb.read(0x10C)
+
+
+@cocotb.test()
+async def test_error_during_clear(dut):
+    """ERR_CLR takes effect in the first ACCESS cycle of its write: an error
+    reported in the SETUP cycle is cleared with the log, and one reported in
+    either ACCESS cycle is logged and counted as the first after the clear."""
+    apb = await start(dut)
+    logged = 1 << 31 | rm.ERR_SRC_SIG << 12 | 0x3 << 8 | rm.ERR_CRC
+    assert await clear_with_error(dut, apb, 0) == (0, 0)
+    assert await clear_with_error(dut, apb, 1) == (logged, 1)
+    assert await clear_with_error(dut, apb, 2) == (logged, 1)
+
+
 @cocotb.test()
 async def test_bus_error(dut):
     """A write error response sets STATUS.BUS_ERR, records its address and
