@@ -774,6 +774,11 @@ as written at START.
 
 Before START, writes to MODE and SKEW only store the value.
 
+An escalation (section 8) ends a start or a mode change in progress. MODE_BUSY
+then falls, and RUNNING is set only if the cores were released before the
+escalation. After an escalation CTRL.START is ignored, and writes to MODE and
+SKEW only store the value.
+
 4.3 Mode Changes
 ----------------
 

@@ -155,7 +155,8 @@ one of them runs in CI. The table lists them.
        addresses, illegal values, writes while busy, strobes, random accesses
        against a model, error log, an error in each cycle of an ERR_CLR
        write, bus error, fault pair, counters, clock
-       enable, start and status, reset, back-to-back transfers
+       enable, start and status, escalation during a start and a mode change,
+       reset, back-to-back transfers
      - Exists
    * - ``core_model``
      - Trace parser, decode and packing, the test programs on Spike, and the

@@ -213,11 +213,11 @@ module kun_control
 
   // Busy covers the cycles between a START or MODE write and the sequencer's
   // own busy flag, so a second MODE or SKEW write can never slip in there.
-  // Before START a MODE write only stores the value.
+  // Before START and after an escalation a MODE write only stores the value.
   logic mode_busy;
 
-  assign mode_busy = mode_busy_i || (run_state_q == RUN_STARTED) || (run_state_q == RUN_BUSY) ||
-      ((run_state_q == RUN_RUNNING) && (cfg_q.mode_req != mode_i));
+  assign mode_busy = !escalate_i && (mode_busy_i || (run_state_q == RUN_STARTED) ||
+      (run_state_q == RUN_BUSY) || ((run_state_q == RUN_RUNNING) && (cfg_q.mode_req != mode_i)));
 
   // ---------------------------------------------------------------------------
   // Values after a byte-merged write
@@ -535,7 +535,8 @@ module kun_control
   logic ctrl_wr;
 
   assign ctrl_wr    = wr_en && (paddr_i == ADDR_CTRL);
-  assign start_d    = ctrl_wr && ctrl_bits[CTRL_START] && (run_state_q == RUN_HALTED);
+  assign start_d    = ctrl_wr && ctrl_bits[CTRL_START] && (run_state_q == RUN_HALTED) &&
+      !escalate_i;
   assign selftest_d = ctrl_wr && ctrl_bits[CTRL_SELFTEST];
   assign err_clr_d  = ctrl_wr && ctrl_bits[CTRL_ERR_CLR];
   assign cnt_clr_d  = ctrl_wr && ctrl_bits[CTRL_CNT_CLR];
@@ -581,6 +582,12 @@ module kun_control
       end
       default: run_state_d = RUN_RUNNING;
     endcase
+
+    // An escalated sequencer drops its busy flag but never releases the
+    // cores, so the run state holds where it is.
+    if (escalate_i) begin
+      run_state_d = run_state_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -740,6 +747,8 @@ module kun_control
   `KUN_ASSERT(apb_ready_one_cycle, pready_o |=> !pready_o, clk_i, rst_ni)
   `KUN_ASSERT(start_one_cycle, start_o |=> !start_o, clk_i, rst_ni)
   `KUN_ASSERT(start_once, start_o |=> (run_state_q != RUN_HALTED), clk_i, rst_ni)
+  `KUN_ASSERT(running_not_after_escalation, (escalate_i && (run_state_q != RUN_RUNNING)) |=>
+              (run_state_q != RUN_RUNNING), clk_i, rst_ni)
   `KUN_ASSERT(selftest_one_cycle, selftest_start_o |=> !selftest_start_o, clk_i, rst_ni)
   `KUN_ASSERT(selftest_start_clocked, selftest_start_o |-> check_clk_en_o, clk_i, rst_ni)
   `KUN_ASSERT(selftest_busy_clocked, selftest_busy_i |=> check_clk_en_o, clk_i, rst_ni)

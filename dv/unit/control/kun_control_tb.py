@@ -980,6 +980,76 @@ async def test_start_and_status(dut):
     assert len(starts) == 2
 
 
+async def escalate_like_sequencer(dut):
+    """Escalation as the sequencer shows it: escalate_i rises and stays high,
+    and its busy flag falls in the same cycle."""
+    dut.escalate_i.value = 1
+    dut.mode_busy_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+
+
+@cocotb.test()
+async def test_escalation_during_start(dut):
+    """An escalation before the cores are released ends the start without
+    setting RUNNING, clears MODE_BUSY, and later MODE writes only store the
+    value."""
+    apb = await start(dut)
+    await apb.write(0x008, rm.MODE_DETECT)
+    await apb.write(0x004, rm.CTRL_START)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 5)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED, f"STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_RUNNING, f"RUNNING without a release, STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_MODE_BUSY, f"MODE_BUSY after escalation, STATUS 0x{status:02x}"
+    await apb.write(0x008, rm.MODE_ROLLBACK)
+    assert await apb.read(0x008) == rm.MODE_ROLLBACK
+    assert not await apb.read(0x00C) & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING)
+
+    # START after an escalation is not acted on
+    await reset(dut)
+    starts = []
+    cocotb.start_soon(count_high(dut, dut.start_o, starts))
+    await escalate_like_sequencer(dut)
+    await apb.write(0x004, rm.CTRL_START)
+    await ClockCycles(dut.clk_i, 3)
+    assert not starts and not await apb.read(0x00C) & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING)
+    dut.escalate_i.value = 0
+
+    # Escalation before the sequencer ever reported busy
+    await reset(dut)
+    dut.escalate_i.value = 0
+    await apb.write(0x008, rm.MODE_DETECT)
+    await apb.write(0x004, rm.CTRL_START)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED
+    assert not status & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING), f"STATUS 0x{status:02x}"
+    dut.escalate_i.value = 0
+
+
+@cocotb.test()
+async def test_escalation_during_mode_change(dut):
+    """An escalation during a mode change after the start keeps RUNNING and
+    clears MODE_BUSY."""
+    apb = await start(dut)
+    await apb.write(0x004, rm.CTRL_START)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 3)
+    dut.mode_busy_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    assert await apb.read(0x00C) & rm.STATUS_RUNNING
+    await apb.write(0x008, rm.MODE_DETECT)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED and status & rm.STATUS_RUNNING, f"STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_MODE_BUSY, f"MODE_BUSY after escalation, STATUS 0x{status:02x}"
+    dut.escalate_i.value = 0
+
+
 # -----------------------------------------------------------------------------
 # Reset and back-to-back transfers
 # -----------------------------------------------------------------------------
