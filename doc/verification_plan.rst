@@ -107,7 +107,8 @@ one of them runs in CI. The table lists them.
      - Healthy pairs against the CRC model, a boundary between lanes, a
        trailing difference, the watchdog, close with no record, count load,
        flush at the watchdog limit, the watchdog timed from each leading
-       close, a trailing close at the limit and one cycle past it
+       close, a trailing close at the limit and one cycle past it, closes
+       after either lane where the count carries into bit 32 or wraps
      - Exists
    * - ``ingress``
      - Lockstep routing and skew lines at every skew, trailing requests kept

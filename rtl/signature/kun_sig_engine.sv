@@ -178,18 +178,48 @@ module kun_sig_engine
     CLOSE_AFTER1 = 2'd3
   } close_e;
 
+  // A + B == K without a carry chain: every sum bit must equal the carry
+  // that the bit below would produce if the sum were K.
+  function automatic logic sum_equals(input logic [RET_CNT_W-1:0] a,
+                                      input logic [RET_CNT_W-1:0] b,
+                                      input logic [RET_CNT_W-1:0] k);
+    logic [RET_CNT_W-1:0] carry_in;
+    carry_in = {(a[RET_CNT_W-2:0] & b[RET_CNT_W-2:0]) |
+                ((a[RET_CNT_W-2:0] ^ b[RET_CNT_W-2:0]) & ~k[RET_CNT_W-2:0]), 1'b0};
+    return (a ^ b ^ k) == carry_in;
+  endfunction
+
   logic       [RET_CNT_W-1:0] count_q;
-  logic       [RET_CNT_W-1:0] count_after0;
+  logic       [RET_CNT_W-1:0] count_plus1;
+  logic       [RET_CNT_W-1:0] count_plus2;
   logic       [RET_CNT_W-1:0] count_after1;
   kun_epoch_t                 open_epoch_q;
   close_e                     close_pos;
   logic                       last0;
   logic                       last1;
+  logic                       at_count;
+  logic                       at_count_plus1;
+  logic                       at_count_plus2;
 
-  assign last0        = lanes[0].valid && lanes[0].last;
-  assign last1        = lanes[1].valid && lanes[1].last;
-  assign count_after0 = count_q + RET_CNT_W'(last0);
-  assign count_after1 = count_after0 + RET_CNT_W'(last1);
+  assign last0       = lanes[0].valid && lanes[0].last;
+  assign last1       = lanes[1].valid && lanes[1].last;
+  assign count_plus1 = count_q + RET_CNT_W'(1);
+  assign count_plus2 = count_q + RET_CNT_W'(2);
+
+  always_comb begin
+    unique case ({last0, last1})
+      2'b00:         count_after1 = count_q;
+      2'b01, 2'b10:  count_after1 = count_plus1;
+      default:       count_after1 = count_plus2;
+    endcase
+  end
+
+  // The close position compares the boundary with the count and the two
+  // counts after it straight from count_q, so no adder lies on the path into
+  // the boundary queue's pointers.
+  assign at_count       = count_q == bnd_head.count;
+  assign at_count_plus1 = sum_equals(count_q, RET_CNT_W'(1), bnd_head.count);
+  assign at_count_plus2 = sum_equals(count_q, RET_CNT_W'(2), bnd_head.count);
 
   // One epoch closes per cycle at most. The policy never places two
   // boundaries inside one retirement cycle, and both engines apply the same
@@ -197,11 +227,11 @@ module kun_sig_engine
   always_comb begin
     close_pos = CLOSE_NONE;
     if (bnd_valid) begin
-      if (count_q == bnd_head.count) begin
+      if (at_count) begin
         close_pos = CLOSE_BEFORE;
-      end else if (last0 && (count_after0 == bnd_head.count)) begin
+      end else if (last0 && at_count_plus1) begin
         close_pos = CLOSE_AFTER0;
-      end else if (last1 && (count_after1 == bnd_head.count)) begin
+      end else if (last1 && (last0 ? at_count_plus2 : at_count_plus1)) begin
         close_pos = CLOSE_AFTER1;
       end
     end
@@ -364,5 +394,8 @@ module kun_sig_engine
 
   `KUN_ASSERT(boundary_queue_never_full, boundary_i.valid |-> bnd_push_ready, clk_i, rst_ni)
   `KUN_ASSERT(lane1_follows_lane0, lanes[1].valid |-> lanes[0].valid, clk_i, rst_ni)
+  `KUN_ASSERT(close_compare_exact,
+              (at_count_plus1 == (count_plus1 == bnd_head.count)) &&
+              (at_count_plus2 == (count_plus2 == bnd_head.count)), clk_i, rst_ni)
 
 endmodule

@@ -332,3 +332,42 @@ async def watchdog_quiet_at_limit(dut):
 async def watchdog_fires_past_limit(dut):
     """A trailing close one cycle past CRC_WATCHDOG is a mismatch."""
     assert await trail_lag_watchdog(dut, 61) == [ERR_WATCHDOG]
+
+
+async def run_from_count(dut, start, cuts, rng):
+    """Loads the count, runs two-record cycles and closes an epoch at every
+    count in cuts; returns the bench and the expected CRCs."""
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.target_i.value = TARGET.pack(count=start, epoch={"slot": 0})
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    stream = [[random_record(rng), random_record(rng)] for _ in range(8)] + [[] for _ in range(4)]
+    boundaries, epochs = {}, [[]]
+    count = start
+    for index, lanes in enumerate(stream):
+        for rec in lanes:
+            epochs[-1].append(rec)
+            count = (count + 1) & MASK
+            if count in cuts:
+                boundaries[index] = (len(epochs) % 8, count)
+                epochs.append([])
+    assert len(boundaries) == len(cuts), "one boundary per cycle at most"
+    await bench.run(stream, boundaries)
+    await ClockCycles(dut.clk_i, 10)
+    return bench, expected_crcs(epochs, len(cuts))
+
+
+@cocotb.test()
+@cocotb.parametrize(start=[(1 << 32) - 9, (1 << 32) - 4, (1 << 32) - 3, (1 << 64) - 4])
+async def close_across_count_carries(dut, start):
+    """Closes after either lane where the count carries into bit 32 or wraps
+    at 2**64: cycle 1 ends an epoch after lane 1 and cycle 4 after lane 0."""
+    rng = random.Random(start)
+    cuts = [(start + offset) & MASK for offset in (1, 4, 6, 8, 9)]
+    bench, expected = await run_from_count(dut, start, cuts, rng)
+    assert bench.errors == [], bench.errors
+    assert bench.closes == expected
+    assert [match for _, match in bench.results] == [1] * len(cuts)
