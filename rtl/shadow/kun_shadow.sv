@@ -206,7 +206,7 @@ module kun_shadow
   // Scrub write-back, set below
   logic       scrub_write;
   entry_vec_t scrub_select;
-  code_t      scrub_code;
+  code_t      scrub_code_q;
 
   // Lane 1 is younger and wins a same-entry write. The scrub write never
   // meets a record write to its entry.
@@ -220,7 +220,7 @@ module kun_shadow
       end else if (stage_q[0].valid && stage_q[0].select[entry]) begin
         entry_d[entry] = stage_q[0].code;
       end else if (scrub_write && scrub_select[entry]) begin
-        entry_d[entry] = scrub_code;
+        entry_d[entry] = scrub_code_q;
       end
     end
   end
@@ -354,7 +354,7 @@ module kun_shadow
 
   always_ff @(posedge clk_i) begin
     scrub_read_q <= entry_q[scrub_ptr_q];
-    scrub_code   <= scrub_fixed;
+    scrub_code_q <= scrub_fixed;
   end
 
   kun_secded72_dec u_scrub_dec (

@@ -283,7 +283,7 @@ module kun_sig_engine
   logic                   valid0_q;
   logic                   valid1_q;
   close_e                 close_pos_q;
-  kun_epoch_t             close_epoch_q;
+  kun_epoch_t             fold_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,7 +292,7 @@ module kun_sig_engine
       valid0_q      <= 1'b0;
       valid1_q      <= 1'b0;
       close_pos_q   <= CLOSE_NONE;
-      close_epoch_q <= '0;
+      fold_epoch_q  <= '0;
     end else if (count_load_i) begin
       count_q      <= target_i.count;
       open_epoch_q <= target_i.epoch;
@@ -308,7 +308,7 @@ module kun_sig_engine
       valid0_q      <= lanes[0].valid;
       valid1_q      <= lanes[1].valid;
       close_pos_q   <= close_pos;
-      close_epoch_q <= open_epoch_q;
+      fold_epoch_q  <= open_epoch_q;
       if (bnd_pop) begin
         open_epoch_q <= bnd_head.epoch;
       end
@@ -369,24 +369,31 @@ module kun_sig_engine
     endcase
   end
 
+  logic                   close_valid_q;
+  kun_epoch_t             close_epoch_q;
+  logic       [CRC_W-1:0] close_crc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= CRC_INIT;
-      close_valid_o <= 1'b0;
-      close_epoch_o <= '0;
-      close_crc_o   <= '0;
+      close_valid_q <= 1'b0;
+      close_epoch_q <= '0;
+      close_crc_q   <= '0;
     end else if (count_load_i || flush_i) begin
       state_q       <= CRC_INIT;
-      close_valid_o <= 1'b0;
+      close_valid_q <= 1'b0;
     end else begin
       state_q       <= state_d;
-      close_valid_o <= close_valid_d;
-      close_epoch_o <= close_epoch_q;
-      close_crc_o   <= close_crc_d;
+      close_valid_q <= close_valid_d;
+      close_epoch_q <= fold_epoch_q;
+      close_crc_q   <= close_crc_d;
     end
   end
 
-  assign count_o = count_q;
+  assign count_o       = count_q;
+  assign close_valid_o = close_valid_q;
+  assign close_epoch_o = close_epoch_q;
+  assign close_crc_o   = close_crc_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

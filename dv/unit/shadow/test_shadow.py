@@ -3,11 +3,15 @@
 # Build and run the shadow unit tests
 # =============================================================================
 
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv"))
+
+from tb.register_names import misnamed_registers  # noqa: E402
 BUILD = REPO / "build" / "shadow"
 SEED = 5151
 
@@ -45,3 +49,8 @@ def test_shadow():
     tests, failed = get_results(Path(results))
     assert tests > 0
     assert failed == 0, f"{failed} of {tests} shadow tests failed"
+
+
+def test_register_names():
+    """Every register of the unit is named with _q, ports included."""
+    assert misnamed_registers(sorted((REPO / "rtl" / "shadow").glob("*.sv"))) == []
