@@ -395,8 +395,9 @@ confirmed by a timing report.
      - One stage ahead of the policy
    * - Restore source selection
      - Two cycles
-   * - APB read multiplexer
-     - Registered, one wait state
+   * - APB decode and read multiplexer
+     - Address, data and strobes registered in the setup cycle, read data
+       registered, one wait state
    * - Undo write toward the RAMs
      - Registered ahead of the RAMs, so the address never waits on the
        bank-state lookup

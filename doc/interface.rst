@@ -1318,9 +1318,12 @@ address. Its signals are listed in the table.
      - 1
      - Error, valid with PREADY
 
-Every transfer has one wait state, because the read multiplexer is registered,
-so a transfer takes the setup cycle and two access cycles. PREADY is low in
-reset and no transfer is accepted then.
+Every transfer takes the setup cycle and two access cycles, with one wait
+state. PADDR, PWRITE, PWDATA and PSTRB are sampled in the setup cycle, the
+transfer is decoded from the sampled values in the first access cycle, and
+PRDATA and PSLVERR are registered for the second. A write takes effect at the
+end of the first access cycle. PREADY is low in reset and no transfer is
+accepted then.
 
 PSLVERR is asserted, and a write then has no effect, for an unmapped address, a
 write to a read-only register, a write of an illegal value (listed per

@@ -510,8 +510,10 @@ holds the fault pair as two complementary flops.
      - ``bus_err_irq_o``, ``check_clk_en_o``, ``fault_o``
      - ingress, io, clock gate, top level
 
-The read multiplexer is registered, which gives the APB wait state.
-STATUS.RUNNING is set after the first busy period that follows the START pulse,
-unless the sequencer has escalated, since it then drops its busy flag without
-releasing the cores. Escalation is counted on its rising edge. State is the
-register file, the run state, the error log, the counters and the fault flops.
+The APB address, data and strobes are registered in the setup cycle and decoded
+from those copies, and the read multiplexer is registered, which gives the APB
+wait state. STATUS.RUNNING is set after the first busy period that follows the
+START pulse, unless the sequencer has escalated, since it then drops its busy
+flag without releasing the cores. Escalation is counted on its rising edge.
+State is the register file, the run state, the error log, the counters and the
+fault flops.

@@ -157,7 +157,7 @@ one of them runs in CI. The table lists them.
        against a model, error log, an error in each cycle of an ERR_CLR
        write, bus error, fault pair, counters, clock
        enable, start and status, escalation during a start and a mode change,
-       reset, back-to-back transfers
+       reset, values sampled in the setup cycle, back-to-back transfers
      - Exists
    * - ``core_model``
      - Trace parser, decode and packing, the test programs on Spike, and the

@@ -189,23 +189,48 @@ module kun_control
   // APB access
   // ---------------------------------------------------------------------------
 
-  // Every transfer is decoded in its first ACCESS cycle and completes in the
-  // second, from the registered read data and error.
-  logic                                   access;
-  logic                                   wr_en;
-  logic                                   apb_err;
-  logic       [APB_DATA_W-1:0]            wmask;
-  logic       [APB_DATA_W-1:0]            ctrl_bits;
+  // Address, data and strobes are taken in the SETUP cycle, and the transfer
+  // is decoded from those copies in its first ACCESS cycle, so no port drives
+  // the decode. It completes in the second ACCESS cycle from the registered
+  // read data and error.
+  logic                  setup_q;
+  logic                  pwrite_q;
+  logic [APB_ADDR_W-1:0] paddr_q;
+  logic [APB_DATA_W-1:0] pwdata_q;
+  logic [APB_STRB_W-1:0] pstrb_q;
+  logic                  access;
+  logic                  wr_en;
+  logic                  apb_err;
+  logic [APB_DATA_W-1:0] wmask;
+  logic [APB_DATA_W-1:0] ctrl_bits;
 
-  assign access = psel_i && penable_i && !pready_q;
-
-  always_comb begin
-    for (int lane = 0; lane < APB_STRB_W; lane++) begin
-      wmask[lane*8+:8] = {8{pstrb_i[lane]}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q  <= 1'b0;
+      pwrite_q <= 1'b0;
+      paddr_q  <= '0;
+      pwdata_q <= '0;
+      pstrb_q  <= '0;
+    end else begin
+      setup_q <= psel_i && !penable_i;
+      if (psel_i && !penable_i) begin
+        pwrite_q <= pwrite_i;
+        paddr_q  <= paddr_i;
+        pwdata_q <= pwdata_i;
+        pstrb_q  <= pstrb_i;
+      end
     end
   end
 
-  assign ctrl_bits = pwdata_i & wmask;
+  assign access = setup_q;
+
+  always_comb begin
+    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+      wmask[lane*8+:8] = {8{pstrb_q[lane]}};
+    end
+  end
+
+  assign ctrl_bits = pwdata_q & wmask;
 
   // ---------------------------------------------------------------------------
   // Mode busy
@@ -245,16 +270,16 @@ module kun_control
   logic [APB_DATA_W-1:0] ack_timeout_new;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mode_new = merge_bytes(APB_DATA_W'(cfg_q.mode_req), pwdata_i, pstrb_i);
-  assign skew_new = merge_bytes(APB_DATA_W'(cfg_q.skew), pwdata_i, pstrb_i);
-  assign dist_min_new = merge_bytes(cfg_q.dist_min, pwdata_i, pstrb_i);
-  assign dist_max_new = merge_bytes(cfg_q.dist_max, pwdata_i, pstrb_i);
-  assign store_thresh_new = merge_bytes(APB_DATA_W'(cfg_q.store_thresh), pwdata_i, pstrb_i);
-  assign util_marks_new = merge_bytes(util_marks_cur, pwdata_i, pstrb_i);
-  assign retry_limit_new = merge_bytes(APB_DATA_W'(cfg_q.retry_limit), pwdata_i, pstrb_i);
-  assign store_age_new = merge_bytes(APB_DATA_W'(cfg_q.store_age_limit), pwdata_i, pstrb_i);
-  assign crc_watchdog_new = merge_bytes(APB_DATA_W'(cfg_q.crc_watchdog), pwdata_i, pstrb_i);
-  assign ack_timeout_new = merge_bytes(APB_DATA_W'(cfg_q.ack_timeout), pwdata_i, pstrb_i);
+  assign mode_new = merge_bytes(APB_DATA_W'(cfg_q.mode_req), pwdata_q, pstrb_q);
+  assign skew_new = merge_bytes(APB_DATA_W'(cfg_q.skew), pwdata_q, pstrb_q);
+  assign dist_min_new = merge_bytes(cfg_q.dist_min, pwdata_q, pstrb_q);
+  assign dist_max_new = merge_bytes(cfg_q.dist_max, pwdata_q, pstrb_q);
+  assign store_thresh_new = merge_bytes(APB_DATA_W'(cfg_q.store_thresh), pwdata_q, pstrb_q);
+  assign util_marks_new = merge_bytes(util_marks_cur, pwdata_q, pstrb_q);
+  assign retry_limit_new = merge_bytes(APB_DATA_W'(cfg_q.retry_limit), pwdata_q, pstrb_q);
+  assign store_age_new = merge_bytes(APB_DATA_W'(cfg_q.store_age_limit), pwdata_q, pstrb_q);
+  assign crc_watchdog_new = merge_bytes(APB_DATA_W'(cfg_q.crc_watchdog), pwdata_q, pstrb_q);
+  assign ack_timeout_new = merge_bytes(APB_DATA_W'(cfg_q.ack_timeout), pwdata_q, pstrb_q);
 
   // ---------------------------------------------------------------------------
   // Decode and read mux
@@ -268,8 +293,8 @@ module kun_control
   logic [           4:0] cnt_slot;
   logic [ CNT_IDX_W-1:0] cnt_index;
 
-  assign dev_index = paddr_i[6:4];
-  assign cnt_slot = paddr_i[6:2] - CNT_FIRST_WORD;
+  assign dev_index = paddr_q[6:4];
+  assign cnt_slot = paddr_q[6:2] - CNT_FIRST_WORD;
   assign cnt_index = (cnt_slot > CNT_HOLE_SLOT) ? CNT_IDX_W'(cnt_slot - 5'd1) :
       CNT_IDX_W'(cnt_slot);
 
@@ -278,7 +303,7 @@ module kun_control
     addr_ro    = 1'b0;
     wr_illegal = 1'b0;
     rd_data    = '0;
-    unique case (paddr_i)
+    unique case (paddr_q)
       ADDR_ID: begin
         addr_ro = 1'b1;
         rd_data = ID_VALUE;
@@ -397,10 +422,10 @@ module kun_control
         rd_data = APB_DATA_W'(bank_pwr_i);
       end
       default: begin
-        if (paddr_i[1:0] != 2'b00) begin
+        if (paddr_q[1:0] != 2'b00) begin
           addr_hit = 1'b0;
-        end else if (paddr_i[11:7] == DEV_PAGE) begin
-          unique case (paddr_i[3:2])
+        end else if (paddr_q[11:7] == DEV_PAGE) begin
+          unique case (paddr_q[3:2])
             DEV_BASE_LO:  rd_data = cfg_q.dev_base[dev_index][31:0];
             DEV_BASE_HI: begin
               rd_data[DEV_ENABLE_BIT] = cfg_q.dev_enable[dev_index];
@@ -409,7 +434,7 @@ module kun_control
             DEV_LIMIT_LO: rd_data = cfg_q.dev_limit[dev_index][31:0];
             DEV_LIMIT_HI: rd_data = APB_DATA_W'(cfg_q.dev_limit[dev_index][PADDR_W-1:32]);
           endcase
-        end else if (paddr_i[11:7] == CNT_PAGE && paddr_i[6:2] >= CNT_FIRST_WORD &&
+        end else if (paddr_q[11:7] == CNT_PAGE && paddr_q[6:2] >= CNT_FIRST_WORD &&
                      cnt_slot != CNT_HOLE_SLOT) begin
           addr_ro = 1'b1;
           rd_data = cnt_value[cnt_index];
@@ -420,8 +445,8 @@ module kun_control
     endcase
   end
 
-  assign apb_err = access && (!addr_hit || (pwrite_i && (addr_ro || wr_illegal)));
-  assign wr_en   = access && pwrite_i && addr_hit && !addr_ro && !wr_illegal;
+  assign apb_err = access && (!addr_hit || (pwrite_q && (addr_ro || wr_illegal)));
+  assign wr_en   = access && pwrite_q && addr_hit && !addr_ro && !wr_illegal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -431,7 +456,7 @@ module kun_control
     end else begin
       pready_q  <= access;
       pslverr_q <= apb_err;
-      prdata_q  <= (access && !pwrite_i && addr_hit) ? rd_data : '0;
+      prdata_q  <= (access && !pwrite_q && addr_hit) ? rd_data : '0;
     end
   end
 
@@ -442,38 +467,38 @@ module kun_control
   always_comb begin
     cfg_d = cfg_q;
     if (wr_en) begin
-      unique case (paddr_i)
+      unique case (paddr_q)
         ADDR_MODE: cfg_d.mode_req = kun_mode_e'(mode_new[1:0]);
         ADDR_SKEW: cfg_d.skew = skew_new[SKEW_W-1:0];
         ADDR_IRQ_EN: begin
-          cfg_d.irq_bus_err_en = pstrb_i[0] ? pwdata_i[0] : cfg_q.irq_bus_err_en;
+          cfg_d.irq_bus_err_en = pstrb_q[0] ? pwdata_q[0] : cfg_q.irq_bus_err_en;
         end
         ADDR_LOCK_PC_LO: begin
-          cfg_d.lock_entry_pc[31:0] = merge_bytes(cfg_q.lock_entry_pc[31:0], pwdata_i, pstrb_i);
+          cfg_d.lock_entry_pc[31:0] = merge_bytes(cfg_q.lock_entry_pc[31:0], pwdata_q, pstrb_q);
         end
         ADDR_LOCK_PC_HI: begin
-          cfg_d.lock_entry_pc[63:32] = merge_bytes(cfg_q.lock_entry_pc[63:32], pwdata_i, pstrb_i);
+          cfg_d.lock_entry_pc[63:32] = merge_bytes(cfg_q.lock_entry_pc[63:32], pwdata_q, pstrb_q);
         end
         ADDR_SPLIT_PC0_LO: begin
           cfg_d.split_entry_pc[0][31:0] =
-              merge_bytes(cfg_q.split_entry_pc[0][31:0], pwdata_i, pstrb_i);
+              merge_bytes(cfg_q.split_entry_pc[0][31:0], pwdata_q, pstrb_q);
         end
         ADDR_SPLIT_PC0_HI: begin
           cfg_d.split_entry_pc[0][63:32] =
-              merge_bytes(cfg_q.split_entry_pc[0][63:32], pwdata_i, pstrb_i);
+              merge_bytes(cfg_q.split_entry_pc[0][63:32], pwdata_q, pstrb_q);
         end
         ADDR_SPLIT_PC1_LO: begin
           cfg_d.split_entry_pc[1][31:0] =
-              merge_bytes(cfg_q.split_entry_pc[1][31:0], pwdata_i, pstrb_i);
+              merge_bytes(cfg_q.split_entry_pc[1][31:0], pwdata_q, pstrb_q);
         end
         ADDR_SPLIT_PC1_HI: begin
           cfg_d.split_entry_pc[1][63:32] =
-              merge_bytes(cfg_q.split_entry_pc[1][63:32], pwdata_i, pstrb_i);
+              merge_bytes(cfg_q.split_entry_pc[1][63:32], pwdata_q, pstrb_q);
         end
         ADDR_DIST_MIN: cfg_d.dist_min = dist_min_new;
         ADDR_DIST_MAX: cfg_d.dist_max = dist_max_new;
-        ADDR_MARK1: cfg_d.mark1 = merge_bytes(cfg_q.mark1, pwdata_i, pstrb_i);
-        ADDR_MARK2: cfg_d.mark2 = merge_bytes(cfg_q.mark2, pwdata_i, pstrb_i);
+        ADDR_MARK1: cfg_d.mark1 = merge_bytes(cfg_q.mark1, pwdata_q, pstrb_q);
+        ADDR_MARK2: cfg_d.mark2 = merge_bytes(cfg_q.mark2, pwdata_q, pstrb_q);
         ADDR_UTIL_MARKS: begin
           cfg_d.cb_util_mark = util_marks_new[UTIL_CB_LSB+:UTIL_CB_W];
           cfg_d.sb_util_mark = util_marks_new[UTIL_SB_LSB+:UTIL_SB_W];
@@ -490,27 +515,27 @@ module kun_control
           cfg_d.ack_timeout = ack_timeout_new[CYCLE_LIMIT_W-1:0];
         end
         default: begin
-          if (paddr_i[11:7] == DEV_PAGE) begin
-            unique case (paddr_i[3:2])
+          if (paddr_q[11:7] == DEV_PAGE) begin
+            unique case (paddr_q[3:2])
               DEV_BASE_LO: begin
                 cfg_d.dev_base[dev_index][31:0] =
-                    merge_bytes(cfg_q.dev_base[dev_index][31:0], pwdata_i, pstrb_i);
+                    merge_bytes(cfg_q.dev_base[dev_index][31:0], pwdata_q, pstrb_q);
               end
               DEV_BASE_HI: begin
-                if (pstrb_i[0]) begin
-                  cfg_d.dev_base[dev_index][PADDR_W-1:32] = pwdata_i[PADDR_W-33:0];
+                if (pstrb_q[0]) begin
+                  cfg_d.dev_base[dev_index][PADDR_W-1:32] = pwdata_q[PADDR_W-33:0];
                 end
-                if (pstrb_i[3]) begin
-                  cfg_d.dev_enable[dev_index] = pwdata_i[DEV_ENABLE_BIT];
+                if (pstrb_q[3]) begin
+                  cfg_d.dev_enable[dev_index] = pwdata_q[DEV_ENABLE_BIT];
                 end
               end
               DEV_LIMIT_LO: begin
                 cfg_d.dev_limit[dev_index][31:0] =
-                    merge_bytes(cfg_q.dev_limit[dev_index][31:0], pwdata_i, pstrb_i);
+                    merge_bytes(cfg_q.dev_limit[dev_index][31:0], pwdata_q, pstrb_q);
               end
               DEV_LIMIT_HI: begin
-                if (pstrb_i[0]) begin
-                  cfg_d.dev_limit[dev_index][PADDR_W-1:32] = pwdata_i[PADDR_W-33:0];
+                if (pstrb_q[0]) begin
+                  cfg_d.dev_limit[dev_index][PADDR_W-1:32] = pwdata_q[PADDR_W-33:0];
                 end
               end
             endcase
@@ -534,7 +559,7 @@ module kun_control
 
   logic ctrl_wr;
 
-  assign ctrl_wr    = wr_en && (paddr_i == ADDR_CTRL);
+  assign ctrl_wr    = wr_en && (paddr_q == ADDR_CTRL);
   assign start_d    = ctrl_wr && ctrl_bits[CTRL_START] && (run_state_q == RUN_HALTED) &&
       !escalate_i;
   assign selftest_d = ctrl_wr && ctrl_bits[CTRL_SELFTEST];
@@ -738,11 +763,15 @@ module kun_control
   // ---------------------------------------------------------------------------
 
   `KUN_ASSUME(apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni)
+  `KUN_ASSUME(apb_access_after_setup, (psel_i && !penable_i) |=> (psel_i && penable_i), clk_i,
+              rst_ni)
   `KUN_ASSUME(apb_access_held,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable(paddr_i)
               && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), clk_i, rst_ni)
 
   `KUN_ASSERT(apb_error_with_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `KUN_ASSERT(apb_decode_after_setup, (psel_i && penable_i && !pready_o) |-> setup_q, clk_i,
+              rst_ni)
   `KUN_ASSERT(apb_one_wait_state, (psel_i && penable_i && !pready_o) |=> pready_o, clk_i, rst_ni)
   `KUN_ASSERT(apb_ready_one_cycle, pready_o |=> !pready_o, clk_i, rst_ni)
   `KUN_ASSERT(start_one_cycle, start_o |=> !start_o, clk_i, rst_ni)

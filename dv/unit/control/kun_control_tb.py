@@ -1125,6 +1125,47 @@ async def test_reset_mid_access(dut):
     assert await apb.read(0x038) == 8
 
 
+async def transfer_changed_after_setup(dut, setup, access):
+    """One transfer whose address, data and strobes (addr, write, data,
+    strb) differ between its SETUP cycle and its ACCESS cycles."""
+    apb = ApbMaster(dut)
+    apb.setup(*setup)
+    await RisingEdge(dut.clk_i)
+    apb.setup(*access)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert dut.pready_o.value == 1
+    rdata, error = int(dut.prdata_o.value), int(dut.pslverr_o.value)
+    await RisingEdge(dut.clk_i)
+    apb.idle()
+    return rdata, error
+
+
+@cocotb.test()
+async def test_setup_phase_sampled(dut):
+    """The transfer is decoded from PADDR, PWRITE, PWDATA and PSTRB as they
+    were in the SETUP cycle."""
+    apb = await start(dut)
+    await apb.write(0x038, 0x1111_1111)
+    await apb.write(0x03C, 0x2222_2222)
+
+    # Write: address, data and strobes of the SETUP cycle
+    assert await transfer_changed_after_setup(
+        dut, (0x038, True, 0xAAAA_5555, 0x3), (0x03C, True, 0x1234_5678, 0xF)) == (0, 0)
+    assert await apb.read(0x038) == 0x1111_5555
+    assert await apb.read(0x03C) == 0x2222_2222
+
+    # Read: the SETUP address
+    assert await transfer_changed_after_setup(
+        dut, (0x038, False, 0, 0), (0x000, False, 0, 0)) == (0x1111_5555, 0)
+
+    # Legality judged on the SETUP value
+    assert await transfer_changed_after_setup(
+        dut, (0x010, True, 0, 0xF), (0x010, True, 3, 0xF)) == (0, 1)
+    assert await apb.read(0x010) == 2
+
+
 @cocotb.test()
 async def test_back_to_back(dut):
     """Transfers without idle cycles between them each take SETUP and two
