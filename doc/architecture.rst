@@ -395,6 +395,9 @@ confirmed by a timing report.
      - One stage ahead of the policy
    * - Restore source selection
      - Two cycles
+   * - Checkpoint store-count compare
+     - Split at bit 16, both halves subtracted and registered, the sign put
+       together in the commit cycle
    * - APB decode and read multiplexer
      - Address, data and strobes registered in the setup cycle, read data
        registered, one wait state

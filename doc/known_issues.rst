@@ -88,9 +88,9 @@ been run, and every target not yet measured.
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
    * - ``make synth`` and ``make pnr``
-     - Not run. No timing or area figure is claimed. Gate-depth estimates of
-       the store-buffer youngest select and the checkpoint's store-count
-       compare are above ten levels, so timing at 575 MHz is open.
+     - Not run. No timing or area figure is claimed. The gate-depth estimate
+       of the store-buffer youngest select is above ten levels, so timing at
+       575 MHz is open.
    * - Recovery latency, under 200 cycles
      - Needs the rollback sequence.
    * - Stall cycles at most 3% in error-free rollback mode

@@ -241,10 +241,12 @@ The banks, wake queues and power requests are in ``kun_ckpt_banks`` and the
 source selection and walk in ``kun_ckpt_restore``. Undo writes are registered
 ahead of the RAMs, so the address never waits on the bank-state lookup. In
 rollback mode ``slot_ready_o`` is high only when the next slot's bank is out of
-the off state. In detection-only mode every bank stays off. Source selection
-takes two cycles and the walk runs through the (72,64) decoder in a pipeline
-of up to four stages. State is the slot array, the bank power state machines,
-the wake queues and the walk pointer.
+the off state. In detection-only mode every bank stays off. The compared store
+count is checked against each closed slot's end in two 16-bit halves,
+registered ahead of the commit. Source selection takes two cycles and the walk
+runs through the (72,64) decoder in a pipeline of up to four stages. State is
+the slot array, the bank power state machines, the wake queues and the walk
+pointer.
 
 6 Store Buffer
 ==============

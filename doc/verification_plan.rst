@@ -120,7 +120,8 @@ one of them runs in CI. The table lists them.
        PC load, scrub with single and double errors under traffic, reset
      - Exists
    * - ``checkpoint``
-     - In-order verification, a full buffer, freeze, bank power in each
+     - In-order verification, store counts across bit 16, bit 31 and the
+       32-bit wrap, a full buffer, freeze, bank power in each
        mode, the switch to rollback mode, the wake queue, restores against a
        model with undo-word upsets and the longest walk, reset. A second
        bench joins the shadow and checkpoint and rolls back across a

@@ -79,8 +79,11 @@ module kun_checkpoint
   logic            [SLOTS-1:0][STORE_SEQ_W-1:0] start_seq_q;
   logic            [SLOTS-1:0]                  matched_q;
   logic            [SLOTS-1:0]                  matched_d;
-  logic            [SLOTS-1:0]                  stores_done_q;
-  logic            [SLOTS-1:0]                  stores_done_d;
+  logic            [SLOTS-1:0]                  seq_closed_q;
+  logic            [SLOTS-1:0]                  seq_borrow_q;
+  logic            [SLOTS-1:0]                  seq_high_sign_q;
+  logic            [SLOTS-1:0]                  seq_high_low_zero_q;
+  logic            [SLOTS-1:0]                  stores_done;
 
   logic                                         running_q;
   slot_t                                        head_q;
@@ -130,16 +133,41 @@ module kun_checkpoint
         end
       end
     end
+  end
 
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      logic [STORE_SEQ_W-1:0] distance;
-      distance = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
-      stores_done_d[slot] = closed_vec[slot] & ~distance[STORE_SEQ_W-1];
+  // Store count against the next slot's start, split at bit 16 to keep the
+  // subtract short. Each half is subtracted and registered here, and the
+  // sign of the whole distance is put together in the commit cycle: the low
+  // half's borrow flips the high half's sign only when the high half's other
+  // bits are all zero.
+  localparam int unsigned SEQ_HALF = STORE_SEQ_W / 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_closed_q        <= '0;
+      seq_borrow_q        <= '0;
+      seq_high_sign_q     <= '0;
+      seq_high_low_zero_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [STORE_SEQ_W-1:0] start;
+        logic [   SEQ_HALF:0]   low;
+        logic [ SEQ_HALF-1:0]   high;
+        start = start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+        low   = {1'b0, store_seq_i[SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
+        high  = store_seq_i[STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
+        seq_closed_q[slot]        <= closed_vec[slot];
+        seq_borrow_q[slot]        <= low[SEQ_HALF];
+        seq_high_sign_q[slot]     <= high[SEQ_HALF-1];
+        seq_high_low_zero_q[slot] <= high[SEQ_HALF-2:0] == '0;
+      end
     end
   end
 
+  assign stores_done = seq_closed_q & ~(seq_high_sign_q ^ (seq_borrow_q & seq_high_low_zero_q));
+
   assign commit = running_q & ~freeze_i & ~restore_busy & closed_vec[head_q] &
-      matched_q[head_q] & stores_done_q[head_q];
+      matched_q[head_q] & stores_done[head_q];
 
   assign verified_o.valid = commit;
   assign verified_o.epoch = epoch_q[head_q];
@@ -190,7 +218,6 @@ module kun_checkpoint
       open_q        <= '0;
       used_q        <= '0;
       matched_q     <= '0;
-      stores_done_q <= '0;
       epoch_q       <= '0;
       start_pc_q    <= '0;
       start_count_q <= '0;
@@ -201,7 +228,6 @@ module kun_checkpoint
       head_q        <= head_d;
       open_q        <= open_d;
       used_q        <= used_d;
-      stores_done_q <= stores_done_d;
       matched_q     <= matched_d;
 
       if (entry_i) begin
@@ -411,6 +437,19 @@ module kun_checkpoint
   `KUN_ASSERT(commit_from_head, commit |-> (state_q[head_q] == SLOT_CLOSED), clk_i, rst_ni)
 
   `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
+
+  // The split compare gives the sign of the whole 32-bit distance
+  logic [SLOTS-1:0] stores_done_whole;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [STORE_SEQ_W-1:0] distance;
+      distance = store_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+      stores_done_whole[slot] = closed_vec[slot] & ~distance[STORE_SEQ_W-1];
+    end
+  end
+
+  `KUN_ASSERT(stores_done_whole_distance, stores_done == $past(stores_done_whole), clk_i, rst_ni)
 
   `KUN_ASSERT(undo_for_live_epoch,
               (undo_wr_i[0].valid == undo_take[0]) && (undo_wr_i[1].valid == undo_take[1]), clk_i,

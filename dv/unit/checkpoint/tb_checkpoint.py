@@ -17,6 +17,7 @@ from ckpt_model import (BOUNDARY, CFG, CLOSED, CODE_LANES, ERR, ERR_SHADOW_ECC, 
 
 ENTRY_PC = 0x8000_0000
 VERIFY_LAG = 2
+SEQ_MASK = 0xFFFF_FFFF
 SETTLE = {PWR_OFF: 2, PWR_RETENTION: 16, PWR_ACTIVE: 16}
 
 # -----------------------------------------------------------------------------
@@ -259,7 +260,7 @@ class Traffic:
 
     def __init__(self, bench, rng, boundary_rate=0.08, undo_rate=0.5, store_rate=0.1,
                  sig_delay=(3, 40), warn=True, single_errors=0.0, double_errors=0.0,
-                 lanes=(0, 1)):
+                 lanes=(0, 1), store_base=0):
         self.bench = bench
         self.rng = rng
         self.boundary_rate = boundary_rate
@@ -274,8 +275,8 @@ class Traffic:
         self.freeze = False
         self.count = 0
         self.pc = 0x1000
-        self.stores = 0
-        self.store_seq = 0
+        self.stores = store_base
+        self.store_seq = store_base
         self.pending_sig = []
         self.history = []
         self.warn_left = 0
@@ -321,7 +322,7 @@ class Traffic:
                     not self.warn or self.warn_left == 0):
                 closing = self.open_epoch()
                 inputs["boundary"] = {"epoch": next_epoch(closing), "count": self.count,
-                                      "start_pc": self.pc, "store_seq": self.stores}
+                                      "start_pc": self.pc, "store_seq": self.stores & SEQ_MASK}
                 delay = rng.randint(*self.sig_delay)
                 self.pending_sig.append((bench.n + delay, closing))
             elif self.warn and not self.warn_left and rng.random() < self.boundary_rate:
@@ -340,7 +341,7 @@ class Traffic:
             inputs["sig"] = item[1]
         if self.store_seq < self.stores and rng.random() < 0.4:
             self.store_seq += rng.randint(1, self.stores - self.store_seq)
-        inputs["store_seq"] = self.store_seq
+        inputs["store_seq"] = self.store_seq & SEQ_MASK
         return inputs
 
     def alive(self, epoch):
@@ -481,6 +482,22 @@ async def full_buffer_and_slow_stores(dut):
         full += out["used"] == NUM_SLOTS
     assert full > 50, full
     assert len(bench.verified) > 20
+
+
+@cocotb.test()
+@cocotb.parametrize(base=[0xFFC0, 0x7FFF_FFC0, 0xFFFF_FFC0])
+async def store_counts_across_carries(dut, base):
+    """Store counts that cross bit 16, bit 31 and the 32-bit wrap verify each
+    epoch in the cycle the model allows, never earlier."""
+    rng = random.Random(base)
+    bench = Bench(dut, rng)
+    await bench.start()
+    traffic = Traffic(bench, rng, boundary_rate=0.3, store_rate=0.6, sig_delay=(2, 8),
+                      store_base=base)
+    await enter(bench, traffic)
+    await run(bench, traffic, 600)
+    assert traffic.stores - base > 0x60, traffic.stores - base
+    assert len(bench.verified) > 40, len(bench.verified)
 
 
 @cocotb.test()
