@@ -399,8 +399,12 @@ confirmed by a timing report.
        refusal ahead of the AR slice
    * - Restore source selection
      - Two cycles
-   * - APB read multiplexer
-     - Registered, one wait state
+   * - Checkpoint store-count compare
+     - Split at bit 16, both halves subtracted and registered, the sign put
+       together in the commit cycle
+   * - APB decode and read multiplexer
+     - Address, data and strobes registered in the setup cycle, read data
+       registered, one wait state
    * - Undo write toward the RAMs
      - Registered ahead of the RAMs, so the address never waits on the
        bank-state lookup

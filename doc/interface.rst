@@ -776,6 +776,11 @@ clear.
 
 Before START, writes to MODE and SKEW only store the value.
 
+An escalation (section 8) ends a start or a mode change in progress. MODE_BUSY
+then falls, and RUNNING is set only if the cores were released before the
+escalation. After an escalation CTRL.START is ignored, and writes to MODE and
+SKEW only store the value.
+
 4.3 Mode Changes
 ----------------
 
@@ -1352,9 +1357,12 @@ address. Its signals are listed in the table.
      - 1
      - Error, valid with PREADY
 
-Every transfer has one wait state, because the read multiplexer is registered,
-so a transfer takes the setup cycle and two access cycles. PREADY is low in
-reset and no transfer is accepted then.
+Every transfer takes the setup cycle and two access cycles, with one wait
+state. PADDR, PWRITE, PWDATA and PSTRB are sampled in the setup cycle, the
+transfer is decoded from the sampled values in the first access cycle, and
+PRDATA and PSLVERR are registered for the second. A write takes effect at the
+end of the first access cycle. PREADY is low in reset and no transfer is
+accepted then.
 
 PSLVERR is asserted, and a write then has no effect, for an unmapped address, a
 write to a read-only register, a write of an illegal value (listed per
@@ -1532,7 +1540,8 @@ policy threshold takes effect is given in section 5.9.
      - CRC_WATCHDOG
      - RW
      - 512
-     - [15:0] cycles the trailing signature may lag the leading one
+     - [15:0] cycles the trailing signature may lag the leading one. A new
+       value applies to epochs that the leading core closes after the write.
    * - 0x054
      - ACK_TIMEOUT
      - RW
@@ -2101,8 +2110,10 @@ in the table.
        stores and they are compared before the switch.
    * - CTRL.START written again
      - Ignored
-   * - CTRL.ERR_CLR in the cycle an error is reported
-     - The new error is logged as the first error after the clear.
+   * - CTRL.ERR_CLR while an error is reported
+     - The clear takes effect in the first access cycle of the write. An error
+       reported in either access cycle is logged and counted as the first
+       error after the clear. One reported in the setup cycle is cleared.
 
 10 Rollback Sequence at the Ports
 =================================

@@ -137,10 +137,11 @@ been run, and every target not yet measured.
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
    * - ``make synth`` and ``make pnr``
-     - Not run. No timing or area figure is claimed. The store-buffer
-       youngest select and lookup were split into more stages after a
-       gate-depth estimate, and the checkpoint's store-count compare is
-       estimated above ten levels, so timing at 575 MHz is open.
+     - Not run. No timing or area figure is claimed, so timing at 575 MHz is
+       open. The store-buffer youngest select and lookup, the signature's
+       close match, the checkpoint's store-count compare and the APB decode
+       were split into more stages after gate-depth estimates, which are not
+       timing figures.
    * - Device-range check on the leading core's data request
      - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
        and the ingress queue and skew-line registers, behind the core port's

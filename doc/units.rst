@@ -164,7 +164,9 @@ position, count and whole fold of two records in the first, and the state
 loop with the epoch close in the second. At most one epoch closes per engine
 per cycle. State is the two CRC registers, the two
 retirement counts, a queue of pending boundary counts and a queue of leading
-CRCs awaiting their trailing partners.
+CRCs awaiting their trailing partners. Each leading CRC is queued with the
+cycle in which its partner becomes late, so every epoch is timed from its own
+leading close.
 
 4 Shadow
 ========
@@ -246,10 +248,12 @@ The banks, wake queues and power requests are in ``kun_ckpt_banks`` and the
 source selection and walk in ``kun_ckpt_restore``. Undo writes are registered
 ahead of the RAMs, so the address never waits on the bank-state lookup. In
 rollback mode ``slot_ready_o`` is high only when the next slot's bank is out of
-the off state. In detection-only mode every bank stays off. Source selection
-takes two cycles and the walk runs through the (72,64) decoder in a pipeline
-of up to four stages. State is the slot array, the bank power state machines,
-the wake queues and the walk pointer.
+the off state. In detection-only mode every bank stays off. The compared store
+count is checked against each closed slot's end in two 16-bit halves,
+registered ahead of the commit. Source selection takes two cycles and the walk
+runs through the (72,64) decoder in a pipeline of up to four stages. State is
+the slot array, the bank power state machines, the wake queues and the walk
+pointer.
 
 6 Store Buffer
 ==============
@@ -529,7 +533,10 @@ holds the fault pair as two complementary flops.
      - ``bus_err_irq_o``, ``check_clk_en_o``, ``fault_o``
      - ingress, io, clock gate, top level
 
-The read multiplexer is registered, which gives the APB wait state. STATUS.RUNNING
-is set after the first busy period that follows the START pulse. Escalation is
-counted on its rising edge. State is the register file, the run state, the
-error log, the counters and the fault flops.
+The APB address, data and strobes are registered in the setup cycle and decoded
+from those copies, and the read multiplexer is registered, which gives the APB
+wait state. STATUS.RUNNING is set after the first busy period that follows the
+START pulse, unless the sequencer has escalated, since it then drops its busy
+flag without releasing the cores. Escalation is counted on its rising edge.
+State is the register file, the run state, the error log, the counters and the
+fault flops.

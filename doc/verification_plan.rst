@@ -105,7 +105,9 @@ one of them runs in CI. The table lists them.
    * - ``signature``
      - Healthy pairs against the CRC model, a boundary between lanes, a
        trailing difference, the watchdog, close with no record, count load,
-       flush at the watchdog limit
+       flush at the watchdog limit, the watchdog timed from each leading
+       close, a trailing close at the limit and one cycle past it, closes
+       after either lane where the count carries into bit 32 or wraps
      - Exists
    * - ``ingress``
      - Lockstep routing and skew lines at every skew, trailing requests kept
@@ -117,7 +119,8 @@ one of them runs in CI. The table lists them.
        PC load, scrub with single and double errors under traffic, reset
      - Exists
    * - ``checkpoint``
-     - In-order verification, a full buffer, freeze, bank power in each
+     - In-order verification, store counts across bit 16, bit 31 and the
+       32-bit wrap, a full buffer, freeze, bank power in each
        mode, the switch to rollback mode, the wake queue, restores against a
        model with undo-word upsets and the longest walk, reset. A second
        bench joins the shadow and checkpoint and rolls back across a
@@ -155,8 +158,10 @@ one of them runs in CI. The table lists them.
    * - ``control``
      - Every register against the C header, unmapped and read-only
        addresses, illegal values, writes while busy, strobes, random accesses
-       against a model, error log, bus error, fault pair, counters, clock
-       enable, start and status, reset, back-to-back transfers
+       against a model, error log, an error in each cycle of an ERR_CLR
+       write, bus error, fault pair, counters, clock
+       enable, start and status, escalation during a start and a mode change,
+       reset, values sampled in the setup cycle, back-to-back transfers
      - Exists
    * - ``core_model``
      - Trace parser, decode and packing, the test programs on Spike, and the

@@ -178,18 +178,48 @@ module kun_sig_engine
     CLOSE_AFTER1 = 2'd3
   } close_e;
 
+  // A + B == K without a carry chain: every sum bit must equal the carry
+  // that the bit below would produce if the sum were K.
+  function automatic logic sum_equals(input logic [RET_CNT_W-1:0] a,
+                                      input logic [RET_CNT_W-1:0] b,
+                                      input logic [RET_CNT_W-1:0] k);
+    logic [RET_CNT_W-1:0] carry_in;
+    carry_in = {(a[RET_CNT_W-2:0] & b[RET_CNT_W-2:0]) |
+                ((a[RET_CNT_W-2:0] ^ b[RET_CNT_W-2:0]) & ~k[RET_CNT_W-2:0]), 1'b0};
+    return (a ^ b ^ k) == carry_in;
+  endfunction
+
   logic       [RET_CNT_W-1:0] count_q;
-  logic       [RET_CNT_W-1:0] count_after0;
+  logic       [RET_CNT_W-1:0] count_plus1;
+  logic       [RET_CNT_W-1:0] count_plus2;
   logic       [RET_CNT_W-1:0] count_after1;
   kun_epoch_t                 open_epoch_q;
   close_e                     close_pos;
   logic                       last0;
   logic                       last1;
+  logic                       at_count;
+  logic                       at_count_plus1;
+  logic                       at_count_plus2;
 
-  assign last0        = lanes[0].valid && lanes[0].last;
-  assign last1        = lanes[1].valid && lanes[1].last;
-  assign count_after0 = count_q + RET_CNT_W'(last0);
-  assign count_after1 = count_after0 + RET_CNT_W'(last1);
+  assign last0       = lanes[0].valid && lanes[0].last;
+  assign last1       = lanes[1].valid && lanes[1].last;
+  assign count_plus1 = count_q + RET_CNT_W'(1);
+  assign count_plus2 = count_q + RET_CNT_W'(2);
+
+  always_comb begin
+    unique case ({last0, last1})
+      2'b00:         count_after1 = count_q;
+      2'b01, 2'b10:  count_after1 = count_plus1;
+      default:       count_after1 = count_plus2;
+    endcase
+  end
+
+  // The close position compares the boundary with the count and the two
+  // counts after it straight from count_q, so no adder lies on the path into
+  // the boundary queue's pointers.
+  assign at_count       = count_q == bnd_head.count;
+  assign at_count_plus1 = sum_equals(count_q, RET_CNT_W'(1), bnd_head.count);
+  assign at_count_plus2 = sum_equals(count_q, RET_CNT_W'(2), bnd_head.count);
 
   // One epoch closes per cycle at most. The policy never places two
   // boundaries inside one retirement cycle, and both engines apply the same
@@ -197,11 +227,11 @@ module kun_sig_engine
   always_comb begin
     close_pos = CLOSE_NONE;
     if (bnd_valid) begin
-      if (count_q == bnd_head.count) begin
+      if (at_count) begin
         close_pos = CLOSE_BEFORE;
-      end else if (last0 && (count_after0 == bnd_head.count)) begin
+      end else if (last0 && at_count_plus1) begin
         close_pos = CLOSE_AFTER0;
-      end else if (last1 && (count_after1 == bnd_head.count)) begin
+      end else if (last1 && (last0 ? at_count_plus2 : at_count_plus1)) begin
         close_pos = CLOSE_AFTER1;
       end
     end
@@ -253,7 +283,7 @@ module kun_sig_engine
   logic                   valid0_q;
   logic                   valid1_q;
   close_e                 close_pos_q;
-  kun_epoch_t             close_epoch_q;
+  kun_epoch_t             fold_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +292,7 @@ module kun_sig_engine
       valid0_q      <= 1'b0;
       valid1_q      <= 1'b0;
       close_pos_q   <= CLOSE_NONE;
-      close_epoch_q <= '0;
+      fold_epoch_q  <= '0;
     end else if (count_load_i) begin
       count_q      <= target_i.count;
       open_epoch_q <= target_i.epoch;
@@ -278,7 +308,7 @@ module kun_sig_engine
       valid0_q      <= lanes[0].valid;
       valid1_q      <= lanes[1].valid;
       close_pos_q   <= close_pos;
-      close_epoch_q <= open_epoch_q;
+      fold_epoch_q  <= open_epoch_q;
       if (bnd_pop) begin
         open_epoch_q <= bnd_head.epoch;
       end
@@ -339,24 +369,31 @@ module kun_sig_engine
     endcase
   end
 
+  logic                   close_valid_q;
+  kun_epoch_t             close_epoch_q;
+  logic       [CRC_W-1:0] close_crc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= CRC_INIT;
-      close_valid_o <= 1'b0;
-      close_epoch_o <= '0;
-      close_crc_o   <= '0;
+      close_valid_q <= 1'b0;
+      close_epoch_q <= '0;
+      close_crc_q   <= '0;
     end else if (count_load_i || flush_i) begin
       state_q       <= CRC_INIT;
-      close_valid_o <= 1'b0;
+      close_valid_q <= 1'b0;
     end else begin
       state_q       <= state_d;
-      close_valid_o <= close_valid_d;
-      close_epoch_o <= close_epoch_q;
-      close_crc_o   <= close_crc_d;
+      close_valid_q <= close_valid_d;
+      close_epoch_q <= fold_epoch_q;
+      close_crc_q   <= close_crc_d;
     end
   end
 
-  assign count_o = count_q;
+  assign count_o       = count_q;
+  assign close_valid_o = close_valid_q;
+  assign close_epoch_o = close_epoch_q;
+  assign close_crc_o   = close_crc_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -364,5 +401,8 @@ module kun_sig_engine
 
   `KUN_ASSERT(boundary_queue_never_full, boundary_i.valid |-> bnd_push_ready, clk_i, rst_ni)
   `KUN_ASSERT(lane1_follows_lane0, lanes[1].valid |-> lanes[0].valid, clk_i, rst_ni)
+  `KUN_ASSERT(close_compare_exact,
+              (at_count_plus1 == (count_plus1 == bnd_head.count)) &&
+              (at_count_plus2 == (count_plus2 == bnd_head.count)), clk_i, rst_ni)
 
 endmodule

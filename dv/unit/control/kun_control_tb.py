@@ -553,6 +553,37 @@ async def test_first_error_log(dut):
     assert await apb.read(0x10C) == 0
 
 
+async def clear_with_error(dut, apb, phase):
+    """Writes ERR_CLR over a full log and reports a signature error in one
+    cycle of the transfer: 0 SETUP, 1 and 2 the ACCESS cycles."""
+    await report_errors(dut, {rm.ERR_SRC_IO: err_word(cause=rm.ERR_SB_ECC)})
+    await ClockCycles(dut.clk_i, 2)
+    apb.setup(0x004, True, rm.CTRL_ERR_CLR, 0xF)
+    for cycle in range(3):
+        if cycle == phase:
+            dut.err_i.value = err_word(cause=rm.ERR_CRC, epoch=0x3) << (rm.ERR_W * rm.ERR_SRC_SIG)
+        await ReadOnly()
+        assert dut.pready_o.value == int(cycle == 2)
+        await RisingEdge(dut.clk_i)
+        dut.err_i.value = 0
+        dut.penable_i.value = 1
+    apb.idle()
+    await ClockCycles(dut.clk_i, 2)
+    return await apb.read(0x100), await apb.read(0x10C)
+
+
+@cocotb.test()
+async def test_error_during_clear(dut):
+    """ERR_CLR takes effect in the first ACCESS cycle of its write: an error
+    reported in the SETUP cycle is cleared with the log, and one reported in
+    either ACCESS cycle is logged and counted as the first after the clear."""
+    apb = await start(dut)
+    logged = 1 << 31 | rm.ERR_SRC_SIG << 12 | 0x3 << 8 | rm.ERR_CRC
+    assert await clear_with_error(dut, apb, 0) == (0, 0)
+    assert await clear_with_error(dut, apb, 1) == (logged, 1)
+    assert await clear_with_error(dut, apb, 2) == (logged, 1)
+
+
 @cocotb.test()
 async def test_bus_error(dut):
     """A write error response sets STATUS.BUS_ERR, records its address and
@@ -949,6 +980,76 @@ async def test_start_and_status(dut):
     assert len(starts) == 2
 
 
+async def escalate_like_sequencer(dut):
+    """Escalation as the sequencer shows it: escalate_i rises and stays high,
+    and its busy flag falls in the same cycle."""
+    dut.escalate_i.value = 1
+    dut.mode_busy_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+
+
+@cocotb.test()
+async def test_escalation_during_start(dut):
+    """An escalation before the cores are released ends the start without
+    setting RUNNING, clears MODE_BUSY, and later MODE writes only store the
+    value."""
+    apb = await start(dut)
+    await apb.write(0x008, rm.MODE_DETECT)
+    await apb.write(0x004, rm.CTRL_START)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 5)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED, f"STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_RUNNING, f"RUNNING without a release, STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_MODE_BUSY, f"MODE_BUSY after escalation, STATUS 0x{status:02x}"
+    await apb.write(0x008, rm.MODE_ROLLBACK)
+    assert await apb.read(0x008) == rm.MODE_ROLLBACK
+    assert not await apb.read(0x00C) & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING)
+
+    # START after an escalation is not acted on
+    await reset(dut)
+    starts = []
+    cocotb.start_soon(count_high(dut, dut.start_o, starts))
+    await escalate_like_sequencer(dut)
+    await apb.write(0x004, rm.CTRL_START)
+    await ClockCycles(dut.clk_i, 3)
+    assert not starts and not await apb.read(0x00C) & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING)
+    dut.escalate_i.value = 0
+
+    # Escalation before the sequencer ever reported busy
+    await reset(dut)
+    dut.escalate_i.value = 0
+    await apb.write(0x008, rm.MODE_DETECT)
+    await apb.write(0x004, rm.CTRL_START)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED
+    assert not status & (rm.STATUS_MODE_BUSY | rm.STATUS_RUNNING), f"STATUS 0x{status:02x}"
+    dut.escalate_i.value = 0
+
+
+@cocotb.test()
+async def test_escalation_during_mode_change(dut):
+    """An escalation during a mode change after the start keeps RUNNING and
+    clears MODE_BUSY."""
+    apb = await start(dut)
+    await apb.write(0x004, rm.CTRL_START)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 3)
+    dut.mode_busy_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    assert await apb.read(0x00C) & rm.STATUS_RUNNING
+    await apb.write(0x008, rm.MODE_DETECT)
+    dut.mode_busy_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    await escalate_like_sequencer(dut)
+    status = await apb.read(0x00C)
+    assert status & rm.STATUS_ESCALATED and status & rm.STATUS_RUNNING, f"STATUS 0x{status:02x}"
+    assert not status & rm.STATUS_MODE_BUSY, f"MODE_BUSY after escalation, STATUS 0x{status:02x}"
+    dut.escalate_i.value = 0
+
+
 # -----------------------------------------------------------------------------
 # Reset and back-to-back transfers
 # -----------------------------------------------------------------------------
@@ -1022,6 +1123,47 @@ async def test_reset_mid_access(dut):
     dut.rst_ni.value = 1
     assert await apb.read(0x000) == 0x4B55_0100
     assert await apb.read(0x038) == 8
+
+
+async def transfer_changed_after_setup(dut, setup, access):
+    """One transfer whose address, data and strobes (addr, write, data,
+    strb) differ between its SETUP cycle and its ACCESS cycles."""
+    apb = ApbMaster(dut)
+    apb.setup(*setup)
+    await RisingEdge(dut.clk_i)
+    apb.setup(*access)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert dut.pready_o.value == 1
+    rdata, error = int(dut.prdata_o.value), int(dut.pslverr_o.value)
+    await RisingEdge(dut.clk_i)
+    apb.idle()
+    return rdata, error
+
+
+@cocotb.test()
+async def test_setup_phase_sampled(dut):
+    """The transfer is decoded from PADDR, PWRITE, PWDATA and PSTRB as they
+    were in the SETUP cycle."""
+    apb = await start(dut)
+    await apb.write(0x038, 0x1111_1111)
+    await apb.write(0x03C, 0x2222_2222)
+
+    # Write: address, data and strobes of the SETUP cycle
+    assert await transfer_changed_after_setup(
+        dut, (0x038, True, 0xAAAA_5555, 0x3), (0x03C, True, 0x1234_5678, 0xF)) == (0, 0)
+    assert await apb.read(0x038) == 0x1111_5555
+    assert await apb.read(0x03C) == 0x2222_2222
+
+    # Read: the SETUP address
+    assert await transfer_changed_after_setup(
+        dut, (0x038, False, 0, 0), (0x000, False, 0, 0)) == (0x1111_5555, 0)
+
+    # Legality judged on the SETUP value
+    assert await transfer_changed_after_setup(
+        dut, (0x010, True, 0, 0xF), (0x010, True, 3, 0xF)) == (0, 1)
+    assert await apb.read(0x010) == 2
 
 
 @cocotb.test()
