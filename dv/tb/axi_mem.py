@@ -329,6 +329,9 @@ class AxiSlavePort:
         self._reported_rready = False
         self._reported_bready = False
         self.on_write = []
+        self.on_write_address = []
+        self.on_read_address = []
+        self.on_read_done = []
         self.open_words = {}
         self.open_device_writes = 0
         self.atomics_open = 0
@@ -444,8 +447,11 @@ class AxiSlavePort:
             self._check_read_order(arid, addr, beats, size)
         data, resp = self.image.read_burst(self.prefix, arid, addresses, size, lock,
                                            fetch=self.fetch)
-        self.reads.append(_Read(arid, addr, beats, size, burst, lock,
-                                self.cycle + self.latency, data, resp))
+        read = _Read(arid, addr, beats, size, burst, lock, self.cycle + self.latency, data,
+                     resp)
+        self.reads.append(read)
+        for callback in self.on_read_address:
+            callback(read)
         if self.outstanding_reads > self.max_outstanding:
             self.protocol_errors.append(f"{self.prefix}: {self.outstanding_reads} reads outstanding")
         self.peak_reads = max(self.peak_reads, self.outstanding_reads)
@@ -523,6 +529,8 @@ class AxiSlavePort:
                 self.current_read = None
                 if read.arid == 0b1000:
                     self.atomics_open -= 1
+                for callback in self.on_read_done:
+                    callback(read)
 
     def _pick_read(self):
         for index, read in enumerate(self.reads):
@@ -579,6 +587,8 @@ class AxiSlavePort:
                 self.protocol_errors.append(f"{self.prefix}: two atomics outstanding")
         self._open(write, 1)
         self.writes.append(write)
+        for callback in self.on_write_address:
+            callback(write)
         if self.outstanding_writes > self.max_outstanding:
             self.protocol_errors.append(f"{self.prefix}: {self.outstanding_writes} writes outstanding")
         self.peak_writes = max(self.peak_writes, self.outstanding_writes)
