@@ -581,7 +581,7 @@ MASK64 = (1 << 64) - 1
 
 _INSN_LINE = re.compile(r"^core\s+\d+: 0x([0-9a-f]+) \(0x([0-9a-f]+)\)")
 _COMMIT_LINE = re.compile(r"^core\s+\d+: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
-_TRAP_LINE = re.compile(r"^core\s+\d+: exception (\S+), epc 0x([0-9a-f]+)")
+_TRAP_LINE = re.compile(r"^core\s+\d+: exception (.+?), epc 0x([0-9a-f]+)")
 _TVAL_LINE = re.compile(r"^core\s+\d+:\s+tval 0x([0-9a-f]+)")
 _CSR_TOKEN = re.compile(r"^c(\d+)_")
 
