@@ -18,6 +18,7 @@ from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 from . import kun_types as kt
 from .apb import ApbDriver
 from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE, AxiSlavePort, MemImage
+from .cover import CoverCollector
 from .device import Device
 from .ref_model import (FAULT_HEALTHY, RegModel, SetModel, StoreScoreboard,
                         performed_writes)
@@ -406,6 +407,8 @@ class KunEnv(uvm_env):
             monitor.index = index
             monitor.axi_set_component = axi_set
             self.store_monitors.append(monitor)
+        self.cover = CoverCollector("cover", self)
+        self.cover.period = CLOCK_PERIOD_PS
         self.apb = None
 
     def connect_phase(self):
@@ -415,6 +418,7 @@ class KunEnv(uvm_env):
             self.boards[index].program = core if isinstance(core, ProgramCore) else None
             if isinstance(core, ProgramCore):
                 core.load(self.sets[index].image)
+        self.cover.connect(self.sets)
         self.apb = ApbDriver(self.dut, self.dut.clk_i)
 
     def protocol_errors(self):

@@ -21,6 +21,12 @@ import top_build  # noqa: E402
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "sim(job): cocotb job run on the top level")
+    config.addinivalue_line("markers", "merge_last: runs after every other test")
+
+
+def pytest_collection_modifyitems(items):
+    """The cover merge waits for every run, so it is placed last."""
+    items.sort(key=lambda item: item.get_closest_marker("merge_last") is not None)
 
 
 class SimPool:

@@ -11,6 +11,8 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
+from dv.tb.cover import COVER_FILE
+
 REPO = Path(__file__).resolve().parents[2]
 TOP = "kun_dcls_top"
 BUILD_DIR = REPO / "build" / "top"
@@ -138,8 +140,9 @@ def run(job):
     directory.mkdir(parents=True, exist_ok=True)
     results = directory / "results.xml"
     log = directory / "sim.log"
-    if results.exists():
-        results.unlink()
+    for stale in (results, directory / COVER_FILE):
+        if stale.exists():
+            stale.unlink()
     env = {key: str(value) for key, value in job.env.items()}
     env["KUN_RUN_DIR"] = str(directory)
     runner = get_runner("verilator")
