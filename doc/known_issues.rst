@@ -87,6 +87,13 @@ without failing it. The table names each one.
        was held or the 9 in which a store was held with 58 to 63 stores
        unacknowledged. The port takes up to 66 stores that have no B
        response yet.
+   * - ``dv/top/test_cover.py`` StoreBufferFull (traps, B responses 150
+       cycles late, seed 98, skew 2)
+     - The port takes stores until 66 have no B response, with 64 entries
+       in the store buffer. The program still verifies and drains. With
+       the store_loop program at 120 cycles (seed 99, skew 1) or memcpy at
+       100 (seed 96, skew 4) the run hangs instead, with 66 stores held, AXI
+       idle and the leading core's store refused.
    * - ``dv/top/test_errors.py`` AckTimeout at the exit from mode 1 (seed 83,
        skew 3)
      - The fault pair rises 63 cycles after the trailing core's halt_req
@@ -106,8 +113,10 @@ been run, and every target not yet measured.
 
    * - Check
      - Reason
-   * - Coverage (line, branch and cover points)
-     - CI adds it once the rollback mode runs at the top level.
+   * - Line and branch coverage, and the cover points of mode 2
+     - CI adds them once the rollback mode runs at the top level. The cover
+       points of modes 0 and 1 are collected in every top-level run, and
+       those not reached are listed in section 4.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the
@@ -137,3 +146,37 @@ been run, and every target not yet measured.
    * - Per-landing CI time
      - ``.ci/run`` takes about 15 minutes on 8 cores against an aim of ten,
        mostly the mutant runs and the top-level simulations.
+
+4 Cover Points Not Reached
+==========================
+
+The cover points of modes 0 and 1 that no top-level test reaches are listed in
+the table, each with the reason. The final top-level test fails for any other
+point that no passing run hits.
+
+.. list-table:: Cover points not reached in modes 0 and 1
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``sb.full``
+     - Reached only in runs that fail: StoreBufferFull, StallCauses and
+       SlowWriteResponses with the memcpy program and B responses 200 cycles
+       late. In each the port takes 66 stores without a B response
+       (section 2). StoreBufferRun holds at most 32 stores.
+   * - ``outstanding.m0f.read``
+     - A core keeps at most 4 fetches outstanding (2-bit identifiers), and in
+       modes 0 and 1 the cores resume after a halt only once AXI is idle, so
+       no fetch master can have more than 4 reads outstanding. Outstanding
+       reaches 4.
+   * - ``outstanding.m1f.read``
+     - As for ``outstanding.m0f.read``.
+   * - ``outstanding.m0d.read``
+     - A core keeps at most 8 data requests outstanding (3-bit identifiers),
+       every read of a data master serves one of them, and in modes 0 and 1
+       no read of an abandoned request is still outstanding when the cores
+       resume, so no data master can have more than 8 reads outstanding.
+       Outstanding reaches 8.
+   * - ``outstanding.m1d.read``
+     - As for ``outstanding.m0d.read``.

@@ -17,8 +17,9 @@ level is planned.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
-model``) and the formal proof (``make formal``) run outside CI. Coverage is not
-yet measured.
+model``) and the formal proof (``make formal``) run outside CI. The cover points
+of modes 0 and 1 are collected in every top-level run (section 3). Line and
+branch coverage is not yet measured.
 
 1 Testbench
 ===========
@@ -36,7 +37,7 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Fourteen bare-metal C and assembly programs in ``dv/tests/cases``,
+     - Sixteen bare-metal C and assembly programs in ``dv/tests/cases``,
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
@@ -68,6 +69,10 @@ values come from the model or from Spike. The table lists its components.
      - Memory image, store stream and device reads against Spike, exactly
        once and in order on AXI, the lockstep port skew, and after an
        escalation only a verified prefix of the stores on AXI
+     - Exists
+   * - Cover collector
+     - The cover points of modes 0 and 1 seen at the core ports, the APB
+       slave, the fault pair and the AXI slave models (section 3)
      - Exists
    * - Restored-state check
      - Restored state against Spike's at the rollback point
@@ -199,10 +204,15 @@ feature.
        watchdog case, each raising the fault pair.
      - Exists
    * - Store path
-     - StoreBufferRun (full buffer and forwarding under backpressure),
-       BracketedDeviceStore, SlowDeviceStores (slow B responses behind
-       device stores, then a mismatch)
+     - StoreBufferRun (forwarding under backpressure, with at most 32 stores
+       buffered), BracketedDeviceStore, SlowDeviceStores (slow B responses
+       behind device stores, then a mismatch)
      - Exists
+   * - Full store buffer
+     - StoreBufferFull: the traps program in mode 1 with B responses 150
+       cycles late, stores held by the full buffer, never more than 64
+       stores without a B response
+     - Exists, expected to fail (Known Issues, section 2)
    * - Lane split
      - LaneSplitBoundary: a boundary after every instruction, detection only
      - Exists
@@ -233,6 +243,32 @@ feature.
    * - Atomics without an exclusive monitor in lockstep
      - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
        in a plain write
+     - Exists
+   * - Store runs and triggers
+     - StoreRuns: runs of 1 to 8 stores in their own 64-byte blocks between
+       write fences in mode 1, each written as one burst of its length, the
+       run of 8 written before its fence with STORE_THRESH 8, a store
+       written before the fence that follows an interrupt, and the last
+       epoch closed by the lockstep exit
+     - Exists
+   * - Forwarding and SC failure in lockstep
+     - ForwardedLoads: loads held entirely in the store buffer, from one
+       and from four stores, answered with no AXI read, and a load merged
+       from two stores and memory. ScFailure: SC after a successful SC, on
+       another word and after a failed SC, each failing with no AXI access.
+     - Exists
+   * - Outstanding transactions
+     - Outstanding: split mode with responses 300 cycles late and a slave
+       that accepts more than 16 transactions. 16 writes at the peak on
+       each data master, none above 16, and reads up to the core ports'
+       8 data requests and 4 fetches.
+     - Exists
+   * - Escalation by injection
+     - SelfTestFailure (comparator field differences held at zero during
+       the self-test), StoreBufferEcc (double error in a buffered byte read
+       by a later load) and ShadowPoison (double error in an unused shadow
+       entry), each with the fault pair, ERR_INFO cause and source, both
+       cores halted and no unverified store on AXI
      - Exists
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
@@ -355,9 +391,9 @@ outcome given there. All 14 are planned, and most need the rollback sequence.
 3 Cover Points
 ==============
 
-The cover points below are to be collected at the top level and must all be
-hit. None is collected yet. For split mode and detection-only lockstep the
-table after the list gives the directed tests that reach each point, or none.
+The cover points below must all be hit at the top level. Those of split mode
+and detection-only lockstep are collected in every top-level run, and those
+that need the rollback sequence are not yet collected.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -374,46 +410,144 @@ table after the list gives the directed tests that reach each point, or none.
   failure.
 * 16 outstanding transactions per direction on each master.
 
-The coverage of these points in modes 0 and 1 by directed tests is given in
-the table.
+3.1 Collection
+--------------
+
+The collector (``dv/tb/cover.py``) is part of the environment. It samples the
+core ports, the APB slave and the fault pair in every cycle, and the AXI slave
+models report each address handshake, each completed read and each B response
+to it. At the end of a run it writes its hits, with the mode in which each was
+made, to ``cover.json`` in the run's folder under ``build/top/runs``.
+
+The mode in force is taken from each resume. Both ``halt_req`` falling in one
+cycle is split mode, and core 1's falling 1 to 4 cycles after core 0's is
+lockstep with that skew, in the mode last written to MODE. The cause of an
+error is taken from each ERR_INFO read. The store buffer is modelled as the
+leading core's accepted stores less the beats of AWID 0 writes whose B
+response has been taken.
+
+Boundaries are not visible at the ports, so each store written on AXI in mode
+1 is given the trigger that closed its epoch when only one trigger can have.
+The epoch starts no earlier than the last boundary the ports prove: lockstep
+entry, a drain point's response, a device store's record, or the record of a
+store already written. From there the distance trigger is ruled out while
+fewer instructions have retired than the smallest D the policy registers
+allow, the store threshold while fewer than St stores have retired, and the
+store age while the oldest of those stores is younger than STORE_AGE. The
+device trigger needs a drain-point request or a device store from 32 cycles
+before the store's record until its write, the interrupt trigger a trap
+record with an interrupt cause, and the mode trigger the halt of a lockstep
+exit. A split between lanes is counted only with DIST_MIN and DIST_MAX at 1,
+in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
+valid, because the policy then places its boundary after lane 0 whenever a
+slot is free.
+
+The last test of ``dv/top``, ``test_cover_points.py``, waits for every run of
+the session, merges the files of the passing runs, prints the table of points
+and writes it to ``build/top/cover_points.txt``. A failing run's hits are not
+counted. The test fails for every point that no passing run hit unless the
+Known Issues document, section 4, lists it with its reason, and also for a
+listed point that was hit. How each point is recorded is given in the table.
+
+.. list-table:: Cover points of modes 0 and 1 and how they are recorded
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Recorded when
+   * - ``mode.0``, ``mode.1``
+     - A resume in split mode, or in lockstep with MODE 1
+   * - ``change.0-1``, ``change.1-0``
+     - A resume in a mode other than the previous resume's
+   * - ``skew.1`` to ``skew.4``
+     - A lockstep resume with core 1 that many cycles after core 0
+   * - ``trigger.instruction``, ``trigger.store_threshold``,
+       ``trigger.store_age``, ``trigger.device``, ``trigger.interrupt``,
+       ``trigger.mode``, ``trigger.lane_split``
+     - As given above
+   * - ``mismatch.1`` to ``mismatch.4``
+     - An ERR_INFO read with VALID and that cause
+   * - ``escalation.6``, ``.7``, ``.9``, ``.10``, ``.11``
+     - An ERR_INFO read with that cause while the fault pair is 10
+   * - ``logged.13``
+     - An ERR_INFO read with cause 13 while the fault pair is 01
+   * - ``sb.full``
+     - A leading-core store held by ``dreq_ready_o`` low with 64 stores in
+       the store buffer model
+   * - ``burst.1`` to ``burst.8``
+     - An AWID 0 write of that many beats on ``m0d`` in mode 1
+   * - ``load.forwarded``
+     - A normal load answered with no AR of its identifier since its
+       request
+   * - ``load.merged``
+     - A normal load whose bytes come from two or more stores of the model,
+       none of which a B response frees within 4 cycles of the request
+   * - ``drain.device_load``, ``.amo``, ``.lr``, ``.sc``, ``.fence``,
+       ``.fence_i``
+     - A drain point of that kind answered in mode 1
+   * - ``amo.monitor``, ``amo.no_monitor``, each in modes 0 and 1
+     - An AMO's exclusive read answered EXOKAY or OKAY
+   * - ``sc.success``, ``sc.failure``, each in modes 0 and 1
+     - An SC answered 0 or 1
+   * - ``outstanding.<master>.read`` and ``.write``
+     - The slave model's peak of outstanding transactions reaching 16
+
+3.2 Tests That Reach Them
+-------------------------
+
+The tests whose passing runs reach each point in modes 0 and 1 are given in the
+table, from one run of ``make test-top``.
 
 .. list-table:: Cover points in modes 0 and 1
    :header-rows: 1
    :widths: 44 56
 
    * - Cover point
-     - Directed tests
-   * - Modes 0 and 1, split to mode 1, mode 1 to split
-     - LockProgram, SplitPrograms, ModeSwitch, LockstepExit
+     - Tests
+   * - Modes 0 and 1
+     - SplitPrograms, LockProgram and most others
+   * - Split to mode 1, mode 1 to split
+     - ModeSwitch and RegModeBusy (split to mode 1). ModeSwitch, LockstepExit,
+       LaneSplitBoundary and StoreRuns (mode 1 to split).
    * - SKEW 1 to 4
-     - LockProgram
-   * - Instruction, store age, store threshold, device and mode triggers,
-       and a split between lanes
-     - LaneSplitBoundary and InterruptAtBoundary (instruction), every
-       LockProgram run (store age closes the last epoch), ThresholdStall in
-       mode 1 (threshold, expected to fail), BracketedDeviceStore, LockstepExit
+     - LockProgram, LockMismatch
+   * - Instruction, store age and device triggers
+     - LockProgram, ForwardedLoads and others
+   * - Store threshold trigger
+     - StoreRuns (STORE_THRESH 8), LockProgram, ThresholdStall in mode 1
    * - Interrupt trigger
-     - None, because no program takes an interrupt
+     - StoreRuns, ForwardedLoads, ScFailure and StoreBufferEcc, through the
+       cover program's supervisor software interrupt
+   * - Mode trigger
+     - StoreRuns, whose last epoch only the lockstep exit closes
+   * - Split between lanes
+     - LaneSplitBoundary
    * - Mismatch causes 1 to 4
      - LockMismatch
-   * - Escalation causes 10, 11 and 13 (logged only)
-     - WriteErrorFence, WriteErrorStream, AckTimeout, DeviceFetch
    * - Escalation causes 6, 7 and 9
-     - None at the top level, because the testbench has no way to upset the
-       comparator, store buffer or shadow
+     - SelfTestFailure, StoreBufferEcc, ShadowPoison
+   * - Escalation causes 10 and 11, cause 13 logged only
+     - WriteErrorFence, WriteErrorStream, AckTimeout, DeviceFetch
    * - Store buffer full
-     - StoreBufferRun, SlowWriteResponses, StallCauses
-   * - Bursts of each length 1 to 8, a load fully forwarded, a load merged
-       from several entries
-     - None that records them
+     - Only in failing runs (Known Issues, section 4)
+   * - Bursts of each length 1 to 8
+     - StoreRuns, LockProgram and others
+   * - A load fully forwarded, a load merged from several entries
+     - ForwardedLoads, LockProgram, StoreBufferRun and others
    * - Drain points answered by issue
-     - LockProgram with the atomics, fences and device programs
-   * - AMO with and without an exclusive monitor, SC success and failure
+     - LockProgram with the atomics, device and fences programs, and the
+       cover program runs
+   * - AMO with and without an exclusive monitor
      - SplitPrograms with its variants. In mode 1, LockProgram with the
-       atomics program and LockNoMonitor without a monitor. SC failure in
-       mode 1 has none.
-   * - 16 outstanding transactions per direction
-     - None that records them
+       atomics program and LockNoMonitor.
+   * - SC success and failure
+     - SplitPrograms. In mode 1, LockProgram with the atomics program (an SC
+       without a reservation), LockNoMonitor and ScFailure.
+   * - 16 outstanding writes on each data master
+     - Outstanding, LockProgram, SplitPrograms and others
+   * - 16 outstanding reads on any master
+     - None, because the core ports allow 8 data requests and 4 fetches
+       (Known Issues, section 4)
 
 4 Invariants
 ============
@@ -535,4 +669,5 @@ only checker state.
 
 Once every unit runs at the top level, ``make coverage`` must reach 90% of the
 RTL's lines and branches, every exclusion with a reason, and every cover point
-of section 3. Coverage is not yet measured.
+of section 3. Line and branch coverage is not yet measured. The cover points of
+modes 0 and 1 are merged and checked by ``make test-top`` (section 3.1).
