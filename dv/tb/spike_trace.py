@@ -7,8 +7,9 @@
 API
 ---
 ``build_program(name, out_dir=None) -> (elf_path, Trace)``
-    Compiles ``dv/tests/cases/<name>.c`` or ``<name>.S`` with crt0.S, lib.c
-    and link.ld, runs Spike on the ELF and parses the log. Results are cached
+    Compiles ``dv/tests/cases/<name>.c`` or ``<name>.S``, or a generated
+    program of that name in ``build/generated``, with crt0.S, lib.c and
+    link.ld, runs Spike on the ELF and parses the log. Results are cached
     in ``build/programs/<name>-<hash>/`` by a hash of every input (sources,
     flags, Spike command line, this file), so a second call only parses.
     ``out_dir`` (or the ``KUN_PROGRAM_DIR`` environment variable) overrides
@@ -122,6 +123,7 @@ MEMORY_MAP = {
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
+GENERATED_DIR = REPO_ROOT / "build" / "generated"
 DEFAULT_OUT_DIR = REPO_ROOT / "build" / "programs"
 
 GCC = "riscv64-unknown-elf-gcc"
@@ -932,11 +934,12 @@ def _fill_access(step: Step, access: Access, state: dict) -> None:
 
 
 def _source_of(name: str) -> Path:
-    for suffix in (".c", ".S"):
-        path = CASES_DIR / f"{name}{suffix}"
-        if path.is_file():
-            return path
-    raise ProgramError(f"no program named {name!r} in {CASES_DIR}")
+    for folder in (CASES_DIR, GENERATED_DIR):
+        for suffix in (".c", ".S"):
+            path = folder / f"{name}{suffix}"
+            if path.is_file():
+                return path
+    raise ProgramError(f"no program named {name!r} in {CASES_DIR} or {GENERATED_DIR}")
 
 
 def program_hash(name: str) -> str:

@@ -17,10 +17,17 @@ def main() -> int:
     parser = argparse.ArgumentParser(description="Compile test programs and run Spike on them")
     parser.add_argument("names", nargs="*", help="programs to build, all when empty")
     parser.add_argument("--out", help="output folder, build/programs by default")
+    parser.add_argument("--random", nargs="+", type=int, default=[], metavar="SEED",
+                        help="also generate and build the random programs of these seeds")
     args = parser.parse_args()
 
+    names = list(args.names)
+    if args.random:
+        import gen_random
+        names += [gen_random.write_program(seed) for seed in args.random]
+
     failed = 0
-    for name in args.names or spike_trace.PROGRAMS:
+    for name in names or spike_trace.PROGRAMS:
         try:
             elf, trace = spike_trace.build_program(name, out_dir=args.out)
         except (spike_trace.ProgramError, spike_trace.ToolError, spike_trace.TraceError) as error:
