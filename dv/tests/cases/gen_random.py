@@ -16,7 +16,7 @@ DEVICE_BASE = 0x1000_0000
 DEVICE_SIZE = 0x1000
 AREA_BYTES = 128
 WINDOW_BYTES = 64
-GROUPS = 110
+GROUPS = 80
 RUN_LIMIT = 140
 
 # -----------------------------------------------------------------------------
@@ -186,47 +186,52 @@ class Generator:
             else:
                 self.load(offset, size, base="s1")
 
-    def atomic_address(self, size):
-        offset = self.offset(size, hot_share=0.8)
-        offset -= offset % (1 << size)
-        self.emit(f"addi    s6, s0, {offset}")
+    def atomic_address(self, size, base):
+        if base == "s1":
+            offset = (1 << size) * self.random.randrange(WINDOW_BYTES >> size)
+        else:
+            offset = self.offset(size, hot_share=0.8)
+            offset -= offset % (1 << size)
+        self.emit(f"addi    s6, {base}, {offset}")
         return offset
 
-    def older_stores(self, offset):
+    def older_stores(self, offset, base):
         """Stores ahead of an atomic, to its own word and to others."""
         rng = self.random
         for _ in range(rng.randrange(0, 4)):
             if rng.random() < 0.5:
                 size = self.size()
                 width = 1 << size
-                self.store(offset - offset % 8 + width * rng.randrange(8 // width), size)
+                self.store(offset - offset % 8 + width * rng.randrange(8 // width), size, base)
             else:
                 self.store()
 
-    def group_amo(self):
+    def group_amo(self, base="s0"):
         rng = self.random
         size = rng.choice((2, 3))
         suffix = "w" if size == 2 else "d"
-        offset = self.atomic_address(size)
-        self.older_stores(offset)
+        offset = self.atomic_address(size, base)
+        self.older_stores(offset, base)
         op = rng.choice(AMOS)
         self.emit(f"{op}.{suffix}{rng.choice(ORDER_SUFFIX)} {self.reg()}, {self.reg()}, (s6)")
         if rng.random() < 0.5:
-            self.load(offset - offset % 8, 3)
+            self.load(offset - offset % 8, 3, base)
 
-    def group_lr_sc(self):
+    def group_lr_sc(self, base="s0"):
         rng = self.random
         size = rng.choice((2, 3))
         suffix = "w" if size == 2 else "d"
-        offset = self.atomic_address(size)
-        self.older_stores(offset)
+        span = WINDOW_BYTES if base == "s1" else AREA_BYTES
+        offset = self.atomic_address(size, base)
+        self.older_stores(offset, base)
         kind = rng.random()
         if kind < 0.15:
             # SC with no reservation fails without a bus access
             self.emit(f"sc.{suffix}{rng.choice(ORDER_SUFFIX)} {self.reg()}, {self.reg()}, (s6)")
             return
         self.emit(f"lr.{suffix}{rng.choice(ORDER_SUFFIX)} {self.reg()}, (s6)")
-        self.reserved = offset
+        if base == "s0":
+            self.reserved = offset
         for _ in range(rng.randrange(0, 4)):
             choice = rng.random()
             if choice < 0.35:
@@ -236,12 +241,20 @@ class Generator:
             else:
                 self.store()
         if kind < 0.3:
-            other = (offset + 8 * rng.randrange(1, AREA_BYTES // 8)) % AREA_BYTES
-            self.emit(f"addi    s6, s0, {other}")
+            other = (offset + 8 * rng.randrange(1, span // 8)) % span
+            self.emit(f"addi    s6, {base}, {other}")
         self.emit(f"sc.{suffix}{rng.choice(ORDER_SUFFIX)} {self.reg()}, {self.reg()}, (s6)")
         self.reserved = None
         if rng.random() < 0.5:
-            self.load(offset - offset % 8, 3)
+            self.load(offset - offset % 8, 3, base)
+
+    def group_device_atomic(self):
+        """An AMO or an LR and SC on the device window, which the block
+        handles as a device access."""
+        if self.random.random() < 0.6:
+            self.group_amo("s1")
+        else:
+            self.group_lr_sc("s1")
 
     def group_fence(self):
         rng = self.random
@@ -332,6 +345,7 @@ class Generator:
             (self.group_device, 8),
             (self.group_amo, 9),
             (self.group_lr_sc, 7),
+            (self.group_device_atomic, 3),
             (self.group_fence, 6),
             (self.group_store_run, 2),
             (self.group_loop, 3),
