@@ -69,6 +69,29 @@ without failing it. The table names each one.
        bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - An epoch can hold STORE_THRESH + 1 stores (section 1).
+   * - ``dv/top/test_random.py`` lock-2-skew1-groups0, lock-21-skew1,
+       lock-23-skew3, lock-24-skew4, lock-25-skew1, lock-26-skew2,
+       lock-27-skew3
+     - In mode 1 a run of single-beat stores with no drain point fills the
+       store buffer, and the store-buffer assertion ``verified_run_from_head``
+       then fails. Epochs verify and drain in order (interface specification,
+       sections 5.3 and 5.4), so the verified entries must form one run from
+       the head. The shortest case is a loop of 120 ``sd`` to one doubleword.
+       It fails at skews 1 to 4 at the reset values of the policy registers
+       with 67% AXI backpressure, and without backpressure once STORE_AGE is
+       4 or STORE_THRESH is 41. With STORE_AGE at 4, loops of 100 to 110
+       stores pass at skew 1. At the reset values, 120 stores pass as
+       ascending bursts or when a fence or an AMO breaks them every 40
+       stores. ``store_loop`` fails the same way in LockProgram at skew 1
+       (run with ``KUN_LOCK_ALL=1``).
+   * - ``dv/top/test_random.py`` lock-29-skew1
+     - A run of 120 stores fills the store buffer and is followed by an AMO.
+       The last store of the run is never written, although both cores have
+       presented it, and the AMO is never answered, so both cores hang with
+       AXI idle. The AMO waits for every older epoch to verify (interface
+       specification, section 5.6), so the epoch of the last store never
+       completes. It is likely the fault of the row above with the stuck
+       entry at the tail of the buffer.
 
 3 Checks Not Yet Run
 ====================

@@ -40,6 +40,11 @@ values come from the model or from Spike. The table lists its components.
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
+   * - Random program generator
+     - ``gen_random.py`` in ``dv/tests/cases`` writes one assembly program
+       per seed into ``build/generated``, where the program builder finds
+       it (section 2.5)
+     - Exists
    * - Trace builder and parser
      - Turn a Spike commit log into retirement records and memory accesses
      - Exists
@@ -208,6 +213,14 @@ feature.
      - ModeSwitch (split to mode 1 with stores outstanding, exit, split to
        the end) and LockstepExit
      - Exists
+   * - Random memory ordering
+     - RandomSplit: two random programs, one per core, in five seed pairs.
+       RandomLock: one random program in mode 1 with random legal policy
+       registers, on eight seeds at two per skew, four seeds at one per skew
+       with store runs of at most 50 stores, and two seeds reduced to a
+       failing case (section 2.5)
+     - Exists. Eight lockstep runs fail on an open store-buffer issue and
+       are expected failures (Known Issues, section 2).
    * - Switch between the lockstep modes
      - Under traffic
      - Planned
@@ -329,6 +342,97 @@ outcome given there. All 14 are planned, and most need the rollback sequence.
    * - SG-5
      - SLVERR in the cycle after an epoch verifies
      - Planned
+
+2.5 Random Programs
+-------------------
+
+The generator writes a bare-metal assembly program from a seed. Its
+accesses fall on a 128-byte RAM area, in which two to five hot doublewords
+take most of the traffic, and on a 64-byte window of the device range, so
+requests keep meeting on one address. Spike runs the program for the
+expected trace, the core models check every load, AMO and SC value, and the
+scoreboards check the store stream, the final memory and device image and
+the device read counts. The program ends by folding every doubleword of the
+area and the window into a checksum, which it stores in its own result
+word. The groups the generator draws from are listed in the table.
+
+.. list-table:: Random program groups
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Group
+     - Content
+   * - Loads and stores
+     - Byte to doubleword accesses, signed and unsigned, naturally aligned,
+       FP loads and stores among them
+   * - Forwarding
+     - A store followed at once by loads of its word, covering the stored
+       bytes fully, partly or not at all
+   * - Byte merge
+     - Two to five narrow stores into one word, then a doubleword load
+   * - Device
+     - Device stores and loads of every size, often a load of the address
+       just stored
+   * - AMO
+     - Every AMO operation, word and doubleword, every aq and rl
+       combination, behind stores to its own word and to others
+   * - LR and SC
+     - LR and SC on one address with loads, ALU operations and stores to
+       other words between them, SC to another address, SC with no
+       reservation
+   * - Device atomic
+     - An AMO, or an LR and SC, on the device window, behind device stores
+       to its word
+   * - Fences
+     - Twelve FENCE forms and FENCE.I after loads and stores
+   * - Store run
+     - 40 to 140 stores without a drain point, either ascending doublewords
+       (bursts) or scattered sizes, which fill the store buffer
+   * - Loop and branch
+     - Counted loops over rotating words, data-dependent forward branches
+   * - Code patch
+     - A new instruction stored into a patch area, FENCE.I, then a call
+       into it
+
+Every program starts with a store run. The number of groups after it (80)
+and the longest store run (140) are settings of the generator
+(``KUN_GROUPS`` and ``KUN_RUN_LIMIT`` in the tests). The AXI backpressure (5%
+to 70% per channel) and whether the slave has an exclusive monitor (three
+seeds in four) are drawn from the program seed. In mode 1 a quarter of the
+seeds keep the reset values of the policy registers and the rest draw DIST_MIN,
+DIST_MAX, STORE_THRESH, STORE_AGE and UTIL_MARKS from their legal ranges.
+
+Three cases are left out because Spike is not a reference for them. A store
+to the reserved doubleword between LR and SC clears the slave's exclusive
+monitor, and an AMO between them takes over the monitor of ID 1000, so the SC
+may fail where Spike succeeds. An SC whose size differs from its LR fails in
+the block and succeeds in Spike.
+
+``KUN_RANDOM_SEEDS=n python3 -m pytest -q dv/top/test_random.py`` adds n
+lockstep seeds from ``KUN_RANDOM_BASE`` (1000 by default) on, the skew
+cycling through 1 to 4, and n split pairs from twice that base on.
+``gen_random.py SEED`` writes one program, and ``build.py --random SEED``
+also builds it and runs Spike.
+
+The runs made with the generator as committed are given in the table. Every
+failure among them is one of the two store-buffer issues of the Known Issues
+document, section 2. Split mode showed no failure.
+
+.. list-table:: Random program runs
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Run
+     - Result
+   * - ``test_random.py``: 5 split pairs and 14 lockstep runs
+     - 11 pass and 8 expected failures, in 212 s wall time on 8 threads of a
+       machine shared with other work
+   * - Lockstep seeds 1000 to 1059, skews 1 to 4
+     - 44 pass, 16 fail on ``verified_run_from_head``
+   * - Lockstep seeds 1100 to 1119, skews 1 to 4, store runs of at most 50
+     - 20 pass
+   * - Split pairs of seeds 2000 to 2039
+     - 20 pass
 
 3 Cover Points
 ==============

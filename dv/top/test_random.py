@@ -22,11 +22,12 @@ LOCK = [(21, 1, {}), (22, 2, {}), (23, 3, {}), (24, 4, {}), (25, 1, {}), (26, 2,
         (27, 3, {}), (28, 4, {}), (29, 1, {}), (2, 1, {"KUN_GROUPS": 0})]
 LOCK += [(seed, skew, {"KUN_RUN_LIMIT": 50}) for seed, skew in ((31, 1), (32, 2), (33, 3), (34, 4))]
 
-# KUN_RANDOM_SEEDS=n adds n split pairs and n lockstep seeds from
-# KUN_RANDOM_BASE (1000 by default) on, the skew cycling through 1 to 4.
+# KUN_RANDOM_SEEDS=n adds n lockstep seeds from KUN_RANDOM_BASE (1000 by
+# default) on, the skew cycling through 1 to 4, and n split pairs from twice
+# that base on.
 SWEEP = int(os.environ.get("KUN_RANDOM_SEEDS", 0))
 BASE = int(os.environ.get("KUN_RANDOM_BASE", 1000))
-SPLIT += [(BASE + 2 * number, BASE + 2 * number + 1) for number in range(SWEEP)]
+SPLIT += [(2 * (BASE + number), 2 * (BASE + number) + 1) for number in range(SWEEP)]
 LOCK += [(BASE + number, 1 + number % 4, {}) for number in range(SWEEP)]
 
 # Runs that fail on an open RTL issue (Known Issues, section 2)
