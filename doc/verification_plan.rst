@@ -425,8 +425,8 @@ document, section 2. Split mode showed no failure.
    * - Run
      - Result
    * - ``test_random.py``: 5 split pairs and 14 lockstep runs
-     - 11 pass and 8 expected failures, in 212 s wall time on 8 threads of a
-       machine shared with other work
+     - 11 pass and 8 expected failures, 338 s of CPU time (152 s wall time
+       on 8 threads of a machine shared with other work)
    * - Lockstep seeds 1000 to 1059, skews 1 to 4
      - 44 pass, 16 fail on ``verified_run_from_head``
    * - Lockstep seeds 1100 to 1119, skews 1 to 4, store runs of at most 50

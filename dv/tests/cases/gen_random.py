@@ -132,7 +132,9 @@ class Generator:
         rng = self.random
         value = rng.choice((rng.getrandbits(64), rng.randrange(-64, 64), rng.getrandbits(16),
                             rng.getrandbits(32) << 32))
-        self.emit(f"li      {register or self.reg()}, {value if value < 1 << 63 else value - (1 << 64)}")
+        if value >= 1 << 63:
+            value -= 1 << 64
+        self.emit(f"li      {register or self.reg()}, {value}")
 
     # Groups
 

@@ -86,7 +86,7 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in each split program run (CNT_GATED against CNT_CYCLES) | `make test-top`, `SplitPrograms` runs |
-| Top-level tests | | 57 pass, 12 expected failures (rollback not built, store threshold) | `make test-top` |
+| Top-level tests | | 68 pass, 20 expected failures (rollback not built, store threshold, store buffer filled by a store run) | `make test-top` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
 | Unit tests | | 88 pass | `make test-unit` |
 | Per-landing CI time | ten minutes (aim) | about 15 minutes on 8 cores | `.ci/run` |
