@@ -79,11 +79,11 @@ without failing it. The table names each one.
        the head. The shortest case is a loop of 120 ``sd`` to one doubleword.
        It fails at skews 1 to 4 at the reset values of the policy registers
        with 67% AXI backpressure, and without backpressure once STORE_AGE is
-       4 or STORE_THRESH is 41. With STORE_AGE at 4, loops of 100 to 110
-       stores pass at skew 1. At the reset values, 120 stores pass as
-       ascending bursts or when a fence or an AMO breaks them every 40
-       stores. ``store_loop`` fails the same way in LockProgram at skew 1
-       (run with ``KUN_LOCK_ALL=1``).
+       4 or STORE_THRESH is 41. With STORE_AGE at 4 and STORE_THRESH at 41,
+       loops of 100 to 110 stores pass at skew 1. At the reset values, 120
+       stores pass as ascending bursts or when a fence or an AMO breaks them
+       every 40 stores. ``store_loop`` fails the same way in LockProgram at
+       skew 1 (run with ``KUN_LOCK_ALL=1``).
    * - ``dv/top/test_random.py`` lock-29-skew1
      - A run of 120 stores fills the store buffer and is followed by an AMO.
        The last store of the run is never written, although both cores have

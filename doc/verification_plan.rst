@@ -216,9 +216,9 @@ feature.
    * - Random memory ordering
      - RandomSplit: two random programs, one per core, in five seed pairs.
        RandomLock: one random program in mode 1 with random legal policy
-       registers, on eight seeds at two per skew, four seeds at one per skew
-       with store runs of at most 50 stores, and two seeds reduced to a
-       failing case (section 2.5)
+       registers, on nine seeds at skews 1 to 4, four seeds at one per skew
+       with store runs of at most 50 stores, and one seed cut to its first
+       store run (section 2.5)
      - Exists. Eight lockstep runs fail on an open store-buffer issue and
        are expected failures (Known Issues, section 2).
    * - Switch between the lockstep modes
