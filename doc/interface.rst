@@ -682,10 +682,12 @@ The restore port follows the rules below.
   driven in the same cycle. Register writes, ``pc_load`` and ``inv_req`` are
   given to both cores in the same cycles in every mode.
 
-The block waits at most ACK_TIMEOUT cycles for ``halt_ack_i`` after raising
-``halt_req``, and for ``inv_ack_i`` after ``inv_req``. Cycles in which an AXI
-transaction of the block is outstanding, or in which the core's data request is
-held by ``dreq_ready_o`` low, are not counted. ACK_TIMEOUT must be set above
+The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
+that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
+In lockstep the trailing core's time therefore starts SKEW cycles after the
+leading core's. Cycles in which an AXI transaction of the block is outstanding,
+or in which that core's data request is held by ``dreq_ready_o`` low, are not
+counted. ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core
 that never answers reaches it. Expiry escalates (section 8), and the
 escalation neither restores nor resumes the cores.

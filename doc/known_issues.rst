@@ -110,12 +110,6 @@ without failing it. The table names each one.
        was held or the 9 in which a store was held with 58 to 63 stores
        unacknowledged. The port takes up to 66 stores that have no B
        response yet.
-   * - ``dv/top/test_errors.py`` AckTimeout at the exit from mode 1 (seed 83,
-       skew 3)
-     - The fault pair rises 63 cycles after the trailing core's halt_req
-       with ACK_TIMEOUT 64. Its acknowledge is timed from the leading
-       core's halt_req, so a trailing core that answers within ACK_TIMEOUT
-       can be escalated.
 
 3 Checks Not Yet Run
 ====================

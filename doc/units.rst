@@ -445,8 +445,8 @@ next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
 so a compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
-split mode. State is the sequence state machine, the acknowledge timer and the
-halt delay line.
+split mode. State is the sequence state machine, one acknowledge timer per
+core and the halt delay line.
 
 10 Bus
 ======

@@ -236,9 +236,9 @@ feature.
      - Exists
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
-       mode 1 and of the exit from it, escalation with cause 11 after
-       ACK_TIMEOUT
-     - Exists, the exit case expected to fail (Known Issues, section 2)
+       mode 1 and of the exit from it, escalation with cause 11 once
+       ACK_TIMEOUT cycles have passed from core 1's own halt_req
+     - Exists
    * - Rollback
      - Injection into records, requests and shadow state, restored state and
        memory against Spike, recovery time

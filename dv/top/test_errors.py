@@ -43,9 +43,6 @@ XFAIL = {
         "store buffer assertion verified_run_from_head fails under 80% backpressure",
     "SlowWriteResponses-b_latency200-progmemcpy-skew3-s79":
         "hang with 66 unverified stores in the store buffer and AXI idle, CNT_EPOCHS stops",
-    "AckTimeout-mode1-skew3-s83":
-        "the trailing core's acknowledge is timed from the leading core's halt_req, so the "
-        "timeout expires SKEW cycles early",
 }
 
 

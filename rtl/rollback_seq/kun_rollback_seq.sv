@@ -87,8 +87,9 @@ module kun_rollback_seq
   logic       [    WR_STEP_W-1:0] step_q;
   logic       [    NUM_CORES-1:0] inv_seen_d;
   logic       [    NUM_CORES-1:0] inv_seen_q;
-  logic       [CYCLE_LIMIT_W-1:0] wait_d;
-  logic       [CYCLE_LIMIT_W-1:0] wait_q;
+  logic       [    NUM_CORES-1:0] waiting_ack;
+  logic       [    NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
+  logic       [    NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
   logic                           escalate_d;
   logic                           escalate_q;
 
@@ -138,12 +139,22 @@ module kun_rollback_seq
   // Acknowledge timeout
   // ---------------------------------------------------------------------------
 
-  logic bus_idle;
-  logic waiting_ack;
-  logic ack_expired;
+  // Each core's timer starts at the halt_req that the core itself sees, which
+  // for the trailing core in lockstep is SKEW cycles after the leading one.
+  logic                 bus_idle;
+  logic                 halt_wait;
+  logic                 inv_wait;
+  logic [NUM_CORES-1:0] ack_expired;
 
-  assign bus_idle    = &bus_rd_idle_i && &bus_wr_idle_i;
-  assign ack_expired = waiting_ack && (wait_q == cfg_i.ack_timeout);
+  assign bus_idle = &bus_rd_idle_i && &bus_wr_idle_i;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      waiting_ack[core] = (halt_wait && core_restore_o[core].halt_req && !core_halt_ack_i[core]) ||
+                          (inv_wait && !inv_seen_q[core]);
+      ack_expired[core] = waiting_ack[core] && (wait_q[core] == cfg_i.ack_timeout);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -167,7 +178,8 @@ module kun_rollback_seq
     count_load_d  = 1'b0;
     squash_d      = 1'b0;
     timeout_d     = 1'b0;
-    waiting_ack   = 1'b0;
+    halt_wait     = 1'b0;
+    inv_wait      = 1'b0;
 
     unique case (state_q)
       // The cores are halted since reset without drain, and halt_drain may
@@ -185,7 +197,7 @@ module kun_rollback_seq
 
       // Split start and split running
       SEQ_SPLIT_ACK: begin
-        waiting_ack = !(&core_halt_ack_i);
+        halt_wait = 1'b1;
         if (&core_halt_ack_i) begin
           pc_split_d = 1'b1;
           state_d    = SEQ_SPLIT_LOAD;
@@ -209,8 +221,8 @@ module kun_rollback_seq
 
       // Lockstep entry
       SEQ_ENTRY_HALT: begin
-        halt_d      = '1;
-        waiting_ack = !(&core_halt_ack_i);
+        halt_d    = '1;
+        halt_wait = 1'b1;
         if (&core_halt_ack_i) begin
           state_d = SEQ_ENTRY_DRAIN;
         end
@@ -242,7 +254,7 @@ module kun_rollback_seq
       end
 
       SEQ_ENTRY_INV: begin
-        waiting_ack = !(&inv_seen_q);
+        inv_wait = 1'b1;
         if (&inv_seen_q) begin
           drain_d = 1'b0;
           halt_d  = '0;
@@ -264,7 +276,7 @@ module kun_rollback_seq
       // The cores stop first, so the epoch closed next holds every
       // instruction they completed.
       SEQ_EXIT_HALT: begin
-        waiting_ack = !(&core_halt_ack_i);
+        halt_wait = 1'b1;
         if (&core_halt_ack_i) begin
           state_d = SEQ_EXIT_CLOSE;
         end
@@ -299,22 +311,25 @@ module kun_rollback_seq
     endcase
 
     // Escalation overrides every state
-    if ((fatal_any || ((fatal_lockstep || mismatch) && lockstep) || ack_expired) && !escalate_q) begin
+    if ((fatal_any || ((fatal_lockstep || mismatch) && lockstep) || |ack_expired) &&
+        !escalate_q) begin
       escalate_d = 1'b1;
       squash_d   = 1'b1;
       halt_d     = '1;
       drain_d    = 1'b0;
-      timeout_d  = ack_expired;
+      timeout_d  = |ack_expired;
       state_d    = SEQ_ESCALATED;
     end
 
-    // Waits for an acknowledge do not count while the bus is busy or while a
-    // core's data request is held by ready low
-    wait_d = wait_q;
-    if (!waiting_ack || (state_d != state_q)) begin
-      wait_d = '0;
-    end else if (bus_idle && (wait_q != cfg_i.ack_timeout)) begin
-      wait_d = wait_q + CYCLE_LIMIT_W'(!(|core_held_i));
+    // Waits for an acknowledge do not count while the bus is busy or while
+    // the core's own data request is held by ready low
+    for (int core = 0; core < NUM_CORES; core++) begin
+      wait_d[core] = wait_q[core];
+      if (!waiting_ack[core] || (state_d != state_q)) begin
+        wait_d[core] = '0;
+      end else if (bus_idle && !core_held_i[core] && (wait_q[core] != cfg_i.ack_timeout)) begin
+        wait_d[core] = wait_q[core] + 1'b1;
+      end
     end
   end
 

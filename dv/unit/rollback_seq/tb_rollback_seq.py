@@ -458,6 +458,25 @@ async def enter_from_split(bench, mode, skew):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def start_at_once_after_reset(dut):
+    """START in the first cycle after reset, with both cores acknowledging
+    and the bus idle, switches the mode before the halt delay line has
+    shifted SKEW times. halt_drain stays clear on both cores."""
+    for skew in (1, 4):
+        bench = Bench(dut, SEED + 120 + skew)
+        if skew == 1:
+            await bench.start_clock()
+        for core in bench.cores:
+            core.halt_delay = (1, 1)
+        bench.cfg = make_cfg(MODE_DETECT, skew, CFG_TIMEOUT)
+        await bench.reset()
+        what = f"START after reset skew {skew}"
+        begin = await bench.pulse_start()
+        await entry_tail(bench, begin, MODE_DETECT, skew, what, draining=False)
+        bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def split_to_lockstep(dut):
     """A MODE change from split runs the entry sequence with a draining halt."""
     bench = await open_bench(dut, SEED + 20, skew=3)
@@ -753,8 +772,9 @@ async def policy_runs_in_exit_halt(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def held_request_pauses_timeout(dut):
-    """Cycles in which a core's data request is held by ready low do not
-    count toward ACK_TIMEOUT, with the bus idle, for either core."""
+    """Cycles in which the silent core's own data request is held by ready
+    low do not count toward its ACK_TIMEOUT, with the bus idle. A request
+    held on the other core does not stop the count."""
     timeout, held_cycles = 20, 30
     for core in (0, 1):
         bench = Bench(dut, SEED + 90 + core)
@@ -774,12 +794,52 @@ async def held_request_pauses_timeout(dut):
         bench.held[core] = 1
         await bench.run(held_cycles)
         bench.held[core] = 0
-        escalate = await bench.wait_for(f"{what}: escalation", lambda s: s["escalate_o"],
-                                        timeout + held_cycles + 40)
+        paused = held_cycles if core == 1 else 0
+        await bench.wait_for(f"{what}: escalation", lambda s: s["escalate_o"],
+                             timeout + paused + 40)
+        escalate = first(bench.history, raised, bench.now, lambda s: s["escalate_o"])
         if escalate is not None:
-            low = raised + timeout + held_cycles - 2
-            high = raised + timeout + held_cycles + 4
+            low = raised + timeout + paused - 2
+            high = raised + timeout + paused + 4
             if not low <= escalate <= high:
                 bench.error(f"{what}: escalation at {escalate}, expected {low} to {high} "
-                            f"(halt at {raised}, timeout {timeout}, {held_cycles} held cycles)")
+                            f"(halt at {raised}, timeout {timeout}, {paused} paused cycles)")
+        bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def trailing_timeout_from_own_halt(dut):
+    """At a lockstep exit the trailing core's halt_req rises SKEW cycles
+    after the leading one, and its acknowledge is timed from its own
+    halt_req. A trailing core that never answers escalates ACK_TIMEOUT
+    counted cycles after its halt_req, not after the leading core's."""
+    timeout = 20
+    for skew in (1, 4):
+        bench = Bench(dut, SEED + 100 + skew)
+        if skew == 1:
+            await bench.start_clock()
+        bench.cfg = make_cfg(MODE_SPLIT, skew, timeout)
+        await bench.reset()
+        await bench.run(8)
+        what = f"trailing acknowledge timeout skew {skew}"
+        await start_lockstep(bench, MODE_DETECT, skew, what=f"{what}, entry")
+        await bench.run(10)
+        bench.cores[1].never_ack_halt = True
+        bench.cfg = make_cfg(MODE_SPLIT, skew, timeout)
+        lead = await bench.wait_for(f"{what}: leading halt", lambda s: halt(s, 0), 80)
+        trail = await bench.wait_for(f"{what}: trailing halt", lambda s: halt(s, 1), 20)
+        await bench.wait_for(f"{what}: escalation", lambda s: s["escalate_o"], timeout + 40)
+        if None in (lead, trail):
+            bench.finish()
+        escalate = first(bench.history, trail, bench.now, lambda s: s["escalate_o"])
+        if trail - lead != skew:
+            bench.error(f"{what}: halt_req rose at {lead} and {trail}, expected {skew} apart")
+        if escalate is None or not trail + timeout <= escalate <= trail + timeout + 2:
+            bench.error(f"{what}: escalation at {escalate}, expected {trail + timeout} to "
+                        f"{trail + timeout + 2} (trailing halt_req at {trail}, leading at "
+                        f"{lead}, timeout {timeout})")
+        causes = [bench.history[t]["err"]["cause"] for t in range(trail, bench.now)
+                  if bench.history[t]["err"]["valid"]]
+        if ERR_ACK_TIMEOUT not in causes:
+            bench.error(f"{what}: err_o causes {causes}, expected ERR_ACK_TIMEOUT")
         bench.finish()
