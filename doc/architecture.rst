@@ -156,8 +156,11 @@ lists what a slot holds.
      - Two one-port RAMs, one per retirement lane, 96 words of 72 bits
 
 An epoch verifies when both CRCs are present and equal, every store that
-retired in it has been presented by both cores and compared equal, and every
-older epoch has verified. A verified slot is committed at once, its bank is
+retired in it has been presented by both cores, compared equal and taken into
+the store buffer, and every older epoch has verified. The store buffer reports
+how many stores it has taken, because a store can be compared while it still
+waits in the ingress queue behind a full buffer, and the broadcast below would
+miss it. A verified slot is committed at once, its bank is
 switched off, and a broadcast sets the verified bit of its stores in the store
 buffer. When the sequencer latches a mismatch, verification and commit freeze
 in the cycle of detection. A verify that meets its condition in that cycle is

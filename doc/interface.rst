@@ -881,8 +881,9 @@ for an epoch arriving more than CRC_WATCHDOG cycles after the leading core's.
 Up to eight epochs are live at a time, one per checkpoint slot.
 
 An epoch verifies when both CRCs are present and equal, every store that
-retired in it has been presented by both cores and compared equal, and every
-older epoch has verified. Verification is therefore in order.
+retired in it has been presented by both cores, compared equal and taken into
+the store buffer, and every older epoch has verified. Verification is
+therefore in order.
 
 The last epoch of a program stays open until a trigger closes it: the store
 age limit, the distance, or a drain point. Its stores drain only then, so a
@@ -975,9 +976,9 @@ escalation is still written.
 
 Detection is the cycle in which the escalating event is registered, as in
 section 10. A store is still written after an escalation when its epoch's CRC
-pair and the epoch's last store were compared equal no later than the
-detection cycle, and the same holds for every older epoch. The stores of
-every other epoch are dropped.
+pair and the epoch's last store were compared equal, and that store had been
+taken into the store buffer, no later than the detection cycle, and the same
+holds for every older epoch. The stores of every other epoch are dropped.
 
 5.8 Rollback
 ------------

@@ -90,13 +90,10 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the traps program
-       and B responses 200 cycles late (seed 79, skew 3)
-     - The store-buffer assertion ``verified_run_from_head`` fails in a
-       healthy mode-1 run.
    * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
        and 80% backpressure at 40 cycles of latency (seed 79, skew 3)
-     - The same assertion fails after about 800 cycles.
+     - The run hangs as the memcpy case with B responses 200 cycles late
+       below.
    * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
        and B responses 200 cycles late (seed 79, skew 3)
      - The run hangs with 535 stores taken from the leading core and 469

@@ -225,7 +225,7 @@ On restore it selects each entry's source and walks the entries two per cycle.
        ``slot_ready_o``, ``used_o``
      - sequencer, policy, shadow
    * - Verification
-     - ``sig_result_i``, ``store_seq_i``, ``verified_o``,
+     - ``sig_result_i``, ``store_seq_i``, ``taken_seq_i``, ``verified_o``,
        ``all_verified_o``
      - signature, compare, store buffer, io
    * - Rollback
@@ -285,8 +285,8 @@ drain point when the older stores it must follow have drained.
      - ``squash_i``, ``flush_i``, ``count_load_i``
      - sequencer
    * - Status
-     - ``used_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
-     - policy, sequencer, control
+     - ``used_o``, ``taken_seq_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
+     - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
 store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and

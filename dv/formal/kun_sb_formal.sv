@@ -76,6 +76,7 @@ module kun_sb_formal
       .wait_i          (wait_i),
       .wait_clear_o    (),
       .used_o          (),
+      .taken_seq_o     (),
       .empty_o         (),
       .err_o           (),
       .ecc_corrected_o ()

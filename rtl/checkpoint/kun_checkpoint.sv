@@ -17,6 +17,7 @@ module kun_checkpoint
     input  kun_undo_wr_lanes_t                                     undo_wr_i,
     input  kun_sig_result_t                                        sig_result_i,
     input  logic               [STORE_SEQ_W-1:0]                   store_seq_i,
+    input  logic               [STORE_SEQ_W-1:0]                   taken_seq_i,
     input  logic                                                   freeze_i,
     input  logic                                                   wake_warn_i,
     input  logic                                                   wake_all_i,
@@ -118,8 +119,13 @@ module kun_checkpoint
   // ---------------------------------------------------------------------------
 
   // Signature verdicts mark their slot. The store check compares against the
-  // next slot's start sequence one cycle late, which is safe because the
-  // compared store count never falls while a slot is closed.
+  // next slot's start sequence one cycle late, which is safe because neither
+  // store count falls while a slot is closed.
+  //
+  // Every store of the epoch must also have been taken by the store buffer.
+  // The verified broadcast marks only entries already allocated, and a store
+  // can be compared while it still waits in the ingress queue behind a full
+  // buffer.
 
   always_comb begin
     matched_d = matched_q;
@@ -132,9 +138,11 @@ module kun_checkpoint
     end
 
     for (int slot = 0; slot < SLOTS; slot++) begin
-      logic [STORE_SEQ_W-1:0] distance;
-      distance = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
-      stores_done_d[slot] = closed_vec[slot] & ~distance[STORE_SEQ_W-1];
+      logic [STORE_SEQ_W-1:0] compared;
+      logic [STORE_SEQ_W-1:0] taken;
+      compared = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      taken    = taken_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      stores_done_d[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] & ~taken[STORE_SEQ_W-1];
     end
   end
 

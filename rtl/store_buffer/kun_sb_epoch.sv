@@ -19,6 +19,7 @@ module kun_sb_epoch
     input  kun_target_t                       target_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              store_i,
+    output logic          [  STORE_SEQ_W-1:0] count_o,
     output kun_epoch_t                        epoch_o,
     output logic                              retag_o,
     output logic                              retag_all_o,
@@ -147,6 +148,8 @@ module kun_sb_epoch
       start_q[wr_q] <= '{seq: boundary_i.store_seq, epoch: boundary_i.epoch};
     end
   end
+
+  assign count_o = count_q;
 
   // ---------------------------------------------------------------------------
   // Late boundaries

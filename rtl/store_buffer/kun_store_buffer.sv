@@ -48,6 +48,7 @@ module kun_store_buffer
     input  kun_sb_wait_t               wait_i,
     output logic                       wait_clear_o,
     output logic          [SB_IDX_W:0] used_o,
+    output logic     [STORE_SEQ_W-1:0] taken_seq_o,
     output logic                       empty_o,
     output kun_err_t                   err_o,
     output logic                       ecc_corrected_o
@@ -189,6 +190,7 @@ module kun_store_buffer
       .count_load_i (count_load_i),
       .target_i     (target_i),
       .store_i      (store_fire),
+      .count_o      (taken_seq_o),
       .epoch_o      (store_epoch),
       .retag_o      (retag),
       .retag_all_o  (retag_all),

@@ -334,6 +334,7 @@ module kun_dcls_top
   logic                                                   slot_ready;
   logic               [       SLOT_W:0]                   cb_used;
   logic               [     SB_IDX_W:0]                   sb_used;
+  logic               [STORE_SEQ_W-1:0]                   sb_taken_seq;
   logic                                                   sb_empty;
   logic                                                   wake_warn;
   logic                                                   close_req;
@@ -653,6 +654,7 @@ module kun_dcls_top
       .undo_wr_i       (undo_wr),
       .sig_result_i    (sig_result),
       .store_seq_i     (cmp_store_seq),
+      .taken_seq_i     (sb_taken_seq),
       .freeze_i        (freeze),
       .wake_warn_i     (wake_warn),
       .wake_all_i      (wake_all),
@@ -708,6 +710,7 @@ module kun_dcls_top
       .wait_i          (sb_wait),
       .wait_clear_o    (sb_wait_clear),
       .used_o          (sb_used),
+      .taken_seq_o     (sb_taken_seq),
       .empty_o         (sb_empty),
       .err_o           (err_src[ERR_SRC_SB]),
       .ecc_corrected_o (sb_ecc_corrected)

@@ -87,6 +87,7 @@ class CheckpointModel:
         self.head = 0
         self.open = 0
         self.store_seq = 0
+        self.taken_seq = 0
 
     # Occupancy -------------------------------------------------------------
 
@@ -160,7 +161,9 @@ class CheckpointModel:
         if head.state != CLOSED or not head.matched:
             return False
         after = self.slots[(self.head + 1) % NUM_SLOTS]
-        return ((self.store_seq - after.start["store_seq"]) & 0xFFFF_FFFF) < 0x8000_0000
+        end = after.start["store_seq"]
+        return all(((count - end) & 0xFFFF_FFFF) < 0x8000_0000
+                   for count in (self.store_seq, self.taken_seq))
 
     def commit(self):
         slot = self.slots[self.head]

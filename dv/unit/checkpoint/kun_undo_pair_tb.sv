@@ -71,6 +71,7 @@ module kun_undo_pair_tb
       .undo_wr_i       (undo_wr),
       .sig_result_i    (sig_result_i),
       .store_seq_i     (store_seq_i),
+      .taken_seq_i     (store_seq_i),
       .freeze_i        (freeze_i),
       .wake_warn_i     (wake_warn_i),
       .wake_all_i      (wake_all_i),

@@ -75,7 +75,7 @@ class Bench:
         dut.cfg_i.value = CFG.pack(mode_req=self.mode_req, lock_entry_pc=ENTRY_PC)
         dut.mode_i.value = self.mode
         for name in ("entry_i", "boundary_i", "undo_wr_i", "sig_result_i", "store_seq_i",
-                     "freeze_i", "wake_warn_i", "wake_all_i", "restore_start_i",
+                     "taken_seq_i", "freeze_i", "wake_warn_i", "wake_all_i", "restore_start_i",
                      "shadow_rd_code_i"):
             getattr(dut, name).value = 0
 
@@ -100,6 +100,7 @@ class Bench:
         self.zero_inputs()
         dut.shadow_rd_code_i.value = CODE_LANES.pack([self.shadow[i] for i in self.shadow_idx])
         dut.store_seq_i.value = inputs.get("store_seq", self.model.store_seq)
+        dut.taken_seq_i.value = inputs.get("taken_seq", self.model.taken_seq)
         dut.freeze_i.value = int(inputs.get("freeze", 0))
         dut.wake_warn_i.value = int(inputs.get("wake_warn", 0))
         dut.wake_all_i.value = int(inputs.get("wake_all", 0))
@@ -227,6 +228,7 @@ class Bench:
                 self.restoring = False
                 self.wake_all = False
         model.store_seq = inputs.get("store_seq", model.store_seq)
+        model.taken_seq = inputs.get("taken_seq", model.taken_seq)
         if inputs.get("wake_all") or inputs.get("restore_start"):
             self.wake_all = True
         if inputs.get("restore_start"):
@@ -276,6 +278,7 @@ class Traffic:
         self.pc = 0x1000
         self.stores = 0
         self.store_seq = 0
+        self.taken_seq = 0
         self.pending_sig = []
         self.history = []
         self.warn_left = 0
@@ -340,7 +343,10 @@ class Traffic:
             inputs["sig"] = item[1]
         if self.store_seq < self.stores and rng.random() < 0.4:
             self.store_seq += rng.randint(1, self.stores - self.store_seq)
+        if self.taken_seq < self.stores and rng.random() < 0.4:
+            self.taken_seq += rng.randint(1, self.stores - self.taken_seq)
         inputs["store_seq"] = self.store_seq
+        inputs["taken_seq"] = self.taken_seq
         return inputs
 
     def alive(self, epoch):
@@ -442,7 +448,7 @@ async def rollback(bench, traffic, wait=0, poke=None):
     traffic.freeze = False
     traffic.stopped = False
     traffic.resync()
-    traffic.stores = traffic.store_seq = target["store_seq"]
+    traffic.stores = traffic.store_seq = traffic.taken_seq = target["store_seq"]
     await run(bench, traffic, 2)
     return took
 
@@ -481,6 +487,28 @@ async def full_buffer_and_slow_stores(dut):
         full += out["used"] == NUM_SLOTS
     assert full > 50, full
     assert len(bench.verified) > 20
+
+
+@cocotb.test()
+async def stores_wait_for_the_buffer(dut):
+    """An epoch whose stores have all been compared, with its signatures
+    matched, does not verify while its last store has not been taken by
+    the store buffer, and verifies once it has."""
+    rng = random.Random(31)
+    bench = Bench(dut, rng, mode=MODE_DETECT)
+    await bench.start()
+    traffic = Traffic(bench, rng, undo_rate=0.0)
+    await enter(bench, traffic)
+    model = bench.model
+    closing = model.epoch_of(model.open)
+    boundary = {"epoch": next_epoch(closing), "count": 40, "start_pc": ENTRY_PC + 0x100,
+                "store_seq": 5}
+    await bench.tick(lambda ready: {"boundary": boundary, "store_seq": 0, "taken_seq": 0})
+    await bench.tick(lambda ready: {"sig": closing, "store_seq": 5, "taken_seq": 4})
+    await bench.idle(40, store_seq=5, taken_seq=4)
+    assert not bench.verified, f"epoch {closing} verified with its last store not taken"
+    await bench.idle(VERIFY_LAG + 2, store_seq=5, taken_seq=5)
+    assert bench.verified == [closing], f"verified {bench.verified}, expected {closing}"
 
 
 @cocotb.test()
