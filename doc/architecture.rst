@@ -206,9 +206,12 @@ precise, because up to 15 younger stores are already on AXI when it returns, so
 it is logged, raises the bus-error interrupt and, in lockstep, escalates.
 
 The store threshold forces a boundary when the open epoch holds St stores, with
-St at most 48, so no single epoch can fill the buffer and deadlock. This
-follows the store-count trigger of Checkpoint Allocation and Release,
-section 4 (Checkpoint Allocation).
+St at most 48. This follows the store-count trigger of Checkpoint Allocation
+and Release, section 4 (Checkpoint Allocation). A threshold boundary that waits
+for a slot lets later stores join the epoch, but the store hold and the core's
+limit of 14 retired stores not yet transferred keep the epoch at St + 16
+stores at most. The oldest unverified epoch then always fits the buffer, so
+the buffer cannot deadlock full of one epoch.
 
 6 Loads and Drain Points
 ========================

@@ -515,6 +515,10 @@ The data port follows the rules below.
 * A store receives no response. Stores are presented in program order, and a
   store is presented no earlier than the cycle in which its instruction's last
   record is on the retirement port.
+* At most 14 stores are retired and not yet transferred (valid and ready both
+  high) at any time. A core that holds 14 such stores retires no further store
+  until one of them has transferred. The store gate relies on this bound
+  (section 5.4).
 * A device load (a load whose address is in an enabled device range), an AMO,
   LR, SC, FENCE or FENCE.I is presented only when every older instruction has
   completed, and no younger instruction completes before its response. Loads
@@ -895,8 +899,9 @@ last store before it checks memory.
 
 Each store of the leading core enters the store buffer (64 entries). A full
 store buffer holds ``dreq_ready_o`` low, and the trailing core sees that low
-SKEW cycles later. The store threshold St (at most 48) is below the buffer
-depth, so no single epoch can fill the buffer.
+SKEW cycles later. The store threshold St (at most 48) keeps every epoch within
+the buffer depth, as given below, so the oldest unverified epoch can always be
+taken whole and a full buffer always drains.
 
 Once the store buffer has taken St stores of the open epoch, the next store
 request is held until a boundary opens a new epoch. The held store waits at
@@ -913,6 +918,10 @@ stops retiring stores while its oldest store waits. The boundary can be late
 because it waits for a free slot, or in rollback mode for the undo bank of the
 next slot to leave the off state, which takes about ten cycles after the
 previous boundary. Stores that the core retires meanwhile join the open epoch.
+While the hold is on, the store buffer has taken St stores of the epoch, the
+request queue holds two more and the core holds at most 14 retired stores that
+have not transferred (section 3.4). An epoch therefore holds at most St + 16
+stores, which is 64 at the largest St.
 
 The following hold in both lockstep modes:
 

@@ -42,9 +42,9 @@ missing from the design as specified.
        placed when it is due lets the stores retired meanwhile join the
        epoch. It waits for a free slot, and in rollback mode for the next
        slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. The buffer of 64 cannot fill with one epoch
-       while the core holds at most 14 retired stores that it has not yet
-       presented.
+       the previous boundary. Because a core holds at most 14 retired stores
+       that have not transferred (interface, Data Port), such an epoch still
+       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
    * - Back-to-back device stores in rollback mode
      - No boundary is placed in the cycle after another in mode 2, because
        the slot after the next one has its undo bank off and cannot be
@@ -90,15 +90,6 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
-       and 80% backpressure at 40 cycles of latency (seed 79, skew 3)
-     - The run hangs as the memcpy case with B responses 200 cycles late
-       below.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
-       and B responses 200 cycles late (seed 79, skew 3)
-     - The run hangs with 535 stores taken from the leading core and 469
-       written, AXI idle and CNT_EPOCHS stopped, so 66 stores wait in a
-       64-entry buffer and no epoch verifies.
    * - ``dv/top/test_errors.py`` StallCauses (traps, B responses 150 cycles
        late, seed 79, skew 3)
      - CNT_STALL0 is 79 and CNT_STALL6 10, where the counter table gives

@@ -46,7 +46,8 @@ values come from the model or from Spike. The table lists its components.
    * - Core model
      - Replays a trace into the retirement, data and fetch ports, answers the
        restore port, checks every load value, and can inject a fault into one
-       core's records or requests
+       core's records or requests. It retires a store only while fewer than
+       14 retired stores wait to transfer, as the data port allows
      - Exists
    * - AXI memory
      - Slave with 40-cycle latency, random backpressure on every channel,

@@ -42,7 +42,9 @@ Counters: ``count`` (retirement count, records with last set, absolute as
 the block sees it), ``records`` (valid records), ``cycles``, and
 ``stalls``: cycles per cause, keys ``dreq_ready`` (request held by ready
 low), ``freq_ready``, ``wait_data`` (retirement waits for a data
-response), ``wait_fetch`` (retirement waits for a line) and ``halted``.
+response), ``wait_fetch`` (retirement waits for a line), ``store_queue``
+(a store waits for one of ``STORE_QUEUE`` retired stores to transfer) and
+``halted``.
 ``irq_log`` lists ``(cycle, value)`` changes of ``irq_o``.
 
 Fault injection hooks, called with plain field dicts before packing and
@@ -64,7 +66,9 @@ only once its bytes are present and match the trace.
 
 Retirement gives up to two records per cycle, in order. Loads, LR, AMO,
 SC and fences retire when their response has arrived. A store's request is
-presented no earlier than the cycle of its last record. Requests go out in
+presented no earlier than the cycle of its last record, and a store retires
+only while fewer than ``STORE_QUEUE`` retired stores wait to be transferred
+on the data port. Requests go out in
 program order, one per cycle, so a load waits for every older store to be
 presented. Device loads and the drain-point operations are presented only
 when every older step has retired, and nothing younger is presented until
@@ -93,6 +97,7 @@ from . import kun_types as kt
 
 HALT_ACK_DELAY = 8
 INV_ACK_DELAY = 4
+STORE_QUEUE = 14
 FETCH_WINDOW = 24
 ISSUE_WINDOW = 32
 ICACHE_LINES = 64
@@ -152,7 +157,8 @@ class CoreModel:
         self.errors: list[str] = []
         self.cycles = 0
         self.records = 0
-        self.stalls = {key: 0 for key in ("dreq_ready", "freq_ready", "wait_data", "wait_fetch", "halted")}
+        self.stalls = {key: 0 for key in ("dreq_ready", "freq_ready", "wait_data", "wait_fetch", "store_queue",
+                                          "halted")}
         self.irq_log: list[tuple[int, int]] = []
         self._done_event = Event()
         self._resume_count = None
@@ -488,11 +494,19 @@ class CoreModel:
 
     def _store_waiting(self) -> bool:
         """A retired store has not been presented yet."""
+        return self._stores_waiting(1) > 0
+
+    def _stores_waiting(self, limit: int) -> int:
+        """Retired stores not yet transferred on the data port, counted up
+        to limit."""
+        waiting = 0
         for count in range(self.issue_ptr, self.count):
             step = self._step(count)
             if step is not None and step.access is not None and step.access.op == kt.DOP_STORE and step.trap is None:
-                return True
-        return False
+                waiting += 1
+                if waiting == limit:
+                    break
+        return waiting
 
     def _drain_pending(self) -> bool:
         """The head step's device load, atomic or fence has been issued."""
@@ -540,6 +554,9 @@ class CoreModel:
             if self.count not in self.results:
                 self.blocked = "wait_data"
                 return False
+        elif access is not None and step.trap is None and self._stores_waiting(STORE_QUEUE) == STORE_QUEUE:
+            self.blocked = "store_queue"
+            return False
         return True
 
     def _fetched(self, step) -> bool:

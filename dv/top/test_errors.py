@@ -37,10 +37,6 @@ OVERFILL = ("CNT_STALL0 takes stall cycles of loads or of stores held below 64 "
             "unacknowledged stores, and the port takes 66 stores without a B response")
 XFAIL = {
     "StallCauses-b_latency150-skew3-s79": OVERFILL,
-    "SlowWriteResponses-b_latency40-progmemcpy-skew3-stall0.8-s79":
-        "hang with a 64-entry buffer full of one epoch's stores under 80% backpressure",
-    "SlowWriteResponses-b_latency200-progmemcpy-skew3-s79":
-        "hang with 66 unverified stores in the store buffer and AXI idle, CNT_EPOCHS stops",
 }
 
 

@@ -78,6 +78,7 @@ class CoreBlock:
         self.retired_stores: deque = deque()
         self.count = 0
         self.silent = False
+        self.hold_data = False
         self.corrupt_load = None
         self.fetch_errors: set[int] = set()
 
@@ -137,7 +138,7 @@ class CoreBlock:
             await RisingEdge(self.clk)
             self.cycle += 1
             self._watch_retire()
-            if self.ready and int(self.dreq_valid_i.value):
+            if self.ready and not self.hold_data and int(self.dreq_valid_i.value):
                 self._data_request(kt.DREQ.unpack(int(self.dreq_i.value)))
             if self.ready and int(self.freq_valid_i.value):
                 request = kt.FREQ.unpack(int(self.freq_i.value))
@@ -188,7 +189,7 @@ class CoreBlock:
 
     def _drive(self) -> None:
         self.ready = 1 if not self.ready_period else int(self.cycle % self.ready_period != 0)
-        self.dreq_ready_o.value = self.ready
+        self.dreq_ready_o.value = self.ready and not self.hold_data
         self.freq_ready_o.value = self.ready
 
         due = [r for r in self.responses if r[0] <= self.cycle]

@@ -15,7 +15,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb import kun_types as kt
 from tb import spike_trace as st
-from tb.core_model import CoreModel
+from tb.core_model import STORE_QUEUE, CoreModel
 
 from core_block import CoreBlock
 
@@ -269,6 +269,31 @@ async def drain_halt_presents_stores(dut):
     restore = dut.core0_restore_o
     await RisingEdge(dut.clk_i)
     restore.value = kt.RESTORE.pack(halt_req=0)
+    await run_to_end(dut, model)
+    model.check()
+    check_memory(trace, segments, block)
+
+
+@cocotb.test()
+async def retired_stores_bounded(dut):
+    """With the data port held not ready, the model retires stores until
+    STORE_QUEUE of them wait to be transferred and then retires no further
+    store. Once the port is ready again the program completes."""
+    trace, segments, block, model = setup(dut, "store_loop", latency=5)
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    while model.count < 500:
+        await RisingEdge(dut.clk_i)
+    block.hold_data = True
+    await ClockCycles(dut.clk_i, 400)
+    retired = sum(1 for store in trace.stores() if store[0] < model.count)
+    waiting = retired - len(block.journal)
+    assert waiting == STORE_QUEUE, f"{waiting} retired stores wait with the port held, expected {STORE_QUEUE}"
+    assert model.stalls["store_queue"] > 0, f"no store_queue stall counted: {model.stalls}"
+    block.hold_data = False
     await run_to_end(dut, model)
     model.check()
     check_memory(trace, segments, block)

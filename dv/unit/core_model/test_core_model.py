@@ -18,6 +18,7 @@ TESTS = [
     "skewed_models_match",
     "rollback_replays",
     "drain_halt_presents_stores",
+    "retired_stores_bounded",
     "wrong_restore_value_reported",
     "wrong_load_value_reported",
     "unexpected_fetch_error_reported",
