@@ -1837,7 +1837,11 @@ signalled, except CNT_ESCALATE, which counts escalations.
 
 A stall cycle is a cycle in which the leading core holds a data request that
 is not taken (``dreq_valid_i`` high, ``dreq_ready_o`` low). Each such cycle is
-counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
+counted in exactly one CNT_STALL\ *k*, chosen as given in the table by the
+request at the head of the leading core's two-entry request queue (section
+5.4). This is the oldest request the port has taken, not the one the core
+holds, which waits behind it. A cycle in which the head leaves the queue is
+counted under cause 6.
 
 .. list-table:: ``kun_stall_e``
    :header-rows: 1
@@ -1848,15 +1852,14 @@ counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
      - Counted when
    * - 0
      - STALL_SB_FULL
-     - The request waiting at the head is a store and the store buffer is full
+     - The head is a store and the store buffer is full
    * - 1
      - STALL_DRAIN
-     - The request waiting at the head is a drain point waiting in the io unit
+     - The head is a drain point waiting for the io unit
    * - 2
      - STALL_NO_SLOT
-     - The request waiting at the head is a store held because the open epoch
-       has reached St stores in the store buffer (section 5.4), and the store
-       buffer is not full
+     - The head is a store held because the open epoch has reached St stores
+       in the store buffer (section 5.4), and the store buffer is not full
    * - 3
      - STALL_BANK_WAKE
      - Not counted separately yet

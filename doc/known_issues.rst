@@ -90,14 +90,6 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_errors.py`` StallCauses (traps, B responses 150 cycles
-       late, seed 79, skew 3)
-     - CNT_STALL0 is 79 and CNT_STALL6 10, where the counter table gives
-       48 to 56 and 33 to 41. The 89 stall cycles sum correctly, but the
-       extra cycles under cause 0 can only come from the 24 in which a load
-       was held or the 9 in which a store was held with 58 to 63 stores
-       unacknowledged. The port takes up to 66 stores that have no B
-       response yet.
 
 3 Checks Not Yet Run
 ====================

@@ -224,9 +224,9 @@ feature.
    * - Slow write responses
      - SlowWriteResponses: a lockstep program with B responses 200 cycles
        late. StallCauses: the same at 150 cycles with every stall cycle
-       given its cause from the port signals and checked against
-       CNT_STALL0 to CNT_STALL6.
-     - Exists, expected to fail (Known Issues, section 2)
+       given its cause from the port signals, by the request at the head of
+       the request queue, and checked against CNT_STALL0 to CNT_STALL6.
+     - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
        error beats to both cores, cause 13 logged without escalation

@@ -762,18 +762,24 @@ class ResetInLockstep(LockstepTest):
 
 DRAIN_OPS = {kt.DOP_AMO, kt.DOP_LR, kt.DOP_SC, kt.DOP_FENCE, kt.DOP_FENCE_I}
 STORE_BUFFER_DEPTH = 64
+REQUEST_QUEUE_DEPTH = 2
 
 # A B response frees its store buffer entries within this many cycles. The
 # specification gives no cycle, so stall cycles this close to a response with
-# the buffer at the depth may fall under either cause.
-FREE_SLACK = 2
+# the buffer at the depth may fall under cause 0 or 2.
+FREE_SLACK = 4
 
 
 class StallWatch:
     """Leading-core stall cycles (dreq_valid_i high, dreq_ready_o low) with
-    the cause the counter table gives each one. The store buffer count is
-    the leading core's accepted stores less the beats of AWID 0 writes
-    whose B response has been taken."""
+    the cause the counter table gives each one, which is decided by the
+    request at the head of the leading core's request queue. The port's
+    ready is low only while that queue is full, so in a stall cycle it holds
+    the last two requests the port took, and the older one is the head. The
+    head leaves the queue in a stall cycle exactly when ready is high in the
+    next cycle, and such a cycle falls under cause 6. The store buffer count
+    is the stores the port took, less those still in the queue, less the
+    beats of AWID 0 writes whose B response has been taken."""
 
     def __init__(self, dut, ranges):
         self.dut = dut
@@ -781,18 +787,40 @@ class StallWatch:
         self.cycles = 0
         self.drain = 0
         self.full = 0
+        self.hold = 0
         self.maybe_full = 0
         self.other = 0
-        self.accepted = 0
+        self.short_queue = 0
+        self.pending = None
+        self.queue = deque(maxlen=REQUEST_QUEUE_DEPTH)
+        self.stores = 0
         self.freed = 0
         self.freed_history = deque([0] * (FREE_SLACK + 1), maxlen=FREE_SLACK + 1)
         self.bursts = deque()
         self.peak = 0
-        self.store_levels = Counter()
-        self.other_levels = Counter()
+        self.head_ops = Counter()
 
     def start(self):
         self.task = cocotb.start_soon(self._run())
+
+    def classify(self):
+        if len(self.queue) < REQUEST_QUEUE_DEPTH:
+            self.short_queue += 1
+            return "other"
+        op, addr = self.queue[0]
+        self.head_ops[op] += 1
+        if op != kt.DOP_STORE and (op in DRAIN_OPS or in_ranges(addr, self.ranges)):
+            return "drain"
+        if op != kt.DOP_STORE:
+            return "other"
+        queued = sum(1 for queued_op, _ in self.queue if queued_op == kt.DOP_STORE)
+        least = self.stores - queued - self.freed
+        most = self.stores - queued - self.freed_history[0]
+        if least >= STORE_BUFFER_DEPTH:
+            return "full"
+        if most >= STORE_BUFFER_DEPTH:
+            return "maybe_full"
+        return "hold"
 
     async def _run(self):
         dut = self.dut
@@ -802,31 +830,23 @@ class StallWatch:
                 continue
             valid = int(dut.core0_dreq_valid_i.value)
             ready = int(dut.core0_dreq_ready_o.value)
-            if valid:
-                request = kt.DREQ.unpack(int(dut.core0_dreq_i.value))
-                op = request["op"]
-                if not ready:
-                    self.cycles += 1
-                    if op in DRAIN_OPS or op == kt.DOP_LOAD and in_ranges(request["addr"],
-                                                                          self.ranges):
-                        self.drain += 1
-                    elif op == kt.DOP_STORE:
-                        least = self.accepted - self.freed
-                        most = self.accepted - self.freed_history[0]
-                        if least >= STORE_BUFFER_DEPTH:
-                            self.full += 1
-                        elif most >= STORE_BUFFER_DEPTH:
-                            self.maybe_full += 1
-                        else:
-                            self.other += 1
-                            self.store_levels[least] += 1
-                    else:
-                        self.other += 1
-                        self.other_levels[self.accepted - self.freed] += 1
 
-            # Buffer count after this edge
-            if valid and ready and op == kt.DOP_STORE:
-                self.accepted += 1
+            # The previous stall cycle, now that this cycle's ready tells
+            # whether the queue head left in it
+            if self.pending is not None:
+                kind = "other" if ready else self.pending
+                setattr(self, kind, getattr(self, kind) + 1)
+                self.pending = None
+
+            request = kt.DREQ.unpack(int(dut.core0_dreq_i.value)) if valid else None
+            if valid and not ready:
+                self.cycles += 1
+                self.pending = self.classify()
+
+            # Queue and store buffer count after this edge
+            if valid and ready:
+                self.queue.append((request["op"], request["addr"]))
+                self.stores += request["op"] == kt.DOP_STORE
             if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value) \
                     and int(dut.m0d_axi_awid_o.value) == 0:
                 self.bursts.append(int(dut.m0d_axi_awlen_o.value) + 1)
@@ -834,7 +854,7 @@ class StallWatch:
                     and int(dut.m0d_axi_bid_i.value) == 0 and self.bursts:
                 self.freed += self.bursts.popleft()
             self.freed_history.append(self.freed)
-            self.peak = max(self.peak, self.accepted - self.freed)
+            self.peak = max(self.peak, self.stores - self.freed)
 
 
 @errors_test
@@ -865,31 +885,35 @@ class StallCauses(SlowWriteResponses):
         await super().final_checks(finished)
         watch = self.stall_watch
         counters = [await self.read(f"CNT_STALL{k}") for k in range(7)]
-        self.env.logger.info(f"stall cycles {watch.cycles}: drain point {watch.drain}, store "
-                             f"with the buffer full {watch.full} (and {watch.maybe_full} within "
-                             f"{FREE_SLACK} cycles of a B response), other {watch.other}; "
-                             f"store buffer peak {watch.peak}; CNT_STALL0-6 {counters}; "
-                             f"other stall cycles by buffer count with a load "
-                             f"{dict(sorted(watch.other_levels.items()))} and with a store "
-                             f"{dict(sorted(watch.store_levels.items()))}")
+        self.env.logger.info(f"stall cycles {watch.cycles} by the queue head: drain point "
+                             f"{watch.drain}, store with the buffer full {watch.full}, store "
+                             f"held {watch.hold}, store within {FREE_SLACK} cycles of a B "
+                             f"response {watch.maybe_full}, other {watch.other}; queue head "
+                             f"ops {dict(sorted(watch.head_ops.items()))}; store count peak "
+                             f"{watch.peak}; CNT_STALL0-6 {counters}")
         errors = self.errors
+        if watch.short_queue:
+            errors.append(f"{watch.short_queue} stall cycles with fewer than "
+                          f"{REQUEST_QUEUE_DEPTH} requests taken since the queue was empty")
         if sum(counters) != watch.cycles:
             errors.append(f"CNT_STALL0-6 sum to {sum(counters)}, the leading core's request "
                           f"was held for {watch.cycles} cycles")
         if counters[1] != watch.drain:
             errors.append(f"CNT_STALL1 {counters[1]}, expected {watch.drain} cycles with a drain "
-                          f"point held")
-        for k in (2, 3, 4, 5):
+                          f"point at the queue head")
+        for k in (3, 4, 5):
             if counters[k]:
                 errors.append(f"CNT_STALL{k} {counters[k]}, expected 0")
         if not watch.full <= counters[0] <= watch.full + watch.maybe_full:
             errors.append(f"CNT_STALL0 {counters[0]}, expected {watch.full} to "
-                          f"{watch.full + watch.maybe_full} cycles with a store held by a full "
-                          f"store buffer")
-        low = watch.other
-        if not low <= counters[6] <= low + watch.maybe_full:
-            errors.append(f"CNT_STALL6 {counters[6]}, expected {low} to "
-                          f"{low + watch.maybe_full} other stall cycles")
+                          f"{watch.full + watch.maybe_full} cycles with a store at the queue "
+                          f"head and the store buffer full")
+        if not watch.hold <= counters[2] <= watch.hold + watch.maybe_full:
+            errors.append(f"CNT_STALL2 {counters[2]}, expected {watch.hold} to "
+                          f"{watch.hold + watch.maybe_full} cycles with a store at the queue "
+                          f"head held below a full buffer")
+        if counters[6] != watch.other:
+            errors.append(f"CNT_STALL6 {counters[6]}, expected {watch.other} other stall cycles")
 
 
 # -----------------------------------------------------------------------------

@@ -33,11 +33,7 @@ CASES = [
     ("LockNoMonitor",          84, 2, {"KUN_SKEW": 2}),
 ]
 
-OVERFILL = ("CNT_STALL0 takes stall cycles of loads or of stores held below 64 "
-            "unacknowledged stores, and the port takes 66 stores without a B response")
-XFAIL = {
-    "StallCauses-b_latency150-skew3-s79": OVERFILL,
-}
+XFAIL = {}
 
 
 def job_id(job):
