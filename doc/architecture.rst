@@ -156,8 +156,11 @@ lists what a slot holds.
      - Two one-port RAMs, one per retirement lane, 96 words of 72 bits
 
 An epoch verifies when both CRCs are present and equal, every store that
-retired in it has been presented by both cores and compared equal, and every
-older epoch has verified. A verified slot is committed at once, its bank is
+retired in it has been presented by both cores, compared equal and taken into
+the store buffer, and every older epoch has verified. The store buffer reports
+how many stores it has taken, because a store can be compared while it still
+waits in the ingress queue behind a full buffer, and the broadcast below would
+miss it. A verified slot is committed at once, its bank is
 switched off, and a broadcast sets the verified bit of its stores in the store
 buffer. When the sequencer latches a mismatch, verification and commit freeze
 in the cycle of detection. A verify that meets its condition in that cycle is
@@ -203,9 +206,12 @@ precise, because up to 15 younger stores are already on AXI when it returns, so
 it is logged, raises the bus-error interrupt and, in lockstep, escalates.
 
 The store threshold forces a boundary when the open epoch holds St stores, with
-St at most 48, so no single epoch can fill the buffer and deadlock. This
-follows the store-count trigger of Checkpoint Allocation and Release,
-section 4 (Checkpoint Allocation).
+St at most 48. This follows the store-count trigger of Checkpoint Allocation
+and Release, section 4 (Checkpoint Allocation). A threshold boundary that waits
+for a slot lets later stores join the epoch, but the store hold and the core's
+limit of 14 retired stores not yet transferred keep the epoch at St + 16
+stores at most. The oldest unverified epoch then always fits the buffer, so
+the buffer cannot deadlock full of one epoch.
 
 6 Loads and Drain Points
 ========================

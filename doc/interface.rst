@@ -515,6 +515,10 @@ The data port follows the rules below.
 * A store receives no response. Stores are presented in program order, and a
   store is presented no earlier than the cycle in which its instruction's last
   record is on the retirement port.
+* At most 14 stores are retired and not yet transferred (valid and ready both
+  high) at any time. A core that holds 14 such stores retires no further store
+  until one of them has transferred. The store gate relies on this bound
+  (section 5.4).
 * A device load (a load whose address is in an enabled device range), an AMO,
   LR, SC, FENCE or FENCE.I is presented only when every older instruction has
   completed, and no younger instruction completes before its response. Loads
@@ -682,10 +686,12 @@ The restore port follows the rules below.
   driven in the same cycle. Register writes, ``pc_load`` and ``inv_req`` are
   given to both cores in the same cycles in every mode.
 
-The block waits at most ACK_TIMEOUT cycles for ``halt_ack_i`` after raising
-``halt_req``, and for ``inv_ack_i`` after ``inv_req``. Cycles in which an AXI
-transaction of the block is outstanding, or in which the core's data request is
-held by ``dreq_ready_o`` low, are not counted. ACK_TIMEOUT must be set above
+The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
+that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
+In lockstep the trailing core's time therefore starts SKEW cycles after the
+leading core's. Cycles in which an AXI transaction of the block is outstanding,
+or in which that core's data request is held by ``dreq_ready_o`` low, are not
+counted. ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core
 that never answers reaches it. Expiry escalates (section 8), and the
 escalation neither restores nor resumes the cores.
@@ -884,8 +890,9 @@ for an epoch arriving more than CRC_WATCHDOG cycles after the leading core's.
 Up to eight epochs are live at a time, one per checkpoint slot.
 
 An epoch verifies when both CRCs are present and equal, every store that
-retired in it has been presented by both cores and compared equal, and every
-older epoch has verified. Verification is therefore in order.
+retired in it has been presented by both cores, compared equal and taken into
+the store buffer, and every older epoch has verified. Verification is
+therefore in order.
 
 The last epoch of a program stays open until a trigger closes it: the store
 age limit, the distance, or a drain point. Its stores drain only then, so a
@@ -897,8 +904,9 @@ last store before it checks memory.
 
 Each store of the leading core enters the store buffer (64 entries). A full
 store buffer holds ``dreq_ready_o`` low, and the trailing core sees that low
-SKEW cycles later. The store threshold St (at most 48) is below the buffer
-depth, so no single epoch can fill the buffer.
+SKEW cycles later. The store threshold St (at most 48) keeps every epoch within
+the buffer depth, as given below, so the oldest unverified epoch can always be
+taken whole and a full buffer always drains.
 
 Once the store buffer has taken St stores of the open epoch, the next store
 request is held until a boundary opens a new epoch. The held store waits at
@@ -915,6 +923,10 @@ stops retiring stores while its oldest store waits. The boundary can be late
 because it waits for a free slot, or in rollback mode for the undo bank of the
 next slot to leave the off state, which takes about ten cycles after the
 previous boundary. Stores that the core retires meanwhile join the open epoch.
+While the hold is on, the store buffer has taken St stores of the epoch, the
+request queue holds two more and the core holds at most 14 retired stores that
+have not transferred (section 3.4). An epoch therefore holds at most St + 16
+stores, which is 64 at the largest St.
 
 The following hold in both lockstep modes:
 
@@ -984,9 +996,9 @@ escalation is still written.
 
 Detection is the cycle in which the escalating event is registered, as in
 section 10. A store is still written after an escalation when its epoch's CRC
-pair and the epoch's last store were compared equal no later than the
-detection cycle, and the same holds for every older epoch. The stores of
-every other epoch are dropped.
+pair and the epoch's last store were compared equal, and that store had been
+taken into the store buffer, no later than the detection cycle, and the same
+holds for every older epoch. The stores of every other epoch are dropped.
 
 5.8 Rollback
 ------------
@@ -1840,7 +1852,11 @@ signalled, except CNT_ESCALATE, which counts escalations.
 
 A stall cycle is a cycle in which the leading core holds a data request that
 is not taken (``dreq_valid_i`` high, ``dreq_ready_o`` low). Each such cycle is
-counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
+counted in exactly one CNT_STALL\ *k*, chosen as given in the table by the
+request at the head of the leading core's two-entry request queue (section
+5.4). This is the oldest request the port has taken, not the one the core
+holds, which waits behind it. A cycle in which the head leaves the queue is
+counted under cause 6.
 
 .. list-table:: ``kun_stall_e``
    :header-rows: 1
@@ -1851,15 +1867,14 @@ counted in exactly one CNT_STALL\ *k*, chosen as given in the table.
      - Counted when
    * - 0
      - STALL_SB_FULL
-     - The request waiting at the head is a store and the store buffer is full
+     - The head is a store and the store buffer is full
    * - 1
      - STALL_DRAIN
-     - The request waiting at the head is a drain point waiting in the io unit
+     - The head is a drain point waiting for the io unit
    * - 2
      - STALL_NO_SLOT
-     - The request waiting at the head is a store held because the open epoch
-       has reached St stores in the store buffer (section 5.4), and the store
-       buffer is not full
+     - The head is a store held because the open epoch has reached St stores
+       in the store buffer (section 5.4), and the store buffer is not full
    * - 3
      - STALL_BANK_WAKE
      - Not counted separately yet

@@ -42,9 +42,9 @@ missing from the design as specified.
        placed when it is due lets the stores retired meanwhile join the
        epoch. It waits for a free slot, and in rollback mode for the next
        slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. The buffer of 64 cannot fill with one epoch
-       while the core holds at most 14 retired stores that it has not yet
-       presented.
+       the previous boundary. Because a core holds at most 14 retired stores
+       that have not transferred (interface, Data Port), such an epoch still
+       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
    * - Back-to-back device stores in rollback mode
      - No boundary is placed in the cycle after another in mode 2, because
        the slot after the next one has its undo bank off and cannot be
@@ -90,26 +90,6 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the traps program
-       and B responses 200 cycles late (seed 79, skew 3)
-     - The store-buffer assertion ``verified_run_from_head`` fails in a
-       healthy mode-1 run.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
-       and 80% backpressure at 40 cycles of latency (seed 79, skew 3)
-     - The same assertion fails after about 800 cycles.
-   * - ``dv/top/test_errors.py`` SlowWriteResponses with the memcpy program
-       and B responses 200 cycles late (seed 79, skew 3)
-     - The run hangs with 535 stores taken from the leading core and 469
-       written, AXI idle and CNT_EPOCHS stopped, so 66 stores wait in a
-       64-entry buffer and no epoch verifies.
-   * - ``dv/top/test_errors.py`` StallCauses (traps, B responses 150 cycles
-       late, seed 79, skew 3)
-     - CNT_STALL0 is 79 and CNT_STALL6 10, where the counter table gives
-       48 to 56 and 33 to 41. The 89 stall cycles sum correctly, but the
-       extra cycles under cause 0 can only come from the 24 in which a load
-       was held or the 9 in which a store was held with 58 to 63 stores
-       unacknowledged. The port takes up to 66 stores that have no B
-       response yet.
    * - ``dv/top/test_cover.py`` StoreBufferFull (traps, B responses 150
        cycles late, seed 98, skew 2)
      - The port takes stores until 66 have no B response, with 64 entries
@@ -117,12 +97,6 @@ without failing it. The table names each one.
        the store_loop program at 120 cycles (seed 99, skew 1) or memcpy at
        100 (seed 96, skew 4) the run hangs instead, with 66 stores held, AXI
        idle and the leading core's store refused.
-   * - ``dv/top/test_errors.py`` AckTimeout at the exit from mode 1 (seed 83,
-       skew 3)
-     - The fault pair rises 63 cycles after the trailing core's halt_req
-       with ACK_TIMEOUT 64. Its acknowledge is timed from the leading
-       core's halt_req, so a trailing core that answers within ACK_TIMEOUT
-       can be escalated.
    * - ``dv/top/test_random.py`` lock-2-skew1-groups0, lock-21-skew1,
        lock-23-skew3, lock-24-skew4, lock-25-skew1, lock-26-skew2,
        lock-27-skew3

@@ -227,7 +227,7 @@ On restore it selects each entry's source and walks the entries two per cycle.
        ``slot_ready_o``, ``used_o``
      - sequencer, policy, shadow
    * - Verification
-     - ``sig_result_i``, ``store_seq_i``, ``verified_o``,
+     - ``sig_result_i``, ``store_seq_i``, ``taken_seq_i``, ``verified_o``,
        ``all_verified_o``
      - signature, compare, store buffer, io
    * - Rollback
@@ -289,8 +289,8 @@ drain point when the older stores it must follow have drained.
      - ``squash_i``, ``flush_i``, ``count_load_i``
      - sequencer
    * - Status
-     - ``used_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
-     - policy, sequencer, control
+     - ``used_o``, ``taken_seq_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
+     - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
 store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
@@ -452,8 +452,8 @@ next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
 so a compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
-split mode. State is the sequence state machine, the acknowledge timer and the
-halt delay line.
+split mode. State is the sequence state machine, one acknowledge timer per
+core and the halt delay line.
 
 10 Bus
 ======

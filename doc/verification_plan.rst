@@ -52,7 +52,8 @@ values come from the model or from Spike. The table lists its components.
    * - Core model
      - Replays a trace into the retirement, data and fetch ports, answers the
        restore port, checks every load value, and can inject a fault into one
-       core's records or requests
+       core's records or requests. It retires a store only while fewer than
+       14 retired stores wait to transfer, as the data port allows
      - Exists
    * - AXI memory
      - Slave with 40-cycle latency, random backpressure on every channel,
@@ -255,9 +256,9 @@ feature.
    * - Slow write responses
      - SlowWriteResponses: a lockstep program with B responses 200 cycles
        late. StallCauses: the same at 150 cycles with every stall cycle
-       given its cause from the port signals and checked against
-       CNT_STALL0 to CNT_STALL6.
-     - Exists, expected to fail (Known Issues, section 2)
+       given its cause from the port signals, by the request at the head of
+       the request queue, and checked against CNT_STALL0 to CNT_STALL6.
+     - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
        error beats to both cores, cause 13 logged without escalation
@@ -294,9 +295,9 @@ feature.
      - Exists
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
-       mode 1 and of the exit from it, escalation with cause 11 after
-       ACK_TIMEOUT
-     - Exists, the exit case expected to fail (Known Issues, section 2)
+       mode 1 and of the exit from it, escalation with cause 11 once
+       ACK_TIMEOUT cycles have passed from core 1's own halt_req
+     - Exists
    * - Rollback
      - Injection into records, requests and shadow state, restored state and
        memory against Spike, recovery time

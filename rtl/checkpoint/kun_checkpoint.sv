@@ -17,6 +17,7 @@ module kun_checkpoint
     input  kun_undo_wr_lanes_t                                     undo_wr_i,
     input  kun_sig_result_t                                        sig_result_i,
     input  logic               [STORE_SEQ_W-1:0]                   store_seq_i,
+    input  logic               [STORE_SEQ_W-1:0]                   taken_seq_i,
     input  logic                                                   freeze_i,
     input  logic                                                   wake_warn_i,
     input  logic                                                   wake_all_i,
@@ -80,9 +81,9 @@ module kun_checkpoint
   logic            [SLOTS-1:0]                  matched_q;
   logic            [SLOTS-1:0]                  matched_d;
   logic            [SLOTS-1:0]                  seq_closed_q;
-  logic            [SLOTS-1:0]                  seq_borrow_q;
-  logic            [SLOTS-1:0]                  seq_high_sign_q;
-  logic            [SLOTS-1:0]                  seq_high_low_zero_q;
+  logic            [      1:0][      SLOTS-1:0] seq_borrow_q;
+  logic            [      1:0][      SLOTS-1:0] seq_high_sign_q;
+  logic            [      1:0][      SLOTS-1:0] seq_high_low_zero_q;
   logic            [SLOTS-1:0]                  stores_done;
 
   logic                                         running_q;
@@ -121,8 +122,13 @@ module kun_checkpoint
   // ---------------------------------------------------------------------------
 
   // Signature verdicts mark their slot. The store check compares against the
-  // next slot's start sequence one cycle late, which is safe because the
-  // compared store count never falls while a slot is closed.
+  // next slot's start sequence one cycle late, which is safe because neither
+  // store count falls while a slot is closed.
+  //
+  // Every store of the epoch must also have been taken by the store buffer.
+  // The verified broadcast marks only entries already allocated, and a store
+  // can be compared while it still waits in the ingress queue behind a full
+  // buffer.
 
   always_comb begin
     matched_d = matched_q;
@@ -135,12 +141,16 @@ module kun_checkpoint
     end
   end
 
-  // Store count against the next slot's start, split at bit 16 to keep the
-  // subtract short. Each half is subtracted and registered here, and the
+  // Store counts against the next slot's start, split at bit 16 to keep the
+  // subtracts short. Each half is subtracted and registered here, and the
   // sign of the whole distance is put together in the commit cycle: the low
   // half's borrow flips the high half's sign only when the high half's other
-  // bits are all zero.
+  // bits are all zero. Index 0 is the compared count, index 1 the taken count.
   localparam int unsigned SEQ_HALF = STORE_SEQ_W / 2;
+
+  logic [1:0][STORE_SEQ_W-1:0] seq_count;
+
+  assign seq_count = {taken_seq_i, store_seq_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,20 +161,24 @@ module kun_checkpoint
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [STORE_SEQ_W-1:0] start;
-        logic [   SEQ_HALF:0]   low;
-        logic [ SEQ_HALF-1:0]   high;
         start = start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-        low   = {1'b0, store_seq_i[SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
-        high  = store_seq_i[STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
-        seq_closed_q[slot]        <= closed_vec[slot];
-        seq_borrow_q[slot]        <= low[SEQ_HALF];
-        seq_high_sign_q[slot]     <= high[SEQ_HALF-1];
-        seq_high_low_zero_q[slot] <= high[SEQ_HALF-2:0] == '0;
+        seq_closed_q[slot] <= closed_vec[slot];
+        for (int count = 0; count < 2; count++) begin
+          logic [SEQ_HALF:0]   low;
+          logic [SEQ_HALF-1:0] high;
+          low  = {1'b0, seq_count[count][SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
+          high = seq_count[count][STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
+          seq_borrow_q[count][slot]        <= low[SEQ_HALF];
+          seq_high_sign_q[count][slot]     <= high[SEQ_HALF-1];
+          seq_high_low_zero_q[count][slot] <= high[SEQ_HALF-2:0] == '0;
+        end
       end
     end
   end
 
-  assign stores_done = seq_closed_q & ~(seq_high_sign_q ^ (seq_borrow_q & seq_high_low_zero_q));
+  assign stores_done = seq_closed_q &
+      ~(seq_high_sign_q[0] ^ (seq_borrow_q[0] & seq_high_low_zero_q[0])) &
+      ~(seq_high_sign_q[1] ^ (seq_borrow_q[1] & seq_high_low_zero_q[1]));
 
   assign commit = running_q & ~freeze_i & ~restore_busy & closed_vec[head_q] &
       matched_q[head_q] & stores_done[head_q];
@@ -438,14 +452,17 @@ module kun_checkpoint
 
   `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
 
-  // The split compare gives the sign of the whole 32-bit distance
+  // The split compares give the signs of the whole 32-bit distances
   logic [SLOTS-1:0] stores_done_whole;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      logic [STORE_SEQ_W-1:0] distance;
-      distance = store_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-      stores_done_whole[slot] = closed_vec[slot] & ~distance[STORE_SEQ_W-1];
+      logic [STORE_SEQ_W-1:0] compared;
+      logic [STORE_SEQ_W-1:0] taken;
+      compared = store_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+      taken    = taken_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+      stores_done_whole[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] &
+          ~taken[STORE_SEQ_W-1];
     end
   end
 
