@@ -12,6 +12,12 @@ JOBS       ?= 4
 # Lint waivers, each with its reason, live in the waiver file.
 VLT_WAIVER := rtl/lint_waivers.vlt
 
+# Every Verilator build compiles the same runtime library. ccache keeps one
+# copy of each object in the build folder, so only the first build of a run
+# compiles it.
+export OBJCACHE   := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+
 .PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list clean
 
 # -----------------------------------------------------------------------------
