@@ -23,6 +23,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -32,6 +33,11 @@ CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 WORK = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 TIMEOUT_S = 900
+
+# Relative run time of a row, so that the longest rows start first and do not
+# set the end time. An eqy proof outlasts every simulated row.
+UNIT_COST = {"store_buffer": 4, "bus": 3, "checkpoint": 3, "ingress": 2, "control": 2, "signature": 2}
+EQY_COST = 10
 
 # -----------------------------------------------------------------------------
 # Operators, tried in this order on a drawn line
@@ -153,7 +159,7 @@ depth 2
 """
 
 
-def prove_equivalent(row, copy):
+def prove_equivalent(row, copy, jobs):
     """Run eqy on the unit's synthesis view, original against mutant."""
     unit = row["unit"]
     top = f"kun_{unit}"
@@ -173,7 +179,7 @@ def prove_equivalent(row, copy):
     work.mkdir(exist_ok=True)
     (work / "mutant.eqy").write_text(script)
     try:
-        result = subprocess.run(["eqy", "-j", "4", "-f", "mutant.eqy", "-d", "run"], cwd=work,
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", "mutant.eqy", "-d", "run"], cwd=work,
                                 capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return "timeout", ""
@@ -183,7 +189,19 @@ def prove_equivalent(row, copy):
     return "not-proved", tail
 
 
-def run_one(row):
+def cost(row):
+    if row["waiver"].startswith(EQY_MARK):
+        return EQY_COST
+    return UNIT_COST.get(row["unit"], 1)
+
+
+def run_one(row, jobs):
+    start = time.monotonic()
+    row, verdict, tail = apply_and_test(row, jobs)
+    return row, verdict, tail, time.monotonic() - start
+
+
+def apply_and_test(row, jobs):
     copy = WORK / f"m{row['id']}"
     if copy.exists():
         shutil.rmtree(copy)
@@ -202,7 +220,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     if row["waiver"].startswith(EQY_MARK):
-        return row, *prove_equivalent(row, copy)
+        return row, *prove_equivalent(row, copy, jobs)
     env = dict(os.environ, KUN_MUTANT="1")
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]], cwd=copy,
@@ -228,7 +246,10 @@ def run_ci(jobs, only=None):
     failures = 0
     waived = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, tail in pool.map(run_one, rows):
+        futures = {row["id"]: pool.submit(run_one, row, jobs)
+                   for row in sorted(rows, key=lambda row: -cost(row))}
+        for row in rows:
+            row, verdict, tail, seconds = futures[row["id"]].result()
             status = verdict
             if verdict == "equivalent":
                 status = "equivalent"
@@ -237,7 +258,8 @@ def run_ci(jobs, only=None):
                 waived += 1
             elif verdict not in ("killed", "equivalent"):
                 failures += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status}")
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status:<11} {seconds:5.0f} s",
+                  flush=True)
             if status not in ("killed", "waived", "equivalent"):
                 print(tail)
     if waived > 2:

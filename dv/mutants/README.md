@@ -14,3 +14,6 @@ The units in `ci_units.txt` run in `make mutants`: a mutant is killed when its
 test fails, including by a cycle watchdog. A survivor fails the run unless its
 `waiver` column gives the reason (at most two waivers), and a build error or a
 wall-clock time-out counts as a failure, not a kill.
+
+The rows start longest first (the eqy proofs, then the units with the longest
+tests) and are reported in table order with the seconds each took.
