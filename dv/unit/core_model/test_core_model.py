@@ -13,6 +13,10 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 BUILD = REPO / "build" / "v1" / "core_model"
 
+# Each pytest-xdist worker builds the harness into a folder of its own, so no
+# worker relinks a binary that another one is running
+HARNESS = BUILD / os.environ.get("PYTEST_XDIST_WORKER", "main")
+
 TESTS = [
     "programs_complete",
     "skewed_models_match",
@@ -30,16 +34,12 @@ def harness():
     runner.build(
         sources=[REPO / "rtl" / "pkg" / "kun_pkg.sv", HERE / "kun_core_harness.sv"],
         hdl_toplevel="kun_core_harness",
-        build_dir=BUILD,
+        build_dir=HARNESS,
         build_args=["-Wno-fatal"],
     )
     return runner
 
 
-# Every case runs the one harness binary; under pytest-xdist --dist loadgroup
-# the group keeps them on one worker so no worker rebuilds it while another
-# is executing it.
-@pytest.mark.xdist_group("core_model")
 @pytest.mark.parametrize("testcase", TESTS)
 def test_core_model(harness, testcase):
     env = {
@@ -50,7 +50,7 @@ def test_core_model(harness, testcase):
         hdl_toplevel="kun_core_harness",
         testcase=testcase,
         seed=1,
-        build_dir=BUILD,
+        build_dir=HARNESS,
         test_dir=BUILD / testcase,
         results_xml=str(BUILD / testcase / "results.xml"),
         extra_env=env,
