@@ -9,6 +9,7 @@ import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -91,6 +92,9 @@ def design_sources():
 def build(log_file=None):
     sources, includes, defines = design_sources()
     SIM_DIR.mkdir(parents=True, exist_ok=True)
+    # Every simulation waits for this build, so it takes a compile job per
+    # core rather than cocotb's default of four
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = workers()
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
