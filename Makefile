@@ -24,7 +24,14 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # Per-landing checks
 # -----------------------------------------------------------------------------
 
-ci: lint elab mutants test
+# Two stages of concurrent targets, each target's output held until it ends.
+# Lint and elaboration run on one core each beside the mutant pool, and the
+# unit tests fill the cores that the long top-level program runs leave idle.
+# The top-level build stays out of the first stage because a mutant that
+# overruns its wall-clock limit fails the run.
+ci:
+	$(MAKE) --no-print-directory -j -Otarget lint elab mutants
+	$(MAKE) --no-print-directory -j -Otarget test-unit test-top
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)

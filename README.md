@@ -61,10 +61,13 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab`, `mutants` and
-`test` in that order. `.ci/run` installs what the run needs (the RISC-V
-cross compiler from Debian and the Python packages of
-`dv/requirements.txt`) and then calls it.
+The test command is `make ci`. It runs `lint`, `elab` and `mutants` side by
+side, then `test-unit` and `test-top` side by side, and prints each target's
+output when that target ends. `.ci/run` installs what the run needs (the
+RISC-V cross compiler and ccache from Debian and the Python packages of
+`dv/requirements.txt`) and then calls it. Every Verilator build compiles
+through ccache when it is installed, with the cache in `build/ccache`, so
+only the first builds of a run compile the Verilator runtime library.
 
 | Target | What it does |
 |---|---|
