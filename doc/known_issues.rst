@@ -112,5 +112,12 @@ been run, and every target not yet measured.
        by the sequencer and store-buffer unit tests. A top-level lockstep test
        that injects SLVERR on a drained store is not yet written.
    * - Per-landing CI time
-     - ``.ci/run`` takes about 15 minutes on 8 cores against an aim of ten,
-       mostly the mutant runs and the top-level simulations.
+     - ``.ci/run`` from a fresh clone, which calls ``make ci JOBS=8``, took 16
+       minutes on 8 cores against an aim of ten, while other simulations held
+       the load average between 13 and 40. Lint, elaboration and the mutants
+       run first and end with mutant row 13 on the store buffer (409 s) and
+       the eqy proof of row 23 (390 s). The unit and top-level tests follow
+       and end with the longest lock-program run (429 s), which starts only
+       after the top-level build. Row 13 has the least margin to the 900 s
+       wall-clock limit of a mutant run, and other load on the machine
+       lengthens it.

@@ -92,7 +92,7 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Top-level tests | | 57 pass, 12 expected failures (rollback not built, store threshold) | `make test-top` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
 | Unit tests | | 88 pass | `make test-unit` |
-| Per-landing CI time | ten minutes (aim) | about 15 minutes on 8 cores | `.ci/run` |
+| Per-landing CI time | ten minutes (aim) | 16 minutes on 8 cores shared with other simulations (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
 
 Recovery latency, stall cycles in rollback mode, undo-bank residency,
 recovered injections, timing and area have not been measured.
