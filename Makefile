@@ -12,13 +12,26 @@ JOBS       ?= 4
 # Lint waivers, each with its reason, live in the waiver file.
 VLT_WAIVER := rtl/lint_waivers.vlt
 
+# Every Verilator build compiles the same runtime library. ccache keeps one
+# copy of each object in the build folder, so only the first build of a run
+# compiles it.
+export OBJCACHE   := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+
 .PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
 # -----------------------------------------------------------------------------
 
-ci: lint elab mutants test
+# Two stages of concurrent targets, each target's output held until it ends.
+# Lint and elaboration run on one core each beside the mutant pool, and the
+# unit tests fill the cores that the long top-level program runs leave idle.
+# The top-level build stays out of the first stage because a mutant that
+# overruns its wall-clock limit fails the run.
+ci:
+	$(MAKE) --no-print-directory -j -Otarget lint elab mutants
+	$(MAKE) --no-print-directory -j -Otarget test-unit test-top
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)

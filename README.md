@@ -61,10 +61,13 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab`, `mutants` and
-`test` in that order. `.ci/run` installs what the run needs (the RISC-V
-cross compiler from Debian and the Python packages of
-`dv/requirements.txt`) and then calls it.
+The test command is `make ci`. It runs `lint`, `elab` and `mutants` side by
+side, then `test-unit` and `test-top` side by side, and prints each target's
+output when that target ends. `.ci/run` installs what the run needs (the
+RISC-V cross compiler and ccache from Debian and the Python packages of
+`dv/requirements.txt`) and then calls it. Every Verilator build compiles
+through ccache when it is installed, with the cache in `build/ccache`, so
+only the first builds of a run compile the Verilator runtime library.
 
 | Target | What it does |
 |---|---|
@@ -89,7 +92,7 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Top-level tests | | to be measured | `make test-top` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
 | Unit tests | | 88 pass | `make test-unit` |
-| Per-landing CI time | ten minutes (aim) | about 15 minutes on 8 cores | `.ci/run` |
+| Per-landing CI time | ten minutes (aim) | 16 minutes on 8 cores shared with other simulations (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
 
 Recovery latency, stall cycles in rollback mode, undo-bank residency,
 recovered injections, timing and area have not been measured.
