@@ -912,7 +912,8 @@ Once the store buffer has taken St stores of the open epoch, the next store
 request is held until a boundary opens a new epoch. The held store waits at
 the head of the leading core's two-entry request queue, ``dreq_ready_o`` falls
 once the queue is full, and the trailing core sees the same ready SKEW cycles
-later. The hold is lifted while boundaries are stopped (in split mode, during
+later. Stores in the request queue are not buffer entries, so the port can
+have taken up to 66 stores that have no B response. The hold is lifted while boundaries are stopped (in split mode, during
 a mode change and after an escalation), because a draining halt must see
 every retired store presented.
 

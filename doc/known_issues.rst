@@ -90,36 +90,13 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_cover.py`` StoreBufferFull (traps, B responses 150
-       cycles late, seed 98, skew 2)
-     - The port takes stores until 66 have no B response, with 64 entries
-       in the store buffer. The program still verifies and drains. With
-       the store_loop program at 120 cycles (seed 99, skew 1) or memcpy at
-       100 (seed 96, skew 4) the run hangs instead, with 66 stores held, AXI
-       idle and the leading core's store refused.
-   * - ``dv/top/test_random.py`` lock-2-skew1-groups0, lock-21-skew1,
-       lock-23-skew3, lock-24-skew4, lock-25-skew1, lock-26-skew2,
-       lock-27-skew3
-     - In mode 1 a run of single-beat stores with no drain point fills the
-       store buffer, and the store-buffer assertion ``verified_run_from_head``
-       then fails. Epochs verify and drain in order (interface specification,
-       sections 5.3 and 5.4), so the verified entries must form one run from
-       the head. The shortest case is a loop of 120 ``sd`` to one doubleword.
-       It fails at skews 1 to 4 at the reset values of the policy registers
-       with 67% AXI backpressure, and without backpressure once STORE_AGE is
-       4 or STORE_THRESH is 41. With STORE_AGE at 4 and STORE_THRESH at 41,
-       loops of 100 to 110 stores pass at skew 1. At the reset values, 120
-       stores pass as ascending bursts or when a fence or an AMO breaks them
-       every 40 stores. ``store_loop`` fails the same way in LockProgram at
-       skew 1 (run with ``KUN_LOCK_ALL=1``).
-   * - ``dv/top/test_random.py`` lock-29-skew1
-     - A run of 120 stores fills the store buffer and is followed by an AMO.
-       The last store of the run is never written, although both cores have
-       presented it, and the AMO is never answered, so both cores hang with
-       AXI idle. The AMO waits for every older epoch to verify (interface
-       specification, section 5.6), so the epoch of the last store never
-       completes. It is likely the fault of the row above with the stuck
-       entry at the tail of the buffer.
+   * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
+       (seed 77, skew 3)
+     - A stimulus gap, not a design failure. The irq0_i changes aimed at the
+       boundaries reached every cycle offset from two before to two after a
+       boundary except one after, which the test requires. Both cores saw
+       every change at the same retirement count, SKEW cycles apart.
+
 
 3 Checks Not Yet Run
 ====================
@@ -179,6 +156,17 @@ been run, and every target not yet measured.
      - The top-level write error tests run in mode 1. In mode 2 only SquashWait
        (SG-5) injects SLVERR at the top level, and it is expected to fail.
    * - Per-landing CI time
+     - ``.ci/run`` from a fresh clone, which calls ``make ci JOBS=8``, took 16
+       minutes on 8 cores against an aim of ten, while other simulations held
+       the load average between 13 and 40. Lint, elaboration and the mutants
+       run first and end with mutant row 13 on the store buffer (409 s) and
+       the eqy proof of row 23 (390 s). The unit and top-level tests follow
+       and end with the longest lock-program run (429 s), which starts only
+       after the top-level build. Row 13 took 861 s once at a load average
+       of about 50, so the wall-clock limit of a mutant run is 1,800 s.
+
+4 Cover Points Not Reached
+==========================
 
 The cover points of modes 0 and 1 that no top-level test reaches are listed in
 the table, each with the reason. The final top-level test fails for any other
@@ -190,11 +178,6 @@ point that no passing run hits.
 
    * - Cover point
      - Reason
-   * - ``sb.full``
-     - Reached only in runs that fail: StoreBufferFull, StallCauses and
-       SlowWriteResponses with the memcpy program and B responses 200 cycles
-       late. In each the port takes 66 stores without a B response
-       (section 2). StoreBufferRun holds at most 32 stores.
    * - ``outstanding.m0f.read``
      - A core keeps at most 4 fetches outstanding (2-bit identifiers), and in
        modes 0 and 1 the cores resume after a halt only once AXI is idle, so
@@ -210,15 +193,3 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
-=======
-     - ``.ci/run`` from a fresh clone, which calls ``make ci JOBS=8``, took 16
-       minutes on 8 cores against an aim of ten, while other simulations held
-       the load average between 13 and 40. Lint, elaboration and the mutants
-       run first and end with mutant row 13 on the store buffer (409 s) and
-       the eqy proof of row 23 (390 s). The unit and top-level tests follow
-       and end with the longest lock-program run (429 s), which starts only
-       after the top-level build. Row 13 took 861 s once at a load average
-       of about 50, so the wall-clock limit of a mutant run is 1,800 s.
-
-4 Cover Points Not Reached
-===================

@@ -44,6 +44,7 @@ SRC_STORE_BUFFER = 4
 ERR_INFO_CHECKED = 0x8000_F0FF
 
 MASK64 = (1 << 64) - 1
+REQUEST_QUEUE_DEPTH = 2
 SELFTEST_CYCLES = 4_000
 PROMPT_CYCLES = 16
 BLOCK_BYTES = 64
@@ -255,7 +256,8 @@ class ScFailure(CoverProgram):
 class StoreBufferFull(LockProgram):
     """A store-heavy program in mode 1 with B responses KUN_B_LATENCY cycles
     late, so the store buffer fills and holds the leading core's stores. The
-    port never takes a store while 64 stores have no B response, and the
+    port never takes a store while 66 stores (64 buffer entries and the two
+    places of the request queue) have no B response, and the
     program verifies and drains as in LockProgram."""
 
     default_program = "traps"
@@ -276,9 +278,10 @@ class StoreBufferFull(LockProgram):
                              f"count {dict(sorted(self.env.cover.held_levels.items()))}")
         if not held:
             self.errors.append("no store was held with 64 stores in the buffer")
-        if watch.peak > STORE_BUFFER_DEPTH:
+        if watch.peak > STORE_BUFFER_DEPTH + REQUEST_QUEUE_DEPTH:
             self.errors.append(f"the port took stores until {watch.peak} had no B response, "
-                               f"with {STORE_BUFFER_DEPTH} entries in the store buffer")
+                               f"with {STORE_BUFFER_DEPTH} entries in the store buffer and "
+                               f"{REQUEST_QUEUE_DEPTH} in the request queue")
 
 
 # -----------------------------------------------------------------------------

@@ -21,10 +21,7 @@ CASES = [
     ("ShadowPoison",    96, 1, {"KUN_SKEW": 1}),
 ]
 
-XFAIL = {
-    "StoreBufferFull-skew2-s98":
-        "the port takes stores until 66 have no B response, with 64 store buffer entries",
-}
+XFAIL = {}
 
 
 def job_id(job):

@@ -35,16 +35,7 @@ STORE_RUN = ("a run of single-beat stores fills the store buffer and the store-b
              "assertion verified_run_from_head fails")
 STUCK_STORE = ("after a run that fills the store buffer its last store is never written and the "
                "AMO behind it hangs")
-KNOWN = {
-    "lock-2-skew1-groups0": STORE_RUN,
-    "lock-21-skew1": STORE_RUN,
-    "lock-23-skew3": STORE_RUN,
-    "lock-24-skew4": STORE_RUN,
-    "lock-25-skew1": STORE_RUN,
-    "lock-26-skew2": STORE_RUN,
-    "lock-27-skew3": STORE_RUN,
-    "lock-29-skew1": STUCK_STORE,
-}
+KNOWN = {}
 
 
 def split_job(first, second):
