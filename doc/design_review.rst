@@ -252,73 +252,83 @@ same columns as above.
        finds its slot free.
      - Serious
      - M1
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-1, expected
+       to fail as listed in the known issues
    * - RB-2
      - A normal load's data reaches the leading core after its halt
        acknowledge.
      - Serious
      - M2
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-2, expected
+       to fail as listed in the known issues
    * - RB-3
      - An interrupt taken before the replayed device load lets the handler
        free the replay entry, so the device is read twice.
      - Serious
      - M3
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-3, expected
+       to fail as listed in the known issues
    * - RB-4
      - The restore does not wait for a device load on the bus, and its data
        reaches the restored core.
      - Serious
      - M4
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-4, expected
+       to fail as listed in the known issues
    * - RB-5
      - A core acknowledges a draining halt with its device load still on the
        bus, and the data arrives at the halted core.
      - Serious
      - M5
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-5, passes
    * - RB-6
      - A mismatch during a draining halt leaves a core waiting for an access
        that is never issued, so its acknowledge never comes.
      - Serious
      - M6
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-6, expected
+       to fail as listed in the known issues
    * - RB-7
      - A late verified broadcast for a reopened slot marks a new store
        verified before its own epoch is checked.
      - Serious
      - M7
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-7, expected
+       to fail as listed in the known issues
    * - RB-8
      - A mode change switches to split mode with a replay entry still held,
        so the device would be read again.
      - Serious
      - M8
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-8, expected
+       to fail as listed in the known issues
    * - RB-9
      - A squash applied after the resume drops a re-executed store that has
        already verified.
      - Serious
      - M9
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-9, expected
+       to fail as listed in the known issues
    * - SG-1
      - A mismatch in the cycle of a commit latches a bottom pointer that the
        commit moves past, so the target is free.
      - Serious
      - M1
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-1, expected
+       to fail as listed in the known issues
    * - SG-2
      - An epoch tag that aliases a live epoch makes the escalation drop
        verified stores.
      - Serious
      - M10
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-2, expected
+       to fail as listed in the known issues
    * - SG-3
      - Without a store threshold the stores of one epoch fill the buffer and
        nothing can verify or drain.
      - Serious
      - M11
-     - Directed RTL test not yet written
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-3, passes
    * - SG-4
      - A store joins the open epoch past the threshold while the threshold
        boundary waits.
@@ -337,3 +347,106 @@ same columns as above.
      - Top-level test ``dv/top/test_counterexamples.py`` SG-5, expected to
        fail as listed in the known issues. Every store written in it belongs
        to a verified epoch.
+
+4 RTL Review
+============
+
+The RTL of modes 0 and 1 was read against the interface specification, unit by
+unit, except the policy, which was read only in part. Each finding below was
+first given a directed test on the design as it stood. The table gives the
+outcome.
+
+.. list-table:: RTL review findings
+   :header-rows: 1
+   :widths: 6 38 20 36
+
+   * - #
+     - Finding
+     - Outcome
+     - Test
+   * - 1
+     - The policy stopped during the draining exit halt, so a drain point's
+       close request was never answered and the exit escalated.
+     - Fixed
+     - ``dv/unit/policy`` policy_runs_in_exit_halt, top-level ExitAtDrainPoint
+   * - 2
+     - io dropped a drain point's compare verdict that came before the
+       request, and then waited for ever.
+     - Fixed
+     - ``dv/unit/io`` compare_before_request
+   * - 3
+     - The local reservation survived a mode change.
+     - Fixed
+     - ``dv/unit/bus`` mode_change_clears_reservation
+   * - 4
+     - Responses reached a core after its halt acknowledge, and the trailing
+       delay line was not cleared.
+     - Fixed
+     - ``dv/unit/ingress`` responses_stop_at_acknowledge, top-level
+       SplitAckResponses
+   * - 5
+     - A draining store with an uncorrectable address or byte was written.
+     - Fixed, dropped without an AXI write
+     - ``dv/unit/store_buffer`` uncorrectable_store_not_written
+   * - 6
+     - The squash one cycle after an escalation dropped the stores of an
+       epoch that had verified in the detection cycle.
+     - Fixed
+     - Top-level VerifyAtEscalation
+   * - 7
+     - The CRC watchdog restarted whenever the queue head changed.
+     - Fixed, timed from each leading close
+     - ``dv/unit/signature``
+   * - 8
+     - Response data was not zero with ``err`` set.
+     - Fixed
+     - ``dv/unit/bus``, ``dv/unit/store_buffer``
+   * - 9
+     - The acknowledge timer counted cycles in which the core's request was
+       held, and timed the trailing core from the leading core's halt.
+     - Fixed, one timer per core
+     - ``dv/unit/rollback_seq`` held_request_pauses_timeout and
+       trailing_timeout_from_own_halt, top-level AckTimeout
+   * - 10
+     - AXI payloads and response data were not zero in reset.
+     - Fixed
+     - ``dv/unit/bus`` payloads_zero_in_reset, ``dv/unit/lib``
+       data_zero_in_reset
+   * - 11
+     - A lockstep START raised ``halt_drain`` while ``halt_req`` was high.
+     - Fixed
+     - ``dv/unit/rollback_seq`` entry checks
+   * - 12
+     - A refused device fetch beside a set-0 write error would be lost.
+     - Wrong, the two cannot fall in one cycle
+     - ``dv/unit/bus`` write_error_then_refused_fetch and an assertion
+   * - 13
+     - An error in the decode cycle of an ERR_CLR write was lost.
+     - Fixed
+     - ``dv/unit/control``
+   * - 14
+     - An escalation during a start set STATUS.RUNNING.
+     - Fixed
+     - ``dv/unit/control``
+   * - 15
+     - A split-mode FENCE without ``pred.w`` waited for every access.
+     - Fixed, answered at once
+     - ``dv/unit/bus`` split_fence_without_pred_w
+   * - 16
+     - Timing: the signature's close match, the store-buffer wait and lookup
+       reductions and youngest select, the lockstep fetch's device-range
+       check, the APB decode and the checkpoint's store-count compare each
+       held more logic than one cycle allows.
+     - Restructured. A lockstep fetch takes two more cycles and a forwarded
+       load one more. The device-range compares on the data request are still
+       on the input path (known issues).
+     - Unit tests of each unit, unchanged in behaviour at the ports
+
+The new top-level error, cover and random tests found three more faults,
+fixed in the same way. The checkpoint verified an epoch whose last store still
+waited in the request queue, so the verified broadcast missed it and the drain
+stopped (``dv/unit/checkpoint`` stores_wait_for_the_buffer, random store
+runs). A core that retired stores far ahead of its data port let one epoch
+outgrow the buffer, which the core port contract now bounds at 14 stores. The
+stall watch of the tests classified by the port rather than by the head of the
+request queue, which was a test fault.

@@ -359,7 +359,9 @@ the table.
 
 Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
-outcome given there. All 14 are planned, and most need the rollback sequence.
+outcome given there, in ``dv/top/test_counterexamples.py``. All 14 are
+written. RB-5 and SG-3 pass, and the others are expected failures listed in
+the known issues, most because they need the rollback sequence.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -370,46 +372,46 @@ outcome given there. All 14 are planned, and most need the rollback sequence.
      - Status
    * - RB-1
      - Fetch fault before the trailing core presents the closed epoch's store
-     - Planned
+     - Expected failure
    * - RB-2
      - Fetch mismatch while a slow normal load is outstanding
-     - Planned
+     - Expected failure
    * - RB-3
      - Fault in a device-load epoch, interrupt raised during the rollback
-     - Planned
+     - Expected failure
    * - RB-4
      - Fetch mismatch while a device load or an AMO write waits on AXI
-     - Planned
+     - Expected failure
    * - RB-5
      - Lockstep exit while a device load waits on a slow slave
-     - Planned
+     - Passes
    * - RB-6
      - Lockstep exit while a device load waits, then a CRC mismatch
-     - Planned
+     - Expected failure
    * - RB-7
      - Short epochs with one store each, a rollback, slots reopened at once
-     - Planned
+     - Expected failure
    * - RB-8
      - Fault after a device read, lockstep exit in the cycle after the resume
-     - Planned
+     - Expected failure
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
-     - Planned
+     - Expected failure
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
-     - Planned
+     - Expected failure
    * - SG-2
      - Verified store held by a slow B, rollback, reopened wrap bit, SLVERR
-     - Planned
+     - Expected failure
    * - SG-3
      - Run of stores at the largest threshold with a slow trailing core
-     - Planned
+     - Passes
    * - SG-4
      - Store while a threshold boundary waits for a slot, and at a mismatch
-     - Planned
+     - Expected failure
    * - SG-5
      - SLVERR in the cycle after an epoch verifies
-     - Planned
+     - Expected failure
 
 2.5 Random Programs
 -------------------
