@@ -53,20 +53,23 @@ formal:
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate
 
-# The OpenROAD flow scripts are found through FLOW_HOME. PNR_TOP picks the
-# module that make pnr lays out.
-FLOW      = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
-PNR_TOP  ?= kun_dcls_top
+# The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
+# module that synth and pnr take, the whole design by default.
+UNIT      ?= $(TOP)
+FLOW       = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT)
+FLOW_OUT   = asap7/$(UNIT)/base
+METRICS    = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|tns)
 
 synth:
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth CORNERS= RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  RUN_LOG_NAME_STEM=timing run
-	cat $(BUILD)/synth/reports/asap7/$(TOP)/base/synth_summary.txt
+	cat $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
 
 pnr:
-	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr DESIGN_NAME=$(PNR_TOP) finish
-	cat $(BUILD)/pnr/reports/asap7/$(PNR_TOP)/base/6_finish.rpt
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr finish
+	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
+	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list

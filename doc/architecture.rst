@@ -374,8 +374,8 @@ boundary.
 
 At 575 MHz a cycle is 1.74 ns and a 32-bit add takes about 1.1 ns at the slow
 corner, about ten gate levels per cycle. The paths below are pipelined in the
-RTL as given in the table. No synthesis has been run, so none of them is yet
-confirmed by a timing report.
+RTL as given in the table. The worst paths after synthesis are listed in the
+Kununurra-DCLS Physical Design document.
 
 .. list-table:: Pipelining
    :header-rows: 1
@@ -407,4 +407,5 @@ confirmed by a timing report.
 The undo RAMs are sixteen 96-by-72 arrays behind ``kun_sram``, each tiled from
 a 128x64 and a 512x8 macro on ASAP7, 32 macros in all. The shadow (about 7,000
 flops) and the store buffer (about 10,000 flops) are flop arrays. These figures
-are estimates. No synthesis or layout has been run yet.
+are estimates. The synthesized cell and flop counts are given in the
+Kununurra-DCLS Physical Design document.

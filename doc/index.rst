@@ -32,6 +32,9 @@ The documents are listed in the table.
        timing and area plan
    * - `Units <units.rst>`_
      - Job, port groups, pipeline and state of each unit
+   * - `Physical Design <physical.rst>`_
+     - Synthesis and layout flow, constraints, cell counts, timing and worst
+       paths on ASAP7
    * - `Model Checking <model_checking.rst>`_
      - Murphi models of the rollback handshake and the store gate, their
        results, rules and counterexamples

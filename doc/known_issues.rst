@@ -89,10 +89,25 @@ been run, and every target not yet measured.
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
-   * - ``make synth`` and ``make pnr``
-     - Not run. No timing or area figure is claimed. Gate-depth estimates of
-       the store-buffer youngest select and the checkpoint's store-count
-       compare are above ten levels, so timing at 575 MHz is open.
+   * - ``make pnr`` of the whole design
+     - Not run. The whole design synthesizes to 361,352 cells, past the
+       40,000 cells that one layout takes, and the unit sizes are package
+       constants, so there is no reduced-size build. Layout is run unit by
+       unit instead.
+   * - ``make pnr`` of the units past 40,000 cells
+     - Not run. ``kun_shadow`` (109,440 cells), ``kun_checkpoint`` (52,356
+       cells and 32 macros), ``kun_bus`` (48,587) and ``kun_signature``
+       (47,561) are too large for one layout.
+   * - ``make pnr`` of ``kun_control`` and ``kun_ingress``
+     - Started, not yet finished. No layout figure is claimed.
+   * - Undo banks in the whole-design synthesis
+     - The sequencer holds ``restore_start_o`` low, so ``make synth`` removes
+       the undo banks and the logic that only feeds them. Their timing in
+       context is not measured until the rollback sequence is built.
+   * - Gate-level simulation
+     - Not run. The synthesized netlist has not been run through a top-level
+       test, nor started from X in Icarus to check that every control output
+       is known after reset.
    * - Recovery latency, under 200 cycles
      - Needs the rollback sequence.
    * - Stall cycles at most 3% in error-free rollback mode

@@ -1,0 +1,235 @@
+..
+   ============================================================================
+   physical.rst
+   Synthesis, layout and timing on ASAP7
+   ============================================================================
+
+=================================
+Kununurra-DCLS Physical Design
+=================================
+
+1 Flow
+======
+
+The design is built with the stock OpenROAD flow scripts on the ASAP7 PDK
+(RVT cells) for one clock at 575 MHz. One flow configuration
+(``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
+every run. The RTL is read through the slang front end with
+``KUN_SRAM_MACRO`` and ``KUN_ASAP7`` defined, so each undo bank is tiled from a
+``fakeram7_128x64`` and a ``fakeram_512x8`` macro and the checking clock is
+gated by the library cell ``ICGx1_ASAP7_75t_R``. The macro simulation models
+are never read by synthesis.
+
+The make variable ``UNIT`` names the module that a run takes. It is
+``kun_dcls_top`` unless set, and a unit is built from the same configuration
+and constraints as the whole design. Reports are written under ``build/``.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Target
+     - Run
+     - Reports
+   * - ``make synth``
+     - Flow synthesis (Yosys, ABC speed script), then OpenROAD timing of the
+       netlist at the slow corner before placement
+     - ``build/synth/reports/asap7/<UNIT>/base/``: ``synth_summary.txt``,
+       ``synth_paths.rpt``, ``synth_endpoints.txt``, ``synth_stat.txt``
+   * - ``make pnr``
+     - Flow from synthesis to finish: floorplan, placement, clock tree,
+       global and detailed routing, extraction and final timing at the slow
+       (WC) and fast (BC) corners
+     - ``build/pnr/reports/asap7/<UNIT>/base/6_finish.rpt`` and the stage
+       logs in ``build/pnr/logs/asap7/<UNIT>/base/``
+
+The slow corner is the SS library at 0.63 V and 100 C, and the fast corner is
+the FF library at 0.77 V and 25 C. The fakeram macros have one timing view,
+which is used at both corners.
+
+2 Constraints
+=============
+
+The clock and every port but the clock are constrained as in the table. ASAP7
+times are in picoseconds.
+
+.. list-table:: Constraints
+   :header-rows: 1
+   :widths: 36 20 44
+
+   * - Item
+     - Value
+     - Ports
+   * - Clock period (575 MHz)
+     - 1739 ps
+     - ``clk_i``
+   * - Input delay, maximum and minimum
+     - 520 ps, 50 ps
+     - Every input but ``clk_i``
+   * - Output delay, maximum and minimum
+     - 520 ps, -20 ps
+     - Every output
+   * - False path
+     - 
+     - From ``rst_ni``
+
+The reset input asserts every flop asynchronously, and its release reaches the
+flops only through the reset synchronizer, whose output is timed. The paths
+from ``rst_ni`` are therefore false paths. The synchronized reset is not
+buffered before placement, so ``make synth`` checks setup on data pins only,
+and recovery and removal are checked by ``make pnr`` after the reset tree is
+buffered.
+
+3 Synthesis
+===========
+
+The whole design was synthesized and timed by ``make synth``. The timing is
+taken before placement, with ideal clocks and without wire parasitics, so it
+bounds the logic delay only. The table gives the results.
+
+.. list-table:: Whole design, ``make synth``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 361,352
+   * - Standard-cell area
+     - 48,441 um^2
+   * - Flops (with asynchronous reset, without)
+     - 46,910 (14,692, 32,218)
+   * - RAM macros
+     - 0
+   * - Worst negative slack at the slow corner (setup)
+     - none, worst slack +206.8 ps
+   * - Total negative slack at the slow corner (setup)
+     - 0 ps
+   * - Run time and peak memory
+     - 36 minutes, 1.9 GB
+
+No RAM macro is left at the top level. The sequencer holds
+``restore_start_o`` low because the rollback sequence is not built, so the
+restore walk never reads the undo banks, and synthesis removes the banks and
+every register that only feeds them. The whole-design figures therefore leave
+out the 32 undo-bank macros. The checkpoint unit synthesized alone keeps all
+32.
+
+Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
+table gives the cell counts, which decide how the layout is split.
+
+.. list-table:: Units, ``make synth UNIT=<module>``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Standard cells
+     - Worst slack
+   * - ``kun_shadow``
+     - 109,440
+     - +481.9 ps
+   * - ``kun_checkpoint``
+     - 52,356 and 32 macros
+     - not timed
+   * - ``kun_bus``
+     - 48,587
+     - +465.2 ps
+   * - ``kun_signature``
+     - 47,561
+     - +516.7 ps
+   * - ``kun_ingress``
+     - 23,901
+     - +366.4 ps
+   * - ``kun_control``
+     - 13,096
+     - +552.5 ps
+   * - ``kun_policy``
+     - 6,789
+     - +486.8 ps
+   * - ``kun_compare``
+     - 2,903
+     - +844.4 ps
+   * - ``kun_io``
+     - 2,672
+     - +625.6 ps
+   * - ``kun_rollback_seq``
+     - 1,227
+     - +608.3 ps
+
+The checkpoint count comes from the synthesis step of
+``make pnr UNIT=kun_checkpoint``, which was stopped before placement because
+the unit is past 40,000 cells.
+
+4 Worst Paths
+=============
+
+The table lists the ten worst paths of the whole design from ``make synth``,
+one per start point and end instance, grouped by the unit they end in. Depth
+counts the cells between the start and end points.
+
+.. list-table:: Worst paths at the slow corner before placement
+   :header-rows: 1
+   :widths: 14 30 36 8 12
+
+   * - Unit
+     - Start point
+     - End point
+     - Depth
+     - Slack
+   * - control
+     - ``s_apb_pstrb_i[0]``
+     - ``u_control.cfg_o[722]``
+     - 23
+     - +206.8 ps
+   * - bus
+     - ``core0_freq_i[1]``
+     - ``u_bus.err_o[0]``
+     - 22
+     - +232.3 ps
+   * - bus
+     - ``core0_freq_i[1]``
+     - ``u_bus.u_fetch0.gen_id_q[0]``
+     - 21
+     - +252.3 ps
+   * - bus
+     - ``core0_freq_i[1]``
+     - ``u_bus.u_fetch0.u_ar_slice.out_data_o[33]``
+     - 21
+     - +257.5 ps
+   * - bus
+     - ``core0_freq_i[1]``
+     - ``u_bus.u_data1.err_pending_q``
+     - 21
+     - +275.4 ps
+   * - ingress
+     - ``core0_dreq_i[146]``
+     - ``u_ingress.u_lead_requests.stage_q[233]``
+     - 20
+     - +313.2 ps
+   * - ingress
+     - ``core0_dreq_i[146]``
+     - ``u_ingress.u_lead_queue.mem_q[381]``
+     - 20
+     - +314.5 ps
+   * - store buffer
+     - ``u_checkpoint.head_q[1]``
+     - ``u_store_buffer.valid_q[9]``
+     - 25
+     - +383.3 ps
+   * - store buffer
+     - ``u_store_buffer.u_lookup.s2_unc_q[2]``
+     - ``u_store_buffer.u_lookup.s3_unc_first_q[63]``
+     - 19
+     - +391.1 ps
+   * - rollback sequencer
+     - ``core0_halt_ack_i``
+     - ``u_rollback_seq.wait_q[14]``
+     - 20
+     - +405.8 ps
+
+The seven worst paths start at input ports, so they carry the 520 ps input
+delay and have 1.2 ns for 20 to 23 levels of logic. The deepest register path
+runs from the checkpoint slot head through 25 levels to the store-buffer valid
+bits, and the next ones from the same head reach the policy counters
+(24 levels, +412.9 ps) and the shadow PC (24 levels, +458.4 ps). The
+store-buffer youngest select (19 levels) is the worst path inside one unit.

@@ -56,7 +56,7 @@ The interface is specified in `doc/interface.rst`, the design in
 | `rtl/` | The RTL, one module per file, and the file lists (`rtl/kun_dcls.f` for the whole design) |
 | `dv/` | cocotb testbench: core models, AXI and APB models, reference model, unit and top-level tests, test programs (`dv/tests/cases/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
 | `doc/` | Specification and design documents (reStructuredText) |
-| `syn/` | Elaboration script |
+| `syn/` | Elaboration script, and the OpenROAD flow configuration, constraints and timing script for ASAP7 |
 | `sw/include/` | `kun_dcls_regs.h`, the register header for software |
 
 ## Running
@@ -74,6 +74,8 @@ cross compiler from Debian and the Python packages of
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make model` | The Murphi models with rumur from Debian (outside CI, about six minutes) |
 | `make formal` | SymbiYosys: checkpoint stack invariants at four slots (unbounded) and the store gate of a four-entry store buffer (bounded, depth 14), outside CI |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
+| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
 Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
@@ -90,6 +92,8 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
 | Unit tests | | 88 pass | `make test-unit` |
 | Per-landing CI time | ten minutes (aim) | about 15 minutes on 8 cores | `.ci/run` |
+| Synthesized size, whole design | | 361,352 cells, 48,441 um^2, 46,910 flops, no RAM macro (the undo banks are removed while the rollback sequence is not built) | `make synth` |
+| Setup slack at 575 MHz, slow corner, before placement | no negative slack | worst +206.8 ps, total negative slack 0 | `make synth` |
 
 Recovery latency, stall cycles in rollback mode, undo-bank residency,
 recovered injections, timing and area have not been measured.
