@@ -95,9 +95,10 @@ been run, and every target not yet measured.
        constants, so there is no reduced-size build. Layout is run unit by
        unit instead.
    * - ``make pnr`` of the units past 40,000 cells
-     - Not run. ``kun_shadow`` (109,440 cells), ``kun_checkpoint`` (52,356
-       cells and 32 macros), ``kun_bus`` (48,587) and ``kun_signature``
-       (47,561) are too large for one layout.
+     - Not run. ``kun_store_buffer`` (121,062 cells), ``kun_shadow``
+       (109,440), ``kun_checkpoint`` (52,356, of which 32 are macros),
+       ``kun_bus`` (48,587) and ``kun_signature`` (47,561) are too large for
+       one layout.
    * - ``make pnr`` of ``kun_control`` and ``kun_ingress``
      - Started, not yet finished. No layout figure is claimed.
    * - Undo banks in the whole-design synthesis

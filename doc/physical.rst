@@ -111,7 +111,7 @@ bounds the logic delay only. The table gives the results.
 No RAM macro is left at the top level. The sequencer holds
 ``restore_start_o`` low because the rollback sequence is not built, so the
 restore walk never reads the undo banks, and synthesis removes the banks and
-every register that only feeds them. The whole-design figures therefore leave
+the logic that only feeds them. The whole-design figures therefore leave
 out the 32 undo-bank macros. The checkpoint unit synthesized alone keeps all
 32.
 
@@ -123,14 +123,17 @@ table gives the cell counts, which decide how the layout is split.
    :widths: 40 30 30
 
    * - Unit
-     - Standard cells
+     - Cells
      - Worst slack
+   * - ``kun_store_buffer``
+     - 121,062
+     - +395.9 ps
    * - ``kun_shadow``
      - 109,440
      - +481.9 ps
    * - ``kun_checkpoint``
-     - 52,356 and 32 macros
-     - not timed
+     - 52,356, of which 32 are macros
+     - +497.3 ps
    * - ``kun_bus``
      - 48,587
      - +465.2 ps
@@ -155,10 +158,6 @@ table gives the cell counts, which decide how the layout is split.
    * - ``kun_rollback_seq``
      - 1,227
      - +608.3 ps
-
-The checkpoint count comes from the synthesis step of
-``make pnr UNIT=kun_checkpoint``, which was stopped before placement because
-the unit is past 40,000 cells.
 
 4 Worst Paths
 =============
