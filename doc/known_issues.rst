@@ -99,8 +99,11 @@ been run, and every target not yet measured.
        (109,440), ``kun_checkpoint`` (52,356, of which 32 are macros),
        ``kun_bus`` (48,587) and ``kun_signature`` (47,561) are too large for
        one layout.
-   * - ``make pnr`` of ``kun_control`` and ``kun_ingress``
-     - Started, not yet finished. No layout figure is claimed.
+   * - ``make pnr`` of the units under 40,000 cells
+     - ``kun_control`` has been laid out with no negative slack. The layout
+       of ``kun_ingress`` has not finished, and ``kun_policy``,
+       ``kun_compare``, ``kun_io`` and ``kun_rollback_seq`` have not been
+       laid out.
    * - Undo banks in the whole-design synthesis
      - The sequencer holds ``restore_start_o`` low, so ``make synth`` removes
        the undo banks and the logic that only feeds them. Their timing in

@@ -232,3 +232,35 @@ runs from the checkpoint slot head through 25 levels to the store-buffer valid
 bits, and the next ones from the same head reach the policy counters
 (24 levels, +412.9 ps) and the shadow PC (24 levels, +458.4 ps). The
 store-buffer youngest select (19 levels) is the worst path inside one unit.
+
+5 Layout
+========
+
+The whole design is past the 40,000 cells that one layout takes, and its sizes
+are package constants, so ``make pnr`` takes it unit by unit. The units are
+chosen from the worst paths of section 4 among those under 40,000 cells
+(``kun_control`` and ``kun_ingress``). ``kun_bus``, the other unit with a path
+in that list, is past 40,000 cells. Every unit port takes the input or output delay
+of section 2 in place of its real neighbour, so a unit's figures are not its
+timing within the whole design. The table gives the results of every layout that finished.
+
+.. list-table:: Layout, ``make pnr UNIT=<module>``
+   :header-rows: 1
+   :widths: 52 48
+
+   * - Figure
+     - ``kun_control``
+   * - Standard cells after layout
+     - 17,992
+   * - Die area, utilization
+     - 4,642 um^2, 47.6%
+   * - Nets routed, router DRC violations
+     - all, 0
+   * - Worst setup slack, slow corner
+     - +407.5 ps
+   * - Worst hold slack, fast corner
+     - +21.3 ps
+   * - Total negative setup and hold slack
+     - 0 ps, 0 ps
+   * - Run time and peak memory (4 threads)
+     - 1 hour 41 minutes, 5.9 GB
