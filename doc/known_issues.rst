@@ -99,15 +99,24 @@ been run, and every target not yet measured.
        (109,440), ``kun_checkpoint`` (52,356, of which 32 are macros),
        ``kun_bus`` (48,587) and ``kun_signature`` (47,561) are too large for
        one layout.
-   * - ``make pnr`` of the units under 40,000 cells
-     - ``kun_control`` has been laid out with no negative slack. The layout
-       of ``kun_ingress`` has not finished, and ``kun_policy``,
-       ``kun_compare``, ``kun_io`` and ``kun_rollback_seq`` have not been
-       laid out.
+   * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
+       corner
+     - Unmet. The layout stopped in clock-tree synthesis with a worst hold
+       slack of -114.3 ps, after hold repair reached the flow's buffer limit.
+       The failing endpoints are registers loaded straight from input ports,
+       where the 50 ps minimum input delay is shorter than the clock insertion
+       delay.
+   * - ``make pnr`` of ``kun_compare``, ``kun_io`` and ``kun_rollback_seq``
+     - Not run. ``kun_control`` and ``kun_ingress`` have been laid out with
+       no negative slack.
    * - Undo banks in the whole-design synthesis
      - The sequencer holds ``restore_start_o`` low, so ``make synth`` removes
        the undo banks and the logic that only feeds them. Their timing in
        context is not measured until the rollback sequence is built.
+   * - Recovery and removal of the synchronized reset
+     - Not checked. A unit run takes ``rst_ni`` as a false path, and the
+       whole design, where the synchronizer output is timed, has not been
+       laid out.
    * - Gate-level simulation
      - Not run. The synthesized netlist has not been run through a top-level
        test, nor started from X in Icarus to check that every control output

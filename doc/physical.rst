@@ -50,8 +50,7 @@ which is used at both corners.
 2 Constraints
 =============
 
-The clock and every port but the clock are constrained as in the table. ASAP7
-times are in picoseconds.
+The clock and every port but the clock are constrained as in the table.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -70,7 +69,7 @@ times are in picoseconds.
      - 520 ps, -20 ps
      - Every output
    * - False path
-     - 
+     - every path
      - From ``rst_ni``
 
 The reset input asserts every flop asynchronously, and its release reaches the
@@ -78,7 +77,8 @@ flops only through the reset synchronizer, whose output is timed. The paths
 from ``rst_ni`` are therefore false paths. The synchronized reset is not
 buffered before placement, so ``make synth`` checks setup on data pins only,
 and recovery and removal are checked by ``make pnr`` after the reset tree is
-buffered.
+buffered. In a unit run ``rst_ni`` is the synchronized reset, and the same
+false path leaves its recovery and removal to the whole-design layout.
 
 3 Synthesis
 ===========
@@ -237,30 +237,60 @@ store-buffer youngest select (19 levels) is the worst path inside one unit.
 ========
 
 The whole design is past the 40,000 cells that one layout takes, and its sizes
-are package constants, so ``make pnr`` takes it unit by unit. The units are
+are package constants, so ``make pnr`` takes it unit by unit. The units were
 chosen from the worst paths of section 4 among those under 40,000 cells
-(``kun_control`` and ``kun_ingress``). ``kun_bus``, the other unit with a path
-in that list, is past 40,000 cells. Every unit port takes the input or output delay
-of section 2 in place of its real neighbour, so a unit's figures are not its
-timing within the whole design. The table gives the results of every layout that finished.
+(``kun_control``, ``kun_ingress`` and ``kun_policy``). ``kun_bus``, the other
+unit with paths in that list, is past 40,000 cells. Every unit port takes the
+input or output delay of section 2 in place of its real neighbour, so a unit's
+figures are not its timing within the whole design.
+
+A unit with many port bits needs a larger die to place its pins, so
+``CORE_UTILIZATION`` is lowered on the command line for it. The table gives the
+results of the layouts that finished.
 
 .. list-table:: Layout, ``make pnr UNIT=<module>``
    :header-rows: 1
-   :widths: 52 48
+   :widths: 40 30 30
 
    * - Figure
      - ``kun_control``
+     - ``kun_ingress``
+   * - Port bits
+     - 1,614
+     - 5,784
+   * - ``CORE_UTILIZATION``
+     - 40 (default)
+     - 15
    * - Standard cells after layout
      - 17,992
+     - 32,439
    * - Die area, utilization
      - 4,642 um^2, 47.6%
+     - 23,360 um^2, 16.9%
    * - Nets routed, router DRC violations
+     - all, 0
      - all, 0
    * - Worst setup slack, slow corner
      - +407.5 ps
+     - +132.5 ps
    * - Worst hold slack, fast corner
      - +21.3 ps
+     - +30.0 ps
    * - Total negative setup and hold slack
      - 0 ps, 0 ps
-   * - Run time and peak memory (4 threads)
-     - 1 hour 41 minutes, 5.9 GB
+     - 0 ps, 0 ps
+   * - Run time from floorplan, peak memory
+     - 1 hour 41 minutes, 5.9 GB (4 threads)
+     - 1 hour 42 minutes, 7.9 GB (3 threads)
+
+The worst setup path of ``kun_control`` runs from ``paddr_i[2]`` to
+``cfg_o[28]``, and that of ``kun_ingress`` from ``skew_i[2]`` through the unit
+to ``core_drsp_o[69]``, where both port delays apply.
+
+The layout of ``kun_policy`` (``CORE_UTILIZATION=30``, 2,439 port bits) stopped
+in clock-tree synthesis. After the clock tree was built, 1,077 endpoints failed
+hold, the worst by 167.5 ps, and hold repair reached the flow's buffer limit
+after 2,168 buffers with the worst hold slack at -114.3 ps. The worst
+endpoints are registers loaded straight from input ports (``rec_i`` into
+``u_count.rec_o``), where the 50 ps minimum input delay is shorter than the
+clock insertion delay of the placed tree.

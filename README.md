@@ -95,11 +95,15 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Synthesized size, whole design | | 361,352 cells, 48,441 um^2, 46,910 flops, no RAM macro (the undo banks are removed while the rollback sequence is not built) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | worst +206.8 ps, total negative slack 0 | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells | `make pnr UNIT=kun_control` |
+| Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
+| Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
 
 The whole design (361,352 cells) is past the 40,000 cells of one layout, so
 `make pnr` is run unit by unit from one configuration and constraint file.
-`kun_control` has been laid out. The units past 40,000 cells (store buffer,
-shadow, checkpoint, bus and signature) have not, nor has the whole design.
+`kun_control` and `kun_ingress` have been laid out, and the layout of
+`kun_policy` failed hold. The units past 40,000 cells (store buffer, shadow,
+checkpoint, bus and signature) have not been laid out, nor has the whole
+design.
 
 Recovery latency, stall cycles in rollback mode, undo-bank residency,
 recovered injections and the layout timing of the whole design have not been
