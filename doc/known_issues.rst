@@ -103,7 +103,7 @@ been run, and every target not yet measured.
        corner
      - Unmet. The layout stopped in clock-tree synthesis with a worst hold
        slack of -114.3 ps, after hold repair reached the flow's buffer limit.
-       The failing endpoints are registers loaded straight from input ports,
+       The worst endpoints are registers loaded straight from input ports,
        where the 50 ps minimum input delay is shorter than the clock insertion
        delay.
    * - ``make pnr`` of ``kun_compare``, ``kun_io`` and ``kun_rollback_seq``
