@@ -18,7 +18,7 @@ VLT_WAIVER := rtl/lint_waivers.vlt
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list clean
+.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -65,6 +65,24 @@ formal:
 	mkdir -p $(BUILD)/formal
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate
+
+# The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
+# module that synth and pnr take, the whole design by default.
+UNIT      ?= $(TOP)
+FLOW       = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT)
+FLOW_OUT   = asap7/$(UNIT)/base
+METRICS    = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|tns)
+
+synth:
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth CORNERS= RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  RUN_LOG_NAME_STEM=timing run
+	cat $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
+
+pnr:
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr finish
+	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
+	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list

@@ -119,18 +119,44 @@ been run, and every target not yet measured.
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
-   * - ``make synth`` and ``make pnr``
-     - Not run. No timing or area figure is claimed, so timing at 575 MHz is
-       open. The store-buffer youngest select and lookup, the signature's
-       close match, the checkpoint's store-count compare and the APB decode
-       were split into more stages after gate-depth estimates, which are not
-       timing figures.
+   * - ``make pnr`` of the whole design
+     - Not run. The whole design synthesizes to 361,352 cells, past the
+       40,000 cells that one layout takes, and the unit sizes are package
+       constants, so there is no reduced-size build. Layout is run unit by
+       unit instead.
+   * - ``make pnr`` of the units past 40,000 cells
+     - Not run. ``kun_store_buffer`` (121,062 cells), ``kun_shadow``
+       (109,440), ``kun_checkpoint`` (52,356, of which 32 are macros),
+       ``kun_bus`` (48,587) and ``kun_signature`` (47,561) are too large for
+       one layout.
+   * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
+       corner
+     - Unmet. The layout stopped in clock-tree synthesis with a worst hold
+       slack of -114.3 ps, after hold repair reached the flow's buffer limit.
+       The worst endpoints are registers loaded straight from input ports,
+       where the 50 ps minimum input delay is shorter than the clock insertion
+       delay.
+   * - ``make pnr`` of ``kun_compare``, ``kun_io`` and ``kun_rollback_seq``
+     - Not run. ``kun_control`` and ``kun_ingress`` have been laid out with
+       no negative slack.
+   * - Undo banks in the whole-design synthesis
+     - The sequencer holds ``restore_start_o`` low, so ``make synth`` removes
+       the undo banks and the logic that only feeds them. Their timing in
+       context is not measured until the rollback sequence is built.
+   * - Recovery and removal of the synchronized reset
+     - Not checked. A unit run takes ``rst_ni`` as a false path, and the
+       whole design, where the synchronizer output is timed, has not been
+       laid out.
+   * - Gate-level simulation
+     - Not run. The synthesized netlist has not been run through a top-level
+       test, nor started from X in Icarus to check that every control output
+       is known after reset.
    * - Device-range check on the leading core's data request
      - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
        and the ingress queue and skew-line registers, behind the core port's
        input delay. Only the range enables and the OR across the ranges are
-       behind the registers. Whether the path meets 575 MHz is open until
-       synthesis is run.
+       behind the registers. It was not among the failing paths of the
+       whole-design synthesis, which had no negative slack.
    * - Top-level tests of a drain point compared before io takes it, and of
        the acknowledge limit with a held request
      - Both are covered by unit tests (io and sequencer). At the top level

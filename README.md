@@ -56,7 +56,7 @@ The interface is specified in `doc/interface.rst`, the design in
 | `rtl/` | The RTL, one module per file, and the file lists (`rtl/kun_dcls.f` for the whole design) |
 | `dv/` | cocotb testbench: core models, AXI and APB models, reference model, unit and top-level tests, test programs (`dv/tests/cases/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
 | `doc/` | Specification and design documents (reStructuredText) |
-| `syn/` | Elaboration script |
+| `syn/` | Elaboration script, and the OpenROAD flow configuration, constraints and timing script for ASAP7 |
 | `sw/include/` | `kun_dcls_regs.h`, the register header for software |
 
 ## Running
@@ -77,6 +77,8 @@ only the first builds of a run compile the Verilator runtime library.
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make model` | The Murphi models with rumur from Debian (outside CI, about six minutes) |
 | `make formal` | SymbiYosys: checkpoint stack invariants at four slots (unbounded) and the store gate of a four-entry store buffer (bounded, depth 14), outside CI |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
+| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
 Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
@@ -93,6 +95,21 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
 | Unit tests | | 88 pass | `make test-unit` |
 | Per-landing CI time | ten minutes (aim) | 16 minutes on 8 cores shared with other simulations (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
+| Synthesized size, whole design | | 361,352 cells, 48,441 um^2, 46,910 flops, no RAM macro (the undo banks are removed while the rollback sequence is not built) | `make synth` |
+| Setup slack at 575 MHz, slow corner, before placement | no negative slack | worst +206.8 ps, total negative slack 0 | `make synth` |
+| Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells | `make pnr UNIT=kun_control` |
+| Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
+| Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
+
+The synthesis and layout figures were measured on the RTL before the latest
+timing restructuring (see the physical design document) and have not been
+measured again since. The whole design (361,352 cells) is past the 40,000
+cells of one layout, so `make pnr` is run unit by unit from one configuration
+and constraint file. `kun_control` and `kun_ingress` have been laid out, and
+the layout of `kun_policy` failed hold. The units past 40,000 cells (store
+buffer, shadow, checkpoint, bus and signature) have not been laid out, nor
+has the whole design.
 
 Recovery latency, stall cycles in rollback mode, undo-bank residency,
-recovered injections, timing and area have not been measured.
+recovered injections and the layout timing of the whole design have not been
+measured.
