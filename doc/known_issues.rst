@@ -182,14 +182,14 @@ been run, and every target not yet measured.
      - The top-level write error tests run in mode 1. In mode 2 only SquashWait
        (SG-5) injects SLVERR at the top level, and it is expected to fail.
    * - Per-landing CI time
-     - ``.ci/run`` from a fresh clone, which calls ``make ci JOBS=8``, took 16
-       minutes on 8 cores against an aim of ten, while other simulations held
-       the load average between 13 and 40. Lint, elaboration and the mutants
-       run first and end with mutant row 13 on the store buffer (409 s) and
-       the eqy proof of row 23 (390 s). The unit and top-level tests follow
-       and end with the longest lock-program run (429 s), which starts only
-       after the top-level build. Row 13 took 861 s once at a load average
-       of about 50, so the wall-clock limit of a mutant run is 1,800 s.
+     - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
+       clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
+       cores with little other load, and 16 minutes while other simulations
+       held the load average between 13 and 40. The mutant stage ends with
+       store-buffer row 13 and the eqy proof of row 23, and the test stage
+       with the longest lock-program run. Row 13 took 861 s once at a load
+       average of about 50, so the wall-clock limit of a mutant run is
+       1,800 s.
 
 4 Cover Points Not Reached
 ==========================

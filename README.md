@@ -91,10 +91,10 @@ the requirements is unmeasured and listed in `doc/known_issues.rst`.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in each split program run (CNT_GATED against CNT_CYCLES) | `make test-top`, `SplitPrograms` runs |
-| Top-level tests | | to be measured | `make test-top` |
+| Top-level tests | | 104 pass, 13 expected failures (rollback not built, store threshold in mode 2, one interrupt-boundary stimulus gap), every mode 0 and 1 cover point hit except four listed as unreachable | `make test-top` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
-| Unit tests | | 88 pass | `make test-unit` |
-| Per-landing CI time | ten minutes (aim) | 16 minutes on 8 cores shared with other simulations (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
+| Unit tests | | 91 pass | `make test-unit` |
+| Per-landing CI time | ten minutes (aim) | 9 minutes 43 seconds on 8 cores with a light load, 16 minutes with other simulations running (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
 | Synthesized size, whole design | | 361,352 cells, 48,441 um^2, 46,910 flops, no RAM macro (the undo banks are removed while the rollback sequence is not built) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | worst +206.8 ps, total negative slack 0 | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells | `make pnr UNIT=kun_control` |
