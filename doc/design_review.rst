@@ -225,8 +225,9 @@ same columns.
        and the interrupt.
      - Unit test ``dv/unit/rollback_seq`` (ERR_BUS_WRITE escalates in
        lockstep and not in split mode) and ``dv/unit/store_buffer`` (write
-       error reports). A top-level lockstep write error test is not yet
-       written.
+       error reports). Top-level tests ``dv/top/test_errors.py``
+       WriteErrorFence and WriteErrorStream (SLVERR and DECERR in mode 1) and
+       MismatchThenWriteError.
 
 3 Model Checking Counterexamples
 ================================
