@@ -427,6 +427,7 @@ module kun_checkpoint
   assign all_verified_o = closed_vec == '0;
 
   assign target_o.valid = running_q;
+  assign target_o.logged = (mode_i == MODE_ROLLBACK);
   assign target_o.epoch = epoch_q[head_q];
   assign target_o.count = start_count_q[head_q];
   assign target_o.start_pc = start_pc_q[head_q];

@@ -423,9 +423,12 @@ package kun_pkg;
     logic [PADDR_W-1:0] addr;
   } kun_sb_wait_t;
 
-  // State a rollback returns to: the oldest unverified slot's start
+  // State a rollback returns to: the oldest unverified slot's start. Logged
+  // is set when that slot and every younger one were opened in rollback mode,
+  // so their undo banks hold every saved value.
   typedef struct packed {
     logic                   valid;
+    logic                   logged;
     kun_epoch_t             epoch;
     logic [RET_CNT_W-1:0]   count;
     logic [XLEN-1:0]        start_pc;
