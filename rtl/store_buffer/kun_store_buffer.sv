@@ -518,6 +518,41 @@ module kun_store_buffer
   `undef KUN_SB_PROVE
 `endif
 
+  // Store gate, drain order and squash. The gate proof in dv/formal holds
+  // the same properties against a reference model.
+  logic [DEPTH-1:0] freed;
+  logic [DEPTH-1:0] live_run;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      freed[i] = free && ((FREE_W + IDX_W)'(idx_t'(idx_t'(i) - head_idx)) <
+                          (FREE_W + IDX_W)'(free_count));
+      live_run[i] = {1'b0, idx_t'(idx_t'(i) - head_idx)} < (tail_q - head_q);
+    end
+  end
+
+  `KUN_ASSERT(issue_once_in_order, drain_read |-> (!issued_q[drain_idx] && ((drain_ptr == head_q) ||
+              issued_q[idx_t'(drain_idx-idx_t'(1))])), clk_i, rst_ni)
+
+  `KUN_ASSERT(free_only_read, (freed & ~(valid_q & issued_q)) == '0, clk_i, rst_ni)
+
+  `KUN_ASSERT(entries_from_head_to_tail, !squash_fix_q |-> (valid_q == live_run), clk_i, rst_ni)
+
+  `KUN_ASSERT(squash_drops_unverified, squash_i |=> ((valid_q & ~verified_q) == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(squash_keeps_verified, squash_i |=> ((($past(valid_q & verified_d & ~freed)) & ~valid_q) ==
+              '0), clk_i, rst_ni)
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_gate_assert
+    `KUN_ASSERT(verified_by_own_epoch, (valid_q[i] && !verified_q[i]) |=> (!verified_q[i] ||
+                $past(verified_i.valid && (verified_i.epoch == epoch_q[i]))), clk_i, rst_ni)
+
+    // A late boundary's stores are retagged in the cycle after it, so their
+    // old epoch must not verify in that cycle.
+    `KUN_ASSERT(no_verify_of_retagged, retag_hit[i] |-> !(verified_i.valid && (verified_i.epoch ==
+                epoch_q[i])), clk_i, rst_ni)
+  end
+
   // Corrected upsets toward the event counters
   logic ecc_corrected_q;
 
