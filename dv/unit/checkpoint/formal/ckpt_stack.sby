@@ -1,24 +1,31 @@
 # =============================================================================
 # ckpt_stack.sby
-# Checkpoint stack invariants at four slots
+# Checkpoint stack, restore and forced boundary at four slots
 # =============================================================================
 
 [tasks]
 prove
+ghost
 cover
 
 [options]
 prove: mode prove
+ghost: mode prove
+ghost: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 24
 
 [engines]
 prove: abc pdr
+ghost: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_checkpoint.sv kun_ckpt_formal.sv
+ghost: read_slang -D FORMAL -D KUN_CKPT_GHOST --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_checkpoint.sv kun_ckpt_formal.sv
+~ghost: read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_checkpoint.sv kun_ckpt_formal.sv
 prep -top kun_ckpt_formal
+# The reference proof takes the stack invariants as proved by the stack proof
+ghost: chformal -assert2assume a:src=*kun_checkpoint.sv*
 async2sync
 
 [files]
