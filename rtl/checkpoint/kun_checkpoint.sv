@@ -511,6 +511,20 @@ module kun_checkpoint
 
   `KUN_COVER(commit_with_boundary, commit && allocate, clk_i, rst_ni)
 
+  // Target, restore and verification order. The stack proof in
+  // dv/unit/checkpoint/formal holds the same properties.
+  `KUN_ASSERT(target_after_last_verified, (running_q && last_verified_valid_q) |->
+              (!free_vec[head_q] && (target_o.epoch == next_epoch(last_verified_q))), clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_reopens_target, restore_done |=> ((state_q[head_q] == SLOT_OPEN) &&
+              ($countones(free_vec) == SLOTS - 1) && (open_q == head_q) && $stable(head_q) &&
+              (used_q == (SLOT_W + 1)'(1))), clk_i, rst_ni)
+
+  // The store buffer retags a late boundary's stores in the cycle after the
+  // boundary, so the epoch that boundary closes must not verify before the
+  // cycle after that.
+  `KUN_ASSERT(verify_after_close, commit |-> seq_closed_q[head_q], clk_i, rst_ni)
+
   // ---------------------------------------------------------------------------
   // Stack invariants
   // ---------------------------------------------------------------------------
