@@ -22,7 +22,7 @@ RUNS := kun_rollback_safety kun_rollback_live_irq kun_rollback_live_mode \
 # Rule switches that reproduce each counterexample when set false
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
                   RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
-                  RULE_HOLD_MODE RULE_SQUASH_FIRST
+                  RULE_HOLD_MODE RULE_SQUASH_FIRST RULE_TRAIL_LINE
 GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_STORE_THRESH \
                   RULE_THRESH_STALL RULE_SQUASH_WAIT
 

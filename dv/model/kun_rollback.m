@@ -10,7 +10,7 @@
 const
   NUM_SLOTS    : 3;
   SB_DEPTH     : 2;
-  RETRY_LIMIT  : 2;
+  RETRY_LIMIT  : 1;
   MAX_FAULTS   : 2;
   CTRL_DEPTH   : 3;
   DATA_DEPTH   : 2;
@@ -34,6 +34,7 @@ const
   RULE_BCAST_FIRST  : true;
   RULE_HOLD_MODE    : true;
   RULE_SQUASH_FIRST : true;
+  RULE_TRAIL_LINE   : true;
 
   -- Program: two stores, a normal load, a device load and an AMO, then end.
   -- The interrupt handler is one device load of its own.
@@ -136,8 +137,8 @@ type
     sent     : boolean;
   end;
 
-  SeqState : enum { SQ_RUN, SQ_HALT, SQ_RESTORE, SQ_MODE_HALT, SQ_MODE_DRAIN,
-                    SQ_SPLIT, SQ_ESC };
+  SeqState : enum { SQ_RUN, SQ_HALT, SQ_RESTORE, SQ_RESUME, SQ_MODE_HALT,
+                    SQ_MODE_DRAIN, SQ_SPLIT, SQ_ESC };
 
   IoState  : enum { IO_IDLE, IO_DEV, IO_AMO_RD, IO_AMO_WR };
   IrqLine  : enum { IRQ_IDLE, IRQ_HIGH, IRQ_CLEARED };
@@ -349,8 +350,12 @@ begin
   m.point.pos := 0;
   m.point.inh := false;
   m.stale := g;
+  -- The trailing core resumes skew cycles after the leading core, and the
+  -- delay line carries it what the leading core received meanwhile
   for c : CoreId do
-    if !RULE_FLUSH | ((seq = SQ_RUN | seq = SQ_MODE_HALT) & !acked[c]) then
+    if !RULE_FLUSH
+       | ((seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME)
+          & (!acked[c] | (c = 1 & seq = SQ_RESUME & RULE_TRAIL_LINE))) then
       m.core := c;
       data_send(c, m);
     endif;
@@ -484,7 +489,7 @@ begin
       halt_drain[0] := false;
       halt_drain[1] := false;
     endif;
-    if retry + 1 >= RETRY_LIMIT then
+    if retry = RETRY_LIMIT then
       escalate();
     else
       retry := retry + 1;
@@ -666,7 +671,8 @@ ruleset c : CoreId do
           if c = 1 then trail_close(); endif;
         endif;
       case K_LOAD:
-        if c = 0 then
+        -- no new read is issued from detection until the resume
+        if c = 0 & (seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME) then
           assert !bus_ld "second normal load outstanding";
           bus_ld := true;
         endif;
@@ -710,7 +716,7 @@ ruleset c : CoreId do
   rule "core take interrupt"
     !core[c].hung & core[c].st = C_RUN & !core[c].at.inh
     & (c = 1 | (!core[0].draining & ENV_IRQ & irq = IRQ_HIGH & !irq_at_ok & !(RULE_HOLD_IRQ & replay_due)
-                & seq = SQ_RUN & boundary_ok()))
+                & (seq = SQ_RUN | seq = SQ_RESUME) & boundary_ok()))
     & (c = 0 | (irq_at_ok & core[1].at.cnt = irq_at))
   ==>
   begin
@@ -890,7 +896,7 @@ endruleset;
 
 rule "policy close at end"
   core[0].st = C_RUN & kind_of(core[0].at) = K_END & !open_empty()
-  & boundary_ok() & seq = SQ_RUN
+  & boundary_ok() & (seq = SQ_RUN | seq = SQ_RESUME)
 ==>
 begin
   boundary();
@@ -1077,7 +1083,7 @@ rule "bus load response"
 ==>
 begin
   bus_ld := false;
-  if seq = SQ_RUN | seq = SQ_MODE_HALT | !RULE_FLUSH then
+  if seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME | !RULE_FLUSH then
     if core[0].st = C_WAIT then
       respond(M_LD_RSP, ACC_NONE, core[0].at.cnt, false);
     endif;
@@ -1327,22 +1333,34 @@ begin
   seq := SQ_RESTORE;
 end;
 
+-- The leading core resumes first and the trailing core skew cycles later.
+-- The rollback ends with the trailing core's resume.
 rule "sequencer resume"
   seq = SQ_RESTORE & inv_acked[0] & inv_acked[1]
   & (sb_q.n = 0 | !RULE_SQUASH_FIRST)
 ==>
 begin
-  for c : CoreId do
-    send_simple(c, M_RESUME);
-    halt_sent[c] := false;
-    halt_drain[c] := false;
-    acked[c] := false;
-    inv_acked[c] := false;
-  endfor;
+  send_simple(0, M_RESUME);
+  halt_sent[0] := false;
+  halt_drain[0] := false;
+  acked[0] := false;
+  inv_acked[0] := false;
+  replay_due := rb_valid;
+  seq := SQ_RESUME;
+end;
+
+rule "sequencer resume trailing"
+  seq = SQ_RESUME
+==>
+begin
+  send_simple(1, M_RESUME);
+  halt_sent[1] := false;
+  halt_drain[1] := false;
+  acked[1] := false;
+  inv_acked[1] := false;
   frozen := false;
   undefine target;
   undefine latch_tgt;
-  replay_due := rb_valid;
   seq := SQ_RUN;
 end;
 
