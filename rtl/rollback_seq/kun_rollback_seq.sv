@@ -1,6 +1,6 @@
 // =============================================================================
 // kun_rollback_seq.sv
-// Start-up, mode changes, detection and escalation
+// Start-up, mode changes, rollback and escalation
 // =============================================================================
 
 module kun_rollback_seq
@@ -11,6 +11,9 @@ module kun_rollback_seq
     input  kun_cfg_t                             cfg_i,
     input  logic                                 start_i,
     input  kun_err_t           [NUM_ERR_SRC-2:0] err_i,
+    input  kun_verified_t                        verified_i,
+    input  logic                                 mode_switch_i,
+    input  logic                                 replay_pending_i,
     output kun_mode_e                            mode_o,
     output logic               [     SKEW_W-1:0] skew_o,
     output logic                                 mode_busy_o,
@@ -35,6 +38,8 @@ module kun_rollback_seq
     output logic                                 quiesce_o,
     output logic                                 policy_stop_o,
     output logic                                 resumed_o,
+    output logic                                 rollback_o,
+    output logic                                 rollback_start_o,
     output logic                                 wake_all_o,
     output logic                                 count_load_o,
     output logic                                 epoch_entry_o,
@@ -50,73 +55,113 @@ module kun_rollback_seq
   localparam int unsigned TRAIL = 1;
   localparam int unsigned WR_STEPS = (NUM_SHADOW + NUM_LANES - 1) / NUM_LANES;
   localparam int unsigned WR_STEP_W = $clog2(WR_STEPS + 1);
+  localparam int unsigned RETRY_W = 8;
+
+  // The quiesce lasts at least this many cycles after the leading core's
+  // halt acknowledge. A record retired just before the acknowledge takes
+  // seven cycles to set its dirty bit in the checkpoint unit, and a load
+  // taken just before detection takes six to reach the bus from the store
+  // buffer's lookup, so both are seen before the restore starts.
+  localparam int unsigned QUIESCE_SETTLE = 8;
+  localparam int unsigned SETTLE_W = $clog2(QUIESCE_SETTLE + 1);
 
   // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [3:0] {
-    SEQ_RESET_HALT  = 4'd0,
-    SEQ_SPLIT_ACK   = 4'd1,
-    SEQ_SPLIT_LOAD  = 4'd2,
-    SEQ_RUN_SPLIT   = 4'd3,
-    SEQ_ENTRY_HALT  = 4'd4,
-    SEQ_ENTRY_DRAIN = 4'd5,
-    SEQ_ENTRY_INIT  = 4'd6,
-    SEQ_ENTRY_WRITE = 4'd7,
-    SEQ_ENTRY_INV   = 4'd8,
-    SEQ_RUN_LOCK    = 4'd9,
-    SEQ_EXIT_CLOSE  = 4'd10,
-    SEQ_EXIT_HALT   = 4'd11,
-    SEQ_EXIT_DRAIN  = 4'd12,
-    SEQ_EXIT_LOAD   = 4'd13,
-    SEQ_ESCALATED   = 4'd14
+  typedef enum logic [4:0] {
+    SEQ_RESET_HALT  = 5'd0,
+    SEQ_SPLIT_ACK   = 5'd1,
+    SEQ_SPLIT_LOAD  = 5'd2,
+    SEQ_RUN_SPLIT   = 5'd3,
+    SEQ_ENTRY_HALT  = 5'd4,
+    SEQ_ENTRY_DRAIN = 5'd5,
+    SEQ_ENTRY_INIT  = 5'd6,
+    SEQ_ENTRY_WRITE = 5'd7,
+    SEQ_ENTRY_INV   = 5'd8,
+    SEQ_RUN_LOCK    = 5'd9,
+    SEQ_EXIT_CLOSE  = 5'd10,
+    SEQ_EXIT_HALT   = 5'd11,
+    SEQ_EXIT_DRAIN  = 5'd12,
+    SEQ_EXIT_LOAD   = 5'd13,
+    SEQ_ESCALATED   = 5'd14,
+    SEQ_RB_QUIESCE  = 5'd15,
+    SEQ_RB_LOAD     = 5'd16,
+    SEQ_RB_RESTORE  = 5'd17
   } seq_state_e;
 
-  seq_state_e                     state_d;
-  seq_state_e                     state_q;
-  kun_mode_e                      mode_d;
-  kun_mode_e                      mode_q;
-  logic       [       SKEW_W-1:0] skew_d;
-  logic       [       SKEW_W-1:0] skew_q;
-  logic       [    NUM_CORES-1:0] halt_d;
-  logic       [    NUM_CORES-1:0] halt_q;
-  logic                           drain_d;
-  logic                           drain_q;
-  logic       [    WR_STEP_W-1:0] step_d;
-  logic       [    WR_STEP_W-1:0] step_q;
-  logic       [    NUM_CORES-1:0] inv_seen_d;
-  logic       [    NUM_CORES-1:0] inv_seen_q;
-  logic       [    NUM_CORES-1:0] waiting_ack;
-  logic       [    NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
-  logic       [    NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
-  logic                           escalate_d;
-  logic                           escalate_q;
+  seq_state_e                                    state_d;
+  seq_state_e                                    state_q;
+  kun_mode_e                                     mode_d;
+  kun_mode_e                                     mode_q;
+  logic       [   SKEW_W-1:0]                    skew_d;
+  logic       [   SKEW_W-1:0]                    skew_q;
+  logic       [NUM_CORES-1:0]                    halt_d;
+  logic       [NUM_CORES-1:0]                    halt_q;
+  logic                                          drain_d;
+  logic                                          drain_q;
+  logic       [WR_STEP_W-1:0]                    step_d;
+  logic       [WR_STEP_W-1:0]                    step_q;
+  logic       [NUM_CORES-1:0]                    inv_seen_d;
+  logic       [NUM_CORES-1:0]                    inv_seen_q;
+  logic       [NUM_CORES-1:0]                    waiting_ack;
+  logic       [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
+  logic       [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
+  logic                                          escalate_d;
+  logic                                          escalate_q;
+
+  // Rollback progress
+  logic       [ SETTLE_W-1:0]                    settle_d;
+  logic       [ SETTLE_W-1:0]                    settle_q;
+  logic                                          inv_given_d;
+  logic                                          inv_given_q;
+  logic                                          done_seen_d;
+  logic                                          done_seen_q;
+  logic       [  RETRY_W-1:0]                    retry_d;
+  logic       [  RETRY_W-1:0]                    retry_q;
+  logic       [          1:0]                    progress_d;
+  logic       [          1:0]                    progress_q;
 
   // One-cycle strobes
-  logic                           pc_split_d;
-  logic                           pc_lock_d;
-  logic                           pc_exit_d;
-  logic                           inv_d;
-  logic                           shadow_init_d;
-  logic                           epoch_entry_d;
-  logic                           count_load_d;
-  logic                           squash_d;
-  logic                           timeout_d;
+  logic                                          pc_split_d;
+  logic                                          pc_lock_d;
+  logic                                          pc_exit_d;
+  logic                                          pc_restore_d;
+  logic                                          inv_d;
+  logic                                          shadow_init_d;
+  logic                                          epoch_entry_d;
+  logic                                          count_load_d;
+  logic                                          squash_d;
+  logic                                          timeout_d;
+  logic                                          retry_err_d;
+  logic                                          rollback_start_d;
+  logic                                          restore_start_d;
+  logic                                          resumed_d;
 
   // ---------------------------------------------------------------------------
   // Error classes
   // ---------------------------------------------------------------------------
 
-  logic                           mismatch;
-  logic                           fatal_lockstep;
-  logic                           fatal_any;
-  logic                           lockstep;
+  logic                                          mismatch;
+  logic                                          fatal_lockstep;
+  logic                                          fatal_any;
+  logic                                          lockstep;
+  logic                                          rolling_back;
+  logic                                          can_roll_back;
+  logic                                          retry_spent;
 
   assign lockstep = (mode_q != MODE_SPLIT);
+  assign rolling_back = (state_q == SEQ_RB_QUIESCE) || (state_q == SEQ_RB_LOAD) ||
+                        (state_q == SEQ_RB_RESTORE);
 
-  // Mismatches roll back in mode 2 once rollback exists; until then they
-  // escalate in both lockstep modes. Fatal errors escalate at once.
+  // In mode 2 a mismatch starts a rollback from lockstep operation and from
+  // every step of the exit, and joins one in progress. Every other mismatch
+  // in a lockstep mode escalates, and fatal errors escalate at once.
+  assign can_roll_back = (mode_q == MODE_ROLLBACK) &&
+                         ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
+                          (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
+  assign retry_spent = (retry_q >= cfg_i.retry_limit);
+
   always_comb begin
     mismatch       = 1'b0;
     fatal_lockstep = 1'b0;
@@ -161,25 +206,35 @@ module kun_rollback_seq
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    state_d       = state_q;
-    mode_d        = mode_q;
-    skew_d        = skew_q;
-    halt_d        = halt_q;
-    drain_d       = drain_q;
-    step_d        = step_q;
-    inv_seen_d    = inv_seen_q | core_inv_ack_i;
-    escalate_d    = escalate_q;
-    pc_split_d    = 1'b0;
-    pc_lock_d     = 1'b0;
-    pc_exit_d     = 1'b0;
-    inv_d         = 1'b0;
-    shadow_init_d = 1'b0;
-    epoch_entry_d = 1'b0;
-    count_load_d  = 1'b0;
-    squash_d      = 1'b0;
-    timeout_d     = 1'b0;
-    halt_wait     = 1'b0;
-    inv_wait      = 1'b0;
+    state_d          = state_q;
+    mode_d           = mode_q;
+    skew_d           = skew_q;
+    halt_d           = halt_q;
+    drain_d          = drain_q;
+    step_d           = step_q;
+    inv_seen_d       = inv_seen_q | core_inv_ack_i;
+    escalate_d       = escalate_q;
+    settle_d         = settle_q;
+    inv_given_d      = inv_given_q;
+    done_seen_d      = done_seen_q;
+    retry_d          = retry_q;
+    progress_d       = progress_q;
+    pc_split_d       = 1'b0;
+    pc_lock_d        = 1'b0;
+    pc_exit_d        = 1'b0;
+    pc_restore_d     = 1'b0;
+    inv_d            = 1'b0;
+    shadow_init_d    = 1'b0;
+    epoch_entry_d    = 1'b0;
+    count_load_d     = 1'b0;
+    squash_d         = 1'b0;
+    timeout_d        = 1'b0;
+    retry_err_d      = 1'b0;
+    rollback_start_d = 1'b0;
+    restore_start_d  = 1'b0;
+    resumed_d        = 1'b0;
+    halt_wait        = 1'b0;
+    inv_wait         = 1'b0;
 
     unique case (state_q)
       // The cores are halted since reset without drain, and halt_drain may
@@ -234,6 +289,8 @@ module kun_rollback_seq
           shadow_init_d = 1'b1;
           epoch_entry_d = 1'b1;
           step_d        = '0;
+          retry_d       = '0;
+          progress_d    = '0;
           state_d       = SEQ_ENTRY_INIT;
         end
       end
@@ -262,13 +319,16 @@ module kun_rollback_seq
         end
       end
 
-      // Lockstep running and exit
+      // Lockstep running, with a switch between modes 1 and 2 taking effect
+      // at the boundary the checkpoint unit marks. The exit waits while a
+      // replay entry is owed to a re-executed access.
       SEQ_RUN_LOCK: begin
-        if (cfg_i.mode_req == MODE_SPLIT) begin
+        if ((cfg_i.mode_req == MODE_SPLIT) && !replay_pending_i) begin
           halt_d  = '1;
           drain_d = 1'b1;
           state_d = SEQ_EXIT_HALT;
-        end else if (cfg_i.mode_req != mode_q) begin
+        end else if ((cfg_i.mode_req != MODE_SPLIT) && (cfg_i.mode_req != mode_q) &&
+                     mode_switch_i) begin
           mode_d = cfg_i.mode_req;
         end
       end
@@ -302,6 +362,49 @@ module kun_rollback_seq
         state_d = SEQ_RUN_SPLIT;
       end
 
+      // Rollback: both cores halted, set 0 reads and an issued device
+      // access finished, and the leading core's last records settled.
+      // Verified stores keep draining, so writes are not waited for.
+      SEQ_RB_QUIESCE: begin
+        halt_wait = 1'b1;
+        if (core_halt_ack_i[LEAD] && (settle_q != SETTLE_W'(QUIESCE_SETTLE))) begin
+          settle_d = settle_q + SETTLE_W'(1);
+        end
+        if (&core_halt_ack_i && bus_rd_idle_i[LEAD] && io_idle_i &&
+            (settle_q == SETTLE_W'(QUIESCE_SETTLE))) begin
+          squash_d        = 1'b1;
+          restore_start_d = 1'b1;
+          state_d         = SEQ_RB_LOAD;
+        end
+      end
+
+      SEQ_RB_LOAD: begin
+        count_load_d = 1'b1;
+        inv_given_d  = 1'b0;
+        done_seen_d  = 1'b0;
+        state_d      = SEQ_RB_RESTORE;
+      end
+
+      // The walk's writes go to both cores as they come. The invalidate
+      // goes out with the second write cycle and the PC after the last one.
+      SEQ_RB_RESTORE: begin
+        inv_wait = inv_given_q;
+        if (rest_wr_i[0].valid && !inv_given_q) begin
+          inv_d       = 1'b1;
+          inv_seen_d  = '0;
+          inv_given_d = 1'b1;
+        end
+        if (restore_done_i) begin
+          pc_restore_d = 1'b1;
+          done_seen_d  = 1'b1;
+        end
+        if (done_seen_q && inv_given_q && &inv_seen_q) begin
+          halt_d    = '0;
+          resumed_d = 1'b1;
+          state_d   = SEQ_RUN_LOCK;
+        end
+      end
+
       SEQ_ESCALATED: begin
         halt_d  = '1;
         drain_d = 1'b0;
@@ -310,15 +413,47 @@ module kun_rollback_seq
       default: state_d = SEQ_RESET_HALT;
     endcase
 
-    // Escalation overrides every state
-    if ((fatal_any || ((fatal_lockstep || mismatch) && lockstep) || |ack_expired) &&
+    // Retry counter, cleared once an epoch opened after the forced
+    // post-rollback epoch verifies, which is the second verify after it
+    if (verified_i.valid && !rolling_back && (progress_q != 2'd2)) begin
+      progress_d = progress_q + 2'd1;
+      if (progress_q == 2'd1) begin
+        retry_d = '0;
+      end
+    end
+
+    // Detection in mode 2. The halt does not wait for the retry and target
+    // checks, which only choose between rollback and escalation.
+    if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
         !escalate_q) begin
-      escalate_d = 1'b1;
-      squash_d   = 1'b1;
-      halt_d     = '1;
-      drain_d    = 1'b0;
-      timeout_d  = |ack_expired;
-      state_d    = SEQ_ESCALATED;
+      halt_d  = '1;
+      drain_d = 1'b0;
+      if (retry_spent) begin
+        retry_err_d = 1'b1;
+      end else if (target_i.logged) begin
+        rollback_start_d = 1'b1;
+        retry_d          = retry_q + RETRY_W'(1);
+        progress_d       = '0;
+        settle_d         = '0;
+        state_d          = SEQ_RB_QUIESCE;
+      end
+    end
+
+    // Escalation overrides every state
+    if ((fatal_any || (fatal_lockstep && lockstep) ||
+         (mismatch && lockstep && !rollback_start_d && !rolling_back) || |ack_expired) &&
+        !escalate_q) begin
+      escalate_d      = 1'b1;
+      squash_d        = 1'b1;
+      halt_d          = '1;
+      drain_d         = 1'b0;
+      timeout_d       = |ack_expired;
+      state_d         = SEQ_ESCALATED;
+
+      restore_start_d = 1'b0;
+      resumed_d       = 1'b0;
+      pc_restore_d    = 1'b0;
+      inv_d           = 1'b0;
     end
 
     // Waits for an acknowledge do not count while the bus is busy or while
@@ -337,58 +472,87 @@ module kun_rollback_seq
   // State registers
   // ---------------------------------------------------------------------------
 
-  logic pc_split_q;
-  logic pc_lock_q;
-  logic pc_exit_q;
-  logic inv_q;
-  logic shadow_init_q;
-  logic epoch_entry_q;
-  logic count_load_q;
-  logic squash_q;
+  logic     pc_split_q;
+  logic     pc_lock_q;
+  logic     pc_exit_q;
+  logic     pc_restore_q;
+  logic     inv_q;
+  logic     shadow_init_q;
+  logic     epoch_entry_q;
+  logic     count_load_q;
+  logic     squash_q;
+  logic     rollback_start_q;
+  logic     restore_start_q;
+  logic     rb_squash_q;
+  logic     resumed_q;
   kun_err_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SEQ_RESET_HALT;
-      mode_q        <= MODE_SPLIT;
-      skew_q        <= SKEW_W'(2);
-      halt_q        <= '1;
-      drain_q       <= 1'b0;
-      step_q        <= '0;
-      inv_seen_q    <= '0;
-      wait_q        <= '0;
-      escalate_q    <= 1'b0;
-      pc_split_q    <= 1'b0;
-      pc_lock_q     <= 1'b0;
-      pc_exit_q     <= 1'b0;
-      inv_q         <= 1'b0;
-      shadow_init_q <= 1'b0;
-      epoch_entry_q <= 1'b0;
-      count_load_q  <= 1'b0;
-      squash_q      <= 1'b0;
-      err_q         <= '0;
+      state_q          <= SEQ_RESET_HALT;
+      mode_q           <= MODE_SPLIT;
+      skew_q           <= SKEW_W'(2);
+      halt_q           <= '1;
+      drain_q          <= 1'b0;
+      step_q           <= '0;
+      inv_seen_q       <= '0;
+      wait_q           <= '0;
+      escalate_q       <= 1'b0;
+      settle_q         <= '0;
+      inv_given_q      <= 1'b0;
+      done_seen_q      <= 1'b0;
+      retry_q          <= '0;
+      progress_q       <= '0;
+      pc_split_q       <= 1'b0;
+      pc_lock_q        <= 1'b0;
+      pc_exit_q        <= 1'b0;
+      pc_restore_q     <= 1'b0;
+      inv_q            <= 1'b0;
+      shadow_init_q    <= 1'b0;
+      epoch_entry_q    <= 1'b0;
+      count_load_q     <= 1'b0;
+      squash_q         <= 1'b0;
+      rollback_start_q <= 1'b0;
+      restore_start_q  <= 1'b0;
+      rb_squash_q      <= 1'b0;
+      resumed_q        <= 1'b0;
+      err_q            <= '0;
     end else begin
-      state_q       <= state_d;
-      mode_q        <= mode_d;
-      skew_q        <= skew_d;
-      halt_q        <= halt_d;
-      drain_q       <= drain_d;
-      step_q        <= step_d;
-      inv_seen_q    <= inv_seen_d;
-      wait_q        <= wait_d;
-      escalate_q    <= escalate_d;
-      pc_split_q    <= pc_split_d;
-      pc_lock_q     <= pc_lock_d;
-      pc_exit_q     <= pc_exit_d;
-      inv_q         <= inv_d;
-      shadow_init_q <= shadow_init_d;
-      epoch_entry_q <= epoch_entry_d;
-      count_load_q  <= count_load_d;
-      squash_q      <= squash_d;
-      err_q         <= '0;
+      state_q          <= state_d;
+      mode_q           <= mode_d;
+      skew_q           <= skew_d;
+      halt_q           <= halt_d;
+      drain_q          <= drain_d;
+      step_q           <= step_d;
+      inv_seen_q       <= inv_seen_d;
+      wait_q           <= wait_d;
+      escalate_q       <= escalate_d;
+      settle_q         <= settle_d;
+      inv_given_q      <= inv_given_d;
+      done_seen_q      <= done_seen_d;
+      retry_q          <= retry_d;
+      progress_q       <= progress_d;
+      pc_split_q       <= pc_split_d;
+      pc_lock_q        <= pc_lock_d;
+      pc_exit_q        <= pc_exit_d;
+      pc_restore_q     <= pc_restore_d;
+      inv_q            <= inv_d;
+      shadow_init_q    <= shadow_init_d;
+      epoch_entry_q    <= epoch_entry_d;
+      count_load_q     <= count_load_d;
+      squash_q         <= squash_d && escalate_d;
+      rollback_start_q <= rollback_start_d;
+      restore_start_q  <= restore_start_d;
+      rb_squash_q      <= squash_d && !escalate_d;
+      resumed_q        <= resumed_d;
+      err_q            <= '0;
       if (timeout_d) begin
         err_q.valid <= 1'b1;
         err_q.cause <= ERR_ACK_TIMEOUT;
+      end else if (retry_err_d) begin
+        err_q.valid <= 1'b1;
+        err_q.cause <= ERR_RETRY_LIMIT;
+        err_q.epoch <= target_i.epoch;
       end
     end
   end
@@ -412,6 +576,22 @@ module kun_rollback_seq
       entry_wr[lane] = '0;
       if ((state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(NUM_SHADOW))) begin
         entry_wr[lane] = shadow_rwr(idx, value);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Restore-walk register writes
+  // ---------------------------------------------------------------------------
+
+  // The shadow takes the same writes in the same cycle
+  kun_rwr_lanes_t restore_wr;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      restore_wr[lane] = '0;
+      if ((state_q == SEQ_RB_RESTORE) && rest_wr_i[lane].valid) begin
+        restore_wr[lane] = shadow_rwr(rest_wr_i[lane].idx, rest_wr_i[lane].data);
       end
     end
   end
@@ -459,8 +639,10 @@ module kun_rollback_seq
       core_restore_o[core]            = '0;
       core_restore_o[core].halt_req   = halt_q[core];
       core_restore_o[core].halt_drain = drain_q && halt_q[core];
-      core_restore_o[core].wr         = entry_wr;
       core_restore_o[core].inv_req    = inv_q;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        core_restore_o[core].wr[lane] = entry_wr[lane] | restore_wr[lane];
+      end
       if (pc_split_q) begin
         core_restore_o[core].pc_load = 1'b1;
         core_restore_o[core].pc      = cfg_i.split_entry_pc[core];
@@ -470,6 +652,9 @@ module kun_rollback_seq
       end else if (pc_exit_q) begin
         core_restore_o[core].pc_load = 1'b1;
         core_restore_o[core].pc      = (core == LEAD) ? shadow_pc_i : cfg_i.split_entry_pc[core];
+      end else if (pc_restore_q) begin
+        core_restore_o[core].pc_load = 1'b1;
+        core_restore_o[core].pc      = target_i.start_pc;
       end
     end
     core_restore_o[TRAIL].halt_req   = trail_halt;
@@ -480,10 +665,18 @@ module kun_rollback_seq
   // Outputs
   // ---------------------------------------------------------------------------
 
+  // A pending switch between the lockstep modes, or an exit that waits for a
+  // replay or a rollback, keeps the busy flag up until the mode changes.
+  logic change_pending;
+
+  assign change_pending = ((state_q == SEQ_RUN_LOCK) || rolling_back) && (cfg_i.mode_req != mode_q);
+
   assign mode_o = mode_q;
   assign skew_o = skew_q;
-  assign mode_busy_o   = (state_q != SEQ_RUN_SPLIT) && (state_q != SEQ_RUN_LOCK) &&
-                         (state_q != SEQ_RESET_HALT) && (state_q != SEQ_ESCALATED);
+  assign mode_busy_o = change_pending ||
+                       ((state_q != SEQ_RUN_SPLIT) && (state_q != SEQ_RUN_LOCK) &&
+                        (state_q != SEQ_RESET_HALT) && (state_q != SEQ_ESCALATED) &&
+                        !rolling_back);
   assign shadow_init_o = shadow_init_q;
   assign epoch_entry_o = epoch_entry_q;
   assign count_load_o = count_load_q;
@@ -494,7 +687,8 @@ module kun_rollback_seq
   // longer, because a compare result registered with the escalating error
   // reaches the checkpoint unit's commit a cycle after it. The squash comes
   // in the first frozen cycle, when no verify can still reach the store
-  // buffer.
+  // buffer. A rollback freezes on the same timing and thaws in the cycle
+  // the leading core resumes.
   logic freeze_q;
   logic squash_late_q;
 
@@ -503,14 +697,14 @@ module kun_rollback_seq
       freeze_q      <= 1'b0;
       squash_late_q <= 1'b0;
     end else begin
-      freeze_q      <= escalate_q;
+      freeze_q      <= escalate_q || rolling_back;
       squash_late_q <= squash_q;
     end
   end
 
-  assign freeze_o = freeze_q;
-  assign squash_o = squash_late_q;
-  assign flush_o = escalate_q;
+  assign freeze_o = freeze_q && (escalate_q || rolling_back);
+  assign squash_o = squash_late_q || rb_squash_q;
+  assign flush_o = escalate_q || rb_squash_q;
   assign close_req_o = (state_q == SEQ_EXIT_CLOSE);
 
   // The policy keeps running through the draining halt of the exit. A drain
@@ -519,28 +713,67 @@ module kun_rollback_seq
   assign policy_stop_o = (state_q != SEQ_RUN_LOCK) && (state_q != SEQ_EXIT_HALT) &&
                          (state_q != SEQ_EXIT_CLOSE);
 
-  // Rollback is not built yet: a mismatch escalates in both lockstep modes.
-  assign restore_start_o = 1'b0;
-  assign quiesce_o = 1'b0;
-  assign resumed_o = 1'b0;
-  assign wake_all_o = 1'b0;
+  assign restore_start_o = restore_start_q;
+  assign quiesce_o = (state_q == SEQ_RB_QUIESCE);
+  assign wake_all_o = (state_q == SEQ_RB_QUIESCE);
+  assign resumed_o = resumed_q;
+  assign rollback_o = rolling_back;
+  assign rollback_start_o = rollback_start_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `KUN_ASSERT(pc_load_only_when_halted,
-              (pc_split_q || pc_lock_q || pc_exit_q) |-> (&halt_q && &core_halt_ack_i), clk_i,
+  logic [NUM_CORES-1:0] port_halt;
+  logic                 port_load;
+  logic                 port_write;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      port_halt[core] = core_restore_o[core].halt_req;
+    end
+  end
+
+  assign port_load = pc_split_q || pc_lock_q || pc_exit_q || pc_restore_q;
+  assign port_write = core_restore_o[LEAD].wr[0].valid || core_restore_o[LEAD].wr[1].valid || inv_q;
+
+  `KUN_ASSERT(pc_load_only_when_halted, port_load |-> (&port_halt && &core_halt_ack_i), clk_i,
               rst_ni)
-  `KUN_ASSERT(writes_only_when_halted, entry_wr[0].valid |-> (&halt_q && &core_halt_ack_i), clk_i,
+  `KUN_ASSERT(writes_only_when_halted, port_write |-> (&port_halt && &core_halt_ack_i), clk_i,
               rst_ni)
   `KUN_ASSERT(escalation_sticky, escalate_q |=> escalate_q, clk_i, rst_ni)
   `KUN_ASSERT(escalated_cores_halted, escalate_q |-> &halt_q, clk_i, rst_ni)
-  `KUN_ASSERT(drain_steady_while_halted, (halt_q[LEAD] && $past(halt_q[LEAD]) && !escalate_q) |->
-              $stable(drain_q), clk_i, rst_ni)
+  `KUN_ASSERT(drain_steady_while_halted, (halt_q[LEAD] && $past(halt_q[LEAD])
+                                         && !escalate_q && !rolling_back) |-> $stable(drain_q),
+              clk_i, rst_ni)
   `KUN_ASSERT(squash_when_frozen, squash_o |-> freeze_o, clk_i, rst_ni)
   `KUN_ASSERT(policy_runs_while_draining, (state_q == SEQ_EXIT_HALT) |-> !policy_stop_o, clk_i,
               rst_ni)
   `KUN_ASSERT(skew_in_range, (skew_q >= SKEW_W'(1)) && (skew_q <= SKEW_W'(MAX_SKEW)), clk_i, rst_ni)
+
+  // Rollback
+  `KUN_ASSERT(rollback_halt_held, rolling_back |-> (halt_q[LEAD] && !drain_q), clk_i, rst_ni)
+  `KUN_ASSERT(rollback_halt_within_two, rollback_start_q |-> core_restore_o[LEAD].halt_req, clk_i,
+              rst_ni)
+  `KUN_ASSERT(resume_after_restore, (resumed_q && !escalate_q) |-> ($past
+                                    (done_seen_q && inv_given_q && &inv_seen_q) && !halt_q[LEAD]),
+              clk_i, rst_ni)
+  `KUN_ASSERT(one_rollback_in_flight, rollback_start_q |-> !$past(rolling_back), clk_i, rst_ni)
+  logic quiesced;
+
+  assign quiesced = (state_q == SEQ_RB_QUIESCE) && &core_halt_ack_i && bus_rd_idle_i[LEAD] &&
+                    io_idle_i;
+
+  `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)
+  `KUN_ASSERT(restore_while_frozen,
+              (restore_start_q || (count_load_q && rolling_back)) |-> freeze_o, clk_i, rst_ni)
+  `KUN_ASSERT(retry_below_limit, rollback_start_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
+  `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
+                           (retry_q) + RETRY_W'(1)) && rollback_start_q)), clk_i, rst_ni)
+  `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
+
+  `KUN_COVER(rollback_joined, rolling_back && mismatch, clk_i, rst_ni)
+  `KUN_COVER(retry_limit_reached, retry_err_d, clk_i, rst_ni)
+  `KUN_COVER(escalation_in_rollback, rolling_back && escalate_d, clk_i, rst_ni)
 
 endmodule

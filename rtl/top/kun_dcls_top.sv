@@ -365,6 +365,12 @@ module kun_dcls_top
   logic                                                   quiesce;
   logic                                                   policy_stop;
   logic                                                   resumed;
+  logic                                                   rollback;
+  logic                                                   rollback_start;
+  logic                                                   mode_switch;
+  logic                                                   replay_pending;
+  logic                                                   replay_hit;
+  logic                                                   slot_free;
   logic                                                   wake_all;
   logic                                                   count_load;
   logic                                                   epoch_entry;
@@ -431,45 +437,58 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   // A core's data request held by ready low does not count toward ACK_TIMEOUT
-  assign core_held = core_dreq_valid & ~core_dreq_ready;
+  assign core_held      = core_dreq_valid & ~core_dreq_ready;
+
+  // The checkpoint unit does not yet mark the boundary at which a switch
+  // between modes 1 and 2 takes effect, and the io unit does not yet report
+  // a pending replay, so every boundary stands in for the first and the
+  // second is never set.
+  assign mode_switch    = boundary.valid;
+  assign replay_pending = 1'b0;
+  assign replay_hit     = 1'b0;
 
   kun_rollback_seq u_rollback_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .start_i        (start),
-      .err_i          (err_src[NUM_ERR_SRC-2:0]),
-      .mode_o         (mode),
-      .skew_o         (skew),
-      .mode_busy_o    (mode_busy),
-      .core_restore_o (core_restore),
-      .core_halt_ack_i(core_halt_ack),
-      .core_inv_ack_i (core_inv_ack),
-      .bus_rd_idle_i  (bus_rd_idle),
-      .bus_wr_idle_i  (bus_wr_idle),
-      .core_held_i    (core_held),
-      .sb_empty_i     (sb_empty),
-      .all_verified_i (all_verified),
-      .io_idle_i      (io_idle),
-      .target_i       (target),
-      .shadow_pc_i    (shadow_pc),
-      .rest_wr_i      (rest_wr),
-      .restore_done_i (restore_done),
-      .restore_start_o(restore_start),
-      .shadow_init_o  (shadow_init),
-      .freeze_o       (freeze),
-      .squash_o       (squash),
-      .flush_o        (flush),
-      .quiesce_o      (quiesce),
-      .policy_stop_o  (policy_stop),
-      .resumed_o      (resumed),
-      .wake_all_o     (wake_all),
-      .count_load_o   (count_load),
-      .epoch_entry_o  (epoch_entry),
-      .close_req_o    (seq_close_req),
-      .close_ack_i    (close_ack),
-      .escalate_o     (escalate),
-      .err_o          (err_src[ERR_SRC_SEQ])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .start_i         (start),
+      .err_i           (err_src[NUM_ERR_SRC-2:0]),
+      .verified_i      (verified),
+      .mode_switch_i   (mode_switch),
+      .replay_pending_i(replay_pending),
+      .mode_o          (mode),
+      .skew_o          (skew),
+      .mode_busy_o     (mode_busy),
+      .core_restore_o  (core_restore),
+      .core_halt_ack_i (core_halt_ack),
+      .core_inv_ack_i  (core_inv_ack),
+      .bus_rd_idle_i   (bus_rd_idle),
+      .bus_wr_idle_i   (bus_wr_idle),
+      .core_held_i     (core_held),
+      .sb_empty_i      (sb_empty),
+      .all_verified_i  (all_verified),
+      .io_idle_i       (io_idle),
+      .target_i        (target),
+      .shadow_pc_i     (shadow_pc),
+      .rest_wr_i       (rest_wr),
+      .restore_done_i  (restore_done),
+      .restore_start_o (restore_start),
+      .shadow_init_o   (shadow_init),
+      .freeze_o        (freeze),
+      .squash_o        (squash),
+      .flush_o         (flush),
+      .quiesce_o       (quiesce),
+      .policy_stop_o   (policy_stop),
+      .resumed_o       (resumed),
+      .rollback_o      (rollback),
+      .rollback_start_o(rollback_start),
+      .wake_all_o      (wake_all),
+      .count_load_o    (count_load),
+      .epoch_entry_o   (epoch_entry),
+      .close_req_o     (seq_close_req),
+      .close_ack_i     (close_ack),
+      .escalate_o      (escalate),
+      .err_o           (err_src[ERR_SRC_SEQ])
   );
 
   // ---------------------------------------------------------------------------
@@ -566,6 +585,8 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
   // Policy
   // ---------------------------------------------------------------------------
+
+  assign slot_free        = (cb_used < (SLOT_W + 1)'(NUM_SLOTS));
 
   // Drain points and the lockstep exit both ask for a close at the current
   // count. They never overlap, because the exit halts the cores first.
@@ -907,9 +928,9 @@ module kun_dcls_top
   always_comb begin
     events                = '0;
     events.epoch_verified = verified.valid;
-    events.rollback       = restore_start;
+    events.rollback       = rollback_start;
     events.escalate       = escalate;
-    events.replay_hit     = 1'b0;
+    events.replay_hit     = replay_hit;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
     events.check_gated    = !check_clk_en;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
@@ -919,9 +940,10 @@ module kun_dcls_top
       end
     end
 
-    // A stall during a mode change is charged to the mode change
+    // A stall during a mode change is charged to the mode change, unless a
+    // rollback runs
     events.stall = lead_stall;
-    if (mode_busy && |lead_stall) begin
+    if (mode_busy && |lead_stall && !lead_stall[STALL_ROLLBACK]) begin
       events.stall             = '0;
       events.stall[STALL_MODE] = 1'b1;
     end

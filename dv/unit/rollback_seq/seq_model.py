@@ -92,8 +92,9 @@ ERR = Struct("kun_err_t", [("valid", 1), ("cause", 4), ("field", 4), ("epoch", E
                            ("addr", 40)])
 ERR_IN = Array("err_in", ERR, NUM_ERR_IN)
 RESTORE_CORES = Array("core_restore", RESTORE, 2)
-TARGET = Struct("kun_target_t", [("valid", 1), ("epoch", EPOCH), ("count", 64),
+TARGET = Struct("kun_target_t", [("valid", 1), ("logged", 1), ("epoch", EPOCH), ("count", 64),
                                  ("start_pc", 64), ("store_seq", 32)])
+VERIFIED = Struct("kun_verified_t", [("valid", 1), ("epoch", EPOCH)])
 REST_WR = Struct("kun_rest_wr_t", [("valid", 1), ("idx", 7), ("data", 64)])
 REST_WR_LANES = Array("kun_rest_wr_lanes_t", REST_WR, 2)
 
@@ -102,7 +103,7 @@ SPLIT_PC = (0x0000_0000_8001_0000, 0x0000_0000_8002_0000)
 SHADOW_PC = 0x0000_0000_8000_4444
 
 
-def make_cfg(mode=MODE_SPLIT, skew=2, ack_timeout=400):
+def make_cfg(mode=MODE_SPLIT, skew=2, ack_timeout=400, retry_limit=3):
     return CFG.pack(
         mode_req=mode,
         skew=skew,
@@ -114,7 +115,7 @@ def make_cfg(mode=MODE_SPLIT, skew=2, ack_timeout=400):
         mark2=16,
         store_thresh=16,
         store_age_limit=200,
-        retry_limit=3,
+        retry_limit=retry_limit,
         crc_watchdog=500,
         ack_timeout=ack_timeout,
     )
@@ -179,29 +180,43 @@ class CoreModel:
 
 
 class WalkModel:
-    """Checkpoint restore walk: two shadow entries per cycle after a start."""
+    """Checkpoint restore walk: after a start, source selection, an optional
+    bank wake, then every shadow entry once, two per cycle or one when both
+    sit in one RAM. The done pulse comes with the last write."""
 
     SELECT_CYCLES = 2
+    PIPE_CYCLES = 3
 
-    def __init__(self):
+    def __init__(self, rng=None, wake=0, single=0.0):
+        self.rng = rng
+        self.wake = wake
+        self.single = single
         self.shadow = entry_state()
-        self.begin = None
+        self.plan = {}
 
     def init(self):
         self.shadow = entry_state()
 
+    def load(self, values):
+        self.shadow = list(values)
+
     def start(self, t):
-        self.begin = t + 1 + self.SELECT_CYCLES
+        cycle = t + 1 + self.SELECT_CYCLES + self.wake + self.PIPE_CYCLES
+        self.plan = {}
+        idx = 0
+        while idx < NUM_SHADOW:
+            count = 2
+            if idx == NUM_SHADOW - 1 or (self.rng is not None and self.rng.random() < self.single):
+                count = 1
+            self.plan[cycle] = list(range(idx, idx + count))
+            idx += count
+            cycle += 1
+        self.last = cycle - 1
 
     def drive(self, t):
         lanes = [{}, {}]
-        done = 0
-        if self.begin is not None:
-            step = t - self.begin
-            if 0 <= step < (NUM_SHADOW + 1) // 2:
-                for lane in range(2):
-                    idx = 2 * step + lane
-                    if idx < NUM_SHADOW:
-                        lanes[lane] = {"valid": 1, "idx": idx, "data": self.shadow[idx]}
-            done = int(step == (NUM_SHADOW + 1) // 2)
+        entries = self.plan.get(t, [])
+        for lane, idx in enumerate(entries):
+            lanes[lane] = {"valid": 1, "idx": idx, "data": self.shadow[idx]}
+        done = int(bool(entries) and t == self.last)
         return REST_WR_LANES.pack(lanes), done

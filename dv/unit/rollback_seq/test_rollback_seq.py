@@ -30,7 +30,7 @@ def test_rollback_seq():
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
-        test_module="tb_rollback_seq",
+        test_module=["tb_rollback_seq", "tb_rollback"],
         hdl_toplevel="kun_rollback_seq",
         test_dir=Path(__file__).parent,
         build_dir=BUILD,
