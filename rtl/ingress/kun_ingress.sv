@@ -13,6 +13,10 @@ module kun_ingress
     input  kun_mode_e                                          mode_i,
     input  logic              [    SKEW_W-1:0]                 skew_i,
     input  logic                                               flush_i,
+    input  logic                                               rollback_i,
+    input  logic                                               slot_free_i,
+    input  logic                                               slot_ready_i,
+    input  logic                                               close_wait_i,
     input  kun_retire_lanes_t [ NUM_CORES-1:0]                 core_retire_i,
     input  logic              [ NUM_CORES-1:0]                 core_dreq_valid_i,
     output logic              [ NUM_CORES-1:0]                 core_dreq_ready_o,
@@ -136,7 +140,9 @@ module kun_ingress
     end
   end
 
-  assign lead_in_valid = lockstep && ports_live_q && core_dreq_valid_i[LEAD];
+  // From the cycle after detection no new leading request is taken, and a
+  // taken one stays in the queue until the flush drops it.
+  assign lead_in_valid = lockstep && ports_live_q && core_dreq_valid_i[LEAD] && !rollback_i;
   assign lead_accept   = lead_in_valid && lead_in_ready;
 
   // A two-entry queue rather than a register slice, so that a rollback can
@@ -172,12 +178,12 @@ module kun_ingress
   assign to_load      = (lead_out.req.op == DOP_LOAD) && !lead_out.device;
   assign to_check     = !to_store && !to_load;
 
-  assign st_valid_o   = lead_out_valid && to_store && !st_hold_i;
+  assign st_valid_o   = lead_out_valid && to_store && !st_hold_i && !rollback_i;
   assign st_req_o     = lead_out.req;
   assign st_device_o  = lead_out.device;
-  assign ld_valid_o   = lead_out_valid && to_load;
+  assign ld_valid_o   = lead_out_valid && to_load && !rollback_i;
   assign ld_req_o     = lead_out.req;
-  assign chk_valid_o  = lead_out_valid && to_check;
+  assign chk_valid_o  = lead_out_valid && to_check && !rollback_i;
   assign chk_req_o    = lead_out.req;
   assign chk_device_o = lead_out.device;
 
@@ -187,6 +193,9 @@ module kun_ingress
       lead_out_ready = st_ready_i && !st_hold_i;
     end else if (to_load) begin
       lead_out_ready = ld_ready_i;
+    end
+    if (rollback_i) begin
+      lead_out_ready = 1'b0;
     end
   end
 
@@ -219,17 +228,23 @@ module kun_ingress
   // A halt without drain, and the leading core's acknowledge, stop its
   // responses at once. The trailing core sees the same stream SKEW cycles
   // later, so it stops at its own halt and the two cores keep identical
-  // inputs.
+  // inputs. A rollback also stops both ready flags, and the trailing core
+  // takes none of its requests from then on either.
+  logic lead_fetch_ready;
+
+  assign lead_fetch_ready = fetch_ready_i[LEAD] && ports_live_q && !rollback_i;
+
   always_comb begin
     lead_inputs = '{
-        dreq_ready: lead_in_ready && ports_live_q,
+        dreq_ready: lead_in_ready && ports_live_q && !rollback_i,
         drsp: lead_drsp,
-        freq_ready: fetch_ready_i[LEAD] && ports_live_q,
+        freq_ready: lead_fetch_ready,
         frsp: fetch_rsp_i[LEAD],
         irq: lead_irq_i
     };
-    lead_inputs.drsp.valid = lead_drsp.valid && !flush_i && !core_halt_ack_i[LEAD];
-    lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i && !core_halt_ack_i[LEAD];
+    lead_inputs.drsp.valid = lead_drsp.valid && !flush_i && !rollback_i && !core_halt_ack_i[LEAD];
+    lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i && !rollback_i &&
+        !core_halt_ack_i[LEAD];
   end
 
   // The line is cleared when the trailing core acknowledges a halt, and only
@@ -277,8 +292,7 @@ module kun_ingress
   logic       trail_dreq_accept;
   logic       trail_fetch_accept;
 
-  assign lead_fetch_accept = lockstep && ports_live_q && core_freq_valid_i[LEAD] &&
-                             fetch_ready_i[LEAD];
+  assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && lead_fetch_ready;
   assign lead_seen = '{
           dreq_valid: lead_accept,
           dreq_bounds: lead_bounds,
@@ -298,17 +312,20 @@ module kun_ingress
       .data_o (lead_delayed)
   );
 
+  // Comparison pauses during a rollback. The trailing core still presents
+  // requests until its own halt, SKEW cycles after the leading core's, and
+  // without the responses it would have had, so they can differ.
   assign trail_dreq_accept      = lockstep && core_dreq_valid_i[TRAIL] && trail_inputs.dreq_ready;
   assign trail_fetch_accept     = lockstep && core_freq_valid_i[TRAIL] && trail_inputs.freq_ready;
 
-  assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid;
+  assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid && !rollback_i;
   assign cmp_lead_dreq_o        = lead_delayed.dreq;
   assign cmp_lead_dreq_device_o = in_device(cfg_i.dev_enable, lead_delayed.dreq_bounds);
-  assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid;
+  assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid && !rollback_i;
   assign cmp_lead_freq_o        = lead_delayed.freq;
-  assign cmp_trail_dreq_valid_o = trail_dreq_accept;
+  assign cmp_trail_dreq_valid_o = trail_dreq_accept && !rollback_i;
   assign cmp_trail_dreq_o       = core_dreq_i[TRAIL];
-  assign cmp_trail_freq_valid_o = trail_fetch_accept;
+  assign cmp_trail_freq_valid_o = trail_fetch_accept && !rollback_i;
   assign cmp_trail_freq_o       = core_freq_i[TRAIL];
 
   // ---------------------------------------------------------------------------
@@ -344,7 +361,7 @@ module kun_ingress
     end
 
     // Set 0 fetches for core 0 in every mode, set 1 only in split mode
-    fetch_valid_o[LEAD]  = ports_live_q && core_freq_valid_i[LEAD];
+    fetch_valid_o[LEAD]  = ports_live_q && core_freq_valid_i[LEAD] && !rollback_i;
     fetch_req_o[LEAD]    = core_freq_i[LEAD];
     fetch_valid_o[TRAIL] = split && ports_live_q && core_freq_valid_i[TRAIL];
     fetch_req_o[TRAIL]   = core_freq_i[TRAIL];
@@ -368,6 +385,14 @@ module kun_ingress
       core_drsp_o[TRAIL]       = trail_inputs.drsp;
       core_frsp_o[TRAIL]       = trail_inputs.frsp;
       core_irq_o[TRAIL]        = trail_inputs.irq;
+
+      // Responses the leading core took before detection are still in the
+      // line. The trailing core gets none of them, so neither core takes a
+      // response after detection.
+      if (rollback_i) begin
+        core_drsp_o[TRAIL].valid = 1'b0;
+        core_frsp_o[TRAIL].valid = 1'b0;
+      end
     end
 
     // In split mode no response reaches either core after a halt without
@@ -385,20 +410,31 @@ module kun_ingress
   // ---------------------------------------------------------------------------
 
   // A cycle in which the leading core holds a data request that is not taken
-  // is charged to what blocks the oldest queued request.
+  // is charged to what blocks the oldest queued request. A boundary that
+  // waits while a slot is free waits for that slot's undo bank to wake.
   logic lead_held;
+  logic bank_waking;
 
-  assign lead_held = ports_live_q && core_dreq_valid_i[LEAD] && !core_dreq_ready_o[LEAD];
+  assign lead_held   = ports_live_q && core_dreq_valid_i[LEAD] && !core_dreq_ready_o[LEAD];
+  assign bank_waking = slot_free_i && !slot_ready_i;
 
   always_comb begin
     stall_o = '0;
     if (lead_held) begin
-      if (lockstep && lead_out_valid && to_store && !st_ready_i) begin
+      if (rollback_i) begin
+        stall_o[STALL_ROLLBACK] = 1'b1;
+      end else if (lockstep && lead_out_valid && to_store && !st_ready_i) begin
         stall_o[STALL_SB_FULL] = 1'b1;
       end else if (lockstep && lead_out_valid && to_store && st_hold_i) begin
-        stall_o[STALL_NO_SLOT] = 1'b1;
+        stall_o[bank_waking?STALL_BANK_WAKE : STALL_NO_SLOT] = 1'b1;
       end else if (lockstep && lead_out_valid && to_check && !chk_ready_i) begin
-        stall_o[STALL_DRAIN] = 1'b1;
+        if (close_wait_i && !slot_free_i) begin
+          stall_o[STALL_NO_SLOT] = 1'b1;
+        end else if (close_wait_i && bank_waking) begin
+          stall_o[STALL_BANK_WAKE] = 1'b1;
+        end else begin
+          stall_o[STALL_DRAIN] = 1'b1;
+        end
       end else begin
         stall_o[STALL_BUS] = 1'b1;
       end
@@ -415,6 +451,15 @@ module kun_ingress
   `KUN_ASSERT(no_response_collision, !(ld_rsp_i.valid && chk_rsp_i.valid && chk_rsp_ready_o),
               clk_i, rst_ni)
   `KUN_ASSERT(trail_fetch_not_on_bus, lockstep |-> !fetch_valid_o[TRAIL], clk_i, rst_ni)
+  `KUN_ASSERT(
+      no_request_in_rollback,
+      rollback_i |-> !(st_valid_o || ld_valid_o || chk_valid_o || fetch_valid_o[LEAD] || core_dreq_ready_o[LEAD] || core_freq_ready_o[LEAD]),
+      clk_i, rst_ni)
+  `KUN_ASSERT(
+      no_response_in_rollback,
+      rollback_i |-> !(core_drsp_o[LEAD].valid || core_frsp_o[LEAD].valid || core_drsp_o[TRAIL].valid || core_frsp_o[TRAIL].valid),
+      clk_i, rst_ni)
+  `KUN_ASSERT(one_stall_cause, $onehot0(stall_o), clk_i, rst_ni)
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate
     `KUN_ASSERT(no_response_after_ack,

@@ -69,6 +69,7 @@ INPUTS = [
     "core_freq_valid_i", "core_freq_i", "irq_sync_i", "bus_err_irq_i", "lead_irq_i",
     "split_dreq_ready_i", "split_drsp_i", "fetch_ready_i", "fetch_rsp_i", "st_ready_i",
     "st_hold_i", "ld_ready_i", "ld_rsp_i", "chk_ready_i", "chk_rsp_i", "core_halt_ack_i",
+    "rollback_i", "slot_free_i", "slot_ready_i", "close_wait_i",
 ]
 
 # -----------------------------------------------------------------------------

@@ -35,7 +35,7 @@ def test_ingress():
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
-        test_module="tb_ingress",
+        test_module=["tb_ingress", "tb_ingress_rollback"],
         hdl_toplevel="kun_ingress",
         test_dir=Path(__file__).parent,
         build_dir=BUILD,
