@@ -23,6 +23,7 @@ module kun_rollback_seq
     input  logic               [  NUM_CORES-1:0] bus_rd_idle_i,
     input  logic               [  NUM_CORES-1:0] bus_wr_idle_i,
     input  logic               [  NUM_CORES-1:0] core_held_i,
+    input  logic                                 lead_retire_i,
     input  logic                                 sb_empty_i,
     input  logic                                 all_verified_i,
     input  logic                                 io_idle_i,
@@ -57,13 +58,16 @@ module kun_rollback_seq
   localparam int unsigned WR_STEP_W = $clog2(WR_STEPS + 1);
   localparam int unsigned RETRY_W = 8;
 
-  // The quiesce lasts at least this many cycles after the leading core's
-  // halt acknowledge. A record retired just before the acknowledge takes
-  // seven cycles to set its dirty bit in the checkpoint unit, and a load
-  // taken just before detection takes six to reach the bus from the store
-  // buffer's lookup, so both are seen before the restore starts.
-  localparam int unsigned QUIESCE_SETTLE = 8;
-  localparam int unsigned SETTLE_W = $clog2(QUIESCE_SETTLE + 1);
+  // A leading-core record sets its dirty bit in the checkpoint unit seven
+  // cycles after it is retired, and a load taken in the detection cycle
+  // reaches the bus from the store buffer's lookup within eight. The
+  // quiesce therefore ends no earlier than RECORD_DRAIN cycles after the
+  // last retirement and QUIESCE_MIN cycles after it began, so the restore
+  // sees every saved entry and every read.
+  localparam int unsigned RECORD_DRAIN = 6;
+  localparam int unsigned QUIESCE_MIN = 10;
+  localparam int unsigned DRAIN_W = $clog2(RECORD_DRAIN + 1);
+  localparam int unsigned SETTLE_W = $clog2(QUIESCE_MIN + 1);
 
   // ---------------------------------------------------------------------------
   // States
@@ -113,6 +117,7 @@ module kun_rollback_seq
   // Rollback progress
   logic       [ SETTLE_W-1:0]                    settle_d;
   logic       [ SETTLE_W-1:0]                    settle_q;
+  logic       [  DRAIN_W-1:0]                    retire_gap_q;
   logic                                          inv_given_d;
   logic                                          inv_given_q;
   logic                                          done_seen_d;
@@ -367,11 +372,11 @@ module kun_rollback_seq
       // Verified stores keep draining, so writes are not waited for.
       SEQ_RB_QUIESCE: begin
         halt_wait = 1'b1;
-        if (core_halt_ack_i[LEAD] && (settle_q != SETTLE_W'(QUIESCE_SETTLE))) begin
+        if (settle_q != SETTLE_W'(QUIESCE_MIN)) begin
           settle_d = settle_q + SETTLE_W'(1);
         end
         if (&core_halt_ack_i && bus_rd_idle_i[LEAD] && io_idle_i &&
-            (settle_q == SETTLE_W'(QUIESCE_SETTLE))) begin
+            (settle_q == SETTLE_W'(QUIESCE_MIN)) && (retire_gap_q == DRAIN_W'(RECORD_DRAIN))) begin
           squash_d        = 1'b1;
           restore_start_d = 1'b1;
           state_d         = SEQ_RB_LOAD;
@@ -554,6 +559,17 @@ module kun_rollback_seq
         err_q.cause <= ERR_RETRY_LIMIT;
         err_q.epoch <= target_i.epoch;
       end
+    end
+  end
+
+  // Cycles since the leading core's last retirement record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_gap_q <= '0;
+    end else if (lead_retire_i) begin
+      retire_gap_q <= '0;
+    end else if (retire_gap_q != DRAIN_W'(RECORD_DRAIN)) begin
+      retire_gap_q <= retire_gap_q + DRAIN_W'(1);
     end
   end
 
@@ -762,7 +778,7 @@ module kun_rollback_seq
   logic quiesced;
 
   assign quiesced = (state_q == SEQ_RB_QUIESCE) && &core_halt_ack_i && bus_rd_idle_i[LEAD] &&
-                    io_idle_i;
+                    io_idle_i && (retire_gap_q == DRAIN_W'(RECORD_DRAIN));
 
   `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)
   `KUN_ASSERT(restore_while_frozen,

@@ -371,6 +371,7 @@ module kun_dcls_top
   logic                                                   replay_pending;
   logic                                                   replay_hit;
   logic                                                   slot_free;
+  logic                                                   lead_retire;
   logic                                                   wake_all;
   logic                                                   count_load;
   logic                                                   epoch_entry;
@@ -438,6 +439,7 @@ module kun_dcls_top
 
   // A core's data request held by ready low does not count toward ACK_TIMEOUT
   assign core_held      = core_dreq_valid & ~core_dreq_ready;
+  assign lead_retire    = core_retire[0][0].valid || core_retire[0][1].valid;
 
   // The checkpoint unit does not yet mark the boundary at which a switch
   // between modes 1 and 2 takes effect, and the io unit does not yet report
@@ -465,6 +467,7 @@ module kun_dcls_top
       .bus_rd_idle_i   (bus_rd_idle),
       .bus_wr_idle_i   (bus_wr_idle),
       .core_held_i     (core_held),
+      .lead_retire_i   (lead_retire),
       .sb_empty_i      (sb_empty),
       .all_verified_i  (all_verified),
       .io_idle_i       (io_idle),

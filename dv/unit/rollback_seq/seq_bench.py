@@ -72,6 +72,8 @@ class Bench:
         self.verified = {}
         self.mode_switch = 0
         self.replay_pending = 0
+        self.retire_rate = 0.5
+        self.retire_until_ack = True
 
     def error(self, text):
         self.errors.append(text)
@@ -93,6 +95,12 @@ class Bench:
         dut = self.dut
         acks = [core.drive(t) for core in self.cores]
         rest_wr, done = self.walk.drive(t)
+        # The leading core retires until it acknowledges a halt, or with
+        # retire_until_ack clear only until its halt_req
+        running = not acks[0][0]
+        if not self.retire_until_ack and self.history:
+            running = not self.history[-1]["restore"][0]["halt_req"]
+        retire = int(running and self.rng.random() < self.retire_rate)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 0 if reset else 1
         dut.cfg_i.value = self.cfg
@@ -103,6 +111,7 @@ class Bench:
         dut.bus_rd_idle_i.value = self.rd_idle[0] | (self.rd_idle[1] << 1)
         dut.bus_wr_idle_i.value = self.wr_idle[0] | (self.wr_idle[1] << 1)
         dut.core_held_i.value = self.held[0] | (self.held[1] << 1)
+        dut.lead_retire_i.value = retire
         dut.sb_empty_i.value = self.sb_empty
         dut.all_verified_i.value = self.all_verified
         dut.io_idle_i.value = self.io_idle
@@ -127,7 +136,7 @@ class Bench:
                  rest_wr=REST_WR_LANES.unpack(rest_wr), rest_done=done,
                  rd_idle=list(self.rd_idle), io_idle=self.io_idle,
                  verified=dict(self.verified), mode_switch=self.mode_switch,
-                 replay_pending=self.replay_pending)
+                 replay_pending=self.replay_pending, lead_retire=retire)
         self.history.append(s)
 
         if not reset:

@@ -44,9 +44,13 @@ from seq_model import (  # noqa: E402
 )
 
 # Section 10: detection to the first fetch at the restored PC, bus waits
-# excluded, and the PC load, resume and first fetch share 4 of those cycles
+# excluded. The testbench core fetches in the cycle after its resume.
 RECOVERY_LIMIT = 200
-RESUME_TO_FETCH = 4
+FETCH_AFTER_RESUME = 1
+# Section 10, step 2: the earliest restore start after detection and after
+# the leading core's last retirement record
+RESTORE_AFTER_DETECT = 12
+RESTORE_AFTER_RETIRE = 8
 TARGET_PC = 0x0000_0000_8000_2468
 TARGET_EPOCH = {"wrap": 1, "slot": 5}
 MAX_MISMATCH_GAP = 5
@@ -187,6 +191,12 @@ def check_rollback(bench, detect, end, skew, what, bus_waits=0):
     if history[squash]["quiesce_o"]:
         bench.error(f"{what}: quiesce_o still high with the squash at {squash}")
     held(bench, history, lead, restore, "wake_all_o", what)
+    retired = [t for t in range(detect, restore) if history[t]["lead_retire"]]
+    earliest = max([detect + RESTORE_AFTER_DETECT] +
+                   [t + RESTORE_AFTER_RETIRE for t in retired[-1:]])
+    if restore < earliest:
+        bench.error(f"{what}: restore_start_o at {restore}, earliest {earliest} (last "
+                    f"retirement {retired[-1:]})")
     if restore < squash or count < squash:
         bench.error(f"{what}: restore_start_o at {restore}, count_load_o at {count}, both "
                     f"expected with or after the squash at {squash}")
@@ -265,7 +275,7 @@ def check_rollback(bench, detect, end, skew, what, bus_waits=0):
                         f"{s['mode_busy_o']} err {s['err']['valid']} at {t}")
             break
 
-    recovery = resume + RESUME_TO_FETCH - 1 - detect - bus_waits
+    recovery = resume + FETCH_AFTER_RESUME - detect - bus_waits
     bench.dut._log.info(f"{what}: detect {detect}, halts {lead}/{trail}, squash {squash}, "
                         f"restore {restore}, writes {writes[0]}..{writes[-1]}, inv "
                         f"{marks['inv_req']}, pc {marks['pc_load']}, resume {resume}, "
@@ -315,6 +325,38 @@ async def rollback_sequence(dut):
 
 def bench_wake(skew):
     return 0 if skew % 2 else 7
+
+
+def budget(skew):
+    """Section 10 recovery budget for the testbench core model."""
+    quiesce = max(8 + skew, 10)
+    return 1 + quiesce + 1 + 2 + 3 + NUM_SHADOW + 3
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def recovery_budget(dut):
+    """The longest restore (every entry pair in one RAM) with both cores
+    acknowledging in 8 cycles and no bus wait stays within the budget."""
+    for number, skew in enumerate((1, 2, 3, 4)):
+        bench = await lockstep_bench(dut, SEED + 250 + skew, skew, clock=(number == 0),
+                                     single=1.0)
+        bench.retire_until_ack = False
+        for core in bench.cores:
+            core.halt_delay = (8, 8)
+        what = f"recovery budget skew {skew}"
+        detect = await mismatch(bench, ERR_CRC)
+        if await wait_resume(bench, detect) is None:
+            bench.finish()
+        await bench.run(skew + 6)
+        resume = check_rollback(bench, detect, bench.now, skew, what)
+        if resume is None:
+            bench.finish()
+            continue
+        fetch = resume + FETCH_AFTER_RESUME
+        if fetch - detect > budget(skew):
+            bench.error(f"{what}: first fetch {fetch - detect} cycles after detection, budget "
+                        f"{budget(skew)}")
+        bench.finish()
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
