@@ -842,12 +842,18 @@ boundaries keep the epochs of the stores presented during the halt within St.
 4.6 Switch Between the Lockstep Modes
 -------------------------------------
 
-A change between modes 1 and 2 needs no halt. A change from mode 1 to mode 2
-takes effect at the first boundary whose new checkpoint slot's undo bank has
-reached retention. A change from mode 2 to mode 1 takes effect at the next
-boundary. From the boundary at which mode 1 takes effect, every mismatch
-escalates, including one found in an epoch that was opened in mode 2. SKEW
-changes take effect only at lockstep entry.
+A change between modes 1 and 2 needs no halt and takes effect at a boundary.
+A change from mode 1 to mode 2 takes effect at the first boundary whose new
+checkpoint slot's undo bank has reached retention. A change from mode 2 to
+mode 1 takes effect at the next boundary. Until then STATUS[1:0] shows the old
+mode and STATUS.MODE_BUSY stays set. From the boundary at which mode 1 takes
+effect, every mismatch escalates, including one found in an epoch that was
+opened in mode 2. SKEW changes take effect only at lockstep entry.
+
+An epoch opened in mode 1 keeps no undo log. In mode 2 a mismatch therefore
+escalates as in mode 1, with its own cause in ERR_INFO, when the rollback
+target (section 5.8) or any epoch younger than the target was opened in
+mode 1. Rollback is possible again once every such epoch has verified.
 
 5 Lockstep Behaviour at the Ports
 =================================
@@ -1004,23 +1010,33 @@ holds for every older epoch. The stores of every other epoch are dropped.
 5.8 Rollback
 ------------
 
-The rollback sequence is not built yet. The restore walk driven by the
-sequencer, the replay of drain-point accesses on re-execution and the retry
-counting are missing, so every rule in this section, in section 9.2 and in
-section 10 is the design's target and cannot yet be observed at the ports.
-CNT_ROLLBACK and CNT_REPLAY stay 0. Detection-only lockstep (mode 1) is built.
-
-In mode 2 a mismatch starts a rollback. Verification and commit stop at once.
-The target is the oldest epoch not verified at that moment, and every younger
-epoch is rolled back with it. The sequence seen at the ports is given in
-section 10. A mismatch reported while a rollback is in progress joins that
-rollback.
+In mode 2 a mismatch starts a rollback. Verification and commit stop with the
+timing of an escalation (section 5.7), so an epoch whose CRC pair and last
+store were compared equal no later than the detection cycle can still verify.
+The target is the oldest epoch not verified once verification has stopped,
+and every younger epoch is rolled back with it. The sequence seen at the ports
+is given in section 10. A mismatch reported while a rollback is in progress
+joins that rollback, and no second rollback is started for it. A mismatch
+during a lockstep exit in mode 2 also starts a rollback, and the exit starts
+again from its draining halt after the resume.
 
 Each rollback increments a retry counter. The counter is cleared when an epoch
 that was opened after the forced post-rollback epoch verifies, which is the
-first sign of progress past the restore point. A mismatch found while the
-counter equals RETRY_LIMIT escalates instead of starting a rollback, so at most
-RETRY_LIMIT rollbacks are made without progress.
+second epoch verified after the resume and the first sign of progress past the
+restore point. Lockstep entry also clears it. A mismatch found while the
+counter equals or exceeds RETRY_LIMIT escalates instead of starting a
+rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
+sequencer reports this escalation with cause 12 in the cycle after detection.
+ERR_INFO keeps the first error reported, so it shows cause 12 only when the
+log was cleared after the earlier mismatches, and ERR_COUNT counts it in every
+case. A mismatch whose target was opened in mode 1 escalates as well
+(section 4.6).
+
+During a rollback the acknowledge limit of section 3.6 applies to both halt
+acknowledges and both invalidate acknowledges. An error that escalates
+(section 8) ends the rollback, and the cores then get no further register
+write, ``pc_load`` or resume. A reset during a rollback returns the block to
+its reset state.
 
 A rollback can start while a device load or atomic is on the bus, because the
 fetch compare can find a fault at any time. The quiesce waits for that access
@@ -1028,8 +1044,18 @@ to finish (section 9.2).
 
 From detection to the first fetch request of the leading core at the restored
 PC takes at most 200 cycles, not counting cycles spent waiting for outstanding
-AXI responses. The planned sequence takes at most 115 cycles with a core that
-acknowledges a halt within 8 cycles.
+AXI responses. The planned sequence is given in section 10.
+
+CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises. A
+mismatch that escalates or joins a rollback is not counted there.
+
+In the design as built, four links to the checkpoint and io units are not yet
+made at the top level, so the following differ from the rules above. minstret
+and mcycle are restored from their shadow entries rather than the counter
+mirrors of section 10. A switch between modes 1 and 2 takes effect at the next
+boundary placed, whatever the state of the new slot's bank. The target counts
+as opened in mode 2 whenever mode 2 is in force. A lockstep exit does not wait
+for a pending replay, and CNT_REPLAY stays 0.
 
 5.9 Boundary Placement
 ----------------------
@@ -1871,17 +1897,25 @@ counted under cause 6.
      - The head is a store and the store buffer is full
    * - 1
      - STALL_DRAIN
-     - The head is a drain point waiting for the io unit
+     - The head is a drain point waiting for the io unit, and neither cause 2
+       nor cause 3 applies
    * - 2
      - STALL_NO_SLOT
      - The head is a store held because the open epoch has reached St stores
-       in the store buffer (section 5.4), and the store buffer is not full
+       in the store buffer (section 5.4), the store buffer is not full, and
+       cause 3 does not apply. Also a drain point at the head waiting for the
+       io unit while io waits for an epoch close and no checkpoint slot is
+       free.
    * - 3
      - STALL_BANK_WAKE
-     - Not counted separately yet
+     - The head is a held store, or a drain point waiting for the io unit
+       while io waits for an epoch close, and a checkpoint slot is free but
+       the next slot cannot be opened, because its undo bank is still off
    * - 4
      - STALL_ROLLBACK
-     - Not counted separately yet
+     - A rollback is in progress, from the cycle after detection to the
+       leading core's resume, whatever holds the request. Cause 4 takes
+       precedence over cause 5.
    * - 5
      - STALL_MODE
      - A mode change or start is in progress, whatever holds the request
@@ -1890,11 +1924,11 @@ counted under cause 6.
      - Every other stall cycle, counted as AXI backpressure. In split mode
        every stall cycle of core 0 outside a mode change is counted here.
 
-Cause 2 counts the store-threshold hold whatever delays its boundary,
-whether a free slot or the next slot's bank. Causes 3 (bank wake) and 4
-(rollback) are not yet told apart, and a drain point waiting for a free slot
-is counted under cause 1. CNT_STALL3 and CNT_STALL4 stay 0, and such cycles
-are counted under cause 0, 1, 2, 5 or 6 by the rules of the table.
+Cause 2 counts the store-threshold hold whatever delays its boundary (a full
+checkpoint buffer, the gap between boundaries or a close still being held),
+except the wake of the next slot's undo bank, which is cause 3. Outside
+mode 2 every bank is off and the next slot never waits for one, so cause 3
+is counted in mode 2 only.
 
 The undo bank power states of BANK_STATE are 0 off, 1 retention and 2 active
 (``kun_pwr_e``).
@@ -2053,8 +2087,19 @@ given in the table.
    * - Unverified stores when a rollback starts
      - Dropped from the tail of the store buffer before either core is
        resumed. They are presented again by the re-executed instructions.
+   * - Leading-core request taken but not yet passed on at detection
+     - Held in the request queue and dropped with the squash. It is
+       presented again by the re-executed instruction.
    * - Normal load or fetch outstanding at the halt
      - The AXI read completes and its response is dropped.
+   * - Response already in the delay line toward the trailing core at
+       detection
+     - Dropped. Neither core receives a response from the cycle after
+       detection until its resume.
+   * - Trailing-core request between the two halts
+     - Not compared. Request comparison pauses from the cycle after
+       detection to the leading core's resume, because the trailing core no
+       longer receives the responses the leading core had.
    * - Device load issued before the halt
      - The block waits for its response, keeps the result in the replay
        buffer and returns it when the load is re-executed, without a second
@@ -2073,6 +2118,15 @@ given in the table.
        the rollback.
    * - Mismatch reported while a rollback is in progress
      - Joins that rollback
+   * - Mismatch during a lockstep exit in mode 2
+     - Rollback. ``halt_drain`` falls, and the exit starts again from its
+       draining halt after the resume.
+   * - MODE write during a rollback
+     - Accepted when no mode change is pending. The change starts after the
+       resume.
+   * - Halt or invalidate acknowledge missing during a rollback
+     - Escalation with cause 11 after ACK_TIMEOUT counted cycles
+       (section 3.6)
    * - Uncorrectable ECC error in an undo word or shadow entry during the
        restore
      - Escalation
@@ -2094,8 +2148,7 @@ rules below make this hold.
 * After a resume, while the replay buffer holds an entry for an access not yet
   re-executed, bits [3:0] of both cores' ``irq_o`` are held at 0 until that
   access's instruction completes. A handler's own device accesses therefore
-  never come before the replayed one. This rule applies to the rollback
-  sequence, which is not built yet (section 5.8).
+  never come before the replayed one.
 
 9.4 Registers and Mode Changes
 ------------------------------
@@ -2135,23 +2188,35 @@ in the table.
 =================================
 
 A rollback in mode 2 appears at the ports in the order below. Times are from
-detection, the cycle in which the mismatch is registered. The sequence is the
-design's target and is not built yet (section 5.8).
+detection, the cycle in which the mismatch is registered.
 
-1. Within 2 cycles ``halt_req`` rises to the leading core with ``halt_drain``
-   clear, and SKEW cycles later to the trailing core. No new AXI read is
-   issued, and from this point responses are not delivered to the cores.
-2. The block waits for both ``halt_ack_i``, for every outstanding AXI read and
-   for an issued device load or atomic. Verified stores keep draining.
+1. In the cycle after detection ``halt_req`` rises to the leading core with
+   ``halt_drain`` clear, and SKEW cycles later to the trailing core. From that
+   cycle no leading-core request is taken (``dreq_ready_o`` and
+   ``freq_ready_o`` low), a request taken earlier but still queued is not
+   passed on, and no response is delivered to either core. A read of a
+   normal load taken before the halt can still be issued, and step 2 waits
+   for it.
+2. The block waits for both ``halt_ack_i``, for every outstanding AXI read of
+   set 0 and for an issued device load or atomic. Verified stores keep
+   draining. The wait also lasts at least 10 cycles and ends no earlier than
+   7 cycles after the leading core's last retirement record, so that every
+   record and every read taken before the halt is accounted for. In the
+   next cycle the unverified stores are dropped from the tail of the store
+   buffer and the restore starts, at least 12 cycles after detection and 8
+   cycles after the last retirement record.
 3. Every shadow entry is written to both cores in parallel, two per cycle,
    with ``dest`` and ``idx`` as in section 3.6: 31 integer, 32 FP and 32 CSR
-   writes, each with its value at the target boundary. The order of the
-   writes is free. minstret and mcycle are written from the block's counter
-   mirrors below, the same values to both cores.
-4. ``inv_req`` is given to both cores during the writes, and ``pc_load`` with
-   the target slot's start PC.
-5. After the last write and both ``inv_ack_i`` pulses, ``halt_req`` falls for
-   the leading core, and SKEW cycles later for the trailing core.
+   writes, each with its value at the target boundary. A pair whose saved
+   values sit in one undo RAM takes two cycles. The order of the writes is
+   free. minstret and mcycle are written from the block's counter mirrors
+   below, the same values to both cores.
+4. ``inv_req`` is given to both cores in the second cycle of writes, and
+   ``pc_load`` with the target slot's start PC in the cycle after the last
+   write.
+5. After the last write, the ``pc_load`` pulse and both ``inv_ack_i`` pulses,
+   ``halt_req`` falls for the leading core, and SKEW cycles later for the
+   trailing core.
 
 Both retirement counts are set to the target slot's start count. The policy
 places a boundary after the first instruction completed after the resume.
@@ -2187,7 +2252,9 @@ restore. The mirrors take their place.
 The recovery time is measured from detection to the cycle in which the leading
 core's first fetch request after the resume is presented, less the cycles
 spent in step 2 waiting for AXI responses. It must not exceed 200 cycles. The
-plan for it is given in the table.
+plan for a core that acknowledges a halt 8 cycles after its ``halt_req``,
+stops retiring at the halt and fetches in the cycle after its resume is given
+in the table.
 
 .. list-table:: Recovery budget
    :header-rows: 1
@@ -2196,16 +2263,21 @@ plan for it is given in the table.
    * - Step
      - Cycles
    * - Detection to ``halt_req``
-     - 2
-   * - Halt acknowledge of the testbench core model
-     - 8
+     - 1
+   * - Both halt acknowledges, the trailing one SKEW cycles after the
+       leading one, and at least the 10-cycle wait of step 2
+     - 8 + SKEW, at least 10
+   * - Drop of unverified stores and restore start
+     - 1
    * - Restore source selection
      - 2
-   * - Restore writes with the decoder pipeline, bank wake overlapped
-     - 99 at most
+   * - Restore reads and decode
+     - 3
+   * - Restore writes, bank wake overlapped
+     - 95 at most, 48 when no pair shares an undo RAM
    * - Invalidate
      - Overlapped with the writes
    * - PC load, resume and first fetch
-     - 4
+     - 3
    * - Total
-     - 115 at most
+     - 115 at most for SKEW 1 and 2, 113 + SKEW for SKEW 3 and 4

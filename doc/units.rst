@@ -62,10 +62,10 @@ response, ready and interrupt toward the trailing core by the skew.
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_i``
      - synchronizer, control, io
    * - Stall cause
-     - ``stall_o``
-     - control
+     - ``stall_o``, ``slot_free_i``, ``slot_ready_i``, ``close_wait_i``
+     - control, checkpoint, io
    * - Control
-     - ``cfg_i``, ``skew_i``, ``flush_i``
+     - ``cfg_i``, ``skew_i``, ``flush_i``, ``rollback_i``
      - control, sequencer
 
 The records are registered once at capture (``kun_ingress_format``), and the
@@ -80,9 +80,22 @@ that core, and so does the core's halt acknowledge, which also clears the
 delay line when the trailing core gives it. A store is kept at the queue head
 while the policy's store hold (``st_hold_i``) is set, so the ready toward both
 cores falls as it does for a full store buffer. ``stall_o`` names the cause of
-a leading-core stall cycle. The causes are a full store buffer, the store
-hold, a drain point waiting in io, and otherwise the bus. The top level
-charges a stall during a mode change or start to the mode cause instead.
+a leading-core stall cycle. The causes are a rollback, a full store buffer,
+the store hold, a drain point waiting in io, and otherwise the bus. A held
+store, or a drain point behind an io unit that waits for its epoch close, is
+charged to the bank wake when a checkpoint slot is free (``slot_free_i``) but
+cannot be opened (``slot_ready_i`` low), and to the slot cause otherwise. The
+top level charges a stall during a mode change or start to the mode cause,
+unless a rollback runs.
+
+While ``rollback_i`` is set, from the cycle after detection to the leading
+core's resume, no leading-core request is taken or passed on from the queue,
+no fetch goes to set 0, both ready flags toward the leading core are low, no
+response reaches either core (responses already in the trailing delay line
+included), and the compare feeds carry no request. The readies still enter
+the trailing delay line, so the trailing core stops taking requests at the
+same point of its stream. The flush with the squash empties the request queue
+and the leading request line.
 
 2 Compare
 =========
@@ -417,16 +430,20 @@ skew and enforces ACK_TIMEOUT.
      - Ports
      - Peer
    * - Configuration and mode
-     - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``
-     - control, every unit
+     - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``,
+       ``mode_switch_i``, ``replay_pending_i``
+     - control, every unit, checkpoint, io
    * - Cores
      - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``,
-       ``core_held_i``
-     - top-level restore and data ports
+       ``core_held_i``, ``lead_retire_i``
+     - top-level restore, data and retirement ports
    * - Quiesce status
      - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
        ``all_verified_i``, ``io_idle_i``
      - bus, store buffer, checkpoint, io
+   * - Retry
+     - ``verified_i``
+     - checkpoint
    * - Restore and entry
      - ``target_i``, ``shadow_pc_i``, ``rest_wr_i``, ``restore_start_o``,
        ``restore_done_i``, ``shadow_init_o``, ``count_load_o``,
@@ -437,23 +454,45 @@ skew and enforces ACK_TIMEOUT.
      - policy
    * - Controls
      - ``freeze_o``, ``squash_o``, ``flush_o``, ``quiesce_o``,
-       ``policy_stop_o``, ``resumed_o``, ``wake_all_o``
-     - checking units
+       ``policy_stop_o``, ``resumed_o``, ``wake_all_o``, ``rollback_o``,
+       ``rollback_start_o``
+     - checking units, ingress, control
    * - Errors
      - ``err_i``, ``escalate_o``, ``err_o``
      - every unit, control
 
-The sequencer as built runs start-up, lockstep entry, lockstep exit (draining
-halt first, then the close of the last epoch) and escalation. The rollback
-restore, the retry counter and the mcycle count are not built yet, and
-``restore_start_o``, ``quiesce_o``, ``resumed_o`` and ``wake_all_o`` are held
-low. Escalation overrides every state and clears ``halt_drain``. From the
-next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
-so a compare result registered with the escalating error still commits. The
+The sequencer runs start-up, lockstep entry, lockstep exit (draining halt
+first, then the close of the last epoch), rollback and escalation. The error
+classes are decoded from the registered error reports in the detection cycle,
+and the halt is registered from that decode alone. The retry and target
+checks only choose the next state, so the halt rises in the cycle after
+detection whatever they decide.
+
+A rollback takes three states. The quiesce state holds ``quiesce_o``,
+``wake_all_o`` and ``rollback_o`` and waits for both halt acknowledges, set 0
+reads, ``io_idle_i``, at least 10 cycles and 7 cycles without a leading-core
+retirement. The next state gives ``squash_o``, ``flush_o`` and
+``restore_start_o`` together, and ``count_load_o`` one cycle later. The
+restore state forwards each walk write (``rest_wr_i``) to both cores through
+``shadow_rwr`` in the cycle it arrives, gives ``inv_req`` in the second write
+cycle and ``pc_load`` with the target's start PC in the cycle after
+``restore_done_i``, and releases the leading core once both invalidate
+acknowledges are in. ``resumed_o`` pulses in the release cycle. ``freeze_o``
+follows the escalation timing, one cycle after the registered decision, and
+falls in the release cycle. The retry counter counts rollbacks and is cleared
+by the second ``verified_i`` after a resume. A switch between modes 1 and 2
+waits in lockstep operation for ``mode_switch_i``, and the exit waits while
+``replay_pending_i`` is set.
+
+Escalation overrides every state and clears ``halt_drain``. From the next
+cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle, so a
+compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
 split mode. State is the sequence state machine, one acknowledge timer per
-core and the halt delay line.
+core, the halt delay line, the retry counter with its progress count, the
+quiesce and retirement-gap counters and the invalidate and restore-done
+flags.
 
 10 Bus
 ======
