@@ -20,21 +20,15 @@ missing from the design as specified.
 
    * - Feature
      - State and reason
-   * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, minstret and mcycle restore, replay on re-execution,
-       retry counting and escalation after RETRY_LIMIT
-     - The checkpoint unit's restore walk, the undo banks and the io unit's
-       replay buffer are built and unit-tested, but the sequencer does not run
-       the rollback. In mode 2 a mismatch escalates as in mode 1.
-   * - Switch between the two lockstep modes at a boundary
-     - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention.
-   * - CNT_REPLAY and CNT_ROLLBACK
-     - Both stay 0, because no replay or rollback happens yet.
-   * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
-       point waiting for a slot
-     - Such stalls are counted as cause 1 (drain point), 2 (store-threshold
-       hold) or 6 (bus).
+   * - Links of the rollback sequence to the checkpoint and io units
+     - The sequencer runs the rollback, the retry counter and the switch
+       between modes 1 and 2 at a marked boundary, and ingress stops the
+       cores' traffic during a rollback. The top level does not yet connect
+       the checkpoint unit's boundary mark for the mode switch (every
+       boundary stands in for it), a per-slot record of the mode an epoch
+       was opened in (the target counts as opened in mode 2 while mode 2 is
+       in force), the io unit's pending-replay flag (the exit does not wait
+       for a replay) or its replay hits (CNT_REPLAY stays 0).
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
        STORE_THRESH, but a store is presented no earlier than it retires, and
@@ -57,7 +51,19 @@ missing from the design as specified.
        one, as the interface specification allows.
    * - Counter mirrors for minstret and mcycle
      - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore.
+       not built. The restore writes minstret and mcycle from their shadow
+       entries, so the restored minstret is wrong after a rollback.
+   * - Reads of loads taken before a rollback
+     - A normal load taken in the cycles before detection can still be in the
+       store buffer's lookup when the halt rises, and its AXI read is issued
+       later. The quiesce covers it by lasting at least 10 cycles rather
+       than by an idle flag from the store buffer, so a longer lookup
+       pipeline would need a longer minimum.
+   * - Device access issued in the cycle after detection
+     - The io unit can issue a device load or atomic that met its conditions
+       in the detection cycle, one cycle after the halt decision. The access
+       depends on verified state only, is waited for by the quiesce and is
+       kept for replay.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -72,13 +78,20 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
-       RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
+   * - ``dv/top/test_counterexamples.py`` RB-2, RB-3, RB-4, RB-7, RB-8, RB-9,
+       SG-1, SG-2
+     - The rollback runs, but the restore writes minstret from its shadow entry
+       instead of the instret mirror (section 1). The testbench core model
+       takes the restored minstret as the retirement count to resume from,
+       so it resumes at step 0 and reports every restored register and the
+       stores written before the rollback as wrong. RB-3, RB-4 and RB-8 also
+       need the io unit's replay hits and pending-replay flag at the top
+       level (section 1).
+   * - ``dv/top/test_counterexamples.py`` RB-6
+     - The testbench core model keeps draining when ``halt_drain`` falls
+       during a draining halt, so it waits for the device load whose
+       response the rollback withholds and never acknowledges. The
+       acknowledge limit then escalates.
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - Both run in mode 2, where a boundary can follow another only after
        about ten cycles, and the core model retires stores without waiting

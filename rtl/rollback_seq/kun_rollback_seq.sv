@@ -455,10 +455,14 @@ module kun_rollback_seq
       timeout_d       = |ack_expired;
       state_d         = SEQ_ESCALATED;
 
+      // A rollback in progress ends here
       restore_start_d = 1'b0;
       resumed_d       = 1'b0;
       pc_restore_d    = 1'b0;
       inv_d           = 1'b0;
+      if (rolling_back) begin
+        count_load_d = 1'b0;
+      end
     end
 
     // Waits for an acknowledge do not count while the bus is busy or while

@@ -488,7 +488,8 @@ async def fatal_error_ends_rollback(dut):
                         any(lane["valid"] for lane in r["wr"]):
                     bench.error(f"{what}: core {n} port {r} at {t} after escalation")
                     break
-            if s["rollback_o"] or s["quiesce_o"] or s["resumed_o"] or s["restore_start_o"]:
+            if s["rollback_o"] or s["quiesce_o"] or s["resumed_o"] or s["restore_start_o"] or \
+                    s["count_load_o"]:
                 bench.error(f"{what}: rollback outputs still active at {t}")
                 break
             if t > escalate and not (s["freeze_o"] and s["flush_o"]):
