@@ -364,7 +364,7 @@ request to a device range). It requests the epoch close, waits for older
 epochs and older stores, waits for the compare verdict, issues the access or
 answers it from the replay buffer, and closes the epoch after the access. It
 also delivers interrupts to the leading core and holds them while a replayed
-access is pending after a resume.
+access is pending after a rollback.
 
 .. list-table:: IO ports
    :header-rows: 1
@@ -387,20 +387,86 @@ access is pending after a resume.
      - ``chk_*``, ``chk_rsp_i``
      - bus
    * - Rollback
-     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``
+     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``,
+       ``replay_pending_o``
      - sequencer
    * - Interrupts
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_o``
      - synchronizer, control, ingress
-   * - Error
-     - ``err_o``
+   * - Events and error
+     - ``replay_hit_o``, ``err_o``
      - control, sequencer
 
 The request port opens one cycle after reset, like every core-facing port, and
-takes a request only on its handshake. A replay entry is released once the
-epoch after every older one verifies. State is the drain-point state machine
-(one access at a time, as the ordering rules allow no more), the replay buffer
-entry with its epoch, and the interrupt hold flag.
+takes a request only on its handshake. State is the drain-point state machine
+(one access at a time, as the ordering rules allow no more), the replay entry
+with its epoch, the pending and interrupt hold flags, the halted flag and the
+number of the epoch that verifies next.
+
+8.1 Replay Entry
+----------------
+
+Every access that completes on the bus leaves its request and result in the
+replay entry, unless it is an AMO or SC whose write did not go through
+(``chk_rsp_i.wrote`` clear). Such an access left memory unchanged and is issued
+again when it is re-executed. Device loads and LR are always kept. The entry
+is tagged with the epoch that verifies next, which is the access's own epoch
+because every older epoch has verified before the access is issued. The unit
+follows that number on ``verified_i`` and restarts it at 0 in split mode. The
+entry is freed by the ``verified_i`` broadcast of its epoch, and a new entry
+is never written while one is held.
+
+A squash with an entry held sets ``replay_pending_o``. The next drain point
+then waits for the epoch close, older epochs, older stores and the compare
+verdict as usual, and is compared with the entry on every request field except
+the data identifier, which a core gives out afresh after a rollback. A match
+is answered from the entry with the new identifier and no bus access, pulses
+``replay_hit_o`` once (CNT_REPLAY) and clears ``replay_pending_o``. A
+difference is reported on ``err_o`` with cause ERR_REPLAY, the entry's epoch
+and the request address. The drain point gets no response, no request is
+taken until the next resume, and the entry stays pending. A second rollback
+before the entry's epoch verifies makes the entry pending again.
+
+8.2 Rollback
+------------
+
+From the first cycle of ``quiesce_i`` (or of ``squash_i`` without a quiesce,
+as on an escalation) until ``resumed_i``, the unit takes no request, gives no
+response, issues no access and gives no ``close_after_o``. The drain point in
+progress is handled by its state, as given in the table. A dropped point is
+presented again by the re-executed instruction, and its compare verdict is
+cleared with it.
+
+.. list-table:: Drain point at the quiesce
+   :header-rows: 1
+   :widths: 36 64
+
+   * - State
+     - Outcome
+   * - Close requested, settling, waiting for older epochs, stores or the
+       compare verdict
+     - Dropped
+   * - Access presented and not yet taken by the bus
+     - Withdrawn in the first quiesce cycle and dropped. Nothing was sent.
+   * - Access on the bus
+     - Runs to its end. ``idle_o`` is low until the result arrives, which is
+       kept by the rule of section 8.1 and given to no core.
+   * - Answered, response not yet taken
+     - The response is withdrawn. A result from the bus stays in the entry.
+
+``idle_o`` is low while an access is presented to the bus or on it. The
+squash of a rollback comes after the quiesce, when no access is in flight.
+
+8.3 Interrupt Hold
+------------------
+
+``lead_irq_o`` is the interrupt inputs registered once. A squash with a
+replay entry held forces it to 0 from the second cycle after the squash, so
+the hold is in force when the leading core resumes. The trailing core takes
+the same zeros SKEW cycles later through the skew line. The hold ends when the
+leading core's record with ``last`` set for the replayed access's program
+counter arrives on ``rec_i`` after the answer from the entry, or when the
+entry is freed, and the inputs show again two cycles later.
 
 9 Rollback Sequencer
 ====================

@@ -34,6 +34,8 @@ module kun_io
     input  logic                            squash_i,
     input  logic                            resumed_i,
     output logic                            idle_o,
+    output logic                            replay_hit_o,
+    output logic                            replay_pending_o,
     input  logic           [   NUM_IRQ-1:0] irq_sync_i,
     input  logic                            bus_err_irq_i,
     output logic           [CORE_IRQ_W-1:0] lead_irq_o,
@@ -46,6 +48,13 @@ module kun_io
   // state, so that the closed epoch is visible in the checkpoint unit.
   localparam int unsigned SETTLE = 3;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  function automatic kun_epoch_t next_epoch(input kun_epoch_t epoch);
+    kun_epoch_t next;
+    next.slot = epoch.slot + 1'b1;
+    next.wrap = (epoch.slot == SLOT_W'(NUM_SLOTS - 1)) ? !epoch.wrap : epoch.wrap;
+    return next;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Drain-point sequence
@@ -62,46 +71,87 @@ module kun_io
   } io_state_e;
 
   typedef struct packed {
-    logic      valid;
-    kun_dreq_t req;
-    kun_drsp_t rsp;
+    logic            valid;
+    kun_epoch_t      epoch;
+    kun_dreq_t       req;
+    logic [XLEN-1:0] data;
+    logic            err;
   } replay_t;
 
-  io_state_e                state_d;
-  io_state_e                state_q;
-  kun_dreq_t                held_d;
-  kun_dreq_t                held_q;
-  logic                     cmp_seen_d;
-  logic                     cmp_seen_q;
-  logic      [SETTLE_W-1:0] settle_d;
-  logic      [SETTLE_W-1:0] settle_q;
-  kun_drsp_t                rsp_d;
-  kun_drsp_t                rsp_q;
-  replay_t                  replay_d;
-  replay_t                  replay_q;
-  logic                     replay_armed_d;
-  logic                     replay_armed_q;
-  logic                     hold_irq_d;
-  logic                     hold_irq_q;
-  logic                     close_after_d;
-  logic                     close_after_q;
-  logic                     dropped_d;
-  logic                     dropped_q;
-  kun_err_t                 err_d;
-  kun_err_t                 err_q;
+  io_state_e                 state_d;
+  io_state_e                 state_q;
+  kun_dreq_t                 held_d;
+  kun_dreq_t                 held_q;
+  logic                      cmp_seen_d;
+  logic                      cmp_seen_q;
+  logic       [SETTLE_W-1:0] settle_d;
+  logic       [SETTLE_W-1:0] settle_q;
+  kun_drsp_t                 rsp_d;
+  kun_drsp_t                 rsp_q;
+  replay_t                   replay_d;
+  replay_t                   replay_q;
+  logic                      pending_d;
+  logic                      pending_q;
+  logic                      hold_irq_d;
+  logic                      hold_irq_q;
+  logic                      halted_d;
+  logic                      halted_q;
+  logic                      close_after_d;
+  logic                      close_after_q;
+  logic                      replay_hit_d;
+  logic                      replay_hit_q;
+  kun_epoch_t                next_verify_d;
+  kun_epoch_t                next_verify_q;
+  kun_err_t                  err_d;
+  kun_err_t                  err_q;
 
-  logic                     lockstep;
-  logic                     needs_bus;
-  logic                     replay_match;
-  logic                     replay_differs;
+  logic                      lockstep;
+  logic                      needs_bus;
+  logic                      stop;
+  logic                      issue;
+  logic                      keep;
+  logic                      result;
+  kun_dreq_t                 held_key;
+  kun_dreq_t                 replay_key;
+  logic                      replay_same;
+  logic                      replay_match;
+  logic                      replay_differs;
+  logic                      replay_done;
 
   assign lockstep = (mode_i != MODE_SPLIT);
   assign needs_bus = (held_q.op != DOP_FENCE) && (held_q.op != DOP_FENCE_I);
 
-  // After a resume, the first drain point re-executes the one kept in the
-  // replay buffer. Its result is returned without a second access.
-  assign replay_match = replay_armed_q && replay_q.valid && (replay_q.req == held_q);
-  assign replay_differs = replay_armed_q && replay_q.valid && (replay_q.req != held_q);
+  // From the quiesce to the resume no drain point is taken, answered or
+  // issued. An access already handed to the bus runs to its end.
+  assign stop = quiesce_i || squash_i || halted_q;
+  assign issue = chk_valid_o && chk_ready_i;
+  assign result = (state_q == IO_ACCESS) && chk_rsp_i.valid;
+
+  // Loads and LR keep every result. An AMO or SC is kept only when its write
+  // went through, because otherwise memory is unchanged and the access is
+  // issued again when it is re-executed.
+  assign keep = ((held_q.op != DOP_AMO) && (held_q.op != DOP_SC)) || chk_rsp_i.wrote;
+
+  // A core gives out data identifiers afresh after a rollback, so the
+  // re-executed access is matched on every field but its identifier.
+  always_comb begin
+    held_key      = held_q;
+    held_key.id   = '0;
+    replay_key    = replay_q.req;
+    replay_key.id = '0;
+  end
+
+  assign replay_same = replay_q.valid && (replay_key == held_key);
+  assign replay_match = pending_q && replay_same;
+  assign replay_differs = pending_q && !replay_same;
+
+  // The replayed access's instruction completes with its last record
+  always_comb begin
+    replay_done = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      replay_done |= rec_i[lane].valid && rec_i[lane].last && (rec_i[lane].pc == replay_q.req.pc);
+    end
+  end
 
   // Older stores a drain point must follow
   always_comb begin
@@ -123,120 +173,144 @@ module kun_io
   // request still waits behind a store in the ingress queue. The verdict is
   // kept until the drain point uses it.
   always_comb begin
-    state_d        = state_q;
-    held_d         = held_q;
-    cmp_seen_d     = cmp_seen_q || drain_ok_i;
-    settle_d       = settle_q;
-    rsp_d          = rsp_q;
-    replay_d       = replay_q;
-    replay_armed_d = replay_armed_q;
-    hold_irq_d     = hold_irq_q;
-    close_after_d  = 1'b0;
-    dropped_d      = dropped_q;
-    err_d          = '0;
+    state_d       = state_q;
+    held_d        = held_q;
+    cmp_seen_d    = cmp_seen_q || drain_ok_i;
+    settle_d      = settle_q;
+    rsp_d         = rsp_q;
+    replay_d      = replay_q;
+    pending_d     = pending_q;
+    hold_irq_d    = hold_irq_q;
+    halted_d      = halted_q;
+    close_after_d = 1'b0;
+    replay_hit_d  = 1'b0;
+    next_verify_d = next_verify_q;
+    err_d         = '0;
 
-    unique case (state_q)
-      IO_IDLE: begin
-        if (req_valid_i && req_ready_o) begin
-          held_d  = req_i;
-          state_d = IO_CLOSE;
-        end
-      end
-
-      IO_CLOSE: begin
-        if (close_ack_i) begin
-          settle_d = SETTLE_W'(SETTLE);
-          state_d  = IO_SETTLE;
-        end
-      end
-
-      IO_SETTLE: begin
-        settle_d = settle_q - SETTLE_W'(1);
-        if (settle_q == SETTLE_W'(1)) begin
-          state_d = IO_WAIT;
-        end
-      end
-
-      IO_WAIT: begin
-        if (all_verified_i && sb_wait_clear_i && cmp_seen_q) begin
-          cmp_seen_d = 1'b0;
-          if (replay_match) begin
-            rsp_d          = replay_q.rsp;
-            replay_armed_d = 1'b0;
-            state_d        = IO_RESPOND;
-          end else if (replay_differs) begin
-            err_d.valid    = 1'b1;
-            err_d.cause    = ERR_REPLAY;
-            err_d.field    = FLD_NONE;
-            err_d.addr     = held_q.addr;
-            replay_armed_d = 1'b0;
-            state_d        = IO_IDLE;
-          end else if (needs_bus) begin
-            state_d = IO_ISSUE;
-          end else begin
-            rsp_d       = '0;
-            rsp_d.valid = 1'b1;
-            rsp_d.id    = held_q.id;
-            state_d     = IO_RESPOND;
+    if (!stop) begin
+      unique case (state_q)
+        IO_IDLE: begin
+          if (req_valid_i && req_ready_o) begin
+            held_d  = req_i;
+            state_d = IO_CLOSE;
           end
         end
-      end
 
-      IO_ISSUE: begin
-        if (chk_ready_i) begin
-          state_d = IO_ACCESS;
+        IO_CLOSE: begin
+          if (close_ack_i) begin
+            settle_d = SETTLE_W'(SETTLE);
+            state_d  = IO_SETTLE;
+          end
         end
-      end
 
-      IO_ACCESS: begin
-        if (chk_rsp_i.valid && dropped_q) begin
-          dropped_d = 1'b0;
-          state_d   = IO_IDLE;
-        end else if (chk_rsp_i.valid) begin
-          rsp_d.valid    = 1'b1;
-          rsp_d.id       = held_q.id;
-          rsp_d.data     = chk_rsp_i.data;
-          rsp_d.err      = chk_rsp_i.err;
-          replay_d.valid = 1'b1;
-          replay_d.req   = held_q;
-          replay_d.rsp   = rsp_d;
-          state_d        = IO_RESPOND;
+        IO_SETTLE: begin
+          settle_d = settle_q - SETTLE_W'(1);
+          if (settle_q == SETTLE_W'(1)) begin
+            state_d = IO_WAIT;
+          end
         end
-      end
 
-      IO_RESPOND: begin
-        if (rsp_ready_i) begin
-          rsp_d.valid   = 1'b0;
-          close_after_d = 1'b1;
-          hold_irq_d    = 1'b0;
-          state_d       = IO_IDLE;
+        IO_WAIT: begin
+          if (all_verified_i && sb_wait_clear_i && cmp_seen_q) begin
+            cmp_seen_d = 1'b0;
+            if (replay_match) begin
+              rsp_d        = '{valid: 1'b1, id: held_q.id, data: replay_q.data, err: replay_q.err};
+              pending_d    = 1'b0;
+              replay_hit_d = 1'b1;
+              state_d      = IO_RESPOND;
+            end else if (replay_differs) begin
+              err_d.valid = 1'b1;
+              err_d.cause = ERR_REPLAY;
+              err_d.field = FLD_NONE;
+              err_d.epoch = replay_q.epoch;
+              err_d.addr  = held_q.addr;
+              halted_d    = 1'b1;
+              state_d     = IO_IDLE;
+            end else if (needs_bus) begin
+              state_d = IO_ISSUE;
+            end else begin
+              rsp_d   = '{valid: 1'b1, id: held_q.id, data: '0, err: 1'b0};
+              state_d = IO_RESPOND;
+            end
+          end
         end
+
+        IO_ISSUE: begin
+          if (issue) begin
+            state_d = IO_ACCESS;
+          end
+        end
+
+        IO_ACCESS: begin
+          if (result) begin
+            rsp_d   = '{valid: 1'b1, id: held_q.id, data: chk_rsp_i.data, err: chk_rsp_i.err};
+            state_d = IO_RESPOND;
+          end
+        end
+
+        IO_RESPOND: begin
+          if (rsp_ready_i) begin
+            rsp_d.valid   = 1'b0;
+            close_after_d = 1'b1;
+            state_d       = IO_IDLE;
+          end
+        end
+
+        default: state_d = IO_IDLE;
+      endcase
+    end else begin
+      // The drain point is dropped with its compare verdict and presented
+      // again by the re-executed instruction. An access on the bus is
+      // waited for, and its result goes to no core.
+      cmp_seen_d  = 1'b0;
+      rsp_d.valid = 1'b0;
+      if ((state_q != IO_ACCESS) || result) begin
+        state_d = IO_IDLE;
       end
+    end
 
-      default: state_d = IO_IDLE;
-    endcase
+    // Replay entry, released when its epoch verifies
+    if (verified_i.valid) begin
+      next_verify_d = next_epoch(verified_i.epoch);
+      if (verified_i.epoch == replay_q.epoch) begin
+        replay_d.valid = 1'b0;
+      end
+    end
+    if (result && keep) begin
+      replay_d = '{
+          valid: 1'b1,
+          epoch: next_verify_q,
+          req: held_q,
+          data: chk_rsp_i.data,
+          err: chk_rsp_i.err
+      };
+    end
 
-    // An entry is released once the epoch after every older one verifies
-    if (verified_i.valid && (state_q == IO_IDLE)) begin
+    // Interrupts stay held until the replayed access's instruction has
+    // completed. The hold starts at the squash, so that it is in force
+    // when the leading core resumes.
+    if ((hold_irq_q && !pending_q && replay_done) || !replay_q.valid) begin
+      hold_irq_d = 1'b0;
+    end
+    if (squash_i && replay_q.valid) begin
+      pending_d  = 1'b1;
+      hold_irq_d = 1'b1;
+    end
+
+    if (quiesce_i || squash_i) begin
+      halted_d = 1'b1;
+    end
+    if (resumed_i) begin
+      halted_d = 1'b0;
+    end
+
+    // Epoch numbers restart at lockstep entry
+    if (!lockstep) begin
       replay_d.valid = 1'b0;
-    end
-
-    // Interrupts are held after a resume while a replayed access is pending
-    if (resumed_i && replay_q.valid) begin
-      replay_armed_d = 1'b1;
-      hold_irq_d     = 1'b1;
-    end
-
-    // A halt drops the held request and its compare verdict. An access
-    // already handed to the bus runs to its end: after a squash its result
-    // is dropped, during a quiesce it is kept for replay.
-    if (squash_i || quiesce_i) begin
-      cmp_seen_d = 1'b0;
-    end
-    if ((squash_i || quiesce_i) && (state_q != IO_ACCESS) && (state_q != IO_ISSUE)) begin
-      state_d = IO_IDLE;
-    end else if (squash_i) begin
-      dropped_d = 1'b1;
+      pending_d      = 1'b0;
+      hold_irq_d     = 1'b0;
+      halted_d       = 1'b0;
+      next_verify_d  = '0;
     end
   end
 
@@ -254,29 +328,33 @@ module kun_io
 
   always_ff @(posedge clk_check_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= IO_IDLE;
-      held_q         <= '0;
-      cmp_seen_q     <= 1'b0;
-      settle_q       <= '0;
-      rsp_q          <= '0;
-      replay_q       <= '0;
-      replay_armed_q <= 1'b0;
-      hold_irq_q     <= 1'b0;
-      close_after_q  <= 1'b0;
-      dropped_q      <= 1'b0;
-      err_q          <= '0;
+      state_q       <= IO_IDLE;
+      held_q        <= '0;
+      cmp_seen_q    <= 1'b0;
+      settle_q      <= '0;
+      rsp_q         <= '0;
+      replay_q      <= '0;
+      pending_q     <= 1'b0;
+      hold_irq_q    <= 1'b0;
+      halted_q      <= 1'b0;
+      close_after_q <= 1'b0;
+      replay_hit_q  <= 1'b0;
+      next_verify_q <= '0;
+      err_q         <= '0;
     end else begin
-      state_q        <= state_d;
-      held_q         <= held_d;
-      cmp_seen_q     <= cmp_seen_d;
-      settle_q       <= settle_d;
-      rsp_q          <= rsp_d;
-      replay_q       <= replay_d;
-      replay_armed_q <= replay_armed_d;
-      hold_irq_q     <= hold_irq_d;
-      close_after_q  <= close_after_d;
-      dropped_q      <= dropped_d;
-      err_q          <= err_d;
+      state_q       <= state_d;
+      held_q        <= held_d;
+      cmp_seen_q    <= cmp_seen_d;
+      settle_q      <= settle_d;
+      rsp_q         <= rsp_d;
+      replay_q      <= replay_d;
+      pending_q     <= pending_d;
+      hold_irq_q    <= hold_irq_d;
+      halted_q      <= halted_d;
+      close_after_q <= close_after_d;
+      replay_hit_q  <= replay_hit_d;
+      next_verify_q <= next_verify_d;
+      err_q         <= err_d;
     end
   end
 
@@ -284,12 +362,14 @@ module kun_io
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign req_ready_o   = (state_q == IO_IDLE) && lockstep && live_q;
-  assign close_req_o   = (state_q == IO_CLOSE);
-  assign close_after_o = close_after_q;
-  assign rsp_o         = (state_q == IO_RESPOND) ? rsp_q : '0;
-  assign idle_o        = (state_q != IO_ACCESS) && (state_q != IO_ISSUE);
-  assign err_o         = err_q;
+  assign req_ready_o      = (state_q == IO_IDLE) && lockstep && live_q && !stop;
+  assign close_req_o      = (state_q == IO_CLOSE);
+  assign close_after_o    = close_after_q && !stop;
+  assign rsp_o            = ((state_q == IO_RESPOND) && !stop) ? rsp_q : '0;
+  assign idle_o           = (state_q != IO_ACCESS) && (state_q != IO_ISSUE);
+  assign replay_hit_o     = replay_hit_q;
+  assign replay_pending_o = pending_q;
+  assign err_o            = err_q;
 
   always_comb begin
     chk_req_o      = '0;
@@ -305,7 +385,9 @@ module kun_io
     endcase
   end
 
-  assign chk_valid_o = (state_q == IO_ISSUE);
+  // An access not yet taken by the bus is withdrawn by a quiesce, because
+  // its write or read has not started.
+  assign chk_valid_o = (state_q == IO_ISSUE) && !stop;
 
   // ---------------------------------------------------------------------------
   // Interrupt delivery to the leading core
@@ -335,5 +417,28 @@ module kun_io
   `KUN_ASSERT(one_response, rsp_o.valid |-> (state_q == IO_RESPOND), clk_check_i, rst_ni)
   `KUN_ASSERT(access_only_when_busy, chk_rsp_i.valid |-> (state_q == IO_ACCESS), clk_check_i,
               rst_ni)
+
+  // Rollback and replay
+  `KUN_ASSERT(no_issue_while_stopped, stop |-> !chk_valid_o, clk_check_i, rst_ni)
+  `KUN_ASSERT(no_response_while_stopped, stop |-> !rsp_o.valid, clk_check_i, rst_ni)
+  `KUN_ASSERT(no_request_while_stopped, stop |-> !req_ready_o, clk_check_i, rst_ni)
+  `KUN_ASSERT(pending_has_entry, pending_q |-> replay_q.valid, clk_check_i, rst_ni)
+  `KUN_ASSERT(replay_answer_pending,
+              (state_q == IO_WAIT && state_d == IO_RESPOND && needs_bus) |-> replay_match,
+              clk_check_i, rst_ni)
+  `KUN_ASSERT(replay_hit_answered, replay_hit_o |-> (state_q == IO_RESPOND || stop), clk_check_i,
+              rst_ni)
+  `KUN_ASSERT(no_bus_for_replayed, chk_valid_o |-> !(pending_q && replay_same), clk_check_i, rst_ni)
+  `KUN_ASSERT(entry_written_free, (result && keep) |-> !replay_q.valid, clk_check_i, rst_ni)
+  `KUN_ASSERT(entry_freed_by_own_epoch,
+              (verified_i.valid && replay_q.valid) |-> (verified_i.epoch == replay_q.epoch),
+              clk_check_i, rst_ni)
+  `KUN_ASSERT(entry_is_target,
+              (squash_i && halted_q && replay_q.valid) |-> (replay_q.epoch == next_verify_q),
+              clk_check_i, rst_ni)
+  `KUN_ASSERT(irq_held, hold_irq_q |=> (lead_irq_o == '0), clk_i, rst_ni)
+
+  `KUN_COVER(quiesce_on_access, quiesce_i && (state_q == IO_ACCESS), clk_check_i, rst_ni)
+  `KUN_COVER(replay_hit, replay_hit_o, clk_check_i, rst_ni)
 
 endmodule

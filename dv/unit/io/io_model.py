@@ -144,34 +144,62 @@ def checked_access(req, device):
             "amo": req["amo"]}
 
 
+def next_epoch(epoch):
+    """kun_epoch_t as a number: slot in bits [2:0], wrap in bit 3."""
+    return (epoch + 1) % 16
+
+
+def epoch_fields(epoch):
+    return {"wrap": epoch >> 3, "slot": epoch & 7}
+
+
+def same_access(a, b):
+    """A re-executed access matches its entry on every field but the identifier."""
+    return {k: v for k, v in a.items() if k != "id"} == {k: v for k, v in b.items() if k != "id"}
+
+
+def keeps_result(req, wrote):
+    """Loads and LR keep every result, an AMO or SC only when its write went through."""
+    return req["op"] not in (DOP_AMO, DOP_SC) or bool(wrote)
+
+
 class ReplayEntry:
-    """The replay buffer: one kept result, armed by a resume."""
+    """The replay buffer: one kept result with its epoch, pending after a rollback."""
 
     def __init__(self):
         self.req = None
         self.result = None
-        self.armed = False
+        self.epoch = None
+        self.pending = False
+        self.hits = 0
 
     def reset(self):
         self.__init__()
 
-    def access_done(self, req, result):
-        self.req = dict(req)
-        self.result = result
-        self.armed = False
+    @property
+    def valid(self):
+        return self.req is not None
 
-    def verified(self):
-        self.req = None
-        self.armed = False
+    def access_done(self, req, result, wrote, epoch):
+        if keeps_result(req, wrote):
+            self.req = dict(req)
+            self.result = result
+            self.epoch = epoch
 
-    def resumed(self):
-        self.armed = self.req is not None
+    def verified(self, epoch):
+        if self.valid and epoch == self.epoch:
+            self.req = None
+            self.pending = False
+
+    def squash(self):
+        self.pending = self.valid
 
     def lookup(self, req):
         """None (issue normally), ('hit', result) or ('miss', None) for a drain point."""
-        if not self.armed:
+        if not self.pending:
             return None
-        self.armed = False
-        if req == self.req:
+        if same_access(req, self.req):
+            self.pending = False
+            self.hits += 1
             return "hit", self.result
         return "miss", None

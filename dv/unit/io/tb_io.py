@@ -35,8 +35,11 @@ from io_model import (  # noqa: E402
     VERIFIED,
     ReplayEntry,
     checked_access,
+    epoch_fields,
     in_device,
+    keeps_result,
     make_cfg,
+    next_epoch,
     store_wait,
 )
 
@@ -45,8 +48,12 @@ CLOCK_NS = 2
 MAX_REPORT = 12
 POINT_WATCHDOG = 300
 
+# kun_io drain-point states, read from state_q to place a rollback
+IO_IDLE, IO_CLOSE, IO_SETTLE, IO_WAIT, IO_ISSUE, IO_ACCESS, IO_RESPOND = range(7)
+STATE_NAMES = ["idle", "close", "settle", "wait", "issue", "access", "respond"]
+
 OUTPUTS = ["req_ready_o", "rsp_o", "close_req_o", "close_after_o", "sb_wait_o", "chk_valid_o",
-           "chk_req_o", "idle_o", "lead_irq_o", "err_o"]
+           "chk_req_o", "idle_o", "replay_hit_o", "replay_pending_o", "lead_irq_o", "err_o"]
 INPUTS = ["cfg_i", "mode_i", "req_valid_i", "req_i", "req_device_i", "rsp_ready_i", "rec_i",
           "close_ack_i", "all_verified_i", "verified_i", "sb_wait_clear_i", "drain_ok_i",
           "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "irq_sync_i",
@@ -82,14 +89,16 @@ def make_req(rng, op=None):
 
 
 class Point:
-    """One drain point and what the testbench expects of it."""
+    """One drain point and what the testbench expects of it. wrote forces the
+    write outcome of an AMO or SC (None: random)."""
 
-    def __init__(self, req, replay=None):
+    def __init__(self, req, replay=None, wrote=None):
         self.req = req
         self.device = int(in_device(req["addr"]))
         self.wait = store_wait(req, self.device)
         self.access = checked_access(req, self.device)
         self.replay = replay
+        self.wrote = wrote
         self.accept = None
         self.close_seen = None
         self.ack = None
@@ -106,6 +115,12 @@ class Point:
         self.rec_at = None
         self.close_after = None
         self.err_seen = None
+        self.hit_seen = None
+
+    def result_wrote(self, rng):
+        if self.req["op"] not in (DOP_AMO, DOP_SC):
+            return 0
+        return self.wrote if self.wrote is not None else int(rng.random() < 0.7)
 
 # -----------------------------------------------------------------------------
 # Bench
@@ -122,12 +137,18 @@ class Bench:
         self.history = []
         self.errors = []
         self.replay = ReplayEntry()
+        self.next_verify = 0
         self.irq_ones = False
         self.irq_value = 0
         self.hold_from = None
         self.hold_until = None
         self.irq_skip = set()
         self.completed = []
+        self.accesses = []
+        self.hit_pulses = 0
+        self.stopped = False
+        self.scheduled = {}
+        self.rsp_ready_p = 0.5
 
     def error(self, text):
         self.errors.append(f"cycle {len(self.history) - 1}: {text}")
@@ -148,13 +169,16 @@ class Bench:
             s = await self.step(reset=True)
             if check:
                 for name in ("req_ready_o", "close_req_o", "close_after_o", "chk_valid_o",
-                             "lead_irq_o"):
+                             "lead_irq_o", "replay_hit_o", "replay_pending_o"):
                     if s[name]:
                         self.error(f"{name} is {s[name]:#x} during reset")
                 if DRSP.unpack(s["rsp_o"])["valid"] or ERR.unpack(s["err_o"])["valid"]:
                     self.error("rsp_o or err_o valid during reset")
         self.inputs = saved
         self.replay.reset()
+        self.next_verify = 0
+        self.hold_from = self.hold_until = None
+        self.stopped = False
         self.irq_skip.add(len(self.history))
 
     def drive_irq(self):
@@ -165,7 +189,15 @@ class Bench:
         self.inputs["irq_sync_i"] = self.irq_value & 7
         self.inputs["bus_err_irq_i"] = self.irq_value >> 3
 
+    def schedule(self, t, name, value, action=None):
+        """Drive an input in cycle t only, whatever else drives the bench."""
+        self.scheduled.setdefault(t, []).append((name, value, action))
+
     async def step(self, reset=False):
+        for name, value, action in self.scheduled.pop(len(self.history), []):
+            self.inputs[name] = value
+            if action is not None:
+                action()
         await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 0 if reset else 1
         for name, value in self.inputs.items():
@@ -174,10 +206,17 @@ class Bench:
         sample = dict(self.inputs)
         for name in OUTPUTS:
             sample[name] = int(getattr(self.dut, name).value)
+        sample["state"] = int(self.dut.state_q.value)
         sample["reset"] = reset
         self.history.append(sample)
         if not reset:
-            self.check_irq(len(self.history) - 1)
+            t = len(self.history) - 1
+            self.check_irq(t)
+            self.hit_pulses += sample["replay_hit_o"]
+            if sample["chk_valid_o"] and sample["chk_ready_i"]:
+                self.accesses.append((t, CHK_REQ.unpack(sample["chk_req_o"])))
+            if self.stopped:
+                self.check_stopped(sample)
         return sample
 
     def check_irq(self, t):
@@ -187,15 +226,33 @@ class Bench:
         prev = self.history[t - 1]
         held = self.hold_from is not None and t >= self.hold_from and (
             self.hold_until is None or t <= self.hold_until)
-        free = self.hold_from is None or t < self.hold_from - 1 or (
-            self.hold_until is not None and t > self.hold_until + 6)
         if held and s["lead_irq_o"] != 0:
             self.error(f"lead_irq_o is {s['lead_irq_o']:#x} while a replayed access is pending")
-        elif free:
+        elif not held:
             expected = (prev["bus_err_irq_i"] << 3) | prev["irq_sync_i"]
             if s["lead_irq_o"] != expected:
                 self.error(f"lead_irq_o is {s['lead_irq_o']:#x}, expected {expected:#x} from the "
                            "previous cycle's inputs")
+
+    def check_stopped(self, s):
+        """From the quiesce to the resume nothing reaches a core or the bus."""
+        for name in ("req_ready_o", "chk_valid_o", "close_after_o"):
+            if s[name]:
+                self.error(f"{name} high between the quiesce and the resume")
+        if DRSP.unpack(s["rsp_o"])["valid"]:
+            self.error("rsp_o valid between the quiesce and the resume")
+
+    def verify_input(self):
+        """verified_i for the oldest unverified epoch, applied to the model."""
+        epoch = self.next_verify
+        self.next_verify = next_epoch(epoch)
+        self.replay.verified(epoch)
+        if self.hold_from is not None and self.hold_until is None and not self.replay.valid:
+            self.hold_until = len(self.history) + 2
+        return VERIFIED.pack({"valid": 1, "epoch": epoch_fields(epoch)})
+
+    async def verify(self):
+        await self.idle(1, verified_i=self.verify_input())
 
     async def idle(self, cycles, **pulse):
         """Idle cycles; keyword inputs are driven in the first cycle only."""
@@ -217,29 +274,92 @@ class Bench:
             self.error("chk_valid_o with no drain point")
         if s["close_after_o"]:
             self.error("close_after_o with no drain point")
+        if s["replay_hit_o"]:
+            self.error("replay_hit_o with no drain point")
         if DRSP.unpack(s["rsp_o"])["valid"]:
             self.error("rsp_o valid with no drain point")
         if ERR.unpack(s["err_o"])["valid"]:
             self.error(f"unexpected err_o {ERR.unpack(s['err_o'])}")
 
-    async def resume(self):
-        """Quiesce, then the resume pulse of a rollback."""
-        self.inputs["quiesce_i"] = 1
-        for _ in range(3):
+    # -------------------------------------------------------------------------
+    # Rollback
+    # -------------------------------------------------------------------------
+
+    async def rollback(self, active=None, quiesce=3, gap=3, squash=True, noise=True):
+        """Quiesce until io is idle, then the squash and the resume. An access
+        on the bus is answered during the quiesce and its result goes to no
+        core. Returns the squash cycle."""
+        rng = self.rng
+        a = active
+        start = len(self.history)
+        self.stopped = True
+        while True:
+            t = len(self.history)
+            self.drive_irq()
+            self.inputs.update(req_valid_i=0, quiesce_i=1, squash_i=0, resumed_i=0, verified_i=0,
+                               close_ack_i=0, rec_i=0, rsp_ready_i=rng.randrange(2),
+                               chk_ready_i=rng.randrange(2), all_verified_i=rng.randrange(2),
+                               sb_wait_clear_i=rng.randrange(2))
+            # A stale compare verdict during the quiesce must not be kept
+            self.inputs["drain_ok_i"] = int(noise and t == start + 1)
+            answered = a is not None and a.chk_rsp_at == t
+            self.inputs["chk_rsp_i"] = CHK_RSP.pack(a.chk_rsp) if answered else 0
             s = await self.step()
-            self.check_idle(s)
-        self.inputs["quiesce_i"] = 0
-        await self.idle(1, resumed_i=1)
-        resume_cycle = len(self.history) - 1
-        self.replay.resumed()
-        return resume_cycle
+            if ERR.unpack(s["err_o"])["valid"] and t > start + 1:
+                self.error(f"err_o during the quiesce: {ERR.unpack(s['err_o'])}")
+            outstanding = a is not None and a.chk_done is not None and a.chk_done < t <= \
+                a.chk_rsp_at
+            if outstanding and s["idle_o"]:
+                self.error("idle_o high while an access is on the bus")
+            if answered:
+                self.replay.access_done(a.req, (a.chk_rsp["data"], a.chk_rsp["err"]),
+                                        a.chk_rsp["wrote"], self.next_verify)
+            if t >= start + quiesce and not outstanding and t > start:
+                if not s["idle_o"]:
+                    self.error("idle_o low with no access on the bus")
+                break
+            if t - start > POINT_WATCHDOG:
+                self.error("watchdog: quiesce never ended")
+                break
+        squash_cycle = len(self.history)
+        if squash:
+            await self.quiet(squash_i=1)
+        self.replay.squash()
+        holding = self.hold_from is not None and self.hold_until is None
+        if self.replay.valid and not holding:
+            self.hold_from = squash_cycle + 2
+            self.hold_until = None
+        for _ in range(gap):
+            await self.quiet()
+        s = self.history[-1]
+        if s["replay_pending_o"] != int(self.replay.pending):
+            self.error(f"replay_pending_o {s['replay_pending_o']} after the squash, expected "
+                       f"{int(self.replay.pending)}")
+        await self.quiet(resumed_i=1)
+        self.stopped = False
+        return squash_cycle
+
+    async def quiet(self, **pulse):
+        """One cycle of a halted block: only the given rollback pulses."""
+        self.drive_irq()
+        self.inputs.update(req_valid_i=0, quiesce_i=0, squash_i=0, resumed_i=0, verified_i=0,
+                           close_ack_i=0, drain_ok_i=0, chk_rsp_i=0, rec_i=0,
+                           rsp_ready_i=self.rng.randrange(2), chk_ready_i=self.rng.randrange(2))
+        self.inputs.update(pulse)
+        s = await self.step()
+        if ERR.unpack(s["err_o"])["valid"]:
+            self.error(f"unexpected err_o {ERR.unpack(s['err_o'])}")
+        return s
 
     # -------------------------------------------------------------------------
     # Drain points
     # -------------------------------------------------------------------------
 
-    async def run(self, points, overlap=0.0, stop_on_err=False):
-        """Run drain points one after another; next requests may wait on the port."""
+    async def run(self, points, overlap=0.0, stop_on_err=False, rollback_when=None,
+                  on_rollback=None):
+        """Run drain points one after another; next requests may wait on the port.
+        rollback_when(point, sample) starts a rollback and returns the point it
+        caught, which does not complete."""
         rng = self.rng
         queue = list(points)
         active = None
@@ -248,10 +368,10 @@ class Bench:
             t = len(self.history)
             if t - start > POINT_WATCHDOG * (len(points) + 1):
                 self.error("watchdog: drain points did not finish")
-                return
+                return None
             if active is not None and t - active.accept > POINT_WATCHDOG:
                 self.error(f"watchdog: drain point {active.req} stuck")
-                return
+                return None
             pending = queue[0] if queue and (active is None or rng.random() < overlap) else None
 
             self.drive_irq()
@@ -261,9 +381,10 @@ class Bench:
             inputs["req_device_i"] = pending.device if pending else 0
             inputs["resumed_i"] = 0
             inputs["quiesce_i"] = 0
+            inputs["squash_i"] = 0
             inputs["verified_i"] = 0
             inputs["chk_ready_i"] = int(rng.random() < 0.6)
-            inputs["rsp_ready_i"] = int(rng.random() < 0.5)
+            inputs["rsp_ready_i"] = int(rng.random() < self.rsp_ready_p)
             if active is None:
                 inputs.update(close_ack_i=0, drain_ok_i=0, chk_rsp_i=0, rec_i=0,
                               all_verified_i=rng.randrange(2), sb_wait_clear_i=0)
@@ -271,6 +392,10 @@ class Bench:
                 a = active
                 inputs["close_ack_i"] = int(a.ack == t)
                 inputs["all_verified_i"] = int(a.verified_at is not None and t >= a.verified_at)
+                # The epoch this drain point closed verifies, unless the point
+                # re-executes a pending access in its reopened epoch
+                if a.verified_at == t and a.replay is None:
+                    inputs["verified_i"] = self.verify_input()
                 inputs["drain_ok_i"] = int(a.drain_ok_at == t)
                 if a.clear_at is None and a.clear_from is not None and t >= a.clear_from:
                     shown = SB_WAIT.unpack(self.history[-1]["sb_wait_o"])
@@ -278,9 +403,13 @@ class Bench:
                     if shown["kind"] == kind and (addr is None or shown["addr"] == addr):
                         a.clear_at = t
                 inputs["sb_wait_clear_i"] = int(a.clear_at is not None)
-                inputs["chk_rsp_i"] = CHK_RSP.pack(a.chk_rsp) if a.chk_rsp_at == t else 0
-                inputs["rec_i"] = REC_LANES.pack([{"valid": 1, "last": 1, "pc": a.req["pc"]}, {}]) \
-                    if a.rec_at == t else 0
+                if a.chk_rsp_at == t:
+                    inputs["chk_rsp_i"] = CHK_RSP.pack(a.chk_rsp)
+                    self.replay.access_done(a.req, (a.chk_rsp["data"], a.chk_rsp["err"]),
+                                            a.chk_rsp["wrote"], self.next_verify)
+                else:
+                    inputs["chk_rsp_i"] = 0
+                inputs["rec_i"] = 0
 
             s = await self.step()
             err = ERR.unpack(s["err_o"])
@@ -288,7 +417,11 @@ class Bench:
             if active is not None:
                 self.watch(active, s, t, err)
                 if active.err_seen is not None and stop_on_err:
-                    return
+                    return active
+                if rollback_when is not None and rollback_when(active, s):
+                    caught = active
+                    await (on_rollback or self.rollback)(caught)
+                    return caught
                 if active.close_after is not None:
                     self.completed.append(active)
                     active = None
@@ -299,26 +432,36 @@ class Bench:
                 if active is not None:
                     self.error(f"request {pending.req} accepted while a drain point is in "
                                "progress")
-                    return
+                    return None
                 active = queue.pop(0)
                 active.accept = t
                 active.drain_ok_at = t + rng.randint(1, 12)
                 if active.replay is None:
                     active.replay = self.replay.lookup(active.req)
+        return None
 
     def watch(self, a, s, t, err):
         rng = self.rng
         kind, addr = a.wait
         miss = a.replay is not None and a.replay[0] == "miss"
+        hit = a.replay is not None and a.replay[0] == "hit"
 
         if err["valid"]:
             if miss and err["cause"] == ERR_REPLAY:
                 if a.err_seen is None:
                     a.err_seen = t
+                    if err["epoch"] != epoch_fields(self.replay.epoch):
+                        self.error(f"ERR_REPLAY epoch {err['epoch']}, expected the entry's "
+                                   f"{epoch_fields(self.replay.epoch)}")
+                    if err["addr"] != a.req["addr"]:
+                        self.error(f"ERR_REPLAY address {err['addr']:#x}, expected "
+                                   f"{a.req['addr']:#x}")
             else:
                 self.error(f"unexpected err_o {err} for {a.req}")
         if t > a.accept and s["req_ready_o"] and not s["close_after_o"] and a.err_seen is None:
             self.error("req_ready_o high while a drain point is in progress")
+        if a.err_seen is not None and t > a.err_seen and s["req_ready_o"]:
+            self.error("req_ready_o high after ERR_REPLAY, before the rollback")
 
         # Epoch close handshake
         if s["close_req_o"]:
@@ -342,7 +485,7 @@ class Bench:
                 self.error(f"access issued before drain_ok, all_verified and the store wait "
                            f"(drain_ok {a.drain_ok_at}, all_verified {a.verified_at}, clear "
                            f"{a.clear_at})")
-            if a.access is None or (a.replay is not None and a.replay[0] == "hit") or miss:
+            if a.access is None or hit or miss:
                 self.error(f"chk access {CHK_REQ.unpack(s['chk_req_o'])} for {a.req} where none "
                            "is expected")
             elif a.chk_done is not None:
@@ -353,8 +496,17 @@ class Bench:
                     self.error(f"chk_req_o {seen}, expected {a.access}")
                 a.chk_done = t
                 a.chk_rsp_at = t + rng.randint(1, 5)
-                a.chk_rsp = {"valid": 1, "data": rng.getrandbits(64),
-                             "err": int(rng.random() < 0.15), "wrote": 1}
+                err_bit = int(rng.random() < 0.15)
+                a.chk_rsp = {"valid": 1, "data": 0 if err_bit else rng.getrandbits(64),
+                             "err": err_bit, "wrote": a.result_wrote(rng)}
+
+        if s["replay_hit_o"]:
+            if not hit:
+                self.error(f"replay_hit_o for {a.req}, which has no pending entry")
+            elif a.hit_seen is not None:
+                self.error("second replay_hit_o for one drain point")
+            else:
+                a.hit_seen = t
 
         # Response to the core
         rsp = DRSP.unpack(s["rsp_o"])
@@ -369,20 +521,27 @@ class Bench:
                     self.error(f"rsp_o {rsp}, expected {expected} for {a.req}")
                 if a.access is not None and a.replay is None and a.chk_rsp_at is None:
                     self.error("rsp_o before any access")
+                if hit and (a.hit_seen != t or s["replay_pending_o"]):
+                    self.error("a replayed answer without its replay_hit_o pulse, or with "
+                               "replay_pending_o still high")
             elif s["rsp_o"] != a.rsp_word:
                 self.error("rsp_o changed before rsp_ready_i")
             if s["rsp_ready_i"] and a.rsp_taken is None:
                 a.rsp_taken = t
                 a.rec_at = t + rng.randint(1, 3)
-                if a.replay is not None and a.replay[0] == "hit" and self.hold_from is not None:
-                    self.hold_until = t
-                if a.access is not None and a.replay is None:
-                    self.replay.access_done(a.req, (a.chk_rsp["data"], a.chk_rsp["err"]))
+                self.schedule(a.rec_at, "rec_i",
+                              REC_LANES.pack([{"valid": 1, "last": 1, "pc": a.req["pc"]}, {}]),
+                              lambda: self.record_done(a))
 
         if s["close_after_o"]:
             if a.rsp_taken is None or a.rsp_taken >= t:
                 self.error("close_after_o before the response was taken")
             a.close_after = t
+
+    def record_done(self, a):
+        """The replayed access's instruction completes: the hold ends next cycle."""
+        if a.hit_seen is not None and self.hold_from is not None and self.hold_until is None:
+            self.hold_until = a.rec_at + 1
 
     def expected_rsp(self, a):
         base = {"valid": 1, "id": a.req["id"]}
@@ -395,6 +554,10 @@ class Bench:
         if a.chk_rsp is None:
             return dict(base, data=-1, err=0)
         return dict(base, data=a.chk_rsp["data"], err=a.chk_rsp["err"])
+
+    def accesses_to(self, req):
+        want = checked_access(req, int(in_device(req["addr"])))
+        return sum(1 for _, seen in self.accesses if seen == want)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -424,8 +587,7 @@ async def drain_point_kinds(dut):
     await bench.idle(4)
     points = [Point(req) for req in every_kind(bench.rng)]
     await bench.run(points)
-    for point in points:
-        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
+    await bench.verify()
     if len(bench.completed) != len(points):
         bench.error(f"{len(bench.completed)} of {len(points)} drain points completed")
     bench.finish()
@@ -449,33 +611,49 @@ async def drain_point_random_order(dut):
         bench.finish()
 
 
-async def replay_setup(bench, op):
+async def replay_setup(bench, op, wrote=1):
     req = make_req(bench.rng, op)
-    first = Point(req)
+    first = Point(req, wrote=wrote)
     await bench.run([first])
     await bench.idle(3)
     return req, first
 
 
+async def replay_again(bench, req, new_id=False):
+    again = dict(req)
+    if new_id:
+        again["id"] = (req["id"] + 3) % 8
+    point = Point(again)
+    await bench.run([point])
+    return point
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def replay_hit_after_resume(dut):
-    """An identical drain point after a resume is answered from the kept result."""
-    bench = Bench(dut, SEED + 10)
+    """An identical drain point after a rollback is answered from the kept
+    result, with one replay_hit_o pulse, no second access and interrupts held
+    until its instruction completes. The identifier may differ."""
+    bench = Bench(dut, SEED + 10, MODE_ROLLBACK)
     await bench.start()
     bench.irq_ones = True
-    for op in (DOP_LOAD, DOP_AMO, DOP_SC, DOP_LR):
+    for op, new_id in ((DOP_LOAD, False), (DOP_AMO, True), (DOP_SC, False), (DOP_LR, True)):
         req, first = await replay_setup(bench, op)
         if first.chk_done is None:
             bench.error(f"first {req} issued no access")
-        bench.hold_from = await bench.resume() + 2
-        bench.hold_until = None
+        await bench.rollback()
         await bench.idle(5)
-        again = Point(dict(req))
-        await bench.run([again])
+        hits = bench.hit_pulses
+        again = await replay_again(bench, req, new_id)
         if again.replay is None or again.replay[0] != "hit":
-            bench.error("the model did not arm the replay entry")
+            bench.error("the model did not keep the replay entry")
+        if bench.hit_pulses != hits + 1:
+            bench.error(f"{bench.hit_pulses - hits} replay_hit_o pulses for one reuse")
+        if bench.accesses_to(req) != 1:
+            bench.error(f"{bench.accesses_to(req)} bus accesses for {req}, expected 1")
+        if bench.history[-1]["replay_pending_o"]:
+            bench.error("replay_pending_o still high after the reuse")
         await bench.idle(10)
-        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
+        await bench.verify()
         await bench.idle(3)
         bench.hold_from = bench.hold_until = None
     bench.finish()
@@ -483,42 +661,182 @@ async def replay_hit_after_resume(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def replay_mismatch_reports(dut):
-    """A different drain point after a resume reports ERR_REPLAY."""
-    bench = Bench(dut, SEED + 11)
+    """A different drain point after a rollback reports ERR_REPLAY with the
+    entry's epoch, takes nothing until the next resume, and the entry stays
+    pending for the next re-execution."""
+    bench = Bench(dut, SEED + 11, MODE_ROLLBACK)
     await bench.start()
-    for op, field in ((DOP_AMO, "data"), (DOP_LOAD, "addr"), (DOP_SC, "data")):
+    for op, field in ((DOP_AMO, "data"), (DOP_LOAD, "addr"), (DOP_SC, "data"), (DOP_LOAD, "pc")):
         req, _ = await replay_setup(bench, op)
-        bench.hold_from = await bench.resume() + 2
-        bench.hold_until = None
+        await bench.rollback()
         other = dict(req)
         other[field] = req[field] ^ 0x8
         point = Point(other)
         await bench.run([point], stop_on_err=True)
         if point.err_seen is None:
             bench.error(f"no ERR_REPLAY for {other} after {req} was kept")
-        await bench.reset()
-        bench.hold_from = None
+        accesses = len(bench.accesses)
+        for _ in range(8):
+            s = await bench.quiet()
+            if s["req_ready_o"] or not s["replay_pending_o"]:
+                bench.error("after ERR_REPLAY: request taken or replay entry no longer pending")
+        await bench.rollback()
+        again = await replay_again(bench, req)
+        if again.hit_seen is None or len(bench.accesses) != accesses:
+            bench.error(f"{req} not answered from the buffer after the mismatch's rollback")
+        await bench.idle(4)
+        await bench.verify()
+        bench.hold_from = bench.hold_until = None
         await bench.idle(2)
     bench.finish()
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def replay_released_by_verified(dut):
-    """After verified_i the kept result is gone and the access is issued again."""
-    bench = Bench(dut, SEED + 12)
+    """After its epoch verifies the kept result is gone and the access is
+    issued again after a later rollback."""
+    bench = Bench(dut, SEED + 12, MODE_ROLLBACK)
     await bench.start()
     for op in (DOP_LOAD, DOP_AMO):
         req, _ = await replay_setup(bench, op)
-        await bench.idle(1, verified_i=VERIFIED.pack({"valid": 1}))
-        bench.replay.verified()
+        await bench.verify()
         await bench.idle(2)
-        await bench.resume()
-        again = Point(dict(req))
-        await bench.run([again])
+        await bench.rollback()
+        if bench.history[-1]["replay_pending_o"]:
+            bench.error("replay_pending_o after a rollback with no entry")
+        again = await replay_again(bench, req)
         if again.chk_done is None:
             bench.error(f"{req} after a verified epoch was not issued again")
-        await bench.idle(2, verified_i=VERIFIED.pack({"valid": 1}))
-        bench.replay.verified()
+        await bench.idle(2)
+        await bench.verify()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def rollback_at_every_state(dut):
+    """A rollback in each drain-point state. Nothing reaches the core, an
+    access on the bus runs to its end, and the re-executed point is answered
+    from the buffer exactly when its result was kept."""
+    bench = Bench(dut, SEED + 15, MODE_ROLLBACK)
+    await bench.start()
+    cases = []
+    for state in (IO_CLOSE, IO_SETTLE, IO_WAIT, IO_ISSUE, IO_ACCESS, IO_RESPOND):
+        for op, wrote in ((DOP_LOAD, None), (DOP_AMO, 1), (DOP_AMO, 0), (DOP_SC, 1), (DOP_SC, 0),
+                          (DOP_LR, None), (DOP_FENCE_I, None)):
+            if op == DOP_FENCE_I and state in (IO_ISSUE, IO_ACCESS):
+                continue
+            cases.append((state, op, wrote))
+    for state, op, wrote in cases:
+        req = make_req(bench.rng, op)
+        point = Point(req, wrote=wrote)
+        bench.rsp_ready_p = 0.0 if state == IO_RESPOND else 0.5
+        caught = await bench.run([point], rollback_when=lambda a, s: s["state"] == state and not (
+            state == IO_RESPOND and s["rsp_ready_i"]))
+        name = f"{STATE_NAMES[state]} {req}"
+        if caught is None:
+            bench.error(f"{name}: state never reached")
+            continue
+        if point.rsp_taken is not None and state != IO_RESPOND:
+            bench.error(f"{name}: response taken before the rollback")
+        issued = point.chk_done is not None
+        kept = issued and keeps_result(req, point.chk_rsp["wrote"])
+        if kept != bench.replay.valid:
+            bench.error(f"{name}: model entry {bench.replay.valid}, expected {kept}")
+        bench.rsp_ready_p = 0.5
+        again = await replay_again(bench, req)
+        if kept and again.hit_seen is None:
+            bench.error(f"{name}: kept result not reused")
+        if not kept and checked_access(req, point.device) is not None and again.chk_done is None:
+            bench.error(f"{name}: abandoned access not issued again")
+        expected = 1 if kept or not issued else 2
+        if checked_access(req, point.device) is not None and bench.accesses_to(req) != expected:
+            bench.error(f"{name}: {bench.accesses_to(req)} bus accesses, expected {expected}")
+        bench.accesses.clear()
+        await bench.idle(2)
+        await bench.verify()
+        bench.hold_from = bench.hold_until = None
+        await bench.idle(2)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def repeated_rollbacks(dut):
+    """A second rollback before the reused access's epoch verifies reuses
+    the entry again, and one before the re-execution keeps it pending."""
+    bench = Bench(dut, SEED + 16, MODE_ROLLBACK)
+    await bench.start()
+    bench.irq_ones = True
+    req, _ = await replay_setup(bench, DOP_LOAD)
+    await bench.rollback()
+    await bench.idle(3)
+    await bench.rollback()
+    await replay_again(bench, req)
+    await bench.idle(4)
+    await bench.rollback()
+    await replay_again(bench, req, new_id=True)
+    if bench.hit_pulses != 2 or bench.accesses_to(req) != 1:
+        bench.error(f"{bench.hit_pulses} reuses and {bench.accesses_to(req)} accesses, expected "
+                    "2 and 1")
+    await bench.idle(3)
+    await bench.verify()
+    await bench.idle(4)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def slow_response_across_quiesce(dut):
+    """A mismatch while a device load or AMO waits many cycles for its
+    response: the quiesce waits, the result is kept and reaches no core."""
+    bench = Bench(dut, SEED + 17, MODE_ROLLBACK)
+    await bench.start()
+    for op in (DOP_LOAD, DOP_AMO):
+        req = make_req(bench.rng, op)
+        point = Point(req, wrote=1)
+
+        def slow(a, s):
+            if a.chk_done is not None and a.chk_rsp_at is not None and a.chk_done + 60 > \
+                    a.chk_rsp_at:
+                a.chk_rsp_at = a.chk_done + 60
+            return s["state"] == IO_ACCESS and a.chk_done is not None and \
+                len(bench.history) > a.chk_done + 5
+        await bench.run([point], rollback_when=slow)
+        again = await replay_again(bench, req)
+        if again.hit_seen is None or bench.accesses_to(req) != 1:
+            bench.error(f"{req}: result of the slow access not reused")
+        bench.accesses.clear()
+        await bench.idle(2)
+        await bench.verify()
+        bench.hold_from = bench.hold_until = None
+        await bench.idle(2)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def escalation_squash_on_access(dut):
+    """A squash with no quiesce, as on an escalation, while an access is on
+    the bus: the access ends and its result reaches no core."""
+    bench = Bench(dut, SEED + 18)
+    await bench.start()
+
+    async def escalate(a):
+        bench.stopped = True
+        a.chk_rsp_at = len(bench.history) + 4
+        await bench.quiet(squash_i=1)
+        for _ in range(8):
+            t = len(bench.history)
+            s = await bench.quiet(chk_rsp_i=CHK_RSP.pack(a.chk_rsp) if t == a.chk_rsp_at else 0)
+            if t <= a.chk_rsp_at and s["idle_o"]:
+                bench.error("idle_o high while the access is on the bus")
+            if t > a.chk_rsp_at and not s["idle_o"]:
+                bench.error("idle_o low after the access's response")
+
+    for op in (DOP_LOAD, DOP_AMO):
+        point = Point(make_req(bench.rng, op), wrote=1)
+        caught = await bench.run([point], on_rollback=escalate,
+                                 rollback_when=lambda a, s: s["state"] == IO_ACCESS)
+        if caught is None:
+            bench.error(f"{point.req} never reached the bus")
+        await bench.reset()
     bench.finish()
 
 
@@ -534,7 +852,7 @@ async def interrupt_register(dut):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def reset_mid_drain_point(dut):
     """A reset while a drain point waits, then a drain point in the first cycle after it."""
-    bench = Bench(dut, SEED + 14)
+    bench = Bench(dut, SEED + 14, MODE_ROLLBACK)
     await bench.start()
     req, _ = await replay_setup(bench, DOP_AMO)
 
@@ -560,7 +878,7 @@ async def reset_mid_drain_point(dut):
     await bench.reset()
 
     # The kept result did not survive the reset
-    await bench.resume()
+    await bench.rollback()
     again = Point(dict(req))
     await bench.run([again])
     if again.chk_done is None:
