@@ -307,6 +307,30 @@ freed without a write once no burst is outstanding. State is the 64-entry array
 epoch tag, verified bit, device bit), head, drain and tail pointers, and the
 load slots.
 
+6.1 Rollback
+------------
+
+The verified entries are always a run from the head, because verification is
+in epoch order, and ``squash_i`` keeps exactly that run. Every entry without
+its verified bit is dropped, including a store taken in the squash cycle, and
+in the next cycle the tail is set to the end of the kept run. A squash comes
+in a frozen cycle, so no verification meets it. The rules below complete the
+buffer's part of a rollback.
+
+* Kept entries drain as before. Bursts already sent, their write responses and
+  the beats queued behind them are verified entries and are not touched, so
+  each verified store is written exactly once and in order.
+* A late-boundary retag never changes a verified entry.
+* From the cycle after the squash until ``count_load_i``, ``st_ready_o`` is
+  low. The count load sets the store sequence count to
+  ``target_i.store_seq`` and the epoch of new stores to ``target_i.epoch``,
+  and clears the queued boundary starts, so the re-executed stores take the
+  same numbers and tag as before. No store may be taken in the count-load
+  cycle. An escalation squashes without a count load, and no store is taken
+  after it.
+* ``flush_i`` discards every load in the lookup and its bus read, whose
+  response is dropped when it arrives.
+
 7 Policy
 ========
 

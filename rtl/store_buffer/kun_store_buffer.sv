@@ -10,48 +10,48 @@ module kun_store_buffer
 #(
     parameter int unsigned DEPTH = SB_DEPTH
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Thresholds in the configuration belong to the policy.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kun_cfg_t                   cfg_i,
+    input  kun_cfg_t                        cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  kun_mode_e                  mode_i,
-    input  logic                       st_valid_i,
-    output logic                       st_ready_o,
+    input  kun_mode_e                       mode_i,
+    input  logic                            st_valid_i,
+    output logic                            st_ready_o,
     // A store needs its address, size and data only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kun_dreq_t                  st_req_i,
+    input  kun_dreq_t                       st_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       st_device_i,
-    input  logic                       ld_valid_i,
-    output logic                       ld_ready_o,
-    input  kun_dreq_t                  ld_req_i,
-    output kun_drsp_t                  ld_rsp_o,
-    output logic                       bus_ld_valid_o,
-    input  logic                       bus_ld_ready_i,
-    output kun_ld_req_t                bus_ld_req_o,
-    input  kun_ld_rsp_t                bus_ld_rsp_i,
-    output logic                       wr_burst_valid_o,
-    input  logic                       wr_burst_ready_i,
-    output kun_wr_burst_t              wr_burst_o,
-    output logic                       wr_beat_valid_o,
-    input  logic                       wr_beat_ready_i,
-    output kun_wr_beat_t               wr_beat_o,
-    input  kun_wr_done_t               wr_done_i,
-    input  kun_boundary_t              boundary_i,
-    input  kun_verified_t              verified_i,
-    input  logic                       squash_i,
-    input  logic                       flush_i,
-    input  logic                       count_load_i,
-    input  kun_target_t                target_i,
-    input  kun_sb_wait_t               wait_i,
-    output logic                       wait_clear_o,
-    output logic          [SB_IDX_W:0] used_o,
-    output logic     [STORE_SEQ_W-1:0] taken_seq_o,
-    output logic                       empty_o,
-    output kun_err_t                   err_o,
-    output logic                       ecc_corrected_o
+    input  logic                            st_device_i,
+    input  logic                            ld_valid_i,
+    output logic                            ld_ready_o,
+    input  kun_dreq_t                       ld_req_i,
+    output kun_drsp_t                       ld_rsp_o,
+    output logic                            bus_ld_valid_o,
+    input  logic                            bus_ld_ready_i,
+    output kun_ld_req_t                     bus_ld_req_o,
+    input  kun_ld_rsp_t                     bus_ld_rsp_i,
+    output logic                            wr_burst_valid_o,
+    input  logic                            wr_burst_ready_i,
+    output kun_wr_burst_t                   wr_burst_o,
+    output logic                            wr_beat_valid_o,
+    input  logic                            wr_beat_ready_i,
+    output kun_wr_beat_t                    wr_beat_o,
+    input  kun_wr_done_t                    wr_done_i,
+    input  kun_boundary_t                   boundary_i,
+    input  kun_verified_t                   verified_i,
+    input  logic                            squash_i,
+    input  logic                            flush_i,
+    input  logic                            count_load_i,
+    input  kun_target_t                     target_i,
+    input  kun_sb_wait_t                    wait_i,
+    output logic                            wait_clear_o,
+    output logic          [     SB_IDX_W:0] used_o,
+    output logic          [STORE_SEQ_W-1:0] taken_seq_o,
+    output logic                            empty_o,
+    output kun_err_t                        err_o,
+    output logic                            ecc_corrected_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -106,6 +106,8 @@ module kun_store_buffer
   logic store_fire;
   logic alloc;
   logic squash_fix_q;
+  logic reload_wait_q;
+  logic take_block;
   ptr_t squash_tail;
   logic [DEPTH-1:0] edge_vec;
   idx_t edge_idx;
@@ -122,9 +124,16 @@ module kun_store_buffer
   assign drain_idx  = drain_ptr[IDX_W-1:0];
   assign running    = alive_q && (mode_i != MODE_SPLIT);
   assign full       = (tail_q - head_prev_q) == ptr_t'(DEPTH);
-  assign st_ready_o = running && !full && !squash_fix_q;
+  assign st_ready_o = running && !full && !take_block;
   assign store_fire = st_valid_i && st_ready_o;
   assign alloc      = store_fire && !squash_i;
+
+  // From the cycle after a squash until the count load no store is taken,
+  // so a re-executed store never takes a number of the squashed run. A store
+  // taken in the squash cycle itself is unverified and dropped with the rest.
+  // An escalation gives no count load, and the buffer then takes no store
+  // until reset.
+  assign take_block = squash_fix_q || reload_wait_q;
 
   // After a squash the kept entries run from the head to the first free
   // entry, so the new tail is where the valid run ends. Its wrap bit flips
@@ -153,17 +162,19 @@ module kun_store_buffer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q      <= 1'b0;
-      head_q       <= '0;
-      head_prev_q  <= '0;
-      tail_q       <= '0;
-      squash_fix_q <= 1'b0;
+      alive_q       <= 1'b0;
+      head_q        <= '0;
+      head_prev_q   <= '0;
+      tail_q        <= '0;
+      squash_fix_q  <= 1'b0;
+      reload_wait_q <= 1'b0;
     end else begin
-      alive_q      <= 1'b1;
-      head_q       <= head_d;
-      head_prev_q  <= head_q;
-      tail_q       <= tail_d;
-      squash_fix_q <= squash_i;
+      alive_q       <= 1'b1;
+      head_q        <= head_d;
+      head_prev_q   <= head_q;
+      tail_q        <= tail_d;
+      squash_fix_q  <= squash_i;
+      reload_wait_q <= (reload_wait_q || squash_i) && !count_load_i;
     end
   end
 
@@ -199,7 +210,8 @@ module kun_store_buffer
   );
 
   // Entries taken before a late boundary are counted back from the tail of
-  // the boundary's cycle.
+  // the boundary's cycle. Verified entries are never retagged, which keeps a
+  // retag that meets a squash off the kept run.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retag_tail_q <= '0;
@@ -210,7 +222,7 @@ module kun_store_buffer
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      retag_hit[i] = retag && valid_q[i] &&
+      retag_hit[i] = retag && valid_q[i] && !verified_q[i] &&
           (retag_all || (idx_t'(retag_tail_q - idx_t'(i) - idx_t'(1)) < retag_count));
     end
   end
@@ -483,6 +495,19 @@ module kun_store_buffer
   // touched.
   `KUN_ASSERT(no_verify_during_retag,
               retag |-> !(verified_i.valid && (verified_i.epoch == retag_epoch)), clk_i, rst_ni)
+
+  // Rollback
+  `KUN_ASSERT(squash_keeps_verified, squash_i |=> ((valid_q & ~verified_q) == '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(no_store_while_squashing, (squash_i || take_block) |-> !alloc, clk_i, rst_ni)
+
+  // The count restarts at the target, so no store may be counted with it
+  `KUN_ASSERT(no_store_at_count_load, count_load_i |-> !store_fire, clk_i, rst_ni)
+
+  // Entries are valid exactly from the head to the tail, except in the cycle
+  // that rebuilds the tail after a squash
+  `KUN_ASSERT(valid_run_head_to_tail, !squash_fix_q |-> ((tail_q - head_q) == ptr_t'($countones
+                                      (valid_q))), clk_i, rst_ni)
 
   `KUN_COVER(buffer_full, full, clk_i, rst_ni)
 

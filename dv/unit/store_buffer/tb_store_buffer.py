@@ -380,6 +380,83 @@ async def squash_keeps_verified(dut):
 
 
 @cocotb.test()
+async def rollback_sequence(dut):
+    """The buffer's part of a rollback, at several squash-to-count-load gaps:
+    write responses and loads in flight across the squash, no store taken
+    from the squash until the count load, and the re-executed stores numbered
+    and tagged again from the target."""
+    bench = Bench(dut, seed=16)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.b_latency = (20, 40)
+    bench.bus.r_latency = (10, 30)
+    epochs = Epochs(bench)
+    total = 0
+    for gap in (0, 1, 4, 9):
+        verified = 0
+        for group in range(3):
+            for _ in range(8):
+                size = rng.randrange(4)
+                bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+            await bench.settle()
+            epochs.open()
+            await bench.tick()
+        epochs.verify()
+        verified += 8
+        await bench.run(10)
+        for _ in range(4):
+            size = rng.randrange(4)
+            bench.load(normal_addr(rng, size), size)
+        await bench.run(3)
+        assert any(entry.issued for entry in bench.model.entries), "nothing issued yet"
+
+        # From the cycle after the squash the leading core presents a store,
+        # which waits for the count load
+        dropped = bench.model.dropped
+        bench.squash(flush=True)
+        bench.load_queue.clear()
+        number, start = epochs.rollback()
+        if gap == 0:
+            bench.count_load(start, number % EPOCH_MOD)
+        await bench.tick()
+        bench.store(normal_addr(rng, 3), 3, rng.getrandbits(64))
+        for cycle in range(gap + 1):
+            if int(dut.st_ready_o.value) and cycle < gap:
+                bench.fail(f"store ready {cycle + 1} cycles after the squash, before the count "
+                           "load")
+            if cycle == gap:
+                break
+            if cycle == gap - 1:
+                bench.count_load(start, number % EPOCH_MOD)
+            await bench.tick()
+        assert bench.model.dropped - dropped == 16, bench.model.dropped - dropped
+        if int(dut.taken_seq_o.value) != start:
+            bench.fail(f"taken_seq_o {int(dut.taken_seq_o.value)} after the count load, "
+                       f"expected {start}")
+
+        # Re-executed stores follow the held one
+        for _ in range(7):
+            size = rng.randrange(4)
+            bench.store(normal_addr(rng, size), size, rng.getrandbits(64))
+        await bench.settle()
+        await bench.tick()
+        if int(dut.taken_seq_o.value) != start + 8:
+            bench.fail(f"taken_seq_o {int(dut.taken_seq_o.value)} after 8 re-executed stores "
+                       f"from {start}")
+        if any(entry.seq < start for entry in bench.model.entries if not entry.verified):
+            bench.fail("an unverified entry kept from before the target")
+        epochs.open()
+        await bench.tick()
+        epochs.verify()
+        verified += 8
+        await bench.drain()
+        total += verified
+        if len(bench.model.written) != total:
+            bench.fail(f"{len(bench.model.written)} stores written, expected {total}")
+    bench.finish()
+
+
+@cocotb.test()
 async def wait_kinds(dut):
     """Drain-point waits for all, device and same-word stores."""
     bench = Bench(dut, seed=16)
