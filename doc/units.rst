@@ -124,6 +124,13 @@ are injected on idle cycles), field differences and verdicts. A self-test
 verdict therefore arrives two cycles after its injection. State is the store
 sequence count and the self-test counter.
 
+``flush_i`` clears the valid bits of the capture and difference stages and
+drops the verdict of its own cycle, so no mismatch, ``drain_ok_o`` or store
+count comes from a request pair presented up to two cycles before the flush.
+A verdict already registered in the flush cycle is still reported.
+``count_load_i`` sets the store sequence count to ``target_i.store_seq`` and
+takes priority over a store compared in the same cycle.
+
 3 Signature
 ===========
 
@@ -167,6 +174,14 @@ retirement counts, a queue of pending boundary counts and a queue of leading
 CRCs awaiting their trailing partners. Each leading CRC is queued with the
 cycle in which its partner becomes late, so every epoch is timed from its own
 leading close.
+
+``flush_i`` and ``count_load_i`` each clear the record delay lines, both
+engine pipelines, the boundary queue and both queues of closed CRCs, and
+give no verdict for a pair at the queue heads in their cycle. A flushed
+leading CRC therefore never fires the watchdog. The count load also sets both
+retirement counts to ``target_i.count`` and the open epoch to
+``target_i.epoch``, so the re-executed epochs close and pair from the target
+on.
 
 4 Shadow
 ========

@@ -227,8 +227,10 @@ module kun_compare
     end
   end
 
-  assign traffic_diff = stage1_valid_q && !stage1_test_q && |counted;
-  assign dreq_equal   = stage1_valid_q && !stage1_test_q && both_dreq_q &&
+  // A flush drops the verdict of its own cycle too, so no traffic verdict,
+  // drain-point release or store count leaves the unit after it.
+  assign traffic_diff = stage1_valid_q && !stage1_test_q && !flush_i && |counted;
+  assign dreq_equal   = stage1_valid_q && !stage1_test_q && !flush_i && both_dreq_q &&
                         !(|counted[NUM_FIELDS-1:3]);
   assign test_diff = |diff_q;
 
@@ -331,5 +333,13 @@ module kun_compare
               clk_i, rst_ni)
   `KUN_ASSERT(test_step_bounded, test_step_q <= STEP_W'(2 * VEC_W + 2), clk_i, rst_ni)
   `KUN_ASSERT(test_only_when_idle, test_inject |-> !traffic, clk_i, rst_ni)
+
+  // Rollback
+  `KUN_ASSERT(
+      no_verdict_after_flush,
+      flush_i |=> (!drain_ok_o && !(err_o.valid && (err_o.cause != ERR_SELFTEST)) && (store_seq_o == $past
+      (store_seq_o) || $past(count_load_i))), clk_i, rst_ni)
+  `KUN_ASSERT(count_load_exact, count_load_i |=> (store_seq_o == $past(target_i.store_seq)), clk_i,
+              rst_ni)
 
 endmodule

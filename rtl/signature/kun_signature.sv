@@ -80,16 +80,16 @@ module kun_signature
     logic [STAMP_W-1:0] due;
   } lead_entry_t;
 
-  logic               lead_waiting;
-  logic               trail_waiting;
-  logic               pair;
-  closed_t            lead_head;
-  closed_t            trail_head;
-  lead_entry_t        lead_push;
-  lead_entry_t        lead_pop;
-  logic               lead_push_ready;
-  logic               trail_push_ready;
-  logic [STAMP_W-1:0] now_q;
+  logic                      lead_waiting;
+  logic                      trail_waiting;
+  logic                      pair;
+  closed_t                   lead_head;
+  closed_t                   trail_head;
+  lead_entry_t               lead_push;
+  lead_entry_t               lead_pop;
+  logic                      lead_push_ready;
+  logic                      trail_push_ready;
+  logic        [STAMP_W-1:0] now_q;
 
   // Cycle stamp
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,16 +150,21 @@ module kun_signature
   // Verdicts and trailing watchdog
   // ---------------------------------------------------------------------------
 
-  logic               [STAMP_W-1:0] late_by;
-  logic                             lead_overdue;
-  logic                             watchdog_fired_q;
-  logic                             match;
-  kun_sig_result_t                  result_q;
-  kun_err_t                         err_q;
+  logic                          pair_live;
+  logic            [STAMP_W-1:0] late_by;
+  logic                          lead_overdue;
+  logic                          watchdog_fired_q;
+  logic                          match;
+  kun_sig_result_t               result_q;
+  kun_err_t                      err_q;
 
   assign match        = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
   assign late_by      = now_q - lead_pop.due;
   assign lead_overdue = lead_waiting && !late_by[STAMP_W-1];
+
+  // A pair at the heads in a flush or count-load cycle belongs to the epochs
+  // being discarded, so it gives no verdict.
+  assign pair_live    = pair && lockstep && !flush_i && !count_load_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,11 +174,11 @@ module kun_signature
     end else begin
       result_q       <= '0;
       err_q          <= '0;
-      result_q.valid <= pair && lockstep;
+      result_q.valid <= pair_live;
       result_q.epoch <= lead_head.epoch;
       result_q.match <= match;
 
-      if (pair && !match && lockstep) begin
+      if (pair_live && !match) begin
         err_q.valid <= 1'b1;
         err_q.cause <= ERR_CRC;
         err_q.field <= FLD_SIGNATURE;
@@ -202,6 +207,8 @@ module kun_signature
 
   `KUN_ASSERT(lead_queue_never_full, lead_close |-> lead_push_ready, clk_i, rst_ni)
   `KUN_ASSERT(trail_queue_never_full, trail_close |-> trail_push_ready, clk_i, rst_ni)
+  `KUN_ASSERT(no_verdict_after_flush,
+              (flush_i || count_load_i) |=> !(result_o.valid || err_o.valid), clk_i, rst_ni)
   `KUN_ASSERT(one_verdict_kind,
               !(result_q.valid && result_q.match && err_q.valid && (err_q.cause == ERR_CRC)),
               clk_i, rst_ni)

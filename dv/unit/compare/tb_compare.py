@@ -252,3 +252,70 @@ async def stuck_comparator_fails_selftest(dut):
     await bench.idle(4)
     assert int(dut.selftest_fail_o.value) == 1
     assert bench.errors and bench.errors[0][0] == ERR_SELFTEST, bench.errors
+
+
+@cocotb.test()
+async def flush_leaves_no_verdict(dut):
+    """A flush up to two cycles after a request pair is presented drops its
+    mismatch, drain-point release and store count. A flush in the cycle the
+    verdict is already registered does not hide it."""
+    rng = random.Random(6)
+    bench = Bench(dut)
+    await bench.start()
+    for kind, op in (("diff", OP_LOAD), ("store", OP_STORE), ("drain", OP_AMO)):
+        for delay in range(4):
+            seq = int(dut.store_seq_o.value)
+            bench.errors.clear()
+            bench.drain_ok = 0
+            lead = random_dreq(rng, op=op)
+            trail = dict(lead)
+            if kind == "diff":
+                trail["data"] ^= 1 << rng.randrange(64)
+            await bench.present(lead, trail)
+            for _ in range(delay):
+                await bench.present(None, None)
+            dut.flush_i.value = 1
+            await FallingEdge(dut.clk_i)
+            dut.flush_i.value = 0
+            dut.lead_dreq_valid_i.value = 0
+            dut.trail_dreq_valid_i.value = 0
+            await bench.idle(5)
+            seen = {"diff": len(bench.errors), "store": int(dut.store_seq_o.value) - seq,
+                    "drain": bench.drain_ok}[kind]
+            expected = int(delay == 3)
+            assert seen == expected, (kind, delay, seen, bench.errors)
+            if kind != "diff":
+                assert bench.errors == [], (kind, delay, bench.errors)
+
+
+@cocotb.test()
+async def count_load_after_flush(dut):
+    """The store count restarts at the target after a flush with stores in
+    the pipeline, and counts the re-executed stores from there."""
+    rng = random.Random(7)
+    bench = Bench(dut)
+    await bench.start()
+    for _ in range(5):
+        req = random_dreq(rng, op=OP_STORE)
+        await bench.present(req, dict(req))
+    for gap in (0, 1, 3):
+        req = random_dreq(rng, op=OP_STORE)
+        await bench.present(req, dict(req))
+        dut.flush_i.value = 1
+        dut.count_load_i.value = int(gap == 0)
+        dut.target_i.value = 300 + gap
+        await bench.present(None, None)
+        dut.flush_i.value = 0
+        dut.count_load_i.value = 0
+        for cycle in range(1, gap + 1):
+            dut.count_load_i.value = int(cycle == gap)
+            await FallingEdge(dut.clk_i)
+            dut.count_load_i.value = 0
+        await bench.idle(4)
+        assert int(dut.store_seq_o.value) == 300 + gap, (gap, int(dut.store_seq_o.value))
+        for _ in range(3):
+            req = random_dreq(rng, op=OP_STORE)
+            await bench.present(req, dict(req))
+        await bench.idle(4)
+        assert int(dut.store_seq_o.value) == 303 + gap
+    assert bench.errors == []

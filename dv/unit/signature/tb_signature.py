@@ -371,3 +371,73 @@ async def close_across_count_carries(dut, start):
     assert bench.errors == [], bench.errors
     assert bench.closes == expected
     assert [match for _, match in bench.results] == [1] * len(cuts)
+
+
+@cocotb.test()
+async def flush_drops_pair_at_heads(dut):
+    """A flush or count load in the cycle a leading and a trailing close
+    meet at the queue heads gives no verdict for them."""
+    rng = random.Random(19)
+    for signal in ("flush_i", "count_load_i"):
+        bench = Bench(dut)
+        await bench.start()
+        stream = [[random_record(rng)] for _ in range(6)] + [[] for _ in range(4)]
+        cocotb.start_soon(bench.run(stream, {3: (1, 4)}, corrupt=(1, 1 << 5)))
+        for _ in range(100):
+            await FallingEdge(dut.clk_i)
+            if int(dut.pair.value):
+                getattr(dut, signal).value = 1
+                await FallingEdge(dut.clk_i)
+                getattr(dut, signal).value = 0
+                break
+        else:
+            assert False, "the two closes never met"
+        await ClockCycles(dut.clk_i, 20)
+        assert bench.results == [] and bench.errors == [], (signal, bench.results, bench.errors)
+
+
+@cocotb.test()
+async def rollback_restarts_at_target(dut):
+    """Leading closes left without a partner by a rollback raise no
+    watchdog, and after the count load the epochs from the target close,
+    pair and match with CRCs from the model."""
+    rng = random.Random(20)
+    bench = Bench(dut)
+    await bench.start(watchdog=40)
+    stream, boundaries, _ = make_stream(rng, 30, boundary_every=4)
+    await bench.run(stream, boundaries, drop_trail_after=10)
+    assert len(bench.lead_close_cycles) > len(bench.trail_close_cycles)
+
+    # Rollback: flush, then the count load a few cycles later
+    await FallingEdge(dut.clk_i)
+    dut.flush_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.flush_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    start = 4000
+    dut.target_i.value = TARGET.pack(count=start, epoch={"slot": 6})
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    await ClockCycles(dut.clk_i, 80)
+    assert bench.errors == [], bench.errors
+    bench.results.clear()
+    bench.closes.clear()
+
+    # Re-execution from the target count
+    stream = [[random_record(rng), random_record(rng)] for _ in range(10)] + [[] for _ in range(4)]
+    boundaries, epochs, count = {}, [[]], start
+    for index, lanes in enumerate(stream):
+        for rec in lanes:
+            epochs[-1].append(rec)
+            count += 1
+            if count in (start + 3, start + 8, start + 13) and index not in boundaries:
+                boundaries[index] = ((6 + len(epochs)) % 8, count)
+                epochs.append([])
+    await bench.run(stream, boundaries)
+    await ClockCycles(dut.clk_i, 10)
+    assert bench.errors == [], bench.errors
+    assert bench.closes == expected_crcs(epochs, len(boundaries))
+    assert bench.results == [((6 + k) % 8, 1) for k in range(len(boundaries))], bench.results
+    assert int(dut.lead_count_o.value) == count and int(dut.trail_count_o.value) == count
