@@ -123,7 +123,7 @@ module kun_sig_engine
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         delay_q[stage+1] <= '0;
-      end else if (flush_i) begin
+      end else if (flush_i || count_load_i) begin
         delay_q[stage+1] <= '0;
       end else begin
         delay_q[stage+1] <= delay_q[stage];
@@ -180,12 +180,14 @@ module kun_sig_engine
 
   // A + B == K without a carry chain: every sum bit must equal the carry
   // that the bit below would produce if the sum were K.
-  function automatic logic sum_equals(input logic [RET_CNT_W-1:0] a,
-                                      input logic [RET_CNT_W-1:0] b,
+  function automatic logic sum_equals(input logic [RET_CNT_W-1:0] a, input logic [RET_CNT_W-1:0] b,
                                       input logic [RET_CNT_W-1:0] k);
     logic [RET_CNT_W-1:0] carry_in;
-    carry_in = {(a[RET_CNT_W-2:0] & b[RET_CNT_W-2:0]) |
-                ((a[RET_CNT_W-2:0] ^ b[RET_CNT_W-2:0]) & ~k[RET_CNT_W-2:0]), 1'b0};
+    carry_in = {
+      (a[RET_CNT_W-2:0] & b[RET_CNT_W-2:0]) |
+                ((a[RET_CNT_W-2:0] ^ b[RET_CNT_W-2:0]) & ~k[RET_CNT_W-2:0]),
+      1'b0
+    };
     return (a ^ b ^ k) == carry_in;
   endfunction
 
@@ -207,10 +209,12 @@ module kun_sig_engine
   assign count_plus2 = count_q + RET_CNT_W'(2);
 
   always_comb begin
-    unique case ({last0, last1})
-      2'b00:         count_after1 = count_q;
-      2'b01, 2'b10:  count_after1 = count_plus1;
-      default:       count_after1 = count_plus2;
+    unique case ({
+      last0, last1
+    })
+      2'b00:        count_after1 = count_q;
+      2'b01, 2'b10: count_after1 = count_plus1;
+      default:      count_after1 = count_plus2;
     endcase
   end
 
@@ -287,12 +291,12 @@ module kun_sig_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q       <= '0;
-      open_epoch_q  <= '0;
-      valid0_q      <= 1'b0;
-      valid1_q      <= 1'b0;
-      close_pos_q   <= CLOSE_NONE;
-      fold_epoch_q  <= '0;
+      count_q      <= '0;
+      open_epoch_q <= '0;
+      valid0_q     <= 1'b0;
+      valid1_q     <= 1'b0;
+      close_pos_q  <= CLOSE_NONE;
+      fold_epoch_q <= '0;
     end else if (count_load_i) begin
       count_q      <= target_i.count;
       open_epoch_q <= target_i.epoch;
@@ -304,11 +308,11 @@ module kun_sig_engine
       valid1_q    <= 1'b0;
       close_pos_q <= CLOSE_NONE;
     end else begin
-      count_q       <= count_after1;
-      valid0_q      <= lanes[0].valid;
-      valid1_q      <= lanes[1].valid;
-      close_pos_q   <= close_pos;
-      fold_epoch_q  <= open_epoch_q;
+      count_q      <= count_after1;
+      valid0_q     <= lanes[0].valid;
+      valid1_q     <= lanes[1].valid;
+      close_pos_q  <= close_pos;
+      fold_epoch_q <= open_epoch_q;
       if (bnd_pop) begin
         open_epoch_q <= bnd_head.epoch;
       end
@@ -401,8 +405,9 @@ module kun_sig_engine
 
   `KUN_ASSERT(boundary_queue_never_full, boundary_i.valid |-> bnd_push_ready, clk_i, rst_ni)
   `KUN_ASSERT(lane1_follows_lane0, lanes[1].valid |-> lanes[0].valid, clk_i, rst_ni)
-  `KUN_ASSERT(close_compare_exact,
-              (at_count_plus1 == (count_plus1 == bnd_head.count)) &&
-              (at_count_plus2 == (count_plus2 == bnd_head.count)), clk_i, rst_ni)
+  `KUN_ASSERT(
+      close_compare_exact,
+      (at_count_plus1 == (count_plus1 == bnd_head.count)) && (at_count_plus2 == (count_plus2 == bnd_head.count)),
+      clk_i, rst_ni)
 
 endmodule
