@@ -5,4 +5,5 @@
 
 rtl/checkpoint/kun_ckpt_banks.sv
 rtl/checkpoint/kun_ckpt_restore.sv
+rtl/checkpoint/kun_ckpt_mirror.sv
 rtl/checkpoint/kun_checkpoint.sv

@@ -14,6 +14,9 @@ module kun_checkpoint
     input  kun_mode_e                                              mode_i,
     input  logic                                                   entry_i,
     input  kun_boundary_t                                          boundary_i,
+    input  kun_rec_lanes_t                                         rec_i,
+    input  kun_epoch_t         [  NUM_LANES-1:0]                   rec_epoch_i,
+    input  logic                                                   lead_run_i,
     input  kun_undo_wr_lanes_t                                     undo_wr_i,
     input  kun_sig_result_t                                        sig_result_i,
     input  logic               [STORE_SEQ_W-1:0]                   store_seq_i,
@@ -22,6 +25,7 @@ module kun_checkpoint
     input  logic                                                   wake_warn_i,
     input  logic                                                   wake_all_i,
     output logic                                                   slot_ready_o,
+    output logic                                                   mode_switch_o,
     output logic               [       SLOT_W:0]                   used_o,
     output kun_verified_t                                          verified_o,
     output logic                                                   all_verified_o,
@@ -78,6 +82,7 @@ module kun_checkpoint
   logic            [SLOTS-1:0][       XLEN-1:0] start_pc_q;
   logic            [SLOTS-1:0][  RET_CNT_W-1:0] start_count_q;
   logic            [SLOTS-1:0][STORE_SEQ_W-1:0] start_seq_q;
+  logic            [SLOTS-1:0]                  logged_q;
   logic            [SLOTS-1:0]                  matched_q;
   logic            [SLOTS-1:0]                  matched_d;
   logic            [SLOTS-1:0]                  seq_closed_q;
@@ -95,6 +100,7 @@ module kun_checkpoint
   logic            [ SLOT_W:0]                  used_d;
 
   slot_t                                        next_slot;
+  slot_t                                        after_slot;
   logic                                         allocate;
   logic                                         commit;
   logic                                         restore_done;
@@ -103,9 +109,11 @@ module kun_checkpoint
   logic            [SLOTS-1:0]                  closed_vec;
   logic            [SLOTS-1:0]                  free_vec;
   logic            [SLOTS-1:0]                  next_vec;
+  logic            [SLOTS-1:0]                  ahead_vec;
 
   // Before lockstep entry the next slot to open is slot 0
-  assign next_slot = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
+  assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
+  assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -115,7 +123,30 @@ module kun_checkpoint
     end
     next_vec = '0;
     next_vec[next_slot] = free_vec[next_slot];
+    ahead_vec = '0;
+    ahead_vec[after_slot] = free_vec[next_slot] & free_vec[after_slot];
   end
+
+  // ---------------------------------------------------------------------------
+  // Switch between the lockstep modes
+  // ---------------------------------------------------------------------------
+
+  // A switch to rollback mode waits for a boundary whose new slot's bank is
+  // out of the off state. A switch back takes the next boundary. The slot a
+  // boundary opens is logged when rollback mode holds from that boundary on.
+
+  logic powered;
+  logic to_rollback;
+  logic to_detect;
+  logic opened_logged;
+
+  assign powered = mode_i == MODE_ROLLBACK;
+
+  assign to_rollback = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK) &&
+      (bank_pwr_o[next_slot] != PWR_OFF);
+  assign to_detect = (mode_i == MODE_ROLLBACK) && (cfg_i.mode_req == MODE_DETECT);
+  assign opened_logged = (mode_i == MODE_ROLLBACK) ? !to_detect : to_rollback;
+  assign mode_switch_o = allocate & (to_rollback | to_detect);
 
   // ---------------------------------------------------------------------------
   // Verification
@@ -161,10 +192,10 @@ module kun_checkpoint
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [STORE_SEQ_W-1:0] start;
-        start = start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+        start = start_seq_q[(slot==SLOTS-1)?0 : slot+1];
         seq_closed_q[slot] <= closed_vec[slot];
         for (int count = 0; count < 2; count++) begin
-          logic [SEQ_HALF:0]   low;
+          logic [  SEQ_HALF:0] low;
           logic [SEQ_HALF-1:0] high;
           low  = {1'b0, seq_count[count][SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
           high = seq_count[count][STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
@@ -232,20 +263,22 @@ module kun_checkpoint
       open_q        <= '0;
       used_q        <= '0;
       matched_q     <= '0;
+      logged_q      <= '0;
       epoch_q       <= '0;
       start_pc_q    <= '0;
       start_count_q <= '0;
       start_seq_q   <= '0;
     end else begin
-      running_q     <= running_q | entry_i;
-      state_q       <= state_d;
-      head_q        <= head_d;
-      open_q        <= open_d;
-      used_q        <= used_d;
-      matched_q     <= matched_d;
+      running_q <= running_q | entry_i;
+      state_q   <= state_d;
+      head_q    <= head_d;
+      open_q    <= open_d;
+      used_q    <= used_d;
+      matched_q <= matched_d;
 
       if (entry_i) begin
         matched_q        <= '0;
+        logged_q[0]      <= mode_i == MODE_ROLLBACK;
         epoch_q[0]       <= '0;
         start_pc_q[0]    <= cfg_i.lock_entry_pc;
         start_count_q[0] <= '0;
@@ -254,6 +287,7 @@ module kun_checkpoint
         matched_q <= '0;
       end else if (allocate) begin
         matched_q[next_slot]     <= 1'b0;
+        logged_q[next_slot]      <= opened_logged;
         epoch_q[next_slot]       <= boundary_i.epoch;
         start_pc_q[next_slot]    <= boundary_i.start_pc;
         start_count_q[next_slot] <= boundary_i.count;
@@ -269,14 +303,19 @@ module kun_checkpoint
   logic  [    SLOTS-1:0][NUM_SHADOW-1:0] dirty_q;
   logic  [    SLOTS-1:0][NUM_SHADOW-1:0] lane_q;
   logic  [    SLOTS-1:0]                 any_dirty_q;
+  logic  [NUM_LANES-1:0]                 undo_live;
   logic  [NUM_LANES-1:0]                 undo_take;
   slot_t [NUM_LANES-1:0]                 undo_slot;
 
+  // Writes for a slot opened in detection-only mode are dropped. Such a slot
+  // is never restored, and its bank may be off, which would hold every later
+  // write of the lane in the wake queue for the wake from off.
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo
     assign undo_slot[lane] = slot_of(undo_wr_i[lane].epoch.slot);
-    assign undo_take[lane] = undo_wr_i[lane].valid & ~entry_i &
+    assign undo_live[lane] = undo_wr_i[lane].valid & ~entry_i &
         ~free_vec[undo_slot[lane]] & (epoch_q[undo_slot[lane]] == undo_wr_i[lane].epoch) &
         (undo_wr_i[lane].idx < SHADOW_IDX_W'(NUM_SHADOW));
+    assign undo_take[lane] = undo_live[lane] & logged_q[undo_slot[lane]] & powered;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,11 +349,11 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode. While a switch to it is requested
-  // only the next slot's bank is raised, so it reaches retention before the
-  // boundary at which the switch takes effect.
+  // Banks are powered in rollback mode. The banks of the next two free slots
+  // are held in retention, so two boundaries can follow in consecutive
+  // cycles. While a switch to rollback mode is requested only those two are
+  // raised.
 
-  logic                                                     powered;
   logic                                                     prewarm;
   logic                                                     wake_all_q;
   logic                                                     banks_idle;
@@ -324,7 +363,6 @@ module kun_checkpoint
   logic [NUM_LANES-1:0][  ECC_CODE_W-1:0]                   undo_code;
   logic [NUM_LANES-1:0][SHADOW_IDX_W-1:0]                   undo_idx;
 
-  assign powered = mode_i == MODE_ROLLBACK;
   assign prewarm = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,6 +402,7 @@ module kun_checkpoint
       .open_i     (bank_open),
       .closed_i   (closed_vec),
       .next_i     (next_vec),
+      .ahead_i    (ahead_vec),
       .wake_warn_i(wake_warn_i),
       .wake_all_i (wake_all_q | wake_all_i),
       .wr_valid_i (undo_take),
@@ -375,6 +414,30 @@ module kun_checkpoint
       .rd_data_o  (rd_data),
       .pwr_o      (bank_pwr_o),
       .idle_o     (banks_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Counter mirrors
+  // ---------------------------------------------------------------------------
+
+  logic [XLEN-1:0] mirror_instret;
+  logic [XLEN-1:0] mirror_mcycle;
+
+  kun_ckpt_mirror #(
+      .SLOTS(SLOTS)
+  ) u_mirror (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .entry_i     (entry_i),
+      .rec_i       (rec_i),
+      .rec_epoch_i (rec_epoch_i),
+      .lead_run_i  (lead_run_i),
+      .save_i      (allocate),
+      .save_epoch_i(boundary_i.epoch),
+      .restore_i   (restore_start_i),
+      .target_i    (head_q),
+      .instret_o   (mirror_instret),
+      .mcycle_o    (mirror_mcycle)
   );
 
   // ---------------------------------------------------------------------------
@@ -408,6 +471,8 @@ module kun_checkpoint
       .rd_data_i       (rd_data),
       .shadow_rd_idx_o (shadow_rd_idx_o),
       .shadow_rd_code_i(shadow_rd_code_i),
+      .instret_i       (mirror_instret),
+      .mcycle_i        (mirror_mcycle),
       .rest_wr_o       (rest_wr_o),
       .busy_o          (restore_busy),
       .done_o          (restore_done),
@@ -427,11 +492,41 @@ module kun_checkpoint
   assign all_verified_o = closed_vec == '0;
 
   assign target_o.valid = running_q;
-  assign target_o.logged = (mode_i == MODE_ROLLBACK);
+  assign target_o.logged = running_q & (&(logged_q | free_vec));
   assign target_o.epoch = epoch_q[head_q];
   assign target_o.count = start_count_q[head_q];
   assign target_o.start_pc = start_pc_q[head_q];
   assign target_o.store_seq = start_seq_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Rollback and power assertions
+  // ---------------------------------------------------------------------------
+
+  logic [SLOTS-1:0] bank_awake;
+  logic [SLOTS-1:0] bank_read;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bank_awake[slot] = bank_pwr_o[slot] != PWR_OFF;
+      bank_read[slot]  = rd_req[slot] != '0;
+    end
+  end
+
+  `KUN_ASSERT(no_verify_while_frozen, freeze_i |-> !verified_o.valid, clk_i, rst_ni)
+
+  `KUN_ASSERT(at_most_two_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake) <= 2),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(slot_opened_in_retention,
+              (allocate && (powered || to_rollback)) |-> bank_awake[next_slot], clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_reads_awake_banks, (bank_read & ~bank_awake) == '0, clk_i, rst_ni)
+
+  `KUN_ASSERT(switch_at_boundary, mode_switch_o |-> allocate, clk_i, rst_ni)
+
+  `KUN_COVER(switch_to_rollback, mode_switch_o && (mode_i == MODE_DETECT), clk_i, rst_ni)
+
+  `KUN_COVER(switch_to_detect, mode_switch_o && (mode_i == MODE_ROLLBACK), clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -460,17 +555,16 @@ module kun_checkpoint
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [STORE_SEQ_W-1:0] compared;
       logic [STORE_SEQ_W-1:0] taken;
-      compared = store_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-      taken    = taken_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-      stores_done_whole[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] &
-          ~taken[STORE_SEQ_W-1];
+      compared = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      taken = taken_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      stores_done_whole[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] & ~taken[STORE_SEQ_W-1];
     end
   end
 
   `KUN_ASSERT(stores_done_whole_distance, stores_done == $past(stores_done_whole), clk_i, rst_ni)
 
   `KUN_ASSERT(undo_for_live_epoch,
-              (undo_wr_i[0].valid == undo_take[0]) && (undo_wr_i[1].valid == undo_take[1]), clk_i,
+              (undo_wr_i[0].valid == undo_live[0]) && (undo_wr_i[1].valid == undo_live[1]), clk_i,
               rst_ni)
 
   logic [NUM_LANES-1:0] undo_repeat;

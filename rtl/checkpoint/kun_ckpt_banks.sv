@@ -21,6 +21,7 @@ module kun_ckpt_banks
     input  logic     [    SLOTS-1:0]                                     open_i,
     input  logic     [    SLOTS-1:0]                                     closed_i,
     input  logic     [    SLOTS-1:0]                                     next_i,
+    input  logic     [    SLOTS-1:0]                                     ahead_i,
     input  logic                                                         wake_warn_i,
     input  logic                                                         wake_all_i,
     input  logic     [NUM_LANES-1:0]                                     wr_valid_i,
@@ -164,14 +165,21 @@ module kun_ckpt_banks
       if (pending[slot]) begin
         pwr_req[slot] = PWR_ACTIVE;
       end else if (!powered_i) begin
-        pwr_req[slot] = !(prewarm_i && next_i[slot]) ? PWR_OFF :
-            wake_warn_i ? PWR_ACTIVE : PWR_RETENTION;
+        if (prewarm_i && next_i[slot]) begin
+          pwr_req[slot] = wake_warn_i ? PWR_ACTIVE : PWR_RETENTION;
+        end else if (prewarm_i && ahead_i[slot]) begin
+          pwr_req[slot] = PWR_RETENTION;
+        end else begin
+          pwr_req[slot] = PWR_OFF;
+        end
       end else if (open_i[slot] || (closed_i[slot] && (open_q[slot] || hold_q[slot] != '0))) begin
         pwr_req[slot] = PWR_ACTIVE;
       end else if (closed_i[slot]) begin
         pwr_req[slot] = wake_all_i ? PWR_ACTIVE : PWR_RETENTION;
       end else if (next_i[slot]) begin
         pwr_req[slot] = wake_warn_i ? PWR_ACTIVE : PWR_RETENTION;
+      end else if (ahead_i[slot]) begin
+        pwr_req[slot] = PWR_RETENTION;
       end else begin
         pwr_req[slot] = PWR_OFF;
       end

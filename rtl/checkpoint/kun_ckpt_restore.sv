@@ -22,6 +22,8 @@ module kun_ckpt_restore
     input logic [SLOTS-1:0][NUM_LANES-1:0][ECC_CODE_W-1:0] rd_data_i,
     output logic [NUM_LANES-1:0][SHADOW_IDX_W-1:0] shadow_rd_idx_o,
     input logic [NUM_LANES-1:0][ECC_CODE_W-1:0] shadow_rd_code_i,
+    input logic [XLEN-1:0] instret_i,
+    input logic [XLEN-1:0] mcycle_i,
     output kun_rest_wr_lanes_t rest_wr_o,
     output logic busy_o,
     output logic done_o,
@@ -32,6 +34,10 @@ module kun_ckpt_restore
   `include "kun_assert.svh"
 
   localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(NUM_SHADOW - 1);
+
+  // Shadow entries of CSR list entries 1 (minstret) and 2 (mcycle)
+  localparam logic [SHADOW_IDX_W-1:0] MINSTRET_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 1);
+  localparam logic [SHADOW_IDX_W-1:0] MCYCLE_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 2);
 
   // Source of one entry: an undo RAM (slot and lane) or the shadow
   typedef struct packed {
@@ -243,6 +249,11 @@ module kun_ckpt_restore
   logic               [NUM_LANES-1:0]           single_err;
   logic                                         corrected_q;
 
+  logic               [NUM_LANES-1:0]           mirrored;
+  logic               [NUM_LANES-1:0]           checked;
+
+  // The counter mirrors replace the saved minstret and mcycle, so the words
+  // read for those two entries are neither checked nor sent.
   for (genvar port = 0; port < NUM_LANES; port++) begin : g_decode
     kun_secded72_dec u_dec (
         .code_i      (word_q[port].code),
@@ -251,6 +262,10 @@ module kun_ckpt_restore
         .single_err_o(single_err[port]),
         .double_err_o(double_err[port])
     );
+
+    assign mirrored[port] = (word_q[port].idx == MINSTRET_ENTRY) ||
+        (word_q[port].idx == MCYCLE_ENTRY);
+    assign checked[port] = word_q[port].valid && !mirrored[port];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,17 +275,23 @@ module kun_ckpt_restore
       err_q       <= '0;
       corrected_q <= 1'b0;
     end else begin
-      corrected_q <= |(single_err &{word_q[1].valid, word_q[0].valid});
+      corrected_q <= |(single_err & checked);
       for (int port = 0; port < NUM_LANES; port++) begin
         rest_wr_q[port].valid <= word_q[port].valid;
         rest_wr_q[port].idx   <= word_q[port].idx;
-        rest_wr_q[port].data  <= data[port];
+        if (word_q[port].idx == MINSTRET_ENTRY) begin
+          rest_wr_q[port].data <= instret_i;
+        end else if (word_q[port].idx == MCYCLE_ENTRY) begin
+          rest_wr_q[port].data <= mcycle_i;
+        end else begin
+          rest_wr_q[port].data <= data[port];
+        end
       end
       done_q <= word_last_q;
 
       err_q  <= '0;
       for (int port = NUM_LANES - 1; port >= 0; port--) begin
-        if (word_q[port].valid && double_err[port]) begin
+        if (checked[port] && double_err[port]) begin
           err_q.valid <= 1'b1;
           err_q.cause <= word_q[port].undo ? ERR_UNDO_ECC : ERR_SHADOW_ECC;
           err_q.field <= FLD_NONE;

@@ -22,6 +22,10 @@ MODE_SPLIT, MODE_DETECT, MODE_ROLLBACK = 0, 1, 2
 PWR_OFF, PWR_RETENTION, PWR_ACTIVE = 0, 1, 2
 ERR_UNDO_ECC, ERR_SHADOW_ECC = 8, 9
 FREE, OPEN, CLOSED = "free", "open", "closed"
+DEST_CSR = 3
+CSR_MCYCLE, CSR_MINSTRET = 0xB00, 0xB02
+MINSTRET_ENTRY, MCYCLE_ENTRY = 64, 65
+MASK64 = (1 << 64) - 1
 
 EPOCH = Struct("kun_epoch_t", [("wrap", 1), ("slot", 3)])
 BOUNDARY = Struct("kun_boundary_t", [("valid", 1), ("trigger", 3), ("epoch", EPOCH),
@@ -30,8 +34,15 @@ UNDO_WR = Struct("kun_undo_wr_t", [("valid", 1), ("epoch", EPOCH), ("idx", 7), (
 UNDO_LANES = Array("kun_undo_wr_lanes_t", UNDO_WR, 2)
 SIG_RESULT = Struct("kun_sig_result_t", [("valid", 1), ("epoch", EPOCH), ("match", 1)])
 VERIFIED = Struct("kun_verified_t", [("valid", 1), ("epoch", EPOCH)])
-TARGET = Struct("kun_target_t", [("valid", 1), ("epoch", EPOCH), ("count", 64),
+TARGET = Struct("kun_target_t", [("valid", 1), ("logged", 1), ("epoch", EPOCH), ("count", 64),
                                  ("start_pc", 64), ("store_seq", 32)])
+CAUSE = Struct("kun_cause_t", [("intr", 1), ("code", 5)])
+REC = Struct("kun_rec_t", [("valid", 1), ("last", 1), ("store", 1), ("device", 1), ("pc", 64),
+                           ("next_pc", 64), ("insn", 32), ("dest", 2), ("dest_idx", 12),
+                           ("shadow_hit", 1), ("shadow_idx", 7), ("wdata", 64), ("trap", 1),
+                           ("cause", CAUSE)])
+REC_LANES = Array("kun_rec_lanes_t", REC, 2)
+EPOCH_LANES = Array("rec_epoch", EPOCH, 2)
 REST_WR = Struct("kun_rest_wr_t", [("valid", 1), ("idx", 7), ("data", 64)])
 REST_LANES = Array("kun_rest_wr_lanes_t", REST_WR, 2)
 ERR = Struct("kun_err_t", [("valid", 1), ("cause", 4), ("field", 4), ("epoch", EPOCH),
@@ -73,6 +84,7 @@ class Slot:
         self.start = {}
         self.matched = False
         self.dirty = {}
+        self.logged = False
 
 
 class CheckpointModel:
@@ -104,6 +116,17 @@ class CheckpointModel:
     def next_slot(self):
         return (self.open + 1) % NUM_SLOTS if self.running else 0
 
+    def ahead_slots(self):
+        """The next two slots to open, while they are free."""
+        first = self.next_slot()
+        second = (first + 1) % NUM_SLOTS
+        slots = []
+        if self.slots[first].state == FREE:
+            slots.append(first)
+            if self.slots[second].state == FREE:
+                slots.append(second)
+        return slots
+
     def has_room(self):
         return self.running and self.used < NUM_SLOTS
 
@@ -114,23 +137,25 @@ class CheckpointModel:
         if not self.running:
             return None
         slot = self.slots[self.head]
-        return {"epoch": slot.epoch, **slot.start}
+        return {"epoch": slot.epoch, "logged": int(all(self.slots[i].logged for i in self.live())),
+                **slot.start}
 
     def epoch_of(self, index):
         return self.slots[index].epoch
 
     # Events ----------------------------------------------------------------
 
-    def entry(self, pc):
+    def entry(self, pc, logged=False):
         self.slots = [Slot() for _ in range(NUM_SLOTS)]
         self.running = True
         self.head = self.open = 0
         slot = self.slots[0]
         slot.state = OPEN
+        slot.logged = logged
         slot.epoch = (0, 0)
         slot.start = {"count": 0, "start_pc": pc, "store_seq": 0}
 
-    def boundary(self, epoch, count, pc, seq):
+    def boundary(self, epoch, count, pc, seq, logged=False):
         assert self.has_room()
         assert epoch == next_epoch(self.slots[self.open].epoch)
         self.slots[self.open].state = CLOSED
@@ -141,6 +166,7 @@ class CheckpointModel:
         slot.start = {"count": count, "start_pc": pc, "store_seq": seq}
         slot.matched = False
         slot.dirty = {}
+        slot.logged = logged
 
     def undo(self, lane, epoch, idx, code):
         slot = self.slots[epoch[1]]
@@ -212,3 +238,84 @@ class CheckpointModel:
                 slot.state = FREE
         self.slots[self.head].state = OPEN
         self.open = self.head
+
+
+# -----------------------------------------------------------------------------
+# Mode switch
+# -----------------------------------------------------------------------------
+
+def mode_switch(mode, mode_req, next_bank):
+    """New mode taken at a boundary, or None. A switch to rollback mode needs
+    the new slot's bank out of the off state, a switch back needs nothing."""
+    if mode == MODE_DETECT and mode_req == MODE_ROLLBACK and next_bank != PWR_OFF:
+        return MODE_ROLLBACK
+    if mode == MODE_ROLLBACK and mode_req == MODE_DETECT:
+        return MODE_DETECT
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Counter mirrors
+# -----------------------------------------------------------------------------
+
+class MirrorModel:
+    """instret and mcycle on the leading core's records, per the interface
+    specification's counter-mirror table, one cycle at a time."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.instret = 0
+        self.mcycle = 0
+        self.free = 0
+        self.wrote = False
+        self.saved = {}
+
+    def entry(self):
+        self.instret = 0
+        self.mcycle = 0
+        self.free = 0
+        self.wrote = False
+        self.saved = {0: (0, 0)}
+
+    def cycle(self, recs, epochs, lead_run, boundary=None):
+        """Records of one cycle in lane order. boundary is (slot, epoch) of a
+        slot opened in this cycle: it keeps the mirrors as they stand after
+        the lanes of the epoch it closes."""
+        at_boundary = None
+        loaded = False
+        for lane in range(2):
+            rec = recs[lane]
+            if boundary and at_boundary is None and epochs[lane] == boundary[1]:
+                at_boundary = (self.instret, self.mcycle)
+            if not rec.get("valid"):
+                continue
+            csr = rec.get("dest") == DEST_CSR
+            if csr and rec.get("dest_idx") == CSR_MINSTRET:
+                self.instret = rec["wdata"]
+                self.wrote = True
+            if csr and rec.get("dest_idx") == CSR_MCYCLE:
+                self.mcycle = rec["wdata"]
+                loaded = True
+            if rec.get("last"):
+                if not rec.get("trap") and not self.wrote:
+                    self.instret = (self.instret + 1) & MASK64
+                self.wrote = False
+        if boundary:
+            if at_boundary is None:
+                at_boundary = (self.instret, self.mcycle)
+            self.saved[boundary[0]] = (at_boundary[0], (at_boundary[1] - self.free) & MASK64)
+        if not loaded and lead_run:
+            self.mcycle = (self.mcycle + 1) & MASK64
+        self.free = (self.free + 1) & MASK64
+
+    def restore(self, slot):
+        """Values sent for minstret and mcycle by a restore started in this
+        cycle, before the cycle's own step."""
+        instret, offset = self.saved[slot]
+        mcycle = (offset + self.free) & MASK64
+        self.instret = instret
+        self.mcycle = mcycle
+        self.wrote = False
+        return instret, mcycle

@@ -9,11 +9,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from ckpt_model import (BOUNDARY, CFG, CLOSED, CODE_LANES, ERR, ERR_SHADOW_ECC, ERR_UNDO_ECC,
-                        FREE, IDX_LANES, MODE_DETECT, MODE_ROLLBACK, NUM_SHADOW, NUM_SLOTS,
-                        OPEN, PWR, PWR_ACTIVE, PWR_OFF, PWR_RETENTION, REST_LANES, SIG_RESULT,
-                        TARGET, UNDO_LANES, VERIFIED, CheckpointModel, decode, encode,
-                        next_epoch)
+from ckpt_model import (BOUNDARY, CFG, CLOSED, CODE_LANES, CSR_MCYCLE, CSR_MINSTRET, DEST_CSR,
+                        EPOCH_LANES, ERR, ERR_SHADOW_ECC, ERR_UNDO_ECC, FREE, IDX_LANES,
+                        MCYCLE_ENTRY, MINSTRET_ENTRY, MODE_DETECT, MODE_ROLLBACK, NUM_SHADOW,
+                        NUM_SLOTS, OPEN, PWR, PWR_ACTIVE, PWR_OFF, PWR_RETENTION, REC_LANES,
+                        REST_LANES, SIG_RESULT, TARGET, UNDO_LANES, VERIFIED, CheckpointModel,
+                        MirrorModel, decode, encode, mode_switch, next_epoch)
 
 ENTRY_PC = 0x8000_0000
 VERIFY_LAG = 2
@@ -47,6 +48,8 @@ class Bench:
         self.mode = mode
         self.mode_req = mode
         self.model = CheckpointModel()
+        self.mirror = MirrorModel()
+        self.switches = []
         self.n = 0
         self.eligible_since = None
         self.wake_all = False
@@ -77,7 +80,7 @@ class Bench:
         dut.mode_i.value = self.mode
         for name in ("entry_i", "boundary_i", "undo_wr_i", "sig_result_i", "store_seq_i",
                      "taken_seq_i", "freeze_i", "wake_warn_i", "wake_all_i", "restore_start_i",
-                     "shadow_rd_code_i"):
+                     "shadow_rd_code_i", "rec_i", "rec_epoch_i", "lead_run_i"):
             getattr(dut, name).value = 0
 
     # One cycle -------------------------------------------------------------
@@ -107,6 +110,11 @@ class Bench:
         dut.wake_all_i.value = int(inputs.get("wake_all", 0))
         dut.restore_start_i.value = int(inputs.get("restore_start", 0))
         dut.entry_i.value = int(inputs.get("entry", 0))
+        dut.lead_run_i.value = int(inputs.get("lead_run", 0))
+        recs = inputs.get("recs", [{}, {}])
+        dut.rec_i.value = REC_LANES.pack(recs)
+        dut.rec_epoch_i.value = EPOCH_LANES.pack(
+            [epoch_dict(e) for e in inputs.get("epochs", [(0, 0), (0, 0)])])
         if inputs.get("boundary"):
             b = inputs["boundary"]
             dut.boundary_i.value = BOUNDARY.pack(valid=1, trigger=0, epoch=epoch_dict(b["epoch"]),
@@ -124,6 +132,7 @@ class Bench:
         dut = self.dut
         return {
             "slot_ready": int(dut.slot_ready_o.value),
+            "mode_switch": int(dut.mode_switch_o.value),
             "used": dut.used_o.value.to_unsigned(),
             "verified": VERIFIED.unpack(dut.verified_o.value.to_unsigned()),
             "all_verified": int(dut.all_verified_o.value),
@@ -140,18 +149,19 @@ class Bench:
     def desired_power(self, index, warn):
         model = self.model
         slot = model.slots[index]
+        ahead = model.ahead_slots()
         if self.mode != MODE_ROLLBACK:
-            # A requested switch to rollback mode raises only the next bank
+            # A requested switch to rollback mode raises only the next two banks
             prewarm = self.mode == MODE_DETECT and self.mode_req == MODE_ROLLBACK
-            if prewarm and slot.state == FREE and index == model.next_slot():
-                return PWR_ACTIVE if warn else PWR_RETENTION
+            if prewarm and index in ahead:
+                return PWR_ACTIVE if warn and index == ahead[0] else PWR_RETENTION
             return PWR_OFF
         if slot.state == OPEN:
             return PWR_ACTIVE
         if slot.state == CLOSED:
             return PWR_ACTIVE if self.wake_all else PWR_RETENTION
-        if index == model.next_slot():
-            return PWR_ACTIVE if warn else PWR_RETENTION
+        if index in ahead:
+            return PWR_ACTIVE if warn and index == ahead[0] else PWR_RETENTION
         return PWR_OFF
 
     def check(self, inputs, out):
@@ -164,9 +174,15 @@ class Bench:
         assert out["target"]["valid"] == int(target is not None), f"cycle {n}: target valid"
         if target is not None:
             got = out["target"]
-            assert (epoch_tuple(got["epoch"]), got["count"], got["start_pc"],
-                    got["store_seq"]) == (target["epoch"], target["count"], target["start_pc"],
-                                          target["store_seq"]), f"cycle {n}: target {got}"
+            assert (epoch_tuple(got["epoch"]), got["logged"], got["count"], got["start_pc"],
+                    got["store_seq"]) == (target["epoch"], target["logged"], target["count"],
+                                          target["start_pc"], target["store_seq"]), \
+                f"cycle {n}: target {got} expected {target}"
+        switch = None
+        if inputs.get("boundary") and model.running and not inputs.get("entry"):
+            switch = mode_switch(self.mode, self.mode_req, out["pwr"][model.next_slot()])
+        assert out["mode_switch"] == int(switch is not None), \
+            f"cycle {n}: mode_switch {out['mode_switch']} expected {switch}"
         next_pwr = out["pwr"][model.next_slot()]
         ready = (model.has_room() and not self.restoring and
                  (self.mode != MODE_ROLLBACK or next_pwr != PWR_OFF))
@@ -211,16 +227,30 @@ class Bench:
     def update(self, inputs, out):
         model = self.model
         if inputs.get("entry"):
-            model.entry(ENTRY_PC)
+            model.entry(ENTRY_PC, logged=self.mode == MODE_ROLLBACK)
+            self.mirror.entry()
             self.wake_all = False
         else:
             if out["verified"]["valid"]:
                 self.verified.append(model.commit())
+            opened = None
             if inputs.get("boundary"):
                 b = inputs["boundary"]
-                model.boundary(b["epoch"], b["count"], b["start_pc"], b["store_seq"])
+                opened = (model.next_slot(), b["epoch"])
+            self.mirror.cycle(inputs.get("recs", [{}, {}]),
+                              inputs.get("epochs", [None, None]),
+                              inputs.get("lead_run", 0), opened)
+            if inputs.get("boundary"):
+                mode = self.mode
+                if out["mode_switch"]:
+                    mode = mode_switch(self.mode, self.mode_req, out["pwr"][model.next_slot()])
+                    self.switches.append((self.n, mode))
+                    self.mode = mode
+                model.boundary(b["epoch"], b["count"], b["start_pc"], b["store_seq"],
+                               logged=mode == MODE_ROLLBACK)
+            # Writes for slots opened in detection-only mode are dropped
             for lane, u in enumerate(inputs.get("undo", [None, None])):
-                if u:
+                if u and model.slots[u["epoch"][1]].logged and self.mode == MODE_ROLLBACK:
                     model.undo(lane, u["epoch"], u["idx"], u["stored"])
             if inputs.get("sig") is not None:
                 model.sig_result(inputs["sig"])
@@ -262,7 +292,7 @@ class Traffic:
 
     def __init__(self, bench, rng, boundary_rate=0.08, undo_rate=0.5, store_rate=0.1,
                  sig_delay=(3, 40), warn=True, single_errors=0.0, double_errors=0.0,
-                 lanes=(0, 1), store_base=0):
+                 lanes=(0, 1), store_base=0, record_rate=0.7, csr_rate=0.03, halt_rate=0.0):
         self.bench = bench
         self.rng = rng
         self.boundary_rate = boundary_rate
@@ -273,6 +303,9 @@ class Traffic:
         self.single_errors = single_errors
         self.double_errors = double_errors
         self.lanes = lanes
+        self.record_rate = record_rate
+        self.csr_rate = csr_rate
+        self.halt_rate = halt_rate
         self.stopped = False
         self.freeze = False
         self.count = 0
@@ -302,8 +335,9 @@ class Traffic:
 
         if not self.stopped and model.running:
             # Undo writes lag the records by the shadow pipeline
+            # and are sent only in rollback mode
             epoch = self.history[-3] if len(self.history) >= 3 else None
-            if epoch is not None and self.alive(epoch):
+            if epoch is not None and self.alive(epoch) and bench.mode == MODE_ROLLBACK:
                 undo = [None, None]
                 taken = set()
                 slot = model.slots[epoch[1]]
@@ -321,16 +355,25 @@ class Traffic:
             if self.warn_left:
                 self.warn_left -= 1
                 inputs["wake_warn"] = 1
+            closing = self.open_epoch()
+            recs = self.records()
+            epochs = [closing, closing]
             if ready and rng.random() < self.boundary_rate and (
                     not self.warn or self.warn_left == 0):
-                closing = self.open_epoch()
                 inputs["boundary"] = {"epoch": next_epoch(closing), "count": self.count,
                                       "start_pc": self.pc, "store_seq": self.stores & SEQ_MASK}
                 delay = rng.randint(*self.sig_delay)
                 self.pending_sig.append((bench.n + delay, closing))
+                # Lanes from the boundary's position on belong to the new epoch
+                position = rng.randint(0, 2)
+                epochs = [next_epoch(closing) if lane >= position else closing
+                          for lane in range(2)]
             elif self.warn and not self.warn_left and rng.random() < self.boundary_rate:
                 self.warn_left = rng.randint(1, 6)
 
+            inputs["recs"] = recs
+            inputs["epochs"] = epochs
+            inputs["lead_run"] = int(rng.random() >= self.halt_rate)
             self.count += rng.randint(0, 2)
             self.pc += 4 * rng.randint(0, 2)
             if rng.random() < self.store_rate:
@@ -349,6 +392,25 @@ class Traffic:
         inputs["store_seq"] = self.store_seq & SEQ_MASK
         inputs["taken_seq"] = self.taken_seq & SEQ_MASK
         return inputs
+
+    def records(self):
+        """Zero to two leading-core records, some writing minstret or mcycle,
+        some ending an instruction, some trapping."""
+        rng = self.rng
+        recs = [{}, {}]
+        for lane in range(2):
+            if rng.random() >= self.record_rate:
+                break
+            rec = {"valid": 1, "last": int(rng.random() < 0.7),
+                   "trap": int(rng.random() < 0.05), "dest": rng.choice([0, 1, 2, 3]),
+                   "dest_idx": rng.randrange(1, 32), "wdata": rng.getrandbits(64)}
+            roll = rng.random()
+            if roll < self.csr_rate:
+                rec.update(dest=DEST_CSR, dest_idx=CSR_MINSTRET)
+            elif roll < 2 * self.csr_rate:
+                rec.update(dest=DEST_CSR, dest_idx=CSR_MCYCLE)
+            recs[lane] = rec
+        return recs
 
     def alive(self, epoch):
         slot = self.bench.model.slots[epoch[1]]
@@ -409,6 +471,11 @@ async def rollback(bench, traffic, wait=0, poke=None):
         if double:
             bad.add((ERR_UNDO_ECC if source else ERR_SHADOW_ECC, idx))
     target = model.target()
+
+    # The counter mirrors replace the saved minstret and mcycle, whatever
+    # their words hold
+    expected[MINSTRET_ENTRY], expected[MCYCLE_ENTRY] = bench.mirror.restore(model.head)
+    bad = {(cause, idx) for cause, idx in bad if idx not in (MINSTRET_ENTRY, MCYCLE_ENTRY)}
 
     bench.rest_writes = []
     bench.errors = []
@@ -579,25 +646,75 @@ async def power_over_a_run(dut):
 
 @cocotb.test()
 async def switch_to_rollback(dut):
-    """A requested switch raises the next bank, then undo logging starts."""
+    """A requested switch raises the next two banks and takes effect at the
+    first boundary whose slot's bank is out of the off state. The target is
+    logged once every older slot has committed, and a rollback restores it."""
     rng = random.Random(33)
     bench = Bench(dut, rng, mode=MODE_DETECT)
     await bench.start()
-    traffic = Traffic(bench, rng, undo_rate=0.0, boundary_rate=0.05)
+    traffic = Traffic(bench, rng, undo_rate=0.6, boundary_rate=0.05)
     await enter(bench, traffic)
     await run(bench, traffic, 300)
-    assert bench.active_cycles == 0
+    assert bench.active_cycles == 0 and not bench.switches
     bench.mode_req = MODE_ROLLBACK
-    await run(bench, traffic, 40)
-    # The switch takes effect at the next boundary
-    opened = bench.model.open
-    while bench.model.open == opened:
+    requested = bench.n
+    traffic.boundary_rate = 0.5
+    while not bench.switches:
         await bench.tick(traffic)
-    bench.mode = MODE_ROLLBACK
-    traffic.undo_rate = 0.6
-    traffic.history = []
-    await run(bench, traffic, 600)
+        assert bench.n - requested < 100, "no switch to rollback mode"
+    switched, mode = bench.switches[0]
+    assert mode == MODE_ROLLBACK and switched - requested >= 8, (requested, switched)
+    traffic.boundary_rate = 0.05
+    logged_at = None
+    for _ in range(600):
+        out = await bench.tick(traffic)
+        if logged_at is None and out["target"]["logged"]:
+            logged_at = bench.n
+    assert logged_at is not None, "target never logged after the switch"
     await rollback(bench, traffic, wait=20)
+    assert len(bench.verified) > 10
+
+
+@cocotb.test()
+async def switch_to_detect(dut):
+    """A switch back to detection only takes the next boundary. The target is
+    no longer logged and the banks go off."""
+    rng = random.Random(34)
+    bench = Bench(dut, rng)
+    await bench.start()
+    traffic = Traffic(bench, rng, undo_rate=0.6, boundary_rate=0.1)
+    await enter(bench, traffic)
+    await run(bench, traffic, 300)
+    await rollback(bench, traffic, wait=10)
+    await run(bench, traffic, 100)
+    bench.mode_req = MODE_DETECT
+    boundaries = len(bench.verified)
+    while not bench.switches:
+        await bench.tick(traffic)
+    assert bench.switches[0][1] == MODE_DETECT
+    await run(bench, traffic, 40)
+    out = await bench.tick(traffic)
+    assert not out["target"]["logged"]
+    assert all(pwr == PWR_OFF for pwr in out["pwr"]), out["pwr"]
+    await run(bench, traffic, 300)
+    assert len(bench.verified) > boundaries
+
+
+@cocotb.test()
+async def mirrors_across_rollbacks(dut):
+    """minstret and mcycle come from the counter mirrors on every restore:
+    CSR writes, traps, multi-record instructions, boundaries at every
+    position of a cycle and cycles with the leading core halted."""
+    rng = random.Random(35)
+    bench = Bench(dut, rng)
+    await bench.start()
+    traffic = Traffic(bench, rng, boundary_rate=0.15, undo_rate=0.5, sig_delay=(20, 80),
+                      csr_rate=0.08, halt_rate=0.2)
+    await enter(bench, traffic)
+    for _ in range(8):
+        await run(bench, traffic, rng.randint(50, 250))
+        await rollback(bench, traffic, wait=rng.choice([0, 5, 20]))
+    await run(bench, traffic, 200)
     assert len(bench.verified) > 10
 
 

@@ -19,6 +19,7 @@ from shadow_model import CSR_RESET, CSR_BASE, EPOCH_LANES, NUM_SHADOW, REC_LANES
 ENTRY_PC = 0x8000_0000
 MODE_ROLLBACK = 2
 A0 = 9
+MINSTRET, MCYCLE = CSR_BASE + 1, CSR_BASE + 2
 
 
 def epoch_dict(epoch):
@@ -65,6 +66,7 @@ class Pair:
         self.n = 0
         self.errors = []
         self.verified = []
+        self.mcycle = 0
 
     async def start(self):
         dut = self.dut
@@ -80,7 +82,8 @@ class Pair:
         dut.mode_i.value = MODE_ROLLBACK
         dut.entry_pc_i.value = ENTRY_PC
         for name in ("entry_i", "rec_i", "rec_epoch_i", "boundary_i", "sig_result_i",
-                     "freeze_i", "wake_warn_i", "wake_all_i", "restore_start_i", "pc_load_i"):
+                     "freeze_i", "wake_warn_i", "wake_all_i", "restore_start_i", "pc_load_i",
+                     "lead_run_i"):
             getattr(dut, name).value = 0
         dut.store_seq_i.value = 0
 
@@ -108,6 +111,11 @@ class Pair:
         if out["verified"]["valid"]:
             self.verified.append((out["verified"]["epoch"]["wrap"],
                                   out["verified"]["epoch"]["slot"]))
+        # The mcycle mirror counts the cycles the leading core runs
+        if inputs.get("entry_i"):
+            self.mcycle = 0
+        elif inputs.get("lead_run_i"):
+            self.mcycle += 1
         self.n += 1
         return out
 
@@ -124,7 +132,7 @@ class Run:
         self.rng = rng
         self.program = Program(rng, hot)
         self.epoch = (0, 0)
-        self.snapshots = {(0, 0): (list(self.program.regs), ENTRY_PC, 0)}
+        self.snapshots = {(0, 0): (list(self.program.regs), ENTRY_PC, 0, 0, pair.entered)}
         self.pending_sig = []
         self.boundary_rate = 0.15
         self.cooldown = 0
@@ -133,7 +141,7 @@ class Run:
         rng = self.rng
         program = self.program
         recs, epochs = [{}, {}], [epoch_dict(self.epoch)] * 2
-        inputs = {}
+        inputs = {"lead_run_i": 1}
         place = None
         if self.cooldown:
             self.cooldown -= 1
@@ -148,7 +156,8 @@ class Run:
                 place = None
             if place == lane:
                 new = next_epoch(self.epoch)
-                self.snapshots[new] = (list(program.regs), program.pc, program.count)
+                self.snapshots[new] = (list(program.regs), program.pc, program.count,
+                                       self.pair.mcycle, self.pair.n)
                 inputs["boundary_i"] = BOUNDARY.pack(
                     valid=1, epoch=epoch_dict(new), count=program.count,
                     start_pc=program.pc, store_seq=0)
@@ -179,11 +188,17 @@ async def rollback(pair, run):
         await pair.tick(freeze_i=1)
     out = await pair.tick(freeze_i=1, wake_all_i=1)
     target = (out["target"]["epoch"]["wrap"], out["target"]["epoch"]["slot"])
-    regs, start_pc, count = run.snapshots[target]
+    regs, start_pc, count, mcycle, cycle = run.snapshots[target]
     assert out["target"]["start_pc"] == start_pc
     assert out["target"]["count"] == count
     for _ in range(rng_wait(run)):
         await pair.tick(freeze_i=1)
+    # minstret is the count at the boundary. mcycle is its value there plus
+    # every cycle since, so time moves on across the rollback.
+    regs = list(regs)
+    regs[MINSTRET] = count
+    regs[MCYCLE] = mcycle + pair.n - cycle
+    pair.mcycle = regs[MCYCLE]
     await pair.tick(freeze_i=1, restore_start_i=1)
     cycles = 0
     while not (await pair.tick(freeze_i=1))["done"]:
@@ -218,6 +233,7 @@ def rng_wait(run):
 
 async def enter(pair):
     await pair.tick(entry_i=1)
+    pair.entered = pair.n
     for _ in range(20):
         await pair.tick()
 
@@ -265,7 +281,7 @@ async def dependent_pair_across_boundary(dut):
     run = Run(pair, rng, hot=[A0])
     regs = run.program.regs
     regs[A0] = 0x12345000
-    run.snapshots = {e1: (list(regs), ENTRY_PC + 4, 1)}
+    run.snapshots = {e1: (list(regs), ENTRY_PC + 4, 1, 0, pair.entered + 20)}
     run.epoch = e1
     await rollback(pair, run)
     assert pair.entry(A0) == encode(0x12345000)

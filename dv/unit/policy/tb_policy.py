@@ -44,8 +44,8 @@ EPOCH = Struct("kun_epoch_t", [("wrap", 1), ("slot", 3)])
 EPOCHS = Array("rec_epoch", 4, 2)
 BOUNDARY = Struct("kun_boundary_t", [("valid", 1), ("trigger", 3), ("epoch", 4), ("count", 64),
                                      ("start_pc", 64), ("store_seq", 32)])
-TARGET = Struct("kun_target_t", [("valid", 1), ("epoch", 4), ("count", 64), ("start_pc", 64),
-                                 ("store_seq", 32)])
+TARGET = Struct("kun_target_t", [("valid", 1), ("logged", 1), ("epoch", 4), ("count", 64),
+                                 ("start_pc", 64), ("store_seq", 32)])
 CFG = Struct("kun_cfg_t", [("mode_req", 2), ("skew", 3), ("lock_entry_pc", 64),
                            ("split_entry_pc", 128), ("dist_min", 32), ("dist_max", 32),
                            ("mark1", 32), ("mark2", 32), ("cb_util_mark", 4),

@@ -1,0 +1,245 @@
+// =============================================================================
+// kun_ckpt_mirror.sv
+// Counter mirrors of minstret and mcycle
+// =============================================================================
+
+module kun_ckpt_mirror
+  import kun_pkg::*;
+#(
+    parameter  int unsigned SLOTS      = NUM_SLOTS,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            entry_i,
+    input  kun_rec_lanes_t                  rec_i,
+    input  kun_epoch_t     [ NUM_LANES-1:0] rec_epoch_i,
+    input  logic                            lead_run_i,
+    input  logic                            save_i,
+    input  kun_epoch_t                      save_epoch_i,
+    input  logic                            restore_i,
+    input  logic           [SLOT_IDX_W-1:0] target_i,
+    output logic           [      XLEN-1:0] instret_o,
+    output logic           [      XLEN-1:0] mcycle_o
+);
+
+  `include "kun_assert.svh"
+
+  localparam int unsigned HALF = XLEN / 2;
+
+  // ---------------------------------------------------------------------------
+  // Record flags
+  // ---------------------------------------------------------------------------
+
+  // A record that writes minstret replaces the count, and its instruction's
+  // own increment is skipped even when the CSR record is not the last one.
+
+  logic [NUM_LANES-1:0] csr_write;
+  logic [NUM_LANES-1:0] load_instret;
+  logic [NUM_LANES-1:0] load_mcycle;
+  logic [NUM_LANES-1:0] skip;
+  logic [NUM_LANES-1:0] count;
+  logic [NUM_LANES-1:0] new_epoch;
+  logic                 skip_after0;
+  logic                 skip_q;
+  logic                 skip_d;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      csr_write[lane]    = rec_i[lane].valid && (rec_i[lane].dest == DEST_CSR);
+      load_instret[lane] = csr_write[lane] && (rec_i[lane].dest_idx == CSR_MINSTRET);
+      load_mcycle[lane]  = csr_write[lane] && (rec_i[lane].dest_idx == CSR_MCYCLE);
+      new_epoch[lane]    = save_i && (rec_epoch_i[lane] == save_epoch_i);
+    end
+
+    skip[0]     = skip_q || load_instret[0];
+    count[0]    = rec_i[0].valid && rec_i[0].last && !rec_i[0].trap && !skip[0];
+    skip_after0 = rec_i[0].valid ? (skip[0] && !rec_i[0].last) : skip_q;
+    skip[1]     = skip_after0 || load_instret[1];
+    count[1]    = rec_i[1].valid && rec_i[1].last && !rec_i[1].trap && !skip[1];
+    skip_d      = rec_i[1].valid ? (skip[1] && !rec_i[1].last) : skip_after0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mirrors
+  // ---------------------------------------------------------------------------
+
+  // The free-running count starts with the mcycle mirror at lockstep entry.
+  // A slot keeps mcycle as its offset against it, so a restore moves time on.
+
+  logic [XLEN-1:0] instret_q;
+  logic [XLEN-1:0] instret_d;
+  logic [XLEN-1:0] mcycle_q;
+  logic [XLEN-1:0] mcycle_d;
+  logic [XLEN-1:0] free_q;
+
+  logic [XLEN-1:0] instret_lane0;
+  logic [XLEN-1:0] instret_lane1;
+  logic [XLEN-1:0] instret_at_boundary;
+  logic [XLEN-1:0] mcycle_lane0;
+  logic [XLEN-1:0] mcycle_lane1;
+  logic [XLEN-1:0] mcycle_at_boundary;
+
+  // Both increments run beside the loads and are only selected
+  assign instret_lane0 = load_instret[0] ? rec_i[0].wdata : instret_q + XLEN'(count[0]);
+  assign instret_lane1 = load_instret[1] ? rec_i[1].wdata :
+      load_instret[0] ? rec_i[0].wdata + XLEN'(count[1]) :
+      instret_q + XLEN'(count[0]) + XLEN'(count[1]);
+
+  assign mcycle_lane0 = load_mcycle[0] ? rec_i[0].wdata : mcycle_q;
+  assign mcycle_lane1 = load_mcycle[1] ? rec_i[1].wdata : mcycle_lane0;
+
+  // A boundary takes the lanes of the epoch it closes
+  assign instret_at_boundary = new_epoch[0] ? instret_q : new_epoch[1] ? instret_lane0 :
+      instret_lane1;
+  assign mcycle_at_boundary = new_epoch[0] ? mcycle_q : new_epoch[1] ? mcycle_lane0 : mcycle_lane1;
+
+  // ---------------------------------------------------------------------------
+  // Restore values
+  // ---------------------------------------------------------------------------
+
+  // The target's mcycle offset and the free-running count are added in two
+  // halves over two cycles. The walk sends its first write no earlier than
+  // the fourth cycle after the start.
+
+  logic [SLOTS-1:0][XLEN-1:0] slot_instret_q;
+  logic [SLOTS-1:0][XLEN-1:0] slot_offset_q;
+
+  logic                       restore_q;
+  logic [   HALF:0]           restore_low_q;
+  logic [ HALF-1:0]           restore_offset_high_q;
+  logic [ HALF-1:0]           restore_free_high_q;
+  logic [ XLEN-1:0]           restore_instret_q;
+  logic [ HALF-1:0]           restore_high;
+
+  assign restore_high = restore_offset_high_q + restore_free_high_q + HALF'(restore_low_q[HALF]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q             <= '0;
+      restore_low_q         <= '0;
+      restore_offset_high_q <= '0;
+      restore_free_high_q   <= '0;
+      restore_instret_q     <= '0;
+      instret_o             <= '0;
+      mcycle_o              <= '0;
+    end else begin
+      restore_q <= restore_i;
+      if (restore_i) begin
+        restore_low_q <= {1'b0, slot_offset_q[target_i][HALF-1:0]} + {1'b0, free_q[HALF-1:0]};
+        restore_offset_high_q <= slot_offset_q[target_i][XLEN-1:HALF];
+        restore_free_high_q <= free_q[XLEN-1:HALF];
+        restore_instret_q <= slot_instret_q[target_i];
+      end
+      if (restore_q) begin
+        instret_o <= restore_instret_q;
+        mcycle_o  <= {restore_high, restore_low_q[HALF-1:0]};
+      end
+    end
+  end
+
+  // The mirrors take the restored values in the cycle the values are ready,
+  // with the cores halted, so they match the cores once the writes land.
+  always_comb begin
+    instret_d = (rec_i[0].valid || rec_i[1].valid) ? instret_lane1 : instret_q;
+    mcycle_d  = (load_mcycle != '0) ? mcycle_lane1 : mcycle_q + XLEN'(lead_run_i);
+    if (restore_q) begin
+      instret_d = restore_instret_q;
+      mcycle_d  = {restore_high, restore_low_q[HALF-1:0]};
+    end
+    if (entry_i) begin
+      instret_d = '0;
+      mcycle_d  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      instret_q <= '0;
+      mcycle_q  <= '0;
+      free_q    <= '0;
+      skip_q    <= 1'b0;
+    end else begin
+      instret_q <= instret_d;
+      mcycle_q  <= mcycle_d;
+      free_q    <= entry_i ? '0 : free_q + 1'b1;
+      skip_q    <= !entry_i && !restore_q && skip_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Save per slot
+  // ---------------------------------------------------------------------------
+
+  // The offset is subtracted in two halves, so a slot's copy is written two
+  // cycles after its boundary.
+
+  logic                  save_q;
+  logic [SLOT_IDX_W-1:0] save_slot_q;
+  logic [      XLEN-1:0] save_instret_q;
+  logic [        HALF:0] save_low_q;
+  logic [      HALF-1:0] save_mcycle_high_q;
+  logic [      HALF-1:0] save_free_high_q;
+  logic [      HALF-1:0] save_high;
+
+  assign save_high = save_mcycle_high_q - save_free_high_q - HALF'(save_low_q[HALF]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      save_q             <= 1'b0;
+      save_slot_q        <= '0;
+      save_instret_q     <= '0;
+      save_low_q         <= '0;
+      save_mcycle_high_q <= '0;
+      save_free_high_q   <= '0;
+      slot_instret_q     <= '0;
+      slot_offset_q      <= '0;
+    end else begin
+      save_q <= save_i && !entry_i;
+      if (save_i) begin
+        save_slot_q <= SLOT_IDX_W'(save_epoch_i.slot);
+        save_instret_q <= instret_at_boundary;
+        save_low_q <= {1'b0, mcycle_at_boundary[HALF-1:0]} - {1'b0, free_q[HALF-1:0]};
+        save_mcycle_high_q <= mcycle_at_boundary[XLEN-1:HALF];
+        save_free_high_q <= free_q[XLEN-1:HALF];
+      end
+
+      if (entry_i) begin
+        slot_instret_q[0] <= '0;
+        slot_offset_q[0]  <= '0;
+      end else if (save_q) begin
+        slot_instret_q[save_slot_q] <= save_instret_q;
+        slot_offset_q[save_slot_q]  <= {save_high, save_low_q[HALF-1:0]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT_INIT(halves_even, (XLEN % 2) == 0)
+
+  `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Checker copies of the whole sums
+  logic [SLOT_IDX_W-1:0] check_slot;
+  logic [      XLEN-1:0] check_offset;
+  logic [      XLEN-1:0] check_restore;
+
+  assign check_slot    = SLOT_IDX_W'(save_epoch_i.slot);
+  assign check_offset  = mcycle_at_boundary - free_q;
+  assign check_restore = slot_offset_q[target_i] + free_q;
+
+  // Every boundary leaves both mirrors in its slot
+  `KUN_ASSERT(mirrors_saved_at_boundary,
+              ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((slot_instret_q[$past
+              (check_slot, 2)] == $past(instret_at_boundary, 2)) && (slot_offset_q[$past
+              (check_slot, 2)] == $past(check_offset, 2))), clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_sum_whole, $past(restore_i, 2) |-> (mcycle_o == $past(check_restore, 2)),
+              clk_i, rst_ni)
+`endif
+
+endmodule
