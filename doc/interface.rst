@@ -844,10 +844,17 @@ boundaries keep the epochs of the stores presented during the halt within St.
 
 A change between modes 1 and 2 needs no halt. A change from mode 1 to mode 2
 takes effect at the first boundary whose new checkpoint slot's undo bank has
-reached retention. A change from mode 2 to mode 1 takes effect at the next
-boundary. From the boundary at which mode 1 takes effect, every mismatch
-escalates, including one found in an epoch that was opened in mode 2. SKEW
-changes take effect only at lockstep entry.
+reached retention. While the change is pending, the banks of the next two
+free slots are raised from off to retention, which takes 8 cycles. A change
+from mode 2 to mode 1 takes effect at the next boundary. The new mode holds for the epoch that the boundary opens.
+
+An epoch opened in mode 1 has no undo log. A mismatch rolls back only when
+the oldest unverified epoch and every younger one were opened in mode 2.
+Otherwise it escalates, so from the boundary at which mode 1 takes effect
+every mismatch escalates, including one found in an epoch that was opened in
+mode 2, and after a change to mode 2 a mismatch escalates until every epoch
+opened in mode 1 has verified. SKEW changes take effect only at lockstep
+entry.
 
 5 Lockstep Behaviour at the Ports
 =================================

@@ -21,14 +21,17 @@ missing from the design as specified.
    * - Feature
      - State and reason
    * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, minstret and mcycle restore, replay on re-execution,
-       retry counting and escalation after RETRY_LIMIT
-     - The checkpoint unit's restore walk, the undo banks and the io unit's
-       replay buffer are built and unit-tested, but the sequencer does not run
-       the rollback. In mode 2 a mismatch escalates as in mode 1.
+       by the sequencer, replay on re-execution, retry counting and escalation
+       after RETRY_LIMIT
+     - The checkpoint unit's restore walk with the counter mirrors, the undo
+       banks and the io unit's replay buffer are built and unit-tested, but
+       the sequencer does not run the rollback. In mode 2 a mismatch escalates
+       as in mode 1.
    * - Switch between the two lockstep modes at a boundary
      - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention.
+       first boundary whose slot's bank has reached retention. The checkpoint
+       unit marks that boundary on ``mode_switch_o``, which the sequencer does
+       not take yet.
    * - CNT_REPLAY and CNT_ROLLBACK
      - Both stay 0, because no replay or rollback happens yet.
    * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
@@ -55,9 +58,6 @@ missing from the design as specified.
        architecture keeps only the next slot's bank there. In both modes two
        device stores retired in one cycle share the boundary after the second
        one, as the interface specification allows.
-   * - Counter mirrors for minstret and mcycle
-     - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore.
 
 2 Failing and Expected-to-Fail Tests
 ====================================

@@ -210,10 +210,13 @@ written vector of the current epoch, the poison bits and the scrub pointer.
 ============
 
 Checkpoint holds eight slots in an in-order buffer with start PC, start counts,
-dirty and lane vectors and state, and the undo RAMs with their power states.
-It verifies epochs in order from the signature verdicts and store counts,
-commits them, broadcasts each verified epoch and reports the rollback target.
-On restore it selects each entry's source and walks the entries two per cycle.
+dirty and lane vectors, state and the mode each slot was opened in, and the
+undo RAMs with their power states. It verifies epochs in order from the
+signature verdicts and store counts, commits them, broadcasts each verified
+epoch and reports the rollback target. It keeps the instret and mcycle
+mirrors and marks the boundary at which a switch between the lockstep modes
+takes effect. On restore it selects each entry's source and walks the
+entries two per cycle.
 
 .. list-table:: Checkpoint ports
    :header-rows: 1
@@ -226,6 +229,12 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - ``entry_i``, ``boundary_i``, ``undo_wr_i``, ``wake_warn_i``,
        ``slot_ready_o``, ``used_o``
      - sequencer, policy, shadow
+   * - Counter mirrors
+     - ``rec_i``, ``rec_epoch_i``, ``lead_run_i``
+     - policy, top level
+   * - Mode switch
+     - ``mode_switch_o``
+     - sequencer
    * - Verification
      - ``sig_result_i``, ``store_seq_i``, ``taken_seq_i``, ``verified_o``,
        ``all_verified_o``
@@ -244,16 +253,35 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
 
-The banks, wake queues and power requests are in ``kun_ckpt_banks`` and the
-source selection and walk in ``kun_ckpt_restore``. Undo writes are registered
-ahead of the RAMs, so the address never waits on the bank-state lookup. In
-rollback mode ``slot_ready_o`` is high only when the next slot's bank is out of
-the off state. In detection-only mode every bank stays off. The compared store
+The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
+source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
+``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
+address never waits on the bank-state lookup. In rollback mode the banks of
+the next two free slots are held in retention and ``slot_ready_o`` is high
+only when the next slot's bank is out of the off state. In detection-only
+mode every bank stays off, and undo writes for a slot opened in that mode
+are dropped. While a switch to rollback mode is requested the next two banks
+are raised to retention.
+
+``mode_switch_o`` is combinational with the boundary that opens the first
+slot of the new mode, so the sequencer's mode register changes in the next
+cycle and the shadow logs the new epoch's first records. ``target_o.logged``
+is the AND of the opened-in-rollback bits of every live slot.
+
+The mirrors follow the leading core's records on ``rec_i`` (the policy's
+output) and count mcycle while ``lead_run_i`` is high. The mcycle mirror is
+saved as an offset against a free-running count that starts at lockstep
+entry. The offset subtract and the restore add are split at bit 32 over two
+cycles, so a slot's copy is written two cycles after its boundary. The
+restore values are ready two cycles after ``restore_start_i``, ahead of the
+first write of the walk, and replace the decoded words of entries 64
+(minstret) and 65 (mcycle), whose check bits are then ignored. The compared store
 count is checked against each closed slot's end in two 16-bit halves,
 registered ahead of the commit. Source selection takes two cycles and the walk
 runs through the (72,64) decoder in a pipeline of up to four stages. State is
-the slot array, the bank power state machines, the wake queues and the walk
-pointer.
+the slot array, the bank power state machines, the wake queues, the walk
+pointer, the two mirrors with the free-running count and each slot's copy
+of them.
 
 6 Store Buffer
 ==============
