@@ -844,16 +844,20 @@ boundaries keep the epochs of the stores presented during the halt within St.
 
 A change between modes 1 and 2 needs no halt and takes effect at a boundary.
 A change from mode 1 to mode 2 takes effect at the first boundary whose new
-checkpoint slot's undo bank has reached retention. A change from mode 2 to
-mode 1 takes effect at the next boundary. Until then STATUS[1:0] shows the old
-mode and STATUS.MODE_BUSY stays set. From the boundary at which mode 1 takes
-effect, every mismatch escalates, including one found in an epoch that was
-opened in mode 2. SKEW changes take effect only at lockstep entry.
+checkpoint slot's undo bank has reached retention. While the change is
+pending, the banks of the next two free slots are raised from off to
+retention, which takes 8 cycles. A change from mode 2 to mode 1 takes effect
+at the next boundary. The new mode holds for the epoch that the boundary
+opens. Until then STATUS[1:0] shows the old mode and STATUS.MODE_BUSY stays
+set. SKEW changes take effect only at lockstep entry.
 
-An epoch opened in mode 1 keeps no undo log. In mode 2 a mismatch therefore
-escalates as in mode 1, with its own cause in ERR_INFO, when the rollback
-target (section 5.8) or any epoch younger than the target was opened in
-mode 1. Rollback is possible again once every such epoch has verified.
+An epoch opened in mode 1 keeps no undo log. A mismatch rolls back only when
+the oldest unverified epoch and every younger one were opened in mode 2.
+Otherwise it escalates as in mode 1, with its own cause in ERR_INFO. From the
+boundary at which mode 1 takes effect every mismatch therefore escalates,
+including one found in an epoch that was opened in mode 2, and after a change
+to mode 2 a mismatch escalates until every epoch opened in mode 1 has
+verified.
 
 5 Lockstep Behaviour at the Ports
 =================================
