@@ -28,8 +28,10 @@ API
 
 ``model.set_resume_count(count)``
     The retirement count the next resume restarts at (a rollback's target
-    slot start count). Without it the model finds the position from the
-    loaded PC, searching back from its current position.
+    slot start count). Without it a rollback restarts at the latest step
+    at or before the halt whose PC is the loaded PC and whose state and
+    instret mirror are the ones restored, and another resume at the loaded
+    PC searched back from the current position.
 
 ``model.set_trace(trace, index=0)``
     Switches to another program's trace, used when core 1 leaves lockstep
@@ -46,6 +48,16 @@ response), ``wait_fetch`` (retirement waits for a line), ``store_queue``
 (a store waits for one of ``STORE_QUEUE`` retired stores to transfer) and
 ``halted``.
 ``irq_log`` lists ``(cycle, value)`` changes of ``irq_o``.
+``mcycle`` is the core's cycle counter: it counts every cycle in which the
+core is not halted and takes the value of a record or restore write of
+CSR 0xB00.
+``restores`` lists one dict per resume with restore writes: ``time`` (ps),
+``cycle``, ``kind`` (``"entry"`` or ``"rollback"``), ``position`` (trace
+step resumed at), ``count`` (retirement count resumed at),
+``halt_position`` (step the core had reached), ``halt_time``,
+``minstret`` and ``mcycle`` (values written) and ``pc``.
+``store_log`` lists ``(time, step)`` for every store the data port took,
+with the simulation time in ps.
 
 Fault injection hooks, called with plain field dicts before packing and
 returning the dict to drive: ``record_hook(lane, fields, cycle)``,
@@ -80,10 +92,19 @@ access fault in the trace.
 
 A halt without drain stops at an instruction boundary, abandons every
 outstanding request and raises ``halt_ack`` ``HALT_ACK_DELAY`` cycles
-later. With drain, issued drain-point requests complete and every retired
-store is presented first. While halted, register writes are collected and,
-at the resume, compared with the trace state at the resume position
-(mcycle is not compared, minstret is compared with the retirement count).
+later. A data or fetch response from the cycle after ``halt_req`` rose
+until the resume is an error and is dropped. With drain, issued
+drain-point requests complete and every retired store is presented first,
+responses count until the cycle after ``halt_ack`` rose, and a
+``halt_drain`` that falls before the acknowledge turns the halt into one
+without drain. While halted, register writes are collected and, at the
+resume, checked: 95 writes, each register once, never both lanes on one
+register, one ``pc_load`` and one ``inv_req`` answered before the resume.
+Every value is compared with the trace state at the resume position,
+minstret with the instret mirror (zero at lockstep entry, then the
+counter-mirror rule of the specification), and mcycle with zero at entry.
+At a rollback, mcycle must not be below the core's own mcycle at the halt
+(or at the restored step when the discarded steps write mcycle).
 ``inv_req`` clears the I-cache and pulses ``inv_ack`` ``INV_ACK_DELAY``
 cycles later.
 """
@@ -92,8 +113,10 @@ from __future__ import annotations
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge
+from cocotb.utils import get_sim_time
 
 from . import kun_types as kt
+from .ref_model import RESTORE_WRITES, instret_mirror, mcycle_written
 
 HALT_ACK_DELAY = 8
 INV_ACK_DELAY = 4
@@ -160,6 +183,8 @@ class CoreModel:
         self.stalls = {key: 0 for key in ("dreq_ready", "freq_ready", "wait_data", "wait_fetch", "store_queue",
                                           "halted")}
         self.irq_log: list[tuple[int, int]] = []
+        self.restores: list[dict] = []
+        self.store_log: list[tuple[int, int]] = []
         self._done_event = Event()
         self._resume_count = None
         self._resume_index = None
@@ -211,6 +236,17 @@ class CoreModel:
         self.inv_ack = 0
         self.restore_writes: list[tuple[int, int, int]] = []
         self.loaded_pc = None
+        self.pc_loads = 0
+        self.inv_reqs = 0
+        self.halt_kind = "reset"
+        self.halt_position = 0
+        self.halt_time = None
+        self.halt_cycle = 0
+        self.mcycle = 0
+        self.mcycle_at_halt = 0
+        self.mcycle_at_count = [0]
+        self.response_gate = True
+        self._mirror = None
         self._resume_index = None
         self._reported: set = set()
         self.blocked = None
@@ -294,16 +330,29 @@ class CoreModel:
 
         # Responses
         accepting = self.state == RUNNING or (self.state == HALTING and self.halt_drain and not self.halt_ack)
-        if drsp["valid"]:
-            self._data_response(drsp, accepting)
-        if frsp["valid"]:
-            self._fetch_beat(frsp, accepting)
+        if self.response_gate and (drsp["valid"] or frsp["valid"]):
+            self._late_response(drsp, frsp)
+        else:
+            if drsp["valid"]:
+                self._data_response(drsp, accepting)
+            if frsp["valid"]:
+                self._fetch_beat(frsp, accepting)
 
         self._restore_port(restore)
 
     # -------------------------------------------------------------------------
     # Responses
     # -------------------------------------------------------------------------
+
+    def _late_response(self, drsp: dict, frsp: dict) -> None:
+        where = "while halted from reset" if self.halt_time is None else \
+            f"{self.cycles - self.halt_cycle} cycles after halt_req rose"
+        for name, rsp in (("data response", drsp), ("fetch beat", frsp)):
+            key = ("late", name, self.halt_time)
+            if rsp["valid"] and key not in self._reported:
+                self._reported.add(key)
+                self._error(f"{name} id {rsp['id']} delivered {where} "
+                            f"({'with' if self.halt_drain else 'without'} drain, halt_ack {self.halt_ack})")
 
     def _data_response(self, drsp: dict, accepting: bool) -> None:
         rid = drsp["id"]
@@ -343,10 +392,17 @@ class CoreModel:
 
     def _restore_port(self, restore: dict) -> None:
         halt_req = restore["halt_req"]
+        lanes = [lane for lane in restore["wr"] if lane["valid"]]
+        events = restore["pc_load"] or restore["inv_req"] or lanes
 
         if halt_req and self.state == RUNNING:
             self.state = HALTING
             self.halt_drain = bool(restore["halt_drain"])
+            self.halt_kind = "drain" if self.halt_drain else "halt"
+            self.halt_position = self.position
+            self.halt_time = get_sim_time("ps")
+            self.halt_cycle = self.cycles
+            self.mcycle_at_halt = self.mcycle
             self.ack_timer = None
             if self.dreq is not None and (not self.halt_drain or self.dreq["op"] != kt.DOP_STORE):
                 self.dreq = None
@@ -354,17 +410,33 @@ class CoreModel:
                 self.issue_ptr = min(self.issue_ptr, self.count)
             if not self.halt_drain:
                 self._abandon()
+                self.response_gate = True
+        elif halt_req and self.state == HALTING and self.halt_drain and not restore["halt_drain"] \
+                and not self.halt_ack:
+            # A mismatch during a draining halt: stop at once
+            self.halt_drain = False
+            self.halt_kind = "halt"
+            if self.dreq is not None:
+                self.dreq = None
+                self.dreq_step = None
+            self._abandon()
 
-        if self.state == HALTED and self.halt_ack:
-            for lane in restore["wr"]:
-                if lane["valid"]:
-                    self.restore_writes.append((lane["dest"], lane["idx"], lane["data"]))
+        if events and not halt_req:
+            self._error("restore write, pc_load or inv_req in a cycle with halt_req low")
+        elif self.state == HALTED and self.halt_ack:
+            if len(lanes) == 2 and (lanes[0]["dest"], lanes[0]["idx"]) == (lanes[1]["dest"], lanes[1]["idx"]):
+                self._error(f"both restore lanes write dest {lanes[0]['dest']} index 0x{lanes[0]['idx']:x} "
+                            f"in one cycle")
+            for lane in lanes:
+                self.restore_writes.append((lane["dest"], lane["idx"], lane["data"]))
             if restore["pc_load"]:
                 self.loaded_pc = restore["pc"]
+                self.pc_loads += 1
             if restore["inv_req"]:
                 self._invalidate()
                 self.inv_timer = INV_ACK_DELAY
-        elif restore["pc_load"] or restore["inv_req"] or any(lane["valid"] for lane in restore["wr"]):
+                self.inv_reqs += 1
+        elif events:
             self._error("restore write, pc_load or inv_req while the core is not halted and acknowledged")
 
         if not halt_req and self.state == HALTED:
@@ -393,15 +465,23 @@ class CoreModel:
         self.fetch_gen += 1
 
     def _resume(self) -> None:
+        rollback = self.halt_kind == "halt"
+        entry = bool(self.restore_writes) and not rollback
+        if rollback and not self.restore_writes:
+            self._error("resumed after a halt without drain with no restore writes")
+        if self.inv_timer:
+            self._error("halt_req fell before the inv_ack pulse")
         self.state = RUNNING
         self.halt_ack = 0
         self.ack_timer = None
+        self.response_gate = False
 
-        count = self.count if self._resume_count is None else self._resume_count
         if self._resume_index is not None:
             position = self._resume_index
         elif self._resume_count is not None:
-            position = self.base + count
+            position = self.base + self._resume_count
+        elif rollback:
+            position = self._rollback_position()
         elif self.loaded_pc is not None and self.trace.pc_at(self.position) != self.loaded_pc:
             position = self.trace.find_index(self.loaded_pc, self.position)
             if position is None:
@@ -409,6 +489,14 @@ class CoreModel:
                 position = self.position
         else:
             position = self.position
+        if self._resume_count is not None:
+            count = self._resume_count
+        elif rollback:
+            count = position - self.base
+        elif entry:
+            count = 0
+        else:
+            count = self.count
         self.count = count
         self.base = position - count
 
@@ -416,12 +504,20 @@ class CoreModel:
             self._error(
                 f"resume PC 0x{self.loaded_pc:x} but trace step {position} is at 0x{self.trace.pc_at(position):x}"
             )
-        self._check_restore(position)
+        if self.restore_writes:
+            self._check_restore(position, rollback)
+        if rollback and self.count < len(self.mcycle_at_count):
+            self.mcycle_at_count[self.count:] = [self.mcycle]
+        else:
+            self.mcycle_at_count = [None] * self.count + [self.mcycle]
 
         self._resume_count = None
         self._resume_index = None
         self.loaded_pc = None
         self.restore_writes = []
+        self.pc_loads = 0
+        self.inv_reqs = 0
+        self.halt_kind = None
         self.rec_ptr = 0
         self.issue_ptr = self.count
         self.data_out.clear()
@@ -432,28 +528,114 @@ class CoreModel:
         self.dreq_step = None
         self.done = self.position >= len(self.trace.steps)
 
-    def _check_restore(self, position: int) -> None:
-        if not self.restore_writes:
-            return
-        seen = set()
+    def _instret(self) -> list:
+        if self._mirror is None or self._mirror[0] != self.base:
+            self._mirror = (self.base, instret_mirror(self.trace, max(self.base, 0)))
+        return self._mirror[1]
+
+    def _state_differences(self, position: int, written: dict) -> int:
+        differences = 0
+        for (dest, idx), data in written.items():
+            if dest == kt.DEST_CSR and idx in (kt.CSR_MCYCLE, kt.CSR_MINSTRET):
+                continue
+            if self.trace.value_at(position, dest, idx) != data:
+                differences += 1
+        return differences
+
+    def _rollback_position(self) -> int:
+        """Latest step at or before the halt with the loaded PC, the
+        restored instret mirror and the restored state. Failing that, the
+        one with the fewest differing registers, which the check reports."""
+        written = {(dest, idx): data for dest, idx, data in self.restore_writes}
+        minstret = written.get((kt.DEST_CSR, kt.CSR_MINSTRET))
+        mirror = self._instret()
+        first = max(self.base, 0)
+        last = min(self.position, len(self.trace.steps))
+        if self.loaded_pc is None:
+            self._error("rollback resume without pc_load")
+            return last
+        candidates = [position for position in range(last, first - 1, -1)
+                      if self.trace.pc_at(position) == self.loaded_pc]
+        if not candidates:
+            self._error(f"rollback to PC 0x{self.loaded_pc:x}, which steps {first} to {last} never reach")
+            return last
+        best, fewest = candidates[0], None
+        preferred = [p for p in candidates if mirror[p] == minstret] or candidates
+        for position in preferred[:64]:
+            differences = self._state_differences(position, written)
+            if differences == 0:
+                return position
+            if fewest is None or differences < fewest:
+                best, fewest = position, differences
+        return best
+
+    def _check_restore(self, position: int, rollback: bool) -> None:
+        kind = "rollback" if rollback else "entry"
+        where = f"{kind} restore at step {position}"
+        seen: dict[tuple[int, int], int] = {}
+        written = {}
         for dest, idx, data in self.restore_writes:
-            seen.add((dest, idx))
+            seen[(dest, idx)] = seen.get((dest, idx), 0) + 1
+            written[(dest, idx)] = data
+        if len(self.restore_writes) != RESTORE_WRITES:
+            self._error(f"{where}: {len(self.restore_writes)} register writes, expected {RESTORE_WRITES}")
+        twice = [f"{d}:0x{i:x} x{n}" for (d, i), n in seen.items() if n > 1]
+        if twice:
+            self._error(f"{where}: registers written more than once ({', '.join(twice[:8])})")
+        if self.pc_loads != 1 or self.inv_reqs != 1:
+            self._error(f"{where}: {self.pc_loads} pc_load and {self.inv_reqs} inv_req pulses, expected one each")
+
+        mirror = self._instret()
+        for (dest, idx), data in written.items():
             if dest == kt.DEST_CSR and idx == kt.CSR_MCYCLE:
                 continue
             if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
-                expected = self.count
-            else:
-                expected = self.trace.value_at(position, dest, idx)
+                expected = mirror[position] if rollback and 0 <= position < len(mirror) else 0
+                if expected != data:
+                    self._error(f"{where}: minstret written 0x{data:x}, the instret mirror has 0x{expected:x}")
+                continue
+            expected = self.trace.value_at(position, dest, idx)
             if expected is None:
                 self._error(f"restore write to dest {dest} index 0x{idx:x}, which the shadow does not hold")
             elif expected != data:
-                self._error(
-                    f"restore at step {position}: dest {dest} index 0x{idx:x} written 0x{data:x}, Spike has 0x{expected:x}"
-                )
+                self._error(f"{where}: dest {dest} index 0x{idx:x} written 0x{data:x}, Spike has 0x{expected:x}")
         missing = [key for key in self.trace.initial if key not in seen]
         if missing:
             shown = ", ".join(f"{d}:0x{i:x}" for d, i in missing[:8])
-            self._error(f"restore at step {position} left {len(missing)} entries unwritten ({shown})")
+            self._error(f"{where} left {len(missing)} entries unwritten ({shown})")
+
+        mcycle = written.get((kt.DEST_CSR, kt.CSR_MCYCLE))
+        if mcycle is not None:
+            self._check_mcycle(where, position, mcycle, rollback)
+            self.mcycle = mcycle
+        self.restores.append({
+            "time": get_sim_time("ps"),
+            "cycle": self.cycles,
+            "kind": kind,
+            "position": position,
+            "count": self.count,
+            "halt_position": self.halt_position,
+            "halt_time": self.halt_time,
+            "minstret": written.get((kt.DEST_CSR, kt.CSR_MINSTRET)),
+            "mcycle": mcycle,
+            "pc": self.loaded_pc,
+        })
+
+    def _check_mcycle(self, where: str, position: int, value: int, rollback: bool) -> None:
+        if not rollback:
+            if value:
+                self._error(f"{where}: mcycle written 0x{value:x}, the entry value is 0")
+            return
+        discarded = mcycle_written(self.trace, position, self.halt_position)
+        if not discarded:
+            floor, text = self.mcycle_at_halt, "at the halt"
+        elif self.count < len(self.mcycle_at_count) and self.mcycle_at_count[self.count] is not None:
+            floor, text = self.mcycle_at_count[self.count], f"at step {position}"
+        else:
+            return
+        if value < floor:
+            self._error(f"{where}: mcycle written {value}, below the core's mcycle {floor} {text}, "
+                        f"so it moves backwards")
 
     # -------------------------------------------------------------------------
     # Next cycle
@@ -467,6 +649,10 @@ class CoreModel:
         self._drive(lanes)
 
     def _halt_progress(self) -> None:
+        if self.state != HALTED:
+            self.mcycle = (self.mcycle + 1) & MASK64
+        elif self.halt_ack and self.halt_drain:
+            self.response_gate = True
         if self.state == HALTED:
             self.stalls["halted"] += 1
             if self.inv_timer:
@@ -618,7 +804,12 @@ class CoreModel:
             self._check_response(step, access, data, err)
             if access.op == kt.DOP_FENCE_I and not err:
                 self._invalidate()
+        for rec in step.records:
+            if rec.dest == kt.DEST_CSR and rec.dest_idx == kt.CSR_MCYCLE:
+                self.mcycle = rec.wdata
         self.count += 1
+        del self.mcycle_at_count[self.count:]
+        self.mcycle_at_count.append(self.mcycle)
         self.rec_ptr = 0
         if self.position >= len(self.trace.steps):
             self._check_done()
@@ -666,6 +857,8 @@ class CoreModel:
         count = self.dreq_step
         if fields["op"] != kt.DOP_STORE:
             self.data_out[fields["id"]] = count
+        else:
+            self.store_log.append((get_sim_time("ps"), self.base + count))
         self.dreq = None
         self.dreq_step = None
         self.issue_ptr = count + 1

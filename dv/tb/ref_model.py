@@ -441,3 +441,55 @@ class StoreScoreboard:
             return [f"{self.name}: {len(self.pending)} stores never written, first "
                     f"{_fmt((self.pending[0].addr, 1 << self.pending[0].size, self.pending[0].data))}"]
         return []
+
+
+# -----------------------------------------------------------------------------
+# Rollback restore
+# -----------------------------------------------------------------------------
+
+# Register writes of one restore: 31 integer, 32 FP and 32 CSR entries
+RESTORE_WRITES = 95
+
+CSR_MCYCLE = 0xB00
+CSR_MINSTRET = 0xB02
+DEST_CSR = 3
+
+
+def instret_mirror(trace, start=0):
+    """Value of the block's instret mirror before each step from start on,
+    as a list indexed by step (entries before start are None).
+
+    The mirror is zero at lockstep entry (step start), loaded with the
+    value of a record that writes minstret without the writing
+    instruction's own increment, and otherwise incremented by every
+    instruction that completes without a trap. It is not the retirement
+    count, which also counts traps.
+    """
+    values = [None] * start
+    value = 0
+    for step in trace.steps[start:]:
+        values.append(value)
+        loads = [rec.wdata for rec in step.records
+                 if rec.dest == DEST_CSR and rec.dest_idx == CSR_MINSTRET]
+        if loads:
+            value = loads[-1]
+        elif step.trap is None:
+            value += 1
+    values.append(value)
+    return values
+
+
+def mcycle_written(trace, first, end):
+    """Steps in [first, end) that write mcycle."""
+    return [step.index for step in trace.steps[first:end]
+            if any(rec.dest == DEST_CSR and rec.dest_idx == CSR_MCYCLE for rec in step.records)]
+
+
+def restore_state(trace, index, mirror):
+    """Every register a restore to step index must write, with its value,
+    except mcycle, whose value follows the clock. minstret comes from the
+    instret mirror, everything else from Spike's state before the step."""
+    state = trace.state_at(index)
+    state[(DEST_CSR, CSR_MINSTRET)] = mirror[index]
+    del state[(DEST_CSR, CSR_MCYCLE)]
+    return state

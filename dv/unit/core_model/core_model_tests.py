@@ -16,6 +16,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from tb import kun_types as kt
 from tb import spike_trace as st
 from tb.core_model import STORE_QUEUE, CoreModel
+from tb.ref_model import instret_mirror
 
 from core_block import CoreBlock
 
@@ -196,16 +197,24 @@ async def halt(dut, model, drain=0, core=0):
     await wait_ack(dut, model, core)
 
 
-async def restore_state(dut, trace, target, corrupt=None, core=0):
-    """Write every shadow entry, load the PC, invalidate, resume."""
+async def restore_state(dut, trace, target, model, corrupt=None, core=0, minstret=None, mcycle=None,
+                        duplicate=None):
+    """Write every shadow entry, load the PC, invalidate, resume. minstret
+    defaults to the instret mirror at the target and mcycle to the model's
+    mcycle at the halt plus the cycles since, as the block's mirrors give
+    them."""
     restore = getattr(dut, f"core{core}_restore_o")
     inv_ack = getattr(dut, f"core{core}_inv_ack_i")
     state = trace.state_at(target)
-    state[(kt.DEST_CSR, kt.CSR_MINSTRET)] = target
-    state[(kt.DEST_CSR, kt.CSR_MCYCLE)] = 12345
+    state[(kt.DEST_CSR, kt.CSR_MINSTRET)] = instret_mirror(trace)[target] if minstret is None else minstret
+    elapsed = model.cycles - model.halt_cycle
+    state[(kt.DEST_CSR, kt.CSR_MCYCLE)] = model.mcycle_at_halt + elapsed if mcycle is None else mcycle
     if corrupt is not None:
         state[corrupt] ^= 0x10
     writes = [{"valid": 1, "dest": d, "idx": i, "data": v} for (d, i), v in state.items()]
+    if duplicate is not None:
+        writes = [w for w in writes if (w["dest"], w["idx"]) != duplicate[1]]
+        writes.append(dict(next(w for w in writes if (w["dest"], w["idx"]) == duplicate[0])))
 
     await RisingEdge(dut.clk_i)
     restore.value = kt.RESTORE.pack(halt_req=1, inv_req=1)
@@ -224,9 +233,24 @@ async def restore_state(dut, trace, target, corrupt=None, core=0):
     assert acked, "inv_ack never pulsed"
 
 
+async def rollback(dut, model, block, trace, halt_at, target, given=True, **restore_args):
+    while model.count < halt_at:
+        await RisingEdge(dut.clk_i)
+    block.silent = True
+    await halt(dut, model)
+    block.drop_outstanding()
+    block.silent = False
+    block.rollback(target)
+    if given:
+        model.set_resume_count(target)
+    await restore_state(dut, trace, target, model, **restore_args)
+
+
 @cocotb.test()
 async def rollback_replays(dut):
-    """A halt without drain and a restore to an earlier count finish the program."""
+    """A halt without drain and a restore to an earlier count finish the
+    program, with the resume count given and, the second time, found from
+    the restored PC, state and minstret."""
     trace, segments, block, model = setup(dut, "alu_branch", latency=5)
     await reset(dut)
     cocotb.start_soon(block.run())
@@ -234,19 +258,37 @@ async def rollback_replays(dut):
     await wait_ack(dut, model)
     await release(dut, trace)
 
-    for halt_at, target in ((3000, 2400), (5000, 4950)):
-        while model.count < halt_at:
-            await RisingEdge(dut.clk_i)
-        block.silent = True
-        await halt(dut, model)
-        block.drop_outstanding()
-        block.silent = False
-        block.rollback(target)
-        model.set_resume_count(target)
-        await restore_state(dut, trace, target)
+    for halt_at, target, given in ((3000, 2400, True), (5000, 4950, False)):
+        await rollback(dut, model, block, trace, halt_at, target, given)
+        await ClockCycles(dut.clk_i, 2)
+        assert model.restores[-1]["position"] == target, model.restores[-1]
+        assert model.count == target, f"resumed at count {model.count}, restored {target}"
 
     await run_to_end(dut, model)
     await ClockCycles(dut.clk_i, 20)
+    model.check()
+    check_memory(trace, segments, block)
+
+
+@cocotb.test()
+async def rollback_across_traps(dut):
+    """A rollback over traps resumes at the retirement count of the
+    restored step, which counts the traps, while minstret is restored from
+    the instret mirror, which does not."""
+    trace, segments, block, model = setup(dut, "traps", latency=4)
+    traps = [step.index for step in trace.steps if step.trap is not None]
+    target = traps[3] + 1
+    mirror = instret_mirror(trace)
+    assert mirror[target] < target, "the traps program has no trap before the target"
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    await rollback(dut, model, block, trace, traps[5] + 4, target, given=False)
+    await ClockCycles(dut.clk_i, 2)
+    assert model.count == target and not model.errors, (model.count, model.errors)
+    await run_to_end(dut, model)
     model.check()
     check_memory(trace, segments, block)
 
@@ -321,9 +363,66 @@ async def wrong_restore_value_reported(dut):
     block.silent = False
     block.rollback(700)
     model.set_resume_count(700)
-    await restore_state(dut, trace, 700, corrupt=(kt.DEST_INT, 8))
+    await restore_state(dut, trace, 700, model, corrupt=(kt.DEST_INT, 8))
     await ClockCycles(dut.clk_i, 5)
     assert any("restore at step 700" in e and "index 0x8" in e for e in model.errors), model.errors
+
+
+@cocotb.test()
+async def wrong_counters_reported(dut):
+    """minstret restored as the retirement count over traps, and mcycle
+    restored below the core's own count, are each reported."""
+    trace, segments, block, model = setup(dut, "traps", latency=4)
+    traps = [step.index for step in trace.steps if step.trap is not None]
+    target = traps[2] + 1
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    await rollback(dut, model, block, trace, traps[3] + 2, target, minstret=target)
+    await ClockCycles(dut.clk_i, 5)
+    assert any("minstret written" in e for e in model.errors), model.errors
+    model.errors.clear()
+    await rollback(dut, model, block, trace, traps[4] + 2, traps[3] + 1, mcycle=10)
+    await ClockCycles(dut.clk_i, 5)
+    assert any("moves backwards" in e for e in model.errors), model.errors
+
+
+@cocotb.test()
+async def malformed_restore_reported(dut):
+    """A restore that writes one register twice and leaves another out is
+    reported."""
+    trace, segments, block, model = setup(dut, "muldiv", latency=4)
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    await rollback(dut, model, block, trace, 800, 700, duplicate=((kt.DEST_INT, 5), (kt.DEST_FP, 3)))
+    await ClockCycles(dut.clk_i, 5)
+    assert any("more than once" in e for e in model.errors), model.errors
+    assert any("unwritten" in e for e in model.errors), model.errors
+
+
+@cocotb.test()
+async def late_response_reported(dut):
+    """A response given after halt_req rose without drain is reported and
+    not taken."""
+    trace, segments, block, model = setup(dut, "muldiv", latency=12)
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    restore = dut.core0_restore_o
+    for _ in range(CYCLE_LIMIT):
+        await RisingEdge(dut.clk_i)
+        if model.count > 300 and (block.responses or block.beats or block.fetch_due):
+            break
+    restore.value = kt.RESTORE.pack(halt_req=1)
+    await ClockCycles(dut.clk_i, 30)
+    assert any("after halt_req rose" in e for e in model.errors), model.errors
 
 
 @cocotb.test()

@@ -21,9 +21,13 @@ TESTS = [
     "programs_complete",
     "skewed_models_match",
     "rollback_replays",
+    "rollback_across_traps",
     "drain_halt_presents_stores",
     "retired_stores_bounded",
     "wrong_restore_value_reported",
+    "wrong_counters_reported",
+    "malformed_restore_reported",
+    "late_response_reported",
     "wrong_load_value_reported",
     "unexpected_fetch_error_reported",
 ]
