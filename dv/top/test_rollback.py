@@ -1,0 +1,104 @@
+# =============================================================================
+# test_rollback.py
+# Directed mismatches and recovery time in lockstep with rollback
+# =============================================================================
+
+import json
+import os
+
+import pytest
+
+import top_build
+from top_build import Job
+
+MODULE = "cocotb_rollback"
+ROLLBACK = "mode 2 escalates on a mismatch, the rollback sequence is not built"
+
+# One case of each cause runs at every skew, the other fields at one skew
+# each. KUN_ROLLBACK_ALL=1 (make test-rollback) runs every case at every
+# skew.
+CAUSES = ["fetch_addr", "addr", "crc_wdata", "watchdog"]
+FIELDS = ["fetch_id", "fetch_valid", "op", "id", "size", "data", "store_data", "amo",
+          "order_fence", "order_amo", "pc", "valid", "crc_pc", "crc_dest"]
+SKEWS = (1, 2, 3, 4)
+SWEEP = os.environ.get("KUN_ROLLBACK_ALL") == "1"
+
+
+def rollback_job(testcase, seed, skew, cost=1, **env):
+    values = {"KUN_SKEW": skew}
+    values.update(env)
+    return Job(MODULE, testcase, seed=seed, env=values, cost=cost)
+
+
+def jobs():
+    result = []
+    for number, case in enumerate(CAUSES + FIELDS):
+        skews = SKEWS if SWEEP or case in CAUSES else (SKEWS[number % 4],)
+        result += [rollback_job("RollbackMismatch", 300 + 4 * number + skew, skew, KUN_CASE=case)
+                   for skew in skews]
+    result += [rollback_job("RollbackReplay", 400 + skew, skew, 2) for skew in SKEWS]
+    result += [rollback_job("RollbackSeries", 410 + skew, skew, 2)
+               for skew in (SKEWS if SWEEP else (2,))]
+    return result
+
+
+JOBS = jobs()
+
+
+def job_id(job):
+    case = job.env.get("KUN_CASE")
+    name = f"{job.testcase}-{case}" if case else job.testcase
+    return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
+
+
+@pytest.mark.parametrize("job", [pytest.param(job, marks=[pytest.mark.sim(job),
+                                                           pytest.mark.xfail(strict=False,
+                                                                             reason=ROLLBACK)],
+                                              id=job_id(job))
+                                 for job in JOBS])
+def test_rollback(sim, job):
+    sim(job)
+
+
+# -----------------------------------------------------------------------------
+# Recovery time over the session
+# -----------------------------------------------------------------------------
+
+
+def recovery_rows(records):
+    """README rows: one per run with a rollback, then the whole set."""
+    rows = []
+    everything = []
+    for name, record in records:
+        latencies = record["latencies"]
+        if not latencies:
+            continue
+        everything += latencies
+        rows.append(f"| Recovery time, {name} | 200 cycles | worst {max(latencies)}, mean "
+                    f"{sum(latencies) / len(latencies):.1f} over {len(latencies)} rollbacks | "
+                    f"`make test-top`, `test_rollback.py` |")
+    if everything:
+        rows.append(f"| Recovery time, detection to first fetch at the restored PC | 200 cycles | "
+                    f"worst {max(everything)}, mean {sum(everything) / len(everything):.1f} cycles "
+                    f"over {len(everything)} rollbacks in {len(rows)} runs, skews 1 to 4, memory "
+                    f"latency 40 | `make test-top`, `test_rollback.py` |")
+    return rows, everything
+
+
+@pytest.mark.xfail(strict=False, reason=ROLLBACK)
+def test_recovery_summary(sim_pool):
+    """Collects the recovery times of every rollback run of the session,
+    writes the README rows to build/top/recovery.txt and prints them.
+    Fails when no rollback was measured or one took over 200 cycles."""
+    records = []
+    for job in JOBS:
+        sim_pool.result(job)
+        path = top_build.RUN_DIR / job.name / "rollback.json"
+        if path.exists():
+            records.append((job_id(job), json.loads(path.read_text())))
+    rows, everything = recovery_rows(records)
+    output = top_build.BUILD_DIR / "recovery.txt"
+    output.write_text("\n".join(rows) + "\n")
+    print("\n".join(rows))
+    assert everything, f"no rollback measured in {len(JOBS)} runs"
+    assert max(everything) <= 200, f"recovery took {max(everything)} cycles"
