@@ -73,6 +73,7 @@ class Rollback:
     first_fetch_addr: int = None
     axi_wait: int = 0
     atomic_open: bool = False
+    new_reads: list = field(default_factory=list)
 
     @property
     def detection_bound(self):
@@ -181,8 +182,9 @@ class RollbackMonitor:
             if valid and not self._arvalid[master] and current is not None \
                     and self.cycle > current.halt_cycle:
                 if not (ident == ATOMIC_ID and current.atomic_open):
-                    self._error(f"new {master} read (ARID {ident:#06b}) while the cores are halted "
-                                f"for a rollback (halt_req rose at cycle {current.halt_cycle})")
+                    current.new_reads.append(f"cycle {self.cycle}: new {master} read (ARID "
+                                             f"{ident:#06b}) while the cores are halted for a "
+                                             f"rollback (halt_req rose at cycle {current.halt_cycle})")
             if valid and ready:
                 self.reads_open += 1
                 self.atomic_reads_open += ident == ATOMIC_ID
@@ -309,8 +311,17 @@ class RollbackMonitor:
                               f"than {RECOVERY_LIMIT} ({summary(rollback)})")
         return errors
 
+    def read_errors(self):
+        """New reads after the halt of a rollback. An escalation halt, which
+        never resumes, is not held to the rule."""
+        errors = []
+        for rollback in self.rollbacks:
+            if rollback.resume_cycles[0] is not None:
+                errors += rollback.new_reads[:4]
+        return errors
+
     def errors_after(self):
-        return self.errors + self.traffic_errors() + self.latency_errors()
+        return self.errors + self.read_errors() + self.traffic_errors() + self.latency_errors()
 
 
 def summary(rollback):
@@ -474,14 +485,19 @@ class OneShot:
             return fields
         model.freq_hook = hook
 
-    def freq_valid_drop(self, after_step):
+    def freq_valid_drop(self, after_step, beside_data=False):
+        """With beside_data set, only in a cycle in which the core also
+        presents a data request."""
         model = self.model
 
         def drive(lanes):
             self._drive(lanes)
+            if beside_data and model.dreq is None:
+                return
             if self.fired_cycle is None and model.fetch_req is not None and model.position >= after_step:
                 model.freq_valid_i.value = 0
-                self._mark(model.position, "fetch request valid dropped for one cycle")
+                beside = "beside a data request" if model.dreq is not None else "with no data request"
+                self._mark(model.position, f"fetch request valid dropped for one cycle {beside}")
         model._drive = drive
 
     def record_flip(self, step, name="wdata", change=1):

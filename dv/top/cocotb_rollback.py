@@ -11,8 +11,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from cocotb_lockstep import (ERR_INFO_CHECKED, PROGRESS_CYCLES, LockstepTest, env_float, env_int,
-                             flip, pick_step)
+from cocotb_lockstep import (ERR_INFO_CHECKED, MODE_DETECT, LockstepTest, MismatchTest, env_float,
+                             env_int, flip, pick_step)
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
@@ -96,13 +96,15 @@ class RollbackTest(LockstepTest):
 
     case = None
     policy = {}
+    mode = MODE_ROLLBACK
 
     def make_config(self):
         self.case = os.environ.get("KUN_CASE", self.case)
+        self.mode = env_int("KUN_MODE", self.mode)
         program = os.environ.get("KUN_PROG", CASES[self.case][0] if self.case in CASES else "stores")
         return TbConfig(programs=(program, program), seed=run_seed(),
                         latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
-                        mode=MODE_ROLLBACK)
+                        mode=self.mode)
 
     def setup(self):
         super().setup()
@@ -123,16 +125,17 @@ class RollbackTest(LockstepTest):
             await self.write(name, value)
         await self.env.apb.write_pc("LOCK_PC", pc)
         await self.write("SKEW", self.skew)
-        await self.write("MODE", MODE_ROLLBACK)
+        await self.write("MODE", self.mode)
         self.monitor.expect_entry(self.skew)
         await self.write("CTRL", 1)
         status = await self.wait_running()
-        if status & STATUS_MODE != MODE_ROLLBACK:
-            self.errors.append(f"STATUS {status:#x} after START, expected mode 2")
+        if status & STATUS_MODE != self.mode:
+            self.errors.append(f"STATUS {status:#x} after START, expected mode {self.mode}")
 
     # Faults
 
     def target(self, share):
+        share = env_float("KUN_SHARE", share)
         return int(len(self.trace.steps) * share)
 
     def inject(self, model, kind, name, change, start):
@@ -177,9 +180,14 @@ class RollbackTest(LockstepTest):
         if self.case == "watchdog":
             self.policy = dict(self.policy, CRC_WATCHDOG=CRC_WATCHDOG)
         await self.start_lockstep()
-        finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
         stores = plain_stores(self.trace)
+        finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
         await self.wait_drained(len(stores) if finished else 0)
+
+        # A rollback after both models finished sends them back
+        if finished and not (self.lead.done and self.trail.done):
+            finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
+            await self.wait_drained(len(stores) if finished else 0)
         await self.rollback_checks(finished, stores)
 
     async def rollback_checks(self, finished, stores):
@@ -366,10 +374,11 @@ class RollbackSeries(RollbackTest):
 
     def make_config(self):
         self.case = "series"
+        self.mode = env_int("KUN_MODE", self.mode)
         program = os.environ.get("KUN_PROG", "stores")
         return TbConfig(programs=(program, program), seed=run_seed(),
                         latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
-                        mode=MODE_ROLLBACK)
+                        mode=self.mode)
 
     def arm(self):
         self.expected = (ERR_REQ_DATA, FLD_DATA, SRC_COMPARE)
@@ -387,3 +396,31 @@ class RollbackSeries(RollbackTest):
         for fault_cycle in fired:
             if not any(halt > fault_cycle for halt in halts):
                 self.errors.append(f"no rollback after the fault at cycle {fault_cycle}")
+
+
+# -----------------------------------------------------------------------------
+# Fetch mismatch beside a data request
+# -----------------------------------------------------------------------------
+
+
+@rollback_test
+class FetchBesideData(MismatchTest):
+    """Mode 1: the trailing core drops its fetch valid for one cycle in
+    which both cores present the same data request. Only the fetch
+    compare differs, so ERR_INFO must log cause 1 with FLD_FETCH_VLD and
+    the fault pair must rise."""
+
+    case = "fetch_beside_data"
+
+    def make_config(self):
+        program = os.environ.get("KUN_PROG", "fp")
+        return TbConfig(programs=(program, program), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", 40), stall=env_float("KUN_STALL", 0.3),
+                        mode=MODE_DETECT)
+
+    def arm(self):
+        self.expected = (ERR_REQ_FETCH, FLD_FETCH_VLD, SRC_COMPARE)
+        self.injector = OneShot(self.trail, lambda: self.monitor.cycle)
+        self.injector.freq_valid_drop(len(self.trace.steps) // 4, beside_data=True)
+        self.fault_step = None
+        return True

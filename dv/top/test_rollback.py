@@ -13,6 +13,8 @@ from top_build import Job
 
 MODULE = "cocotb_rollback"
 ROLLBACK = "mode 2 escalates on a mismatch, the rollback sequence is not built"
+FETCH_CAUSE = ("a fetch-only mismatch in a cycle in which both cores present a data request is "
+               "logged in ERR_INFO as cause 2 (data) with field FLD_FETCH_VLD, in mode 1 too")
 
 # One case of each cause runs at every skew, the other fields at one skew
 # each. KUN_ROLLBACK_ALL=1 (make test-rollback) runs every case at every
@@ -58,6 +60,15 @@ def job_id(job):
                                  for job in JOBS])
 def test_rollback(sim, job):
     sim(job)
+
+
+FETCH_JOB = rollback_job("FetchBesideData", 420, 3)
+
+
+@pytest.mark.sim(FETCH_JOB)
+@pytest.mark.xfail(strict=False, reason=FETCH_CAUSE)
+def test_fetch_cause_beside_data(sim):
+    sim(FETCH_JOB)
 
 
 # -----------------------------------------------------------------------------

@@ -143,7 +143,7 @@ def test_monitor_errors():
     monitor = run_script(rollback_script(trail_pc=0x8000_0200), 60)
     assert any("restore traffic event" in error for error in monitor.errors_after())
     monitor = run_script(rollback_script(new_read=20), 60)
-    assert any("new m0d read" in error for error in monitor.errors)
+    assert any("new m0d read" in error for error in monitor.errors_after())
     monitor = run_script(rollback_script(trail_halt=11), 60)
     assert any("core1 halt_req rose 1 cycles" in error for error in monitor.errors)
 
