@@ -18,7 +18,7 @@ VLT_WAIVER := rtl/lint_waivers.vlt
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list synth pnr clean
+.PHONY: ci lint elab test test-unit test-top test-rollback model formal mutants mutants-list synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -60,6 +60,10 @@ mutants:
 
 model:
 	$(MAKE) -C dv/model
+
+# Every directed mode 2 mismatch at every skew, about 80 top-level runs
+test-rollback:
+	KUN_ROLLBACK_ALL=1 $(PYTHON) -m pytest -q dv/top/test_rollback.py
 
 formal:
 	mkdir -p $(BUILD)/formal

@@ -57,7 +57,12 @@ missing from the design as specified.
        one, as the interface specification allows.
    * - Counter mirrors for minstret and mcycle
      - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore.
+       not built. They are needed only by the restore. The counter-mirror
+       table does not say that the mcycle mirror takes the value a restore
+       writes. If it does not, the mirror lags the cores by the halt time of
+       each rollback, and a second rollback writes an mcycle below the
+       cores' own count. The rollback tests require that mcycle never moves
+       backwards.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -90,6 +95,19 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
+   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
+       ``test_recovery_summary``
+     - Each needs the rollback sequence, which is not built: mode 2 escalates
+       on the first mismatch, so no rollback is measured.
+   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
+       (FetchBesideData, fp program, seed 420, skew 3)
+     - A design failure in mode 1. When the trailing core drops its fetch
+       valid for one cycle in which both cores present the same data
+       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
+       10, FLD_FETCH_VLD), where the interface specification gives cause 1
+       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
+       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
+       in mode 2 as well.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -165,7 +183,17 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Needs the rollback sequence.
+     - Measured by every rollback run of ``dv/top/test_rollback.py`` once
+       the rollback sequence is built. Detection is not visible at the
+       ports and is taken as two cycles before ``halt_req`` rises, so a
+       design that raised ``halt_req`` later than the specification allows
+       would be measured short by the excess.
+   * - Rollback target at the top level
+     - Boundaries are not visible at the ports, so the tests check only that
+       the restored step lies between the last drain point completed before
+       the halt and the faulty step, and that the restore matches Spike's
+       state there. That it is the oldest unverified boundary is checked in
+       the checkpoint unit test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.

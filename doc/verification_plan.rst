@@ -12,8 +12,9 @@ Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
 rollback sequence (restore walk driven by the sequencer, replay on
-re-execution, retry counting) is not built, so every rollback test at the top
-level is planned.
+re-execution, retry counting) is not built. The directed rollback tests of
+section 2.6 are written and run as expected failures until it is, and the
+other rollback tests at the top level are planned.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -69,8 +70,9 @@ values come from the model or from Spike. The table lists its components.
      - Exists
    * - Reference model
      - Transaction-level model of the registers, the AXI sets and the store
-       and memory image, used as the scoreboard
-     - Exists (registers and split mode)
+       and memory image, used as the scoreboard, and the instret mirror of
+       the counter-mirror table
+     - Exists (registers, split mode, instret mirror)
    * - Scoreboard checks
      - Memory image, store stream and device reads against Spike, exactly
        once and in order on AXI, the lockstep port skew, and after an
@@ -81,8 +83,21 @@ values come from the model or from Spike. The table lists its components.
        slave, the fault pair and the AXI slave models (section 3)
      - Exists
    * - Restored-state check
-     - Restored state against Spike's at the rollback point
-     - Planned
+     - At every resume after restore writes, the core model checks 95
+       writes, each register once, one ``pc_load`` and one ``inv_req``, and
+       every value against Spike's state at the step it resumes at, with
+       minstret from the instret mirror and mcycle never below the core's
+       own count at the halt. It restarts at the retirement count of that
+       step and reports any response given after ``halt_req`` rose
+     - Exists
+   * - Rollback monitor
+     - ``dv/tb/rollback.py``: the rollback sequence at the ports (trailing
+       halt and resume SKEW cycles later, identical restore traffic to both
+       cores, no new AXI read while halted, resume after the last write,
+       ``pc_load`` and both ``inv_ack`` pulses), recovery time, the store
+       invariants across rollbacks, and one-shot faults that leave the
+       re-executed instruction healthy
+     - Exists
 
 2 Tests
 =======
@@ -177,7 +192,11 @@ one of them runs in CI. The table lists them.
      - Exists
    * - ``core_model``
      - Trace parser, decode and packing, the test programs on Spike, and the
-       core model on a stand-in harness
+       core model on a stand-in harness, including rollbacks with the resume
+       count given and found, a rollback over traps, and a wrong register,
+       minstret, mcycle, duplicated write and late response each reported.
+       The rollback monitor, store invariants and instret mirror on scripted
+       inputs.
      - Exists
 
 2.2 Top-Level Tests
@@ -299,21 +318,29 @@ feature.
        ACK_TIMEOUT cycles have passed from core 1's own halt_req
      - Exists
    * - Rollback
-     - Injection into records, requests and shadow state, restored state and
-       memory against Spike, recovery time
-     - Planned
+     - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6):
+       one-shot faults in requests and records, restored state and memory
+       against Spike, recovery time. Injection into shadow state is planned.
+     - Exists, expected to fail (Known Issues, section 2)
    * - Retry and escalation
      - Permanent fault, escalation after RETRY_LIMIT rollbacks
      - Planned
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
-       read counts
-     - Planned
+       read counts. RollbackReplay covers a re-executed device load that
+       differs from its replay entry.
+     - Planned, except RollbackReplay
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback, and
        minstret equal to Spike's when the discarded epoch holds a trap and a
-       write to minstret
-     - Planned
+       write to minstret. Every rollback test checks the first part and
+       minstret against the instret mirror. No program writes minstret.
+     - Exists in part, expected to fail
+   * - Fetch mismatch beside a data request
+     - FetchBesideData: mode 1, the trailing core drops its fetch valid in
+       a cycle with an equal data request, ERR_INFO cause 1 with
+       FLD_FETCH_VLD
+     - Exists, expected to fail (Known Issues, section 2)
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
        recovered or escalated, every miss printed
@@ -504,6 +531,65 @@ document, section 2. Split mode showed no failure.
    * - Split pairs of seeds 2000 to 2039
      - 20 pass
 
+2.6 Rollback Tests
+------------------
+
+``dv/top/test_rollback.py`` runs the directed mismatches of mode 2. Each run
+starts lockstep with rollback from START, arms one-shot faults on the
+trailing core and runs the program to its end. The cases are listed in the
+table. ``fetch_addr``, ``addr``, ``crc_wdata``, ``watchdog`` and the replay
+case run at skews 1 to 4 in ``make test``, every other case at one skew, and
+``make test-rollback`` runs every case at every skew.
+
+.. list-table:: Directed mismatches in mode 2
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Case
+     - Cause
+     - Fault
+   * - ``fetch_id``, ``fetch_addr``, ``fetch_valid``
+     - 1
+     - One fetch request field, or its valid dropped for a cycle
+   * - ``op``, ``id``, ``addr``, ``size``, ``data``, ``store_data``,
+       ``amo``, ``order_fence``, ``order_amo``, ``pc``, ``valid``
+     - 2
+     - One data request field of a load, store, AMO or fence, or the valid
+       of a load dropped for a cycle
+   * - ``crc_wdata``, ``crc_pc``, ``crc_dest``
+     - 3
+     - One bit of one record field, ``crc_dest`` after the first drain
+       point so verified stores drain during the rollback
+   * - ``watchdog``
+     - 4
+     - Records withheld from one step until the halt, with CRC_WATCHDOG 128
+   * - RollbackReplay
+     - 5
+     - A record fault on a device load rolls back its epoch, then both
+       cores present it again with another address. ERR_INFO is cleared
+       after the first rollback. Two rollbacks, the third execution answered
+       from the replay buffer, one device read
+   * - RollbackSeries
+     - 2, 3, 1
+     - Three faults in one run with progress between them
+
+Each run must end with the fault pair at 01, CNT_ESCALATE 0, CNT_ROLLBACK equal
+to the rollbacks seen at the ports, the expected cause and field in ERR_INFO
+(and the source unit, except for cause 5, whose unit the specification does
+not name), both cores resumed at the same steps, every load value and
+restored register as Spike gives it, the store invariants of section 4, and
+the memory image, device image and device reads of Spike.
+
+The recovery time of each rollback is measured from the detection cycle to the
+first cycle in which the leading core presents a fetch request after its
+resume, which must be to the line of the restored PC. Detection is not visible
+at the ports, so it is taken as two cycles before ``halt_req`` rises, the
+earliest the specification allows. The cycles from the one after ``halt_req``
+rises to the first restore event in which AXI set 0 owes a read or an
+atomic's write response are subtracted. A rollback over 200 cycles fails its
+run. Each run logs the worst and mean, and the last test writes one README row
+per run and one for the session to ``build/top/recovery.txt``.
+
 3 Cover Points
 ==============
 
@@ -682,14 +768,21 @@ The invariants and the checks that hold them are given in the table.
        entries (``make formal``).
    * - Every verified store is written exactly once and in order, across any
        number of rollbacks
-     - Scoreboard on the AW and W channels. Across rollbacks it is planned.
+     - Scoreboard on the AW and W channels. Across rollbacks, the AWID 0
+       writes must be a prefix of Spike's stores, each AW handshake must
+       follow the trailing core's presentation of its store, and no core
+       may present that store again afterwards (``store_errors``).
    * - Either the final memory image equals Spike's or the fault pair rises
      - End-of-test check in the split and lockstep tests
    * - No device load or atomic is performed twice
      - Device model read counts
    * - A rollback restores exactly the state at the oldest unverified boundary
-     - Unit level in the shadow and checkpoint pair. Restore-port writes
-       against Spike's state at the top level are planned.
+     - Unit level in the shadow and checkpoint pair. At the top level the
+       core models check the restore writes against Spike's state at the
+       step they resume at, and the target must lie between the last drain
+       point completed before the halt and the faulty step. Boundaries are
+       not visible at the ports, so that the target is the oldest unverified
+       one is not checked there.
    * - Slots are allocated at the top and committed from the bottom in order
      - Checkpoint assertions and the formal proof. The restore target is
        checked against the model in the checkpoint unit test.
@@ -712,8 +805,8 @@ them.
    * - Detection to first fetch at the restored PC
      - 200 cycles
      - Per rollback, as defined in the interface specification, section 10,
-       excluding cycles waiting for AXI responses. The maximum over the
-       campaign is reported.
+       excluding cycles waiting for AXI responses (section 2.6). The
+       maximum over the campaign is reported.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%
