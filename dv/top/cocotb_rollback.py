@@ -206,7 +206,7 @@ class RollbackTest(LockstepTest):
         self.report_latency()
 
         # Rollbacks at the ports and in the registers
-        if len(rollbacks) < self.expected_rollbacks:
+        if len(rollbacks) != self.expected_rollbacks:
             errors.append(f"{len(rollbacks)} rollbacks, expected {self.expected_rollbacks}")
         trail = [(entry["kind"], entry["position"], entry["count"]) for entry in self.trail.restores]
         lead = [(entry["kind"], entry["position"], entry["count"]) for entry in self.lead.restores]
@@ -230,7 +230,7 @@ class RollbackTest(LockstepTest):
         errors += await self.replay_count_errors()
 
         # Targets, stores, memory
-        drains = [step for step in drain_steps(self.trace, DEVICE_RANGES)]
+        drains = drain_steps(self.trace, DEVICE_RANGES)
         errors += target_errors(self.lead.restores, self.fault_step, drains)
         observed = axi_store_beats(self.env.sets[0].image.write_log)
         found = store_errors(stores, self.rollback_monitor, [self.lead, self.trail], observed,
