@@ -14,10 +14,17 @@ API
     ``monitor.latencies()`` the recovery time of each rollback that
     resumed and fetched.
 
-``store_errors(trace, monitor, models, write_log, complete)``
+``monitor.errors_after()``
+    Every sequence, traffic and recovery-time failure, after the run.
+
+``store_errors(stores, monitor, models, observed, complete)``
     The store invariants across any number of rollbacks, from the AXI
     writes, the times of their AW handshakes and the store logs of the core
     models.
+
+``invariant_errors(trace, monitor, models, write_log, complete)``
+    Both of the above for one program on AXI set 0, for any mode 2 run
+    with a ``RollbackMonitor`` and the two core models.
 
 ``target_errors(rollback_restores, fault_step, drains)``
     Restore targets against the fault and the drain points that completed.
@@ -34,7 +41,8 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from . import kun_types as kt
-from .lockstep import RESTORE_DRAIN, RESTORE_EVENTS, RESTORE_HALT, _fmt, compare_stream
+from .lockstep import (RESTORE_DRAIN, RESTORE_EVENTS, RESTORE_HALT, _fmt, axi_store_beats,
+                       compare_stream, plain_stores)
 
 # -----------------------------------------------------------------------------
 # Specification values
@@ -388,6 +396,14 @@ def store_errors(stores, monitor, models, observed, complete):
             errors.append(f"{where}, then presented again by core{again[0][0]} after a rollback")
             break
     return errors
+
+
+def invariant_errors(trace, monitor, models, write_log, complete):
+    """The rollback sequence checks of the monitor and the store
+    invariants of one program whose stores go to write_log."""
+    stores = plain_stores(trace)
+    return monitor.errors_after() + store_errors(stores, monitor, models, axi_store_beats(write_log),
+                                                 complete)
 
 
 def target_errors(restores, fault_step, drains):
