@@ -3,13 +3,24 @@
 # Transient faults and rollback watchers for directed tests
 # =============================================================================
 
+from collections import deque
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from . import kun_types as kt
-from .lockstep import RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
+from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
+from .lockstep import DREQ_OP, RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
+from .ref_model import RESP_EXOKAY, RESP_OKAY, SetModel
 
 ATOMIC_ID = 0b1000
+SHADOW_ENTRIES = 95
+RECOVERY_CYCLES = 200
+
+# The restored mcycle is checked against the cycles since lockstep entry
+# with this slack, for the mirror's own pipeline and the write's place in
+# the walk.
+MCYCLE_SLACK = 8
 
 
 # -----------------------------------------------------------------------------
@@ -88,28 +99,112 @@ class TransientFault:
 
 
 # -----------------------------------------------------------------------------
+# Restore position from the counter mirror
+# -----------------------------------------------------------------------------
+
+_INSTRET = {}
+
+
+def instret_before(trace):
+    """instret mirror at the start of every step (Rollback Sequence at the
+    Ports, Counter mirrors): one per step without a trap, loaded by a write
+    to minstret without the writing instruction's own increment."""
+    key = id(trace)
+    if key not in _INSTRET:
+        counts = []
+        value = 0
+        for step in trace.steps:
+            counts.append(value)
+            written = [rec.wdata for rec in step.records
+                       if rec.dest == kt.DEST_CSR and rec.dest_idx == kt.CSR_MINSTRET]
+            if written:
+                value = written[-1]
+            elif step.trap is None:
+                value += 1
+        counts.append(value)
+        _INSTRET[key] = (trace, counts)
+    return _INSTRET[key][1]
+
+
+def resume_position(trace, minstret, pc, near):
+    """Trace step at which a restore with this minstret and PC resumes, the
+    latest one at or before near when several fit, or None."""
+    counts = instret_before(trace)
+    fits = [index for index, value in enumerate(counts)
+            if value == minstret and trace.pc_at(index) == pc]
+    if not fits:
+        return None
+    before = [index for index in fits if index <= near]
+    return before[-1] if before else fits[0]
+
+
+def shadow_keys():
+    keys = {(kt.DEST_INT, index) for index in range(1, 32)}
+    keys |= {(kt.DEST_FP, index) for index in range(32)}
+    keys |= {(kt.DEST_CSR, addr) for addr in kt.CSR_LIST}
+    return keys
+
+
+# -----------------------------------------------------------------------------
 # Rollback watcher
 # -----------------------------------------------------------------------------
 
 
 class Rollback:
-    def __init__(self, halt_cycle):
+    """One halt of the leading core and what the restore ports carried in
+    it, per core. Cycles are the watcher's."""
+
+    def __init__(self, halt_cycle, drain):
         self.halt_cycle = halt_cycle
+        self.drain = drain
         self.minstret = None
+        self.mcycle = None
         self.pc = None
+        self.position = None
         self.first_write_cycle = None
+        self.last_write_cycle = None
+        self.drain_at_write = None
         self.resume_cycle = None
         self.first_fetch_cycle = None
-        self.axi_wait_cycles = 0
+        self.wait_cycles = []
+        self.new_reads = []
+        self.halted_cycles = None
+        self.writes = ([], [])
+        self.pc_loads = ([], [])
+        self.inv_reqs = ([], [])
+        self.inv_acks = ([], [])
+
+    @property
+    def entry(self):
+        """Lockstep entry writes zero to both counters."""
+        return self.minstret == 0 and self.mcycle == 0
+
+    @property
+    def axi_wait_cycles(self):
+        return len(self.wait_cycles)
+
+    def recovery_from(self, detection):
+        """Detection to the first fetch after the resume, less the cycles
+        spent waiting for AXI responses after detection."""
+        if self.first_fetch_cycle is None:
+            return None
+        waits = sum(1 for cycle in self.wait_cycles if cycle >= detection)
+        return self.first_fetch_cycle - detection - waits
+
+    @property
+    def recovery(self):
+        """Detection is taken as two cycles before the halt, the latest the
+        specification allows."""
+        return self.recovery_from(self.halt_cycle - 2)
 
 
 class RollbackWatch:
-    """Follows the restore ports and the AXI set 0 data port every cycle.
+    """Follows the restore ports and the AXI set 0 masters every cycle.
 
     It records each halt of the leading core, the restore values given in
     it, and the responses given to a core while it may receive none. At a
-    restore it tells both core models the minstret value written, so they
-    resume at that retirement count and check the PC and every register
+    restore it tells both core models where to resume, from the minstret
+    value and the PC written, so they check the PC and every register
     against the Spike trace there.
     """
 
@@ -118,21 +213,31 @@ class RollbackWatch:
         self.models = models
         self.stores = stores
         self.cycle = 0
-        self.halts = []
+        self.halts = [Rollback(0, 0)]
         self.errors = []
         self.presented = ([], [])
         self.reads_open = {}
+        self.fetches_open = 0
         self.atomic_reads = []
         self.atomic_writes = []
-        self.device_reads = []
         self.irq = []
+        self.entry_resume = None
+        self.lead_halted = 0
+        self._ar = {"m0d": (0, 0), "m0f": (0, 0)}
+        self._task = None
 
     def start(self):
-        cocotb.start_soon(self._run())
+        self._task = cocotb.start_soon(self._run())
+        return self._task
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
 
     @property
     def rollbacks(self):
-        return [halt for halt in self.halts if halt.minstret is not None]
+        return [halt for halt in self.halts if halt.minstret is not None and not halt.entry]
 
     def _store_number(self, core, entry):
         """Program store number of a presentation. A core presents its
@@ -154,8 +259,8 @@ class RollbackWatch:
         for core in range(2):
             prefix = f"core{core}_"
             ports.append({name: getattr(dut, prefix + name) for name in (
-                "restore_o", "halt_ack_i", "drsp_o", "frsp_o", "dreq_valid_i", "dreq_ready_o",
-                "dreq_i", "freq_valid_i", "irq_o")})
+                "restore_o", "halt_ack_i", "inv_ack_i", "drsp_o", "frsp_o", "dreq_valid_i",
+                "dreq_ready_o", "dreq_i", "freq_valid_i", "irq_o")})
         previous = [(1, 0, 1)] * 2
         blocked = [False, False]
         while True:
@@ -171,6 +276,7 @@ class RollbackWatch:
                 drain = restore >> RESTORE_DRAIN & 1
                 ack = int(port["halt_ack_i"].value)
                 was_halt, was_drain, was_ack = previous[core]
+                current = self.halts[-1]
 
                 # Responses while halted
                 if was_halt and (not was_drain or was_ack) and halt:
@@ -183,17 +289,26 @@ class RollbackWatch:
                             self.errors.append(f"cycle {self.cycle}: {name} valid to core{core} "
                                                f"while halted (halt_drain {drain}, halt_ack {ack})")
 
-                # Halts and restore values of the leading core
+                # Restore port events of both cores
+                if halt or was_halt:
+                    self._events(core, current, kt.RESTORE.unpack(restore), drain)
+                if int(port["inv_ack_i"].value):
+                    current.inv_acks[core].append(self.cycle)
+
+                # Halts of the leading core
                 if core == 0:
+                    self.lead_halted += halt
                     if halt and not was_halt:
-                        self.halts.append(Rollback(self.cycle))
-                    if self.halts and halt:
-                        self._restore(self.halts[-1], kt.RESTORE.unpack(restore))
-                    if self.halts and was_halt and not halt:
-                        self.halts[-1].resume_cycle = self.cycle
-                    if self.halts and not halt and self.halts[-1].first_fetch_cycle is None \
+                        self.halts.append(Rollback(self.cycle, drain))
+                    if was_halt and not halt:
+                        current.resume_cycle = self.cycle
+                        if current.entry:
+                            self.entry_resume = self.cycle
+                            self.lead_halted = 0
+                    if not halt and current.resume_cycle is not None \
+                            and current.first_fetch_cycle is None \
                             and int(port["freq_valid_i"].value):
-                        self.halts[-1].first_fetch_cycle = self.cycle
+                        current.first_fetch_cycle = self.cycle
                     self.irq.append(int(port["irq_o"].value))
                     if len(self.irq) > 4096:
                         del self.irq[:2048]
@@ -210,23 +325,69 @@ class RollbackWatch:
                         self.presented[core].append((self.cycle, self._store_number(core, entry),
                                                      entry))
 
-    def _restore(self, halt, restore):
-        for lane in restore["wr"]:
-            if not lane["valid"]:
-                continue
+    def _events(self, core, halt, restore, drain):
+        lanes = tuple((lane["dest"], lane["idx"], lane["data"]) for lane in restore["wr"]
+                      if lane["valid"])
+        if lanes:
+            halt.writes[core].append((self.cycle, lanes))
+        if restore["pc_load"]:
+            halt.pc_loads[core].append((self.cycle, restore["pc"]))
+        if restore["inv_req"]:
+            halt.inv_reqs[core].append(self.cycle)
+        if core != 0:
+            return
+        if lanes:
             if halt.first_write_cycle is None:
                 halt.first_write_cycle = self.cycle
-            if lane["dest"] == kt.DEST_CSR and lane["idx"] == kt.CSR_MINSTRET:
-                halt.minstret = lane["data"]
-                for model in self.models:
-                    model.set_resume_count(lane["data"])
+                halt.drain_at_write = drain
+                halt.halted_cycles = self.lead_halted
+            halt.last_write_cycle = self.cycle
+        for dest, idx, data in lanes:
+            if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
+                halt.minstret = data
+            if dest == kt.DEST_CSR and idx == kt.CSR_MCYCLE:
+                halt.mcycle = data
         if restore["pc_load"]:
             halt.pc = restore["pc"]
+        known = None not in (halt.minstret, halt.mcycle, halt.pc)
+        if halt.position is None and known and not halt.entry:
+            self._resume_at(halt)
+
+    def _resume_at(self, halt):
+        """Tells both core models the retirement count they resume at."""
+        model = self.models[0]
+        halt.position = resume_position(model.trace, halt.minstret, halt.pc, model.position)
+        if halt.position is None:
+            self.errors.append(f"cycle {self.cycle}: restore with minstret {halt.minstret} and "
+                               f"PC {halt.pc:#x} matches no step of the trace")
+            halt.position = halt.minstret
+        for model in self.models:
+            model.set_resume_count(halt.position - model.base)
 
     def _axi(self):
         dut = self.dut
-        if self.halts and self.halts[-1].resume_cycle is None and self.reads_open:
-            self.halts[-1].axi_wait_cycles += 1
+        current = self.halts[-1]
+        quiescing = current.resume_cycle is None and current.first_write_cycle is None
+        if quiescing and current.halt_cycle and (self.reads_open or self.fetches_open or any(
+                entry[2] is None for entry in self.atomic_writes)):
+            current.wait_cycles.append(self.cycle)
+
+        # New read addresses while a halt without drain is open
+        for prefix in ("m0d", "m0f"):
+            valid = int(getattr(dut, f"{prefix}_axi_arvalid_o").value)
+            ready = int(getattr(dut, f"{prefix}_axi_arready_i").value)
+            held = self._ar[prefix]
+            if valid and not (held[0] and not held[1]) and current.halt_cycle \
+                    and not current.drain and current.resume_cycle is None \
+                    and self.cycle > current.halt_cycle:
+                current.new_reads.append((self.cycle, prefix))
+            self._ar[prefix] = (valid, ready)
+
+        if int(dut.m0f_axi_arvalid_o.value) and int(dut.m0f_axi_arready_i.value):
+            self.fetches_open += 1
+        if int(dut.m0f_axi_rvalid_i.value) and int(dut.m0f_axi_rready_o.value) \
+                and int(dut.m0f_axi_rlast_i.value):
+            self.fetches_open = max(0, self.fetches_open - 1)
         if int(dut.m0d_axi_arvalid_o.value) and int(dut.m0d_axi_arready_i.value):
             ident = int(dut.m0d_axi_arid_o.value)
             self.reads_open[ident] = self.reads_open.get(ident, 0) + 1
@@ -258,6 +419,80 @@ class RollbackWatch:
     # Checks
     # -------------------------------------------------------------------------
 
+    def restore_errors(self):
+        """The rollback sequence at the ports (Rollback Sequence at the
+        Ports), for every rollback that resumed."""
+        errors = []
+        for halt in self.rollbacks:
+            if halt.resume_cycle is None:
+                continue
+            errors += [f"rollback halted at cycle {halt.halt_cycle}: {error}"
+                       for error in self._sequence_errors(halt)]
+        return errors[:12]
+
+    def _sequence_errors(self, halt):
+        errors = []
+        if halt.drain_at_write:
+            errors.append("halt_drain set during the restore writes")
+
+        # Writes, PC load and invalidate, the same to both cores
+        for name in ("writes", "pc_loads", "inv_reqs"):
+            lead, trail = getattr(halt, name)
+            if lead != trail:
+                first = next((pair for pair in zip(lead, trail) if pair[0] != pair[1]),
+                             (lead[len(trail):][:1], trail[len(lead):][:1]))
+                errors.append(f"{name} differ between the cores: core0 {first[0]} core1 "
+                              f"{first[1]}")
+        written = [(dest, idx) for _, lanes in halt.writes[0] for dest, idx, _ in lanes]
+        missing = shadow_keys() - set(written)
+        extra = set(written) - shadow_keys()
+        if len(written) != SHADOW_ENTRIES or missing or extra:
+            errors.append(f"{len(written)} register writes, expected each of the "
+                          f"{SHADOW_ENTRIES} shadow entries once (missing "
+                          f"{sorted(missing)[:4]}, not shadowed {sorted(extra)[:4]})")
+        for _, lanes in halt.writes[0]:
+            if len(lanes) == 2 and lanes[0][:2] == lanes[1][:2]:
+                errors.append(f"both lanes write dest {lanes[0][0]} index {lanes[0][1]:#x} "
+                              f"in one cycle")
+                break
+        if len(halt.pc_loads[0]) != 1 or len(halt.inv_reqs[0]) != 1:
+            errors.append(f"{len(halt.pc_loads[0])} pc_load and {len(halt.inv_reqs[0])} inv_req "
+                          f"pulses, expected one each")
+
+        # Resume after the last write, the PC load and both invalidate
+        # acknowledges
+        last = [halt.last_write_cycle] + [cycle for cycle, _ in halt.pc_loads[0]]
+        for core in range(2):
+            acks = [cycle for cycle in halt.inv_acks[core]
+                    if not halt.inv_reqs[0] or cycle > halt.inv_reqs[0][0]]
+            if not acks:
+                errors.append(f"core{core} resumed without an inv_ack after the inv_req")
+            last += acks[:1]
+        known = [cycle for cycle in last if cycle is not None]
+        if known and halt.resume_cycle <= max(known):
+            errors.append(f"halt_req fell at cycle {halt.resume_cycle}, not after the last "
+                          f"write, pc_load and inv_ack at cycle {max(known)}")
+
+        # No new read and the recovery budget, for a halt without drain
+        if not halt.drain:
+            if halt.new_reads:
+                errors.append(f"new AXI reads during the rollback: {halt.new_reads[:3]}")
+            if halt.recovery is not None and halt.recovery > RECOVERY_CYCLES:
+                errors.append(f"recovery {halt.recovery} cycles without AXI waits "
+                              f"({halt.axi_wait_cycles}), the limit is {RECOVERY_CYCLES}")
+
+        # mcycle moves on across the rollback
+        if self.entry_resume is not None and halt.mcycle is not None \
+                and halt.halted_cycles is not None:
+            since = halt.first_write_cycle - self.entry_resume
+            low = since - halt.halted_cycles - MCYCLE_SLACK
+            high = since + MCYCLE_SLACK
+            if not low <= halt.mcycle <= high:
+                errors.append(f"mcycle restored as {halt.mcycle}, expected {low} to {high} from "
+                              f"the {since} cycles since lockstep entry, {halt.halted_cycles} "
+                              f"of them halted")
+        return errors
+
     def gate_errors(self, aw_cycles, end=None):
         """Every store write must follow the trailing core's presentation of
         the same store, and the trailing core must never present that store
@@ -282,7 +517,112 @@ class RollbackWatch:
         return errors
 
     def rollback_summary(self):
-        return [f"halt at {halt.halt_cycle}, minstret {halt.minstret}, pc "
-                f"{'none' if halt.pc is None else hex(halt.pc)}, resume {halt.resume_cycle}, "
-                f"first fetch {halt.first_fetch_cycle}, AXI wait {halt.axi_wait_cycles}"
-                for halt in self.halts]
+        return [f"halt at {halt.halt_cycle}{' (drain)' if halt.drain else ''}, minstret "
+                f"{halt.minstret}, pc {'none' if halt.pc is None else hex(halt.pc)}, step "
+                f"{halt.position}, writes {halt.first_write_cycle}-{halt.last_write_cycle}, "
+                f"resume {halt.resume_cycle}, first fetch {halt.first_fetch_cycle}, AXI wait "
+                f"{halt.axi_wait_cycles}, recovery {halt.recovery}"
+                for halt in self.halts[1:]]
+
+
+# -----------------------------------------------------------------------------
+# Store buffer depth and held write responses
+# -----------------------------------------------------------------------------
+
+
+class StoreDepth:
+    """Stores the leading core's port has taken that have no B response
+    yet, at most 66 (Store Gating). Valid only on a run without a rollback
+    or escalation, which drop stores without a write."""
+
+    LIMIT = 66
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.taken = 0
+        self.answered = 0
+        self.bursts = deque()
+        self.deepest = 0
+
+    def start(self):
+        return cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            if int(dut.core0_dreq_valid_i.value) and int(dut.core0_dreq_ready_o.value) \
+                    and int(dut.core0_dreq_i.value) >> DREQ_OP & 7 == kt.DOP_STORE:
+                self.taken += 1
+            if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value) \
+                    and int(dut.m0d_axi_awid_o.value) == 0:
+                self.bursts.append(int(dut.m0d_axi_awlen_o.value) + 1)
+            if int(dut.m0d_axi_bvalid_i.value) and int(dut.m0d_axi_bready_o.value) \
+                    and int(dut.m0d_axi_bid_i.value) == 0 and self.bursts:
+                self.answered += self.bursts.popleft()
+            self.deepest = max(self.deepest, self.taken - self.answered)
+
+
+class WriteHold:
+    """Holds the B responses of the store writes whose first beat is past a
+    given store number, until released. AWID 0 beats are numbered in
+    order, so beat n carries program store n."""
+
+    def __init__(self, port):
+        self.port = port
+        self.beats = 0
+        self.after = None
+        self.task = None
+        port.on_write_address.append(self._number)
+
+    def _number(self, write):
+        if write.awid == 0:
+            write.first_beat = self.beats
+            self.beats += write.beats
+
+    def held(self):
+        return [write for write in self.port.b_queue
+                if getattr(write, "first_beat", -1) > self.after]
+
+    def hold(self, after):
+        self.after = after
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        port = self.port
+        while True:
+            await RisingEdge(port.clock)
+            for write in self.held():
+                write.ready_cycle = max(write.ready_cycle, port.cycle + 2)
+
+    def release(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+
+def kept_memory_errors(trace, segments, image, kept):
+    """RAM bytes the program writes, against the loaded image with only the
+    kept (addr, bytes, value) store writes applied in order. Words that a
+    performed atomic wrote are left out, because an atomic may complete
+    after an escalation."""
+    model = SetModel(trace, segments, RAM_BASE, RAM_SIZE, DEVICE_BASE, DEVICE_SIZE)
+    expected = bytearray(model.initial)
+    for addr, width, value in kept:
+        for byte in range(width):
+            offset = addr + byte - RAM_BASE
+            if 0 <= offset < RAM_SIZE:
+                expected[offset] = value >> (8 * byte) & 0xFF
+    atomic = {record.addr & ~7 for record in image.write_log
+              if record.awid == ATOMIC_ID and record.resp in (RESP_OKAY, RESP_EXOKAY)}
+    errors = []
+    for addr in sorted(model.written_addresses()):
+        offset = addr - RAM_BASE
+        if addr & ~7 in atomic or not 0 <= offset < RAM_SIZE:
+            continue
+        if image.ram[offset] != expected[offset]:
+            errors.append(f"memory {addr:#x}: expected {expected[offset]:#04x} got "
+                          f"{image.ram[offset]:#04x}")
+    return errors[:10]

@@ -13,12 +13,14 @@ from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses
                              env_int)
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
-from dv.tb.counterexamples import RollbackWatch, TransientFault
+from dv.tb.counterexamples import (RollbackWatch, StoreDepth, TransientFault, WriteHold,
+                                   kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
-from dv.tb.lockstep import (RESTORE_DRAIN, RESTORE_HALT, axi_store_beats, compare_stream,
-                            in_ranges, plain_stores)
-from dv.tb.ref_model import (ERR_BUS_WRITE, FAULT_ESCALATED, FAULT_HEALTHY, RESP_SLVERR,
-                             STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE, SetModel)
+from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
+                            axi_store_beats, compare_stream, in_ranges, plain_stores)
+from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY,
+                             RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE,
+                             SetModel)
 
 DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
 
@@ -30,6 +32,10 @@ SLOW_LATENCY = 400
 HELD_LATENCY = 1_500
 RECOVERY_CYCLES = 200
 READY_LOW_CYCLES = 2_000
+
+# A threshold boundary that waits lets the core's retired stores join the
+# open epoch: two in the request queue and 14 in the core (Store Gating)
+EPOCH_STORE_MARGIN = 16
 
 
 def counterexample(cls):
@@ -138,7 +144,7 @@ class CounterexampleTest(LockstepTest):
         errors = list(self.errors)
         for axi_set in self.env.sets:
             errors += axi_set.protocol_errors()[:20]
-        if not getattr(self, "watch", None) or not self.watch.halts:
+        if not getattr(self, "watch", None) or not self.watch.halts[1:]:
             for monitor in self.env.store_monitors:
                 errors += monitor.board.errors[:10]
         errors += self.extra_checks()
@@ -151,6 +157,7 @@ class CounterexampleTest(LockstepTest):
         watch = getattr(self, "watch", None)
         if watch is not None:
             errors += watch.errors
+            errors += watch.restore_errors()
             errors += watch.gate_errors(monitor.store_aw_cycles(), monitor.exit_cycle)
         return errors
 
@@ -180,9 +187,9 @@ class CounterexampleTest(LockstepTest):
             limit = target_limit
             if self.fault.fired_position is not None:
                 limit = self.fault.fired_position if limit is None else min(limit, self.fault.fired_position)
-            if limit is not None and first.minstret > limit:
-                self.errors.append(f"restore target starts at retirement count {first.minstret}, "
-                                   f"after step {limit}, which it must hold")
+            if limit is not None and first.position is not None and first.position > limit:
+                self.errors.append(f"restore target starts at step {first.position}, after step "
+                                   f"{limit}, which it must hold")
             if first.resume_cycle is None:
                 self.errors.append("the cores were not resumed after the restore")
         if self.monitor.fault_values != {FAULT_HEALTHY}:
@@ -205,9 +212,12 @@ class CounterexampleTest(LockstepTest):
             axi_set.fetch.split = split
             axi_set.data.split = split
 
-    async def request_exit(self):
+    async def request_exit(self, expect=True):
+        """Writes MODE 0. The monitor is told to expect the exit unless a
+        rollback will resume the cores first."""
         await self.env.apb.write_pc("SPLIT_PC1", self.env.cores[1].entry)
-        self.monitor.expect_exit()
+        if expect:
+            self.monitor.expect_exit()
         self.exit_write = self.monitor.cycle
         await self.write("MODE", 0)
 
@@ -513,7 +523,7 @@ class DrainCancel(CounterexampleTest):
         await self.start_lockstep()
         if not await self.slow_device_load(load):
             return
-        await self.request_exit()
+        await self.request_exit(expect=False)
         if not await self.until(lambda: self.fault.fired_cycle is not None, EVENT_CYCLES,
                                 "the fetch mismatch during the draining halt"):
             return
@@ -537,13 +547,16 @@ class DrainCancel(CounterexampleTest):
             self.errors.append(f"halts {self.watch.rollback_summary()}")
             return
         rollback = [halt for halt in self.watch.rollbacks if halt.first_fetch_cycle is not None][-1]
-        recovery = rollback.first_fetch_cycle - fired - rollback.axi_wait_cycles
+        recovery = rollback.recovery_from(fired)
         self.env.logger.info(f"recovery {recovery} cycles without AXI waits")
         if recovery > RECOVERY_CYCLES:
             self.errors.append(f"recovery took {recovery} cycles without AXI waits, the budget "
                                f"is {RECOVERY_CYCLES}")
 
-        # The mode change still takes effect
+        # The mode change still takes effect. The monitor expects the exit
+        # only now, because the rollback's resume came first.
+        self.monitor.expect_exit()
+        self.exit_write = self.monitor.cycle
         if not await self.wait_both_halted():
             return
         await self.split_phase()
@@ -767,15 +780,18 @@ class StoreThreshold(CounterexampleTest):
 
 @counterexample
 class ThresholdStall(CounterexampleTest):
-    """SG-4. A store threshold of 1 with slots scarce, so a store meets a
+    """SG-4. A store threshold of 1 with slots scarce, so stores meet a
     threshold boundary waiting for a slot (KUN_PART=slot), and a mismatch
     in the cycle the trailing core presents a store in mode 1
-    (KUN_PART=mismatch). No epoch holds more than one store, so the stores
-    written never outnumber the epochs verified."""
+    (KUN_PART=mismatch). A store that retires while the threshold boundary
+    waits joins the open epoch, so an epoch can hold up to St + 16 stores
+    (Store Gating). The hold must still stall the data port, and the port
+    never holds more than 66 stores without a B response."""
 
     program = "stores"
     latency = 100
-    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 1, "STORE_AGE": 512}
+    threshold = 1
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": threshold, "STORE_AGE": 512}
 
     def make_config(self):
         self.part = os.environ.get("KUN_PART", "slot")
@@ -786,18 +802,38 @@ class ThresholdStall(CounterexampleTest):
     async def body(self):
         self.setup()
         if self.part == "slot":
-            await self.start_lockstep()
-            finished = await self.run_to_end()
-            self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
-                                             self.env.sets[0].image, full=finished)
-            self.errors += await self.register_errors()
-            epochs = await self.read("CNT_EPOCHS")
-            if finished and epochs < len(self.stores):
-                self.errors.append(f"CNT_EPOCHS {epochs} for {len(self.stores)} stores with a "
-                                   f"threshold of 1: an epoch held more than one store")
-            return
+            await self.slot_part()
+        else:
+            await self.mismatch_part()
+
+    async def slot_part(self):
+        depth = StoreDepth(cocotb.top)
+        depth.start()
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
+                                         self.env.sets[0].image, full=finished)
+        self.errors += await self.register_errors()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+        epochs = await self.read("CNT_EPOCHS")
+        held = await self.read("CNT_STALL2")
+        least = -(-len(self.stores) // (self.threshold + EPOCH_STORE_MARGIN))
+        self.env.logger.info(f"CNT_EPOCHS {epochs} for {len(self.stores)} stores, CNT_STALL2 "
+                             f"{held}, at most {depth.deepest} stores without a B response")
+        if finished and epochs < least:
+            self.errors.append(f"CNT_EPOCHS {epochs} for {len(self.stores)} stores: an epoch held "
+                               f"more than {self.threshold + EPOCH_STORE_MARGIN} stores")
+        if not held:
+            self.errors.append("CNT_STALL2 0: the store-threshold hold never stalled the port")
+        if depth.deepest > StoreDepth.LIMIT:
+            self.errors.append(f"{depth.deepest} stores taken without a B response, the limit is "
+                               f"{StoreDepth.LIMIT}")
+
+    async def mismatch_part(self):
         store = next(entry[0] for entry in self.stores
                      if entry[0] >= len(self.trace.steps) // 3)
+        number = next(n for n, entry in enumerate(self.stores) if entry[0] == store)
         trail = self.trail
         self.inject(trail).spurious_fetch(
             lambda: trail.dreq is not None and trail.base + trail.dreq_step == store)
@@ -806,63 +842,112 @@ class ThresholdStall(CounterexampleTest):
                                 "the escalation", healthy=False):
             return
         self.fault_fired()
+        escalation = self.monitor.escalation.cycle
         await ClockCycles(cocotb.top.clk_i, 1000)
         await self.wait_idle()
-        written = len(axi_store_beats(self.env.sets[0].image.write_log))
-        epochs = await self.read("CNT_EPOCHS")
-        errors, length = compare_stream([entry[1:] for entry in self.stores],
-                                        axi_store_beats(self.env.sets[0].image.write_log),
-                                        "set 0 stores")
+
+        # The mismatch came with store number, so no younger store can have
+        # compared equal. Store number itself may drain if its epoch's CRC
+        # pair compared by the detection cycle (Detection and Escalation).
+        info = await self.read("ERR_INFO")
+        want = ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_VLD << 4
+        if info & 0x8000_00FF != want:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {ERR_REQ_FETCH} field "
+                               f"{FLD_FETCH_VLD}")
+        observed = axi_store_beats(self.env.sets[0].image.write_log)
+        errors, written = compare_stream([entry[1:] for entry in self.stores], observed,
+                                         "set 0 stores")
         self.errors += errors
-        number = next(n for n, entry in enumerate(self.stores) if entry[0] == store)
-        self.env.logger.info(f"{written} stores written, CNT_EPOCHS {epochs}, fault at store "
-                             f"{number}")
-        if written != epochs:
-            self.errors.append(f"{written} stores written after the escalation, but "
-                               f"{epochs} epochs of one store verified")
-        if written > number:
-            self.errors.append(f"store {number}, presented with the mismatch, reached AXI")
+        trail_cycles = [entry[0] for entry in self.monitor.stores[1]]
+        presented = sum(1 for cycle in trail_cycles if cycle < escalation)
+        self.env.logger.info(f"{written} stores written, fault with store {number}, trailing "
+                             f"core presented {presented} before the escalation")
+        if written > min(number + 1, presented):
+            self.errors.append(f"{written} stores written, but store {number} came with the "
+                               f"mismatch and the trailing core presented {presented}")
 
 
 @counterexample
 class SquashWait(CounterexampleTest):
-    """SG-5. Epochs of three stores and a store write answered SLVERR while
-    later epochs verify. The fault pair rises, every store of a verified
-    epoch is written, and only unverified stores are dropped."""
+    """SG-5. An AMO's exclusive read is issued only once every older epoch
+    has verified, which the ports show. The store writes after the last
+    store to the AMO's word are held on B, so verified stores wait in the
+    buffer, and at the AMO's read the oldest held write is answered SLVERR.
+    Every store older than the AMO is verified and must be written, and no
+    store the trailing core had not presented may be."""
 
-    program = "stores"
+    program = "atomics"
     policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "STORE_THRESH": 3, "STORE_AGE": 512}
 
     async def body(self):
         dut = cocotb.top
         self.setup()
         image = self.env.sets[0].image
-        failing = 3 * (len(self.stores) // 9)
-        addr = self.stores[failing][1]
-        earlier = sum(1 for store in self.stores[:failing] if store[1] & ~7 == addr & ~7)
-        image.fail_next_write(addr, skip=earlier)
+        port = self.env.sets[0].data
+        hold = WriteHold(port)
+        amos = [step for step in self.trace.steps
+                if step.access is not None and step.trap is None and step.access.op == kt.DOP_AMO
+                and not step.access.rl]
+        amo = amos[0]
+        word = amo.access.addr & ~7
+        older = [n for n, store in enumerate(self.stores) if store[0] < amo.index]
+        last = max(n for n in older if self.stores[n][1] & ~7 == word)
         await self.start_lockstep()
-        if not await self.until(lambda: self.monitor.escalation.cycle is not None, RUN_CYCLES,
+
+        # Hold the writes after the AMO's own word is written
+        if not await self.until(lambda: hold.beats > last, RUN_CYCLES,
+                                f"the write of store {last} to the AMO's word"):
+            return
+        hold.hold(last)
+        reads = self.watch.atomic_reads
+        if not await self.until(lambda: reads, RUN_CYCLES,
+                                f"the exclusive read of the AMO of step {amo.index}"):
+            return
+        held = hold.held()
+        waiting = len(older) - hold.beats
+        if not held:
+            self.errors.append("no store write was held at the AMO's read")
+            hold.release()
+            return
+        first = held[0]
+        skip = sum(1 for write in port.b_queue
+                   if write is not first and port.b_queue.index(write) < port.b_queue.index(first)
+                   and write.addr & ~7 == first.addr & ~7)
+        image.fail_next_write(first.addr, skip=skip)
+        hold.release()
+        self.env.logger.info(f"AMO read at cycle {reads[0][0]}, {len(held)} writes held, "
+                             f"{waiting} stores older than the AMO not yet on AXI, SLVERR on "
+                             f"store {first.first_beat}")
+        if waiting < 1:
+            self.errors.append("every store older than the AMO was on AXI at its read, so no "
+                               "verified store waited in the buffer")
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, EVENT_CYCLES,
                                 "the escalation after the write error", healthy=False):
             return
+        escalation = self.monitor.escalation.cycle
         await ClockCycles(dut.clk_i, 1000)
         await self.wait_idle()
-        beats = store_beats(image.write_log)
+
         info = await self.read("ERR_INFO")
         status = await self.read("STATUS")
-        epochs = await self.read("CNT_EPOCHS")
         if info & 0xF != ERR_BUS_WRITE:
             self.errors.append(f"ERR_INFO {info:#010x}, expected cause {ERR_BUS_WRITE}")
         if not status & STATUS_ESCALATED or not status & STATUS_BUS_ERR:
             self.errors.append(f"STATUS {status:#x}, expected ESCALATED and BUS_ERR")
         if int(dut.fault_o.value) != FAULT_ESCALATED:
             self.errors.append(f"fault_o {dut.fault_o.value}, expected 10")
+        beats = store_beats(image.write_log)
         errors, length = compare_stream([store[1:] for store in self.stores],
                                         [beat[:3] for beat in beats], "set 0 stores")
         self.errors += errors
-        verified = min(3 * epochs, len(self.stores))
-        self.env.logger.info(f"{length} stores written, CNT_EPOCHS {epochs}, SLVERR on store "
-                             f"{failing}")
-        if length != verified:
-            self.errors.append(f"{length} stores written after the escalation, but {epochs} "
-                               f"epochs of three stores verified ({verified} stores)")
+        presented = sum(1 for entry in self.monitor.stores[1] if entry[0] < escalation)
+        self.env.logger.info(f"{length} stores written, {len(older)} older than the AMO, the "
+                             f"trailing core presented {presented} before the escalation")
+        if length < len(older):
+            self.errors.append(f"{length} stores written, but the {len(older)} stores older than "
+                               f"the AMO were verified at its read")
+        if length > presented:
+            self.errors.append(f"{length} stores written, the trailing core presented only "
+                               f"{presented} before the escalation")
+        kept = [beat[:3] for beat in beats if beat[3] != RESP_SLVERR]
+        self.errors += kept_memory_errors(self.trace, self.env.cores[0].segments, image, kept)
