@@ -3,6 +3,7 @@
 // Bus unit file list
 // =============================================================================
 
+rtl/pkg/kun_bus_pkg.sv
 rtl/bus/kun_bus_dev_match.sv
 rtl/bus/kun_bus_lane_extract.sv
 rtl/bus/kun_bus_fetch.sv

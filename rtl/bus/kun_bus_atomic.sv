@@ -5,6 +5,7 @@
 
 module kun_bus_atomic
   import kun_pkg::*;
+  import kun_bus_pkg::*;
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -55,82 +56,68 @@ module kun_bus_atomic
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
-  typedef enum logic [3:0] {
-    ST_IDLE     = 4'd0,
-    ST_DECODE   = 4'd1,
-    ST_READ     = 4'd2,
-    ST_RWAIT    = 4'd3,
-    ST_ALU      = 4'd4,
-    ST_ALU_HIGH = 4'd5,
-    ST_SELECT   = 4'd6,
-    ST_WRITE    = 4'd7,
-    ST_WDATA    = 4'd8,
-    ST_BWAIT    = 4'd9,
-    ST_DONE     = 4'd10
-  } state_e;
-
-  logic                          live_q;
-  state_e                        state_q;
-  state_e                        state_d;
+  logic                                   live_q;
+  kun_bus_atomic_state_e                  state_q;
+  kun_bus_atomic_state_e                  state_d;
 
   // Request
-  kun_chk_req_t                  req_q;
-  logic         [ DATA_ID_W-1:0] id_q;
-  logic                          device_q;
-  logic                          device_hit;
-  logic                          word;
+  kun_chk_req_t                           req_q;
+  logic                  [ DATA_ID_W-1:0] id_q;
+  logic                                   device_q;
+  logic                                   device_hit;
+  logic                                   word;
 
   // Exclusive status of the current write
-  logic                          excl_q;
-  logic                          excl_d;
+  logic                                   excl_q;
+  logic                                   excl_d;
 
   // Operands and results
-  logic         [      XLEN-1:0] old_q;
-  logic         [      XLEN-1:0] old_d;
-  logic         [      XLEN-1:0] read_value;
-  logic         [      XLEN-1:0] sum_q;
-  logic                          low_carry_q;
-  logic                          low_less_q;
-  logic                          less_q;
-  logic                          less;
-  logic                          hi_less;
-  logic                          signed_op;
-  logic         [    HALF_W-1:0] old_lo;
-  logic         [    HALF_W-1:0] old_hi;
-  logic         [    HALF_W-1:0] data_lo;
-  logic         [    HALF_W-1:0] data_hi;
-  logic         [      XLEN-1:0] new_value;
-  logic         [AXI_DATA_W-1:0] wdata_q;
-  logic         [AXI_DATA_W-1:0] wdata_d;
-  logic         [      XLEN-1:0] result_q;
-  logic         [      XLEN-1:0] result_d;
-  logic                          err_q;
-  logic                          err_d;
-  logic                          wrote_q;
-  logic                          wrote_d;
+  logic                  [      XLEN-1:0] old_q;
+  logic                  [      XLEN-1:0] old_d;
+  logic                  [      XLEN-1:0] read_value;
+  logic                  [      XLEN-1:0] sum_q;
+  logic                                   low_carry_q;
+  logic                                   low_less_q;
+  logic                                   less_q;
+  logic                                   less;
+  logic                                   hi_less;
+  logic                                   signed_op;
+  logic                  [    HALF_W-1:0] old_lo;
+  logic                  [    HALF_W-1:0] old_hi;
+  logic                  [    HALF_W-1:0] data_lo;
+  logic                  [    HALF_W-1:0] data_hi;
+  logic                  [      XLEN-1:0] new_value;
+  logic                  [AXI_DATA_W-1:0] wdata_q;
+  logic                  [AXI_DATA_W-1:0] wdata_d;
+  logic                  [      XLEN-1:0] result_q;
+  logic                  [      XLEN-1:0] result_d;
+  logic                                   err_q;
+  logic                                   err_d;
+  logic                                   wrote_q;
+  logic                                   wrote_d;
 
   // Local reservation
-  logic                          resv_valid_q;
-  logic                          resv_valid_d;
-  logic         [   PADDR_W-1:0] resv_addr_q;
-  kun_size_e                     resv_size_q;
-  logic                          resv_monitor_q;
-  logic                          resv_set;
-  logic                          amo_retry;
-  logic                          resv_hit;
-  logic                          snoop_hit;
-  logic         [           3:0] snoop_first;
-  logic         [           3:0] snoop_last;
-  logic         [           3:0] resv_word;
+  logic                                   resv_valid_q;
+  logic                                   resv_valid_d;
+  logic                  [   PADDR_W-1:0] resv_addr_q;
+  kun_size_e                              resv_size_q;
+  logic                                   resv_monitor_q;
+  logic                                   resv_set;
+  logic                                   amo_retry;
+  logic                                   resv_hit;
+  logic                                   snoop_hit;
+  logic                  [           3:0] snoop_first;
+  logic                  [           3:0] snoop_last;
+  logic                  [           3:0] resv_word;
 
   // ---------------------------------------------------------------------------
   // Request and device lookup
   // ---------------------------------------------------------------------------
 
   // No request is taken before the first cycle after reset
-  assign req_ready_o = live_q && (state_q == ST_IDLE);
-  assign busy_o = (state_q != ST_IDLE);
-  assign write_busy_o = (state_q == ST_WRITE) || (state_q == ST_WDATA) || (state_q == ST_BWAIT);
+  assign req_ready_o = live_q && (state_q == AT_IDLE);
+  assign busy_o = (state_q != AT_IDLE);
+  assign write_busy_o = (state_q == AT_WRITE) || (state_q == AT_WDATA) || (state_q == AT_BWAIT);
   assign word = (req_q.size != SIZE_D);
 
   kun_bus_dev_match u_dev_match (
@@ -146,7 +133,7 @@ module kun_bus_atomic
       req_q <= req_i;
       id_q  <= req_id_i;
     end
-    if (state_q == ST_DECODE) begin
+    if (state_q == AT_DECODE) begin
       device_q <= device_hit || (req_q.op == CHK_DEV_LOAD);
     end
   end
@@ -165,14 +152,14 @@ module kun_bus_atomic
   assign snoop_hit = snoop_valid_i && (snoop_addr_i[PADDR_W-1:6] == resv_addr_q[PADDR_W-1:6]) &&
       (resv_word >= snoop_first) && (resv_word <= snoop_last);
 
-  assign resv_set = (state_q == ST_RWAIT) && r_valid_i && (req_q.op == CHK_LR) && !r_resp_i[1];
+  assign resv_set = (state_q == AT_RWAIT) && r_valid_i && (req_q.op == CHK_LR) && !r_resp_i[1];
 
   always_comb begin
     resv_valid_d = resv_valid_q;
     if (snoop_hit) begin
       resv_valid_d = 1'b0;
     end
-    if ((state_q == ST_DECODE) && (req_q.op == CHK_SC)) begin
+    if ((state_q == AT_DECODE) && (req_q.op == CHK_SC)) begin
       resv_valid_d = 1'b0;
     end
     if (resv_set) begin
@@ -232,11 +219,11 @@ module kun_bus_atomic
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_ALU) begin
+    if (state_q == AT_ALU) begin
       {low_carry_q, sum_q[HALF_W-1:0]} <= {1'b0, old_lo} + {1'b0, data_lo};
       low_less_q <= old_lo < data_lo;
     end
-    if (state_q == ST_ALU_HIGH) begin
+    if (state_q == AT_ALU_HIGH) begin
       sum_q[XLEN-1:HALF_W] <= old_hi + data_hi + HALF_W'(low_carry_q);
       less_q <= less;
     end
@@ -271,36 +258,36 @@ module kun_bus_atomic
     wrote_d  = wrote_q;
 
     unique case (state_q)
-      ST_IDLE: begin
+      AT_IDLE: begin
         if (req_valid_i && req_ready_o) begin
           err_d   = 1'b0;
           wrote_d = 1'b0;
-          state_d = ST_DECODE;
+          state_d = AT_DECODE;
         end
       end
 
-      ST_DECODE: begin
+      AT_DECODE: begin
         if (req_q.op == CHK_SC) begin
           excl_d  = resv_monitor_q;
           wdata_d = word ? {2{req_q.data[31:0]}} : req_q.data;
           if (resv_hit) begin
-            state_d = ST_WRITE;
+            state_d = AT_WRITE;
           end else begin
             result_d = XLEN'(1);
-            state_d  = ST_DONE;
+            state_d  = AT_DONE;
           end
         end else begin
-          state_d = ST_READ;
+          state_d = AT_READ;
         end
       end
 
-      ST_READ: begin
+      AT_READ: begin
         if (ar_ready_i) begin
-          state_d = ST_RWAIT;
+          state_d = AT_RWAIT;
         end
       end
 
-      ST_RWAIT: begin
+      AT_RWAIT: begin
         if (r_valid_i) begin
           old_d    = read_value;
           result_d = read_value;
@@ -308,71 +295,71 @@ module kun_bus_atomic
           if (r_resp_i[1]) begin
             err_d    = 1'b1;
             result_d = '0;
-            state_d  = ST_DONE;
+            state_d  = AT_DONE;
           end else if (req_q.op == CHK_AMO) begin
-            state_d = ST_ALU;
+            state_d = AT_ALU;
           end else begin
-            state_d = ST_DONE;
+            state_d = AT_DONE;
           end
         end
       end
 
-      ST_ALU: begin
-        state_d = ST_ALU_HIGH;
+      AT_ALU: begin
+        state_d = AT_ALU_HIGH;
       end
 
-      ST_ALU_HIGH: begin
-        state_d = ST_SELECT;
+      AT_ALU_HIGH: begin
+        state_d = AT_SELECT;
       end
 
-      ST_SELECT: begin
+      AT_SELECT: begin
         wdata_d = word ? {2{new_value[31:0]}} : new_value;
-        state_d = ST_WRITE;
+        state_d = AT_WRITE;
       end
 
-      ST_WRITE: begin
+      AT_WRITE: begin
         if (aw_ready_i) begin
-          state_d = ST_WDATA;
+          state_d = AT_WDATA;
         end
       end
 
-      ST_WDATA: begin
+      AT_WDATA: begin
         if (w_ready_i) begin
-          state_d = ST_BWAIT;
+          state_d = AT_BWAIT;
         end
       end
 
-      ST_BWAIT: begin
+      AT_BWAIT: begin
         if (b_valid_i) begin
           if (b_resp_i[1]) begin
             err_d    = 1'b1;
             result_d = '0;
-            state_d  = ST_DONE;
+            state_d  = AT_DONE;
           end else if (excl_q && (b_resp_i == RESP_OKAY)) begin
             // Exclusive write refused: an AMO starts again from the read,
             // an SC fails.
             if (req_q.op == CHK_AMO) begin
-              state_d = ST_READ;
+              state_d = AT_READ;
             end else begin
               result_d = XLEN'(1);
-              state_d  = ST_DONE;
+              state_d  = AT_DONE;
             end
           end else begin
             wrote_d = 1'b1;
             if (req_q.op == CHK_SC) begin
               result_d = '0;
             end
-            state_d = ST_DONE;
+            state_d = AT_DONE;
           end
         end
       end
 
-      ST_DONE: begin
-        state_d = ST_IDLE;
+      AT_DONE: begin
+        state_d = AT_IDLE;
       end
 
       default: begin
-        state_d = ST_IDLE;
+        state_d = AT_IDLE;
       end
     endcase
   end
@@ -380,7 +367,7 @@ module kun_bus_atomic
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q  <= 1'b0;
-      state_q <= ST_IDLE;
+      state_q <= AT_IDLE;
     end else begin
       live_q  <= 1'b1;
       state_q <= state_d;
@@ -401,25 +388,25 @@ module kun_bus_atomic
   // ---------------------------------------------------------------------------
 
   // Checked device loads are plain reads, every other read is exclusive
-  assign ar_valid_o  = (state_q == ST_READ);
+  assign ar_valid_o  = (state_q == AT_READ);
   assign ar_addr_o   = req_q.addr;
   assign ar_size_o   = req_q.size;
   assign ar_lock_o   = (req_q.op != CHK_DEV_LOAD);
   assign ar_device_o = device_q;
 
-  assign aw_valid_o  = (state_q == ST_WRITE);
+  assign aw_valid_o  = (state_q == AT_WRITE);
   assign aw_addr_o   = req_q.addr;
   assign aw_size_o   = req_q.size;
   assign aw_lock_o   = excl_q;
   assign aw_device_o = device_q;
 
-  assign w_valid_o   = (state_q == ST_WDATA);
+  assign w_valid_o   = (state_q == AT_WDATA);
   assign w_data_o    = wdata_q;
   assign w_strb_o    = size_strb(req_q.addr[2:0], req_q.size);
 
   always_comb begin
     rsp_o       = '0;
-    rsp_o.valid = (state_q == ST_DONE);
+    rsp_o.valid = (state_q == AT_DONE);
     rsp_o.data  = result_q;
     rsp_o.err   = err_q;
     rsp_o.wrote = wrote_q;
@@ -431,17 +418,17 @@ module kun_bus_atomic
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `KUN_ASSERT(no_read_data_unasked, r_valid_i |-> (state_q == ST_RWAIT), clk_i, rst_ni)
+  `KUN_ASSERT(no_read_data_unasked, r_valid_i |-> (state_q == AT_RWAIT), clk_i, rst_ni)
 
-  `KUN_ASSERT(no_write_response_unasked, b_valid_i |-> (state_q == ST_BWAIT), clk_i, rst_ni)
+  `KUN_ASSERT(no_write_response_unasked, b_valid_i |-> (state_q == AT_BWAIT), clk_i, rst_ni)
 
-  `KUN_ASSERT(sc_never_reads, (busy_o && (req_q.op == CHK_SC)) |-> (state_q != ST_READ), clk_i,
+  `KUN_ASSERT(sc_never_reads, (busy_o && (req_q.op == CHK_SC)) |-> (state_q != AT_READ), clk_i,
               rst_ni)
 
   `KUN_ASSERT(dev_load_never_writes, (busy_o && (req_q.op == CHK_DEV_LOAD)) |-> !write_busy_o,
               clk_i, rst_ni)
 
-  assign amo_retry = (state_q == ST_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) &&
+  assign amo_retry = (state_q == AT_BWAIT) && b_valid_i && excl_q && (b_resp_i == RESP_OKAY) &&
       (req_q.op == CHK_AMO);
 
   `KUN_ASSERT(reservation_cleared, resv_clear_i |=> !resv_valid_q, clk_i, rst_ni)

@@ -5,6 +5,7 @@
 
 module kun_bus_data
   import kun_pkg::*;
+  import kun_bus_pkg::*;
 (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -89,181 +90,148 @@ module kun_bus_data
 
   localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_OUTSTAND + 1);
   localparam int unsigned LOAD_CNT_W = $clog2(MAX_LOADS + 1);
-  localparam logic [AXI_ID_W-1:0] ATOMIC_ID = AXI_ID_W'(8);
   localparam logic [AXI_ID_W-1:0] WRITE_ID = '0;
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;
   localparam logic [3:0] CACHE_DEVICE = 4'b0000;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
 
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [PADDR_W-1:0]  addr;
-    logic [2:0]          beats_m1;
-    kun_size_e           size;
-    logic                lock;
-    logic                device;
-  } addr_req_t;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-    logic                  last;
-  } wdata_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_DATA_W-1:0] data;
-    logic [1:0]            resp;
-  } rbeat_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [1:0]          resp;
-  } bbeat_t;
-
-  // Offset and size of each outstanding load, indexed by its id
-  typedef struct packed {
-    logic [2:0] offset;
-    kun_size_e  size;
-  } load_info_t;
-
   // Split front
-  logic                                                        sp_ld_valid;
-  logic                                                        sp_ld_ready;
-  kun_ld_req_t                                                 sp_ld;
-  logic                                                        sp_ld_device;
-  logic                                                        sp_st_valid;
-  logic                                                        sp_st_ready;
-  kun_wr_burst_t                                               sp_st_burst;
-  kun_wr_beat_t                                                sp_st_beat;
-  logic                                                        sp_at_valid;
-  logic                                                        sp_at_ready;
-  kun_chk_req_t                                                sp_at_req;
-  logic          [                 DATA_ID_W-1:0]              sp_at_id;
-  logic                                                        sp_fence_valid;
-  logic                                                        sp_fence_ready;
-  logic          [                 DATA_ID_W-1:0]              sp_fence_id;
-  logic          [                   PADDR_W-1:0]              sp_query_addr;
-  logic                                                        sp_rd_pending;
-  logic                                                        sp_wr_pending;
+  logic                                                             sp_ld_valid;
+  logic                                                             sp_ld_ready;
+  kun_ld_req_t                                                      sp_ld;
+  logic                                                             sp_ld_device;
+  logic                                                             sp_st_valid;
+  logic                                                             sp_st_ready;
+  kun_wr_burst_t                                                    sp_st_burst;
+  kun_wr_beat_t                                                     sp_st_beat;
+  logic                                                             sp_at_valid;
+  logic                                                             sp_at_ready;
+  kun_chk_req_t                                                     sp_at_req;
+  logic               [                 DATA_ID_W-1:0]              sp_at_id;
+  logic                                                             sp_fence_valid;
+  logic                                                             sp_fence_ready;
+  logic               [                 DATA_ID_W-1:0]              sp_fence_id;
+  logic               [                   PADDR_W-1:0]              sp_query_addr;
+  logic                                                             sp_rd_pending;
+  logic                                                             sp_wr_pending;
 
   // Atomic engine
-  logic                                                        at_req_valid;
-  logic                                                        at_req_ready;
-  kun_chk_req_t                                                at_req;
-  logic          [                 DATA_ID_W-1:0]              at_req_id;
-  kun_chk_rsp_t                                                at_rsp;
-  logic          [                 DATA_ID_W-1:0]              at_rsp_id;
-  logic                                                        at_busy;
-  logic                                                        at_write_busy;
-  logic                                                        at_ar_valid;
-  logic                                                        at_ar_ready;
-  logic          [                   PADDR_W-1:0]              at_ar_addr;
-  kun_size_e                                                   at_ar_size;
-  logic                                                        at_ar_lock;
-  logic                                                        at_ar_device;
-  logic                                                        at_r_valid;
-  logic                                                        at_aw_valid;
-  logic                                                        at_aw_ready;
-  logic          [                   PADDR_W-1:0]              at_aw_addr;
-  kun_size_e                                                   at_aw_size;
-  logic                                                        at_aw_lock;
-  logic                                                        at_aw_device;
-  logic                                                        at_w_valid;
-  logic                                                        at_w_ready;
-  logic          [                AXI_DATA_W-1:0]              at_w_data;
-  logic          [                AXI_STRB_W-1:0]              at_w_strb;
-  logic                                                        at_b_valid;
+  logic                                                             at_req_valid;
+  logic                                                             at_req_ready;
+  kun_chk_req_t                                                     at_req;
+  logic               [                 DATA_ID_W-1:0]              at_req_id;
+  kun_chk_rsp_t                                                     at_rsp;
+  logic               [                 DATA_ID_W-1:0]              at_rsp_id;
+  logic                                                             at_busy;
+  logic                                                             at_write_busy;
+  logic                                                             at_ar_valid;
+  logic                                                             at_ar_ready;
+  logic               [                   PADDR_W-1:0]              at_ar_addr;
+  kun_size_e                                                        at_ar_size;
+  logic                                                             at_ar_lock;
+  logic                                                             at_ar_device;
+  logic                                                             at_r_valid;
+  logic                                                             at_aw_valid;
+  logic                                                             at_aw_ready;
+  logic               [                   PADDR_W-1:0]              at_aw_addr;
+  kun_size_e                                                        at_aw_size;
+  logic                                                             at_aw_lock;
+  logic                                                             at_aw_device;
+  logic                                                             at_w_valid;
+  logic                                                             at_w_ready;
+  logic               [                AXI_DATA_W-1:0]              at_w_data;
+  logic               [                AXI_STRB_W-1:0]              at_w_strb;
+  logic                                                             at_b_valid;
 
   // Loads
-  logic                                                        load_valid;
-  logic                                                        load_ready;
-  kun_ld_req_t                                                 load_req;
-  logic                                                        load_device;
-  logic                                                        load_room;
-  logic                                                        load_fire;
-  logic                                                        load_done;
-  logic          [                LOAD_CNT_W-1:0]              load_count_q;
-  logic          [                LOAD_CNT_W-1:0]              load_count_d;
-  load_info_t    [                 MAX_LOADS-1:0]              load_info_q;
-  load_info_t                                                  load_info;
-  logic          [                 MAX_LOADS-1:0]              load_pending_q;
-  logic          [                 MAX_LOADS-1:0]              load_pending_d;
-  logic          [                 MAX_LOADS-1:0][PADDR_W-1:3] load_word_q;
-  logic          [                 MAX_LOADS-1:0]              load_word_match;
-  logic                                                        load_hazard;
-  logic          [                      XLEN-1:0]              load_data;
-  logic          [                      XLEN-1:0]              load_value;
+  logic                                                             load_valid;
+  logic                                                             load_ready;
+  kun_ld_req_t                                                      load_req;
+  logic                                                             load_device;
+  logic                                                             load_room;
+  logic                                                             load_fire;
+  logic                                                             load_done;
+  logic               [                LOAD_CNT_W-1:0]              load_count_q;
+  logic               [                LOAD_CNT_W-1:0]              load_count_d;
+  kun_bus_load_info_t [                 MAX_LOADS-1:0]              load_info_q;
+  kun_bus_load_info_t                                               load_info;
+  logic               [                 MAX_LOADS-1:0]              load_pending_q;
+  logic               [                 MAX_LOADS-1:0]              load_pending_d;
+  logic               [                 MAX_LOADS-1:0][PADDR_W-1:3] load_word_q;
+  logic               [                 MAX_LOADS-1:0]              load_word_match;
+  logic                                                             load_hazard;
+  logic               [                      XLEN-1:0]              load_data;
+  logic               [                      XLEN-1:0]              load_value;
 
   // Plain writes
-  logic                                                        wt_push_valid;
-  logic                                                        wt_push_ready;
-  kun_wr_burst_t                                               wt_push;
-  logic                                                        wt_aw_valid;
-  logic                                                        wt_aw_ready;
+  logic                                                             wt_push_valid;
+  logic                                                             wt_push_ready;
+  kun_wr_burst_t                                                    wt_push;
+  logic                                                             wt_aw_valid;
+  logic                                                             wt_aw_ready;
   // Only part of each entry is needed at either end
   /* verilator lint_off UNUSEDSIGNAL */
-  kun_wr_burst_t                                               wt_aw;
-  kun_wr_burst_t                                               wt_head;
+  kun_wr_burst_t                                                    wt_aw;
+  kun_wr_burst_t                                                    wt_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                        wt_pop;
-  logic                                                        wt_hazard;
-  logic          [                 OUT_CNT_W-1:0]              wt_count;
-  logic                                                        wt_empty;
-  logic                                                        wt_full;
-  logic                                                        beat_queue_ready;
-  logic                                                        beat_queue_valid;
-  kun_wr_beat_t                                                beat_queue_data;
-  logic                                                        beat_queue_empty;
-  logic          [$clog2(BEAT_QUEUE_DEPTH+1)-1:0]              beat_queue_count;
-  logic                                                        beat_queue_full;
-  logic                                                        beat_valid;
-  logic                                                        beat_ready;
-  kun_wr_beat_t                                                beat;
-  logic          [                 OUT_CNT_W-1:0]              w_credit_q;
-  logic          [                 OUT_CNT_W-1:0]              w_credit_d;
+  logic                                                             wt_pop;
+  logic                                                             wt_hazard;
+  logic               [                 OUT_CNT_W-1:0]              wt_count;
+  logic                                                             wt_empty;
+  logic                                                             wt_full;
+  logic                                                             beat_queue_ready;
+  logic                                                             beat_queue_valid;
+  kun_wr_beat_t                                                     beat_queue_data;
+  logic                                                             beat_queue_empty;
+  logic               [$clog2(BEAT_QUEUE_DEPTH+1)-1:0]              beat_queue_count;
+  logic                                                             beat_queue_full;
+  logic                                                             beat_valid;
+  logic                                                             beat_ready;
+  kun_wr_beat_t                                                     beat;
+  logic               [                 OUT_CNT_W-1:0]              w_credit_q;
+  logic               [                 OUT_CNT_W-1:0]              w_credit_d;
 
   // Channel slices
-  logic                                                        ar_in_valid;
-  logic                                                        ar_in_ready;
-  addr_req_t                                                   ar_in;
-  addr_req_t                                                   ar_out;
-  logic                                                        aw_in_valid;
-  logic                                                        aw_in_ready;
-  addr_req_t                                                   aw_in;
-  addr_req_t                                                   aw_out;
-  logic                                                        w_in_valid;
-  logic                                                        w_in_ready;
-  wdata_t                                                      w_in;
-  wdata_t                                                      w_out;
-  logic                                                        r_out_valid;
-  logic                                                        r_out_ready;
-  rbeat_t                                                      r_in;
-  rbeat_t                                                      r_out;
-  logic                                                        b_out_valid;
-  logic                                                        b_out_ready;
-  bbeat_t                                                      b_in;
-  bbeat_t                                                      b_out;
-  logic                                                        r_load;
-  logic                                                        b_plain;
+  logic                                                             ar_in_valid;
+  logic                                                             ar_in_ready;
+  kun_bus_addr_t                                                    ar_in;
+  kun_bus_addr_t                                                    ar_out;
+  logic                                                             aw_in_valid;
+  logic                                                             aw_in_ready;
+  kun_bus_addr_t                                                    aw_in;
+  kun_bus_addr_t                                                    aw_out;
+  logic                                                             w_in_valid;
+  logic                                                             w_in_ready;
+  kun_bus_wdata_t                                                   w_in;
+  kun_bus_wdata_t                                                   w_out;
+  logic                                                             r_out_valid;
+  logic                                                             r_out_ready;
+  kun_bus_rbeat_t                                                   r_in;
+  kun_bus_rbeat_t                                                   r_out;
+  logic                                                             b_out_valid;
+  logic                                                             b_out_ready;
+  kun_bus_bbeat_t                                                   b_in;
+  kun_bus_bbeat_t                                                   b_out;
+  logic                                                             r_load;
+  logic                                                             b_plain;
 
   // Responses
-  logic                                                        drsp_valid_q;
-  kun_drsp_t                                                   drsp_q;
-  kun_drsp_t                                                   drsp_d;
-  logic                                                        ld_rsp_valid_q;
-  kun_ld_rsp_t                                                 ld_rsp_q;
-  kun_ld_rsp_t                                                 ld_rsp_d;
-  logic                                                        wr_done_valid_q;
-  kun_wr_done_t                                                wr_done_q;
-  kun_wr_done_t                                                wr_done_d;
-  logic                                                        err_pending_q;
-  logic          [                   PADDR_W-1:0]              err_addr_q;
-  logic                                                        err_new;
+  logic                                                             drsp_valid_q;
+  kun_drsp_t                                                        drsp_q;
+  kun_drsp_t                                                        drsp_d;
+  logic                                                             ld_rsp_valid_q;
+  kun_ld_rsp_t                                                      ld_rsp_q;
+  kun_ld_rsp_t                                                      ld_rsp_d;
+  logic                                                             wr_done_valid_q;
+  kun_wr_done_t                                                     wr_done_q;
+  kun_wr_done_t                                                     wr_done_d;
+  logic                                                             err_pending_q;
+  logic               [                   PADDR_W-1:0]              err_addr_q;
+  logic                                                             err_new;
 
   // Clear in reset only, for the fixed AXI fields
-  logic                                                        live_q;
+  logic                                                             live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -431,7 +399,7 @@ module kun_bus_data
   end
 
   kun_axi_slice #(
-      .WIDTH($bits(addr_req_t))
+      .WIDTH($bits(kun_bus_addr_t))
   ) u_ar_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -461,7 +429,7 @@ module kun_bus_data
   assign r_in = '{id: axi_rid_i, data: axi_rdata_i, resp: axi_rresp_i};
 
   kun_axi_slice #(
-      .WIDTH($bits(rbeat_t))
+      .WIDTH($bits(kun_bus_rbeat_t))
   ) u_r_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -694,7 +662,7 @@ module kun_bus_data
   end
 
   kun_axi_slice #(
-      .WIDTH($bits(addr_req_t))
+      .WIDTH($bits(kun_bus_addr_t))
   ) u_aw_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -751,7 +719,7 @@ module kun_bus_data
   end
 
   kun_axi_slice #(
-      .WIDTH($bits(wdata_t))
+      .WIDTH($bits(kun_bus_wdata_t))
   ) u_w_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -774,7 +742,7 @@ module kun_bus_data
   assign b_in = '{id: axi_bid_i, resp: axi_bresp_i};
 
   kun_axi_slice #(
-      .WIDTH($bits(bbeat_t))
+      .WIDTH($bits(kun_bus_bbeat_t))
   ) u_b_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -5,6 +5,7 @@
 
 module kun_bus_fetch
   import kun_pkg::*;
+  import kun_bus_pkg::*;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -48,40 +49,35 @@ module kun_bus_fetch
   localparam logic [OUT_CNT_W-1:0] CNT_MAX = OUT_CNT_W'(AXI_MAX_OUTSTAND);
   localparam int unsigned BEAT_CNT_W = $clog2(FETCH_BEATS);
 
-  typedef struct packed {
-    logic [FETCH_ID_W-1:0] id;
-    logic [PADDR_W-1:0]    addr;
-  } ar_t;
-
-  logic                       take;
-  logic                       advance;
-  logic                       reg_valid_q;
-  ar_t                        reg_q;
-  logic [NUM_DEV_RANGES-1:0]  reg_range;
-  logic                       check_valid_q;
-  ar_t                        check_q;
-  logic [NUM_DEV_RANGES-1:0]  check_range_q;
-  logic                       check_device;
-  logic                       check_move;
-  logic                       slice_ready;
-  logic                       slice_valid;
-  ar_t                        slice_data;
-  ar_t                        ar_out;
-  logic                       last_fire;
-  logic      [ OUT_CNT_W-1:0] count_q;
-  logic                       refuse_fire;
-  logic                       axi_beat;
-  logic                       gen_active_q;
-  logic                       gen_step;
-  logic                       gen_last;
-  logic      [FETCH_ID_W-1:0] gen_id_q;
-  logic      [BEAT_CNT_W-1:0] gen_beat_q;
-  logic      [ OUT_CNT_W-1:0] count_d;
-  logic                       live_q;
-  logic                       rready_q;
-  logic                       rsp_valid_q;
-  kun_frsp_t                  rsp_q;
-  kun_frsp_t                  rsp_d;
+  logic                                   take;
+  logic                                   advance;
+  logic                                   reg_valid_q;
+  kun_bus_fetch_ar_t                      reg_q;
+  logic              [NUM_DEV_RANGES-1:0] reg_range;
+  logic                                   check_valid_q;
+  kun_bus_fetch_ar_t                      check_q;
+  logic              [NUM_DEV_RANGES-1:0] check_range_q;
+  logic                                   check_device;
+  logic                                   check_move;
+  logic                                   slice_ready;
+  logic                                   slice_valid;
+  kun_bus_fetch_ar_t                      slice_data;
+  kun_bus_fetch_ar_t                      ar_out;
+  logic                                   last_fire;
+  logic              [     OUT_CNT_W-1:0] count_q;
+  logic                                   refuse_fire;
+  logic                                   axi_beat;
+  logic                                   gen_active_q;
+  logic                                   gen_step;
+  logic                                   gen_last;
+  logic              [    FETCH_ID_W-1:0] gen_id_q;
+  logic              [    BEAT_CNT_W-1:0] gen_beat_q;
+  logic              [     OUT_CNT_W-1:0] count_d;
+  logic                                   live_q;
+  logic                                   rready_q;
+  logic                                   rsp_valid_q;
+  kun_frsp_t                              rsp_q;
+  kun_frsp_t                              rsp_d;
 
   // ---------------------------------------------------------------------------
   // Line requests
@@ -144,7 +140,7 @@ module kun_bus_fetch
   end
 
   kun_axi_slice #(
-      .WIDTH($bits(ar_t))
+      .WIDTH($bits(kun_bus_fetch_ar_t))
   ) u_ar_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -5,6 +5,7 @@
 
 module kun_bus_split
   import kun_pkg::*;
+  import kun_bus_pkg::*;
 (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -49,41 +50,27 @@ module kun_bus_split
 
   localparam int unsigned QUEUE_DEPTH = 2;
 
-  // Request after the device lookup, with store data already in its lanes
-  typedef struct packed {
-    kun_dop_e              op;
-    logic [DATA_ID_W-1:0]  id;
-    logic [PADDR_W-1:0]    addr;
-    kun_size_e             size;
-    logic [XLEN-1:0]       data;
-    kun_amo_e              amo;
-    logic                  device;
-    logic                  fence_writes;
-    logic [AXI_DATA_W-1:0] lane_data;
-    logic [AXI_STRB_W-1:0] lane_strb;
-  } stage_t;
-
-  logic                                  queue_valid;
-  logic                                  queue_pop;
+  logic                                       queue_valid;
+  logic                                       queue_pop;
   // Ordering bits, the successor set and PC are not needed by the bus:
   // every atomic is ordered against all older writes.
   /* verilator lint_off UNUSEDSIGNAL */
-  kun_dreq_t                             queue_data;
+  kun_dreq_t                                  queue_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-  logic                                  queue_empty;
-  logic                                  queue_full;
-  logic                                  queue_ready;
-  logic                                  device_hit;
+  logic           [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic                                       queue_empty;
+  logic                                       queue_full;
+  logic                                       queue_ready;
+  logic                                       device_hit;
 
-  logic                                  stage_valid_q;
-  stage_t                                stage_q;
-  logic                                  stage_fire;
-  logic                                  is_load;
-  logic                                  is_store;
-  logic                                  is_atomic;
-  logic                                  is_fence;
-  logic                                  load_clear;
+  logic                                       stage_valid_q;
+  kun_bus_stage_t                             stage_q;
+  logic                                       stage_fire;
+  logic                                       is_load;
+  logic                                       is_store;
+  logic                                       is_atomic;
+  logic                                       is_fence;
+  logic                                       load_clear;
 
   // ---------------------------------------------------------------------------
   // Request queue

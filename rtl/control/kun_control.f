@@ -3,6 +3,7 @@
 // Control unit file list
 // =============================================================================
 
+rtl/pkg/kun_control_pkg.sv
 rtl/control/kun_control_counters.sv
 rtl/control/kun_control_errlog.sv
 rtl/control/kun_control.sv

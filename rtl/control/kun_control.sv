@@ -5,6 +5,7 @@
 
 module kun_control
   import kun_pkg::*;
+  import kun_control_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -147,13 +148,6 @@ module kun_control
   // State
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    RUN_HALTED  = 2'd0,
-    RUN_STARTED = 2'd1,
-    RUN_BUSY    = 2'd2,
-    RUN_RUNNING = 2'd3
-  } run_state_e;
-
   kun_cfg_t                               cfg_d;
   kun_cfg_t                               cfg_q;
   logic                                   pready_q;
@@ -168,8 +162,8 @@ module kun_control
   logic                                   cnt_clr_q;
   logic                                   bus_clr_d;
   logic                                   bus_clr_q;
-  run_state_e                             run_state_d;
-  run_state_e                             run_state_q;
+  kun_run_state_e                         run_state_d;
+  kun_run_state_e                         run_state_q;
   logic                                   selftest_fail_q;
   logic                                   escalate_prev_q;
   logic                                   check_en_q;

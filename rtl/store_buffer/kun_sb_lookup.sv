@@ -7,6 +7,7 @@
 
 module kun_sb_lookup
   import kun_pkg::*;
+  import kun_sb_pkg::*;
 #(
     parameter int unsigned DEPTH = SB_DEPTH
 ) (
@@ -42,14 +43,6 @@ module kun_sb_lookup
   localparam int unsigned GROUP = (DEPTH < 8) ? DEPTH : 8;
   localparam int unsigned GROUPS = DEPTH / GROUP;
   localparam int unsigned PICK_W = (GROUPS > GROUP) ? GROUPS : GROUP;
-
-  typedef enum logic [2:0] {
-    SLOT_IDLE   = 3'd0,
-    SLOT_LOOKUP = 3'd1,
-    SLOT_ISSUE  = 3'd2,
-    SLOT_READ   = 3'd3,
-    SLOT_DONE   = 3'd4
-  } slot_state_e;
 
   typedef logic [DEPTH-1:0] vec_t;
   typedef logic [PICK_W-1:0] pick_t;
@@ -94,30 +87,30 @@ module kun_sb_lookup
   // Load slots
   // ---------------------------------------------------------------------------
 
-  slot_state_e [NUM_SLOT-1:0]                state_q;
-  slot_state_e [NUM_SLOT-1:0]                state_d;
-  logic        [NUM_SLOT-1:0]                discard_q;
-  logic        [NUM_SLOT-1:0]                discard_d;
-  logic        [NUM_SLOT-1:0]                err_q;
-  logic        [NUM_SLOT-1:0]                err_d;
-  logic        [NUM_SLOT-1:0][DATA_ID_W-1:0] id_q;
-  logic        [NUM_SLOT-1:0][  PADDR_W-1:0] addr_q;
-  kun_size_e   [NUM_SLOT-1:0]                size_q;
-  logic        [NUM_SLOT-1:0][     XLEN-1:0] snap_q;
-  logic        [NUM_SLOT-1:0][     XLEN-1:0] mem_q;
-  logic        [NUM_SLOT-1:0][    LANES-1:0] cover_q;
+  kun_sb_load_state_e [NUM_SLOT-1:0]                state_q;
+  kun_sb_load_state_e [NUM_SLOT-1:0]                state_d;
+  logic               [NUM_SLOT-1:0]                discard_q;
+  logic               [NUM_SLOT-1:0]                discard_d;
+  logic               [NUM_SLOT-1:0]                err_q;
+  logic               [NUM_SLOT-1:0]                err_d;
+  logic               [NUM_SLOT-1:0][DATA_ID_W-1:0] id_q;
+  logic               [NUM_SLOT-1:0][  PADDR_W-1:0] addr_q;
+  kun_size_e          [NUM_SLOT-1:0]                size_q;
+  logic               [NUM_SLOT-1:0][     XLEN-1:0] snap_q;
+  logic               [NUM_SLOT-1:0][     XLEN-1:0] mem_q;
+  logic               [NUM_SLOT-1:0][    LANES-1:0] cover_q;
 
-  logic        [NUM_SLOT-1:0]                free;
-  logic        [NUM_SLOT-1:0]                done;
-  slot_t                                     alloc_slot;
-  logic        [NUM_SLOT-1:0]                rsp_pick;
-  logic                                      accept;
+  logic               [NUM_SLOT-1:0]                free;
+  logic               [NUM_SLOT-1:0]                done;
+  slot_t                                            alloc_slot;
+  logic               [NUM_SLOT-1:0]                rsp_pick;
+  logic                                             accept;
 
-  // SLOT_DONE is the only state with bit 2 set, so one bit marks it and the
+  // LOAD_DONE is the only state with bit 2 set, so one bit marks it and the
   // response pick starts a level earlier.
   always_comb begin
     for (int s = 0; s < NUM_SLOT; s++) begin
-      free[s] = state_q[s] == SLOT_IDLE;
+      free[s] = state_q[s] == LOAD_IDLE;
       done[s] = state_q[s][2];
     end
   end
@@ -618,7 +611,7 @@ module kun_sb_lookup
     err_d     = err_q;
 
     if (accept) begin
-      state_d[alloc_slot]   = SLOT_LOOKUP;
+      state_d[alloc_slot]   = LOAD_LOOKUP;
       discard_d[alloc_slot] = 1'b0;
       err_d[alloc_slot]     = 1'b0;
     end
@@ -626,34 +619,34 @@ module kun_sb_lookup
     if (s4_valid_q) begin
       err_d[s4_slot_q] = s4_unc_q || (|lane_bad);
       if (discard_q[s4_slot_q] || flush_i) begin
-        state_d[s4_slot_q] = SLOT_IDLE;
+        state_d[s4_slot_q] = LOAD_IDLE;
       end else if (covered) begin
-        state_d[s4_slot_q] = SLOT_DONE;
+        state_d[s4_slot_q] = LOAD_DONE;
       end else begin
-        state_d[s4_slot_q] = SLOT_ISSUE;
+        state_d[s4_slot_q] = LOAD_ISSUE;
       end
     end
 
     if (issue_pop) begin
-      state_d[issue_slot] = issue_drop ? SLOT_IDLE : SLOT_READ;
+      state_d[issue_slot] = issue_drop ? LOAD_IDLE : LOAD_READ;
     end
 
     if (bus_ld_rsp_i.valid) begin
       err_d[rd_slot]   = err_q[rd_slot] || bus_ld_rsp_i.err;
-      state_d[rd_slot] = (discard_q[rd_slot] || flush_i) ? SLOT_IDLE : SLOT_DONE;
+      state_d[rd_slot] = (discard_q[rd_slot] || flush_i) ? LOAD_IDLE : LOAD_DONE;
     end
 
     for (int s = 0; s < NUM_SLOT; s++) begin
       if (rsp_send && rsp_pick[s]) begin
-        state_d[s] = SLOT_IDLE;
+        state_d[s] = LOAD_IDLE;
       end
     end
 
     if (flush_i) begin
       for (int s = 0; s < NUM_SLOT; s++) begin
-        if (state_q[s] == SLOT_DONE) begin
-          state_d[s] = SLOT_IDLE;
-        end else if (state_q[s] != SLOT_IDLE) begin
+        if (state_q[s] == LOAD_DONE) begin
+          state_d[s] = LOAD_IDLE;
+        end else if (state_q[s] != LOAD_IDLE) begin
           discard_d[s] = 1'b1;
         end
       end
@@ -662,7 +655,7 @@ module kun_sb_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= {NUM_SLOT{SLOT_IDLE}};
+      state_q   <= {NUM_SLOT{LOAD_IDLE}};
       discard_q <= '0;
       err_q     <= '0;
     end else begin
@@ -695,19 +688,19 @@ module kun_sb_lookup
 
   `KUN_ASSERT(load_is_load, (ld_valid_i && ld_ready_o) |-> (ld_req_i.op == DOP_LOAD), clk_i, rst_ni)
 
-  `KUN_ASSERT(read_rsp_expected, bus_ld_rsp_i.valid |-> (state_q[rd_slot] == SLOT_READ), clk_i,
+  `KUN_ASSERT(read_rsp_expected, bus_ld_rsp_i.valid |-> (state_q[rd_slot] == LOAD_READ), clk_i,
               rst_ni)
 
   `KUN_ASSERT(bus_req_stable, (bus_ld_valid_o && !bus_ld_ready_i) |=> (bus_ld_valid_o && $stable
                               (bus_ld_req_o)), clk_i, rst_ni)
 
-  `KUN_ASSERT(lookup_slot_owned, s1_valid_q |-> (state_q[s1_slot_q] == SLOT_LOOKUP), clk_i, rst_ni)
+  `KUN_ASSERT(lookup_slot_owned, s1_valid_q |-> (state_q[s1_slot_q] == LOAD_LOOKUP), clk_i, rst_ni)
 
   `KUN_ASSERT(error_without_data, (ld_rsp_o.valid && ld_rsp_o.err) |-> (ld_rsp_o.data == '0), clk_i,
               rst_ni)
 
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_slot_check
-    `KUN_ASSERT(done_by_one_bit, state_q[s][2] == (state_q[s] == SLOT_DONE), clk_i, rst_ni)
+    `KUN_ASSERT(done_by_one_bit, state_q[s][2] == (state_q[s] == LOAD_DONE), clk_i, rst_ni)
   end
 
   `KUN_ASSERT(held_only_in_mask, s3_valid_q |-> ((held & ~s3_mask_q) == '0), clk_i, rst_ni)

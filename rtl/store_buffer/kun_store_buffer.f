@@ -3,6 +3,7 @@
 // Store buffer file list
 // =============================================================================
 
+rtl/pkg/kun_sb_pkg.sv
 rtl/store_buffer/kun_sb_epoch.sv
 rtl/store_buffer/kun_sb_lookup.sv
 rtl/store_buffer/kun_sb_drain.sv

@@ -1,0 +1,21 @@
+// =============================================================================
+// kun_sb_pkg.sv
+// Store buffer load-slot states and indices
+// =============================================================================
+
+package kun_sb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Load slots
+  // ---------------------------------------------------------------------------
+
+  // Bit 2 is set in LOAD_DONE only
+  typedef enum logic [2:0] {
+    LOAD_IDLE   = 3'd0,
+    LOAD_LOOKUP = 3'd1,
+    LOAD_ISSUE  = 3'd2,
+    LOAD_READ   = 3'd3,
+    LOAD_DONE   = 3'd4
+  } kun_sb_load_state_e;
+
+endpackage
