@@ -20,15 +20,6 @@ missing from the design as specified.
 
    * - Feature
      - State and reason
-   * - Links of the rollback sequence to the checkpoint and io units
-     - The sequencer runs the rollback, the retry counter and the switch
-       between modes 1 and 2 at a marked boundary, and ingress stops the
-       cores' traffic during a rollback. The top level does not yet connect
-       the checkpoint unit's boundary mark for the mode switch (every
-       boundary stands in for it), a per-slot record of the mode an epoch
-       was opened in (the target counts as opened in mode 2 while mode 2 is
-       in force), the io unit's pending-replay flag (the exit does not wait
-       for a replay) or its replay hits (CNT_REPLAY stays 0).
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
        STORE_THRESH, but a store is presented no earlier than it retires, and
@@ -49,10 +40,6 @@ missing from the design as specified.
        architecture keeps only the next slot's bank there. In both modes two
        device stores retired in one cycle share the boundary after the second
        one, as the interface specification allows.
-   * - Counter mirrors for minstret and mcycle
-     - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. The restore writes minstret and mcycle from their shadow
-       entries, so the restored minstret is wrong after a rollback.
    * - Reads of loads taken before a rollback
      - A normal load taken in the cycles before detection can still be in the
        store buffer's lookup when the halt rises, and its AXI read is issued
@@ -78,20 +65,13 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-2, RB-3, RB-4, RB-7, RB-8, RB-9,
-       SG-1, SG-2
-     - The rollback runs, but the restore writes minstret from its shadow entry
-       instead of the instret mirror (section 1). The testbench core model
-       takes the restored minstret as the retirement count to resume from,
-       so it resumes at step 0 and reports every restored register and the
-       stores written before the rollback as wrong. RB-3, RB-4 and RB-8 also
-       need the io unit's replay hits and pending-replay flag at the top
-       level (section 1).
-   * - ``dv/top/test_counterexamples.py`` RB-6
-     - The testbench core model keeps draining when ``halt_drain`` falls
-       during a draining halt, so it waits for the device load whose
-       response the rollback withholds and never acknowledges. The
-       acknowledge limit then escalates.
+   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
+       RB-9, SG-1, SG-2
+     - Each needs the rollback sequence, which is not built: mode 2 escalates on
+       a mismatch.
+   * - ``dv/top/test_counterexamples.py`` RB-4
+     - Needs the rollback sequence (quiesce with a device load or an AMO on the
+       bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - Both run in mode 2, where a boundary can follow another only after
        about ten cycles, and the core model retires stores without waiting
@@ -103,6 +83,19 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
+   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
+       ``test_recovery_summary``
+     - Each needs the rollback sequence, which is not built: mode 2 escalates
+       on the first mismatch, so no rollback is measured.
+   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
+       (FetchBesideData, fp program, seed 420, skew 3)
+     - A design failure in mode 1. When the trailing core drops its fetch
+       valid for one cycle in which both cores present the same data
+       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
+       10, FLD_FETCH_VLD), where the interface specification gives cause 1
+       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
+       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
+       in mode 2 as well.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -178,7 +171,17 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Needs the rollback sequence.
+     - Measured by every rollback run of ``dv/top/test_rollback.py`` once
+       the rollback sequence is built. Detection is not visible at the
+       ports and is taken as two cycles before ``halt_req`` rises, so a
+       design that raised ``halt_req`` later than the specification allows
+       would be measured short by the excess.
+   * - Rollback target at the top level
+     - Boundaries are not visible at the ports, so the tests check only that
+       the restored step lies between the last drain point completed before
+       the halt and the faulty step, and that the restore matches Spike's
+       state there. That it is the oldest unverified boundary is checked in
+       the checkpoint unit test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.

@@ -368,6 +368,7 @@ module kun_dcls_top
   logic                                                   rollback;
   logic                                                   rollback_start;
   logic                                                   mode_switch;
+  logic                                                   lead_run;
   logic                                                   replay_pending;
   logic                                                   replay_hit;
   logic                                                   slot_free;
@@ -438,16 +439,9 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   // A core's data request held by ready low does not count toward ACK_TIMEOUT
-  assign core_held      = core_dreq_valid & ~core_dreq_ready;
-  assign lead_retire    = core_retire[0][0].valid || core_retire[0][1].valid;
-
-  // The checkpoint unit does not yet mark the boundary at which a switch
-  // between modes 1 and 2 takes effect, and the io unit does not yet report
-  // a pending replay, so every boundary stands in for the first and the
-  // second is never set.
-  assign mode_switch    = boundary.valid;
-  assign replay_pending = 1'b0;
-  assign replay_hit     = 1'b0;
+  assign core_held   = core_dreq_valid & ~core_dreq_ready;
+  assign lead_retire = core_retire[0][0].valid || core_retire[0][1].valid;
+  assign lead_run    = !core_halt_ack[0];
 
   kun_rollback_seq u_rollback_seq (
       .clk_i           (clk_i),
@@ -679,6 +673,9 @@ module kun_dcls_top
       .mode_i          (mode),
       .entry_i         (epoch_entry),
       .boundary_i      (boundary),
+      .rec_i           (epoch_rec),
+      .rec_epoch_i     (epoch_rec_epoch),
+      .lead_run_i      (lead_run),
       .undo_wr_i       (undo_wr),
       .sig_result_i    (sig_result),
       .store_seq_i     (cmp_store_seq),
@@ -687,6 +684,7 @@ module kun_dcls_top
       .wake_warn_i     (wake_warn),
       .wake_all_i      (wake_all),
       .slot_ready_o    (slot_ready),
+      .mode_switch_o   (mode_switch),
       .used_o          (cb_used),
       .verified_o      (verified),
       .all_verified_o  (all_verified),
@@ -749,38 +747,40 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   kun_io u_io (
-      .clk_i          (clk_i),
-      .clk_check_i    (clk_check),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .mode_i         (mode),
-      .req_valid_i    (chk_in_valid),
-      .req_ready_o    (chk_in_ready),
-      .req_i          (chk_in_req),
-      .req_device_i   (chk_in_device),
-      .rsp_o          (chk_out_rsp),
-      .rsp_ready_i    (chk_out_ready),
-      .rec_i          (epoch_rec),
-      .close_req_o    (close_req),
-      .close_ack_i    (close_ack),
-      .close_after_o  (close_after),
-      .all_verified_i (all_verified),
-      .verified_i     (verified),
-      .sb_wait_o      (sb_wait),
-      .sb_wait_clear_i(sb_wait_clear),
-      .drain_ok_i     (drain_cmp_ok),
-      .chk_valid_o    (chk_valid),
-      .chk_ready_i    (chk_ready),
-      .chk_req_o      (chk_req),
-      .chk_rsp_i      (chk_rsp),
-      .quiesce_i      (quiesce),
-      .squash_i       (squash),
-      .resumed_i      (resumed),
-      .idle_o         (io_idle),
-      .irq_sync_i     (irq_sync[0]),
-      .bus_err_irq_i  (bus_err_irq),
-      .lead_irq_o     (lead_irq),
-      .err_o          (err_src[ERR_SRC_IO])
+      .clk_i           (clk_i),
+      .clk_check_i     (clk_check),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .mode_i          (mode),
+      .req_valid_i     (chk_in_valid),
+      .req_ready_o     (chk_in_ready),
+      .req_i           (chk_in_req),
+      .req_device_i    (chk_in_device),
+      .rsp_o           (chk_out_rsp),
+      .rsp_ready_i     (chk_out_ready),
+      .rec_i           (epoch_rec),
+      .close_req_o     (close_req),
+      .close_ack_i     (close_ack),
+      .close_after_o   (close_after),
+      .all_verified_i  (all_verified),
+      .verified_i      (verified),
+      .sb_wait_o       (sb_wait),
+      .sb_wait_clear_i (sb_wait_clear),
+      .drain_ok_i      (drain_cmp_ok),
+      .chk_valid_o     (chk_valid),
+      .chk_ready_i     (chk_ready),
+      .chk_req_o       (chk_req),
+      .chk_rsp_i       (chk_rsp),
+      .quiesce_i       (quiesce),
+      .squash_i        (squash),
+      .resumed_i       (resumed),
+      .idle_o          (io_idle),
+      .replay_hit_o    (replay_hit),
+      .replay_pending_o(replay_pending),
+      .irq_sync_i      (irq_sync[0]),
+      .bus_err_irq_i   (bus_err_irq),
+      .lead_irq_o      (lead_irq),
+      .err_o           (err_src[ERR_SRC_IO])
   );
 
   // ---------------------------------------------------------------------------
