@@ -2086,6 +2086,9 @@ given in the table.
    * - Leading-core request taken but not yet passed on at detection
      - Held in the request queue and dropped with the squash. It is
        presented again by the re-executed instruction.
+   * - Request a core still presents while it acknowledges the rollback halt
+     - Taken and discarded, and not compared, so a request the core did not
+       withdraw at the halt is never handed over at the resume.
    * - Normal load or fetch outstanding at the halt
      - The AXI read completes and its response is dropped.
    * - Response already in the delay line toward the trailing core at
@@ -2188,11 +2191,12 @@ detection, the cycle in which the mismatch is registered.
 
 1. In the cycle after detection ``halt_req`` rises to the leading core with
    ``halt_drain`` clear, and SKEW cycles later to the trailing core. From that
-   cycle no leading-core request is taken (``dreq_ready_o`` and
-   ``freq_ready_o`` low), a request taken earlier but still queued is not
-   passed on, and no response is delivered to either core. A read of a
-   normal load taken before the halt can still be issued, and step 2 waits
-   for it.
+   cycle no leading-core request is passed on, a request taken earlier but
+   still queued included, and no response is delivered to either core.
+   ``dreq_ready_o`` and ``freq_ready_o`` of the leading core are low until
+   its ``halt_ack_i``, and from then on a request it still presents is
+   taken and discarded. A read of a normal load taken before the halt can
+   still be issued, and step 2 waits for it.
 2. The block waits for both ``halt_ack_i``, for every outstanding AXI read of
    set 0 and for an issued device load or atomic. Verified stores keep
    draining. The wait also lasts at least 10 cycles and ends no earlier than
@@ -2240,7 +2244,10 @@ mirrors that follow the privileged architecture's rules.
        writes CSR 0xB00. At every boundary the slot keeps the mirror's
        offset against a free-running cycle count, and a restore writes that
        offset plus the current free-running count, so time moves on across
-       a rollback and a write in a discarded epoch is undone.
+       a rollback and a write in a discarded epoch is undone. The
+       free-running count is zero, like the mirror, in the cycle in which
+       the leading core is released at the end of the lockstep entry, so a
+       restore to the first epoch gives the cycles since that release.
 
 The shadow entries of minstret and mcycle (indices 1 and 2) are not sent on a
 restore. The mirrors take their place.

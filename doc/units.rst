@@ -89,10 +89,13 @@ top level charges a stall during a mode change or start to the mode cause,
 unless a rollback runs.
 
 While ``rollback_i`` is set, from the cycle after detection to the leading
-core's resume, no leading-core request is taken or passed on from the queue,
-no fetch goes to set 0, both ready flags toward the leading core are low, no
-response reaches either core (responses already in the trailing delay line
-included), and the compare feeds carry no request. The readies still enter
+core's resume, no leading-core request is passed on from the queue, no fetch
+goes to set 0, no response reaches either core (responses already in the
+trailing delay line included), and the compare feeds carry no request. Both
+ready flags toward the leading core are low until it acknowledges the halt,
+and from then on a request it still presents is taken and discarded. A
+trailing-core request taken while that core acknowledges a halt is not
+compared. The readies still enter
 the trailing delay line, so the trailing core stops taking requests at the
 same point of its stream. The flush with the squash empties the request queue
 and the leading request line.

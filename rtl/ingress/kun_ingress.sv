@@ -228,15 +228,19 @@ module kun_ingress
   // A halt without drain, and the leading core's acknowledge, stop its
   // responses at once. The trailing core sees the same stream SKEW cycles
   // later, so it stops at its own halt and the two cores keep identical
-  // inputs. A rollback also stops both ready flags, and the trailing core
-  // takes none of its requests from then on either.
+  // inputs. A rollback also stops both ready flags until the leading core
+  // acknowledges. From then on a request the core still holds is taken and
+  // discarded, so a core that does not withdraw a request at the halt cannot
+  // hand it over at the resume.
+  logic lead_discard;
   logic lead_fetch_ready;
 
-  assign lead_fetch_ready = fetch_ready_i[LEAD] && ports_live_q && !rollback_i;
+  assign lead_discard     = rollback_i && core_halt_ack_i[LEAD] && ports_live_q;
+  assign lead_fetch_ready = (fetch_ready_i[LEAD] && ports_live_q && !rollback_i) || lead_discard;
 
   always_comb begin
     lead_inputs = '{
-        dreq_ready: lead_in_ready && ports_live_q && !rollback_i,
+        dreq_ready: (lead_in_ready && ports_live_q && !rollback_i) || lead_discard,
         drsp: lead_drsp,
         freq_ready: lead_fetch_ready,
         frsp: fetch_rsp_i[LEAD],
@@ -314,7 +318,13 @@ module kun_ingress
 
   // Comparison pauses during a rollback. The trailing core still presents
   // requests until its own halt, SKEW cycles after the leading core's, and
-  // without the responses it would have had, so they can differ.
+  // without the responses it would have had, so they can differ. A request
+  // the trailing core hands over while it acknowledges a halt is the
+  // counterpart of one the leading core had discarded, so it is not
+  // compared either.
+  logic trail_compared;
+
+  assign trail_compared         = !rollback_i && !core_halt_ack_i[TRAIL];
   assign trail_dreq_accept      = lockstep && core_dreq_valid_i[TRAIL] && trail_inputs.dreq_ready;
   assign trail_fetch_accept     = lockstep && core_freq_valid_i[TRAIL] && trail_inputs.freq_ready;
 
@@ -323,9 +333,9 @@ module kun_ingress
   assign cmp_lead_dreq_device_o = in_device(cfg_i.dev_enable, lead_delayed.dreq_bounds);
   assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid && !rollback_i;
   assign cmp_lead_freq_o        = lead_delayed.freq;
-  assign cmp_trail_dreq_valid_o = trail_dreq_accept && !rollback_i;
+  assign cmp_trail_dreq_valid_o = trail_dreq_accept && trail_compared;
   assign cmp_trail_dreq_o       = core_dreq_i[TRAIL];
-  assign cmp_trail_freq_valid_o = trail_fetch_accept && !rollback_i;
+  assign cmp_trail_freq_valid_o = trail_fetch_accept && trail_compared;
   assign cmp_trail_freq_o       = core_freq_i[TRAIL];
 
   // ---------------------------------------------------------------------------
@@ -451,14 +461,20 @@ module kun_ingress
   `KUN_ASSERT(no_response_collision, !(ld_rsp_i.valid && chk_rsp_i.valid && chk_rsp_ready_o),
               clk_i, rst_ni)
   `KUN_ASSERT(trail_fetch_not_on_bus, lockstep |-> !fetch_valid_o[TRAIL], clk_i, rst_ni)
-  `KUN_ASSERT(
-      no_request_in_rollback,
-      rollback_i |-> !(st_valid_o || ld_valid_o || chk_valid_o || fetch_valid_o[LEAD] || core_dreq_ready_o[LEAD] || core_freq_ready_o[LEAD]),
-      clk_i, rst_ni)
-  `KUN_ASSERT(
-      no_response_in_rollback,
-      rollback_i |-> !(core_drsp_o[LEAD].valid || core_frsp_o[LEAD].valid || core_drsp_o[TRAIL].valid || core_frsp_o[TRAIL].valid),
-      clk_i, rst_ni)
+  // Nothing moves during a rollback but discarded requests
+  logic rollback_routes;
+  logic rollback_taken;
+  logic rollback_answers;
+
+  assign rollback_routes = st_valid_o || ld_valid_o || chk_valid_o || fetch_valid_o[LEAD];
+  assign rollback_taken = core_dreq_ready_o[LEAD] || core_freq_ready_o[LEAD];
+  assign rollback_answers = core_drsp_o[LEAD].valid || core_frsp_o[LEAD].valid ||
+                            core_drsp_o[TRAIL].valid || core_frsp_o[TRAIL].valid;
+
+  `KUN_ASSERT(no_request_in_rollback, rollback_i |-> !rollback_routes, clk_i, rst_ni)
+  `KUN_ASSERT(discard_only_when_acknowledged,
+              (rollback_i && rollback_taken) |-> core_halt_ack_i[LEAD], clk_i, rst_ni)
+  `KUN_ASSERT(no_response_in_rollback, rollback_i |-> !rollback_answers, clk_i, rst_ni)
   `KUN_ASSERT(one_stall_cause, $onehot0(stall_o), clk_i, rst_ni)
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate

@@ -57,9 +57,11 @@ DRAIN_CYCLES = 30
 # -----------------------------------------------------------------------------
 
 
-async def rollback_run(bench, skew, mode, cycles, window, flush_at):
-    """Random lockstep traffic with rollback_i high over window and a
-    one-cycle flush at flush_at, as the sequencer gives them."""
+async def rollback_run(bench, skew, mode, cycles, window, flush_at, ack_at):
+    """Random lockstep traffic with rollback_i high over window, a
+    one-cycle flush at flush_at, as the sequencer gives them, and the
+    halt acknowledges from ack_at to the end of the window, SKEW cycles
+    later for the trailing core."""
     rng = bench.rng
     data0 = CoreSource(rng, 0.6, random_dreq)
     fetch0 = CoreSource(rng, 0.4, random_freq)
@@ -96,6 +98,9 @@ async def rollback_run(bench, skew, mode, cycles, window, flush_at):
         inputs["lead_irq_i"] = rng.randrange(16)
         inputs["irq_sync_i"] = IRQ_SYNC.pack([rng.randrange(8), rng.randrange(8)])
         inputs["rollback_i"] = int(cycle in window)
+        lead_ack = ack_at <= cycle < window.stop
+        trail_ack = ack_at + skew <= cycle < window.stop + skew
+        inputs["core_halt_ack_i"] = int(lead_ack) | (int(trail_ack) << 1)
         inputs["flush_i"] = int(cycle == flush_at)
 
         s = await bench.step()
@@ -110,8 +115,9 @@ def response_valid(s, n):
             FRSP_CORES.unpack(s["core_frsp_o"])[n]["valid"])
 
 
-def check_window(bench, history, window, skew, what):
-    """Nothing enters, leaves or answers during the window, and every stall
+def check_window(bench, history, window, ack_at, what):
+    """Nothing enters, leaves or answers during the window, the leading
+    core's requests are discarded once it acknowledges, and every stall
     cycle in it is a rollback stall."""
     for t in window:
         s = history[t]
@@ -121,8 +127,9 @@ def check_window(bench, history, window, skew, what):
                   if s[name]}
         if s["fetch_valid_o"] & 1:
             moving["fetch_valid_o"] = 1
-        if core_dreq_ready(s, 0) or core_freq_ready(s, 0):
-            moving["core 0 ready"] = 1
+        acked = int(t >= ack_at)
+        if core_dreq_ready(s, 0) != acked or core_freq_ready(s, 0) != acked:
+            moving[f"core 0 ready other than the acknowledge {acked}"] = 1
         for n in range(2):
             if response_valid(s, n):
                 moving[f"core {n} response"] = 1
@@ -135,7 +142,7 @@ def check_window(bench, history, window, skew, what):
             return
 
 
-def check_after_window(bench, history, window, flush_at, skew, what):
+def check_after_window(bench, history, window, flush_at, ack_at, skew, what):
     """A request taken before the window and still queued at the flush is
     dropped. Every other request is routed once, in order, and the
     trailing core sees the leading core's stream except during the window."""
@@ -161,15 +168,19 @@ def check_after_window(bench, history, window, flush_at, skew, what):
                                                 "fetch_req_o", FREQ_CORES, index=0) if t >= end]
     compare_streams(bench, f"{what} fetches after the rollback", fetches, issued)
 
-    # Trailing core inputs follow the leading core's, with the responses cut
+    # Trailing core inputs follow the leading core's, with the responses cut,
+    # outside the halts
     views = {
         "dreq_ready": lambda s, n: core_dreq_ready(s, n),
         "freq_ready": lambda s, n: core_freq_ready(s, n),
         "drsp": lambda s, n: valid_only(DRSP_CORES.unpack(s["core_drsp_o"])[n]),
         "irq": lambda s, n: IRQ_CORES.unpack(s["core_irq_o"])[n],
     }
+    halted = range(ack_at + skew, end + 2 * skew + 1)
     for name, view in views.items():
         for t in range(skew + 1, len(history)):
+            if t in halted:
+                continue
             lead = view(history[t - skew], 0)
             if name == "drsp" and (t in window or t - skew == flush_at):
                 lead = {"valid": 0}
@@ -186,9 +197,10 @@ def check_after_window(bench, history, window, flush_at, skew, what):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def rollback_stops_traffic(dut):
-    """From the first rollback cycle no leading request is taken or routed,
-    no fetch reaches set 0, neither core gets a response, the compare feeds
-    pause, and queued requests are dropped by the flush."""
+    """From the first rollback cycle no leading request is routed and none
+    is taken before the leading core acknowledges, no fetch reaches set 0,
+    neither core gets a response, the compare feeds pause, and queued
+    requests are dropped by the flush."""
     bench = Bench(dut, SEED + 100)
     await bench.start_clocks()
     for skew in (1, 2, 4):
@@ -199,10 +211,14 @@ async def rollback_stops_traffic(dut):
         begin = 120 + 7 * skew
         window = range(begin, begin + 40 + 5 * skew)
         flush_at = window.stop - 6
-        await rollback_run(bench, skew, mode, 400, window, flush_at)
+        ack_at = begin + 3 + skew
+        await rollback_run(bench, skew, mode, 400, window, flush_at, ack_at)
         what = f"skew {skew}"
-        check_window(bench, bench.history, window, skew, what)
-        check_after_window(bench, bench.history, window, flush_at, skew, what)
+        check_window(bench, bench.history, window, ack_at, what)
+        check_after_window(bench, bench.history, window, flush_at, ack_at, skew, what)
+        discarded = sum(1 for t in window if core_dreq_valid(bench.history[t], 0)
+                        and core_dreq_ready(bench.history[t], 0))
+        dut._log.info(f"{what}: {discarded} requests discarded after the acknowledge")
     bench.finish()
 
 
