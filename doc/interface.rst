@@ -1031,9 +1031,9 @@ restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
 rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
 sequencer reports this escalation with cause 12 in the cycle after detection.
-ERR_INFO keeps the first error reported, so it shows cause 12 only when the
-log was cleared after the earlier mismatches, and ERR_COUNT counts it in every
-case. A mismatch whose target was opened in mode 1 escalates as well
+ERR_INFO keeps the first error reported, which is at the latest the mismatch
+itself in the detection cycle, so ERR_INFO shows a mismatch cause and
+ERR_COUNT counts the cause 12 report as well. A mismatch whose target was opened in mode 1 escalates as well
 (section 4.6).
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt

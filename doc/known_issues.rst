@@ -46,6 +46,13 @@ missing from the design as specified.
        later. The quiesce covers it by lasting at least 10 cycles rather
        than by an idle flag from the store buffer, so a longer lookup
        pipeline would need a longer minimum.
+   * - Cause 12 in ERR_INFO
+     - The escalation table of the interface specification (Fault Pair)
+       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
+       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
+       mismatch's own report, and the first-error log keeps the mismatch, so
+       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
+       report.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
