@@ -72,13 +72,20 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
-       RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
+   * - ``dv/top/test_counterexamples.py`` RB-1
+     - A design failure in the checkpoint unit's mcycle mirror. The restore
+       writes mcycle 384 where the test allows 271 to 344, the 336 cycles
+       since the release at the end of lockstep entry. The free-running
+       count starts at the beginning of the entry sequence rather than at
+       the release (interface, Rollback Sequence at the Ports), which adds
+       the 48 cycles of entry writes.
+   * - ``dv/top/test_counterexamples.py`` RB-6, RB-8
+     - A testbench check. The lockstep exit check takes every ``halt_req``
+       fall after the MODE write as the exit's release, including the
+       trailing core's resume from a rollback that was still in progress
+       at the write, and reports that the cores were not released in one
+       cycle. The exit itself releases both cores in one cycle after the
+       replayed access.
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
      - Both run in mode 2, where a boundary can follow another only after
        about ten cycles, and the core model retires stores without waiting
