@@ -221,6 +221,17 @@ write. The scrub takes three cycles per entry (read, check, write back) and
 never collides with a record write. State is the entry array, the PC, the
 written vector of the current epoch, the poison bits and the scrub pointer.
 
+In a rollback the PC is loaded from ``pc_i`` on ``pc_load_i`` (the count
+load), and the restore walk writes every entry on ``wr_i``, two per cycle,
+while both cores are halted. A restore write takes its lane ahead of a
+record, and no record may arrive with it. The PC load and every restore write
+drop the written vector, so the reopened target epoch, which keeps its
+identifier, saves each entry's first write to the undo bank again. A restore
+write clears the entry's poison bit. The read ports return the stored code
+word without correction, so the walk's decoder finds a poisoned or otherwise
+uncorrectable entry and reports it with cause ERR_SHADOW_ECC (9). The scrub
+reports a poisoned entry once, when it finds it.
+
 5 Checkpoint
 ============
 

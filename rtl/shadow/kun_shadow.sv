@@ -107,8 +107,9 @@ module kun_shadow
 
   // The written vector belongs to one epoch, the epoch of the youngest record
   // write seen. A write in any other epoch starts a new vector. The vector is
-  // also dropped by init and restore writes, because a rollback reopens the
-  // target epoch with an empty dirty vector under the same identifier.
+  // also dropped by init, the PC load and restore writes, because a rollback
+  // reopens the target epoch with an empty dirty vector under the same
+  // identifier.
 
   entry_vec_t                 written_q;
   entry_vec_t                 written_d;
@@ -162,7 +163,7 @@ module kun_shadow
       end
     end
 
-    if (init_i || stage_q[0].restore || stage_q[1].restore) begin
+    if (init_i || pc_load_i || stage_q[0].restore || stage_q[1].restore) begin
       written_valid_d = 1'b0;
     end
   end
@@ -446,6 +447,15 @@ module kun_shadow
   end
 
   `KUN_ASSERT(scrub_pointer_in_range, scrub_ptr_q <= LAST_ENTRY, clk_i, rst_ni)
+
+  // Rollback
+  `KUN_ASSERT(restore_while_halted,
+              !((wr_i[0].valid || wr_i[1].valid) && (rec_i[0].valid || rec_i[1].valid)), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(reopened_epoch_clean,
+              (pc_load_i || stage_q[0].restore || stage_q[1].restore) |=> !written_valid_q, clk_i,
+              rst_ni)
 
   `KUN_ASSERT(scrub_not_with_record, scrub_write |-> !lane_select[scrub_check_idx_q], clk_i, rst_ni)
 

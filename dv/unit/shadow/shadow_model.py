@@ -83,11 +83,14 @@ class ShadowModel:
         self.current = None
         self.pc = entry_pc
 
-    def restore(self, idx, data):
-        # A restore reopens the target epoch with nothing written.
-        self.entries[idx] = encode(data)
+    def reopen(self):
+        """A rollback reopens the target epoch with nothing written."""
         self.written = set()
         self.current = None
+
+    def restore(self, idx, data):
+        self.entries[idx] = encode(data)
+        self.reopen()
 
     def cycle(self, recs, epochs, mode):
         """Apply one cycle of records, lane 0 first. Return the undo writes."""

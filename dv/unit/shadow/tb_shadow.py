@@ -137,6 +137,7 @@ class Bench:
             dut.pc_load_i.value = 1
             dut.pc_i.value = pc_load
             self.model.pc = pc_load
+            self.model.reopen()
         if rd_idx is not None:
             dut.rd_idx_i.value = IDX_LANES.pack(rd_idx)
             self.expect_rd[n + 1] = [self.model.entries[i] for i in rd_idx]
@@ -442,3 +443,83 @@ async def reset_mid_traffic(dut):
         await bench.step(recs, epochs)
     await bench.read_all()
     assert bench.errors == []
+
+
+@cocotb.test()
+async def rollback_saves_first_writes_again(dut):
+    """After a rollback the reopened target epoch saves its first writes
+    again, both with the restore walk and with the PC load alone."""
+    rng = random.Random(20)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step(init=True)
+    await bench.settle(2)
+    target = {"wrap": 0, "slot": 3}
+    younger = {"wrap": 0, "slot": 4}
+    for walk in (True, False):
+        start = [bench.model.entries[idx] & ((1 << 64) - 1) for idx in range(NUM_SHADOW)]
+        await bench.step([write_rec(5, rng.getrandbits(64)), write_rec(6, rng.getrandbits(64))],
+                         [target] * 2)
+        await bench.step([write_rec(40, rng.getrandbits(64)), write_rec(5, rng.getrandbits(64))],
+                         [target] * 2)
+        await bench.step([write_rec(5, rng.getrandbits(64)), write_rec(70, rng.getrandbits(64))],
+                         [younger] * 2)
+        await bench.settle(3)
+        seen = bench.undo_seen
+        await bench.step(pc_load=0x8000_1000)
+        if walk:
+            for idx in range(0, NUM_SHADOW, 2):
+                second = idx + 1 if idx + 1 < NUM_SHADOW else None
+                await bench.step(restore=[(idx, start[idx]),
+                                          (second, start[second] if second else 0)])
+        await bench.settle(2)
+        # Re-execution in the target epoch: every entry is unwritten again
+        await bench.step([write_rec(5, rng.getrandbits(64)), write_rec(6, rng.getrandbits(64))],
+                         [target] * 2)
+        await bench.step([write_rec(40, rng.getrandbits(64)), idle_rec()], [target] * 2)
+        await bench.settle(3)
+        assert bench.undo_seen - seen == 3, (walk, bench.undo_seen - seen)
+    if walk:
+        await bench.read_all()
+    assert bench.errors == []
+
+
+@cocotb.test()
+async def poisoned_entry_read_in_restore(dut):
+    """A poisoned entry and an uncorrectable word the scrub has not reached
+    are read out unchanged, so the restore walk's decoder finds them (cause
+    9 there). The scrub reports the poison once, and the restore write of the
+    entry clears it."""
+    rng = random.Random(21)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step(init=True)
+    await bench.settle(3)
+    poisoned = 20
+    await FallingEdge(dut.clk_i)
+    bench.poke_entry(poisoned, bench.entry(poisoned) ^ 0b11 << 9)
+    await bench.settle(3 * NUM_SHADOW)
+    assert [(err["cause"], err["addr"]) for err in bench.errors] == [(ERR_SHADOW_ECC, poisoned)]
+    assert int(dut.poison_q.value) >> poisoned & 1
+
+    # Restore reads. The fresh upset is placed just behind the scrub
+    # pointer, so the walk writes it before the scrub comes round.
+    await FallingEdge(dut.clk_i)
+    fresh = (int(dut.scrub_ptr_q.value) - 8) % NUM_SHADOW
+    assert fresh != poisoned
+    bench.model.entries[poisoned] = bench.entry(poisoned)
+    bench.model.entries[fresh] = bench.entry(fresh) ^ 0b101 << 30
+    bench.poke_entry(fresh, bench.model.entries[fresh])
+    for idx in (poisoned, fresh):
+        assert SECDED72.decode(bench.model.entries[idx])[3], f"entry {idx} is not uncorrectable"
+    await bench.step(rd_idx=[poisoned, fresh], now=True)
+    await bench.settle(1)
+
+    # The walk writes both entries, which clears the poison for good
+    values = [rng.getrandbits(64), rng.getrandbits(64)]
+    await bench.step(pc_load=0x8000_2000)
+    await bench.step(restore=[(poisoned, values[0]), (fresh, values[1])])
+    await bench.settle(3 * NUM_SHADOW)
+    assert int(dut.poison_q.value) == 0
+    assert len(bench.errors) == 1, bench.errors
+    assert bench.entry(poisoned) == encode(values[0]) and bench.entry(fresh) == encode(values[1])
