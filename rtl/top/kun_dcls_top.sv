@@ -365,6 +365,14 @@ module kun_dcls_top
   logic                                                   quiesce;
   logic                                                   policy_stop;
   logic                                                   resumed;
+  logic                                                   rollback;
+  logic                                                   rollback_start;
+  logic                                                   mode_switch;
+  logic                                                   lead_run;
+  logic                                                   replay_pending;
+  logic                                                   replay_hit;
+  logic                                                   slot_free;
+  logic                                                   lead_retire;
   logic                                                   wake_all;
   logic                                                   count_load;
   logic                                                   epoch_entry;
@@ -431,45 +439,53 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   // A core's data request held by ready low does not count toward ACK_TIMEOUT
-  assign core_held = core_dreq_valid & ~core_dreq_ready;
+  assign core_held   = core_dreq_valid & ~core_dreq_ready;
+  assign lead_retire = core_retire[0][0].valid || core_retire[0][1].valid;
+  assign lead_run    = !core_halt_ack[0];
 
   kun_rollback_seq u_rollback_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .start_i        (start),
-      .err_i          (err_src[NUM_ERR_SRC-2:0]),
-      .mode_o         (mode),
-      .skew_o         (skew),
-      .mode_busy_o    (mode_busy),
-      .core_restore_o (core_restore),
-      .core_halt_ack_i(core_halt_ack),
-      .core_inv_ack_i (core_inv_ack),
-      .bus_rd_idle_i  (bus_rd_idle),
-      .bus_wr_idle_i  (bus_wr_idle),
-      .core_held_i    (core_held),
-      .sb_empty_i     (sb_empty),
-      .all_verified_i (all_verified),
-      .io_idle_i      (io_idle),
-      .target_i       (target),
-      .shadow_pc_i    (shadow_pc),
-      .rest_wr_i      (rest_wr),
-      .restore_done_i (restore_done),
-      .restore_start_o(restore_start),
-      .shadow_init_o  (shadow_init),
-      .freeze_o       (freeze),
-      .squash_o       (squash),
-      .flush_o        (flush),
-      .quiesce_o      (quiesce),
-      .policy_stop_o  (policy_stop),
-      .resumed_o      (resumed),
-      .wake_all_o     (wake_all),
-      .count_load_o   (count_load),
-      .epoch_entry_o  (epoch_entry),
-      .close_req_o    (seq_close_req),
-      .close_ack_i    (close_ack),
-      .escalate_o     (escalate),
-      .err_o          (err_src[ERR_SRC_SEQ])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .start_i         (start),
+      .err_i           (err_src[NUM_ERR_SRC-2:0]),
+      .verified_i      (verified),
+      .mode_switch_i   (mode_switch),
+      .replay_pending_i(replay_pending),
+      .mode_o          (mode),
+      .skew_o          (skew),
+      .mode_busy_o     (mode_busy),
+      .core_restore_o  (core_restore),
+      .core_halt_ack_i (core_halt_ack),
+      .core_inv_ack_i  (core_inv_ack),
+      .bus_rd_idle_i   (bus_rd_idle),
+      .bus_wr_idle_i   (bus_wr_idle),
+      .core_held_i     (core_held),
+      .lead_retire_i   (lead_retire),
+      .sb_empty_i      (sb_empty),
+      .all_verified_i  (all_verified),
+      .io_idle_i       (io_idle),
+      .target_i        (target),
+      .shadow_pc_i     (shadow_pc),
+      .rest_wr_i       (rest_wr),
+      .restore_done_i  (restore_done),
+      .restore_start_o (restore_start),
+      .shadow_init_o   (shadow_init),
+      .freeze_o        (freeze),
+      .squash_o        (squash),
+      .flush_o         (flush),
+      .quiesce_o       (quiesce),
+      .policy_stop_o   (policy_stop),
+      .resumed_o       (resumed),
+      .rollback_o      (rollback),
+      .rollback_start_o(rollback_start),
+      .wake_all_o      (wake_all),
+      .count_load_o    (count_load),
+      .epoch_entry_o   (epoch_entry),
+      .close_req_o     (seq_close_req),
+      .close_ack_i     (close_ack),
+      .escalate_o      (escalate),
+      .err_o           (err_src[ERR_SRC_SEQ])
   );
 
   // ---------------------------------------------------------------------------
@@ -484,6 +500,10 @@ module kun_dcls_top
       .mode_i                (mode),
       .skew_i                (skew),
       .flush_i               (flush),
+      .rollback_i            (rollback),
+      .slot_free_i           (slot_free),
+      .slot_ready_i          (slot_ready),
+      .close_wait_i          (close_req),
       .core_retire_i         (core_retire),
       .core_dreq_valid_i     (core_dreq_valid),
       .core_dreq_ready_o     (core_dreq_ready),
@@ -566,6 +586,8 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
   // Policy
   // ---------------------------------------------------------------------------
+
+  assign slot_free        = (cb_used < (SLOT_W + 1)'(NUM_SLOTS));
 
   // Drain points and the lockstep exit both ask for a close at the current
   // count. They never overlap, because the exit halts the cores first.
@@ -651,6 +673,9 @@ module kun_dcls_top
       .mode_i          (mode),
       .entry_i         (epoch_entry),
       .boundary_i      (boundary),
+      .rec_i           (epoch_rec),
+      .rec_epoch_i     (epoch_rec_epoch),
+      .lead_run_i      (lead_run),
       .undo_wr_i       (undo_wr),
       .sig_result_i    (sig_result),
       .store_seq_i     (cmp_store_seq),
@@ -659,6 +684,7 @@ module kun_dcls_top
       .wake_warn_i     (wake_warn),
       .wake_all_i      (wake_all),
       .slot_ready_o    (slot_ready),
+      .mode_switch_o   (mode_switch),
       .used_o          (cb_used),
       .verified_o      (verified),
       .all_verified_o  (all_verified),
@@ -721,38 +747,40 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   kun_io u_io (
-      .clk_i          (clk_i),
-      .clk_check_i    (clk_check),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .mode_i         (mode),
-      .req_valid_i    (chk_in_valid),
-      .req_ready_o    (chk_in_ready),
-      .req_i          (chk_in_req),
-      .req_device_i   (chk_in_device),
-      .rsp_o          (chk_out_rsp),
-      .rsp_ready_i    (chk_out_ready),
-      .rec_i          (epoch_rec),
-      .close_req_o    (close_req),
-      .close_ack_i    (close_ack),
-      .close_after_o  (close_after),
-      .all_verified_i (all_verified),
-      .verified_i     (verified),
-      .sb_wait_o      (sb_wait),
-      .sb_wait_clear_i(sb_wait_clear),
-      .drain_ok_i     (drain_cmp_ok),
-      .chk_valid_o    (chk_valid),
-      .chk_ready_i    (chk_ready),
-      .chk_req_o      (chk_req),
-      .chk_rsp_i      (chk_rsp),
-      .quiesce_i      (quiesce),
-      .squash_i       (squash),
-      .resumed_i      (resumed),
-      .idle_o         (io_idle),
-      .irq_sync_i     (irq_sync[0]),
-      .bus_err_irq_i  (bus_err_irq),
-      .lead_irq_o     (lead_irq),
-      .err_o          (err_src[ERR_SRC_IO])
+      .clk_i           (clk_i),
+      .clk_check_i     (clk_check),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .mode_i          (mode),
+      .req_valid_i     (chk_in_valid),
+      .req_ready_o     (chk_in_ready),
+      .req_i           (chk_in_req),
+      .req_device_i    (chk_in_device),
+      .rsp_o           (chk_out_rsp),
+      .rsp_ready_i     (chk_out_ready),
+      .rec_i           (epoch_rec),
+      .close_req_o     (close_req),
+      .close_ack_i     (close_ack),
+      .close_after_o   (close_after),
+      .all_verified_i  (all_verified),
+      .verified_i      (verified),
+      .sb_wait_o       (sb_wait),
+      .sb_wait_clear_i (sb_wait_clear),
+      .drain_ok_i      (drain_cmp_ok),
+      .chk_valid_o     (chk_valid),
+      .chk_ready_i     (chk_ready),
+      .chk_req_o       (chk_req),
+      .chk_rsp_i       (chk_rsp),
+      .quiesce_i       (quiesce),
+      .squash_i        (squash),
+      .resumed_i       (resumed),
+      .idle_o          (io_idle),
+      .replay_hit_o    (replay_hit),
+      .replay_pending_o(replay_pending),
+      .irq_sync_i      (irq_sync[0]),
+      .bus_err_irq_i   (bus_err_irq),
+      .lead_irq_o      (lead_irq),
+      .err_o           (err_src[ERR_SRC_IO])
   );
 
   // ---------------------------------------------------------------------------
@@ -907,9 +935,9 @@ module kun_dcls_top
   always_comb begin
     events                = '0;
     events.epoch_verified = verified.valid;
-    events.rollback       = restore_start;
+    events.rollback       = rollback_start;
     events.escalate       = escalate;
-    events.replay_hit     = 1'b0;
+    events.replay_hit     = replay_hit;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
     events.check_gated    = !check_clk_en;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
@@ -919,9 +947,10 @@ module kun_dcls_top
       end
     end
 
-    // A stall during a mode change is charged to the mode change
+    // A stall during a mode change is charged to the mode change, unless a
+    // rollback runs
     events.stall = lead_stall;
-    if (mode_busy && |lead_stall) begin
+    if (mode_busy && |lead_stall && !lead_stall[STALL_ROLLBACK]) begin
       events.stall             = '0;
       events.stall[STALL_MODE] = 1'b1;
     end
