@@ -444,7 +444,14 @@ module kun_checkpoint
   // Restore
   // ---------------------------------------------------------------------------
 
-  logic restore_ready;
+  logic [SLOTS-1:0] bank_awake;
+  logic             restore_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bank_awake[slot] = bank_pwr_o[slot] != PWR_OFF;
+    end
+  end
 
   always_comb begin
     restore_ready = banks_idle;
@@ -486,8 +493,15 @@ module kun_checkpoint
   // Status outputs
   // ---------------------------------------------------------------------------
 
-  assign slot_ready_o = running_q & ~restore_busy & (used_q < (SLOT_W + 1)'(SLOTS)) &
-      ((mode_i != MODE_ROLLBACK) || (bank_pwr_o[next_slot] != PWR_OFF));
+  // A boundary on boundary_i takes the next slot in this cycle, so the policy
+  // is shown the slot after it, in the mode that holds from that boundary on.
+  logic ready_next;
+  logic ready_after;
+
+  assign ready_next = (used_q < (SLOT_W + 1)'(SLOTS)) && (!powered || bank_awake[next_slot]);
+  assign ready_after = (used_q < (SLOT_W + 1)'(SLOTS - 1)) &&
+      (!opened_logged || bank_awake[after_slot]);
+  assign slot_ready_o = running_q & ~restore_busy & (allocate ? ready_after : ready_next);
   assign used_o = used_q;
   assign all_verified_o = closed_vec == '0;
 
@@ -502,13 +516,11 @@ module kun_checkpoint
   // Rollback and power assertions
   // ---------------------------------------------------------------------------
 
-  logic [SLOTS-1:0] bank_awake;
   logic [SLOTS-1:0] bank_read;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      bank_awake[slot] = bank_pwr_o[slot] != PWR_OFF;
-      bank_read[slot]  = rd_req[slot] != '0;
+      bank_read[slot] = rd_req[slot] != '0;
     end
   end
 
@@ -535,8 +547,8 @@ module kun_checkpoint
   `KUN_ASSERT_INIT(slots_power_of_two,
                    (SLOTS >= 2) && (SLOTS == (1 << SLOT_IDX_W)) && (SLOTS <= NUM_SLOTS))
 
-  `KUN_ASSERT(boundary_needs_slot, (boundary_i.valid && running_q && !entry_i) |-> slot_ready_o,
-              clk_i, rst_ni)
+  `KUN_ASSERT(boundary_needs_slot, (boundary_i.valid && running_q && !entry_i) |-> $past
+                                   (slot_ready_o), clk_i, rst_ni)
 
   `KUN_ASSERT(boundary_epoch_in_sequence,
               (boundary_i.valid && running_q && !entry_i) |-> (boundary_i.epoch == next_epoch(

@@ -273,18 +273,9 @@ module kun_policy
   kun_epoch_t                 next_epoch;
   kun_epoch_t                 open_epoch;
 
-  // The checkpoint unit counts a boundary only once it sees it on
-  // boundary_o, so slot_ready_i in that cycle still describes the slot the
-  // boundary takes. In rollback mode the slot after it has its bank off, and
-  // no boundary is placed in that cycle. Detection-only mode needs no bank,
-  // so a second boundary may follow at once while a slot beyond the one being
-  // taken is free and no switch to rollback mode is requested.
-  logic                       follow_ok;
-
-  assign follow_ok = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_DETECT) &&
-      (cb_used_i < (SLOT_W + 1)'(NUM_SLOTS - 1));
-  assign allowed = !stop_i && slot_ready_i && (!boundary_o.valid || follow_ok) &&
-      (mode_i != MODE_SPLIT) && !restart;
+  // slot_ready_i already counts the boundary on boundary_o, so a boundary
+  // can follow another in the next cycle in both lockstep modes.
+  assign allowed = !stop_i && slot_ready_i && (mode_i != MODE_SPLIT) && !restart;
 
   // The earliest position wins. Later dues in the same cycle are owed to the
   // next cycle, so at most one boundary is placed per cycle.
@@ -602,8 +593,6 @@ module kun_policy
   end
 
   `KUN_ASSERT(one_boundary_per_cycle, $onehot0(place), clk_i, rst_ni)
-  `KUN_ASSERT(boundary_follows_in_detect, boundary_o.valid |=> (!boundary_o.valid || $past
-                                          (follow_ok)), clk_i, rst_ni)
   `KUN_ASSERT(boundary_needs_slot, boundary_o.valid |-> $past(slot_ready_i && !stop_i), clk_i,
               rst_ni)
   `KUN_ASSERT(boundary_count_rises,
@@ -624,9 +613,9 @@ module kun_policy
   assign epoch_taken = taken_q - open_seq_q;
 
   `KUN_ASSERT(held_store_not_taken, store_hold_o |-> !store_take_i, clk_i, rst_ni)
-  `KUN_ASSERT(epoch_stores_within_threshold,
-              (store_take_i && !epoch_taken[STORE_SEQ_W-1] && !$past(
-              stop_i || restart || count_load_i)) |-> (epoch_taken < STORE_SEQ_W'(open_thresh_q)),
+  `KUN_ASSERT(epoch_stores_within_threshold, (store_take_i && !epoch_taken[STORE_SEQ_W-1] && !$past
+                                             (stop_i || restart || count_load_i)
+                                             ) |-> (epoch_taken < STORE_SEQ_W'(open_thresh_q)),
               clk_i, rst_ni)
 
   // An epoch passes its threshold by retirement only while its boundary is refused

@@ -50,6 +50,7 @@ class Bench:
         self.model = CheckpointModel()
         self.mirror = MirrorModel()
         self.switches = []
+        self.boundary_cycles = []
         self.n = 0
         self.eligible_since = None
         self.wake_all = False
@@ -64,6 +65,7 @@ class Bench:
         self.shadow = [encode(rng.getrandbits(64)) for _ in range(NUM_SHADOW)]
         self.shadow_idx = [0, 0]
         self.check_power = True
+        self.last_ready = 0
 
     async def start(self):
         dut = self.dut
@@ -89,14 +91,16 @@ class Bench:
         dut = self.dut
         if not now:
             await FallingEdge(dut.clk_i)
-        ready_before = int(dut.slot_ready_o.value)
-        inputs = make_inputs(ready_before) if make_inputs else {}
+        # A boundary follows the slot_ready shown in the previous cycle, as
+        # the policy's decision does
+        inputs = make_inputs(self.last_ready) if make_inputs else {}
         self.drive(inputs)
         await ReadOnly()
         out = self.sample()
         self.check(inputs, out)
         self.update(inputs, out)
         self.n += 1
+        self.last_ready = out["slot_ready"]
         return out
 
     def drive(self, inputs):
@@ -183,9 +187,17 @@ class Bench:
             switch = mode_switch(self.mode, self.mode_req, out["pwr"][model.next_slot()])
         assert out["mode_switch"] == int(switch is not None), \
             f"cycle {n}: mode_switch {out['mode_switch']} expected {switch}"
-        next_pwr = out["pwr"][model.next_slot()]
-        ready = (model.has_room() and not self.restoring and
-                 (self.mode != MODE_ROLLBACK or next_pwr != PWR_OFF))
+
+        # A boundary in this cycle takes the next slot, so readiness is that
+        # of the slot after it, in the mode that holds from the boundary on
+        awake = [pwr != PWR_OFF for pwr in out["pwr"]]
+        after = (model.next_slot() + 1) % NUM_SLOTS
+        if inputs.get("boundary") and model.running and not inputs.get("entry"):
+            logged = switch == MODE_ROLLBACK or (switch is None and self.mode == MODE_ROLLBACK)
+            ready = model.used + 1 < NUM_SLOTS and (not logged or awake[after])
+        else:
+            ready = model.has_room() and (self.mode != MODE_ROLLBACK or awake[model.next_slot()])
+        ready = ready and not self.restoring
         assert out["slot_ready"] == int(ready), f"cycle {n}: slot_ready {out['slot_ready']}"
 
         # Verification: never before the model allows it, never late
@@ -236,6 +248,7 @@ class Bench:
             opened = None
             if inputs.get("boundary"):
                 b = inputs["boundary"]
+                self.boundary_cycles.append(self.n)
                 opened = (model.next_slot(), b["epoch"])
             self.mirror.cycle(inputs.get("recs", [{}, {}]),
                               inputs.get("epochs", [None, None]),
@@ -716,6 +729,42 @@ async def mirrors_across_rollbacks(dut):
         await rollback(bench, traffic, wait=rng.choice([0, 5, 20]))
     await run(bench, traffic, 200)
     assert len(bench.verified) > 10
+
+
+@cocotb.test()
+@cocotb.parametrize(mode=[MODE_ROLLBACK, MODE_DETECT])
+async def back_to_back_boundaries(dut, mode):
+    """A boundary in every cycle the checkpoint allows. In rollback mode the
+    banks of the next two slots are in retention, so two boundaries follow
+    in consecutive cycles and a third waits for its bank to leave the off
+    state. Detection-only mode is limited by free slots only."""
+    rng = random.Random(36)
+    bench = Bench(dut, rng, mode=mode)
+    await bench.start()
+    traffic = Traffic(bench, rng, boundary_rate=0.0, undo_rate=0.8 * (mode == MODE_ROLLBACK),
+                      sig_delay=(2, 6), warn=False)
+    await enter(bench, traffic)
+    await run(bench, traffic, 30)
+    traffic.boundary_rate = 1.0
+    await run(bench, traffic, 600)
+    cycles = bench.boundary_cycles
+    runs = []
+    length = 1
+    for before, after in zip(cycles, cycles[1:]):
+        if after == before + 1:
+            length += 1
+        else:
+            runs.append((length, after - before))
+            length = 1
+    longest = max(length for length, _ in runs)
+    dut._log.info("mode %d: %d boundaries, runs %s", mode, len(cycles), runs[:12])
+    if mode == MODE_ROLLBACK:
+        assert longest == 2, runs
+        # After two in a row, the bank of the third slot wakes from off
+        assert all(gap == 9 for length, gap in runs if length == 2), runs
+    else:
+        assert longest > 2, runs
+    assert len(bench.verified) > 50
 
 
 @cocotb.test()

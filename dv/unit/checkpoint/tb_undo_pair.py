@@ -67,6 +67,7 @@ class Pair:
         self.errors = []
         self.verified = []
         self.mcycle = 0
+        self.ready = 0
 
     async def start(self):
         dut = self.dut
@@ -91,9 +92,9 @@ class Pair:
         """One cycle. Returns the outputs once the cycle has settled."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
-        ready = int(dut.slot_ready_o.value)
+        # A boundary follows the slot_ready of the previous cycle
         if callable(inputs.get("make")):
-            inputs = inputs["make"](ready)
+            inputs = inputs["make"](self.ready)
         self.zero()
         for name, value in inputs.items():
             getattr(dut, name).value = value
@@ -104,6 +105,7 @@ class Pair:
             "done": int(dut.restore_done_o.value),
             "pc": dut.pc_o.value.to_unsigned(),
         }
+        self.ready = int(dut.slot_ready_o.value)
         for name in ("shadow_err_o", "ckpt_err_o"):
             err = ERR.unpack(getattr(dut, name).value.to_unsigned())
             if err["valid"]:

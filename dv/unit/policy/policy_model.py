@@ -61,7 +61,7 @@ class Inputs:
                                                   "store_seq": 0})
     resumed: int = 0
     close_after: int = 0
-    slot_ready: int = 1
+    slot_ready: int | None = 1
     stop: int = 0
     close_req: int = 0
     cb_used: int = 0
@@ -277,12 +277,8 @@ class PolicyModel:
                            for pos in range(3)]
         due[TRIG_INSN] = [insns_at[pos] >= self.dist for pos in range(3)]
 
-        # slot_ready does not yet count a boundary still on the output. In
-        # detection-only mode a free slot beyond that one is enough.
-        follow_ok = (inp.mode == MODE_DETECT and inp.cfg["mode_req"] == MODE_DETECT
-                     and inp.cb_used < NUM_SLOTS - 1)
+        # slot_ready already counts a boundary still on the output
         allowed = (not inp.stop and bool(inp.slot_ready)
-                   and (not self.out.boundary["valid"] or follow_ok)
                    and inp.mode != MODE_SPLIT and not restart)
         chosen = None
         if allowed:

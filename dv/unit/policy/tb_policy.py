@@ -109,6 +109,36 @@ def lanes_of(group):
 
 
 # -----------------------------------------------------------------------------
+# Checkpoint readiness
+# -----------------------------------------------------------------------------
+
+WAKE_OFF = 8
+
+
+class SlotReady:
+    """slot_ready as the checkpoint unit drives it: a boundary on boundary_o
+    takes the next slot, so readiness is that of the slot after it. With
+    banks, the banks of the next two free slots are woken from off, which
+    takes WAKE_OFF cycles, and a slot opens only with its bank awake. Slots
+    are freed at once, so only cb_used limits the count."""
+
+    def __init__(self, banks):
+        self.banks = banks
+        self.next = 0
+        self.wake_start = {}
+
+    def __call__(self, cycle, on_output, used):
+        awake = {slot: cycle - start >= WAKE_OFF for slot, start in self.wake_start.items()}
+        slot = (self.next + 1) % 8 if on_output else self.next
+        ready = used + int(on_output) < 8 and (not self.banks or awake.get(slot, False))
+        if on_output:
+            self.next = (self.next + 1) % 8
+        ahead = (self.next, (self.next + 1) % 8)
+        self.wake_start = {slot: self.wake_start.get(slot, cycle + 1) for slot in ahead}
+        return int(ready)
+
+
+# -----------------------------------------------------------------------------
 # Bench
 # -----------------------------------------------------------------------------
 
@@ -128,6 +158,7 @@ class Bench:
         self.cycle = 0
         self.in_reset = True
         self.cfg = default_cfg()
+        self.slot_ready = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start())
@@ -227,6 +258,9 @@ class Bench:
         held = int(self.dut.store_hold_o.value)
         if callable(inp):
             inp = inp(held)
+        if inp.slot_ready is None:
+            inp.slot_ready = self.slot_ready(self.cycle, BOUNDARY.unpack(
+                self.dut.boundary_o.value)["valid"], inp.cb_used)
         # A store is taken only while the hold shown in this cycle is low
         inp.store_take = int(bool(inp.store_take) and not self.in_reset and not held)
         if inp.store_take:
@@ -308,9 +342,9 @@ async def lane_split_boundary(dut):
     for _ in range(3):
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
     await bench.idle(3)
-    # The second boundary waits a cycle behind the first at the same count
+    # With a slot ready the second boundary follows in the next cycle
     assert counts_of(bench) == [3, 6]
-    assert bench.boundaries[1]["cycle"] - bench.boundaries[0]["cycle"] == 2
+    assert bench.boundaries[1]["cycle"] - bench.boundaries[0]["cycle"] == 1
     assert bench.boundaries[0]["start_pc"] == 0x8000_0000 + 12
     # Odd distance at two instructions a cycle: every other boundary splits
     # a cycle, and the warning counts the instruction behind it
@@ -320,27 +354,32 @@ async def lane_split_boundary(dut):
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn())))
     await bench.idle(3)
     assert counts_of(bench)[2:6] == [9, 26, 43, 60], counts_of(bench)
-    # Detection-only mode lets boundaries follow in consecutive cycles while
-    # slots are spare, and spaces them once only one is left
+    # Boundaries follow in consecutive cycles while the checkpoint shows a
+    # further slot ready, and are spaced once only one slot is left
     bench.cfg.update(dist_min=2, mode_req=MODE_DETECT)
+    bench.slot_ready = SlotReady(banks=False)
     await bench.idle(2, mode=MODE_DETECT)
     first = len(bench.boundaries)
     for used in [2] * 14 + [7] * 6:
         await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()),
-                                          mode=MODE_DETECT, cb_used=used))
-    await bench.idle(2, mode=MODE_DETECT, cb_used=7)
+                                          mode=MODE_DETECT, cb_used=used, slot_ready=None))
+    await bench.idle(2, mode=MODE_DETECT, cb_used=7, slot_ready=None)
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
     steps = [b - a for a, b in zip(cycles, cycles[1:])]
     assert steps.count(1) >= 3 and steps[-2:] == [2, 2], cycles
-    # A requested switch to rollback mode spaces them as well
+    # In rollback mode the next two banks are awake: two boundaries follow in
+    # consecutive cycles, and the third waits for its bank to wake from off
     bench.cfg.update(mode_req=MODE_ROLLBACK)
+    bench.slot_ready = SlotReady(banks=True)
+    await bench.idle(WAKE_OFF + 2, slot_ready=None)
     first = len(bench.boundaries)
-    for _ in range(8):
-        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()),
-                                          mode=MODE_DETECT, cb_used=2))
+    for _ in range(30):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()), cb_used=2,
+                                          slot_ready=None))
     await bench.finish()
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
-    assert len(cycles) >= 3 and all(b - a == 2 for a, b in zip(cycles, cycles[1:])), cycles
+    steps = [b - a for a, b in zip(cycles, cycles[1:])]
+    assert steps[:5] == [1, WAKE_OFF + 1, 1, WAKE_OFF + 1, 1], cycles
 
 
 @cocotb.test()
@@ -491,19 +530,23 @@ async def device_store_bracketing(dut):
         assert any(count <= c <= count + 4 for c in counts), (count, counts)
 
 
-async def device_pairs(dut, mode):
+async def device_pairs(dut, mode, banks=False):
     """Two device stores in a row, in consecutive cycles and in one cycle.
     Returns the boundary counts that the interface rules call for and the
     policy did not place: right before and right after each store, except
     that the boundary between two stores of one cycle is deferred to the end
     of the second one."""
     bench = await make_bench(dut, **dict(QUIET, mode_req=mode))
+    ready = {}
+    if banks:
+        bench.slot_ready = SlotReady(banks=True)
+        ready = {"slot_ready": None}
     prog = Program()
     needed = []
     count = 0
     # Records per cycle: D a device store, I any other instruction
     for layout in (["ID", "D"], ["I", "D", "D"], ["I", "D", "D", "I"], ["I", "DD", "I"]):
-        await bench.idle(4, mode=mode)
+        await bench.idle(4 + WAKE_OFF, mode=mode, **ready)
         stores = []
         for cycle in layout:
             group = []
@@ -512,11 +555,11 @@ async def device_pairs(dut, mode):
                 count += 1
                 if kind == "D":
                     stores.append(count)
-            await bench.cycle_in(bench.inputs(rec=lanes_of(group), mode=mode))
+            await bench.cycle_in(bench.inputs(rec=lanes_of(group), mode=mode, **ready))
         first, second = stores
         one_cycle = "DD" in layout
         needed += [first - 1, second] + ([] if one_cycle else [first])
-        await bench.idle(4, mode=mode)
+        await bench.idle(4, mode=mode, **ready)
     await bench.finish()
     counts = counts_of(bench)
     missing = sorted(set(needed) - set(counts))
@@ -531,13 +574,23 @@ async def adjacent_device_stores_detect(dut):
     assert not missing, missing
 
 
-# Expected to fail, as listed in the Known Issues, section 2. The boundary
-# after the first store falls in the cycle after the one before it, where
-# rollback mode places none.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def adjacent_device_stores_rollback(dut):
-    """Rollback mode: two device stores in a row are each bracketed."""
+    """Rollback mode with a slot ready whenever one is asked for: two device
+    stores in a row are each bracketed."""
     missing = await device_pairs(dut, MODE_ROLLBACK)
+    assert not missing, missing
+
+
+# Expected to fail, as listed in the Known Issues, section 2. Two device
+# stores retired in consecutive cycles after another instruction need
+# boundaries in three consecutive cycles, and the third slot's bank is still
+# waking from off.
+@cocotb.test(expect_fail=True)
+async def adjacent_device_stores_rollback_banks(dut):
+    """Rollback mode with the checkpoint's readiness, two banks awake ahead:
+    two device stores in a row are each bracketed."""
+    missing = await device_pairs(dut, MODE_ROLLBACK, banks=True)
     assert not missing, missing
 
 
