@@ -260,14 +260,47 @@ entry per cycle through an idle write port and marks an entry it cannot correct
 as poisoned.
 
 Undo banks are active while their slot is open, in retention while it is closed
-and unverified, and off when free. The next slot to open is kept in retention.
-The policy raises a wake warning when a boundary is near, and undo writes that
-arrive while a bank is still waking wait in a queue sized for the wake latency.
-A slot whose bank has not reached retention is never opened. Optional
-boundaries wait, drain points stall and forced boundaries are deferred, so no
-undo write is dropped. This applies the drowsy storage of Checkpoint Allocation
-and Release, section 6 (Leakage Power of Checkpointed and Released Registers),
-to storage that is read only on recovery.
+and unverified, and off when free. The banks of the next two free slots are
+kept in retention, so two boundaries can follow in consecutive cycles. The
+policy raises a wake warning when a boundary is near, which makes the next
+bank active, and undo writes that arrive while a bank is still waking wait in
+a queue sized for the wake latency. A slot whose bank has not reached
+retention is never opened. Optional boundaries wait, drain points stall and
+forced boundaries are deferred, so no undo write is dropped. This applies the
+drowsy storage of Checkpoint Allocation and Release, section 6 (Leakage Power
+of Checkpointed and Released Registers), to storage that is read only on
+recovery.
+
+The banks must be out of the active state for at least 70% of bank-cycles in
+error-free rollback mode. Retention counts as out of the active state, so the
+second bank held in retention costs leakage but nothing against this budget.
+Over an epoch of L cycles the active bank-cycles are those given in the
+table.
+
+.. list-table:: Active bank-cycles per epoch
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Cause
+     - Cycles
+     - Note
+   * - Open slot
+     - L
+     - One bank
+   * - Hold after the close
+     - 5
+     - Slot-state register and CLOSE_HOLD of 4
+   * - Wake warning of the next bank
+     - W
+     - 16 for the distance trigger at one instruction per cycle. The store
+       trigger warns 4 stores ahead of the threshold.
+
+With W of 16 the active share is (L + 21) / 8L, and the budget holds for
+epochs of 15 cycles or more on average. At the default minimum distance of 128
+instructions and one instruction per cycle it is 14.6%, so the banks are out of
+the active state for 85.4% of bank-cycles. Bursts of short epochs, such as
+boundaries around device accesses, are allowed while the average stays above
+15 cycles.
 
 The restore computes for every entry its source, the oldest unverified slot
 with the entry's dirty bit set, and then walks the entries two per cycle. Each

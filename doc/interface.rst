@@ -925,16 +925,20 @@ a mode change and after an escalation), because a draining halt must see
 every retired store presented.
 
 A store is presented no earlier than it retires, so the hold bounds an epoch's
-stores only through the core. An epoch holds at most St stores when its
-threshold boundary is placed in the cycle it becomes due, or when the core
-stops retiring stores while its oldest store waits. The boundary can be late
-because it waits for a free slot, or in rollback mode for the undo bank of the
-next slot to leave the off state, which takes about ten cycles after the
-previous boundary. Stores that the core retires meanwhile join the open epoch.
+stores only through the core. A store-threshold boundary is placed in the
+cycle it becomes due whenever a checkpoint slot is ready for it, which is
+when a slot is free and, in rollback mode, that slot's undo bank is out of
+the off state (section 5.9). The epoch then holds at most St stores.
+
+A boundary that finds no slot ready is placed at the first instruction end
+at which one is, and the stores that the core retires meanwhile join the open
+epoch. This happens when all eight slots are occupied, and in rollback mode
+for a boundary due less than 10 cycles after the boundary two before it.
 While the hold is on, the store buffer has taken St stores of the epoch, the
 request queue holds two more and the core holds at most 14 retired stores that
-have not transferred (section 3.4). An epoch therefore holds at most St + 16
-stores, which is 64 at the largest St.
+have not transferred (section 3.4), so no further store can retire. An epoch
+whose threshold boundary waits therefore holds at most St + 16 stores, which
+is 64 at the largest St.
 
 The following hold in both lockstep modes:
 
@@ -1049,9 +1053,14 @@ as built.
 * At most one boundary is placed per cycle. When several triggers are due in
   one cycle, the earliest position in the cycle wins and the others are
   carried to the next cycle.
-* In rollback mode no boundary is placed while the previous boundary is still
-  on the policy's output. In detection-only mode a boundary can follow at once
-  while a further slot is free.
+* A boundary is placed only when the checkpoint unit shows a slot ready. The
+  readiness counts a boundary still on the policy's output, so a boundary can
+  follow another in the next cycle in both lockstep modes while a further slot
+  is free.
+* In rollback mode a slot is ready only when its undo bank is out of the off
+  state. The banks of the next two free slots are held in retention, and a
+  bank takes 8 cycles to leave the off state, so a boundary appears on the
+  policy's output no earlier than 10 cycles after the boundary two before it.
 * No boundary is placed in the first two cycles after reset or in a cycle in
   which the retirement count is loaded.
 * Configuration is sampled one cycle before a decision. The distance D and the
@@ -1071,11 +1080,13 @@ as built.
   held for 4 cycles, so every record older than the drain point has reached
   the policy.
 
-Back-to-back device stores in rollback mode can lose one of their bracketing
-boundaries, because the second boundary falls while the first is still on the
-policy's output. The checkpoint unit cannot open the slot after the next one
-at that point, because its undo bank is still off. This is a limitation of
-the design as built.
+In rollback mode a device store is bracketed only when both of its
+boundaries find a slot ready, which the 10-cycle rule above can refuse when
+device stores or other triggers are close together. Two device stores retired
+in consecutive cycles, each alone in its cycle and after another instruction
+of the same epoch, need boundaries in three consecutive cycles, and the one
+after the second store is then placed at a later instruction end. This is a
+limitation of the design as built.
 
 Register values that the policy cannot use are treated as given in the table.
 

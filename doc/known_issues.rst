@@ -43,21 +43,24 @@ missing from the design as specified.
        STORE_THRESH, but a store is presented no earlier than it retires, and
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
-       epoch. It waits for a free slot, and in rollback mode for the next
-       slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. Because a core holds at most 14 retired stores
-       that have not transferred (interface, Data Port), such an epoch still
-       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
-   * - Back-to-back device stores in rollback mode
-     - No boundary is placed in the cycle after another in mode 2, because
-       the slot after the next one has its undo bank off and cannot be
-       opened. The boundary between two adjacent device stores is then merged
-       with the one after the second store. A pair can need boundaries in
-       three consecutive cycles, so the banks of the two slots beyond the
-       next one would have to be out of the off state, while the
-       architecture keeps only the next slot's bank there. In both modes two
-       device stores retired in one cycle share the boundary after the second
-       one, as the interface specification allows.
+       epoch. It waits when all eight slots are occupied, and in rollback mode
+       when it falls less than 10 cycles after the boundary two before it,
+       while the bank of its slot leaves the off state. Because a core holds
+       at most 14 retired stores that have not transferred (interface, Data
+       Port), such an epoch still holds at most STORE_THRESH + 16 stores and
+       fits the buffer of 64.
+   * - Device stores close together in rollback mode
+     - The banks of the next two free slots are held in retention, so two
+       boundaries can follow in consecutive cycles, but a third waits for its
+       slot's bank to leave the off state, which takes 8 cycles. Two device
+       stores retired in consecutive cycles, each alone in its cycle and after
+       another instruction of the same epoch, need boundaries in three
+       consecutive cycles, and the boundary after the second store is then
+       placed late. The same can happen whenever three boundaries fall within
+       10 cycles. Bracketing such a pair would need the banks of the next
+       three free slots in retention. In both modes two device stores retired
+       in one cycle share the boundary after the second one, as the interface
+       specification allows.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -80,16 +83,18 @@ without failing it. The table names each one.
      - Needs the rollback sequence (quiesce with a device load or an AMO on the
        bus).
    * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - Both run in mode 2, where a boundary can follow another only after
-       about ten cycles, and the core model retires stores without waiting
-       for them to be presented. Epochs then hold more than STORE_THRESH
+     - Both run in mode 2, where a third boundary can follow two others only
+       after about ten cycles, and the core model retires stores without
+       waiting for them to be presented. Epochs then hold more than STORE_THRESH
        stores (section 1). SG-4 counts 42 epochs for 80 stores at a
        threshold of 1. In SG-5 the 32 stores written are exactly those of
        the 7 verified epochs, which hold 3 to 5 stores each, so no
        unverified store reached AXI.
-   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
-     - Back-to-back device stores in rollback mode (section 1). Marked
-       ``expect_fail`` in cocotb.
+   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
+     - Device stores close together in rollback mode (section 1). The bench
+       gives the checkpoint unit's readiness with two banks in retention, and
+       the boundary after the second store of the pair ``I, D, D`` is placed
+       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

@@ -257,11 +257,17 @@ The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
 source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
 ``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
 address never waits on the bank-state lookup. In rollback mode the banks of
-the next two free slots are held in retention and ``slot_ready_o`` is high
-only when the next slot's bank is out of the off state. In detection-only
-mode every bank stays off, and undo writes for a slot opened in that mode
-are dropped. While a switch to rollback mode is requested the next two banks
-are raised to retention.
+the next two free slots are held in retention. In detection-only mode every
+bank stays off, and undo writes for a slot opened in that mode are dropped.
+While a switch to rollback mode is requested the next two banks are raised to
+retention.
+
+``slot_ready_o`` tells the policy whether a boundary decided in this cycle
+finds a slot. A boundary on ``boundary_i`` takes the next slot in this cycle,
+so the output then describes the slot after it. It is computed for both
+cases from registers, and the boundary's valid bit only selects between them.
+In rollback mode, or from a boundary at which rollback mode takes effect, the
+slot's bank must be out of the off state.
 
 ``mode_switch_o`` is combinational with the boundary that opens the first
 slot of the new mode, so the sequencer's mode register changes in the next
@@ -374,7 +380,9 @@ boundary.
      - control
 
 The close request is the OR of the io unit's and the sequencer's, the latter
-for lockstep exit. The decision takes ``POLICY_LAT`` (2) cycles from a record
+for lockstep exit. ``slot_ready_i`` already counts the boundary on
+``boundary_o``, so the policy places a boundary whenever it is high, also in
+the cycle after another boundary. The decision takes ``POLICY_LAT`` (2) cycles from a record
 at the input. Stage 1 (``kun_policy_count``) forms the absolute counts and
 lane flags, and ``kun_policy_distance`` registers the configuration and sets
 D. The rules of the policy as built are given in the interface specification,
