@@ -190,8 +190,7 @@ been run, and every target not yet measured.
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own
        state enums and internal packed structs instead of taking them from a
-       package, and the policy registers some outputs directly in ``_o``
-       ports. Behaviour is not affected.
+       package. Behaviour is not affected.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8

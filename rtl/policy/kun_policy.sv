@@ -273,7 +273,7 @@ module kun_policy
   kun_epoch_t                 next_epoch;
   kun_epoch_t                 open_epoch;
 
-  // slot_ready_i already counts the boundary on boundary_o, so a boundary
+  // slot_ready_i already counts the boundary on the output, so a boundary
   // can follow another in the next cycle in both lockstep modes.
   assign allowed = !stop_i && slot_ready_i && (mode_i != MODE_SPLIT) && !restart;
 
@@ -506,9 +506,14 @@ module kun_policy
   // Output stage
   // ---------------------------------------------------------------------------
 
-  kun_boundary_t                 boundary_d;
-  kun_epoch_t    [NUM_LANES-1:0] rec_epoch_d;
-  logic                          warn_d;
+  kun_rec_lanes_t                 rec_out_q;
+  kun_epoch_t     [NUM_LANES-1:0] rec_epoch_q;
+  kun_epoch_t     [NUM_LANES-1:0] rec_epoch_d;
+  kun_boundary_t                  boundary_q;
+  kun_boundary_t                  boundary_d;
+  logic                           close_ack_q;
+  logic                           wake_warn_q;
+  logic                           warn_d;
 
   always_comb begin
     boundary_d         = '0;
@@ -543,19 +548,25 @@ module kun_policy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_o       <= '0;
-      rec_epoch_o <= '0;
-      boundary_o  <= '0;
-      close_ack_o <= 1'b0;
-      wake_warn_o <= 1'b0;
+      rec_out_q   <= '0;
+      rec_epoch_q <= '0;
+      boundary_q  <= '0;
+      close_ack_q <= 1'b0;
+      wake_warn_q <= 1'b0;
     end else begin
-      rec_o       <= rec_q;
-      rec_epoch_o <= rec_epoch_d;
-      boundary_o  <= boundary_d;
-      close_ack_o <= close_served || close_empty;
-      wake_warn_o <= warn_d;
+      rec_out_q   <= rec_q;
+      rec_epoch_q <= rec_epoch_d;
+      boundary_q  <= boundary_d;
+      close_ack_q <= close_served || close_empty;
+      wake_warn_q <= warn_d;
     end
   end
+
+  assign rec_o       = rec_out_q;
+  assign rec_epoch_o = rec_epoch_q;
+  assign boundary_o  = boundary_q;
+  assign close_ack_o = close_ack_q;
+  assign wake_warn_o = wake_warn_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -104,25 +104,41 @@ module kun_policy_count
   // Stage 1 registers
   // ---------------------------------------------------------------------------
 
+  kun_rec_lanes_t                                stage_rec_q;
+  logic           [NUM_POS-1:0][  RET_CNT_W-1:0] stage_count_q;
+  logic           [NUM_POS-1:0][STORE_SEQ_W-1:0] stage_store_seq_q;
+  logic           [   XLEN-1:0]                  stage_start_pc_q;
+  logic                                          stage_at_end_q;
+  logic                                          stage_load_q;
+  kun_epoch_t                                    stage_load_epoch_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_o        <= '0;
-      count_o      <= '0;
-      store_seq_o  <= '0;
-      start_pc_o   <= '0;
-      at_end_o     <= 1'b1;
-      load_o       <= 1'b0;
-      load_epoch_o <= '0;
+      stage_rec_q        <= '0;
+      stage_count_q      <= '0;
+      stage_store_seq_q  <= '0;
+      stage_start_pc_q   <= '0;
+      stage_at_end_q     <= 1'b1;
+      stage_load_q       <= 1'b0;
+      stage_load_epoch_q <= '0;
     end else begin
-      rec_o        <= rec_i;
-      count_o      <= count_d;
-      store_seq_o  <= store_seq_d;
-      start_pc_o   <= last_pc_base;
-      at_end_o     <= at_end_base;
-      load_o       <= count_load_i;
-      load_epoch_o <= target_i.epoch;
+      stage_rec_q        <= rec_i;
+      stage_count_q      <= count_d;
+      stage_store_seq_q  <= store_seq_d;
+      stage_start_pc_q   <= last_pc_base;
+      stage_at_end_q     <= at_end_base;
+      stage_load_q       <= count_load_i;
+      stage_load_epoch_q <= target_i.epoch;
     end
   end
+
+  assign rec_o        = stage_rec_q;
+  assign count_o      = stage_count_q;
+  assign store_seq_o  = stage_store_seq_q;
+  assign start_pc_o   = stage_start_pc_q;
+  assign at_end_o     = stage_at_end_q;
+  assign load_o       = stage_load_q;
+  assign load_epoch_o = stage_load_epoch_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -695,6 +695,42 @@ async def post_rollback(dut):
 
 
 @cocotb.test()
+async def rollback_sequence(dut):
+    """The policy through a rollback as the sequencer drives it: records still
+    in flight after detection, stop from the cycle after it until the resume,
+    a count load from the target while stopped, then the forced boundary
+    after the first completed instruction and the distance from Dmin again."""
+    rng = random.Random(26)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=6, dist_max=40, mark1=2, mark2=4))
+    prog = Program()
+    records = [r for _ in range(150) for r in prog.insn()]
+    await bench.run_records(records, rng, gap=0.0)
+    grown = [b - a for a, b in zip(counts_of(bench), counts_of(bench)[1:])]
+    assert grown[-1] == 40, grown
+    # Detection: two more cycles of records reach the policy, stopped from the
+    # first of them
+    placed = len(bench.boundaries)
+    for _ in range(2):
+        await bench.cycle_in(bench.inputs(rec=lanes_of(prog.insn() + prog.insn()), stop=1))
+    await bench.idle(12, stop=1)
+    target = {"epoch": 3, "count": 1000, "start_pc": 0x8000_2000, "store_seq": 40}
+    await bench.cycle_in(bench.inputs(count_load=1, target=target, stop=1))
+    await bench.idle(20, stop=1)
+    assert len(bench.boundaries) == placed, bench.boundaries[placed:]
+    await bench.cycle_in(bench.inputs(resumed=1))
+    await bench.idle(3)
+    prog.pc = target["start_pc"]
+    records = [r for _ in range(100) for r in prog.insn(records=1 + (_ % 5 == 0))]
+    await bench.run_records(records, rng)
+    await bench.finish()
+    forced = bench.boundaries[placed]
+    assert forced["trigger"] == TRIG_ROLLBACK and forced["count"] == 1001, forced
+    assert forced["epoch"] == 4 and forced["start_pc"] == target["start_pc"] + 4, forced
+    assert forced["store_seq"] == 40, forced
+    assert after_rollback(bench, placed)[:4] == [6, 20, 20, 40], after_rollback(bench, placed)
+
+
+@cocotb.test()
 async def adaptive_distance(dut):
     """D follows the marks, resets on resume, and rises when both buffers are busy."""
     rng = random.Random(18)
