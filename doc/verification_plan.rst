@@ -504,6 +504,27 @@ document, section 2. Split mode showed no failure.
    * - Split pairs of seeds 2000 to 2039
      - 20 pass
 
+2.6 Injection Sites
+-------------------
+
+Faults are injected by writing internal state through the simulator. The
+undo RAM arrays of the behavioural ``kun_sram`` model are public for this,
+and the table gives their path below the top level for slot *s* (0 to 7) and
+retirement lane *l* (0 or 1).
+
+.. list-table:: Injection sites
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Site
+     - Path below ``kun_dcls_top`` and layout
+   * - Undo word
+     - ``u_checkpoint.u_banks.g_slot[s].g_lane[l].u_ram.g_flop.mem_q``, 96
+       words of 72 bits. The saved code word of shadow entry *k* is bits
+       [72\ *k*\ +71:72\ *k*\ ], written while the slot is live and
+       read by the restore walk. The path exists only without
+       ``KUN_SRAM_MACRO``.
+
 3 Cover Points
 ==============
 

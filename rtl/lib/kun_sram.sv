@@ -147,9 +147,10 @@ module kun_sram
   end else begin : g_flop
 
     // Contents are set to all ones on every cycle spent off, which stands in
-    // for the loss of state. Writes outside the active state are dropped.
+    // for the loss of state. Writes outside the active state are dropped. The
+    // array is public so that testbenches can inject upsets into it.
 
-    logic [WORDS-1:0][WIDTH-1:0] mem_q;
+    logic [WORDS-1:0][WIDTH-1:0] mem_q  /* verilator public_flat_rw */;
     logic [WIDTH-1:0]            rdata_q;
 
     always_ff @(posedge clk_i) begin
