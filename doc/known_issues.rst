@@ -124,6 +124,12 @@ been run, and every target not yet measured.
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
+   * - ``make formal`` of the checkpoint stack since the counter mirrors
+     - Not run. The harness does not yet connect the checkpoint's record,
+       leading-run and mode-switch ports, its file list lacks
+       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
+       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
+       after a boundary on ``boundary_i``.
    * - ``make pnr`` of the whole design
      - Not run. The whole design synthesizes to 361,352 cells, past the
        40,000 cells that one layout takes, and the unit sizes are package
