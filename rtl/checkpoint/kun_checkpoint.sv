@@ -192,10 +192,10 @@ module kun_checkpoint
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [STORE_SEQ_W-1:0] start;
-        start = start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+        start = start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
         seq_closed_q[slot] <= closed_vec[slot];
         for (int count = 0; count < 2; count++) begin
-          logic [  SEQ_HALF:0] low;
+          logic [SEQ_HALF:0]   low;
           logic [SEQ_HALF-1:0] high;
           low  = {1'b0, seq_count[count][SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
           high = seq_count[count][STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
@@ -269,12 +269,12 @@ module kun_checkpoint
       start_count_q <= '0;
       start_seq_q   <= '0;
     end else begin
-      running_q <= running_q | entry_i;
-      state_q   <= state_d;
-      head_q    <= head_d;
-      open_q    <= open_d;
-      used_q    <= used_d;
-      matched_q <= matched_d;
+      running_q     <= running_q | entry_i;
+      state_q       <= state_d;
+      head_q        <= head_d;
+      open_q        <= open_d;
+      used_q        <= used_d;
+      matched_q     <= matched_d;
 
       if (entry_i) begin
         matched_q        <= '0;

@@ -624,9 +624,9 @@ module kun_policy
   assign epoch_taken = taken_q - open_seq_q;
 
   `KUN_ASSERT(held_store_not_taken, store_hold_o |-> !store_take_i, clk_i, rst_ni)
-  `KUN_ASSERT(epoch_stores_within_threshold, (store_take_i && !epoch_taken[STORE_SEQ_W-1] && !$past
-                                             (stop_i || restart || count_load_i)
-                                             ) |-> (epoch_taken < STORE_SEQ_W'(open_thresh_q)),
+  `KUN_ASSERT(epoch_stores_within_threshold,
+              (store_take_i && !epoch_taken[STORE_SEQ_W-1] && !$past(
+              stop_i || restart || count_load_i)) |-> (epoch_taken < STORE_SEQ_W'(open_thresh_q)),
               clk_i, rst_ni)
 
   // An epoch passes its threshold by retirement only while its boundary is refused
