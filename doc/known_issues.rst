@@ -82,14 +82,16 @@ without failing it. The table names each one.
    * - ``dv/top/test_counterexamples.py`` RB-4
      - Needs the rollback sequence (quiesce with a device load or an AMO on the
        bus).
-   * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - Both run in mode 2, where a third boundary can follow two others only
-       after about ten cycles, and the core model retires stores without
-       waiting for them to be presented. Epochs then hold more than STORE_THRESH
-       stores (section 1). SG-4 counts 42 epochs for 80 stores at a
-       threshold of 1. In SG-5 the 32 stores written are exactly those of
-       the 7 verified epochs, which hold 3 to 5 stores each, so no
-       unverified store reached AXI.
+   * - ``dv/top/test_counterexamples.py`` SG-4
+     - Runs in mode 2 with slots scarce and a threshold of 1, where a third
+       boundary can follow two others only after about ten cycles, and the
+       core model retires stores without waiting for them to be presented.
+       Epochs then hold more than STORE_THRESH stores (section 1). The slot
+       part counts 59 epochs for 80 stores. The mismatch part passes.
+   * - ``dv/top/test_counterexamples.py`` SG-5
+     - Still marked as an expected failure, but it passed (XPASS) once the
+       next two banks were held in retention: 30 stores were written, all
+       of the 10 verified epochs, at a threshold of 3.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and
