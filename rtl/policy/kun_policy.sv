@@ -273,18 +273,9 @@ module kun_policy
   kun_epoch_t                 next_epoch;
   kun_epoch_t                 open_epoch;
 
-  // The checkpoint unit counts a boundary only once it sees it on
-  // boundary_o, so slot_ready_i in that cycle still describes the slot the
-  // boundary takes. In rollback mode the slot after it has its bank off, and
-  // no boundary is placed in that cycle. Detection-only mode needs no bank,
-  // so a second boundary may follow at once while a slot beyond the one being
-  // taken is free and no switch to rollback mode is requested.
-  logic                       follow_ok;
-
-  assign follow_ok = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_DETECT) &&
-      (cb_used_i < (SLOT_W + 1)'(NUM_SLOTS - 1));
-  assign allowed = !stop_i && slot_ready_i && (!boundary_o.valid || follow_ok) &&
-      (mode_i != MODE_SPLIT) && !restart;
+  // slot_ready_i already counts the boundary on the output, so a boundary
+  // can follow another in the next cycle in both lockstep modes.
+  assign allowed = !stop_i && slot_ready_i && (mode_i != MODE_SPLIT) && !restart;
 
   // The earliest position wins. Later dues in the same cycle are owed to the
   // next cycle, so at most one boundary is placed per cycle.
@@ -515,9 +506,14 @@ module kun_policy
   // Output stage
   // ---------------------------------------------------------------------------
 
-  kun_boundary_t                 boundary_d;
-  kun_epoch_t    [NUM_LANES-1:0] rec_epoch_d;
-  logic                          warn_d;
+  kun_rec_lanes_t                 rec_out_q;
+  kun_epoch_t     [NUM_LANES-1:0] rec_epoch_q;
+  kun_epoch_t     [NUM_LANES-1:0] rec_epoch_d;
+  kun_boundary_t                  boundary_q;
+  kun_boundary_t                  boundary_d;
+  logic                           close_ack_q;
+  logic                           wake_warn_q;
+  logic                           warn_d;
 
   always_comb begin
     boundary_d         = '0;
@@ -552,19 +548,25 @@ module kun_policy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_o       <= '0;
-      rec_epoch_o <= '0;
-      boundary_o  <= '0;
-      close_ack_o <= 1'b0;
-      wake_warn_o <= 1'b0;
+      rec_out_q   <= '0;
+      rec_epoch_q <= '0;
+      boundary_q  <= '0;
+      close_ack_q <= 1'b0;
+      wake_warn_q <= 1'b0;
     end else begin
-      rec_o       <= rec_q;
-      rec_epoch_o <= rec_epoch_d;
-      boundary_o  <= boundary_d;
-      close_ack_o <= close_served || close_empty;
-      wake_warn_o <= warn_d;
+      rec_out_q   <= rec_q;
+      rec_epoch_q <= rec_epoch_d;
+      boundary_q  <= boundary_d;
+      close_ack_q <= close_served || close_empty;
+      wake_warn_q <= warn_d;
     end
   end
+
+  assign rec_o       = rec_out_q;
+  assign rec_epoch_o = rec_epoch_q;
+  assign boundary_o  = boundary_q;
+  assign close_ack_o = close_ack_q;
+  assign wake_warn_o = wake_warn_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -602,8 +604,6 @@ module kun_policy
   end
 
   `KUN_ASSERT(one_boundary_per_cycle, $onehot0(place), clk_i, rst_ni)
-  `KUN_ASSERT(boundary_follows_in_detect, boundary_o.valid |=> (!boundary_o.valid || $past
-                                          (follow_ok)), clk_i, rst_ni)
   `KUN_ASSERT(boundary_needs_slot, boundary_o.valid |-> $past(slot_ready_i && !stop_i), clk_i,
               rst_ni)
   `KUN_ASSERT(boundary_count_rises,
