@@ -464,9 +464,12 @@ beats and no read. Its data masters issue split-mode requests with the
 split-mode ordering, lockstep loads from the store buffer, store bursts from
 the store buffer, and checked accesses through the atomic engine. Error
 responses become response error flags, or for writes the error report.
-Submodules are ``kun_bus_fetch``, ``kun_bus_data``, ``kun_bus_split``,
-``kun_bus_atomic``, ``kun_bus_wtable`` (outstanding writes for the split-mode
-ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
+Submodules are ``kun_bus_fetch``, ``kun_bus_data`` with its read half
+``kun_bus_read`` (loads and core responses) and write half ``kun_bus_write``
+(write table, beats and write errors), ``kun_bus_split``, ``kun_bus_atomic``,
+``kun_bus_wtable`` (outstanding writes for the split-mode ordering),
+``kun_bus_dev_match`` and ``kun_bus_lane_extract``. The channel records and
+the atomic engine's states are declared in ``kun_bus_pkg``.
 
 .. list-table:: Bus ports
    :header-rows: 1

@@ -1,0 +1,319 @@
+// =============================================================================
+// kun_bus_read.sv
+// Data master read channels, loads and core responses
+// =============================================================================
+
+module kun_bus_read
+  import kun_pkg::*;
+  import kun_bus_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            split_i,
+    input  logic                            lock_i,
+    // Split-mode loads and fences
+    input  logic                            sp_ld_valid_i,
+    output logic                            sp_ld_ready_o,
+    input  kun_ld_req_t                     sp_ld_i,
+    input  logic                            sp_ld_device_i,
+    input  logic                            sp_fence_valid_i,
+    output logic                            sp_fence_ready_o,
+    input  logic           [ DATA_ID_W-1:0] sp_fence_id_i,
+    input  logic           [   PADDR_W-1:0] sp_query_addr_i,
+    output logic                            load_hazard_o,
+    output kun_drsp_t                       drsp_o,
+    // Lockstep loads
+    input  logic                            ld_valid_i,
+    output logic                            ld_ready_o,
+    input  kun_ld_req_t                     ld_req_i,
+    output kun_ld_rsp_t                     ld_rsp_o,
+    // Atomic engine
+    input  logic                            at_ar_valid_i,
+    output logic                            at_ar_ready_o,
+    input  logic           [   PADDR_W-1:0] at_ar_addr_i,
+    input  kun_size_e                       at_ar_size_i,
+    input  logic                            at_ar_lock_i,
+    input  logic                            at_ar_device_i,
+    output logic                            at_r_valid_o,
+    output logic           [AXI_DATA_W-1:0] at_r_data_o,
+    output logic           [           1:0] at_r_resp_o,
+    input  kun_chk_rsp_t                    at_rsp_i,
+    input  logic           [ DATA_ID_W-1:0] at_rsp_id_i,
+    // Read channels
+    output logic                            ar_valid_o,
+    input  logic                            ar_ready_i,
+    output kun_bus_addr_t                   ar_o,
+    input  logic                            r_valid_i,
+    output logic                            r_ready_o,
+    input  kun_bus_rbeat_t                  r_i,
+    // No load in flight
+    output logic                            idle_o
+);
+
+  `include "kun_assert.svh"
+
+  localparam int unsigned LOAD_CNT_W = $clog2(MAX_LOADS + 1);
+
+  // Loads
+  logic                                             load_valid;
+  logic                                             load_ready;
+  kun_ld_req_t                                      load_req;
+  logic                                             load_device;
+  logic                                             load_room;
+  logic                                             load_fire;
+  logic                                             load_done;
+  logic               [LOAD_CNT_W-1:0]              load_count_q;
+  logic               [LOAD_CNT_W-1:0]              load_count_d;
+  kun_bus_load_info_t [ MAX_LOADS-1:0]              load_info_q;
+  kun_bus_load_info_t                               load_info;
+  logic               [ MAX_LOADS-1:0]              load_pending_q;
+  logic               [ MAX_LOADS-1:0]              load_pending_d;
+  logic               [ MAX_LOADS-1:0][PADDR_W-1:3] load_word_q;
+  logic               [ MAX_LOADS-1:0]              load_word_match;
+  logic               [      XLEN-1:0]              load_data;
+  logic               [      XLEN-1:0]              load_value;
+
+  // Channel slices
+  logic                                             ar_in_valid;
+  logic                                             ar_in_ready;
+  kun_bus_addr_t                                    ar_in;
+  logic                                             r_out_valid;
+  logic                                             r_out_ready;
+  kun_bus_rbeat_t                                   r_out;
+  logic                                             r_load;
+
+  // Responses
+  logic                                             drsp_valid_q;
+  kun_drsp_t                                        drsp_q;
+  kun_drsp_t                                        drsp_d;
+  logic                                             ld_rsp_valid_q;
+  kun_ld_rsp_t                                      ld_rsp_q;
+  kun_ld_rsp_t                                      ld_rsp_d;
+
+  // ---------------------------------------------------------------------------
+  // Read addresses
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (split_i) begin
+      load_valid  = sp_ld_valid_i;
+      load_req    = sp_ld_i;
+      load_device = sp_ld_device_i;
+    end else begin
+      load_valid  = lock_i && ld_valid_i;
+      load_req    = ld_req_i;
+      load_device = 1'b0;
+    end
+  end
+
+  // The engine has at most one read in flight and then waits a full round
+  // trip, so giving it priority never starves the loads.
+  assign load_room     = load_count_q != LOAD_CNT_W'(MAX_LOADS);
+  assign at_ar_ready_o = ar_in_ready;
+  assign load_ready    = ar_in_ready && !at_ar_valid_i && load_room;
+  assign load_fire     = load_valid && load_ready;
+  assign sp_ld_ready_o = split_i && load_ready;
+  assign ld_ready_o    = lock_i && load_ready;
+
+  // Valid is only raised while the slice is ready, so a request is never
+  // withdrawn from the slice input.
+  assign ar_in_valid   = ar_in_ready && (at_ar_valid_i || (load_valid && load_room));
+
+  always_comb begin
+    if (at_ar_valid_i) begin
+      ar_in = '{
+          id: ATOMIC_ID,
+          addr: at_ar_addr_i,
+          beats_m1: '0,
+          size: at_ar_size_i,
+          lock: at_ar_lock_i,
+          device: at_ar_device_i
+      };
+    end else begin
+      ar_in = '{
+          id: {1'b0, load_req.id},
+          addr: load_req.addr,
+          beats_m1: '0,
+          size: load_req.size,
+          lock: 1'b0,
+          device: load_device
+      };
+    end
+  end
+
+  kun_axi_slice #(
+      .WIDTH($bits(kun_bus_addr_t))
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_in_valid),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(ar_valid_o),
+      .out_ready_i(ar_ready_i),
+      .out_data_o (ar_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  kun_axi_slice #(
+      .WIDTH($bits(kun_bus_rbeat_t))
+  ) u_r_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_valid_i),
+      .in_ready_o (r_ready_o),
+      .in_data_i  (r_i),
+      .out_valid_o(r_out_valid),
+      .out_ready_i(r_out_ready),
+      .out_data_o (r_out)
+  );
+
+  // Atomic and fence responses go out first on the split response port, and
+  // a load beat waits in the slice for that cycle.
+  assign at_r_valid_o = r_out_valid && r_out.id[AXI_ID_W-1];
+  assign at_r_data_o  = r_out.data;
+  assign at_r_resp_o  = r_out.resp;
+  assign r_load       = r_out_valid && !r_out.id[AXI_ID_W-1];
+  assign r_out_ready  = r_out.id[AXI_ID_W-1] || !(split_i && (at_rsp_i.valid || sp_fence_valid_i));
+  assign load_done    = r_load && r_out_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (load_fire) begin
+      load_info_q[load_req.id] <= '{offset: load_req.addr[2:0], size: load_req.size};
+    end
+  end
+
+  assign load_info = load_info_q[r_out.id[DATA_ID_W-1:0]];
+
+  // Words of loads still in flight, for the split front's store check
+  always_ff @(posedge clk_i) begin
+    if (load_fire) begin
+      load_word_q[load_req.id] <= load_req.addr[PADDR_W-1:3];
+    end
+  end
+
+  always_comb begin
+    load_pending_d = load_pending_q;
+    if (load_done) begin
+      load_pending_d[r_out.id[DATA_ID_W-1:0]] = 1'b0;
+    end
+    if (load_fire) begin
+      load_pending_d[load_req.id] = 1'b1;
+    end
+    for (int i = 0; i < MAX_LOADS; i++) begin
+      load_word_match[i] = load_pending_q[i] && (load_word_q[i] == sp_query_addr_i[PADDR_W-1:3]);
+    end
+  end
+
+  assign load_hazard_o = |load_word_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_pending_q <= '0;
+    end else begin
+      load_pending_q <= load_pending_d;
+    end
+  end
+
+  kun_bus_lane_extract u_load_extract (
+      .data_i  (r_out.data),
+      .offset_i(load_info.offset),
+      .size_i  (load_info.size),
+      .data_o  (load_data)
+  );
+
+  // A read error returns zero data
+  assign load_value = r_out.resp[1] ? '0 : load_data;
+
+  always_comb begin
+    load_count_d = load_count_q;
+    if (load_fire && !load_done) begin
+      load_count_d = load_count_q + 1'b1;
+    end else if (!load_fire && load_done) begin
+      load_count_d = load_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_count_q <= '0;
+    end else begin
+      load_count_q <= load_count_d;
+    end
+  end
+
+  assign idle_o = load_count_q == '0;
+
+  // ---------------------------------------------------------------------------
+  // Core responses
+  // ---------------------------------------------------------------------------
+
+  assign sp_fence_ready_o = split_i && !at_rsp_i.valid;
+
+  always_comb begin
+    drsp_d = '0;
+    if (split_i && at_rsp_i.valid) begin
+      drsp_d = '{valid: 1'b1, id: at_rsp_id_i, data: at_rsp_i.data, err: at_rsp_i.err};
+    end else if (sp_fence_valid_i && sp_fence_ready_o) begin
+      drsp_d = '{valid: 1'b1, id: sp_fence_id_i, data: '0, err: 1'b0};
+    end else if (split_i && load_done) begin
+      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_value, err: r_out.resp[1]};
+    end
+  end
+
+  always_comb begin
+    ld_rsp_d = '{
+        valid: lock_i && load_done,
+        id: r_out.id[DATA_ID_W-1:0],
+        data: load_value,
+        err: r_out.resp[1]
+    };
+  end
+
+  // The response data is reset, because it reaches the core's port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drsp_valid_q   <= 1'b0;
+      drsp_q         <= '0;
+      ld_rsp_valid_q <= 1'b0;
+      ld_rsp_q       <= '0;
+    end else begin
+      drsp_valid_q   <= drsp_d.valid;
+      drsp_q         <= drsp_d;
+      ld_rsp_valid_q <= ld_rsp_d.valid;
+      ld_rsp_q       <= ld_rsp_d;
+    end
+  end
+
+  always_comb begin
+    drsp_o         = drsp_q;
+    drsp_o.valid   = drsp_valid_q;
+    ld_rsp_o       = ld_rsp_q;
+    ld_rsp_o.valid = ld_rsp_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `KUN_ASSERT(error_without_data, (drsp_o.valid && drsp_o.err) |-> (drsp_o.data == '0), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(loads_bounded, load_count_q <= LOAD_CNT_W'(MAX_LOADS), clk_i, rst_ni)
+
+  `KUN_ASSERT(load_beat_asked, r_load |-> (load_count_q != '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(load_id_free, load_fire |-> !load_pending_q[load_req.id], clk_i, rst_ni)
+
+  `KUN_ASSERT(load_pending_count, $countones(load_pending_q) == 32'(load_count_q), clk_i, rst_ni)
+
+  `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp_i.valid,
+                                             sp_fence_valid_i && sp_fence_ready_o,
+                                             split_i && load_done}), clk_i, rst_ni)
+
+  `KUN_COVER(load_waits_for_atomic_response, r_load && split_i && at_rsp_i.valid, clk_i, rst_ni)
+
+endmodule
