@@ -509,9 +509,11 @@ per direction (16 each), the atomic engine and the local reservation.
 ==========
 
 Control holds the APB4 registers, the first-error log and the counters
-(``kun_control_errlog`` and ``kun_control_counters``), drives the checking
-clock enable, the START and self-test pulses and the bus-error interrupt, and
-holds the fault pair as two complementary flops.
+(``kun_control_regs``, ``kun_control_errlog`` and ``kun_control_counters``),
+drives the checking clock enable, the START and self-test pulses and the
+bus-error interrupt, and holds the fault pair as two complementary flops. The
+run state, the STATUS fields passed to the register file and the counter order
+are declared in ``kun_control_pkg``.
 
 .. list-table:: Control ports
    :header-rows: 1

@@ -1,12 +1,25 @@
 // =============================================================================
 // kun_control_pkg.sv
-// Control unit states and records
+// Control unit states, status record and counter order
 // =============================================================================
 
 package kun_control_pkg;
 
+  import kun_pkg::*;
+
   // ---------------------------------------------------------------------------
-  // Run state
+  // Counters
+  // ---------------------------------------------------------------------------
+
+  // Counter order: events, cycles, gated cycles, stall causes, bank cycles
+  localparam int unsigned CNT_CYCLES = 6;
+  localparam int unsigned CNT_GATED = 7;
+  localparam int unsigned CNT_STALL = 8;
+  localparam int unsigned CNT_BANK = CNT_STALL + NUM_STALL;
+  localparam int unsigned NUM_COUNT = CNT_BANK + NUM_SLOTS;
+
+  // ---------------------------------------------------------------------------
+  // Run state and status
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
@@ -15,5 +28,16 @@ package kun_control_pkg;
     RUN_BUSY    = 2'd2,
     RUN_RUNNING = 2'd3
   } kun_run_state_e;
+
+  // STATUS register fields, highest bit first
+  typedef struct packed {
+    logic      bus_err;
+    logic      selftest_fail;
+    logic      selftest_busy;
+    logic      fault;
+    logic      running;
+    logic      mode_busy;
+    kun_mode_e mode;
+  } kun_control_status_t;
 
 endpackage
