@@ -293,7 +293,8 @@ drain point when the older stores it must follow have drained.
      - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
-store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
+store), ``kun_sb_lookup`` (load slots and forwarding, with the compare and
+pick stages in ``kun_sb_forward``), ``kun_sb_drain`` (burst drain) and
 ``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
 its epoch's boundary is retagged when the boundary arrives. The load lookup
 has a probe-encode stage and then four stages (address compare with voted

@@ -5,9 +5,14 @@
 
 package kun_sb_pkg;
 
+  import kun_pkg::*;
+
   // ---------------------------------------------------------------------------
   // Load slots
   // ---------------------------------------------------------------------------
+
+  // A load slot per data identifier
+  typedef logic [DATA_ID_W-1:0] kun_sb_slot_t;
 
   // Bit 2 is set in LOAD_DONE only
   typedef enum logic [2:0] {

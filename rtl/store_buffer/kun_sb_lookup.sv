@@ -40,39 +40,6 @@ module kun_sb_lookup
   localparam int unsigned LANES = AXI_STRB_W;
   localparam int unsigned NUM_SLOT = MAX_LOADS;
   localparam int unsigned SLOT_IDX_W = DATA_ID_W;
-  localparam int unsigned GROUP = (DEPTH < 8) ? DEPTH : 8;
-  localparam int unsigned GROUPS = DEPTH / GROUP;
-  localparam int unsigned PICK_W = (GROUPS > GROUP) ? GROUPS : GROUP;
-
-  typedef logic [DEPTH-1:0] vec_t;
-  typedef logic [PICK_W-1:0] pick_t;
-  typedef logic [SLOT_IDX_W-1:0] slot_t;
-
-  // Highest set bit, one-hot, through a log-depth suffix OR
-  function automatic pick_t highest(input pick_t x);
-    pick_t above;
-    above = x;
-    for (int s = 1; s < PICK_W; s = s * 2) begin
-      above = above | (above >> s);
-    end
-    return x & ~(above >> 1);
-  endfunction
-
-  // Youngest member: the highest one below the load's position, or else the
-  // highest one, which is an older entry that wrapped
-  function automatic pick_t youngest(input pick_t members, input pick_t below);
-    return (|(members & below)) ? highest(members & below) : highest(members);
-  endfunction
-
-  // Lowest set bit of a vector, one-hot, through a log-depth prefix OR
-  function automatic vec_t lowest(input vec_t x);
-    vec_t below;
-    below = x;
-    for (int s = 1; s < DEPTH; s = s * 2) begin
-      below = below | (below << s);
-    end
-    return x & ~(below << 1);
-  endfunction
 
   function automatic logic [XLEN-1:0] size_mask(input kun_size_e size);
     unique case (size)
@@ -102,7 +69,7 @@ module kun_sb_lookup
 
   logic               [NUM_SLOT-1:0]                free;
   logic               [NUM_SLOT-1:0]                done;
-  slot_t                                            alloc_slot;
+  kun_sb_slot_t                                     alloc_slot;
   logic               [NUM_SLOT-1:0]                rsp_pick;
   logic                                             accept;
 
@@ -118,7 +85,7 @@ module kun_sb_lookup
   always_comb begin
     alloc_slot = '0;
     for (int s = NUM_SLOT - 1; s >= 0; s--) begin
-      if (free[s]) alloc_slot = slot_t'(s);
+      if (free[s]) alloc_slot = kun_sb_slot_t'(s);
     end
   end
 
@@ -140,11 +107,11 @@ module kun_sb_lookup
   // Stage 0: probe encode
   // ---------------------------------------------------------------------------
 
-  logic  [SB_ADDR_CODE_W-1:0] probe_code;
-  logic                       s1_valid_q;
-  slot_t                      s1_slot_q;
-  logic  [SB_ADDR_CODE_W-1:0] s1_code_q;
-  logic  [         LANES-1:0] s1_mask_q;
+  logic         [SB_ADDR_CODE_W-1:0] probe_code;
+  logic                              s1_valid_q;
+  kun_sb_slot_t                      s1_slot_q;
+  logic         [SB_ADDR_CODE_W-1:0] s1_code_q;
+  logic         [         LANES-1:0] s1_mask_q;
 
   kun_sb_addr_enc u_probe_enc (
       .addr_i(ld_req_i.addr[PADDR_W-1:3]),
@@ -168,270 +135,80 @@ module kun_sb_lookup
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: address compare and voted strobes
+  // Stages 1 to 3: forwarding compare and pick
   // ---------------------------------------------------------------------------
 
-  vec_t                         hit;
-  vec_t                         unc;
-  vec_t                         younger;
-  vec_t                         differ;
-  logic  [LANES-1:0][DEPTH-1:0] cand;
-  logic                         s2_valid_q;
-  slot_t                        s2_slot_q;
-  logic  [LANES-1:0]            s2_mask_q;
-  logic  [LANES-1:0][DEPTH-1:0] s2_cand_q;
-  vec_t                         s2_younger_q;
-  vec_t                         s2_unc_q;
-  vec_t                         s2_fixed_q;
+  logic                                         fwd_valid;
+  kun_sb_slot_t                                 fwd_slot;
+  logic         [LANES-1:0]                     fwd_mask;
+  logic         [LANES-1:0][SB_LANE_DATA_W-1:0] fwd_data;
+  logic         [LANES-1:0]                     fwd_single;
+  logic         [LANES-1:0]                     fwd_double;
+  kun_epoch_t   [LANES-1:0]                     fwd_epoch;
+  logic         [LANES-1:0]                     fwd_cover;
+  logic                                         fwd_unc;
+  logic                                         fwd_fixed;
 
-  for (genvar i = 0; i < DEPTH; i++) begin : g_match
-    logic hit_raw;
-    logic unc_raw;
-
-    kun_sb_addr_match u_match (
-        .stored_i       (entry_addr_i[i]),
-        .probe_i        (s1_code_q),
-        .hit_o          (hit_raw),
-        .uncorrectable_o(unc_raw)
-    );
-
-    assign hit[i] = entry_valid_i[i] && hit_raw;
-    assign unc[i] = entry_valid_i[i] && unc_raw;
-  end
-
-  // Each strobe is the majority of its three copies, so one upset never moves
-  // a forward.
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      differ[i]  = (entry_strb_i[i][0] != entry_strb_i[i][1]) ||
-                   (entry_strb_i[i][0] != entry_strb_i[i][2]);
-      younger[i] = i < int'(position_i);
-      for (int b = 0; b < LANES; b++) begin
-        cand[b][i] = hit[i] && s1_mask_q[b] &&
-                     ((entry_strb_i[i][0][b] && entry_strb_i[i][1][b]) ||
-                      (entry_strb_i[i][0][b] && entry_strb_i[i][2][b]) ||
-                      (entry_strb_i[i][1][b] && entry_strb_i[i][2][b]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  // Corrected strobes are registered per entry and reduced in stage 2
-  always_ff @(posedge clk_i) begin
-    s2_slot_q    <= s1_slot_q;
-    s2_mask_q    <= s1_mask_q;
-    s2_cand_q    <= cand;
-    s2_younger_q <= younger;
-    s2_unc_q     <= unc;
-    s2_fixed_q   <= hit & differ;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: youngest entry per byte within each group of eight
-  // ---------------------------------------------------------------------------
-
-  // Entries below the load's position are younger than those at or above it,
-  // which are older entries that wrapped. Every group picks its youngest
-  // candidate per byte and reads that entry's lane code and epoch. Stage 3
-  // then picks among the groups by the same rule, because a group with a
-  // candidate below the position is younger than every group without one.
-
-  logic       [LANES-1:0][GROUPS-1:0]                     group_any;
-  logic       [LANES-1:0][GROUPS-1:0]                     group_young;
-  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] group_code;
-  kun_epoch_t [LANES-1:0][GROUPS-1:0]                     group_epoch;
-  vec_t                                                   unc_first;
-  vec_t                                                   s3_unc_first_q;
-  kun_epoch_t                                             unc_epoch;
-  logic                                                   s3_valid_q;
-  slot_t                                                  s3_slot_q;
-  logic       [LANES-1:0]                                 s3_mask_q;
-  logic       [LANES-1:0][GROUPS-1:0]                     s3_any_q;
-  logic       [LANES-1:0][GROUPS-1:0]                     s3_young_q;
-  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] s3_code_q;
-  kun_epoch_t [LANES-1:0][GROUPS-1:0]                     s3_epoch_q;
-  logic                                                   s3_unc_q;
-  logic                                                   fixed_strobe;
-
-  always_comb begin
-    for (int b = 0; b < LANES; b++) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        pick_t members;
-        pick_t below;
-        pick_t pick;
-        members           = pick_t'(s2_cand_q[b][g*GROUP+:GROUP]);
-        below             = pick_t'(s2_younger_q[g*GROUP+:GROUP]);
-        pick              = youngest(members, below);
-        group_any[b][g]   = |members;
-        group_young[b][g] = |(members & below);
-        group_code[b][g]  = '0;
-        group_epoch[b][g] = '0;
-        for (int k = 0; k < GROUP; k++) begin
-          group_code[b][g] |= pick[k] ? entry_lane_i[g*GROUP+k][b] : '0;
-          group_epoch[b][g] |= pick[k] ? entry_epoch_i[g*GROUP+k] : '0;
-        end
-      end
-    end
-  end
-
-  assign unc_first    = lowest(s2_unc_q);
-  assign fixed_strobe = s2_valid_q && (|s2_fixed_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_slot_q      <= s2_slot_q;
-    s3_mask_q      <= s2_mask_q;
-    s3_any_q       <= group_any;
-    s3_young_q     <= group_young;
-    s3_code_q      <= group_code;
-    s3_epoch_q     <= group_epoch;
-    s3_unc_q       <= |s2_unc_q;
-    s3_unc_first_q <= unc_first;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: youngest group per byte and decode
-  // ---------------------------------------------------------------------------
-
-  // Every group's code is decoded while the youngest group is picked, so the
-  // decode and the pick run side by side.
-
-  logic       [LANES-1:0][GROUPS-1:0][SB_LANE_DATA_W-1:0] group_data;
-  logic       [LANES-1:0][GROUPS-1:0]                     group_single;
-  logic       [LANES-1:0][GROUPS-1:0]                     group_double;
-  logic       [LANES-1:0][SB_LANE_DATA_W-1:0]             pick_data;
-  logic       [LANES-1:0]                                 pick_single;
-  logic       [LANES-1:0]                                 pick_double;
-  kun_epoch_t [LANES-1:0]                                 pick_epoch;
-  logic       [LANES-1:0]                                 held;
-  logic                                                   s4_valid_q;
-  slot_t                                                  s4_slot_q;
-  logic       [LANES-1:0]                                 s4_mask_q;
-  logic       [LANES-1:0][SB_LANE_DATA_W-1:0]             s4_data_q;
-  logic       [LANES-1:0]                                 s4_single_q;
-  logic       [LANES-1:0]                                 s4_double_q;
-  kun_epoch_t [LANES-1:0]                                 s4_epoch_q;
-  logic       [LANES-1:0]                                 s4_cover_q;
-  logic                                                   s4_unc_q;
-  kun_err_t                                               addr_err_q;
-
-  for (genvar b = 0; b < LANES; b++) begin : g_lane
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      // The corrected code word is not kept, only its data byte.
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [SB_LANE_CODE_W-1:0] fixed;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      kun_sb_lane_dec u_dec (
-          .code_i      (s3_code_q[b][g]),
-          .data_o      (group_data[b][g]),
-          .code_o      (fixed),
-          .single_err_o(group_single[b][g]),
-          .double_err_o(group_double[b][g])
-      );
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < LANES; b++) begin
-      pick_t pick;
-      pick           = youngest(pick_t'(s3_any_q[b]), pick_t'(s3_young_q[b]));
-      held[b]        = |s3_any_q[b];
-      pick_data[b]   = '0;
-      pick_single[b] = 1'b0;
-      pick_double[b] = 1'b0;
-      pick_epoch[b]  = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        pick_data[b] |= pick[g] ? group_data[b][g] : '0;
-        pick_single[b] |= pick[g] && group_single[b][g];
-        pick_double[b] |= pick[g] && group_double[b][g];
-        pick_epoch[b] |= pick[g] ? s3_epoch_q[b][g] : '0;
-      end
-    end
-  end
-
-  // The epoch of an uncorrectable address is picked here, off the select path
-  always_comb begin
-    unc_epoch = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      unc_epoch |= s3_unc_first_q[i] ? entry_epoch_i[i] : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-      addr_err_q <= '0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-      addr_err_q <= '{
-          valid: s3_valid_q && s3_unc_q,
-          cause: ERR_SB_ECC,
-          field: FLD_NONE,
-          epoch: unc_epoch,
-          addr: addr_q[s3_slot_q]
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s4_slot_q  <= s3_slot_q;
-    s4_mask_q  <= s3_mask_q;
-    s4_data_q   <= pick_data;
-    s4_single_q <= pick_single;
-    s4_double_q <= pick_double;
-    s4_epoch_q  <= pick_epoch;
-    s4_cover_q  <= held;
-    s4_unc_q    <= s3_unc_q;
-  end
-
-  assign addr_err_o = addr_err_q;
+  kun_sb_forward #(
+      .DEPTH(DEPTH)
+  ) u_forward (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .probe_valid_i(s1_valid_q),
+      .probe_slot_i (s1_slot_q),
+      .probe_code_i (s1_code_q),
+      .probe_mask_i (s1_mask_q),
+      .entry_valid_i(entry_valid_i),
+      .entry_addr_i (entry_addr_i),
+      .entry_strb_i (entry_strb_i),
+      .entry_lane_i (entry_lane_i),
+      .entry_epoch_i(entry_epoch_i),
+      .position_i   (position_i),
+      .slot_addr_i  (addr_q),
+      .valid_o      (fwd_valid),
+      .slot_o       (fwd_slot),
+      .mask_o       (fwd_mask),
+      .data_o       (fwd_data),
+      .single_o     (fwd_single),
+      .double_o     (fwd_double),
+      .epoch_o      (fwd_epoch),
+      .cover_o      (fwd_cover),
+      .unc_o        (fwd_unc),
+      .fixed_o      (fwd_fixed),
+      .addr_err_o   (addr_err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 4: slot update
   // ---------------------------------------------------------------------------
 
-  logic       [LANES-1:0]                     lane_bad;
-  logic       [LANES-1:0]                     bad_q;
-  kun_epoch_t [LANES-1:0]                     bad_epoch_q;
-  logic                                       bad_valid_q;
-  slot_t                                      bad_slot_q;
-  logic       [LANES-1:0]                     bad_first;
-  kun_epoch_t                                 bad_epoch;
-  logic                                       covered;
-  kun_err_t                                   lane_err_q;
-  logic                                       corrected_q;
+  logic         [LANES-1:0] lane_bad;
+  logic         [LANES-1:0] bad_q;
+  kun_epoch_t   [LANES-1:0] bad_epoch_q;
+  logic                     bad_valid_q;
+  kun_sb_slot_t             bad_slot_q;
+  logic         [LANES-1:0] bad_first;
+  kun_epoch_t               bad_epoch;
+  logic                     covered;
+  kun_err_t                 lane_err_q;
+  logic                     corrected_q;
 
-  assign lane_bad = s4_double_q & s4_cover_q;
-  assign covered  = (s4_cover_q & s4_mask_q) == s4_mask_q;
+  assign lane_bad = fwd_double & fwd_cover;
+  assign covered  = (fwd_cover & fwd_mask) == fwd_mask;
 
   // The epoch of the first bad byte is picked a cycle later, off the decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bad_valid_q <= 1'b0;
     end else begin
-      bad_valid_q <= s4_valid_q && (|lane_bad);
+      bad_valid_q <= fwd_valid && (|lane_bad);
     end
   end
 
   always_ff @(posedge clk_i) begin
     bad_q       <= lane_bad;
-    bad_epoch_q <= s4_epoch_q;
-    bad_slot_q  <= s4_slot_q;
+    bad_epoch_q <= fwd_epoch;
+    bad_slot_q  <= fwd_slot;
   end
 
   always_comb begin
@@ -464,7 +241,7 @@ module kun_sb_lookup
     if (!rst_ni) begin
       corrected_q <= 1'b0;
     end else begin
-      corrected_q <= fixed_strobe || (s4_valid_q && (|(s4_single_q & s4_cover_q)));
+      corrected_q <= fwd_fixed || (fwd_valid && (|(fwd_single & fwd_cover)));
     end
   end
 
@@ -474,17 +251,17 @@ module kun_sb_lookup
   // Bus reads
   // ---------------------------------------------------------------------------
 
-  logic        issue_push;
-  logic        issue_valid;
-  logic        issue_pop;
-  slot_t       issue_slot;
-  logic        out_load;
-  logic        bus_valid_q;
-  logic        bus_valid_d;
-  kun_ld_req_t bus_req_q;
-  logic        issue_drop;
+  logic         issue_push;
+  logic         issue_valid;
+  logic         issue_pop;
+  kun_sb_slot_t issue_slot;
+  logic         out_load;
+  logic         bus_valid_q;
+  logic         bus_valid_d;
+  kun_ld_req_t  bus_req_q;
+  logic         issue_drop;
 
-  assign issue_push = s4_valid_q && !covered && !discard_q[s4_slot_q] && !flush_i;
+  assign issue_push = fwd_valid && !covered && !discard_q[fwd_slot] && !flush_i;
 
   // Every slot holds at most one place in the queue, so it never fills.
   kun_fifo #(
@@ -496,7 +273,7 @@ module kun_sb_lookup
       .flush_i     (1'b0),
       .push_valid_i(issue_push),
       .push_ready_o(),
-      .push_data_i (s4_slot_q),
+      .push_data_i (fwd_slot),
       .pop_valid_o (issue_valid),
       .pop_ready_i (issue_pop),
       .pop_data_o  (issue_slot),
@@ -601,7 +378,7 @@ module kun_sb_lookup
   // Slot state
   // ---------------------------------------------------------------------------
 
-  slot_t rd_slot;
+  kun_sb_slot_t rd_slot;
 
   assign rd_slot = bus_ld_rsp_i.id;
 
@@ -616,14 +393,14 @@ module kun_sb_lookup
       err_d[alloc_slot]     = 1'b0;
     end
 
-    if (s4_valid_q) begin
-      err_d[s4_slot_q] = s4_unc_q || (|lane_bad);
-      if (discard_q[s4_slot_q] || flush_i) begin
-        state_d[s4_slot_q] = LOAD_IDLE;
+    if (fwd_valid) begin
+      err_d[fwd_slot] = fwd_unc || (|lane_bad);
+      if (discard_q[fwd_slot] || flush_i) begin
+        state_d[fwd_slot] = LOAD_IDLE;
       end else if (covered) begin
-        state_d[s4_slot_q] = LOAD_DONE;
+        state_d[fwd_slot] = LOAD_DONE;
       end else begin
-        state_d[s4_slot_q] = LOAD_ISSUE;
+        state_d[fwd_slot] = LOAD_ISSUE;
       end
     end
 
@@ -671,9 +448,9 @@ module kun_sb_lookup
       addr_q[alloc_slot] <= ld_req_i.addr;
       size_q[alloc_slot] <= ld_req_i.size;
     end
-    if (s4_valid_q) begin
-      snap_q[s4_slot_q]  <= s4_data_q;
-      cover_q[s4_slot_q] <= s4_cover_q;
+    if (fwd_valid) begin
+      snap_q[fwd_slot]  <= fwd_data;
+      cover_q[fwd_slot] <= fwd_cover;
     end
     if (bus_ld_rsp_i.valid) begin
       mem_q[rd_slot] <= bus_ld_rsp_i.data;
@@ -703,10 +480,8 @@ module kun_sb_lookup
     `KUN_ASSERT(done_by_one_bit, state_q[s][2] == (state_q[s] == LOAD_DONE), clk_i, rst_ni)
   end
 
-  `KUN_ASSERT(held_only_in_mask, s3_valid_q |-> ((held & ~s3_mask_q) == '0), clk_i, rst_ni)
+  `KUN_COVER(forward_full, fwd_valid && covered, clk_i, rst_ni)
 
-  `KUN_COVER(forward_full, s4_valid_q && covered, clk_i, rst_ni)
-
-  `KUN_COVER(forward_partial, s4_valid_q && !covered && (|s4_cover_q), clk_i, rst_ni)
+  `KUN_COVER(forward_partial, fwd_valid && !covered && (|fwd_cover), clk_i, rst_ni)
 
 endmodule

@@ -5,6 +5,7 @@
 
 rtl/pkg/kun_sb_pkg.sv
 rtl/store_buffer/kun_sb_epoch.sv
+rtl/store_buffer/kun_sb_forward.sv
 rtl/store_buffer/kun_sb_lookup.sv
 rtl/store_buffer/kun_sb_drain.sv
 rtl/store_buffer/kun_sb_wait.sv
