@@ -366,7 +366,8 @@ drain point when the older stores it must follow have drained.
      - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
-store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
+store), ``kun_sb_lookup`` (load slots and forwarding, with the compare and
+pick stages in ``kun_sb_forward``), ``kun_sb_drain`` (burst drain) and
 ``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
 its epoch's boundary is retagged when the boundary arrives. The load lookup
 has a probe-encode stage and then four stages (address compare with voted
@@ -655,9 +656,12 @@ beats and no read. Its data masters issue split-mode requests with the
 split-mode ordering, lockstep loads from the store buffer, store bursts from
 the store buffer, and checked accesses through the atomic engine. Error
 responses become response error flags, or for writes the error report.
-Submodules are ``kun_bus_fetch``, ``kun_bus_data``, ``kun_bus_split``,
-``kun_bus_atomic``, ``kun_bus_wtable`` (outstanding writes for the split-mode
-ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
+Submodules are ``kun_bus_fetch``, ``kun_bus_data`` with its read half
+``kun_bus_read`` (loads and core responses) and write half ``kun_bus_write``
+(write table, beats and write errors), ``kun_bus_split``, ``kun_bus_atomic``,
+``kun_bus_wtable`` (outstanding writes for the split-mode ordering),
+``kun_bus_dev_match`` and ``kun_bus_lane_extract``. The channel records and
+the atomic engine's states are declared in ``kun_bus_pkg``.
 
 .. list-table:: Bus ports
    :header-rows: 1
@@ -697,9 +701,11 @@ per direction (16 each), the atomic engine and the local reservation.
 ==========
 
 Control holds the APB4 registers, the first-error log and the counters
-(``kun_control_errlog`` and ``kun_control_counters``), drives the checking
-clock enable, the START and self-test pulses and the bus-error interrupt, and
-holds the fault pair as two complementary flops.
+(``kun_control_regs``, ``kun_control_errlog`` and ``kun_control_counters``),
+drives the checking clock enable, the START and self-test pulses and the
+bus-error interrupt, and holds the fault pair as two complementary flops. The
+run state, the STATUS fields passed to the register file and the counter order
+are declared in ``kun_control_pkg``.
 
 .. list-table:: Control ports
    :header-rows: 1
