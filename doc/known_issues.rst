@@ -185,7 +185,7 @@ been run, and every target not yet measured.
    * - Recovery latency, under 200 cycles
      - Measured by every rollback run of ``dv/top/test_rollback.py`` once
        the rollback sequence is built. Detection is not visible at the
-       ports and is taken as two cycles before ``halt_req`` rises, so a
+       ports and is taken as the cycle before ``halt_req`` rises, so a
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
    * - Rollback target at the top level

@@ -94,9 +94,10 @@ values come from the model or from Spike. The table lists its components.
      - ``dv/tb/rollback.py``: the rollback sequence at the ports (trailing
        halt and resume SKEW cycles later, identical restore traffic to both
        cores, no new AXI read while halted, resume after the last write,
-       ``pc_load`` and both ``inv_ack`` pulses), recovery time, the store
-       invariants across rollbacks, and one-shot faults that leave the
-       re-executed instruction healthy
+       ``pc_load`` and both ``inv_ack`` pulses, no response to either core
+       and no leading-core request taken from the leading halt to each
+       resume), recovery time, the store invariants across rollbacks, and
+       one-shot faults that leave the re-executed instruction healthy
      - Exists
 
 2 Tests
@@ -583,10 +584,10 @@ the memory image, device image and device reads of Spike.
 The recovery time of each rollback is measured from the detection cycle to the
 first cycle in which the leading core presents a fetch request after its
 resume, which must be to the line of the restored PC. Detection is not visible
-at the ports, so it is taken as two cycles before ``halt_req`` rises, the
-earliest the specification allows. The cycles from the one after ``halt_req``
-rises to the first restore event in which AXI set 0 owes a read or an
-atomic's write response are subtracted. A rollback over 200 cycles fails its
+at the ports, so it is taken as the cycle before ``halt_req`` rises, as the
+interface specification, section 10, places the halt. The cycles from the one
+after ``halt_req`` rises to the first restore event in which AXI set 0 owes a
+read or an atomic's write response are subtracted. A rollback over 200 cycles fails its
 run. Each run logs the worst and mean, and the last test writes one README row
 per run and one for the session to ``build/top/recovery.txt``.
 

@@ -52,8 +52,9 @@ ERR_REPLAY = 5
 SRC_IO = 5
 
 RECOVERY_LIMIT = 200
-HALT_AFTER_DETECTION = 2
+HALT_AFTER_DETECTION = 1
 ATOMIC_ID = 0b1000
+RSP_VALID = 68
 
 # Bits of kun_restore_t other than halt_req and halt_drain
 RESTORE_TRAFFIC = (1 << 224) - 1
@@ -81,12 +82,15 @@ class Rollback:
     first_fetch_addr: int = None
     axi_wait: int = 0
     atomic_open: bool = False
-    new_reads: list = field(default_factory=list)
+    write_cycles: list = field(default_factory=list)
+    pc_load_cycles: list = field(default_factory=list)
+    inv_req_cycles: list = field(default_factory=list)
+    breaches: list = field(default_factory=list)
 
     @property
     def detection_bound(self):
-        """Earliest detection cycle that the halt allows: halt_req rises
-        within HALT_AFTER_DETECTION cycles of detection."""
+        """Detection cycle: halt_req rises HALT_AFTER_DETECTION cycles after
+        it."""
         return self.halt_cycle - HALT_AFTER_DETECTION
 
     @property
@@ -104,9 +108,12 @@ class RollbackMonitor:
     and the cycles before the first restore event in which AXI set 0 owes a
     read or an atomic's write response. It checks the sequence as it goes:
     the trailing core halted and resumed SKEW cycles after the leading one,
-    identical restore traffic on both cores in the same cycles, no new AXI
-    read while halted, the resume after the last write, pc_load and
-    inv_ack, and a first fetch at the restored PC's line.
+    identical restore traffic on both cores in the same cycles, from the
+    leading core's halt no response to either core until its own resume, no
+    leading-core request taken and no new AXI read other than a normal
+    load's until the resume, one inv_req during the writes, pc_load in the
+    cycle after the last write, the resume after both inv_ack pulses, and a
+    first fetch at the restored PC's line.
     """
 
     def __init__(self, dut, skew):
@@ -138,7 +145,8 @@ class RollbackMonitor:
         for core in range(2):
             prefix = f"core{core}_"
             self.ports.append({name: getattr(dut, prefix + name) for name in (
-                "restore_o", "halt_ack_i", "inv_ack_i", "freq_valid_i", "freq_i")})
+                "restore_o", "halt_ack_i", "inv_ack_i", "freq_valid_i", "freq_i", "drsp_o",
+                "frsp_o", "dreq_ready_o", "freq_ready_o")})
         self.axi = {name: getattr(dut, name) for name in (
             "m0f_axi_arvalid_o", "m0f_axi_arready_i", "m0f_axi_rvalid_i", "m0f_axi_rready_o",
             "m0f_axi_rlast_i", "m0d_axi_arvalid_o", "m0d_axi_arready_i", "m0d_axi_arid_o",
@@ -189,10 +197,11 @@ class RollbackMonitor:
             ident = self._value("m0d_axi_arid_o") if master == "m0d" else 0
             if valid and not self._arvalid[master] and current is not None \
                     and self.cycle > current.halt_cycle:
-                if not (ident == ATOMIC_ID and current.atomic_open):
-                    current.new_reads.append(f"cycle {self.cycle}: new {master} read (ARID "
-                                             f"{ident:#06b}) while the cores are halted for a "
-                                             f"rollback (halt_req rose at cycle {current.halt_cycle})")
+                normal_load = master == "m0d" and not ident & ATOMIC_ID
+                if not normal_load and not (ident == ATOMIC_ID and current.atomic_open):
+                    current.breaches.append(f"cycle {self.cycle}: new {master} read (ARID "
+                                            f"{ident:#06b}) while the cores are halted for a "
+                                            f"rollback (halt_req rose at cycle {current.halt_cycle})")
             if valid and ready:
                 self.reads_open += 1
                 self.atomic_reads_open += ident == ATOMIC_ID
@@ -227,10 +236,10 @@ class RollbackMonitor:
         if core == 0 and halt and not was_halt and not drain:
             atomic = self.atomic_reads_open or self.atomic_writes_open
             self.rollbacks.append(Rollback(self.cycle, self.time(), atomic_open=bool(atomic)))
-            return
         current = self.rollbacks[-1] if self.rollbacks else None
         if current is None or current.resume_cycles[core] is not None:
             return
+        self._halted_ports(core, current, halt)
 
         if core == 1 and halt and not was_halt:
             current.trail_halt_cycle = self.cycle
@@ -241,9 +250,15 @@ class RollbackMonitor:
             current.inv_ack_cycles[core].append(self.cycle)
         if core == 0 and restore & RESTORE_EVENTS:
             fields = kt.RESTORE.unpack(restore)
-            current.writes += sum(lane["valid"] for lane in fields["wr"])
+            lanes = sum(lane["valid"] for lane in fields["wr"])
+            current.writes += lanes
+            if lanes:
+                current.write_cycles.append(self.cycle)
             if fields["pc_load"]:
                 current.pc = fields["pc"]
+                current.pc_load_cycles.append(self.cycle)
+            if fields["inv_req"]:
+                current.inv_req_cycles.append(self.cycle)
             if current.first_event_cycle is None:
                 current.first_event_cycle = self.cycle
             current.last_event_cycle = self.cycle
@@ -257,10 +272,41 @@ class RollbackMonitor:
                 self._error(f"core1 resumed {self.cycle - current.resume_cycles[0]} cycles after "
                             f"core0, SKEW is {self.skew}")
 
+    def _halted_ports(self, core, rollback, halt):
+        """No response to either core from the leading core's halt until
+        its own resume, and no leading-core request taken meanwhile."""
+        if self.cycle < rollback.halt_cycle or (not halt and core == 0):
+            return
+        if core == 1 and not halt and rollback.trail_halt_cycle is not None:
+            return
+        port = self.ports[core]
+        for name in ("drsp_o", "frsp_o"):
+            if int(port[name].value) >> RSP_VALID & 1 and len(rollback.breaches) < 8:
+                rollback.breaches.append(f"cycle {self.cycle}: {name} valid to core{core}, "
+                                         f"{self.cycle - rollback.halt_cycle} cycles after core0's "
+                                         f"halt_req rose, before its resume")
+        if core == 0:
+            for name in ("dreq_ready_o", "freq_ready_o"):
+                if int(port[name].value) and len(rollback.breaches) < 8:
+                    rollback.breaches.append(f"cycle {self.cycle}: core0 {name} high "
+                                             f"{self.cycle - rollback.halt_cycle} cycles after its "
+                                             f"halt_req rose, before its resume")
+
     def _resume_checks(self, rollback):
         if rollback.first_event_cycle is None:
             self._error("core0 resumed after a halt without drain with no restore traffic")
             return
+        writes = rollback.write_cycles
+        if len(rollback.pc_load_cycles) != 1 or len(rollback.inv_req_cycles) != 1:
+            self._error(f"{len(rollback.pc_load_cycles)} pc_load and {len(rollback.inv_req_cycles)} "
+                        f"inv_req pulses in the restore, expected one each")
+        elif writes:
+            if rollback.pc_load_cycles[0] != writes[-1] + 1:
+                self._error(f"pc_load at cycle {rollback.pc_load_cycles[0]}, the last write was at "
+                            f"cycle {writes[-1]}")
+            if not writes[0] < rollback.inv_req_cycles[0] <= writes[-1]:
+                self._error(f"inv_req at cycle {rollback.inv_req_cycles[0]}, the writes ran from "
+                            f"cycle {writes[0]} to {writes[-1]}")
         if rollback.last_event_cycle >= self.cycle:
             self._error("halt_req fell in the cycle of a restore write or pc_load")
         for core in range(2):
@@ -319,17 +365,18 @@ class RollbackMonitor:
                               f"than {RECOVERY_LIMIT} ({summary(rollback)})")
         return errors
 
-    def read_errors(self):
-        """New reads after the halt of a rollback. An escalation halt, which
-        never resumes, is not held to the rule."""
+    def halt_errors(self):
+        """Responses, taken requests and new reads while halted for a
+        rollback. An escalation halt, which never resumes, is not held to
+        these rules."""
         errors = []
         for rollback in self.rollbacks:
             if rollback.resume_cycles[0] is not None:
-                errors += rollback.new_reads[:4]
+                errors += rollback.breaches[:6]
         return errors
 
     def errors_after(self):
-        return self.errors + self.read_errors() + self.traffic_errors() + self.latency_errors()
+        return self.errors + self.halt_errors() + self.traffic_errors() + self.latency_errors()
 
 
 def summary(rollback):

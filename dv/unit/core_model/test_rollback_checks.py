@@ -90,7 +90,11 @@ def run_script(script, cycles, skew=2):
     return monitor
 
 
-def rollback_script(skew=2, trail_pc=0x8000_0100, new_read=None, trail_halt=None):
+ATOMIC = 0b1000
+
+
+def rollback_script(skew=2, trail_pc=0x8000_0100, new_read=None, read_id=ATOMIC, trail_halt=None,
+                    response=None):
     def script(cycle, dut):
         def restore(core, halt, **fields):
             getattr(dut, f"core{core}_restore_o").value = kt.RESTORE.pack(halt_req=halt, **fields)
@@ -108,7 +112,9 @@ def rollback_script(skew=2, trail_pc=0x8000_0100, new_read=None, trail_halt=None
             dut.m0f_axi_rlast_i.value = 1
         if cycle == new_read:
             dut.m0d_axi_arvalid_o.value = 1
-            dut.m0d_axi_arid_o.value = 2
+            dut.m0d_axi_arid_o.value = read_id
+        if cycle == response:
+            dut.core1_drsp_o.value = kt.DRSP.pack(valid=1, id=1)
         if cycle == 45:
             dut.core0_inv_ack_i.value = 1
             dut.core1_inv_ack_i.value = 1
@@ -119,24 +125,25 @@ def rollback_script(skew=2, trail_pc=0x8000_0100, new_read=None, trail_halt=None
 
 
 def _events(cycle, pc):
-    if cycle == 40:
-        return {"inv_req": 1, "wr": [{"valid": 1, "dest": 1, "idx": 1, "data": 5}, {}]}
-    if cycle == 50:
+    if 40 <= cycle < 44:
+        return {"inv_req": int(cycle == 41), "wr": [{"valid": 1, "dest": 1, "idx": cycle, "data": 5}, {}]}
+    if cycle == 44:
         return {"pc_load": 1, "pc": pc}
     return {}
 
 
 def test_monitor_latency():
-    """Detection is taken two cycles before halt_req, and the 20 cycles
-    after the halt in which the fetch read is owed are not counted."""
-    monitor = run_script(rollback_script(), 60)
+    """Detection is the cycle before halt_req, and the 20 cycles after the
+    halt in which the fetch read is owed are not counted. A normal load's
+    read may still be issued after the halt."""
+    monitor = run_script(rollback_script(new_read=20, read_id=2), 60)
     assert monitor.errors_after() == [], monitor.errors_after()
     rollback = monitor.rollbacks[0]
     assert (rollback.halt_cycle, rollback.trail_halt_cycle) == (10, 12)
     assert rollback.axi_wait == 20
     assert rollback.resume_cycles == [52, 54]
-    assert rollback.latency == 53 - 8 - 20
-    assert monitor.latencies() == [25]
+    assert rollback.latency == 53 - 9 - 20
+    assert monitor.latencies() == [24]
 
 
 def test_monitor_errors():
@@ -146,6 +153,8 @@ def test_monitor_errors():
     assert any("new m0d read" in error for error in monitor.errors_after())
     monitor = run_script(rollback_script(trail_halt=11), 60)
     assert any("core1 halt_req rose 1 cycles" in error for error in monitor.errors)
+    monitor = run_script(rollback_script(response=11), 60)
+    assert any("drsp_o valid to core1" in error for error in monitor.errors_after())
 
 
 def test_monitor_limit():
