@@ -1,0 +1,118 @@
+# =============================================================================
+# rollback_corners.py
+# Undo-word upsets and bank-state polling for rollback tests
+# =============================================================================
+
+import os
+import re
+
+import cocotb
+
+# -----------------------------------------------------------------------------
+# Undo words
+# -----------------------------------------------------------------------------
+
+# Hierarchical path of one undo RAM's words below the top level, with {bank}
+# and {lane} standing for the slot and the retirement lane. The checkpoint
+# unit's path is taken from the verification plan once it is listed there,
+# and KUN_UNDO_PATH overrides it.
+UNDO_WORDS = None
+
+UNDO_BANKS = 8
+UNDO_LANES = 2
+UNDO_DEPTH = 96
+UNDO_CODE_BITS = 72
+
+BANK_OFF = 0
+BANK_RETENTION = 1
+BANK_ACTIVE = 2
+
+
+def undo_path():
+    return os.environ.get("KUN_UNDO_PATH", UNDO_WORDS)
+
+
+def resolve(top, path):
+    """Handle of a dotted path whose parts may carry an index, as in
+    u_checkpoint.g_bank[3].u_ram.mem_q."""
+    handle = top
+    for part in path.split("."):
+        match = re.fullmatch(r"(\w+)((?:\[\d+\])*)", part)
+        if match is None:
+            raise LookupError(f"cannot read path part {part!r} of {path}")
+        handle = getattr(handle, match.group(1))
+        for index in re.findall(r"\[(\d+)\]", match.group(2)):
+            handle = handle[int(index)]
+    return handle
+
+
+def flip_undo_words(top, mask):
+    """XORs mask into every undo word of every bank and lane. Returns the
+    number of words changed. The RAM may be an unpacked array of words or
+    one packed vector of UNDO_DEPTH words."""
+    path = undo_path()
+    if path is None:
+        raise LookupError("the undo word path is not listed in the verification plan, and "
+                          "KUN_UNDO_PATH is not set")
+    changed = 0
+    for bank in range(UNDO_BANKS):
+        for lane in range(UNDO_LANES):
+            handle = resolve(top, path.format(bank=bank, lane=lane))
+            try:
+                words = [handle[index] for index in range(UNDO_DEPTH)]
+            except (TypeError, IndexError, AttributeError):
+                words = None
+            if words is not None:
+                for word in words:
+                    word.value = int(word.value) ^ mask
+                changed += len(words)
+                continue
+            value = int(handle.value)
+            for index in range(UNDO_DEPTH):
+                value ^= mask << (index * UNDO_CODE_BITS)
+            handle.value = value
+            changed += UNDO_DEPTH
+    return changed
+
+
+# -----------------------------------------------------------------------------
+# Bank power states
+# -----------------------------------------------------------------------------
+
+
+def bank_states(value):
+    """kun_pwr_e of each undo bank from a BANK_STATE read."""
+    return [value >> (2 * slot) & 3 for slot in range(UNDO_BANKS)]
+
+
+class BankPoll:
+    """Reads BANK_STATE back to back and keeps (cycle, states) of each
+    read, with the cycle of its setup phase."""
+
+    def __init__(self, apb, now):
+        self.apb = apb
+        self.now = now
+        self.samples = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        while True:
+            cycle = self.now()
+            value = await self.apb.read_reg("BANK_STATE")
+            self.samples.append((cycle, bank_states(value)))
+
+    def before(self, cycle):
+        """The last states read before cycle."""
+        earlier = [states for read, states in self.samples if read < cycle]
+        return earlier[-1] if earlier else None
+
+    def between(self, first, last):
+        return [(read, states) for read, states in self.samples if first <= read <= last]
