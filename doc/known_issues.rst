@@ -72,21 +72,27 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
-       RB-9, SG-1, SG-2
+   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-4, RB-6, RB-7,
+       RB-8, RB-9, SG-1, SG-2
      - Each needs the rollback sequence, which is not built: mode 2 escalates on
        a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
-   * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - Both run in mode 2, where a boundary can follow another only after
-       about ten cycles, and the core model retires stores without waiting
-       for them to be presented. Epochs then hold more than STORE_THRESH
-       stores (section 1). SG-4 counts 42 epochs for 80 stores at a
-       threshold of 1. In SG-5 the 32 stores written are exactly those of
-       the 7 verified epochs, which hold 3 to 5 stores each, so no
-       unverified store reached AXI.
+   * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
+       skew 4)
+     - Design failure. A spurious trailing-core fetch in the cycle in which
+       both cores present the same store is logged in ERR_INFO with cause 2
+       (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), as 0x800000a2. The
+       interface gives cause 1 (ERR_REQ_FETCH) for a fetch request mismatch.
+       The same spurious fetch at other points of other tests is logged with
+       cause 1 (0x800000a1). Escalation and the store bound are as
+       specified.
+   * - ``dv/top/test_rollback_corners.py`` every case except irq-boundary
+     - Each needs the rollback sequence: mode 2 escalates on a mismatch, so
+       no restore is made and the fault pair rises at the first fault.
+   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
+     - Also cannot inject. The hierarchical path and layout of the undo words
+       are not yet listed in the verification plan, so the test fails with
+       the path unknown. ``KUN_UNDO_PATH`` takes the path with ``{bank}`` and
+       ``{lane}`` in place of the slot and lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
@@ -165,7 +171,12 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Needs the rollback sequence.
+     - Needs the rollback sequence. The rollback watcher of the top-level
+       tests checks every restore against the limit. Detection is not visible
+       at the ports, so it takes detection as two cycles before the leading
+       core's halt_req rises, the latest the interface allows, and leaves out
+       every cycle of the quiesce in which an AXI read or an atomic write of
+       set 0 is outstanding.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
@@ -179,8 +190,22 @@ been run, and every target not yet measured.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Top-level write error in mode 2
-     - The top-level write error tests run in mode 1. In mode 2 only SquashWait
-       (SG-5) injects SLVERR at the top level, and it is expected to fail.
+     - SquashWait (SG-5) passes in mode 2 with an SLVERR while verified stores
+       wait in the store buffer. The write error during a rollback
+       (drain-slverr in ``dv/top/test_rollback_corners.py``) needs the
+       rollback sequence.
+   * - Error log after a recovered mismatch
+     - The interface does not say whether a mismatch that starts a rollback
+       is logged in ERR_INFO. The escalation table gives cause 12 in ERR_INFO
+       after RETRY_LIMIT rollbacks, which can only hold if it is not, so the
+       rollback tests expect ERR_INFO to hold the escalating cause (8, 10 or
+       12) after rollbacks, and do not check ERR_INFO after a recovered run.
+   * - A request presented by a halted core
+     - second-in-restore in ``dv/top/test_rollback_corners.py`` takes a fetch
+       request that the halted leading core presents during the restore
+       writes as a mismatch that joins the rollback, because the interface
+       compares the requests in every cycle. It also expects CNT_MISMATCH to
+       count it.
    * - House style of local types
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own

@@ -12,8 +12,9 @@ Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
 rollback sequence (restore walk driven by the sequencer, replay on
-re-execution, retry counting) is not built, so every rollback test at the top
-level is planned.
+re-execution, retry counting) is not built. The top-level rollback tests of
+sections 2.3, 2.4 and 2.6 are written and run as expected failures until it
+is.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -80,9 +81,14 @@ values come from the model or from Spike. The table lists its components.
      - The cover points of modes 0 and 1 seen at the core ports, the APB
        slave, the fault pair and the AXI slave models (section 3)
      - Exists
-   * - Restored-state check
-     - Restored state against Spike's at the rollback point
-     - Planned
+   * - Rollback watcher
+     - Follows the restore ports and AXI set 0 in every cycle
+       (``dv/tb/counterexamples.py``). From the minstret and PC written in a
+       restore it finds the trace step the cores resume at, by the instret
+       mirror's rule, so the core models check every restored register
+       against Spike's state there. For each rollback it checks the sequence
+       of the interface, section 10, given in section 2.6
+     - Exists, not yet run on a rollback
 
 2 Tests
 =======
@@ -299,21 +305,31 @@ feature.
        ACK_TIMEOUT cycles have passed from core 1's own halt_req
      - Exists
    * - Rollback
-     - Injection into records, requests and shadow state, restored state and
-       memory against Spike, recovery time
-     - Planned
+     - Injection into records and requests, restored state and memory against
+       Spike, recovery time: the counterexample tests (section 2.4) and the
+       rollback tests (section 2.6). Injection into shadow state is planned.
+     - Exists, expected to fail
    * - Retry and escalation
-     - Permanent fault, escalation after RETRY_LIMIT rollbacks
-     - Planned
+     - RetryLimit: a fault at a device load on every re-execution, escalation
+       with cause 12 after exactly RETRY_LIMIT rollbacks (1 and 2).
+       TransientsRecover: three faults at RETRY_LIMIT 1, each after progress,
+       all recovered
+     - Exists, expected to fail
    * - Drain points and replay
-     - Device loads, atomics and fences with a mismatch at each step, device
-       read counts
-     - Planned
+     - Device loads and AMOs with a mismatch at the halt (RB-3, RB-4, RB-8,
+       DeviceReadReplay), device read counts. Fences and LR/SC are planned.
+     - Exists, expected to fail
+   * - Second fault and reset in a rollback
+     - SecondFault: a second mismatch during the restore writes, which joins
+       the rollback, and one after the resume. ResetInRollback: reset in each
+       step of a rollback, then an APB access in the first cycle after reset
+       and a clean run in mode 2
+     - Exists, expected to fail
    * - Counters after rollback
-     - mcycle and minstret equal in both cores after a rollback, and
-       minstret equal to Spike's when the discarded epoch holds a trap and a
-       write to minstret
-     - Planned
+     - mcycle and minstret written alike to both cores in every restore
+       (rollback watcher). minstret equal to Spike's when the discarded epoch
+       holds a trap and a write to minstret is planned.
+     - Exists in part, expected to fail
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
        recovered or escalated, every miss printed
@@ -334,34 +350,42 @@ the table.
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). Mode 2
-       planned.
+     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). In mode
+       2, MismatchDrainWriteError with the SLVERR in the rollback's halt,
+       expected to fail.
    * - A fault in an epoch that holds a device read
-     - Device read once, replayed value returned
-     - Planned
+     - Device read once, replayed value returned, interrupt held until the
+       replayed load completes
+     - DeviceReadReplay, expected to fail
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Unit test in ``dv/unit/checkpoint``. Top level planned.
+     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
+       cannot inject until the undo-word path is listed here, expected to
+       fail.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
-     - Exists in mode 1 (InterruptAtBoundary). The core models take no
-       interrupt, so the check is the retirement count at which each core
-       first sees every irq_o change.
+     - Exists in mode 1 (InterruptAtBoundary) and mode 2
+       (InterruptBoundaryRollback). The core models take no interrupt, so the
+       check is the retirement count at which each core first sees every
+       irq_o change.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
-     - Exists (ModeSwitch)
+     - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
+       epochs, SplitToRollback, expected to fail.
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
-     - Planned
+     - BanksWaking, expected to fail
 
 2.4 Counterexample Tests
 ------------------------
 
 Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
-outcome given there, in ``dv/top/test_counterexamples.py``. All 14 are
-written. RB-5 and SG-3 pass, and the others are expected failures listed in
-the known issues, most because they need the rollback sequence.
+outcome given there, in ``dv/top/test_counterexamples.py``, with the
+expectations the interface supports where the two differ. SG-4 runs as two
+cases, one per part. RB-5, SG-3, SG-4-slot and SG-5 pass. The others are
+expected failures listed in the known issues, SG-4-mismatch for the cause it
+logs and the rest because they need the rollback sequence.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -381,12 +405,13 @@ the known issues, most because they need the rollback sequence.
      - Expected failure
    * - RB-4
      - Fetch mismatch while a device load or an AMO write waits on AXI
-     - Expected failure
+     - Expected failure (rollback)
    * - RB-5
      - Lockstep exit while a device load waits on a slow slave
      - Passes
    * - RB-6
-     - Lockstep exit while a device load waits, then a CRC mismatch
+     - Lockstep exit while a device load waits, then a fetch mismatch, since
+       no CRC can mismatch while a drain point waits for older epochs
      - Expected failure
    * - RB-7
      - Short epochs with one store each, a rollback, slots reopened at once
@@ -407,11 +432,15 @@ the known issues, most because they need the rollback sequence.
      - Run of stores at the largest threshold with a slow trailing core
      - Passes
    * - SG-4
-     - Store while a threshold boundary waits for a slot, and at a mismatch
-     - Expected failure
+     - Stores at a threshold of 1 in mode 2: the hold stalls the port, at most
+       66 stores without a B response, epochs of at most St + 16 stores. A
+       mismatch with a store in mode 1: no younger store written
+     - Slot part passes, mismatch part expected failure (cause logged)
    * - SG-5
-     - SLVERR in the cycle after an epoch verifies
-     - Expected failure
+     - SLVERR at an AMO's exclusive read, which shows every older epoch
+       verified, with verified stores waiting in the buffer: exactly the
+       stores older than the AMO written
+     - Passes
 
 2.5 Random Programs
 -------------------
@@ -503,6 +532,93 @@ document, section 2. Split mode showed no failure.
      - 20 pass
    * - Split pairs of seeds 2000 to 2039
      - 20 pass
+
+2.6 Rollback Tests
+------------------
+
+The rollback tests run in mode 2 from ``dv/top/test_rollback_corners.py``
+and the counterexample tests. Each recovered run ends with the program's
+memory image, store stream and device reads against Spike, every load value
+checked by the core models, and the fault pair at 01 throughout. Each run
+that escalates ends with the fault pair held at 10, the cause in ERR_INFO,
+both cores held halted and never resumed, and the stores on AXI a prefix of
+the program's, between the stores surely verified and those the trailing
+core had presented. The rollback watcher checks every restore at the ports
+as listed in the table.
+
+.. list-table:: Rollback watcher checks per restore
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule
+   * - Register writes, ``pc_load`` and ``inv_req``
+     - The same to both cores in the same cycles, each of the 95 shadow
+       entries written once, never both lanes to one entry in a cycle, one
+       ``pc_load`` and one ``inv_req`` per core, ``halt_drain`` clear
+   * - Resume
+     - ``halt_req`` falls after the last write, the ``pc_load`` and both
+       ``inv_ack_i`` pulses
+   * - Restored state
+     - The step with the instret value and PC written, every register at
+       Spike's value there (core models)
+   * - mcycle
+     - Between the cycles since lockstep entry less those with the leading
+       core's ``halt_req`` high, and the cycles since lockstep entry, each
+       within 8 cycles
+   * - Reads and responses
+     - No new AXI read after the halt of a rollback, and no response to a
+       core after its halt (acknowledge for a draining halt)
+   * - Recovery
+     - At most 200 cycles from two cycles before the halt to the first fetch
+       after the resume, less the quiesce cycles with an AXI read or an
+       atomic write outstanding
+   * - Store writes
+     - Each after the trailing core presented the store, and no store
+       presented again after its write
+
+The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
+``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
+through 1 to 4.
+
+.. list-table:: Rollback test cases
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus
+   * - drain-slverr
+     - Verified stores held on B, a data mismatch, SLVERR in the rollback's
+       halt
+   * - device-replay
+     - CRC fault on a device load after its read, timer interrupt during the
+       restore writes
+   * - undo-ecc-single, -double
+     - Single or double error in every undo word at the rollback's halt
+   * - irq-boundary
+     - irq0_i changes aimed at distance boundaries every 16 instructions
+   * - split-to-rollback
+     - Split to mode 2 with writes outstanding, CRC fault in the first epochs
+   * - banks-waking
+     - Boundaries every 4 instructions, B held until two banks are in
+       retention, then a fetch mismatch
+   * - retry-limit-1, -2
+     - Request fault at a device load on every presentation
+   * - transients-recover
+     - Three fetch mismatches at RETRY_LIMIT 1, each after two epochs have
+       verified since the last resume
+   * - second-in-restore, second-after-resume
+     - A second fetch mismatch during the restore writes or three cycles
+       after the trailing core's resume
+   * - reset-halt, -quiesce, -restore, -invalidate, -resume
+     - Reset three cycles after the halt, in the quiesce with reads
+       outstanding, after ten restore writes, between ``inv_req`` and
+       ``inv_ack_i``, or between the two cores' resumes
+
+The undo words are reached by a hierarchical path with ``{bank}`` and
+``{lane}`` in place of the slot and retirement lane, held in
+``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
+unit's path and word layout are not listed yet.
 
 3 Cover Points
 ==============
