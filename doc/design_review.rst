@@ -15,9 +15,9 @@ The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. Each finding below was checked against the
 plan, and the plan was changed as stated. The table gives the failing case, its
 severity, the fix and the unit or top-level test that covers it in the
-repository now. The rollback sequence is not built yet, so no finding is
-covered by a top-level rollback test, and detection-only lockstep is covered
-where the finding applies to it.
+repository now. The rollback sequence is not built yet. The top-level rollback
+tests named for it are written and run as expected failures until it is, and
+detection-only lockstep is covered where the finding applies to it.
 
 .. list-table:: First review findings
    :header-rows: 1
@@ -37,8 +37,8 @@ where the finding applies to it.
      - Verification and commit freeze when the mismatch is latched, and every
        epoch unverified at that moment is restored.
      - Unit test ``dv/unit/checkpoint`` (freeze stops verification and
-       commit, in-order resume after). Rollback at the top level not yet
-       covered.
+       commit, in-order resume after). Top-level tests
+       ``dv/top/test_counterexamples.py`` RB-1 and SG-1, expected to fail until the rollback sequence is built.
    * - 2
      - A boundary splits a cycle between a ``lui a0`` in lane 0 (end of epoch
        E) and a dependent ``addi a0`` in lane 1 (start of E+1). Lane 1 saves
@@ -59,7 +59,8 @@ where the finding applies to it.
      - After a resume, interrupt delivery is held while a replay entry is
        pending, until the replayed access completes.
      - Unit test ``dv/unit/io`` (interrupts held while a replayed access is
-       pending). Top level not yet covered.
+       pending). Top-level tests ``dv/top/test_counterexamples.py`` RB-3 and
+       ``dv/top/test_rollback_corners.py`` device-replay, expected to fail until the rollback sequence is built.
    * - 4
      - After split-to-lockstep entry or a rollback, the cores' caches, TLBs and
        predictors differ, one core misses where the other hits, and a healthy
@@ -68,8 +69,9 @@ where the finding applies to it.
      - The restore port's invalidate resets all timing-relevant core state.
        Lockstep entry and every rollback invalidate.
      - Top-level test ``dv/top/cocotb_lockstep.py`` ModeSwitch (split to
-       lockstep with a different program per core). Injection campaign not
-       yet written.
+       lockstep with a different program per core). One ``inv_req`` to each
+       core in every restore is checked in every top-level rollback test,
+       expected to fail until the rollback sequence is built. Injection campaign not yet written.
    * - 5
      - Store-buffer epoch tags wrap while verified device stores wait behind a
        slow bridge. The head then looks unverified, so a drain point deadlocks
@@ -122,7 +124,7 @@ where the finding applies to it.
      - Quiesce waits for an issued device load or atomic. A completed one goes
        to the replay buffer, and one whose write never issued or was refused is
        abandoned.
-     - Not built (rollback). Not yet covered.
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-4 (AMO part), expected to fail until the rollback sequence is built.
    * - 11
      - A permanent fault on trailing lane 1 lets one instruction through per
        rollback. The forced post-rollback epoch verifies each time and clears
@@ -130,7 +132,9 @@ where the finding applies to it.
      - Serious
      - The retry counter is cleared only when an epoch opened after the forced
        post-rollback epoch verifies. Retirement counts are absolute.
-     - Not built (rollback). Not yet covered.
+     - Top-level tests ``dv/top/test_rollback_corners.py`` retry-limit-1 and
+       retry-limit-2 (a fault on every re-execution escalates after exactly
+       RETRY_LIMIT rollbacks) and transients-recover, expected to fail until the rollback sequence is built.
    * - 12
      - A detection-only to rollback switch opens the first epoch on an off
        bank, and chains of short epochs open slots before their banks reach
@@ -141,7 +145,10 @@ where the finding applies to it.
        the mode switch waits for such a boundary.
      - Unit test ``dv/unit/checkpoint`` (in rollback mode a slot is ready
        only once its bank is out of the off state, checked every cycle, and
-       the wake queue keeps every undo write). Top level not yet covered.
+       the wake queue keeps every undo write). Top-level tests
+       ``dv/top/test_rollback_corners.py`` banks-waking and split-to-rollback,
+       expected to fail until the rollback sequence is built. The switch from mode 1 to mode 2 is not covered at the top
+       level.
    * - 13
      - A device store is known only from its request, which can come after its
        record, so the boundary before it cannot be placed.
@@ -209,7 +216,10 @@ same columns.
        leading core's stream (instret skips trap records and follows CSR
        writes, mcycle moves on with time), the same to both cores, and the
        counters stop while a core is halted.
-     - Not built (rollback). Not yet covered.
+     - Every top-level rollback test checks mcycle and minstret written alike
+       to both cores, mcycle against the cycles since lockstep entry and
+       minstret through the restored step, expected to fail until the rollback sequence is built. A discarded epoch with a
+       trap or a write to minstret is not yet covered.
    * - 19
      - A corrupted fetch address in the leading core can read a device before
        any comparison.
@@ -338,16 +348,16 @@ same columns as above.
      - Unit tests ``dv/unit/policy`` (store hold, and at most STORE_THRESH
        stores an epoch for a core that retires a store as it is taken) and
        ``dv/unit/ingress`` (hold through the skew line). Top-level test
-       ``dv/top/test_counterexamples.py`` SG-4, expected to fail as listed
-       in the known issues.
+       ``dv/top/test_counterexamples.py`` SG-4-slot passes, with epochs of
+       at most St + 16 stores as the interface allows. SG-4-mismatch is
+       expected to fail on the cause it logs, as listed in the known issues.
    * - SG-5
      - An escalation in the cycle after a verify drops the stores before
        their verified bits are set.
      - Serious
      - M12
-     - Top-level test ``dv/top/test_counterexamples.py`` SG-5, expected to
-       fail as listed in the known issues. Every store written in it belongs
-       to a verified epoch.
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-5, passes in
+       mode 2 with the SLVERR at an AMO's exclusive read.
 
 4 RTL Review
 ============
