@@ -21,14 +21,17 @@ missing from the design as specified.
    * - Feature
      - State and reason
    * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, minstret and mcycle restore, replay on re-execution,
-       retry counting and escalation after RETRY_LIMIT
-     - The checkpoint unit's restore walk, the undo banks and the io unit's
-       replay buffer are built and unit-tested, but the sequencer does not run
-       the rollback. In mode 2 a mismatch escalates as in mode 1.
+       by the sequencer, replay on re-execution, retry counting and escalation
+       after RETRY_LIMIT
+     - The checkpoint unit's restore walk with the counter mirrors, the undo
+       banks and the io unit's replay buffer are built and unit-tested, but
+       the sequencer does not run the rollback. In mode 2 a mismatch escalates
+       as in mode 1.
    * - Switch between the two lockstep modes at a boundary
      - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention.
+       first boundary whose slot's bank has reached retention. The checkpoint
+       unit marks that boundary on ``mode_switch_o``, which the sequencer does
+       not take yet.
    * - CNT_REPLAY and CNT_ROLLBACK
      - Both stay 0, because no replay or rollback happens yet.
    * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
@@ -55,9 +58,6 @@ missing from the design as specified.
        architecture keeps only the next slot's bank there. In both modes two
        device stores retired in one cycle share the boundary after the second
        one, as the interface specification allows.
-   * - Counter mirrors for minstret and mcycle
-     - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -96,6 +96,19 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
+   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
+       ``test_recovery_summary``
+     - Each needs the rollback sequence, which is not built: mode 2 escalates
+       on the first mismatch, so no rollback is measured.
+   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
+       (FetchBesideData, fp program, seed 420, skew 3)
+     - A design failure in mode 1. When the trailing core drops its fetch
+       valid for one cycle in which both cores present the same data
+       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
+       10, FLD_FETCH_VLD), where the interface specification gives cause 1
+       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
+       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
+       in mode 2 as well.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -171,12 +184,22 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Needs the rollback sequence. The rollback watcher of the top-level
-       tests checks every restore against the limit. Detection is not visible
-       at the ports, so it takes detection as two cycles before the leading
-       core's halt_req rises, the latest the interface allows, and leaves out
-       every cycle of the quiesce in which an AXI read or an atomic write of
-       set 0 is outstanding.
+     - Measured by every rollback run of ``dv/top/test_rollback.py``, and
+       checked for every restore by the rollback watcher of
+       ``dv/top/test_counterexamples.py`` and
+       ``dv/top/test_rollback_corners.py``, once the rollback sequence is
+       built. Detection is not visible at the ports and is taken as two
+       cycles before ``halt_req`` rises, so a design that raised
+       ``halt_req`` later than the specification allows would be measured
+       short by the excess. The watcher leaves out every cycle of the
+       quiesce in which an AXI read or an atomic write of set 0 is
+       outstanding.
+   * - Rollback target at the top level
+     - Boundaries are not visible at the ports, so the tests check only that
+       the restored step lies between the last drain point completed before
+       the halt and the faulty step, and that the restore matches Spike's
+       state there. That it is the oldest unverified boundary is checked in
+       the checkpoint unit test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
