@@ -1,0 +1,472 @@
+# =============================================================================
+# inject.py
+# Injection sites, port faults and outcome classes
+# =============================================================================
+
+import random
+from dataclasses import asdict, dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+
+from . import kun_types as kt
+from .lockstep import RESTORE_DRAIN, RESTORE_HALT
+
+# -----------------------------------------------------------------------------
+# Sites
+# -----------------------------------------------------------------------------
+
+RECORD = "record"
+DATA_REQUEST = "data request"
+FETCH_REQUEST = "fetch request"
+SHADOW = "shadow entry"
+SB_ADDRESS = "store buffer address"
+SB_LANE = "store buffer byte lane"
+
+# Internal state, below the top level. The store buffer's address code word
+# array is named as in its unit bench.
+STATE = {
+    SHADOW:     "u_shadow.entry_q",
+    SB_ADDRESS: "u_store_buffer.addr_code_q",
+    SB_LANE:    "u_store_buffer.lane_code_q",
+}
+
+# Code word layouts: shadow entries are (72,64) words, buffer addresses
+# (44,37) words and buffer bytes (13,8) words, entry by entry
+SHADOW_ENTRIES = 95
+SHADOW_CODE_BITS = 72
+SB_ENTRIES = 64
+SB_ADDRESS_BITS = 44
+SB_LANES = 8
+SB_LANE_BITS = 13
+
+# Sites that the campaign cannot reach yet, with the reason
+LEFT_OUT = {
+    "undo bank word": "its word path is not yet named in the verification plan",
+}
+
+
+def _fields(layout, prefix=""):
+    """(name, width) of every leaf field of a struct, nested ones as a.b."""
+    result = []
+    for name, kind in layout.fields:
+        if isinstance(kind, kt.Struct) and layout is not kt.DREQ:
+            result += _fields(kind, f"{prefix}{name}.")
+        else:
+            result.append((prefix + name, kind if isinstance(kind, int) else kind.width))
+    return result
+
+
+RECORD_FIELDS = dict(_fields(kt.RETIRE))
+DATA_FIELDS = dict(_fields(kt.DREQ), valid=1)
+FETCH_FIELDS = dict(_fields(kt.FREQ), valid=1)
+
+PORT_FIELDS = {RECORD: RECORD_FIELDS, DATA_REQUEST: DATA_FIELDS, FETCH_REQUEST: FETCH_FIELDS}
+
+# Every site as (group, field), with the groups drawn with equal weight
+SITES = [(group, name) for group, fields in PORT_FIELDS.items() for name in fields]
+SITES += [(SHADOW, None), (SB_ADDRESS, None), (SB_LANE, None)]
+GROUPS = {RECORD: [RECORD], DATA_REQUEST: [DATA_REQUEST], FETCH_REQUEST: [FETCH_REQUEST],
+          SHADOW: [SHADOW], "store buffer": [SB_ADDRESS, SB_LANE]}
+
+
+def site_name(group, name):
+    return group if name is None else f"{group} {name}"
+
+
+# -----------------------------------------------------------------------------
+# Schedule
+# -----------------------------------------------------------------------------
+
+RECOVERED = "recovered"
+MASKED = "masked"
+ESCALATED = "escalated"
+SILENT = "silent corruption"
+NOT_FIRED = "not fired"
+OUTCOMES = (RECOVERED, MASKED, ESCALATED, SILENT)
+
+
+@dataclass
+class Injection:
+    number: int
+    group: str
+    field: str
+    core: int
+    fraction: float
+    seed: int
+    program: str = ""
+    skew: int = 0
+    run_seed: int = 0
+    tries: int = 0
+    cycle: int = None
+    position: int = None
+    detail: str = ""
+    mismatch_before: int = 0
+    halts_before: int = 0
+    window_end: int = None
+    closed: str = None
+    upset_store: int = None
+    upset_word: tuple = None
+    halt_cycle: int = None
+    mismatch: bool = False
+    rollback: bool = False
+    hang: bool = False
+    recovery: int = None
+    outcome: str = None
+    notes: list = field(default_factory=list)
+
+    @property
+    def site(self):
+        return site_name(self.group, self.field)
+
+    def where(self):
+        core = "" if self.core is None else f" core {self.core}"
+        return (f"seed {self.run_seed} {self.program} skew {self.skew} injection {self.number}: "
+                f"{self.site}{core} at cycle {self.cycle}")
+
+    def to_dict(self):
+        return asdict(self)
+
+
+def schedule(seed, count, program="", skew=0):
+    """count injections in program order. Each is drawn group first, so
+    that records, data requests, fetch requests, shadow and store buffer
+    are hit equally often, and fires at a share of the program's steps."""
+    rng = random.Random(seed)
+    fractions = sorted(rng.random() for _ in range(count))
+    plan = []
+    for number, fraction in enumerate(fractions):
+        group = rng.choice(GROUPS[rng.choice(sorted(GROUPS))])
+        fields = PORT_FIELDS.get(group)
+        name = rng.choice(sorted(fields)) if fields else None
+        core = rng.randrange(2) if fields else None
+        plan.append(Injection(number, group, name, core, fraction, rng.randrange(1 << 30),
+                              program, skew, seed))
+    return plan
+
+
+# -----------------------------------------------------------------------------
+# Outcomes
+# -----------------------------------------------------------------------------
+
+
+def classify(escalated, mismatch, corrupted):
+    """Escalation wins, because the fault pair has told the safety manager.
+    Otherwise a wrong result is silent corruption, and a correct one is
+    recovered when a mismatch was raised and masked when none was."""
+    if escalated:
+        return ESCALATED
+    if corrupted:
+        return SILENT
+    return RECOVERED if mismatch else MASKED
+
+
+def tally(injections):
+    fired = [item for item in injections if item.outcome in OUTCOMES]
+    counts = {outcome: sum(1 for item in fired if item.outcome == outcome) for outcome in OUTCOMES}
+    good = counts[RECOVERED] + counts[MASKED]
+    share = good / len(fired) if fired else 0.0
+    recoveries = [item.recovery for item in fired if item.recovery is not None]
+    return fired, counts, share, max(recoveries) if recoveries else None
+
+
+def summary_line(injections, target, runs):
+    fired, counts, share, recovery = tally(injections)
+    unfired = sum(1 for item in injections if item.outcome == NOT_FIRED)
+    text = (f"INJECT {target}: {len(fired):,} single transient injections in mode 2 over {runs} "
+            f"run{'s' if runs != 1 else ''}, {100 * share:.1f}% recovered ({counts[RECOVERED]:,} recovered, "
+            f"{counts[MASKED]:,} masked, {counts[ESCALATED]:,} escalated, {counts[SILENT]:,} "
+            f"silent corruption)")
+    if unfired:
+        text += f", {unfired} not fired"
+    if recovery is not None:
+        text += f", longest recovery {recovery} cycles"
+    return text
+
+
+# -----------------------------------------------------------------------------
+# One transient fault at a time on a core model's ports
+# -----------------------------------------------------------------------------
+
+
+def now_cycle(period):
+    return int(get_sim_time("ps")) // period
+
+
+def _flip_field(fields, name, bit):
+    """Flips one bit of a field, nested fields given as a.b."""
+    if "." in name:
+        outer, inner = name.split(".")
+        fields[outer] = dict(fields.get(outer) or {})
+        old = fields[outer].get(inner, 0)
+        fields[outer][inner] = old ^ 1 << bit
+        return old, fields[outer][inner]
+    old = fields.get(name, 0)
+    fields[name] = old ^ 1 << bit
+    return old, fields[name]
+
+
+class PortFaults:
+    """Holds the core model's hooks and drives one armed fault, once.
+
+    The hooks change only what the model drives on the ports. What the
+    model keeps inside is left alone, so it goes on as a healthy core would
+    after presenting what the fault made of its output.
+    """
+
+    def __init__(self, model, now):
+        self.model = model
+        self.now = now
+        self.armed = None
+        self.on_fire = None
+        self.last_request = {DATA_REQUEST: 0, FETCH_REQUEST: 0}
+        model.record_hook = self._record
+        model.dreq_hook = self._dreq
+        model.freq_hook = self._freq
+        drive = model._drive
+
+        def wrapped(lanes):
+            drive(lanes)
+            if model.dreq is not None:
+                self.last_request[DATA_REQUEST] = model.position
+            if model.fetch_req is not None:
+                self.last_request[FETCH_REQUEST] = model.position
+            self._valid()
+        model._drive = wrapped
+
+    def arm(self, injection, on_fire):
+        rng = random.Random(injection.seed)
+        width = PORT_FIELDS[injection.group][injection.field]
+        self.armed = (injection.group, injection.field, rng.randrange(width), rng.randrange(2))
+        self.on_fire = on_fire
+
+    def disarm(self):
+        self.armed = None
+
+    def _fire(self, text):
+        self.armed = None
+        self.on_fire(text, self.model.position)
+
+    def _running(self):
+        return self.model.state == 0
+
+    def _record(self, lane, fields, cycle):
+        if self.armed is None or self.armed[0] != RECORD or not self._running():
+            return fields
+        _, name, bit, chosen = self.armed
+        if lane != chosen or (name != "valid" and not fields.get("valid")):
+            return fields
+        old, new = _flip_field(fields, name, bit)
+        self._fire(f"lane {lane} record {name} bit {bit}: {old:#x} -> {new:#x}")
+        return fields
+
+    def _dreq(self, fields, cycle):
+        if self.armed is None or self.armed[0] != DATA_REQUEST or self.armed[1] == "valid":
+            return fields
+        _, name, bit, _ = self.armed
+        old, new = _flip_field(fields, name, bit)
+        self._fire(f"data request op {fields['op']} {name} bit {bit}: {old:#x} -> {new:#x}")
+        return fields
+
+    def _freq(self, fields, cycle):
+        if self.armed is None or self.armed[0] != FETCH_REQUEST or self.armed[1] == "valid":
+            return fields
+        _, name, bit, _ = self.armed
+        old, new = _flip_field(fields, name, bit)
+        self._fire(f"fetch request {name} bit {bit}: {old:#x} -> {new:#x}")
+        return fields
+
+    def _valid(self):
+        """A data request's valid is dropped for one cycle. A fetch valid is
+        dropped when a fetch is presented and raised for one cycle
+        otherwise, with a free identifier and the current line."""
+        if self.armed is None or self.armed[1] != "valid" or self.armed[0] == RECORD:
+            return
+        model = self.model
+        if not self._running():
+            return
+        if self.armed[0] == DATA_REQUEST:
+            if model.dreq is not None:
+                model.dreq_valid_i.value = 0
+                self._fire(f"data request op {model.dreq['op']} valid dropped")
+            return
+        if model.fetch_req is not None:
+            model.freq_valid_i.value = 0
+            self._fire(f"fetch id {model.fetch_req[0]} valid dropped")
+            return
+        free = [ident for ident in range(kt.MAX_FETCHES) if ident not in model.fetch_out]
+        if not free:
+            return
+        steps = model.trace.steps
+        line = model.trace.pc_at(min(model.position, len(steps) - 1)) & ~(kt.LINE_BYTES - 1)
+        model.freq_valid_i.value = 1
+        model.freq_i.value = kt.FREQ.pack({"id": free[-1], "addr": line})
+        self._fire(f"fetch valid raised, id {free[-1]} line {line:#x}")
+
+
+# -----------------------------------------------------------------------------
+# Restores seen at the ports
+# -----------------------------------------------------------------------------
+
+
+def instret_mirror(trace):
+    """The block's instret mirror before each step from lockstep entry,
+    by the rules of the counter mirrors: a write of minstret loads the
+    value without the instruction's own increment, and every other step
+    counts unless it traps."""
+    values = []
+    value = 0
+    for step in trace.steps:
+        values.append(value)
+        written = [record.wdata for record in step.records
+                   if record.dest == kt.DEST_CSR and record.dest_idx == kt.CSR_MINSTRET]
+        if written:
+            value = written[-1]
+        elif step.trap is None:
+            value += 1
+    values.append(value)
+    return values
+
+
+@dataclass
+class Halt:
+    cycle: int
+    drain: int
+    minstret: int = None
+    pc: int = None
+    position: int = None
+    resume_cycle: int = None
+    first_fetch_cycle: int = None
+    axi_wait: int = 0
+
+    def recovery(self, detection):
+        """Cycles from detection to the first fetch after the resume, less
+        the cycles in the halt with an AXI read outstanding."""
+        if self.first_fetch_cycle is None:
+            return None
+        return self.first_fetch_cycle - self.cycle + detection - self.axi_wait
+
+
+class RestoreWatch:
+    """Follows the leading core's restore port, its fetch requests and the
+    reads of AXI set 0 in every cycle.
+
+    It records each halt and the minstret value and PC of its restore. Once
+    both are known it finds the step whose mirror value and PC they are,
+    searching back from the leading core's position, and gives that step to
+    both core models as the retirement count to resume at. The cycles are
+    those of now().
+    """
+
+    def __init__(self, dut, models, trace, now):
+        self.dut = dut
+        self.models = models
+        self.trace = trace
+        self.now = now
+        self.mirror = instret_mirror(trace)
+        self.halts = []
+        self.errors = []
+        self.reads_open = 0
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+
+    def position_of(self, minstret, pc, before):
+        for position in range(min(before, len(self.trace.steps) - 1), -1, -1):
+            if self.mirror[position] == minstret and self.trace.pc_at(position) == pc:
+                return position
+        return None
+
+    async def _run(self):
+        dut = self.dut
+        restore = dut.core0_restore_o
+        fetch = dut.core0_freq_valid_i
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                previous = 1
+                continue
+            self._axi()
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            current = self.halts[-1] if self.halts else None
+            if halt and not previous:
+                current = Halt(self.now(), word >> RESTORE_DRAIN & 1)
+                self.halts.append(current)
+            if current is not None and halt:
+                if self.reads_open:
+                    current.axi_wait += 1
+                self._restore(current, kt.RESTORE.unpack(word))
+            if current is not None and previous and not halt:
+                current.resume_cycle = self.now()
+            if current is not None and not halt and current.first_fetch_cycle is None \
+                    and current.resume_cycle is not None and int(fetch.value):
+                current.first_fetch_cycle = self.now()
+            previous = halt
+
+    def _axi(self):
+        dut = self.dut
+        if int(dut.m0d_axi_arvalid_o.value) and int(dut.m0d_axi_arready_i.value):
+            self.reads_open += 1
+        if int(dut.m0f_axi_arvalid_o.value) and int(dut.m0f_axi_arready_i.value):
+            self.reads_open += 1
+        for prefix in ("m0d", "m0f"):
+            if int(getattr(dut, f"{prefix}_axi_rvalid_i").value) \
+                    and int(getattr(dut, f"{prefix}_axi_rready_o").value) \
+                    and int(getattr(dut, f"{prefix}_axi_rlast_i").value):
+                self.reads_open = max(0, self.reads_open - 1)
+
+    def _restore(self, halt, restore):
+        for lane in restore["wr"]:
+            if lane["valid"] and lane["dest"] == kt.DEST_CSR and lane["idx"] == kt.CSR_MINSTRET:
+                halt.minstret = lane["data"]
+        if restore["pc_load"]:
+            halt.pc = restore["pc"]
+        if halt.position is not None or halt.minstret is None or halt.pc is None:
+            return
+        lead = self.models[0]
+        halt.position = self.position_of(halt.minstret, halt.pc, lead.position)
+        if halt.position is None:
+            self.errors.append(f"cycle {self.now()}: restore of minstret {halt.minstret} and "
+                               f"PC {halt.pc:#x} matches no step up to {lead.position}")
+            return
+        for model in self.models:
+            model.set_resume_count(halt.position - model.base)
+
+
+def check_minstret_by_mirror(model, mirror):
+    """The core model compares a restored minstret with its retirement
+    count, which counts trapping steps too. The restored value must be the
+    instret mirror instead, so that write is checked here against the
+    mirror and then handed on as the value the model expects."""
+    check = model._check_restore
+
+    def wrapped(position):
+        writes = []
+        for dest, idx, data in model.restore_writes:
+            if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
+                if position < len(mirror) and data != mirror[position]:
+                    model._error(f"restore at step {position}: minstret written {data:#x}, the "
+                                 f"instret mirror there is {mirror[position]:#x}")
+                data = model.count
+            writes.append((dest, idx, data))
+        model.restore_writes = writes
+        check(position)
+    model._check_restore = wrapped
+
+
+def record_errors(model, log, now):
+    """Keeps the cycle of every message the model reports."""
+    report = model._error
+
+    def wrapped(text):
+        log.append((now(), model.name, text))
+        report(text)
+    model._error = wrapped
