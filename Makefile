@@ -87,5 +87,11 @@ pnr:
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list
 
+# Single transient faults in mode 2 on every program at skews 1 to 4. The
+# top-level tests run a subset of 48 of them.
+.PHONY: inject
+inject:
+	KUN_INJECT_FULL=1 $(PYTHON) -m pytest -q dv/top/test_inject.py
+
 clean:
 	rm -rf $(BUILD)

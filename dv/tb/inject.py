@@ -238,7 +238,11 @@ class PortFaults:
     def arm(self, injection, on_fire):
         rng = random.Random(injection.seed)
         width = PORT_FIELDS[injection.group][injection.field]
-        self.armed = (injection.group, injection.field, rng.randrange(width), rng.randrange(2))
+        lane = rng.randrange(kt.NUM_LANES)
+
+        # Lane 1 holds a record in fewer cycles, so a second try takes lane 0
+        lane = 0 if injection.tries else lane
+        self.armed = (injection.group, injection.field, rng.randrange(width), lane)
         self.on_fire = on_fire
 
     def disarm(self):

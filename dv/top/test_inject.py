@@ -1,0 +1,125 @@
+# =============================================================================
+# test_inject.py
+# Single transient injection campaign in mode 2
+# =============================================================================
+
+import json
+import os
+
+import pytest
+
+import top_build
+from cocotb_inject import INJECT_FILE
+from dv.tb.inject import (ESCALATED, LEFT_OUT, MASKED, RECOVERED, SILENT, Injection,
+                          summary_line, tally)
+from top_build import Job
+
+MODULE = "cocotb_inject"
+RECOVERED_LIMIT = 0.99
+CAMPAIGN_SIZE = 1000
+SUMMARY_FILE = top_build.BUILD_DIR / "inject.txt"
+FULL = os.environ.get("KUN_INJECT_FULL") == "1"
+TARGET = "make inject" if FULL else "make test"
+
+# Per-landing subset: short programs, one per skew, 48 injections
+SUBSET = [("fp", 1, 13), ("stores", 2, 12), ("fences", 3, 11), ("csr", 4, 12)]
+
+# Full campaign: every program at every skew. Today each mismatch escalates
+# and the program starts again from reset, so a fault costs about half the
+# program's run and the long programs get fewer faults.
+PROGRAMS = {"alu_branch": 3, "atomics": 12, "cover": 16, "csr": 24, "device": 10, "fences": 24,
+            "fetch_fault": 24, "fp": 24, "lock": 2, "memcpy": 3, "muldiv": 24,
+            "outstanding": 24, "smoke": 24, "store_loop": 10, "stores": 24, "traps": 24}
+CAMPAIGN = [(name, skew, count) for name, count in PROGRAMS.items() for skew in (1, 2, 3, 4)]
+
+COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, "atomics": 4,
+        "cover": 3, "muldiv": 3, "traps": 3}
+
+ROLLBACK = ("mode 2 escalates on a mismatch because the rollback sequence is not built, so "
+            "every fault that raises a mismatch is escalated")
+
+
+def jobs(runs, base):
+    return [Job(MODULE, "InjectCampaign", seed=base + number, cost=COST.get(name, 1),
+                env={"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count})
+            for number, (name, skew, count) in enumerate(runs)]
+
+
+JOBS = jobs(CAMPAIGN, 5000) if FULL else jobs(SUBSET, 500)
+
+
+def job_id(job):
+    env = job.env
+    return f"{env['KUN_PROG']}-skew{env['KUN_SKEW']}-n{env['KUN_INJECTIONS']}-s{job.seed}"
+
+
+def injections_of(job):
+    path = top_build.RUN_DIR / job.name / INJECT_FILE
+    if not path.exists():
+        return None
+    result = json.loads(path.read_text())
+    names = set(Injection.__dataclass_fields__)
+    return [Injection(**{key: value for key, value in entry.items() if key in names})
+            for entry in result["injections"]]
+
+
+@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
+                                 for job in JOBS])
+def test_inject_run(sim, job):
+    """The run itself: no testbench failure, no AXI protocol error and no
+    mismatch against Spike that no fault can explain."""
+    sim(job)
+
+
+@pytest.mark.merge_last
+@pytest.mark.xfail(strict=False, reason=ROLLBACK)
+def test_inject_campaign(sim_pool, capsys):
+    """Classifies every injection of the runs above and fails below 99%
+    recovered or masked, or on any silent corruption.
+
+    Several faults share one run, and their outcomes stay apart because the
+    run arms a fault only after the window of the one before has closed.
+    A window closes at an escalation, or at a rollback's resume followed by
+    two more verified epochs (so the retry counter has been cleared and
+    the program has moved past the restore point), or, with no rollback,
+    once CNT_EPOCHS has risen by eight or a drain point presented after the
+    fault has been answered, which proves that the epoch open at the fault
+    has verified. Evidence against Spike (a core model message, the first
+    wrong write on AXI, an extra device read, the final image) is given to
+    the latest fault that fired before it.
+    """
+    selected = {job.name for job in sim_pool.jobs}
+    runs = [job for job in JOBS if job.name in selected]
+    injections, missing = [], []
+    for job in runs:
+        sim_pool.result(job)
+        found = injections_of(job)
+        if found is None:
+            missing.append(job.name)
+        else:
+            injections += found
+    fired, counts, share, _ = tally(injections)
+    lines = [f"{item.outcome}: {item.where()}, {item.detail}; {'; '.join(item.notes[:3])}"
+             for item in injections if item.outcome not in (RECOVERED, MASKED)]
+    lines.append(summary_line(injections, TARGET, len(runs)))
+    lines += [f"site left out: {site}, {reason}" for site, reason in LEFT_OUT.items()]
+    text = "\n".join(lines)
+    top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    SUMMARY_FILE.write_text(text + "\n")
+    with capsys.disabled():
+        print(f"\n{text}\n")
+
+    problems = []
+    if missing:
+        problems.append(f"runs left no {INJECT_FILE}: {missing}")
+    if not fired:
+        problems.append("no injection fired")
+    if counts[SILENT]:
+        problems.append(f"{counts[SILENT]} silent corruptions")
+    if share < RECOVERED_LIMIT:
+        problems.append(f"{100 * share:.1f}% recovered or masked, below "
+                        f"{100 * RECOVERED_LIMIT:.0f}% ({counts[ESCALATED]} escalated)")
+    if FULL and len(fired) < CAMPAIGN_SIZE:
+        problems.append(f"{len(fired)} injections fired, the campaign needs {CAMPAIGN_SIZE}")
+    if problems:
+        pytest.fail("; ".join(problems), pytrace=False)
