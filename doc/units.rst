@@ -62,10 +62,10 @@ response, ready and interrupt toward the trailing core by the skew.
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_i``
      - synchronizer, control, io
    * - Stall cause
-     - ``stall_o``
-     - control
+     - ``stall_o``, ``slot_free_i``, ``slot_ready_i``, ``close_wait_i``
+     - control, checkpoint, io
    * - Control
-     - ``cfg_i``, ``skew_i``, ``flush_i``
+     - ``cfg_i``, ``skew_i``, ``flush_i``, ``rollback_i``
      - control, sequencer
 
 The records are registered once at capture (``kun_ingress_format``), and the
@@ -80,9 +80,22 @@ that core, and so does the core's halt acknowledge, which also clears the
 delay line when the trailing core gives it. A store is kept at the queue head
 while the policy's store hold (``st_hold_i``) is set, so the ready toward both
 cores falls as it does for a full store buffer. ``stall_o`` names the cause of
-a leading-core stall cycle. The causes are a full store buffer, the store
-hold, a drain point waiting in io, and otherwise the bus. The top level
-charges a stall during a mode change or start to the mode cause instead.
+a leading-core stall cycle. The causes are a rollback, a full store buffer,
+the store hold, a drain point waiting in io, and otherwise the bus. A held
+store, or a drain point behind an io unit that waits for its epoch close, is
+charged to the bank wake when a checkpoint slot is free (``slot_free_i``) but
+cannot be opened (``slot_ready_i`` low), and to the slot cause otherwise. The
+top level charges a stall during a mode change or start to the mode cause,
+unless a rollback runs.
+
+While ``rollback_i`` is set, from the cycle after detection to the leading
+core's resume, no leading-core request is taken or passed on from the queue,
+no fetch goes to set 0, both ready flags toward the leading core are low, no
+response reaches either core (responses already in the trailing delay line
+included), and the compare feeds carry no request. The readies still enter
+the trailing delay line, so the trailing core stops taking requests at the
+same point of its stream. The flush with the squash empties the request queue
+and the leading request line.
 
 2 Compare
 =========
@@ -123,6 +136,13 @@ The comparison has three stages: input capture (where the self-test patterns
 are injected on idle cycles), field differences and verdicts. A self-test
 verdict therefore arrives two cycles after its injection. State is the store
 sequence count and the self-test counter.
+
+``flush_i`` clears the valid bits of the capture and difference stages and
+drops the verdict of its own cycle, so no mismatch, ``drain_ok_o`` or store
+count comes from a request pair presented up to two cycles before the flush.
+A verdict already registered in the flush cycle is still reported.
+``count_load_i`` sets the store sequence count to ``target_i.store_seq`` and
+takes priority over a store compared in the same cycle.
 
 3 Signature
 ===========
@@ -168,6 +188,14 @@ CRCs awaiting their trailing partners. Each leading CRC is queued with the
 cycle in which its partner becomes late, so every epoch is timed from its own
 leading close.
 
+``flush_i`` and ``count_load_i`` each clear the record delay lines, both
+engine pipelines, the boundary queue and both queues of closed CRCs, and
+give no verdict for a pair at the queue heads in their cycle. A flushed
+leading CRC therefore never fires the watchdog. The count load also sets both
+retirement counts to ``target_i.count`` and the open epoch to
+``target_i.epoch``, so the re-executed epochs close and pair from the target
+on.
+
 4 Shadow
 ========
 
@@ -210,10 +238,13 @@ written vector of the current epoch, the poison bits and the scrub pointer.
 ============
 
 Checkpoint holds eight slots in an in-order buffer with start PC, start counts,
-dirty and lane vectors and state, and the undo RAMs with their power states.
-It verifies epochs in order from the signature verdicts and store counts,
-commits them, broadcasts each verified epoch and reports the rollback target.
-On restore it selects each entry's source and walks the entries two per cycle.
+dirty and lane vectors, state and the mode each slot was opened in, and the
+undo RAMs with their power states. It verifies epochs in order from the
+signature verdicts and store counts, commits them, broadcasts each verified
+epoch and reports the rollback target. It keeps the instret and mcycle
+mirrors and marks the boundary at which a switch between the lockstep modes
+takes effect. On restore it selects each entry's source and walks the
+entries two per cycle.
 
 .. list-table:: Checkpoint ports
    :header-rows: 1
@@ -226,6 +257,12 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - ``entry_i``, ``boundary_i``, ``undo_wr_i``, ``wake_warn_i``,
        ``slot_ready_o``, ``used_o``
      - sequencer, policy, shadow
+   * - Counter mirrors
+     - ``rec_i``, ``rec_epoch_i``, ``lead_run_i``
+     - policy, top level
+   * - Mode switch
+     - ``mode_switch_o``
+     - sequencer
    * - Verification
      - ``sig_result_i``, ``store_seq_i``, ``taken_seq_i``, ``verified_o``,
        ``all_verified_o``
@@ -244,16 +281,35 @@ On restore it selects each entry's source and walks the entries two per cycle.
      - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
 
-The banks, wake queues and power requests are in ``kun_ckpt_banks`` and the
-source selection and walk in ``kun_ckpt_restore``. Undo writes are registered
-ahead of the RAMs, so the address never waits on the bank-state lookup. In
-rollback mode ``slot_ready_o`` is high only when the next slot's bank is out of
-the off state. In detection-only mode every bank stays off. The compared store
+The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
+source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
+``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
+address never waits on the bank-state lookup. In rollback mode the banks of
+the next two free slots are held in retention and ``slot_ready_o`` is high
+only when the next slot's bank is out of the off state. In detection-only
+mode every bank stays off, and undo writes for a slot opened in that mode
+are dropped. While a switch to rollback mode is requested the next two banks
+are raised to retention.
+
+``mode_switch_o`` is combinational with the boundary that opens the first
+slot of the new mode, so the sequencer's mode register changes in the next
+cycle and the shadow logs the new epoch's first records. ``target_o.logged``
+is the AND of the opened-in-rollback bits of every live slot.
+
+The mirrors follow the leading core's records on ``rec_i`` (the policy's
+output) and count mcycle while ``lead_run_i`` is high. The mcycle mirror is
+saved as an offset against a free-running count that starts at lockstep
+entry. The offset subtract and the restore add are split at bit 32 over two
+cycles, so a slot's copy is written two cycles after its boundary. The
+restore values are ready two cycles after ``restore_start_i``, ahead of the
+first write of the walk, and replace the decoded words of entries 64
+(minstret) and 65 (mcycle), whose check bits are then ignored. The compared store
 count is checked against each closed slot's end in two 16-bit halves,
 registered ahead of the commit. Source selection takes two cycles and the walk
 runs through the (72,64) decoder in a pipeline of up to four stages. State is
-the slot array, the bank power state machines, the wake queues and the walk
-pointer.
+the slot array, the bank power state machines, the wake queues, the walk
+pointer, the two mirrors with the free-running count and each slot's copy
+of them.
 
 6 Store Buffer
 ==============
@@ -306,6 +362,30 @@ freed without a write once no burst is outstanding. State is the 64-entry array
 (address code word, byte lanes with (13,8) codes and triplicated strobes,
 epoch tag, verified bit, device bit), head, drain and tail pointers, and the
 load slots.
+
+6.1 Rollback
+------------
+
+The verified entries are always a run from the head, because verification is
+in epoch order, and ``squash_i`` keeps exactly that run. Every entry without
+its verified bit is dropped, including a store taken in the squash cycle, and
+in the next cycle the tail is set to the end of the kept run. A squash comes
+in a frozen cycle, so no verification meets it. The rules below complete the
+buffer's part of a rollback.
+
+* Kept entries drain as before. Bursts already sent, their write responses and
+  the beats queued behind them are verified entries and are not touched, so
+  each verified store is written exactly once and in order.
+* A late-boundary retag never changes a verified entry.
+* From the cycle after the squash until ``count_load_i``, ``st_ready_o`` is
+  low. The count load sets the store sequence count to
+  ``target_i.store_seq`` and the epoch of new stores to ``target_i.epoch``,
+  and clears the queued boundary starts, so the re-executed stores take the
+  same numbers and tag as before. No store may be taken in the count-load
+  cycle. An escalation squashes without a count load, and no store is taken
+  after it.
+* ``flush_i`` discards every load in the lookup and its bus read, whose
+  response is dropped when it arrives.
 
 7 Policy
 ========
@@ -364,7 +444,7 @@ request to a device range). It requests the epoch close, waits for older
 epochs and older stores, waits for the compare verdict, issues the access or
 answers it from the replay buffer, and closes the epoch after the access. It
 also delivers interrupts to the leading core and holds them while a replayed
-access is pending after a resume.
+access is pending after a rollback.
 
 .. list-table:: IO ports
    :header-rows: 1
@@ -387,20 +467,86 @@ access is pending after a resume.
      - ``chk_*``, ``chk_rsp_i``
      - bus
    * - Rollback
-     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``
+     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``,
+       ``replay_pending_o``
      - sequencer
    * - Interrupts
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_o``
      - synchronizer, control, ingress
-   * - Error
-     - ``err_o``
+   * - Events and error
+     - ``replay_hit_o``, ``err_o``
      - control, sequencer
 
 The request port opens one cycle after reset, like every core-facing port, and
-takes a request only on its handshake. A replay entry is released once the
-epoch after every older one verifies. State is the drain-point state machine
-(one access at a time, as the ordering rules allow no more), the replay buffer
-entry with its epoch, and the interrupt hold flag.
+takes a request only on its handshake. State is the drain-point state machine
+(one access at a time, as the ordering rules allow no more), the replay entry
+with its epoch, the pending and interrupt hold flags, the halted flag and the
+number of the epoch that verifies next.
+
+8.1 Replay Entry
+----------------
+
+Every access that completes on the bus leaves its request and result in the
+replay entry, unless it is an AMO or SC whose write did not go through
+(``chk_rsp_i.wrote`` clear). Such an access left memory unchanged and is issued
+again when it is re-executed. Device loads and LR are always kept. The entry
+is tagged with the epoch that verifies next, which is the access's own epoch
+because every older epoch has verified before the access is issued. The unit
+follows that number on ``verified_i`` and restarts it at 0 in split mode. The
+entry is freed by the ``verified_i`` broadcast of its epoch, and a new entry
+is never written while one is held.
+
+A squash with an entry held sets ``replay_pending_o``. The next drain point
+then waits for the epoch close, older epochs, older stores and the compare
+verdict as usual, and is compared with the entry on every request field except
+the data identifier, which a core gives out afresh after a rollback. A match
+is answered from the entry with the new identifier and no bus access, pulses
+``replay_hit_o`` once (CNT_REPLAY) and clears ``replay_pending_o``. A
+difference is reported on ``err_o`` with cause ERR_REPLAY, the entry's epoch
+and the request address. The drain point gets no response, no request is
+taken until the next resume, and the entry stays pending. A second rollback
+before the entry's epoch verifies makes the entry pending again.
+
+8.2 Rollback
+------------
+
+From the first cycle of ``quiesce_i`` (or of ``squash_i`` without a quiesce,
+as on an escalation) until ``resumed_i``, the unit takes no request, gives no
+response, issues no access and gives no ``close_after_o``. The drain point in
+progress is handled by its state, as given in the table. A dropped point is
+presented again by the re-executed instruction, and its compare verdict is
+cleared with it.
+
+.. list-table:: Drain point at the quiesce
+   :header-rows: 1
+   :widths: 36 64
+
+   * - State
+     - Outcome
+   * - Close requested, settling, waiting for older epochs, stores or the
+       compare verdict
+     - Dropped
+   * - Access presented and not yet taken by the bus
+     - Withdrawn in the first quiesce cycle and dropped. Nothing was sent.
+   * - Access on the bus
+     - Runs to its end. ``idle_o`` is low until the result arrives, which is
+       kept by the rule of section 8.1 and given to no core.
+   * - Answered, response not yet taken
+     - The response is withdrawn. A result from the bus stays in the entry.
+
+``idle_o`` is low while an access is presented to the bus or on it. The
+squash of a rollback comes after the quiesce, when no access is in flight.
+
+8.3 Interrupt Hold
+------------------
+
+``lead_irq_o`` is the interrupt inputs registered once. A squash with a
+replay entry held forces it to 0 from the second cycle after the squash, so
+the hold is in force when the leading core resumes. The trailing core takes
+the same zeros SKEW cycles later through the skew line. The hold ends when the
+leading core's record with ``last`` set for the replayed access's program
+counter arrives on ``rec_i`` after the answer from the entry, or when the
+entry is freed, and the inputs show again two cycles later.
 
 9 Rollback Sequencer
 ====================
@@ -417,16 +563,20 @@ skew and enforces ACK_TIMEOUT.
      - Ports
      - Peer
    * - Configuration and mode
-     - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``
-     - control, every unit
+     - ``cfg_i``, ``start_i``, ``mode_o``, ``skew_o``, ``mode_busy_o``,
+       ``mode_switch_i``, ``replay_pending_i``
+     - control, every unit, checkpoint, io
    * - Cores
      - ``core_restore_o``, ``core_halt_ack_i``, ``core_inv_ack_i``,
-       ``core_held_i``
-     - top-level restore and data ports
+       ``core_held_i``, ``lead_retire_i``
+     - top-level restore, data and retirement ports
    * - Quiesce status
      - ``bus_rd_idle_i``, ``bus_wr_idle_i``, ``sb_empty_i``,
        ``all_verified_i``, ``io_idle_i``
      - bus, store buffer, checkpoint, io
+   * - Retry
+     - ``verified_i``
+     - checkpoint
    * - Restore and entry
      - ``target_i``, ``shadow_pc_i``, ``rest_wr_i``, ``restore_start_o``,
        ``restore_done_i``, ``shadow_init_o``, ``count_load_o``,
@@ -437,23 +587,45 @@ skew and enforces ACK_TIMEOUT.
      - policy
    * - Controls
      - ``freeze_o``, ``squash_o``, ``flush_o``, ``quiesce_o``,
-       ``policy_stop_o``, ``resumed_o``, ``wake_all_o``
-     - checking units
+       ``policy_stop_o``, ``resumed_o``, ``wake_all_o``, ``rollback_o``,
+       ``rollback_start_o``
+     - checking units, ingress, control
    * - Errors
      - ``err_i``, ``escalate_o``, ``err_o``
      - every unit, control
 
-The sequencer as built runs start-up, lockstep entry, lockstep exit (draining
-halt first, then the close of the last epoch) and escalation. The rollback
-restore, the retry counter and the mcycle count are not built yet, and
-``restore_start_o``, ``quiesce_o``, ``resumed_o`` and ``wake_all_o`` are held
-low. Escalation overrides every state and clears ``halt_drain``. From the
-next cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle,
-so a compare result registered with the escalating error still commits. The
+The sequencer runs start-up, lockstep entry, lockstep exit (draining halt
+first, then the close of the last epoch), rollback and escalation. The error
+classes are decoded from the registered error reports in the detection cycle,
+and the halt is registered from that decode alone. The retry and target
+checks only choose the next state, so the halt rises in the cycle after
+detection whatever they decide.
+
+A rollback takes three states. The quiesce state holds ``quiesce_o``,
+``wake_all_o`` and ``rollback_o`` and waits for both halt acknowledges, set 0
+reads, ``io_idle_i``, at least 10 cycles and 7 cycles without a leading-core
+retirement. The next state gives ``squash_o``, ``flush_o`` and
+``restore_start_o`` together, and ``count_load_o`` one cycle later. The
+restore state forwards each walk write (``rest_wr_i``) to both cores through
+``shadow_rwr`` in the cycle it arrives, gives ``inv_req`` in the second write
+cycle and ``pc_load`` with the target's start PC in the cycle after
+``restore_done_i``, and releases the leading core once both invalidate
+acknowledges are in. ``resumed_o`` pulses in the release cycle. ``freeze_o``
+follows the escalation timing, one cycle after the registered decision, and
+falls in the release cycle. The retry counter counts rollbacks and is cleared
+by the second ``verified_i`` after a resume. A switch between modes 1 and 2
+waits in lockstep operation for ``mode_switch_i``, and the exit waits while
+``replay_pending_i`` is set.
+
+Escalation overrides every state and clears ``halt_drain``. From the next
+cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle, so a
+compare result registered with the escalating error still commits. The
 trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
 4 tapped at the skew in both lockstep modes, and equal the leading core's in
 split mode. State is the sequence state machine, one acknowledge timer per
-core and the halt delay line.
+core, the halt delay line, the retry counter with its progress count, the
+quiesce and retirement-gap counters and the invalidate and restore-done
+flags.
 
 10 Bus
 ======
