@@ -20,14 +20,7 @@ lint_off -rule PINCONNECTEMPTY
 
 
 // Every load reaching the io unit is a device load, so its device flag is
-// implied. The records and the configuration are kept on its port for the
-// device-range checks that move here with the replay rules.
+// implied. The configuration is kept on its port for the device-range checks.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv" -match "*'req_device_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv" -match "*'rec_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv" -match "*'cfg_i'*"
 
-// The restore inputs of the sequencer serve the rollback sequence, which is
-// not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rollback_seq/kun_rollback_seq.sv" -match "*'target_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rollback_seq/kun_rollback_seq.sv" -match "*'rest_wr_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rollback_seq/kun_rollback_seq.sv" -match "*'restore_done_i'*"
