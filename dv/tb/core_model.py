@@ -892,7 +892,8 @@ class CoreModel:
                 return
 
         if self.state == HALTING:
-            if access.op != kt.DOP_STORE or count >= self.count:
+            # Only a draining halt presents retired stores
+            if not self.halt_drain or access.op != kt.DOP_STORE or count >= self.count:
                 return
         if not self._line_present(step):
             return

@@ -175,6 +175,7 @@ class LockstepMonitor:
         self.halt_falls = ([], [])
         self.halt_rises = ([], [])
         self.first_skew_error = None
+        self.halt_cycle = None
 
         # Skew rule
         self.history = deque(maxlen=8)
@@ -328,6 +329,8 @@ class LockstepMonitor:
 
     def _skew_rule(self, now):
         lead_halt = now[0][5]
+        if lead_halt and not now[0][6] and self.history and not self.history[-1][0][5]:
+            self.halt_cycle = self.cycle
         if self.arm_state == "halt" and lead_halt:
             self.arm_state = "resume"
         elif self.arm_state == "resume" and not lead_halt:
@@ -356,7 +359,11 @@ class LockstepMonitor:
         # runs, which is when it can see them.
         if self.cycle - self.arm_cycle >= self.skew and not lead[5] and not trail[5]:
             differ += [index for index in (0, 1, 4) if lead[index] != trail[index]]
-            for index in (2, 3):
+            # Responses in the delay line toward the trailing core when the
+            # leading core halts without drain are dropped (Ordering and
+            # Conflicts, Rollback and Escalation)
+            dropped = self.halt_cycle is not None and self.cycle - self.skew < self.halt_cycle <= self.cycle
+            for index in () if dropped else (2, 3):
                 if (lead[index] >> RSP_VALID & 1 or trail[index] >> RSP_VALID & 1) \
                         and lead[index] != trail[index]:
                     differ.append(index)

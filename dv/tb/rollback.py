@@ -128,6 +128,8 @@ class RollbackMonitor:
         self.atomic_reads_open = 0
         self.atomic_writes_open = 0
         self.time = lambda: get_sim_time("ps")
+        self.origin = None
+        self.latest = None
         self._previous_halt = [1, 1]
         self._arvalid = {"m0f": 0, "m0d": 0}
         self._task = None
@@ -178,6 +180,9 @@ class RollbackMonitor:
     def sample(self):
         """One cycle, sampled at its rising edge."""
         self.cycle += 1
+        self.latest = (self.cycle, self.time())
+        if self.origin is None:
+            self.origin = self.latest
         self._axi()
         restores = [int(self.ports[core]["restore_o"].value) for core in range(2)]
         for core in range(2):
@@ -349,6 +354,13 @@ class RollbackMonitor:
             return [f"restore traffic: {len(lead)} events to core0, {len(trail)} to core1"]
         return []
 
+    def cycle_at(self, time):
+        """Monitor cycle of a simulation time."""
+        if self.origin is None or self.latest[0] == self.origin[0]:
+            return None
+        period = (self.latest[1] - self.origin[1]) / (self.latest[0] - self.origin[0])
+        return self.origin[0] + round((time - self.origin[1]) / period)
+
     def latencies(self):
         return [rollback.latency for rollback in self.rollbacks if rollback.latency is not None]
 
@@ -429,7 +441,11 @@ def store_errors(stores, monitor, models, observed, complete):
         for time, step in model.store_log:
             times.setdefault(step, []).append(time)
         presented.append(times)
-    for number in range(length):
+    good = next((number for number, (want, got) in enumerate(zip(stores, observed))
+                 if want[1:] != got), min(length, len(stores)))
+    if good < length:
+        errors += _stray_write(stores, monitor, presented, observed, good)
+    for number in range(good):
         step = stores[number][0]
         cycle, time = aw[number]
         trail = presented[1].get(step, [])
@@ -443,6 +459,19 @@ def store_errors(stores, monitor, models, observed, complete):
             errors.append(f"{where}, then presented again by core{again[0][0]} after a rollback")
             break
     return errors
+
+
+def _stray_write(stores, monitor, presented, observed, number):
+    """Where the first write that breaks the program order came from."""
+    cycle = monitor.aw_stores[number][0] if number < len(monitor.aw_stores) else None
+    same = [index for index, store in enumerate(stores) if store[1:] == observed[number]]
+    if not same:
+        return [f"write {number} at AW cycle {cycle} is no store of the program"]
+    index = min(same, key=lambda candidate: abs(candidate - number))
+    step = stores[index][0]
+    when = [[monitor.cycle_at(time) for time in times.get(step, [])] for times in presented]
+    return [f"write {number} at AW cycle {cycle} is store {index} of step {step}, presented by "
+            f"core0 at cycles {when[0]} and core1 at cycles {when[1]}"]
 
 
 def invariant_errors(trace, monitor, models, write_log, complete):

@@ -11,8 +11,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from cocotb_lockstep import (ERR_INFO_CHECKED, MODE_DETECT, LockstepTest, MismatchTest, env_float,
-                             env_int, flip, pick_step)
+from cocotb_lockstep import (ERR_INFO_CHECKED, MODE_DETECT, PROGRESS_CYCLES, LockstepTest,
+                             MismatchTest, env_float, env_int, flip, pick_step)
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
@@ -181,14 +181,40 @@ class RollbackTest(LockstepTest):
             self.policy = dict(self.policy, CRC_WATCHDOG=CRC_WATCHDOG)
         await self.start_lockstep()
         stores = plain_stores(self.trace)
-        finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
+        finished = await self.run_program()
         await self.wait_drained(len(stores) if finished else 0)
 
         # A rollback after both models finished sends them back
         if finished and not (self.lead.done and self.trail.done):
-            finished = await self.wait_done([self.lead, self.trail], limit=RUN_CYCLES)
+            finished = await self.run_program()
             await self.wait_drained(len(stores) if finished else 0)
         await self.rollback_checks(finished, stores)
+
+    async def run_program(self):
+        """Waits for both models to finish. A model error does not end the
+        run, so the checks after it still see the whole program. The fault
+        pair rising, RUN_CYCLES in all or no retirement for PROGRESS_CYCLES
+        does."""
+        dut = cocotb.top
+        models = [self.lead, self.trail]
+        waited, quiet = 0, 0
+        last = [model.position for model in models]
+        while not all(model.done for model in models):
+            await ClockCycles(dut.clk_i, 50)
+            waited += 50
+            if self.monitor.escalation.cycle is not None:
+                self.errors.append(f"fault pair rose at cycle {self.monitor.escalation.cycle}")
+                self.errors += await self.state_dump()
+                return False
+            now = [model.position for model in models]
+            quiet = 0 if now != last else quiet + 50
+            last = now
+            if waited >= RUN_CYCLES or quiet >= PROGRESS_CYCLES:
+                self.errors.append(f"hang: no retirement for {quiet} cycles ({waited} in all), "
+                                   f"cores at steps {now} of {len(self.trace.steps)}")
+                self.errors += await self.state_dump()
+                return False
+        return True
 
     async def rollback_checks(self, finished, stores):
         errors = self.errors

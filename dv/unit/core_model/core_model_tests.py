@@ -317,6 +317,29 @@ async def drain_halt_presents_stores(dut):
 
 
 @cocotb.test()
+async def halt_presents_nothing(dut):
+    """A halt without drain presents no request, not even a retired store
+    that has not transferred, from the cycle after halt_req rises until the
+    resume."""
+    trace, segments, block, model = setup(dut, "store_loop", latency=5)
+    await reset(dut)
+    cocotb.start_soon(block.run())
+    model.start()
+    await wait_ack(dut, model)
+    await release(dut, trace)
+    while model.count < 1000:
+        await RisingEdge(dut.clk_i)
+    block.hold_data = True
+    await ClockCycles(dut.clk_i, 50)
+    assert model._stores_waiting(1), "no retired store waits with the port held"
+    dut.core0_restore_o.value = kt.RESTORE.pack(halt_req=1)
+    await ClockCycles(dut.clk_i, 2)
+    for _ in range(40):
+        await RisingEdge(dut.clk_i)
+        assert not int(dut.core0_dreq_valid_i.value), "data request presented while halted without drain"
+
+
+@cocotb.test()
 async def retired_stores_bounded(dut):
     """With the data port held not ready, the model retires stores until
     STORE_QUEUE of them wait to be transferred and then retires no further

@@ -23,6 +23,7 @@ TESTS = [
     "rollback_replays",
     "rollback_across_traps",
     "drain_halt_presents_stores",
+    "halt_presents_nothing",
     "retired_stores_bounded",
     "wrong_restore_value_reported",
     "wrong_counters_reported",

@@ -182,7 +182,7 @@ def models(lead, trail):
 
 
 def test_store_invariants_hold():
-    monitor = SimpleNamespace(aw_stores=[(50, 500), (60, 600), (90, 900)])
+    monitor = SimpleNamespace(aw_stores=[(50, 500), (60, 600), (90, 900)], cycle_at=lambda time: time // 10)
     lead = [(100, 10), (200, 20), (300, 30), (700, 30)]
     trail = [(120, 10), (220, 20), (320, 30), (720, 30)]
     observed = [store[1:] for store in STORES]
@@ -194,11 +194,11 @@ def test_store_invariants_broken():
     lead = [(100, 10), (200, 20), (300, 30)]
     trail = [(120, 10), (220, 20), (320, 30)]
 
-    early = SimpleNamespace(aw_stores=[(5, 50), (60, 600), (90, 900)])
+    early = SimpleNamespace(aw_stores=[(5, 50), (60, 600), (90, 900)], cycle_at=lambda time: time // 10)
     errors = rb.store_errors(STORES, early, models(lead, trail), observed, True)
     assert any("before the trailing core presented it" in error for error in errors)
 
-    again = SimpleNamespace(aw_stores=[(50, 500), (60, 600), (90, 900)])
+    again = SimpleNamespace(aw_stores=[(50, 500), (60, 600), (90, 900)], cycle_at=lambda time: time // 10)
     errors = rb.store_errors(STORES, again, models(lead + [(650, 20)], trail), observed, True)
     assert any("presented again by core0" in error for error in errors)
 
