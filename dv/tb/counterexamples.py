@@ -11,11 +11,10 @@ from cocotb.triggers import RisingEdge
 from . import kun_types as kt
 from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from .lockstep import DREQ_OP, RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
+from .core_model import HALTED
 from .ref_model import RESP_EXOKAY, RESP_OKAY, SetModel
 
 ATOMIC_ID = 0b1000
-SHADOW_ENTRIES = 95
-RECOVERY_CYCLES = 200
 
 # The restored mcycle is checked against the cycles since lockstep entry
 # with this slack, for the mirror's own pipeline and the write's place in
@@ -99,53 +98,6 @@ class TransientFault:
 
 
 # -----------------------------------------------------------------------------
-# Restore position from the counter mirror
-# -----------------------------------------------------------------------------
-
-_INSTRET = {}
-
-
-def instret_before(trace):
-    """instret mirror at the start of every step (Rollback Sequence at the
-    Ports, Counter mirrors): one per step without a trap, loaded by a write
-    to minstret without the writing instruction's own increment."""
-    key = id(trace)
-    if key not in _INSTRET:
-        counts = []
-        value = 0
-        for step in trace.steps:
-            counts.append(value)
-            written = [rec.wdata for rec in step.records
-                       if rec.dest == kt.DEST_CSR and rec.dest_idx == kt.CSR_MINSTRET]
-            if written:
-                value = written[-1]
-            elif step.trap is None:
-                value += 1
-        counts.append(value)
-        _INSTRET[key] = (trace, counts)
-    return _INSTRET[key][1]
-
-
-def resume_position(trace, minstret, pc, near):
-    """Trace step at which a restore with this minstret and PC resumes, the
-    latest one at or before near when several fit, or None."""
-    counts = instret_before(trace)
-    fits = [index for index, value in enumerate(counts)
-            if value == minstret and trace.pc_at(index) == pc]
-    if not fits:
-        return None
-    before = [index for index in fits if index <= near]
-    return before[-1] if before else fits[0]
-
-
-def shadow_keys():
-    keys = {(kt.DEST_INT, index) for index in range(1, 32)}
-    keys |= {(kt.DEST_FP, index) for index in range(32)}
-    keys |= {(kt.DEST_CSR, addr) for addr in kt.CSR_LIST}
-    return keys
-
-
-# -----------------------------------------------------------------------------
 # Rollback watcher
 # -----------------------------------------------------------------------------
 
@@ -159,6 +111,7 @@ class Rollback:
         self.drain = drain
         self.minstret = None
         self.mcycle = None
+        self.mcycle_cycle = None
         self.pc = None
         self.position = None
         self.first_write_cycle = None
@@ -167,7 +120,6 @@ class Rollback:
         self.resume_cycle = None
         self.first_fetch_cycle = None
         self.wait_cycles = []
-        self.new_reads = []
         self.halted_cycles = None
         self.writes = ([], [])
         self.pc_loads = ([], [])
@@ -176,8 +128,9 @@ class Rollback:
 
     @property
     def entry(self):
-        """Lockstep entry writes zero to both counters."""
-        return self.minstret == 0 and self.mcycle == 0
+        """Lockstep entry: the reset halt, or a draining halt whose drain
+        stays set through the writes."""
+        return self.halt_cycle == 0 or bool(self.drain_at_write)
 
     @property
     def axi_wait_cycles(self):
@@ -201,11 +154,11 @@ class Rollback:
 class RollbackWatch:
     """Follows the restore ports and the AXI set 0 masters every cycle.
 
-    It records each halt of the leading core, the restore values given in
-    it, and the responses given to a core while it may receive none. At a
-    restore it tells both core models where to resume, from the minstret
-    value and the PC written, so they check the PC and every register
-    against the Spike trace there.
+    It records each halt of the leading core with the restore traffic of
+    both cores, the stores each core presented, and the atomic and device
+    accesses on set 0, for the tests to time their stimulus by. The
+    sequence itself is checked by the rollback monitor and the core models.
+    The restored mcycle is checked here against the counter mirror's rule.
     """
 
     def __init__(self, dut, models, stores):
@@ -223,7 +176,6 @@ class RollbackWatch:
         self.irq = []
         self.entry_resume = None
         self.lead_halted = 0
-        self._ar = {"m0d": (0, 0), "m0f": (0, 0)}
         self._task = None
 
     def start(self):
@@ -237,7 +189,17 @@ class RollbackWatch:
 
     @property
     def rollbacks(self):
-        return [halt for halt in self.halts if halt.minstret is not None and not halt.entry]
+        return [halt for halt in self.halts if halt.first_write_cycle is not None
+                and not halt.entry]
+
+    def resolve_positions(self):
+        """Each resumed rollback's step, from the leading core model's
+        record of its restores, which come in the same order."""
+        restores = [restore for restore in self.models[0].restores
+                    if restore["kind"] == "rollback"]
+        resumed = [halt for halt in self.rollbacks if halt.resume_cycle is not None]
+        for halt, restore in zip(resumed, restores):
+            halt.position = restore["position"]
 
     def _store_number(self, core, entry):
         """Program store number of a presentation. A core presents its
@@ -340,29 +302,16 @@ class RollbackWatch:
             if halt.first_write_cycle is None:
                 halt.first_write_cycle = self.cycle
                 halt.drain_at_write = drain
-                halt.halted_cycles = self.lead_halted
             halt.last_write_cycle = self.cycle
         for dest, idx, data in lanes:
             if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
                 halt.minstret = data
             if dest == kt.DEST_CSR and idx == kt.CSR_MCYCLE:
                 halt.mcycle = data
+                halt.mcycle_cycle = self.cycle
+                halt.halted_cycles = self.lead_halted
         if restore["pc_load"]:
             halt.pc = restore["pc"]
-        known = None not in (halt.minstret, halt.mcycle, halt.pc)
-        if halt.position is None and known and not halt.entry:
-            self._resume_at(halt)
-
-    def _resume_at(self, halt):
-        """Tells both core models the retirement count they resume at."""
-        model = self.models[0]
-        halt.position = resume_position(model.trace, halt.minstret, halt.pc, model.position)
-        if halt.position is None:
-            self.errors.append(f"cycle {self.cycle}: restore with minstret {halt.minstret} and "
-                               f"PC {halt.pc:#x} matches no step of the trace")
-            halt.position = halt.minstret
-        for model in self.models:
-            model.set_resume_count(halt.position - model.base)
 
     def _axi(self):
         dut = self.dut
@@ -371,17 +320,6 @@ class RollbackWatch:
         if quiescing and current.halt_cycle and (self.reads_open or self.fetches_open or any(
                 entry[2] is None for entry in self.atomic_writes)):
             current.wait_cycles.append(self.cycle)
-
-        # New read addresses while a halt without drain is open
-        for prefix in ("m0d", "m0f"):
-            valid = int(getattr(dut, f"{prefix}_axi_arvalid_o").value)
-            ready = int(getattr(dut, f"{prefix}_axi_arready_i").value)
-            held = self._ar[prefix]
-            if valid and not (held[0] and not held[1]) and current.halt_cycle \
-                    and not current.drain and current.resume_cycle is None \
-                    and self.cycle > current.halt_cycle:
-                current.new_reads.append((self.cycle, prefix))
-            self._ar[prefix] = (valid, ready)
 
         if int(dut.m0f_axi_arvalid_o.value) and int(dut.m0f_axi_arready_i.value):
             self.fetches_open += 1
@@ -419,79 +357,39 @@ class RollbackWatch:
     # Checks
     # -------------------------------------------------------------------------
 
-    def restore_errors(self):
-        """The rollback sequence at the ports (Rollback Sequence at the
-        Ports), for every rollback that resumed."""
+    def traffic_errors(self):
+        """Register writes, pc_load and inv_req of a rollback go to both
+        cores in the same cycles with the same values. A lockstep exit
+        loads a different PC into each core, so only rollbacks count."""
         errors = []
         for halt in self.rollbacks:
-            if halt.resume_cycle is None:
-                continue
-            errors += [f"rollback halted at cycle {halt.halt_cycle}: {error}"
-                       for error in self._sequence_errors(halt)]
-        return errors[:12]
+            for name in ("writes", "pc_loads", "inv_reqs"):
+                lead, trail = getattr(halt, name)
+                if lead != trail:
+                    first = next((pair for pair in zip(lead, trail) if pair[0] != pair[1]),
+                                 (lead[len(trail):][:1], trail[len(lead):][:1]))
+                    errors.append(f"rollback halted at cycle {halt.halt_cycle}: {name} differ, "
+                                  f"core0 {first[0]} core1 {first[1]}")
+        return errors[:4]
 
-    def _sequence_errors(self, halt):
+    def restore_errors(self):
+        """mcycle of every resumed rollback: the counter mirror counts the
+        cycles since lockstep entry in which the leading core was not
+        halted, and a restore writes its value at the target boundary plus
+        the cycles since (Rollback Sequence at the Ports, Counter
+        mirrors)."""
         errors = []
-        if halt.drain_at_write:
-            errors.append("halt_drain set during the restore writes")
-
-        # Writes, PC load and invalidate, the same to both cores
-        for name in ("writes", "pc_loads", "inv_reqs"):
-            lead, trail = getattr(halt, name)
-            if lead != trail:
-                first = next((pair for pair in zip(lead, trail) if pair[0] != pair[1]),
-                             (lead[len(trail):][:1], trail[len(lead):][:1]))
-                errors.append(f"{name} differ between the cores: core0 {first[0]} core1 "
-                              f"{first[1]}")
-        written = [(dest, idx) for _, lanes in halt.writes[0] for dest, idx, _ in lanes]
-        missing = shadow_keys() - set(written)
-        extra = set(written) - shadow_keys()
-        if len(written) != SHADOW_ENTRIES or missing or extra:
-            errors.append(f"{len(written)} register writes, expected each of the "
-                          f"{SHADOW_ENTRIES} shadow entries once (missing "
-                          f"{sorted(missing)[:4]}, not shadowed {sorted(extra)[:4]})")
-        for _, lanes in halt.writes[0]:
-            if len(lanes) == 2 and lanes[0][:2] == lanes[1][:2]:
-                errors.append(f"both lanes write dest {lanes[0][0]} index {lanes[0][1]:#x} "
-                              f"in one cycle")
-                break
-        if len(halt.pc_loads[0]) != 1 or len(halt.inv_reqs[0]) != 1:
-            errors.append(f"{len(halt.pc_loads[0])} pc_load and {len(halt.inv_reqs[0])} inv_req "
-                          f"pulses, expected one each")
-
-        # Resume after the last write, the PC load and both invalidate
-        # acknowledges
-        last = [halt.last_write_cycle] + [cycle for cycle, _ in halt.pc_loads[0]]
-        for core in range(2):
-            acks = [cycle for cycle in halt.inv_acks[core]
-                    if not halt.inv_reqs[0] or cycle > halt.inv_reqs[0][0]]
-            if not acks:
-                errors.append(f"core{core} resumed without an inv_ack after the inv_req")
-            last += acks[:1]
-        known = [cycle for cycle in last if cycle is not None]
-        if known and halt.resume_cycle <= max(known):
-            errors.append(f"halt_req fell at cycle {halt.resume_cycle}, not after the last "
-                          f"write, pc_load and inv_ack at cycle {max(known)}")
-
-        # No new read and the recovery budget, for a halt without drain
-        if not halt.drain:
-            if halt.new_reads:
-                errors.append(f"new AXI reads during the rollback: {halt.new_reads[:3]}")
-            if halt.recovery is not None and halt.recovery > RECOVERY_CYCLES:
-                errors.append(f"recovery {halt.recovery} cycles without AXI waits "
-                              f"({halt.axi_wait_cycles}), the limit is {RECOVERY_CYCLES}")
-
-        # mcycle moves on across the rollback
-        if self.entry_resume is not None and halt.mcycle is not None \
-                and halt.halted_cycles is not None:
-            since = halt.first_write_cycle - self.entry_resume
+        for halt in self.rollbacks:
+            if halt.resume_cycle is None or self.entry_resume is None or halt.mcycle is None:
+                continue
+            since = halt.mcycle_cycle - self.entry_resume
             low = since - halt.halted_cycles - MCYCLE_SLACK
             high = since + MCYCLE_SLACK
             if not low <= halt.mcycle <= high:
-                errors.append(f"mcycle restored as {halt.mcycle}, expected {low} to {high} from "
-                              f"the {since} cycles since lockstep entry, {halt.halted_cycles} "
-                              f"of them halted")
-        return errors
+                errors.append(f"rollback halted at cycle {halt.halt_cycle}: mcycle restored as "
+                              f"{halt.mcycle}, expected {low} to {high} from the {since} cycles "
+                              f"since lockstep entry, {halt.halted_cycles} of them halted")
+        return errors[:4]
 
     def gate_errors(self, aw_cycles, end=None):
         """Every store write must follow the trailing core's presentation of
@@ -517,6 +415,7 @@ class RollbackWatch:
         return errors
 
     def rollback_summary(self):
+        self.resolve_positions()
         return [f"halt at {halt.halt_cycle}{' (drain)' if halt.drain else ''}, minstret "
                 f"{halt.minstret}, pc {'none' if halt.pc is None else hex(halt.pc)}, step "
                 f"{halt.position}, writes {halt.first_write_cycle}-{halt.last_write_cycle}, "
@@ -626,3 +525,21 @@ def kept_memory_errors(trace, segments, image, kept):
             errors.append(f"memory {addr:#x}: expected {expected[offset]:#04x} got "
                           f"{image.ram[offset]:#04x}")
     return errors[:10]
+
+
+def drop_requests_at_halt(model):
+    """Makes a core model halted without drain stop presenting the store it
+    had not transferred at the halt. The model keeps that request valid
+    through the halt, and the block may take it in the cycle halt_req
+    falls, before the model sees the resume. A core abandons its
+    outstanding requests at such a halt (Core Ports, Restore Port), so the
+    request is dropped once the core has acknowledged."""
+    drive = model._drive
+
+    def drive_without_stale(lanes):
+        if model.state == HALTED and model.halt_kind == "halt" and model.dreq is not None:
+            model.dreq = None
+            model.dreq_step = None
+            model.issue_ptr = min(model.issue_ptr, model.count)
+        drive(lanes)
+    model._drive = drive_without_stale

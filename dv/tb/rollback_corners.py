@@ -8,6 +8,8 @@ import re
 
 import cocotb
 
+from . import kun_types as kt
+
 # -----------------------------------------------------------------------------
 # Undo words
 # -----------------------------------------------------------------------------
@@ -93,18 +95,22 @@ class BankPoll:
         self.apb = apb
         self.now = now
         self.samples = []
+        self.running = False
         self.task = None
 
     def start(self):
+        self.running = True
         self.task = cocotb.start_soon(self._run())
 
-    def stop(self):
+    async def stop(self):
+        """Ends after the read in progress, so no APB transfer is cut."""
+        self.running = False
         if self.task is not None:
-            self.task.cancel()
+            await self.task
             self.task = None
 
     async def _run(self):
-        while True:
+        while self.running:
             cycle = self.now()
             value = await self.apb.read_reg("BANK_STATE")
             self.samples.append((cycle, bank_states(value)))
@@ -116,3 +122,57 @@ class BankPoll:
 
     def between(self, first, last):
         return [(read, states) for read, states in self.samples if first <= read <= last]
+
+
+# -----------------------------------------------------------------------------
+# Fault after every resume
+# -----------------------------------------------------------------------------
+
+
+class RepeatedFault:
+    """A spurious fetch request of one core model, first in the first cycle
+    in which first() holds and then delay cycles after each of its resumes.
+    It meets every re-execution before an instruction completes, so no epoch
+    after the restore point can verify."""
+
+    def __init__(self, model, now, first, delay):
+        self.model = model
+        self.now = now
+        self.first = first
+        self.delay = delay
+        self.cycles = []
+        self.description = None
+        self.resumed_at = None
+        self.running = False
+        self._drive = model._drive
+        model._drive = self._drive_with_fault
+
+    @property
+    def fired_cycle(self):
+        return self.cycles[0] if self.cycles else None
+
+    def _drive_with_fault(self, lanes):
+        self._drive(lanes)
+        model = self.model
+        running = model.state == 0
+        if running and not self.running:
+            self.resumed_at = model.cycles
+        self.running = running
+        if self.cycles:
+            due = self.resumed_at is not None and model.cycles >= self.resumed_at + self.delay
+        else:
+            due = self.first()
+        if not due or not running or model.fetch_req is not None:
+            return
+        busy = set(model.fetch_out)
+        free = [ident for ident in range(kt.MAX_FETCHES) if ident not in busy]
+        if not free:
+            return
+        line = model.trace.pc_at(min(model.position, len(model.trace.steps) - 1)) \
+            & ~(kt.LINE_BYTES - 1)
+        model.freq_valid_i.value = 1
+        model.freq_i.value = kt.FREQ.pack({"id": free[-1], "addr": line})
+        self.cycles.append(self.now())
+        self.resumed_at = None
+        if self.description is None:
+            self.description = f"spurious fetch of line {line:#x} at step {model.position}"

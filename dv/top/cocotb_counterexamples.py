@@ -4,6 +4,7 @@
 # =============================================================================
 
 import os
+import re
 
 import cocotb
 import pyuvm
@@ -14,13 +15,14 @@ from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.counterexamples import (RollbackWatch, StoreDepth, TransientFault, WriteHold,
-                                   kept_memory_errors)
+                                   drop_requests_at_halt, kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
 from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
                             axi_store_beats, compare_stream, in_ranges, plain_stores)
 from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY,
                              RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE,
                              SetModel)
+from dv.tb.rollback import RollbackMonitor
 
 DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
 
@@ -95,7 +97,11 @@ class CounterexampleTest(LockstepTest):
         self.stores = plain_stores(self.trace)
         self.watch = RollbackWatch(dut, [self.lead, self.trail], self.stores)
         self.watch.start()
+        self.rollback_monitor = RollbackMonitor(dut, self.skew)
+        self.rollback_monitor.start()
         self.fault = None
+        for model in (self.lead, self.trail):
+            drop_requests_at_halt(model)
 
     def now(self):
         return self.monitor.cycle
@@ -159,7 +165,18 @@ class CounterexampleTest(LockstepTest):
             errors += watch.errors
             errors += watch.restore_errors()
             errors += watch.gate_errors(monitor.store_aw_cycles(), monitor.exit_cycle)
+            errors += self.rollback_errors()
         return errors
+
+    def rollback_errors(self, latency=True):
+        """The rollback monitor's checks except its comparison of all
+        restore traffic, which would also hold a lockstep exit's two PC
+        loads to one value. The watcher compares the traffic of rollbacks."""
+        monitor = self.rollback_monitor
+        errors = monitor.errors + monitor.read_errors()
+        if latency:
+            errors += monitor.latency_errors()
+        return errors + self.watch.traffic_errors()
 
     def fault_fired(self):
         if self.fault is None or self.fault.fired_cycle is None:
@@ -177,11 +194,12 @@ class CounterexampleTest(LockstepTest):
         for line in watch.rollback_summary():
             self.env.logger.info(line)
         self.fault_fired()
+        watch.resolve_positions()
         rollbacks = [halt for halt in watch.rollbacks
                      if self.fault and self.fault.fired_cycle is not None
                      and halt.halt_cycle >= self.fault.fired_cycle]
         if not rollbacks:
-            self.errors.append("no restore with a minstret write followed the fault")
+            self.errors.append("no restore followed the fault")
         else:
             first = rollbacks[0]
             limit = target_limit
@@ -202,8 +220,27 @@ class CounterexampleTest(LockstepTest):
         escalations = await self.read("CNT_ESCALATE")
         if escalations:
             self.errors.append(f"CNT_ESCALATE {escalations} after one transient fault")
-        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
-                                         self.env.sets[0].image, full=finished)
+        found = self.image_errors(self.trace, self.env.cores[0].segments,
+                                  self.env.sets[0].image, full=finished)
+        self.errors += found
+        self.store_timeline(found)
+
+    def store_timeline(self, errors):
+        """Logs when each core presented the stores around the first wrong
+        write, and when the writes went out, for the failure report."""
+        match = next((re.search(r"set 0 stores: write (\d+)", error) for error in errors
+                      if re.search(r"set 0 stores: write (\d+)", error)), None)
+        if match is None:
+            return
+        number = int(match.group(1))
+        aw = self.monitor.store_aw_cycles()
+        for store in range(max(0, number - 2), min(len(self.stores), number + 4)):
+            presented = [[entry[0] for entry in self.watch.presented[core] if entry[1] == store]
+                         for core in range(2)]
+            self.env.logger.info(f"store {store} (step {self.stores[store][0]}): presented by "
+                                 f"core0 at {presented[0]}, core1 at {presented[1]}; AW beat "
+                                 f"{store} at {aw[store] if store < len(aw) else None}")
+        self.env.logger.info(f"halts: {self.watch.rollback_summary()}")
 
     # Mode change to split
 
@@ -220,6 +257,11 @@ class CounterexampleTest(LockstepTest):
             self.monitor.expect_exit()
         self.exit_write = self.monitor.cycle
         await self.write("MODE", 0)
+
+    async def trailing_resumed(self):
+        restore = cocotb.top.core1_restore_o
+        return await self.until(lambda: not int(restore.value) >> RESTORE_HALT & 1, EVENT_CYCLES,
+                                "core1's resume after the rollback")
 
     async def wait_both_halted(self):
         return await self.until(lambda: all(model.state == 2 and model.halt_ack
@@ -542,7 +584,7 @@ class DrainCancel(CounterexampleTest):
         if not await self.until(lambda: any(halt.halt_cycle >= fired - 2 * self.skew
                                             and halt.first_fetch_cycle is not None
                                             for halt in self.watch.halts
-                                            if halt.minstret is not None),
+                                            if halt.first_write_cycle is not None),
                                 EVENT_CYCLES, "a restore and the first fetch after it"):
             self.errors.append(f"halts {self.watch.rollback_summary()}")
             return
@@ -554,8 +596,11 @@ class DrainCancel(CounterexampleTest):
                                f"is {RECOVERY_CYCLES}")
 
         # The mode change still takes effect. The monitor expects the exit
-        # only now, because the rollback's resume came first.
+        # only now, because the rollback's resume came first, and the exit
+        # is checked from the trailing core's resume on.
         self.monitor.expect_exit()
+        if not await self.trailing_resumed():
+            return
         self.exit_write = self.monitor.cycle
         if not await self.wait_both_halted():
             return
@@ -606,13 +651,15 @@ class ModeAfterReplay(CounterexampleTest):
             return
         fired = self.fault.fired_cycle
         if not await self.until(lambda: any(halt.halt_cycle >= fired and halt.resume_cycle
-                                            and halt.minstret is not None
+                                            and halt.first_write_cycle is not None
                                             for halt in self.watch.halts),
                                 EVENT_CYCLES, "the resume after the rollback"):
             return
         self.monitor.expect_exit()
-        self.exit_write = self.monitor.cycle
         await self.write("MODE", 0)
+        if not await self.trailing_resumed():
+            return
+        self.exit_write = self.monitor.cycle
         if not await self.wait_both_halted():
             return
         stopped = (self.lead.position, self.trail.position)
@@ -713,7 +760,7 @@ class VerifiedBit(CounterexampleTest):
         errors = self.errors
         beats = store_beats(image.write_log)
         failed = [number for number, beat in enumerate(beats) if beat[3] == RESP_SLVERR]
-        if not any(halt.halt_cycle >= fired and halt.minstret is not None
+        if not any(halt.halt_cycle >= fired and halt.first_write_cycle is not None
                    for halt in self.watch.halts):
             errors.append("no rollback after the fetch mismatch")
         if not failed:

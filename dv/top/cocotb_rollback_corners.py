@@ -20,12 +20,14 @@ from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE
 from dv.tb.counterexamples import (RollbackWatch, TransientFault, WriteHold,
                                    kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, PROGRAM_DIR, TbConfig, assert_reset, run_seed
-from dv.tb.lockstep import (RESTORE_DRAIN, RESTORE_HALT, Injector, LockstepMonitor,
-                            axi_store_beats, compare_stream, drain_steps, plain_stores)
-from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY,
-                             REG_BY_NAME, RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED,
-                             STATUS_MODE)
-from dv.tb.rollback_corners import BANK_RETENTION, BankPoll, flip_undo_words
+from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
+                            LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
+                            plain_stores)
+from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED,
+                             FAULT_HEALTHY, REG_BY_NAME, RESP_SLVERR, STATUS_BUS_ERR,
+                             STATUS_ESCALATED, STATUS_MODE)
+from dv.tb.rollback import RollbackMonitor
+from dv.tb.rollback_corners import BANK_RETENTION, BankPoll, RepeatedFault, flip_undo_words
 from dv.tb.spike_trace import build_program, load_elf
 
 DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
@@ -34,6 +36,7 @@ TEST_CYCLES = 400_000
 
 # Causes and counters of the error log
 ERR_UNDO_ECC = 8
+ERR_ACK_TIMEOUT = 11
 ERR_RETRY_LIMIT = 12
 ERR_INFO_CAUSE = 0x8000_000F
 
@@ -43,6 +46,7 @@ PROGRESS_EPOCHS = 2
 RESTORE_WRITES_BEFORE_RESET = 10
 RESET_CYCLES = 8
 SLOW_LEAD_STEPS = 8
+REPEAT_DELAY = 2
 
 # The halt step is reset this many cycles after halt_req rises, when an
 # escalation would already show on the fault pair and no core has
@@ -50,6 +54,7 @@ SLOW_LEAD_STEPS = 8
 HALT_RESET_DELAY = 3
 SETTLE_CYCLES = 1_000
 RESET_STEPS = ("halt", "quiesce", "restore", "invalidate", "resume")
+ACK_TIMEOUT = 100
 
 
 def corner(cls):
@@ -72,6 +77,13 @@ class CornerTest(CounterexampleTest):
 
     program = "stores"
 
+    async def until(self, condition, limit, what, healthy=True):
+        if await super().until(condition, limit, what, healthy):
+            return True
+        self.errors += await self.state_dump()
+        self.errors += self.watch.rollback_summary()
+        return False
+
     def halt_after(self, cycle):
         """The first halt of the leading core at or after cycle, or None."""
         return next((halt for halt in self.watch.halts[1:] if halt.halt_cycle >= cycle), None)
@@ -85,6 +97,11 @@ class CornerTest(CounterexampleTest):
     async def wait_resume(self, halt):
         return await self.until(lambda: halt.resume_cycle is not None, EVENT_CYCLES,
                                 f"the resume after the halt at cycle {halt.halt_cycle}")
+
+    async def clear_errors(self):
+        """ERR_CLR, so that ERR_INFO logs the next error. ERR_INFO keeps the
+        first error reported, which after a rollback is its mismatch."""
+        await self.write("CTRL", CTRL_ERR_CLR)
 
     def fired(self, faults):
         cycles = []
@@ -103,6 +120,7 @@ class CornerTest(CounterexampleTest):
         device reads and load values as Spike gives them."""
         for line in self.watch.rollback_summary():
             self.env.logger.info(line)
+        self.watch.resolve_positions()
         cycles = self.fired(faults)
         made = [halt for halt in self.watch.rollbacks if cycles and halt.halt_cycle >= min(cycles)]
         if len(made) != rollbacks:
@@ -133,8 +151,10 @@ class CornerTest(CounterexampleTest):
             self.errors.append(f"STATUS {values['STATUS']:#x}, expected mode 2")
         if not finished:
             self.errors.append("the program did not finish")
-        self.errors += self.image_errors(self.trace, self.env.cores[0].segments,
-                                         self.env.sets[0].image, full=finished)
+        found = self.image_errors(self.trace, self.env.cores[0].segments,
+                                  self.env.sets[0].image, full=finished)
+        self.errors += found
+        self.store_timeline(found)
 
     async def escalation_checks(self, cause, lower, upper, rollbacks=None):
         """Fault pair 10 held with the cause in ERR_INFO, both cores held
@@ -148,7 +168,7 @@ class CornerTest(CounterexampleTest):
                                "CNT_MISMATCH")}
         self.env.logger.info(f"fault pair 10 at cycle {escalation}: " + ", ".join(
             f"{name} {value:#x}" for name, value in values.items()))
-        if values["ERR_INFO"] & ERR_INFO_CAUSE != ERR_INFO_VALID | cause:
+        if cause is not None and values["ERR_INFO"] & ERR_INFO_CAUSE != ERR_INFO_VALID | cause:
             self.errors.append(f"ERR_INFO {values['ERR_INFO']:#010x}, expected cause {cause}")
         if not values["STATUS"] & STATUS_ESCALATED:
             self.errors.append(f"STATUS {values['STATUS']:#x} without ESCALATED")
@@ -250,6 +270,7 @@ class MismatchDrainWriteError(CornerTest):
             return
 
         # Write error on the oldest held write, in the halt
+        await self.clear_errors()
         held = hold.held()
         first = held[0]
         queue = list(port.b_queue)
@@ -319,6 +340,7 @@ class DeviceReadReplay(CornerTest):
         finished = await self.run_to_end()
         await self.recovery_checks(finished, [self.fault], 1, target_limit=load)
         rollbacks = self.watch.rollbacks
+        self.watch.resolve_positions()
         if rollbacks and rollbacks[-1].position != load:
             self.errors.append(f"the rollback resumed at step {rollbacks[-1].position}, but the "
                                f"device load of step {load} opens its own epoch")
@@ -412,6 +434,8 @@ class UndoEcc(CornerTest):
         if halt is None:
             return
         mask = 0b1 << 5 if self.part == "single" else 0b11 << 5
+        if self.part == "double":
+            await self.clear_errors()
         try:
             words = flip_undo_words(dut, mask)
         except (LookupError, AttributeError, IndexError, ValueError) as error:
@@ -603,6 +627,7 @@ class SplitToRollback(CornerTest):
         errors += self.watch.errors + self.watch.restore_errors()
         cycles = monitor.store_aw_cycles()[getattr(self, "aw_mark", 0):]
         errors += self.watch.gate_errors(cycles)
+        errors += self.rollback_errors()
         return errors
 
 
@@ -635,7 +660,7 @@ class BanksWaking(CornerTest):
         def sleeping():
             return poll.samples and poll.samples[-1][1].count(BANK_RETENTION) >= 2
         if not await self.until(sleeping, EVENT_CYCLES, "two undo banks in retention"):
-            poll.stop()
+            await poll.stop()
             hold.release()
             return
         before = poll.samples[-1]
@@ -646,9 +671,9 @@ class BanksWaking(CornerTest):
         halt = await self.wait_halt(self.fault.fired_cycle, "the rollback halt")
         hold.release()
         if halt is None or not await self.wait_resume(halt):
-            poll.stop()
+            await poll.stop()
             return
-        poll.stop()
+        await poll.stop()
         during = poll.between(halt.halt_cycle, halt.resume_cycle)
         self.env.logger.info(f"bank states {before[1]} at cycle {before[0]}, the mismatch at "
                              f"cycle {self.fault.fired_cycle}, during the rollback "
@@ -665,11 +690,14 @@ class BanksWaking(CornerTest):
 
 @corner
 class RetryLimit(CornerTest):
-    """The trailing core's device load request differs every time it is
-    presented, so each rollback returns to the device load's epoch and no
-    epoch after it verifies. The mismatch found with the retry counter at
-    RETRY_LIMIT (KUN_RETRY) escalates with ERR_RETRY_LIMIT after exactly
-    RETRY_LIMIT rollbacks, and the device is never read for that load."""
+    """A spurious trailing-core fetch a third into the program and again two
+    cycles after every resume of the trailing core, before any instruction
+    completes, so no epoch after the restore point verifies. The mismatch
+    found with the retry counter at RETRY_LIMIT (KUN_RETRY) escalates after
+    exactly RETRY_LIMIT rollbacks, all to one step (Rollback). ERR_INFO
+    keeps the first error reported, so the log is cleared in each rollback
+    halt and must then hold cause 12, or the last mismatch with cause 12
+    counted after it in ERR_COUNT."""
 
     program = "device"
 
@@ -680,40 +708,54 @@ class RetryLimit(CornerTest):
 
     async def body(self):
         self.setup()
-        loads = device_loads(self.trace)
-        load = loads[len(loads) // 3]
-        injector = Injector(self.trail)
-        injector.now = self.now
-        injector.dreq_field(load, "addr", lambda value: value ^ 8)
-        self.fault = injector
+        start = len(self.trace.steps) // 3
+        self.fault = RepeatedFault(self.trail, self.now,
+                                   lambda: self.trail.position >= start, REPEAT_DELAY)
         await self.start_lockstep()
+        cocotb.start_soon(self.clear_at_halts())
         if not await self.wait_escalation("the escalation at the retry limit", RUN_CYCLES):
             return
         for line in self.watch.rollback_summary():
             self.env.logger.info(line)
-        rollbacks = self.watch.rollbacks
+        self.env.logger.info(f"faults at cycles {self.fault.cycles}")
+        rollbacks = [halt for halt in self.watch.rollbacks if halt.resume_cycle is not None]
         if len(rollbacks) != self.limit:
-            self.errors.append(f"{len(rollbacks)} restores before the escalation, expected "
-                               f"RETRY_LIMIT {self.limit}")
-        resumed = [halt.position for halt in rollbacks]
-        if any(position != load for position in resumed):
-            self.errors.append(f"rollbacks resumed at steps {resumed}, expected the device "
-                               f"load's step {load} each time")
-        drains = [step for step in drain_steps(self.trace, DEVICE_RANGES) if step < load]
+            self.errors.append(f"{len(rollbacks)} rollbacks resumed before the escalation, "
+                               f"expected RETRY_LIMIT {self.limit}")
+        resumed = sorted({halt.position for halt in rollbacks})
+        if len(resumed) > 1 or (resumed and resumed[0] > start):
+            self.errors.append(f"rollbacks resumed at steps {resumed}, expected one step no "
+                               f"later than the first fault's step {start}")
+        target = resumed[0] if resumed else start
+        drains = [step for step in drain_steps(self.trace, DEVICE_RANGES) if step < target]
         lower = stores_before(self.stores, drains[-1]) if drains else 0
-        values = await self.escalation_checks(ERR_RETRY_LIMIT, lower,
-                                              stores_before(self.stores, load),
+        values = await self.escalation_checks(None, lower, stores_before(self.stores, target),
                                               rollbacks=self.limit)
         if values["CNT_MISMATCH"] < self.limit + 1:
             self.errors.append(f"CNT_MISMATCH {values['CNT_MISMATCH']}, expected at least "
                                f"{self.limit + 1}")
-        addr = self.trace.steps[load].access.addr
-        earlier = sum(1 for index in device_loads(self.trace)
-                      if index < load and self.trace.steps[index].access.addr == addr)
-        reads = self.env.sets[0].image.device.read_counts.get(addr, 0)
-        if reads != earlier:
-            self.errors.append(f"{reads} device reads of {addr:#x}, expected the {earlier} of "
-                               f"the loads before step {load}")
+        info, count = values["ERR_INFO"], values["ERR_COUNT"]
+        mismatch = ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_VLD << 4
+        if info & ERR_INFO_CAUSE == ERR_INFO_VALID | ERR_RETRY_LIMIT and count >= 1:
+            return
+        if info & 0x8000_00FF == mismatch and count >= 2:
+            return
+        self.errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after the log was cleared "
+                           f"in the last rollback halt: expected cause {ERR_RETRY_LIMIT}, or "
+                           f"the fetch mismatch with cause {ERR_RETRY_LIMIT} counted after it")
+
+    async def clear_at_halts(self):
+        """ERR_CLR in every rollback halt, once the fault pair has stayed
+        01 for a few cycles after the halt."""
+        dut = cocotb.top
+        seen = 1
+        while self.monitor.escalation.cycle is None:
+            await RisingEdge(dut.clk_i)
+            if len(self.watch.halts) > seen:
+                seen = len(self.watch.halts)
+                await ClockCycles(dut.clk_i, HALT_RESET_DELAY)
+                if self.monitor.escalation.cycle is None:
+                    await self.clear_errors()
 
 
 @corner
@@ -767,15 +809,18 @@ class TransientsRecover(CornerTest):
 
 @corner
 class SecondFault(CornerTest):
-    """A fetch mismatch a third into the program, then a second one: a
-    spurious fetch of the halted leading core during the restore writes
-    (KUN_PART=restore), which joins the rollback and must not reach AXI,
-    or one of the trailing core three cycles after its resume
-    (KUN_PART=resume), which starts a second rollback before any progress.
-    Both recover with RETRY_LIMIT at its reset value of 3."""
+    """A fetch mismatch a third into the program, then a second fault. With
+    KUN_PART=restore the trailing core never answers the rollback's
+    inv_req, so the acknowledge limit escalates with cause 11, which ends
+    the rollback with no further write, pc_load or resume (Rollback). With
+    KUN_PART=resume a second fetch mismatch three cycles after the trailing
+    core's resume starts a second rollback before any progress, and both
+    recover with RETRY_LIMIT at its reset value of 3."""
 
     def make_config(self):
         self.part = os.environ.get("KUN_PART", "restore")
+        if self.part == "restore":
+            self.policy = {"ACK_TIMEOUT": ACK_TIMEOUT}
         return super().make_config()
 
     async def body(self):
@@ -789,20 +834,56 @@ class SecondFault(CornerTest):
             return first.fired_cycle is not None and self.halt_after(first.fired_cycle)
 
         if self.part == "restore":
-            second = TransientFault(self.lead, self.now)
-            second.spurious_fetch(lambda: rollback() and rollback().first_write_cycle is not None
-                                  and rollback().resume_cycle is None)
-            rollbacks = 1
-        else:
-            second = TransientFault(self.trail, self.now)
-            second.spurious_fetch(lambda: rollback() and rollback().resume_cycle is not None
-                                  and self.trail.state == 0
-                                  and watch.cycle >= rollback().resume_cycle + self.skew + 3)
-            rollbacks = 2
+            await self.start_lockstep()
+            await self.withheld_invalidate(rollback)
+            return
+        second = TransientFault(self.trail, self.now)
+        second.spurious_fetch(lambda: rollback() and rollback().resume_cycle is not None
+                              and self.trail.state == 0
+                              and watch.cycle >= rollback().resume_cycle + self.skew + 3)
         await self.start_lockstep()
         finished = await self.run_to_end()
         self.fault = first
-        await self.recovery_checks(finished, [first, second], rollbacks, target_limit=start)
+        await self.recovery_checks(finished, [first, second], 2, target_limit=start)
+
+    async def withheld_invalidate(self, rollback):
+        dut = cocotb.top
+        trail = self.trail
+        drive = trail._drive
+        state = {"armed": False, "withheld": 0}
+
+        def withheld(lanes):
+            drive(lanes)
+            if state["armed"] and trail.inv_ack:
+                trail.inv_ack_i.value = 0
+                state["withheld"] += 1
+        trail._drive = withheld
+
+        if not await self.until(lambda: rollback(), RUN_CYCLES, "the rollback halt"):
+            return
+        state["armed"] = True
+        halt = rollback()
+        await self.clear_errors()
+        if not await self.until(lambda: halt.inv_reqs[1], EVENT_CYCLES, "core1's inv_req"):
+            return
+        request = halt.inv_reqs[1][0]
+        if not await self.wait_escalation("the escalation on the missing inv_ack"):
+            return
+        escalation = self.monitor.escalation.cycle
+        self.env.logger.info(f"core1 inv_req at cycle {request}, inv_ack withheld "
+                             f"{state['withheld']} times, fault pair 10 at cycle {escalation}")
+        if not state["withheld"]:
+            self.errors.append("core1 never raised inv_ack_i, so nothing was withheld")
+        if escalation < request + ACK_TIMEOUT:
+            self.errors.append(f"escalation at cycle {escalation}, within ACK_TIMEOUT "
+                               f"{ACK_TIMEOUT} of core1's inv_req at cycle {request}")
+        late = [cycle for core in range(2) for cycle, _ in halt.writes[core] if cycle > escalation]
+        late += [cycle for core in range(2) for cycle, _ in halt.pc_loads[core] if cycle > escalation]
+        if late:
+            self.errors.append(f"restore writes or pc_load at cycles {late[:4]} after the "
+                               f"escalation")
+        presented = sum(1 for entry in self.monitor.stores[1] if entry[0] < self.fault.fired_cycle)
+        await self.escalation_checks(ERR_ACK_TIMEOUT, 0, presented, rollbacks=1)
 
 
 # -----------------------------------------------------------------------------
@@ -844,9 +925,12 @@ class ResetInRollback(CornerTest):
                              f"{self.watch.rollback_summary()[-1]}")
         if self.monitor.fault_values != {FAULT_HEALTHY}:
             self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)} before the reset")
-        self.errors += self.monitor_errors()
+        monitor = self.monitor
+        self.errors += monitor.errors[:12] + monitor.skew_summary() + self.watch.errors
+        self.errors += self.rollback_errors(latency=False)
         self.monitor._task.cancel()
         self.watch.stop()
+        self.rollback_monitor._task.cancel()
         await self.reset_and_restart()
 
     async def slow_reads(self, start):
@@ -917,6 +1001,8 @@ class ResetInRollback(CornerTest):
         self.monitor.start()
         self.watch = RollbackWatch(dut, [self.lead, self.trail], self.stores)
         self.watch.start()
+        self.rollback_monitor = RollbackMonitor(dut, self.skew)
+        self.rollback_monitor.start()
         self.fault = None
         await self.start_lockstep()
         finished = await self.run_to_end()

@@ -10,29 +10,35 @@ import pytest
 from top_build import Job
 
 MODULE = "cocotb_rollback_corners"
-ROLLBACK = "mode 2 escalates on a mismatch, the rollback sequence is not built"
+MCYCLE_ENTRY = ("after a rollback to the first epoch after lockstep entry, mcycle is restored "
+                "16 cycles above the cycles since the leading core's resume at entry, as if the "
+                "counter mirror had counted the last 16 cycles of the entry halt")
 UNDO_PATH = ("the hierarchical path of the undo words is not listed in the verification plan, "
-             "and mode 2 escalates on a mismatch")
+             "so no undo word can be upset")
+
+# Memory latency of the runs whose stimulus does not rest on it, to keep the
+# per-landing time down. The sweep runs keep the default of 40.
+FAST = 10
 
 # name, test case, seed, cost, settings, reason when known to fail
 CASES = [
-    ("drain-slverr",        "MismatchDrainWriteError",   41, 2, {"KUN_SKEW": 2},                        ROLLBACK),
-    ("device-replay",       "DeviceReadReplay",          42, 2, {"KUN_SKEW": 3},                        ROLLBACK),
-    ("undo-ecc-single",     "UndoEcc",                   43, 2, {"KUN_SKEW": 1, "KUN_PART": "single"},  UNDO_PATH),
-    ("undo-ecc-double",     "UndoEcc",                   44, 1, {"KUN_SKEW": 4, "KUN_PART": "double"},  UNDO_PATH),
-    ("irq-boundary",        "InterruptBoundaryRollback", 45, 4, {"KUN_SKEW": 2},                        None),
-    ("split-to-rollback",   "SplitToRollback",           46, 2, {"KUN_SKEW": 4},                        ROLLBACK),
-    ("banks-waking",        "BanksWaking",               47, 2, {"KUN_SKEW": 3},                        ROLLBACK),
-    ("retry-limit-2",       "RetryLimit",                48, 1, {"KUN_SKEW": 2, "KUN_RETRY": 2},        ROLLBACK),
-    ("retry-limit-1",       "RetryLimit",                49, 1, {"KUN_SKEW": 4, "KUN_RETRY": 1},        ROLLBACK),
-    ("transients-recover",  "TransientsRecover",         50, 2, {"KUN_SKEW": 1},                        ROLLBACK),
-    ("second-in-restore",   "SecondFault",               51, 2, {"KUN_SKEW": 3, "KUN_PART": "restore"}, ROLLBACK),
-    ("second-after-resume", "SecondFault",               52, 2, {"KUN_SKEW": 2, "KUN_PART": "resume"},  ROLLBACK),
-    ("reset-halt",          "ResetInRollback",           53, 1, {"KUN_STEP": "halt"},                   ROLLBACK),
-    ("reset-quiesce",       "ResetInRollback",           54, 1, {"KUN_STEP": "quiesce"},                ROLLBACK),
-    ("reset-restore",       "ResetInRollback",           55, 1, {"KUN_STEP": "restore"},                ROLLBACK),
-    ("reset-invalidate",    "ResetInRollback",           56, 1, {"KUN_STEP": "invalidate"},             ROLLBACK),
-    ("reset-resume",        "ResetInRollback",           57, 1, {"KUN_STEP": "resume"},                 ROLLBACK),
+    ("drain-slverr",        "MismatchDrainWriteError",   41, 2, {"KUN_SKEW": 2},                                      None),
+    ("device-replay",       "DeviceReadReplay",          42, 2, {"KUN_SKEW": 3, "KUN_LATENCY": FAST},                 None),
+    ("undo-ecc-single",     "UndoEcc",                   43, 2, {"KUN_SKEW": 1, "KUN_PART": "single"},                UNDO_PATH),
+    ("undo-ecc-double",     "UndoEcc",                   44, 1, {"KUN_SKEW": 4, "KUN_PART": "double"},                UNDO_PATH),
+    ("irq-boundary",        "InterruptBoundaryRollback", 45, 4, {"KUN_SKEW": 2, "KUN_LATENCY": FAST},                 None),
+    ("split-to-rollback",   "SplitToRollback",           46, 2, {"KUN_SKEW": 4, "KUN_LATENCY": FAST},                 MCYCLE_ENTRY),
+    ("banks-waking",        "BanksWaking",               47, 2, {"KUN_SKEW": 3},                                      None),
+    ("retry-limit-2",       "RetryLimit",                48, 1, {"KUN_SKEW": 2, "KUN_RETRY": 2, "KUN_LATENCY": FAST}, None),
+    ("retry-limit-1",       "RetryLimit",                49, 1, {"KUN_SKEW": 4, "KUN_RETRY": 1, "KUN_LATENCY": FAST}, None),
+    ("transients-recover",  "TransientsRecover",         50, 2, {"KUN_SKEW": 1, "KUN_LATENCY": FAST},                 None),
+    ("second-in-restore",   "SecondFault",               51, 2, {"KUN_SKEW": 3, "KUN_PART": "restore"},               None),
+    ("second-after-resume", "SecondFault",               52, 2, {"KUN_SKEW": 2, "KUN_PART": "resume"},                None),
+    ("reset-halt",          "ResetInRollback",           53, 1, {"KUN_STEP": "halt"},                                 None),
+    ("reset-quiesce",       "ResetInRollback",           54, 1, {"KUN_STEP": "quiesce"},                              None),
+    ("reset-restore",       "ResetInRollback",           55, 1, {"KUN_STEP": "restore"},                              None),
+    ("reset-invalidate",    "ResetInRollback",           56, 1, {"KUN_STEP": "invalidate"},                           None),
+    ("reset-resume",        "ResetInRollback",           57, 1, {"KUN_STEP": "resume"},                               None),
 ]
 
 # KUN_CORNER_SWEEP=n repeats every case on n more seeds, the skew cycling
@@ -46,7 +52,8 @@ def params():
     for name, testcase, seed, cost, env, reason in CASES:
         runs = [(name, seed, dict(env))]
         for number in range(SWEEP):
-            settings = dict(env, KUN_SKEW=1 + number % 4)
+            settings = {key: value for key, value in env.items() if key != "KUN_LATENCY"}
+            settings["KUN_SKEW"] = 1 + number % 4
             runs.append((f"{name}-sweep{number}", SWEEP_BASE + 100 * number + seed, settings))
         for ident, run_seed, settings in runs:
             job = Job(MODULE, testcase, seed=run_seed, cost=cost, env=settings)
