@@ -15,9 +15,9 @@ The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. Each finding below was checked against the
 plan, and the plan was changed as stated. The table gives the failing case, its
 severity, the fix and the unit or top-level test that covers it in the
-repository now. The rollback sequence is not built yet. The top-level rollback
-tests named for it are written and run as expected failures until it is, and
-detection-only lockstep is covered where the finding applies to it.
+repository now. The top-level rollback tests named below run on the rollback
+sequence now on the main branch, and detection-only lockstep is covered where
+the finding applies to it.
 
 .. list-table:: First review findings
    :header-rows: 1
@@ -38,7 +38,9 @@ detection-only lockstep is covered where the finding applies to it.
        epoch unverified at that moment is restored.
      - Unit test ``dv/unit/checkpoint`` (freeze stops verification and
        commit, in-order resume after). Top-level tests
-       ``dv/top/test_counterexamples.py`` RB-1 and SG-1, expected to fail until the rollback sequence is built.
+       ``dv/top/test_counterexamples.py`` RB-1 and SG-1. SG-1 passes, and
+       RB-1 holds its target and store but fails on the restored mcycle
+       (known issues).
    * - 2
      - A boundary splits a cycle between a ``lui a0`` in lane 0 (end of epoch
        E) and a dependent ``addi a0`` in lane 1 (start of E+1). Lane 1 saves
@@ -60,7 +62,7 @@ detection-only lockstep is covered where the finding applies to it.
        pending, until the replayed access completes.
      - Unit test ``dv/unit/io`` (interrupts held while a replayed access is
        pending). Top-level tests ``dv/top/test_counterexamples.py`` RB-3 and
-       ``dv/top/test_rollback_corners.py`` device-replay, expected to fail until the rollback sequence is built.
+       ``dv/top/test_rollback_corners.py`` device-replay, which pass.
    * - 4
      - After split-to-lockstep entry or a rollback, the cores' caches, TLBs and
        predictors differ, one core misses where the other hits, and a healthy
@@ -70,8 +72,8 @@ detection-only lockstep is covered where the finding applies to it.
        Lockstep entry and every rollback invalidate.
      - Top-level test ``dv/top/cocotb_lockstep.py`` ModeSwitch (split to
        lockstep with a different program per core). One ``inv_req`` to each
-       core in every restore is checked in every top-level rollback test,
-       expected to fail until the rollback sequence is built. Injection campaign not yet written.
+       core in every restore is checked in every top-level rollback test.
+       Injection campaign not yet written.
    * - 5
      - Store-buffer epoch tags wrap while verified device stores wait behind a
        slow bridge. The head then looks unverified, so a drain point deadlocks
@@ -124,7 +126,8 @@ detection-only lockstep is covered where the finding applies to it.
      - Quiesce waits for an issued device load or atomic. A completed one goes
        to the replay buffer, and one whose write never issued or was refused is
        abandoned.
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-4 (AMO part), expected to fail until the rollback sequence is built.
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-4-amo, which
+       passes.
    * - 11
      - A permanent fault on trailing lane 1 lets one instruction through per
        rollback. The forced post-rollback epoch verifies each time and clears
@@ -133,8 +136,8 @@ detection-only lockstep is covered where the finding applies to it.
      - The retry counter is cleared only when an epoch opened after the forced
        post-rollback epoch verifies. Retirement counts are absolute.
      - Top-level tests ``dv/top/test_rollback_corners.py`` retry-limit-1 and
-       retry-limit-2 (a fault on every re-execution escalates after exactly
-       RETRY_LIMIT rollbacks) and transients-recover, expected to fail until the rollback sequence is built.
+       retry-limit-2 (a fault after every resume escalates after exactly
+       RETRY_LIMIT rollbacks) and transients-recover, which pass.
    * - 12
      - A detection-only to rollback switch opens the first epoch on an off
        bank, and chains of short epochs open slots before their banks reach
@@ -146,9 +149,9 @@ detection-only lockstep is covered where the finding applies to it.
      - Unit test ``dv/unit/checkpoint`` (in rollback mode a slot is ready
        only once its bank is out of the off state, checked every cycle, and
        the wake queue keeps every undo write). Top-level tests
-       ``dv/top/test_rollback_corners.py`` banks-waking and split-to-rollback,
-       expected to fail until the rollback sequence is built. The switch from mode 1 to mode 2 is not covered at the top
-       level.
+       ``dv/top/test_rollback_corners.py`` banks-waking, which passes, and
+       split-to-rollback, which fails on the restored mcycle only. The switch
+       from mode 1 to mode 2 is not covered at the top level.
    * - 13
      - A device store is known only from its request, which can come after its
        record, so the boundary before it cannot be placed.
@@ -217,9 +220,11 @@ same columns.
        writes, mcycle moves on with time), the same to both cores, and the
        counters stop while a core is halted.
      - Every top-level rollback test checks mcycle and minstret written alike
-       to both cores, mcycle against the cycles since lockstep entry and
-       minstret through the restored step, expected to fail until the rollback sequence is built. A discarded epoch with a
-       trap or a write to minstret is not yet covered.
+       to both cores and minstret through the restored step, and the
+       counterexample and corner tests mcycle against the cycles since
+       lockstep entry. After a rollback to the first epoch mcycle is 16
+       cycles high (known issues). A discarded epoch with a trap or a write
+       to minstret is not yet covered.
    * - 19
      - A corrupted fetch address in the leading core can read a device before
        any comparison.
@@ -246,8 +251,7 @@ The Murphi models of the rollback handshake and the store gate found the
 failing cases below, each described in the Model Checking document,
 section 7. Each is fixed by a rule of that document, section 6, and the rule
 is stated in the interface specification or the architecture. Most of them
-concern the rollback sequence, which is not built yet. The table uses the
-same columns as above.
+concern the rollback sequence. The table uses the same columns as above.
 
 .. list-table:: Model checking counterexamples
    :header-rows: 1
@@ -263,29 +267,28 @@ same columns as above.
        finds its slot free.
      - Serious
      - M1
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-1, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-1. The target is
+       held, but the test is expected to fail on the restored mcycle, as
+       listed in the known issues
    * - RB-2
      - A normal load's data reaches the leading core after its halt
        acknowledge.
      - Serious
      - M2
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-2, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-2, passes
    * - RB-3
      - An interrupt taken before the replayed device load lets the handler
        free the replay entry, so the device is read twice.
      - Serious
      - M3
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-3, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-3, passes
    * - RB-4
      - The restore does not wait for a device load on the bus, and its data
        reaches the restored core.
      - Serious
      - M4
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-4, expected
-       to fail as listed in the known issues
+     - Top-level tests ``dv/top/test_counterexamples.py`` RB-4-device and
+       RB-4-amo, pass
    * - RB-5
      - A core acknowledges a draining halt with its device load still on the
        bus, and the data arrives at the halted core.
@@ -297,43 +300,37 @@ same columns as above.
        that is never issued, so its acknowledge never comes.
      - Serious
      - M6
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-6, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-6, passes
    * - RB-7
      - A late verified broadcast for a reopened slot marks a new store
        verified before its own epoch is checked.
      - Serious
      - M7
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-7, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-7, passes
    * - RB-8
      - A mode change switches to split mode with a replay entry still held,
        so the device would be read again.
      - Serious
      - M8
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-8, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-8, passes
    * - RB-9
      - A squash applied after the resume drops a re-executed store that has
        already verified.
      - Serious
      - M9
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-9, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-9, passes
    * - SG-1
      - A mismatch in the cycle of a commit latches a bottom pointer that the
        commit moves past, so the target is free.
      - Serious
      - M1
-     - Top-level test ``dv/top/test_counterexamples.py`` SG-1, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-1, passes
    * - SG-2
      - An epoch tag that aliases a live epoch makes the escalation drop
        verified stores.
      - Serious
      - M10
-     - Top-level test ``dv/top/test_counterexamples.py`` SG-2, expected
-       to fail as listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` SG-2, passes
    * - SG-3
      - Without a store threshold the stores of one epoch fill the buffer and
        nothing can verify or drain.

@@ -72,10 +72,17 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-4, RB-6, RB-7,
-       RB-8, RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
+   * - ``dv/top/test_counterexamples.py`` RB-1 (seed 11, skew 4) and
+       ``dv/top/test_rollback_corners.py`` split-to-rollback (seed 46,
+       skew 4)
+     - Design failure. Both roll back to the first epoch after lockstep
+       entry, and mcycle is restored 16 cycles above the cycles since the
+       leading core's resume at entry (384 against at most 376 with 368
+       cycles since the resume in RB-1 at memory latency 40, 236 against 228
+       at latency 10). The counter mirror is zero at entry and counts only
+       cycles in which the leading core is not halted, so it appears to
+       count the last 16 cycles of the entry halt. Rollbacks to later epochs
+       restore mcycle within the bounds. Both cores get the same value.
    * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
        skew 4)
      - Design failure. A spurious trailing-core fetch in the cycle in which
@@ -85,14 +92,12 @@ without failing it. The table names each one.
        The same spurious fetch at other points of other tests is logged with
        cause 1 (0x800000a1). Escalation and the store bound are as
        specified.
-   * - ``dv/top/test_rollback_corners.py`` every case except irq-boundary
-     - Each needs the rollback sequence: mode 2 escalates on a mismatch, so
-       no restore is made and the fault pair rises at the first fault.
    * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
-     - Also cannot inject. The hierarchical path and layout of the undo words
-       are not yet listed in the verification plan, so the test fails with
-       the path unknown. ``KUN_UNDO_PATH`` takes the path with ``{bank}`` and
-       ``{lane}`` in place of the slot and lane.
+     - A check that cannot run. The hierarchical path and layout of the undo
+       words are not yet listed in the verification plan, so nothing is
+       injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
+       takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
+       lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
@@ -185,15 +190,12 @@ been run, and every target not yet measured.
        reaches either.
    * - Recovery latency, under 200 cycles
      - Measured by every rollback run of ``dv/top/test_rollback.py``, and
-       checked for every restore by the rollback watcher of
+       checked by the same rollback monitor in every rollback of
        ``dv/top/test_counterexamples.py`` and
-       ``dv/top/test_rollback_corners.py``, once the rollback sequence is
-       built. Detection is not visible at the ports and is taken as two
-       cycles before ``halt_req`` rises, so a design that raised
-       ``halt_req`` later than the specification allows would be measured
-       short by the excess. The watcher leaves out every cycle of the
-       quiesce in which an AXI read or an atomic write of set 0 is
-       outstanding.
+       ``dv/top/test_rollback_corners.py``. Detection is not visible at the
+       ports and is taken as two cycles before ``halt_req`` rises, so a
+       design that raised ``halt_req`` later than the specification allows
+       would be measured short by the excess.
    * - Rollback target at the top level
      - Boundaries are not visible at the ports, so the tests check only that
        the restored step lies between the last drain point completed before
@@ -212,23 +214,24 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Top-level write error in mode 2
-     - SquashWait (SG-5) passes in mode 2 with an SLVERR while verified stores
-       wait in the store buffer. The write error during a rollback
-       (drain-slverr in ``dv/top/test_rollback_corners.py``) needs the
-       rollback sequence.
-   * - Error log after a recovered mismatch
-     - The interface does not say whether a mismatch that starts a rollback
-       is logged in ERR_INFO. The escalation table gives cause 12 in ERR_INFO
-       after RETRY_LIMIT rollbacks, which can only hold if it is not, so the
-       rollback tests expect ERR_INFO to hold the escalating cause (8, 10 or
-       12) after rollbacks, and do not check ERR_INFO after a recovered run.
-   * - A request presented by a halted core
-     - second-in-restore in ``dv/top/test_rollback_corners.py`` takes a fetch
-       request that the halted leading core presents during the restore
-       writes as a mismatch that joins the rollback, because the interface
-       compares the requests in every cycle. It also expects CNT_MISMATCH to
-       count it.
+   * - Cause 12 in ERR_INFO at the retry limit
+     - Not seen at the top level. ERR_INFO keeps the first error reported,
+       and the mismatch found at the limit is reported in its detection
+       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
+       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
+       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
+       it. The runs show the second.
+   * - Core model at a halt without drain
+     - The core model keeps a retired store that it has not yet transferred
+       valid on the data port through the halt, and the block takes it in
+       the cycle in which ``halt_req`` falls, before the model sees the
+       resume. A core abandons its outstanding requests at such a halt, so
+       the counterexample and rollback corner tests drop that request once
+       the core has acknowledged (``drop_requests_at_halt`` in
+       ``dv/tb/counterexamples.py``). Without it RB-7 and transients-recover
+       fail with stores missing from AXI, and transients-recover then hangs
+       at a device load. ``dv/top/test_rollback.py`` runs the model as it
+       is.
    * - House style of local types
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own

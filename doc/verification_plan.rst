@@ -13,8 +13,10 @@ the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
 rollback sequence (restore walk driven by the sequencer, replay on
 re-execution, retry counting) is not built. The directed rollback tests of
-section 2.6, the rollback tests of section 2.7 and the counterexample tests of
-section 2.4 are written and run as expected failures until it is.
+section 2.6 are written and run as expected failures until it is. The
+counterexample tests of section 2.4 and the rollback corner tests of section
+2.7 run on the rollback sequence now on the main branch, and those that fail
+are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -100,9 +102,10 @@ values come from the model or from Spike. The table lists its components.
      - Exists
    * - Rollback watcher
      - ``dv/tb/counterexamples.py``: each halt of the leading core with its
-       restore traffic per core, the stores each core presented, the
-       atomic and device reads and writes on AXI set 0, and the checks of
-       section 2.7 that the rollback monitor does not make
+       restore traffic per core, the stores each core presented and the
+       atomic and device accesses on AXI set 0, for the counterexample and
+       corner tests to time their stimulus by, and the checks of section
+       2.7 that the rollback monitor does not make
      - Exists
 
 2 Tests
@@ -329,34 +332,36 @@ feature.
        (section 2.7): one-shot faults in requests and records, restored
        state and memory against Spike, recovery time. Injection into shadow
        state is planned.
-     - Exists, expected to fail (Known Issues, section 2)
+     - Exists. The runs of section 2.6 are expected to fail, and those of
+       sections 2.4 and 2.7 pass except as listed in the Known Issues,
+       section 2.
    * - Retry and escalation
-     - RetryLimit: a fault at a device load on every re-execution, escalation
-       with cause 12 after exactly RETRY_LIMIT rollbacks (1 and 2).
-       TransientsRecover: three faults at RETRY_LIMIT 1, each after progress,
-       all recovered
-     - Exists, expected to fail
+     - RetryLimit: a fault after every resume, escalation with cause 12,
+       counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
+       three faults at RETRY_LIMIT 1, each after progress, all recovered
+     - Exists, passes
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
        read counts. RollbackReplay covers a re-executed device load that
        differs from its replay entry, RB-3, RB-4, RB-8 and DeviceReadReplay
        a fault at a device load or AMO on the bus or completed.
-     - Exists for device loads and AMOs, expected to fail. Fences and LR/SC
+     - Exists for device loads and AMOs, which pass. Fences and LR/SC
        planned.
    * - Second fault and reset in a rollback
      - SecondFault: an invalidate acknowledge withheld during the restore,
        and a second mismatch after the resume. ResetInRollback: reset in
        each step of a rollback, then an APB access in the first cycle after
        reset and a clean run in mode 2 (section 2.7)
-     - Exists, expected to fail
+     - Exists, passes
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback, and
        minstret equal to Spike's when the discarded epoch holds a trap and a
        write to minstret. Every rollback test checks the first part and
-       minstret against the instret mirror, and the rollback tests of
-       section 2.7 also mcycle against the cycles since lockstep entry. No
+       minstret against the instret mirror, and the tests of sections 2.4
+       and 2.7 also mcycle against the cycles since lockstep entry. No
        program writes minstret.
-     - Exists in part, expected to fail
+     - Exists in part. mcycle fails after a rollback to the first epoch
+       (Known Issues, section 2).
    * - Fetch mismatch beside a data request
      - FetchBesideData: mode 1, the trailing core drops its fetch valid in
        a cycle with an equal data request, ERR_INFO cause 1 with
@@ -382,18 +387,17 @@ the table.
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). In mode
-       2, MismatchDrainWriteError with the SLVERR in the rollback's halt,
-       expected to fail.
+     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR) and in
+       mode 2 with the SLVERR in the rollback's halt
+       (MismatchDrainWriteError), which passes
    * - A fault in an epoch that holds a device read
      - Device read once, replayed value returned, interrupt held until the
        replayed load completes
-     - DeviceReadReplay, expected to fail
+     - DeviceReadReplay, passes
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
      - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
-       cannot inject until the undo-word path is listed here, expected to
-       fail.
+       cannot inject until the undo-word path is listed here, so it fails.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
@@ -403,10 +407,10 @@ the table.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
      - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
-       epochs, SplitToRollback, expected to fail.
+       epochs, SplitToRollback, which fails on mcycle only.
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
-     - BanksWaking, expected to fail
+     - BanksWaking, passes
 
 2.4 Counterexample Tests
 ------------------------
@@ -414,10 +418,11 @@ the table.
 Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
 outcome given there, in ``dv/top/test_counterexamples.py``, with the
-expectations the interface supports where the two differ. SG-4 runs as two
-cases, one per part. RB-5, SG-3, SG-4-slot and SG-5 pass. The others are
-expected failures listed in the known issues, SG-4-mismatch for the cause it
-logs and the rest because they need the rollback sequence.
+expectations the interface supports where the two differ. RB-4 and SG-4 run
+as two cases each, one per part. Every case passes except RB-1, on the mcycle
+it restores, and SG-4-mismatch, on the cause it logs, which are expected
+failures listed in the known issues. Every rollback in them is held to the
+checks of section 2.7.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -428,38 +433,39 @@ logs and the rest because they need the rollback sequence.
      - Status
    * - RB-1
      - Fetch fault before the trailing core presents the closed epoch's store
-     - Expected failure
+     - Expected failure (mcycle)
    * - RB-2
      - Fetch mismatch while a slow normal load is outstanding
-     - Expected failure
+     - Passes
    * - RB-3
      - Fault in a device-load epoch, interrupt raised during the rollback
-     - Expected failure
+     - Passes
    * - RB-4
-     - Fetch mismatch while a device load or an AMO write waits on AXI
-     - Expected failure (rollback)
+     - Fetch mismatch while a device load (RB-4-device) or an AMO write
+       (RB-4-amo) waits on AXI
+     - Passes
    * - RB-5
      - Lockstep exit while a device load waits on a slow slave
      - Passes
    * - RB-6
      - Lockstep exit while a device load waits, then a fetch mismatch, since
        no CRC can mismatch while a drain point waits for older epochs
-     - Expected failure
+     - Passes
    * - RB-7
      - Short epochs with one store each, a rollback, slots reopened at once
-     - Expected failure
+     - Passes
    * - RB-8
      - Fault after a device read, lockstep exit in the cycle after the resume
-     - Expected failure
+     - Passes
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
-     - Expected failure
+     - Passes
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
-     - Expected failure
+     - Passes
    * - SG-2
      - Verified store held by a slow B, rollback, reopened wrap bit, SLVERR
-     - Expected failure
+     - Passes
    * - SG-3
      - Run of stores at the largest threshold with a slow trailing core
      - Passes
@@ -627,50 +633,46 @@ per run and one for the session to ``build/top/recovery.txt``.
 2.7 Rollback Corner Tests
 -------------------------
 
-The rollback tests run in mode 2 from ``dv/top/test_rollback_corners.py``
-and the counterexample tests. Each recovered run ends with the program's
-memory image, store stream and device reads against Spike, every load value
-checked by the core models, and the fault pair at 01 throughout. Each run
-that escalates ends with the fault pair held at 10, the cause in ERR_INFO,
-both cores held halted and never resumed, and the stores on AXI a prefix of
-the program's, between the stores surely verified and those the trailing
-core had presented. The rollback watcher checks every restore at the ports
-as listed in the table.
+The corner, retry and reset tests of the rollback run in mode 2 from
+``dv/top/test_rollback_corners.py``. Each recovered run ends with the
+program's memory image, store stream and device reads against Spike, every
+load value checked by the core models, and the fault pair at 01 throughout.
+Each run that escalates ends with the fault pair held at 10 and the cause in
+ERR_INFO, both cores held halted and never resumed, and the stores on AXI a
+prefix of the program's, between the stores surely verified and those that
+can have verified. These tests and the counterexample tests check every
+rollback with the rollback monitor and the core models (section 1) and add
+the checks of the table from the rollback watcher.
 
-.. list-table:: Rollback watcher checks per restore
+.. list-table:: Rollback watcher checks
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 70
 
    * - Check
      - Rule
-   * - Register writes, ``pc_load`` and ``inv_req``
-     - The same to both cores in the same cycles, each of the 95 shadow
-       entries written once, never both lanes to one entry in a cycle, one
-       ``pc_load`` and one ``inv_req`` per core, ``halt_drain`` clear
-   * - Resume
-     - ``halt_req`` falls after the last write, the ``pc_load`` and both
-       ``inv_ack_i`` pulses
-   * - Restored state
-     - The step with the instret value and PC written, every register at
-       Spike's value there (core models)
+   * - Restore traffic
+     - The writes, ``pc_load`` and ``inv_req`` of each rollback the same to
+       both cores in the same cycles. A lockstep exit, which loads a
+       different PC into each core, is left out.
    * - mcycle
-     - Between the cycles since lockstep entry less those with the leading
-       core's ``halt_req`` high, and the cycles since lockstep entry, each
-       within 8 cycles
-   * - Reads and responses
-     - No new AXI read after the halt of a rollback, and no response to a
-       core after its halt (acknowledge for a draining halt)
-   * - Recovery
-     - At most 200 cycles from two cycles before the halt to the first fetch
-       after the resume, less the quiesce cycles with an AXI read or an
-       atomic write outstanding
+     - The cycle of its write since the leading core's resume at lockstep
+       entry, less the cycles with that core's ``halt_req`` high, to the
+       same count without the halts, each bound widened by 8 cycles
    * - Store writes
      - Each after the trailing core presented the store, and no store
-       presented again after its write
+       presented again after its write, up to a lockstep exit
+
+The core model keeps a store it has not transferred valid through a halt
+without drain, which a core must abandon, so these tests drop it once the
+core has acknowledged (Known Issues, section 3). Runs whose stimulus does
+not rest on the memory latency use 10 cycles rather than 40 to keep the
+per-landing time down.
 
 The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
 ``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
-through 1 to 4.
+through 1 to 4 and memory latency 40. Every case passes except
+split-to-rollback (mcycle) and the two undo-ecc cases, which cannot inject
+yet.
 
 .. list-table:: Rollback test cases
    :header-rows: 1
@@ -694,13 +696,15 @@ through 1 to 4.
      - Boundaries every 4 instructions, B held until two banks are in
        retention, then a fetch mismatch
    * - retry-limit-1, -2
-     - Request fault at a device load on every presentation
+     - Spurious trailing-core fetch a third into the program and two cycles
+       after every resume of the trailing core
    * - transients-recover
      - Three fetch mismatches at RETRY_LIMIT 1, each after two epochs have
        verified since the last resume
    * - second-in-restore, second-after-resume
-     - A second fetch mismatch during the restore writes or three cycles
-       after the trailing core's resume
+     - The trailing core's ``inv_ack_i`` withheld during the restore, with
+       ACK_TIMEOUT 100, or a second fetch mismatch three cycles after the
+       trailing core's resume
    * - reset-halt, -quiesce, -restore, -invalidate, -resume
      - Reset three cycles after the halt, in the quiesce with reads
        outstanding, after ten restore writes, between ``inv_req`` and
