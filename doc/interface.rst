@@ -928,16 +928,20 @@ a mode change and after an escalation), because a draining halt must see
 every retired store presented.
 
 A store is presented no earlier than it retires, so the hold bounds an epoch's
-stores only through the core. An epoch holds at most St stores when its
-threshold boundary is placed in the cycle it becomes due, or when the core
-stops retiring stores while its oldest store waits. The boundary can be late
-because it waits for a free slot, or in rollback mode for the undo bank of the
-next slot to leave the off state, which takes about ten cycles after the
-previous boundary. Stores that the core retires meanwhile join the open epoch.
+stores only through the core. A store-threshold boundary is placed in the
+cycle it becomes due whenever a checkpoint slot is ready for it, which is
+when a slot is free and, in rollback mode, that slot's undo bank is out of
+the off state (section 5.9). The epoch then holds at most St stores.
+
+A boundary that finds no slot ready is placed at the first instruction end
+at which one is, and the stores that the core retires meanwhile join the open
+epoch. This happens when all eight slots are occupied, and in rollback mode
+for a boundary due less than 10 cycles after the boundary two before it.
 While the hold is on, the store buffer has taken St stores of the epoch, the
 request queue holds two more and the core holds at most 14 retired stores that
-have not transferred (section 3.4). An epoch therefore holds at most St + 16
-stores, which is 64 at the largest St.
+have not transferred (section 3.4), so no further store can retire. An epoch
+whose threshold boundary waits therefore holds at most St + 16 stores, which
+is 64 at the largest St.
 
 The following hold in both lockstep modes:
 
@@ -1031,9 +1035,9 @@ restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
 rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
 sequencer reports this escalation with cause 12 in the cycle after detection.
-ERR_INFO keeps the first error reported, so it shows cause 12 only when the
-log was cleared after the earlier mismatches, and ERR_COUNT counts it in every
-case. A mismatch whose target was opened in mode 1 escalates as well
+ERR_INFO keeps the first error reported, which is at the latest the mismatch
+itself in the detection cycle, so ERR_INFO shows a mismatch cause and
+ERR_COUNT counts the cause 12 report as well. A mismatch whose target was opened in mode 1 escalates as well
 (section 4.6).
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt
@@ -1053,14 +1057,6 @@ AXI responses. The planned sequence is given in section 10.
 CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises. A
 mismatch that escalates or joins a rollback is not counted there.
 
-In the design as built, four links to the checkpoint and io units are not yet
-made at the top level, so the following differ from the rules above. minstret
-and mcycle are restored from their shadow entries rather than the counter
-mirrors of section 10. A switch between modes 1 and 2 takes effect at the next
-boundary placed, whatever the state of the new slot's bank. The target counts
-as opened in mode 2 whenever mode 2 is in force. A lockstep exit does not wait
-for a pending replay, and CNT_REPLAY stays 0.
-
 5.9 Boundary Placement
 ----------------------
 
@@ -1072,9 +1068,14 @@ as built.
 * At most one boundary is placed per cycle. When several triggers are due in
   one cycle, the earliest position in the cycle wins and the others are
   carried to the next cycle.
-* In rollback mode no boundary is placed while the previous boundary is still
-  on the policy's output. In detection-only mode a boundary can follow at once
-  while a further slot is free.
+* A boundary is placed only when the checkpoint unit shows a slot ready. The
+  readiness counts a boundary still on the policy's output, so a boundary can
+  follow another in the next cycle in both lockstep modes while a further slot
+  is free.
+* In rollback mode a slot is ready only when its undo bank is out of the off
+  state. The banks of the next two free slots are held in retention, and a
+  bank takes 8 cycles to leave the off state, so a boundary appears on the
+  policy's output no earlier than 10 cycles after the boundary two before it.
 * No boundary is placed in the first two cycles after reset or in a cycle in
   which the retirement count is loaded.
 * Configuration is sampled one cycle before a decision. The distance D and the
@@ -1094,11 +1095,13 @@ as built.
   held for 4 cycles, so every record older than the drain point has reached
   the policy.
 
-Back-to-back device stores in rollback mode can lose one of their bracketing
-boundaries, because the second boundary falls while the first is still on the
-policy's output. The checkpoint unit cannot open the slot after the next one
-at that point, because its undo bank is still off. This is a limitation of
-the design as built.
+In rollback mode a device store is bracketed only when both of its
+boundaries find a slot ready, which the 10-cycle rule above can refuse when
+device stores or other triggers are close together. Two device stores retired
+in consecutive cycles, each alone in its cycle and after another instruction
+of the same epoch, need boundaries in three consecutive cycles, and the one
+after the second store is then placed at a later instruction end. This is a
+limitation of the design as built.
 
 Register values that the policy cannot use are treated as given in the table.
 
@@ -2094,6 +2097,9 @@ given in the table.
    * - Leading-core request taken but not yet passed on at detection
      - Held in the request queue and dropped with the squash. It is
        presented again by the re-executed instruction.
+   * - Request a core still presents while it acknowledges the rollback halt
+     - Taken and discarded, and not compared, so a request the core did not
+       withdraw at the halt is never handed over at the resume.
    * - Normal load or fetch outstanding at the halt
      - The AXI read completes and its response is dropped.
    * - Response already in the delay line toward the trailing core at
@@ -2196,11 +2202,12 @@ detection, the cycle in which the mismatch is registered.
 
 1. In the cycle after detection ``halt_req`` rises to the leading core with
    ``halt_drain`` clear, and SKEW cycles later to the trailing core. From that
-   cycle no leading-core request is taken (``dreq_ready_o`` and
-   ``freq_ready_o`` low), a request taken earlier but still queued is not
-   passed on, and no response is delivered to either core. A read of a
-   normal load taken before the halt can still be issued, and step 2 waits
-   for it.
+   cycle no leading-core request is passed on, a request taken earlier but
+   still queued included, and no response is delivered to either core.
+   ``dreq_ready_o`` and ``freq_ready_o`` of the leading core are low until
+   its ``halt_ack_i``, and from then on a request it still presents is
+   taken and discarded. A read of a normal load taken before the halt can
+   still be issued, and step 2 waits for it.
 2. The block waits for both ``halt_ack_i``, for every outstanding AXI read of
    set 0 and for an issued device load or atomic. Verified stores keep
    draining. The wait also lasts at least 10 cycles and ends no earlier than
@@ -2248,7 +2255,10 @@ mirrors that follow the privileged architecture's rules.
        writes CSR 0xB00. At every boundary the slot keeps the mirror's
        offset against a free-running cycle count, and a restore writes that
        offset plus the current free-running count, so time moves on across
-       a rollback and a write in a discarded epoch is undone.
+       a rollback and a write in a discarded epoch is undone. The
+       free-running count is zero, like the mirror, in the cycle in which
+       the leading core is released at the end of the lockstep entry, so a
+       restore to the first epoch gives the cycles since that release.
 
 The shadow entries of minstret and mcycle (indices 1 and 2) are not sent on a
 restore. The mirrors take their place.

@@ -20,44 +20,47 @@ missing from the design as specified.
 
    * - Feature
      - State and reason
-   * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, replay on re-execution, retry counting and escalation
-       after RETRY_LIMIT
-     - The checkpoint unit's restore walk with the counter mirrors, the undo
-       banks and the io unit's replay buffer are built and unit-tested, but
-       the sequencer does not run the rollback. In mode 2 a mismatch escalates
-       as in mode 1.
-   * - Switch between the two lockstep modes at a boundary
-     - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention. The checkpoint
-       unit marks that boundary on ``mode_switch_o``, which the sequencer does
-       not take yet.
-   * - CNT_REPLAY and CNT_ROLLBACK
-     - Both stay 0, because no replay or rollback happens yet.
-   * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
-       point waiting for a slot
-     - Such stalls are counted as cause 1 (drain point), 2 (store-threshold
-       hold) or 6 (bus).
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
        STORE_THRESH, but a store is presented no earlier than it retires, and
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
-       epoch. It waits for a free slot, and in rollback mode for the next
-       slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. Because a core holds at most 14 retired stores
-       that have not transferred (interface, Data Port), such an epoch still
-       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
-   * - Back-to-back device stores in rollback mode
-     - No boundary is placed in the cycle after another in mode 2, because
-       the slot after the next one has its undo bank off and cannot be
-       opened. The boundary between two adjacent device stores is then merged
-       with the one after the second store. A pair can need boundaries in
-       three consecutive cycles, so the banks of the two slots beyond the
-       next one would have to be out of the off state, while the
-       architecture keeps only the next slot's bank there. In both modes two
-       device stores retired in one cycle share the boundary after the second
-       one, as the interface specification allows.
+       epoch. It waits when all eight slots are occupied, and in rollback mode
+       when it falls less than 10 cycles after the boundary two before it,
+       while the bank of its slot leaves the off state. Because a core holds
+       at most 14 retired stores that have not transferred (interface, Data
+       Port), such an epoch still holds at most STORE_THRESH + 16 stores and
+       fits the buffer of 64.
+   * - Device stores close together in rollback mode
+     - The banks of the next two free slots are held in retention, so two
+       boundaries can follow in consecutive cycles, but a third waits for its
+       slot's bank to leave the off state, which takes 8 cycles. Two device
+       stores retired in consecutive cycles, each alone in its cycle and after
+       another instruction of the same epoch, need boundaries in three
+       consecutive cycles, and the boundary after the second store is then
+       placed late. The same can happen whenever three boundaries fall within
+       10 cycles. Bracketing such a pair would need the banks of the next
+       three free slots in retention. In both modes two device stores retired
+       in one cycle share the boundary after the second one, as the interface
+       specification allows.
+   * - Reads of loads taken before a rollback
+     - A normal load taken in the cycles before detection can still be in the
+       store buffer's lookup when the halt rises, and its AXI read is issued
+       later. The quiesce covers it by lasting at least 10 cycles rather
+       than by an idle flag from the store buffer, so a longer lookup
+       pipeline would need a longer minimum.
+   * - Cause 12 in ERR_INFO
+     - The escalation table of the interface specification (Fault Pair)
+       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
+       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
+       mismatch's own report, and the first-error log keeps the mismatch, so
+       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
+       report.
+   * - Device access issued in the cycle after detection
+     - The io unit can issue a device load or atomic that met its conditions
+       in the detection cycle, one cycle after the halt decision. The access
+       depends on verified state only, is waited for by the quiesce and is
+       kept for replay.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -98,6 +101,11 @@ without failing it. The table names each one.
        injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
        takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
        lane.
+   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
+     - Device stores close together in rollback mode (section 1). The bench
+       gives the checkpoint unit's readiness with two banks in retention, and
+       the boundary after the second store of the pair ``I, D, D`` is placed
+       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
@@ -143,6 +151,12 @@ been run, and every target not yet measured.
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
+   * - ``make formal`` of the checkpoint stack since the counter mirrors
+     - Not run. The harness does not yet connect the checkpoint's record,
+       leading-run and mode-switch ports, its file list lacks
+       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
+       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
+       after a boundary on ``boundary_i``.
    * - ``make pnr`` of the whole design
      - Not run. The whole design synthesizes to 361,352 cells, past the
        40,000 cells that one layout takes, and the unit sizes are package
@@ -236,8 +250,7 @@ been run, and every target not yet measured.
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own
        state enums and internal packed structs instead of taking them from a
-       package, and the policy registers some outputs directly in ``_o``
-       ports. Behaviour is not affected.
+       package. Behaviour is not affected.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8

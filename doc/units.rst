@@ -89,10 +89,13 @@ top level charges a stall during a mode change or start to the mode cause,
 unless a rollback runs.
 
 While ``rollback_i`` is set, from the cycle after detection to the leading
-core's resume, no leading-core request is taken or passed on from the queue,
-no fetch goes to set 0, both ready flags toward the leading core are low, no
-response reaches either core (responses already in the trailing delay line
-included), and the compare feeds carry no request. The readies still enter
+core's resume, no leading-core request is passed on from the queue, no fetch
+goes to set 0, no response reaches either core (responses already in the
+trailing delay line included), and the compare feeds carry no request. Both
+ready flags toward the leading core are low until it acknowledges the halt,
+and from then on a request it still presents is taken and discarded. A
+trailing-core request taken while that core acknowledges a halt is not
+compared. The readies still enter
 the trailing delay line, so the trailing core stops taking requests at the
 same point of its stream. The flush with the squash empties the request queue
 and the leading request line.
@@ -234,6 +237,17 @@ write. The scrub takes three cycles per entry (read, check, write back) and
 never collides with a record write. State is the entry array, the PC, the
 written vector of the current epoch, the poison bits and the scrub pointer.
 
+In a rollback the PC is loaded from ``pc_i`` on ``pc_load_i`` (the count
+load), and the restore walk writes every entry on ``wr_i``, two per cycle,
+while both cores are halted. A restore write takes its lane ahead of a
+record, and no record may arrive with it. The PC load and every restore write
+drop the written vector, so the reopened target epoch, which keeps its
+identifier, saves each entry's first write to the undo bank again. A restore
+write clears the entry's poison bit. The read ports return the stored code
+word without correction, so the walk's decoder finds a poisoned or otherwise
+uncorrectable entry and reports it with cause ERR_SHADOW_ECC (9). The scrub
+reports a poisoned entry once, when it finds it.
+
 5 Checkpoint
 ============
 
@@ -285,11 +299,17 @@ The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
 source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
 ``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
 address never waits on the bank-state lookup. In rollback mode the banks of
-the next two free slots are held in retention and ``slot_ready_o`` is high
-only when the next slot's bank is out of the off state. In detection-only
-mode every bank stays off, and undo writes for a slot opened in that mode
-are dropped. While a switch to rollback mode is requested the next two banks
-are raised to retention.
+the next two free slots are held in retention. In detection-only mode every
+bank stays off, and undo writes for a slot opened in that mode are dropped.
+While a switch to rollback mode is requested the next two banks are raised to
+retention.
+
+``slot_ready_o`` tells the policy whether a boundary decided in this cycle
+finds a slot. A boundary on ``boundary_i`` takes the next slot in this cycle,
+so the output then describes the slot after it. It is computed for both
+cases from registers, and the boundary's valid bit only selects between them.
+In rollback mode, or from a boundary at which rollback mode takes effect, the
+slot's bank must be out of the off state.
 
 ``mode_switch_o`` is combinational with the boundary that opens the first
 slot of the new mode, so the sequencer's mode register changes in the next
@@ -349,7 +369,8 @@ drain point when the older stores it must follow have drained.
      - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
-store), ``kun_sb_lookup`` (forwarding), ``kun_sb_drain`` (burst drain) and
+store), ``kun_sb_lookup`` (load slots and forwarding, with the compare and
+pick stages in ``kun_sb_forward``), ``kun_sb_drain`` (burst drain) and
 ``kun_sb_wait`` (drain-point waits). A store that reaches the buffer ahead of
 its epoch's boundary is retagged when the boundary arrives. The load lookup
 has a probe-encode stage and then four stages (address compare with voted
@@ -426,7 +447,9 @@ boundary.
      - control
 
 The close request is the OR of the io unit's and the sequencer's, the latter
-for lockstep exit. The decision takes ``POLICY_LAT`` (2) cycles from a record
+for lockstep exit. ``slot_ready_i`` already counts the boundary on
+``boundary_o``, so the policy places a boundary whenever it is high, also in
+the cycle after another boundary. The decision takes ``POLICY_LAT`` (2) cycles from a record
 at the input. Stage 1 (``kun_policy_count``) forms the absolute counts and
 lane flags, and ``kun_policy_distance`` registers the configuration and sets
 D. The rules of the policy as built are given in the interface specification,
@@ -636,9 +659,12 @@ beats and no read. Its data masters issue split-mode requests with the
 split-mode ordering, lockstep loads from the store buffer, store bursts from
 the store buffer, and checked accesses through the atomic engine. Error
 responses become response error flags, or for writes the error report.
-Submodules are ``kun_bus_fetch``, ``kun_bus_data``, ``kun_bus_split``,
-``kun_bus_atomic``, ``kun_bus_wtable`` (outstanding writes for the split-mode
-ordering), ``kun_bus_dev_match`` and ``kun_bus_lane_extract``.
+Submodules are ``kun_bus_fetch``, ``kun_bus_data`` with its read half
+``kun_bus_read`` (loads and core responses) and write half ``kun_bus_write``
+(write table, beats and write errors), ``kun_bus_split``, ``kun_bus_atomic``,
+``kun_bus_wtable`` (outstanding writes for the split-mode ordering),
+``kun_bus_dev_match`` and ``kun_bus_lane_extract``. The channel records and
+the atomic engine's states are declared in ``kun_bus_pkg``.
 
 .. list-table:: Bus ports
    :header-rows: 1
@@ -678,9 +704,11 @@ per direction (16 each), the atomic engine and the local reservation.
 ==========
 
 Control holds the APB4 registers, the first-error log and the counters
-(``kun_control_errlog`` and ``kun_control_counters``), drives the checking
-clock enable, the START and self-test pulses and the bus-error interrupt, and
-holds the fault pair as two complementary flops.
+(``kun_control_regs``, ``kun_control_errlog`` and ``kun_control_counters``),
+drives the checking clock enable, the START and self-test pulses and the
+bus-error interrupt, and holds the fault pair as two complementary flops. The
+run state, the STATUS fields passed to the register file and the counter order
+are declared in ``kun_control_pkg``.
 
 .. list-table:: Control ports
    :header-rows: 1

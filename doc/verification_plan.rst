@@ -15,7 +15,7 @@ rollback sequence (restore walk driven by the sequencer, replay on
 re-execution, retry counting) is not built. The directed rollback tests of
 section 2.6 are written and run as expected failures until it is. The
 counterexample tests of section 2.4 and the rollback corner tests of section
-2.7 run on the rollback sequence now on the main branch, and those that fail
+2.8 run on the rollback sequence now on the main branch, and those that fail
 are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
@@ -96,16 +96,17 @@ values come from the model or from Spike. The table lists its components.
      - ``dv/tb/rollback.py``: the rollback sequence at the ports (trailing
        halt and resume SKEW cycles later, identical restore traffic to both
        cores, no new AXI read while halted, resume after the last write,
-       ``pc_load`` and both ``inv_ack`` pulses), recovery time, the store
-       invariants across rollbacks, and one-shot faults that leave the
-       re-executed instruction healthy
+       ``pc_load`` and both ``inv_ack`` pulses, no response to either core
+       and no leading-core request taken from the leading halt to each
+       resume), recovery time, the store invariants across rollbacks, and
+       one-shot faults that leave the re-executed instruction healthy
      - Exists
    * - Rollback watcher
      - ``dv/tb/counterexamples.py``: each halt of the leading core with its
        restore traffic per core, the stores each core presented and the
        atomic and device accesses on AXI set 0, for the counterexample and
        corner tests to time their stimulus by, and the checks of section
-       2.7 that the rollback monitor does not make
+       2.8 that the rollback monitor does not make
      - Exists
 
 2 Tests
@@ -329,11 +330,11 @@ feature.
    * - Rollback
      - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6),
        the counterexample tests (section 2.4) and the rollback tests
-       (section 2.7): one-shot faults in requests and records, restored
+       (section 2.8): one-shot faults in requests and records, restored
        state and memory against Spike, recovery time. Injection into shadow
        state is planned.
      - Exists. The runs of section 2.6 are expected to fail, and those of
-       sections 2.4 and 2.7 pass except as listed in the Known Issues,
+       sections 2.4 and 2.8 pass except as listed in the Known Issues,
        section 2.
    * - Retry and escalation
      - RetryLimit: a fault after every resume, escalation with cause 12,
@@ -351,14 +352,14 @@ feature.
      - SecondFault: an invalidate acknowledge withheld during the restore,
        and a second mismatch after the resume. ResetInRollback: reset in
        each step of a rollback, then an APB access in the first cycle after
-       reset and a clean run in mode 2 (section 2.7)
+       reset and a clean run in mode 2 (section 2.8)
      - Exists, passes
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback, and
        minstret equal to Spike's when the discarded epoch holds a trap and a
        write to minstret. Every rollback test checks the first part and
        minstret against the instret mirror, and the tests of sections 2.4
-       and 2.7 also mcycle against the cycles since lockstep entry. No
+       and 2.8 also mcycle against the cycles since lockstep entry. No
        program writes minstret.
      - Exists in part. mcycle fails after a rollback to the first epoch
        (Known Issues, section 2).
@@ -422,7 +423,7 @@ expectations the interface supports where the two differ. RB-4 and SG-4 run
 as two cases each, one per part. Every case passes except RB-1, on the mcycle
 it restores, and SG-4-mismatch, on the cause it logs, which are expected
 failures listed in the known issues. Every rollback in them is held to the
-checks of section 2.7.
+checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -623,14 +624,35 @@ the memory image, device image and device reads of Spike.
 The recovery time of each rollback is measured from the detection cycle to the
 first cycle in which the leading core presents a fetch request after its
 resume, which must be to the line of the restored PC. Detection is not visible
-at the ports, so it is taken as two cycles before ``halt_req`` rises, the
-earliest the specification allows. The cycles from the one after ``halt_req``
-rises to the first restore event in which AXI set 0 owes a read or an
-atomic's write response are subtracted. A rollback over 200 cycles fails its
+at the ports, so it is taken as the cycle before ``halt_req`` rises, as the
+interface specification, section 10, places the halt. The cycles from the one
+after ``halt_req`` rises to the first restore event in which AXI set 0 owes a
+read or an atomic's write response are subtracted. A rollback over 200 cycles fails its
 run. Each run logs the worst and mean, and the last test writes one README row
 per run and one for the session to ``build/top/recovery.txt``.
 
-2.7 Rollback Corner Tests
+2.7 Injection Sites
+-------------------
+
+Faults are injected by writing internal state through the simulator. The
+undo RAM arrays of the behavioural ``kun_sram`` model are public for this,
+and the table gives their path below the top level for slot *s* (0 to 7) and
+retirement lane *l* (0 or 1).
+
+.. list-table:: Injection sites
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Site
+     - Path below ``kun_dcls_top`` and layout
+   * - Undo word
+     - ``u_checkpoint.u_banks.g_slot[s].g_lane[l].u_ram.g_flop.mem_q``, 96
+       words of 72 bits. The saved code word of shadow entry *k* is bits
+       [72\ *k*\ +71:72\ *k*\ ], written while the slot is live and
+       read by the restore walk. The path exists only without
+       ``KUN_SRAM_MACRO``.
+
+2.8 Rollback Corner Tests
 -------------------------
 
 The corner, retry and reset tests of the rollback run in mode 2 from
