@@ -6,12 +6,9 @@
 import random
 from dataclasses import asdict, dataclass, field
 
-import cocotb
-from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from . import kun_types as kt
-from .lockstep import RESTORE_DRAIN, RESTORE_HALT
 
 # -----------------------------------------------------------------------------
 # Sites
@@ -174,7 +171,8 @@ def tally(injections):
 def summary_line(injections, target, runs):
     fired, counts, share, recovery = tally(injections)
     unfired = sum(1 for item in injections if item.outcome == NOT_FIRED)
-    text = (f"INJECT {target}: {len(fired):,} single transient injections in mode 2 over {runs} "
+    faults = "injection" if len(fired) == 1 else "injections"
+    text = (f"INJECT {target}: {len(fired):,} single transient {faults} in mode 2 over {runs} "
             f"run{'s' if runs != 1 else ''}, {100 * share:.1f}% recovered ({counts[RECOVERED]:,} recovered, "
             f"{counts[MASKED]:,} masked, {counts[ESCALATED]:,} escalated, {counts[SILENT]:,} "
             f"silent corruption)")
@@ -248,9 +246,14 @@ class PortFaults:
     def disarm(self):
         self.armed = None
 
-    def _fire(self, text):
+    def _fire(self, text, step):
+        """step is the faulty instruction's step, an upper bound for a
+        record and None for a fetch."""
         self.armed = None
-        self.on_fire(text, self.model.position)
+        self.on_fire(text, step)
+
+    def _request_step(self):
+        return self.model.base + self.model.dreq_step
 
     def _running(self):
         return self.model.state == 0
@@ -262,7 +265,8 @@ class PortFaults:
         if lane != chosen or (name != "valid" and not fields.get("valid")):
             return fields
         old, new = _flip_field(fields, name, bit)
-        self._fire(f"lane {lane} record {name} bit {bit}: {old:#x} -> {new:#x}")
+        self._fire(f"lane {lane} record {name} bit {bit}: {old:#x} -> {new:#x}",
+                   self.model.position)
         return fields
 
     def _dreq(self, fields, cycle):
@@ -270,7 +274,8 @@ class PortFaults:
             return fields
         _, name, bit, _ = self.armed
         old, new = _flip_field(fields, name, bit)
-        self._fire(f"data request op {fields['op']} {name} bit {bit}: {old:#x} -> {new:#x}")
+        self._fire(f"data request op {fields['op']} {name} bit {bit}: {old:#x} -> {new:#x}",
+                   self._request_step())
         return fields
 
     def _freq(self, fields, cycle):
@@ -278,7 +283,7 @@ class PortFaults:
             return fields
         _, name, bit, _ = self.armed
         old, new = _flip_field(fields, name, bit)
-        self._fire(f"fetch request {name} bit {bit}: {old:#x} -> {new:#x}")
+        self._fire(f"fetch request {name} bit {bit}: {old:#x} -> {new:#x}", None)
         return fields
 
     def _valid(self):
@@ -293,11 +298,12 @@ class PortFaults:
         if self.armed[0] == DATA_REQUEST:
             if model.dreq is not None:
                 model.dreq_valid_i.value = 0
-                self._fire(f"data request op {model.dreq['op']} valid dropped")
+                self._fire(f"data request op {model.dreq['op']} valid dropped",
+                           self._request_step())
             return
         if model.fetch_req is not None:
             model.freq_valid_i.value = 0
-            self._fire(f"fetch id {model.fetch_req[0]} valid dropped")
+            self._fire(f"fetch id {model.fetch_req[0]} valid dropped", None)
             return
         free = [ident for ident in range(kt.MAX_FETCHES) if ident not in model.fetch_out]
         if not free:
@@ -306,164 +312,12 @@ class PortFaults:
         line = model.trace.pc_at(min(model.position, len(steps) - 1)) & ~(kt.LINE_BYTES - 1)
         model.freq_valid_i.value = 1
         model.freq_i.value = kt.FREQ.pack({"id": free[-1], "addr": line})
-        self._fire(f"fetch valid raised, id {free[-1]} line {line:#x}")
+        self._fire(f"fetch valid raised, id {free[-1]} line {line:#x}", None)
 
 
 # -----------------------------------------------------------------------------
-# Restores seen at the ports
+# Core model messages
 # -----------------------------------------------------------------------------
-
-
-def instret_mirror(trace):
-    """The block's instret mirror before each step from lockstep entry,
-    by the rules of the counter mirrors: a write of minstret loads the
-    value without the instruction's own increment, and every other step
-    counts unless it traps."""
-    values = []
-    value = 0
-    for step in trace.steps:
-        values.append(value)
-        written = [record.wdata for record in step.records
-                   if record.dest == kt.DEST_CSR and record.dest_idx == kt.CSR_MINSTRET]
-        if written:
-            value = written[-1]
-        elif step.trap is None:
-            value += 1
-    values.append(value)
-    return values
-
-
-@dataclass
-class Halt:
-    cycle: int
-    drain: int
-    minstret: int = None
-    pc: int = None
-    position: int = None
-    resume_cycle: int = None
-    first_fetch_cycle: int = None
-    axi_wait: int = 0
-
-    def recovery(self, detection):
-        """Cycles from detection to the first fetch after the resume, less
-        the cycles in the halt with an AXI read outstanding."""
-        if self.first_fetch_cycle is None:
-            return None
-        return self.first_fetch_cycle - self.cycle + detection - self.axi_wait
-
-
-class RestoreWatch:
-    """Follows the leading core's restore port, its fetch requests and the
-    reads of AXI set 0 in every cycle.
-
-    It records each halt and the minstret value and PC of its restore. Once
-    both are known it finds the step whose mirror value and PC they are,
-    searching back from the leading core's position, and gives that step to
-    both core models as the retirement count to resume at. The cycles are
-    those of now().
-    """
-
-    def __init__(self, dut, models, trace, now):
-        self.dut = dut
-        self.models = models
-        self.trace = trace
-        self.now = now
-        self.mirror = instret_mirror(trace)
-        self.halts = []
-        self.errors = []
-        self.reads_open = 0
-        self.task = None
-
-    def start(self):
-        self.task = cocotb.start_soon(self._run())
-
-    def stop(self):
-        if self.task is not None:
-            self.task.cancel()
-
-    def position_of(self, minstret, pc, before):
-        for position in range(min(before, len(self.trace.steps) - 1), -1, -1):
-            if self.mirror[position] == minstret and self.trace.pc_at(position) == pc:
-                return position
-        return None
-
-    async def _run(self):
-        dut = self.dut
-        restore = dut.core0_restore_o
-        fetch = dut.core0_freq_valid_i
-        previous = 1
-        while True:
-            await RisingEdge(dut.clk_i)
-            if not int(dut.rst_ni.value):
-                previous = 1
-                continue
-            self._axi()
-            word = int(restore.value)
-            halt = word >> RESTORE_HALT & 1
-            current = self.halts[-1] if self.halts else None
-            if halt and not previous:
-                current = Halt(self.now(), word >> RESTORE_DRAIN & 1)
-                self.halts.append(current)
-            if current is not None and halt:
-                if self.reads_open:
-                    current.axi_wait += 1
-                self._restore(current, kt.RESTORE.unpack(word))
-            if current is not None and previous and not halt:
-                current.resume_cycle = self.now()
-            if current is not None and not halt and current.first_fetch_cycle is None \
-                    and current.resume_cycle is not None and int(fetch.value):
-                current.first_fetch_cycle = self.now()
-            previous = halt
-
-    def _axi(self):
-        dut = self.dut
-        if int(dut.m0d_axi_arvalid_o.value) and int(dut.m0d_axi_arready_i.value):
-            self.reads_open += 1
-        if int(dut.m0f_axi_arvalid_o.value) and int(dut.m0f_axi_arready_i.value):
-            self.reads_open += 1
-        for prefix in ("m0d", "m0f"):
-            if int(getattr(dut, f"{prefix}_axi_rvalid_i").value) \
-                    and int(getattr(dut, f"{prefix}_axi_rready_o").value) \
-                    and int(getattr(dut, f"{prefix}_axi_rlast_i").value):
-                self.reads_open = max(0, self.reads_open - 1)
-
-    def _restore(self, halt, restore):
-        for lane in restore["wr"]:
-            if lane["valid"] and lane["dest"] == kt.DEST_CSR and lane["idx"] == kt.CSR_MINSTRET:
-                halt.minstret = lane["data"]
-        if restore["pc_load"]:
-            halt.pc = restore["pc"]
-        if halt.position is not None or halt.minstret is None or halt.pc is None:
-            return
-        lead = self.models[0]
-        halt.position = self.position_of(halt.minstret, halt.pc, lead.position)
-        if halt.position is None:
-            self.errors.append(f"cycle {self.now()}: restore of minstret {halt.minstret} and "
-                               f"PC {halt.pc:#x} matches no step up to {lead.position}")
-            return
-        for model in self.models:
-            model.set_resume_count(halt.position - model.base)
-
-
-def check_minstret_by_mirror(model, mirror):
-    """The core model compares a restored minstret with its retirement
-    count, which counts trapping steps too. The restored value must be the
-    instret mirror instead, so that write is checked here against the
-    mirror and then handed on as the value the model expects."""
-    check = model._check_restore
-
-    def wrapped(position):
-        writes = []
-        for dest, idx, data in model.restore_writes:
-            if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
-                if position < len(mirror) and data != mirror[position]:
-                    model._error(f"restore at step {position}: minstret written {data:#x}, the "
-                                 f"instret mirror there is {mirror[position]:#x}")
-                data = model.count
-            writes.append((dest, idx, data))
-        model.restore_writes = writes
-        check(position)
-    model._check_restore = wrapped
 
 
 def record_errors(model, log, now):

@@ -6,8 +6,10 @@
 import json
 import os
 import random
+import re
 from collections import deque
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import pyuvm
@@ -21,12 +23,13 @@ from dv.tb.env import CLOCK_PERIOD_PS, RESET_CYCLES, assert_reset, release_reset
 from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, LEFT_OUT, MASKED, NOT_FIRED,
                           PORT_FIELDS, RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES,
                           SB_LANE, SB_LANE_BITS, SB_LANES, SHADOW, SHADOW_CODE_BITS,
-                          SHADOW_ENTRIES, STATE, PortFaults, RestoreWatch,
-                          check_minstret_by_mirror, classify, instret_mirror, now_cycle,
-                          record_errors, schedule, summary_line)
-from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, in_ranges,
-                            plain_stores)
+                          SHADOW_ENTRIES, STATE, PortFaults, classify, now_cycle, record_errors,
+                          schedule, summary_line)
+from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
+                            in_ranges, plain_stores)
 from dv.tb.ref_model import RESP_DECERR, RESP_SLVERR, SetModel
+from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
+                            target_errors)
 
 INJECT_FILE = "inject.json"
 
@@ -41,7 +44,6 @@ END_GRACE = 4
 SHADOW_SETTLE = 2_000
 END_SETTLE = 1_000
 ESCALATION_HOLD = 64
-DETECTION_CYCLES = 2
 MAX_TRIES = 2
 MAX_SEGMENTS = 200
 TEST_CYCLES = 3_000_000
@@ -52,6 +54,8 @@ TEST_CYCLES = 3_000_000
 # epoch open at the fault has verified, because at most eight are live.
 RESUME_EPOCHS = 2
 LIVE_EPOCHS = 8
+
+STORE_NUMBER = re.compile(r"store (\d+) \(step")
 
 DRAIN_OPS = (kt.DOP_AMO, kt.DOP_LR, kt.DOP_SC, kt.DOP_FENCE, kt.DOP_FENCE_I)
 
@@ -130,6 +134,36 @@ class DrainWatch:
                     self.open[fields["id"]] = self.now()
 
 
+class SkewMonitor(LockstepMonitor):
+    """The lockstep monitor with every break of the skew rule kept by
+    cycle. At a rollback the responses still in the delay line toward the
+    trailing core are dropped (Ordering and Conflicts, Rollback and
+    Escalation), so the trailing core misses what the leading core got in
+    the SKEW cycles before detection. Breaks next to a halt are set apart
+    after the run."""
+
+    def __init__(self, dut, skew):
+        super().__init__(dut, skew)
+        self.breaks = []
+
+    def _skew_rule(self, now):
+        count, messages = self.skew_errors, len(self.errors)
+        super()._skew_rule(now)
+        if self.skew_errors > count:
+            self.breaks.append((self.cycle, self.errors[messages:]))
+            del self.errors[messages:]
+
+    def break_errors(self, halts):
+        """Breaks that no halt of a rollback or escalation explains."""
+        errors = []
+        for cycle, messages in self.breaks:
+            if any(halt - 2 <= cycle <= halt + self.skew + 1 for halt in halts):
+                continue
+            errors += messages or [f"cycle {cycle}: core1 inputs differ from core0's {self.skew} "
+                                   f"cycles earlier"]
+        return errors[:12]
+
+
 class ProtocolWatch:
     """Moves each message of the AXI slave models' checks into a list, with
     the cycle in which it was raised, so that one caused by a fault can be
@@ -173,6 +207,14 @@ class InjectCampaign(ModeProgram):
     def make_config(self):
         cfg = super().make_config()
         self.count = env_int("KUN_INJECTIONS", 12)
+
+        # KUN_INJECT_ONLY=n,m runs only those faults of the plan, to repeat a case
+        only = os.environ.get("KUN_INJECT_ONLY")
+        self.only = None if not only else {int(number) for number in only.split(",")}
+
+        # With KUN_INJECT_STRICT=1 every fault neither recovered nor masked
+        # fails the run, for a case kept as a regression test
+        self.strict = os.environ.get("KUN_INJECT_STRICT") == "1"
         return cfg
 
     def now(self):
@@ -186,10 +228,9 @@ class InjectCampaign(ModeProgram):
         self.run_errors = []
         self.segments = []
         models = (self.lead, self.trail)
-        self.watch = None
+        self.drain_points = drain_steps(self.trace, DEVICE_RANGES)
         for model in models:
             record_errors(model, self.model_log, self.now)
-            check_minstret_by_mirror(model, instret_mirror(self.trace))
         self.faults = [PortFaults(model, self.now) for model in models]
         for axi_set in self.env.sets:
             axi_set.fetch.split = False
@@ -199,6 +240,8 @@ class InjectCampaign(ModeProgram):
                                             for port in (axi_set.fetch, axi_set.data)], self.now)
         self.protocol.start()
 
+        if self.only is not None:
+            self.plan = [injection for injection in self.plan if injection.number in self.only]
         pending = deque(self.plan)
         while pending and len(self.segments) < MAX_SEGMENTS:
             if self.segments:
@@ -221,20 +264,43 @@ class InjectCampaign(ModeProgram):
         dut = cocotb.top
         self.hung = None
         self.monitor_base = self.now()
-        self.monitor = LockstepMonitor(dut, self.skew)
+        self.monitor = SkewMonitor(dut, self.skew)
         self.monitor.start()
-        self.watch = RestoreWatch(dut, (self.lead, self.trail), self.trace, self.now)
+        self.watch = RollbackMonitor(dut, self.skew)
         self.watch.start()
         self.drains = DrainWatch(dut, self.now)
         self.drains.start()
 
     def retire_watchers(self):
         monitor = self.monitor
-        self.run_errors += monitor.errors[:12] + monitor.skew_summary() + monitor.set1_errors()
-        self.run_errors += self.watch.errors
+        watch = self.watch
+        halts = [rollback.halt_cycle for rollback in watch.rollbacks]
+        self.run_errors += monitor.errors[:12] + monitor.break_errors(halts) + monitor.set1_errors()
+        self.run_errors += watch.errors + watch.read_errors() + watch.traffic_errors()
+        self.run_errors += self.recovery_errors()
         monitor._task.cancel()
-        self.watch.stop()
+        watch._task.cancel()
         self.drains.stop()
+
+    def recovery_errors(self):
+        """The recovery time of every rollback that resumed. A core model
+        resumed at the end of its trace has nothing left to fetch, so such a
+        rollback has no recovery time."""
+        errors = []
+        for number, rollback in enumerate(self.watch.rollbacks):
+            if rollback.resume_cycles[0] is None:
+                continue
+            if rollback.latency is None:
+                ends = [entry for entry in self.lead.restores if entry["kind"] == "rollback"
+                        and abs(entry["time"] - rollback.resume_time) <= END_GRACE * CLOCK_PERIOD_PS
+                        and entry["position"] >= len(self.trace.steps)]
+                if not ends:
+                    errors.append(f"rollback {number}: no fetch request after the resume "
+                                  f"({summary(rollback)})")
+            elif rollback.latency > RECOVERY_LIMIT:
+                errors.append(f"rollback {number}: recovery took {rollback.latency} cycles, more "
+                              f"than {RECOVERY_LIMIT} ({summary(rollback)})")
+        return errors
 
     async def restart(self):
         """Reset with the memories loaded again, as after a system reset."""
@@ -261,8 +327,6 @@ class InjectCampaign(ModeProgram):
             image.read_log.clear()
             image.reservations.clear()
             self.env.cores[index].load(image)
-        for model in (self.lead, self.trail):
-            model.set_resume_count(None)
         self.env.regs.reset()
         await release_reset(dut)
 
@@ -300,12 +364,12 @@ class InjectCampaign(ModeProgram):
         if not injection.tries:
             await ClockCycles(dut.clk_i, random.Random(injection.seed).randrange(1, FIRE_DELAY))
         injection.mismatch_before = await self.read("CNT_MISMATCH")
-        injection.halts_before = len(self.watch.halts)
+        injection.halts_before = len(self.watch.rollbacks)
         fired = Event()
 
-        def on_fire(text, position):
+        def on_fire(text, step):
             injection.cycle = self.now()
-            injection.position = position
+            injection.position = step
             injection.detail = text
             fired.set()
 
@@ -381,7 +445,7 @@ class InjectCampaign(ModeProgram):
             words.value = value
             injection.upset_word = (entry, value >> (entry * SHADOW_CODE_BITS)
                                     & ((1 << SHADOW_CODE_BITS) - 1))
-            on_fire(f"shadow entry {entry} code bit {bit}", self.lead.position)
+            on_fire(f"shadow entry {entry} code bit {bit}", None)
             return
         while True:
             taken = await self.next_store_entry()
@@ -400,8 +464,7 @@ class InjectCampaign(ModeProgram):
             words = internal(injection.group)
             words.value = int(words.value) ^ 1 << offset
             injection.upset_store = fields["addr"]
-            on_fire(f"{text}, store to {fields['addr']:#x} size {fields['size']}",
-                    self.lead.position)
+            on_fire(f"{text}, store to {fields['addr']:#x} size {fields['size']}", None)
             return
 
     async def next_store_entry(self):
@@ -445,12 +508,12 @@ class InjectCampaign(ModeProgram):
             if self.monitor.escalation.cycle is not None:
                 injection.closed = "escalation"
                 break
-            halts = self.watch.halts[injection.halts_before:]
+            halts = self.watch.rollbacks[injection.halts_before:]
             epochs = await self.read("CNT_EPOCHS")
             if halts:
                 injection.rollback = True
-                injection.halt_cycle = halts[0].cycle
-                if halts[-1].resume_cycle is None:
+                injection.halt_cycle = halts[0].halt_time // CLOCK_PERIOD_PS
+                if halts[-1].resume_cycles[0] is None:
                     continue
                 if resume_epochs is None:
                     resume_epochs = epochs
@@ -501,11 +564,13 @@ class InjectCampaign(ModeProgram):
             injection.notes.append(await self.cause())
         else:
             injection.mismatch = await self.read("CNT_MISMATCH") > injection.mismatch_before
-        halts = self.watch.halts[injection.halts_before:]
+        halts = self.watch.rollbacks[injection.halts_before:]
         if len(halts) > 1:
             injection.notes.append(f"{len(halts)} halts after the fault")
-        if halts:
-            injection.recovery = halts[0].recovery(DETECTION_CYCLES)
+        for halt in halts:
+            injection.notes.append(f"rollback: {summary(halt)}")
+        if halts and halts[0].latency is not None:
+            injection.recovery = halts[0].latency
 
     def upset_pending(self, injection):
         """An upset store buffer entry stays pending until its store has
@@ -611,7 +676,31 @@ class InjectCampaign(ModeProgram):
             position = min(len(beats) - 1, next(
                 (number for number, (want, got) in enumerate(zip(expected, beats))
                  if want != got[1:]), len(expected)))
-            blame(beats[position][0], found[0])
+            missing = [store for store in expected if store not in [beat[1:] for beat in beats]]
+            blame(beats[position][0], f"{found[0]} ({len(beats)} beats written for "
+                                      f"{len(expected)} stores, {len(missing)} stores never "
+                                      f"written, first {missing[:1]})")
+
+        # Store gating across rollbacks, and the restore targets
+        period = CLOCK_PERIOD_PS
+        first, last = segment["start"] * period, segment["end"] * period
+        logs = [SimpleNamespace(store_log=[entry for entry in model.store_log
+                                           if first <= entry[0] <= last])
+                for model in (self.lead, self.trail)]
+        for error in store_errors(self.stores, self.watch, logs, [beat[1:] for beat in beats],
+                                  False):
+            number = STORE_NUMBER.match(error)
+            if number and int(number.group(1)) < len(self.watch.aw_stores):
+                blame(self.watch.aw_stores[int(number.group(1))][1] // period, error)
+            elif not error.startswith("set 0 stores"):
+                blame(segment["end"], error)
+        for injection in injections:
+            if not injection.rollback or injection.window_end is None:
+                continue
+            restores = [entry for entry in self.lead.restores
+                        if injection.cycle * period <= entry["time"] <= injection.window_end * period]
+            for error in target_errors(restores, injection.position, self.drain_points):
+                evidence[id(injection)].append(error)
 
         # Device reads, each address no more often than in Spike
         spike = self.trace.device_reads()
@@ -640,7 +729,11 @@ class InjectCampaign(ModeProgram):
             if reads != spike and extra is None:
                 errors.append(f"device reads expected {spike} got {reads}")
             if errors:
-                blame(segment["end"], "; ".join(errors))
+                hit = [item for item in injections if evidence[id(item)]]
+                if hit:
+                    evidence[id(hit[0])].append(f"cycle {segment['end']}: " + "; ".join(errors))
+                else:
+                    blame(segment["end"], "; ".join(errors))
 
         # An escalation after a window closed, and a hang
         late = segment["escalation"]
@@ -692,6 +785,10 @@ class InjectCampaign(ModeProgram):
                               f"{self.cfg.seed}", 1))
         for site, reason in LEFT_OUT.items():
             log.info(f"site left out: {site}, {reason}")
+        if self.strict:
+            self.run_errors += [f"{injection.outcome}: {injection.where()}, {injection.detail}; "
+                                + "; ".join(injection.notes[:4]) for injection in self.plan
+                                if injection.outcome not in (RECOVERED, MASKED)]
         folder = os.environ.get("KUN_RUN_DIR")
         if folder:
             result = {"program": self.cfg.programs[0], "skew": self.skew, "seed": self.cfg.seed,

@@ -37,6 +37,14 @@ COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, 
 
 ROLLBACK = ("mode 2 escalates on a mismatch because the rollback sequence is not built, so "
             "every fault that raises a mismatch is escalated")
+STORE_ORDER = ("after a rollback to the lockstep-entry epoch the stores are written out of "
+               "program order and one is lost (fp, seed 500, skew 1, a record cause.intr flip on "
+               "core 1 at cycle 228)")
+
+# Faults of the campaign that show a design failure, each run alone with
+# KUN_INJECT_STRICT (Known Issues, section 2): program, skew, seed,
+# injections of the run, fault number, reason
+CASES = [("fp", 1, 500, 13, 0, STORE_ORDER)]
 
 
 def jobs(runs, base):
@@ -68,6 +76,24 @@ def injections_of(job):
 def test_inject_run(sim, job):
     """The run itself: no testbench failure, no AXI protocol error and no
     mismatch against Spike that no fault can explain."""
+    sim(job)
+
+
+def case_params():
+    result = []
+    for name, skew, seed, count, number, reason in CASES:
+        job = Job(MODULE, "InjectCampaign", seed=seed,
+                  env={"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count,
+                       "KUN_INJECT_ONLY": number, "KUN_INJECT_STRICT": 1})
+        result.append(pytest.param(job, marks=[pytest.mark.sim(job),
+                                               pytest.mark.xfail(strict=False, reason=reason)],
+                                   id=f"{name}-skew{skew}-s{seed}-fault{number}"))
+    return result
+
+
+@pytest.mark.parametrize("job", case_params())
+def test_inject_case(sim, job):
+    """One fault of the campaign, alone, which must be recovered or masked."""
     sim(job)
 
 
