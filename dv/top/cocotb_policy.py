@@ -1,0 +1,490 @@
+# =============================================================================
+# cocotb_policy.py
+# Adaptive boundary policy in lockstep with rollback
+# =============================================================================
+
+import os
+from dataclasses import dataclass
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from cocotb_lockstep import env_int
+from cocotb_rollback import DEVICE_RANGES, TEST_CYCLES, RollbackTest
+from dv.tb import kun_types as kt
+from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
+from dv.tb.lockstep import ERR_CRC, FLD_SIGNATURE, SRC_SIGNATURE, plain_stores
+from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, POST_ROLLBACK,
+                              STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
+from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID
+
+# Instructions the trailing core can complete between the boundary that
+# closes a mismatching epoch and its own halt: the signature pipeline, the
+# halt a cycle after detection and SKEW, at two instructions a cycle. The
+# specification bounds none of these, so the figure is the testbench's.
+HALT_SLACK = 64
+
+ERR_INFO_CHECKED = 0x8000_F0FF
+STALL_CAUSES = 7
+
+
+def policy_test(cls):
+    """Registers a test with a simulation-time watchdog of TEST_CYCLES."""
+    return pyuvm.test(timeout_time=TEST_CYCLES * CLOCK_PERIOD_PS, timeout_unit="ps")(cls)
+
+
+def epoch_field(info):
+    return info >> 8 & 0xF
+
+
+@dataclass
+class FaultPlan:
+    """A record fault at the given execution of a step, the trigger whose
+    boundary starts the epoch it rolls back, and an own check of the
+    restored count for a boundary the model cannot place."""
+    step: int
+    trigger: str
+    execution: int = 1
+    check: object = None
+
+
+# -----------------------------------------------------------------------------
+# Faults on chosen executions
+# -----------------------------------------------------------------------------
+
+
+class RecordFault:
+    """Flips one field of a step's last record on the trailing core at the
+    chosen executions of the step (1 for the first), so a step executed
+    again after a rollback can be hit on purpose."""
+
+    def __init__(self, model, now, step, executions=(1,), name="wdata", change=1):
+        self.model = model
+        self.now = now
+        self.step = step
+        self.executions = set(executions)
+        self.seen = 0
+        self.fired = []
+        inner = model._record
+
+        def record(step_object, rec):
+            fields = inner(step_object, rec)
+            if step_object.index == step and rec.last:
+                self.seen += 1
+                if self.seen in self.executions:
+                    fields[name] ^= change
+                    self.fired.append((self.now(), self.seen))
+            return fields
+        model._record = record
+
+    @property
+    def fired_cycle(self):
+        return self.fired[0][0] if self.fired else None
+
+    @property
+    def description(self):
+        return (f"record of step {self.step} flipped at executions "
+                f"{[execution for _, execution in self.fired]}")
+
+
+# -----------------------------------------------------------------------------
+# Base test
+# -----------------------------------------------------------------------------
+
+
+class PolicyTest(RollbackTest):
+    """Mode 2 runs whose rollbacks show where the policy placed boundaries.
+
+    Boundaries are not visible at the ports. A record fault on the trailing
+    core makes the epoch that holds the faulty step fail its signature
+    compare when that epoch closes, and with every older epoch verified the
+    rollback restores the epoch's start count. So each rollback shows one
+    boundary exactly (the restored retirement count), the end of the same
+    epoch within HALT_SLACK (the trailing core stops between that boundary
+    and HALT_SLACK instructions after it), and the epoch's identifier in
+    ERR_INFO[11:8], which advances by one per epoch. Boundaries between two
+    rollbacks are seen only through these and through CNT_EPOCHS at the
+    end, which counts every epoch of the surviving timeline.
+    """
+
+    default_program = "policy"
+    policy = {}
+
+    def make_config(self):
+        self.case = "policy"
+        program = os.environ.get("KUN_PROG", self.default_program)
+        return TbConfig(programs=(program, program), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", 40), stall=0.3, mode=self.mode)
+
+    def setup(self):
+        super().setup()
+        self.regs = PolicyRegs.from_writes(self.policy)
+        self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
+        self.logged = []
+        self.expected = (ERR_CRC, FLD_SIGNATURE, SRC_SIGNATURE)
+        cocotb.start_soon(self.log_rollbacks())
+
+    def device_ranges(self):
+        return DEVICE_RANGES
+
+    def arm_plans(self, plans):
+        self.plans = plans
+        self.expected_rollbacks = len(plans)
+        for plan in plans:
+            self.faults.append(RecordFault(self.trail, self.now, plan.step, (plan.execution,)))
+        self.env.logger.info("record faults at " + ", ".join(
+            f"step {plan.step} execution {plan.execution} ({plan.trigger})" for plan in plans))
+        return True
+
+    async def log_rollbacks(self):
+        """ERR_INFO after each rollback, then ERR_CLR, so that the next
+        rollback's mismatch is the first error again."""
+        dut = cocotb.top
+        seen = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            rollbacks = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+            if len(rollbacks) == seen:
+                continue
+            seen = len(rollbacks)
+            info = await self.read("ERR_INFO")
+            await self.write("CTRL", CTRL_ERR_CLR)
+            self.logged.append(info)
+
+    async def err_info_errors(self):
+        cause, field, source = self.expected
+        want = ERR_INFO_VALID | cause | field << 4 | source << 12
+        errors = []
+        for number, info in enumerate(self.logged):
+            if info & ERR_INFO_CHECKED != want:
+                errors.append(f"rollback {number}: ERR_INFO {info:#010x}, expected cause {cause} "
+                              f"field {field} source {source}")
+        return errors
+
+    async def counters(self):
+        """Stall counters and CNT_EPOCHS, read for the log and the cover
+        points of mode 2."""
+        values = {}
+        for name in ["CNT_EPOCHS", "CNT_ROLLBACK", "CNT_ECC"] + \
+                [f"CNT_STALL{k}" for k in range(STALL_CAUSES)]:
+            values[name] = await self.read(name)
+        self.env.logger.info(f"counters {values}")
+        return values
+
+    # Rollbacks against the model
+
+    def rollback_errors(self, plans):
+        """plans lists a FaultPlan per rollback in order. Each restored
+        count must be the model's start of the epoch holding the faulty
+        step, the trailing core must stop after the model's end of it, and
+        the epoch identifiers in ERR_INFO must advance as the model's. A
+        plan with a check of its own (the store age) places the boundary it
+        finds in the model instead."""
+        errors = []
+        lead = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+        trail = [entry for entry in self.trail.restores if entry["kind"] == "rollback"]
+        idents = []
+        for number, (plan, ahead, behind) in enumerate(zip(plans, lead, trail)):
+            restored, halted = ahead["count"], behind["halt_position"]
+            if plan.check is not None:
+                found = plan.check(restored)
+                errors += [f"rollback {number}: {error}" for error in found]
+                if not found:
+                    self.model.close(restored, plan.trigger)
+            epoch = self.model.epoch_of(plan.step)
+            self.env.logger.info(
+                f"rollback {number}: fault at step {plan.step} ({plan.trigger}), model epoch "
+                f"[{epoch.start}, {epoch.end}) D {epoch.distance} after {epoch.checkpoints} "
+                f"checkpoints, identifier {epoch.ident}; restored count {restored}, trailing core "
+                f"halted at {halted}, leading at {ahead['halt_position']}")
+            if restored != epoch.start:
+                errors.append(f"rollback {number} for the fault at step {plan.step}: restored "
+                              f"count {restored}, the model's epoch starts at {epoch.start} "
+                              f"({plan.trigger} boundary, D {epoch.distance} after "
+                              f"{epoch.checkpoints} checkpoints since the last rollback)")
+            elif not epoch.end <= halted <= epoch.end + HALT_SLACK:
+                errors.append(f"rollback {number}: the trailing core halted at count {halted}, "
+                              f"the model's epoch [{epoch.start}, {epoch.end}) of D "
+                              f"{epoch.distance} ends {epoch.end}, so the mismatch was found "
+                              f"outside [{epoch.end}, {epoch.end + HALT_SLACK}]")
+            else:
+                self.env.cover.hit(f"trigger.{plan.trigger}", 2)
+            idents.append(epoch.ident)
+            self.model.rollback(restored)
+        if len(lead) != len(plans):
+            errors.append(f"{len(lead)} rollbacks, the faults need {len(plans)}")
+        if self.logged and len(self.logged) == len(idents):
+            first = epoch_field(self.logged[0])
+            for number, (info, ident) in enumerate(zip(self.logged, idents)):
+                want = (first + ident - idents[0]) % EPOCH_IDS
+                if epoch_field(info) != want:
+                    errors.append(f"rollback {number}: ERR_INFO epoch {epoch_field(info)}, the "
+                                  f"model's epochs since the first logged one give {want}")
+        return errors
+
+    async def epoch_count_errors(self):
+        self.model.finish()
+        verified = len(self.model.closed())
+        epochs = await self.read("CNT_EPOCHS")
+        self.env.logger.info(f"CNT_EPOCHS {epochs}, model {verified}: "
+                             f"{self.model.boundaries()}")
+        if epochs != verified:
+            return [f"CNT_EPOCHS {epochs}, the model's surviving timeline holds {verified} "
+                    f"epochs"]
+        return []
+
+
+# -----------------------------------------------------------------------------
+# Distance marks
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class PolicyDistance(PolicyTest):
+    """The distance steps from DIST_MIN to DIST_MAX/2 at MARK1 checkpoints
+    since the last rollback and to DIST_MAX at MARK2. Four record faults on
+    the register-only loop roll back an epoch of D = DIST_MIN before MARK1,
+    one of D = DIST_MAX/2, one of D = DIST_MAX after the climb back from a
+    rollback, and then the epoch right after the post-rollback boundary,
+    whose start is the restored count plus one."""
+
+    policy = {"DIST_MIN": 24, "DIST_MAX": 192, "MARK1": 3, "MARK2": 5, "STORE_THRESH": 48,
+              "STORE_AGE": 600}
+
+    def arm(self):
+        model = PolicyModel(self.trace, self.regs, self.device_ranges())
+        regs = self.regs
+        plans = []
+
+        def middle(epoch):
+            return (epoch.start + epoch.end) // 2
+
+        # An epoch of DIST_MIN opened one checkpoint short of MARK1
+        epoch = next(e for e in self.epochs(model) if e.checkpoints == regs.first_mark - 1)
+        plans.append(FaultPlan(middle(epoch), INSTRUCTION))
+        model.rollback(epoch.start)
+
+        # DIST_MAX/2 after MARK1, then DIST_MAX after MARK2
+        for checkpoints in (regs.first_mark + 1, regs.second_mark + 1):
+            epoch = next(e for e in self.epochs(model, model.position)
+                         if e.checkpoints == checkpoints)
+            plans.append(FaultPlan(middle(epoch), INSTRUCTION))
+            model.rollback(epoch.start)
+
+        # The first epoch after the post-rollback boundary, on the step's
+        # second execution
+        restored = model.rollbacks[-1]
+        plans.append(FaultPlan(restored + 1 + regs.low // 2, POST_ROLLBACK, execution=2))
+        return self.arm_plans(plans)
+
+    @staticmethod
+    def epochs(model, start=0):
+        """Closed epochs from count start on, running the model as needed."""
+        seen = 0
+        total = len(model.trace.steps)
+        while True:
+            model.advance(model.position + 1)
+            closed = [e for e in model.closed() if e.start >= start]
+            for epoch in closed[seen:]:
+                yield epoch
+            seen = len(closed)
+            if model.position >= total:
+                return
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.rollback_errors(self.plans)
+        if finished:
+            self.errors += await self.epoch_count_errors()
+        await self.counters()
+
+
+# -----------------------------------------------------------------------------
+# Buffer utilization
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class PolicyUtilization(PolicyTest):
+    """A burst of 80 stores with B responses KUN_B_LATENCY cycles late
+    fills the store buffer, and the epochs that hold its last stores stay
+    unverified while those stores wait for entries. Then only the
+    register-only loop runs. With MARK1 and MARK2 out of reach the distance
+    is DIST_MIN, unless both buffers are above their utilization marks.
+
+    KUN_UTIL=raise sets the marks to one slot and eight entries. An epoch
+    opened during the burst's tail then has D = DIST_MAX/2, and a record
+    fault in the loop, placed where every such opening leaves it inside
+    the raised epoch, rolls back an epoch of exactly DIST_MAX/2. Which
+    boundary opens it depends on when the waiting stores are taken, so its
+    start is logged and not predicted. KUN_UTIL=control sets the marks out
+    of reach (eight slots, 64 entries), and the same fault rolls back the
+    model's epoch of DIST_MIN, start included."""
+
+    default_program = "policy_util"
+    policy = {"DIST_MIN": 48, "DIST_MAX": 512, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+              "STORE_THRESH": 48, "STORE_AGE": 1500}
+    MARKS = {"raise": 0x0008_0001, "control": 0x0040_0008}
+    AFTER_BURST = 210
+
+    def setup(self):
+        self.variant = os.environ.get("KUN_UTIL", "raise")
+        self.policy = dict(self.policy, UTIL_MARKS=self.MARKS[self.variant])
+        super().setup()
+        self.env.sets[0].data.write_latency = env_int("KUN_B_LATENCY", 80)
+
+    def arm(self):
+        symbols = self.env.cores[0].symbols
+        end = next(step.index for step in self.trace.steps if step.pc == symbols["burst_end"])
+        self.fault_step = end + self.AFTER_BURST
+        return self.arm_plans([FaultPlan(self.fault_step, INSTRUCTION)])
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        if self.variant == "control":
+            self.errors += self.rollback_errors(self.plans)
+        else:
+            self.errors += self.raised_errors()
+        await self.counters()
+
+    def raised_errors(self):
+        lead = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+        trail = [entry for entry in self.trail.restores if entry["kind"] == "rollback"]
+        if not lead or not trail:
+            return ["no rollback to measure the raised epoch by"]
+        restored, halted = lead[0]["count"], trail[0]["halt_position"]
+        half = self.regs.half
+        self.env.logger.info(f"fault at step {self.fault_step}: restored count {restored}, "
+                             f"trailing core halted at {halted}, so the epoch ends in "
+                             f"[{halted - HALT_SLACK}, {halted}] (DIST_MIN {self.regs.low}, "
+                             f"DIST_MAX/2 {half})")
+        if restored > self.fault_step:
+            return [f"restored count {restored} lies after the faulty step {self.fault_step}"]
+        if not restored + half <= halted <= restored + half + HALT_SLACK:
+            return [f"the epoch from count {restored} that holds the faulty step "
+                    f"{self.fault_step} ended in [{halted - HALT_SLACK}, {halted}], expected "
+                    f"at {restored + half} for D = DIST_MAX/2 with both buffers above their "
+                    f"marks"]
+        return []
+
+
+# -----------------------------------------------------------------------------
+# Triggers
+# -----------------------------------------------------------------------------
+
+
+class RetireLog:
+    """Edge at which the leading core's records put the retirement count at
+    each value, as the block samples them. A resume restarts the count at
+    the restored value."""
+
+    def __init__(self, dut, model):
+        self.dut = dut
+        self.model = model
+        self.edges = {}
+        self.count = 0
+        self.edge = 0
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        retire = dut.core0_retire_i
+        restores = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.edge += 1
+            if len(self.model.restores) != restores:
+                restores = len(self.model.restores)
+                self.count = self.model.restores[-1]["count"]
+            word = int(retire.value)
+            for lane in range(kt.NUM_LANES):
+                record = word >> (lane * RECORD_BITS)
+                if record >> REC_VALID & 1 and record >> REC_LAST & 1:
+                    self.count += 1
+                    self.edges.setdefault(self.count, []).append(self.edge)
+
+
+RECORD_BITS = 248
+REC_VALID = 247
+REC_LAST = 246
+
+
+@policy_test
+class PolicyTriggers(PolicyTest):
+    """One record fault per trigger on the stretches of the triggers
+    program, each rolling back the epoch that the trigger's boundary
+    opens: a fence's own epoch (boundary before it), the epoch after a
+    second fence, a device store's own epoch, the epoch after a second
+    device store, a device load's own epoch (replayed when re-executed),
+    the epoch after the fourth store at STORE_THRESH 4, the epoch that the
+    store age opens in a long loop after a single store, and the epoch
+    that an interrupt's trap record opens. DIST_MIN and DIST_MAX are 1024,
+    so the distance places no boundary.
+
+    The store age boundary depends on time. Its restored count must be a
+    count whose instruction the block sampled STORE_AGE cycles after the
+    store's record, less one for the cycle in which the record is counted
+    and up to AGE_SLACK cycles more for the policy's stages, and it is then
+    placed in the model."""
+
+    default_program = "policy_triggers"
+    policy = {"DIST_MIN": 1024, "DIST_MAX": 1024, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+              "STORE_THRESH": 4, "STORE_AGE": 64}
+    AGE_SLACK = 8
+    AGE_FAULT = 160
+
+    def setup(self):
+        super().setup()
+        self.retired = RetireLog(cocotb.top, self.lead)
+        self.retired.start()
+
+    def arm(self):
+        symbols = self.env.cores[0].symbols
+
+        def step(symbol, offset=0):
+            pc = symbols[symbol]
+            return next(s.index for s in self.trace.steps if s.pc == pc) + offset
+
+        self.age_store = step("age_store")
+        trap = next(s.index for s in self.trace.steps if s.trap is not None and s.trap.intr)
+        plans = [
+            FaultPlan(step("fence_first"), DRAIN),
+            FaultPlan(step("after_fence"), DRAIN),
+            FaultPlan(step("device_store"), DEVICE),
+            FaultPlan(step("after_device"), DEVICE),
+            FaultPlan(step("device_load"), DRAIN),
+            FaultPlan(step("fifth_store"), STORE_THRESHOLD),
+            FaultPlan(self.age_store + self.AGE_FAULT, STORE_AGE, check=self.age_errors),
+            FaultPlan(trap, INTERRUPT),
+        ]
+        return self.arm_plans(plans)
+
+    def age_errors(self, restored):
+        """The instruction that ends at count restored was sampled at least
+        STORE_AGE cycles after the store's record, and the one before it
+        was not, within AGE_SLACK."""
+        edges = self.retired.edges
+        store = edges.get(self.age_store + 1, [None])[0]
+        last = edges.get(restored, [None])[0]
+        age = self.regs.age
+        self.env.logger.info(f"store age: store record at edge {store}, restored count {restored} "
+                             f"completed at edge {last}, {None if None in (store, last) else last - store} "
+                             f"cycles after the store, STORE_AGE {age}")
+        if store is None or last is None:
+            return [f"no record edge for the store at step {self.age_store} or for count "
+                    f"{restored}"]
+        if not self.age_store < restored <= self.age_store + self.AGE_FAULT:
+            return [f"store age boundary at count {restored}, outside the loop after the store "
+                    f"at step {self.age_store}"]
+        if not age - 1 <= last - store <= age + self.AGE_SLACK:
+            return [f"store age boundary after the instruction completed {last - store} cycles "
+                    f"after the store's record, STORE_AGE is {age}"]
+        return []
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.rollback_errors(self.plans)
+        await self.counters()
