@@ -64,7 +64,8 @@ module kun_ckpt_mirror
   // Mirrors
   // ---------------------------------------------------------------------------
 
-  // The free-running count starts with the mcycle mirror at lockstep entry.
+  // The free-running count starts with the mcycle mirror when the leading
+  // core first runs after lockstep entry, so the entry halt is not counted.
   // A slot keeps mcycle as its offset against it, so a restore moves time on.
 
   logic [XLEN-1:0] instret_q;
@@ -72,6 +73,7 @@ module kun_ckpt_mirror
   logic [XLEN-1:0] mcycle_q;
   logic [XLEN-1:0] mcycle_d;
   logic [XLEN-1:0] free_q;
+  logic            free_run_q;
 
   logic [XLEN-1:0] instret_lane0;
   logic [XLEN-1:0] instret_lane1;
@@ -155,15 +157,17 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      instret_q <= '0;
-      mcycle_q  <= '0;
-      free_q    <= '0;
-      skip_q    <= 1'b0;
+      instret_q  <= '0;
+      mcycle_q   <= '0;
+      free_q     <= '0;
+      free_run_q <= 1'b0;
+      skip_q     <= 1'b0;
     end else begin
-      instret_q <= instret_d;
-      mcycle_q  <= mcycle_d;
-      free_q    <= entry_i ? '0 : free_q + 1'b1;
-      skip_q    <= !entry_i && !restore_q && skip_d;
+      instret_q  <= instret_d;
+      mcycle_q   <= mcycle_d;
+      free_q     <= entry_i ? '0 : free_q + XLEN'(free_run_q || lead_run_i);
+      free_run_q <= !entry_i && (free_run_q || lead_run_i);
+      skip_q     <= !entry_i && !restore_q && skip_d;
     end
   end
 

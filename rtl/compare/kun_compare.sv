@@ -161,7 +161,6 @@ module kun_compare
   logic                      store_q;
   logic                      drain_q;
   logic        [PADDR_W-1:0] addr_q;
-  logic                      fetch_side_q;
 
   always_comb begin
     raw_diff.dreq_valid = lead_q.dreq_valid ^ trail_q.dreq_valid;
@@ -190,7 +189,6 @@ module kun_compare
       store_q         <= 1'b0;
       drain_q         <= 1'b0;
       addr_q          <= '0;
-      fetch_side_q    <= 1'b0;
     end else begin
       diff_q <= raw_diff;
       stage1_valid_q <= stage0_valid_q && !flush_i;
@@ -201,7 +199,6 @@ module kun_compare
       store_q <= (lead_q.dreq.op == DOP_STORE);
       drain_q <= (lead_q.dreq.op != DOP_STORE) && ((lead_q.dreq.op != DOP_LOAD) || lead_device_q);
       addr_q <= lead_q.dreq_valid ? lead_q.dreq.addr : lead_q.freq.addr;
-      fetch_side_q <= !lead_q.dreq_valid && !trail_q.dreq_valid;
     end
   end
 
@@ -215,6 +212,7 @@ module kun_compare
   logic                        traffic_diff;
   logic                        dreq_equal;
   logic                        test_diff;
+  logic                        fetch_only;
   kun_field_e                  first_field;
 
   // Payload fields count only when both sides present a request, while the
@@ -233,6 +231,9 @@ module kun_compare
   assign dreq_equal   = stage1_valid_q && !stage1_test_q && !flush_i && both_dreq_q &&
                         !(|counted[NUM_FIELDS-1:3]);
   assign test_diff = |diff_q;
+
+  // A data request compared equal in the same cycle leaves the fetch side
+  assign fetch_only = !(|counted[NUM_FIELDS-1:3]);
 
   always_comb begin
     first_field = FLD_NONE;
@@ -277,7 +278,7 @@ module kun_compare
       err_q      <= '0;
       if (traffic_diff) begin
         err_q.valid <= 1'b1;
-        err_q.cause <= fetch_side_q ? ERR_REQ_FETCH : ERR_REQ_DATA;
+        err_q.cause <= fetch_only ? ERR_REQ_FETCH : ERR_REQ_DATA;
         err_q.field <= first_field;
         err_q.addr  <= addr_q;
       end else if (test_fail_now) begin

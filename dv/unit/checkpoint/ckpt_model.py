@@ -269,6 +269,7 @@ class MirrorModel:
         self.instret = 0
         self.mcycle = 0
         self.free = 0
+        self.free_run = False
         self.wrote = False
         self.saved = {}
 
@@ -276,6 +277,7 @@ class MirrorModel:
         self.instret = 0
         self.mcycle = 0
         self.free = 0
+        self.free_run = False
         self.wrote = False
         self.saved = {0: (0, 0)}
 
@@ -308,7 +310,10 @@ class MirrorModel:
             self.saved[boundary[0]] = (at_boundary[0], (at_boundary[1] - self.free) & MASK64)
         if not loaded and lead_run:
             self.mcycle = (self.mcycle + 1) & MASK64
-        self.free = (self.free + 1) & MASK64
+        # The free-running count starts when the leading core first runs
+        if self.free_run or lead_run:
+            self.free = (self.free + 1) & MASK64
+            self.free_run = True
 
     def restore(self, slot):
         """Values sent for minstret and mcycle by a restore started in this

@@ -67,6 +67,8 @@ class Pair:
         self.errors = []
         self.verified = []
         self.mcycle = 0
+        self.free = 0
+        self.free_run = False
         self.ready = 0
 
     async def start(self):
@@ -113,11 +115,18 @@ class Pair:
         if out["verified"]["valid"]:
             self.verified.append((out["verified"]["epoch"]["wrap"],
                                   out["verified"]["epoch"]["slot"]))
-        # The mcycle mirror counts the cycles the leading core runs
+        # The mcycle mirror counts the cycles the leading core runs, and the
+        # free-running count every cycle from the first of them
         if inputs.get("entry_i"):
             self.mcycle = 0
-        elif inputs.get("lead_run_i"):
-            self.mcycle += 1
+            self.free = 0
+            self.free_run = False
+        else:
+            if inputs.get("lead_run_i"):
+                self.mcycle += 1
+            if self.free_run or inputs.get("lead_run_i"):
+                self.free += 1
+                self.free_run = True
         self.n += 1
         return out
 
@@ -159,7 +168,7 @@ class Run:
             if place == lane:
                 new = next_epoch(self.epoch)
                 self.snapshots[new] = (list(program.regs), program.pc, program.count,
-                                       self.pair.mcycle, self.pair.n)
+                                       self.pair.mcycle, self.pair.free)
                 inputs["boundary_i"] = BOUNDARY.pack(
                     valid=1, epoch=epoch_dict(new), count=program.count,
                     start_pc=program.pc, store_seq=0)
@@ -199,7 +208,7 @@ async def rollback(pair, run):
     # every cycle since, so time moves on across the rollback.
     regs = list(regs)
     regs[MINSTRET] = count
-    regs[MCYCLE] = mcycle + pair.n - cycle
+    regs[MCYCLE] = (mcycle + pair.free - cycle) & ((1 << 64) - 1)
     pair.mcycle = regs[MCYCLE]
     await pair.tick(freeze_i=1, restore_start_i=1)
     cycles = 0
@@ -283,7 +292,7 @@ async def dependent_pair_across_boundary(dut):
     run = Run(pair, rng, hot=[A0])
     regs = run.program.regs
     regs[A0] = 0x12345000
-    run.snapshots = {e1: (list(regs), ENTRY_PC + 4, 1, 0, pair.entered + 20)}
+    run.snapshots = {e1: (list(regs), ENTRY_PC + 4, 1, 0, 0)}
     run.epoch = e1
     await rollback(pair, run)
     assert pair.entry(A0) == encode(0x12345000)
