@@ -13,8 +13,10 @@ the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
 rollback sequence (restore walk driven by the sequencer, replay on
 re-execution, retry counting) is not built. The directed rollback tests of
-section 2.6 are written and run as expected failures until it is, and the
-other rollback tests at the top level are planned.
+section 2.6 are written and run as expected failures until it is. The
+counterexample tests of section 2.4 and the rollback corner tests of section
+2.8 run on the rollback sequence now on the main branch, and those that fail
+are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -94,9 +96,17 @@ values come from the model or from Spike. The table lists its components.
      - ``dv/tb/rollback.py``: the rollback sequence at the ports (trailing
        halt and resume SKEW cycles later, identical restore traffic to both
        cores, no new AXI read while halted, resume after the last write,
-       ``pc_load`` and both ``inv_ack`` pulses), recovery time, the store
-       invariants across rollbacks, and one-shot faults that leave the
-       re-executed instruction healthy
+       ``pc_load`` and both ``inv_ack`` pulses, no response to either core
+       and no leading-core request taken from the leading halt to each
+       resume), recovery time, the store invariants across rollbacks, and
+       one-shot faults that leave the re-executed instruction healthy
+     - Exists
+   * - Rollback watcher
+     - ``dv/tb/counterexamples.py``: each halt of the leading core with its
+       restore traffic per core, the stores each core presented and the
+       atomic and device accesses on AXI set 0, for the counterexample and
+       corner tests to time their stimulus by, and the checks of section
+       2.8 that the rollback monitor does not make
      - Exists
 
 2 Tests
@@ -318,28 +328,45 @@ feature.
        ACK_TIMEOUT cycles have passed from core 1's own halt_req
      - Exists
    * - Rollback
-     - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6):
-       one-shot faults in requests and records, restored state and memory
-       against Spike, recovery time. Injection into shadow state is planned.
-     - Exists, expected to fail (Known Issues, section 2)
+     - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6),
+       the counterexample tests (section 2.4) and the rollback tests
+       (section 2.8): one-shot faults in requests and records, restored
+       state and memory against Spike, recovery time. Injection into shadow
+       state is planned.
+     - Exists. The runs of section 2.6 are expected to fail, and those of
+       sections 2.4 and 2.8 pass except as listed in the Known Issues,
+       section 2.
    * - Retry and escalation
-     - Permanent fault, escalation after RETRY_LIMIT rollbacks
-     - Planned
+     - RetryLimit: a fault after every resume, escalation with cause 12,
+       counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
+       three faults at RETRY_LIMIT 1, each after progress, all recovered
+     - Exists, passes
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
        read counts. RollbackReplay covers a re-executed device load that
-       differs from its replay entry.
-     - Planned, except RollbackReplay
+       differs from its replay entry, RB-3, RB-4, RB-8 and DeviceReadReplay
+       a fault at a device load or AMO on the bus or completed.
+     - Exists for device loads and AMOs, which pass. Fences and LR/SC
+       planned.
+   * - Second fault and reset in a rollback
+     - SecondFault: an invalidate acknowledge withheld during the restore,
+       and a second mismatch after the resume. ResetInRollback: reset in
+       each step of a rollback, then an APB access in the first cycle after
+       reset and a clean run in mode 2 (section 2.8)
+     - Exists, passes
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback, and
        minstret equal to Spike's when the discarded epoch holds a trap and a
        write to minstret. Every rollback test checks the first part and
-       minstret against the instret mirror. No program writes minstret.
-     - Exists in part, expected to fail
+       minstret against the instret mirror, and the tests of sections 2.4
+       and 2.8 also mcycle against the cycles since lockstep entry. No
+       program writes minstret.
+     - Exists in part. mcycle fails after a rollback to the first epoch
+       (Known Issues, section 2).
    * - Fetch mismatch beside a data request
      - FetchBesideData: mode 1, the trailing core drops its fetch valid in
        a cycle with an equal data request, ERR_INFO cause 1 with
-       FLD_FETCH_VLD
+       FLD_FETCH_VLD. SG-4-mismatch shows the same with a spurious fetch.
      - Exists, expected to fail (Known Issues, section 2)
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
@@ -361,34 +388,42 @@ the table.
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). Mode 2
-       planned.
+     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR) and in
+       mode 2 with the SLVERR in the rollback's halt
+       (MismatchDrainWriteError), which passes
    * - A fault in an epoch that holds a device read
-     - Device read once, replayed value returned
-     - Planned
+     - Device read once, replayed value returned, interrupt held until the
+       replayed load completes
+     - DeviceReadReplay, passes
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Unit test in ``dv/unit/checkpoint``. Top level planned.
+     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
+       cannot inject until the undo-word path is listed here, so it fails.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
-     - Exists in mode 1 (InterruptAtBoundary). The core models take no
-       interrupt, so the check is the retirement count at which each core
-       first sees every irq_o change.
+     - Exists in mode 1 (InterruptAtBoundary) and mode 2
+       (InterruptBoundaryRollback). The core models take no interrupt, so the
+       check is the retirement count at which each core first sees every
+       irq_o change.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
-     - Exists (ModeSwitch)
+     - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
+       epochs, SplitToRollback, which fails on mcycle only.
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
-     - Planned
+     - BanksWaking, passes
 
 2.4 Counterexample Tests
 ------------------------
 
 Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
-outcome given there, in ``dv/top/test_counterexamples.py``. All 14 are
-written. RB-5 and SG-3 pass, and the others are expected failures listed in
-the known issues, most because they need the rollback sequence.
+outcome given there, in ``dv/top/test_counterexamples.py``, with the
+expectations the interface supports where the two differ. RB-4 and SG-4 run
+as two cases each, one per part. Every case passes except RB-1, on the mcycle
+it restores, and SG-4-mismatch, on the cause it logs, which are expected
+failures listed in the known issues. Every rollback in them is held to the
+checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -399,46 +434,52 @@ the known issues, most because they need the rollback sequence.
      - Status
    * - RB-1
      - Fetch fault before the trailing core presents the closed epoch's store
-     - Expected failure
+     - Expected failure (mcycle)
    * - RB-2
      - Fetch mismatch while a slow normal load is outstanding
-     - Expected failure
+     - Passes
    * - RB-3
      - Fault in a device-load epoch, interrupt raised during the rollback
-     - Expected failure
+     - Passes
    * - RB-4
-     - Fetch mismatch while a device load or an AMO write waits on AXI
-     - Expected failure
+     - Fetch mismatch while a device load (RB-4-device) or an AMO write
+       (RB-4-amo) waits on AXI
+     - Passes
    * - RB-5
      - Lockstep exit while a device load waits on a slow slave
      - Passes
    * - RB-6
-     - Lockstep exit while a device load waits, then a CRC mismatch
-     - Expected failure
+     - Lockstep exit while a device load waits, then a fetch mismatch, since
+       no CRC can mismatch while a drain point waits for older epochs
+     - Passes
    * - RB-7
      - Short epochs with one store each, a rollback, slots reopened at once
-     - Expected failure
+     - Passes
    * - RB-8
      - Fault after a device read, lockstep exit in the cycle after the resume
-     - Expected failure
+     - Passes
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
-     - Expected failure
+     - Passes
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
-     - Expected failure
+     - Passes
    * - SG-2
      - Verified store held by a slow B, rollback, reopened wrap bit, SLVERR
-     - Expected failure
+     - Passes
    * - SG-3
      - Run of stores at the largest threshold with a slow trailing core
      - Passes
    * - SG-4
-     - Store while a threshold boundary waits for a slot, and at a mismatch
-     - Expected failure
+     - Stores at a threshold of 1 in mode 2: the hold stalls the port, at most
+       66 stores without a B response, epochs of at most St + 16 stores. A
+       mismatch with a store in mode 1: no younger store written
+     - Slot part passes, mismatch part expected failure (cause logged)
    * - SG-5
-     - SLVERR in the cycle after an epoch verifies
-     - Expected failure
+     - SLVERR at an AMO's exclusive read, which shows every older epoch
+       verified, with verified stores waiting in the buffer: exactly the
+       stores older than the AMO written
+     - Passes
 
 2.5 Random Programs
 -------------------
@@ -583,12 +624,118 @@ the memory image, device image and device reads of Spike.
 The recovery time of each rollback is measured from the detection cycle to the
 first cycle in which the leading core presents a fetch request after its
 resume, which must be to the line of the restored PC. Detection is not visible
-at the ports, so it is taken as two cycles before ``halt_req`` rises, the
-earliest the specification allows. The cycles from the one after ``halt_req``
-rises to the first restore event in which AXI set 0 owes a read or an
-atomic's write response are subtracted. A rollback over 200 cycles fails its
+at the ports, so it is taken as the cycle before ``halt_req`` rises, as the
+interface specification, section 10, places the halt. The cycles from the one
+after ``halt_req`` rises to the first restore event in which AXI set 0 owes a
+read or an atomic's write response are subtracted. A rollback over 200 cycles fails its
 run. Each run logs the worst and mean, and the last test writes one README row
 per run and one for the session to ``build/top/recovery.txt``.
+
+2.7 Injection Sites
+-------------------
+
+Faults are injected by writing internal state through the simulator. The
+undo RAM arrays of the behavioural ``kun_sram`` model are public for this,
+and the table gives their path below the top level for slot *s* (0 to 7) and
+retirement lane *l* (0 or 1).
+
+.. list-table:: Injection sites
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Site
+     - Path below ``kun_dcls_top`` and layout
+   * - Undo word
+     - ``u_checkpoint.u_banks.g_slot[s].g_lane[l].u_ram.g_flop.mem_q``, 96
+       words of 72 bits. The saved code word of shadow entry *k* is bits
+       [72\ *k*\ +71:72\ *k*\ ], written while the slot is live and
+       read by the restore walk. The path exists only without
+       ``KUN_SRAM_MACRO``.
+
+2.8 Rollback Corner Tests
+-------------------------
+
+The corner, retry and reset tests of the rollback run in mode 2 from
+``dv/top/test_rollback_corners.py``. Each recovered run ends with the
+program's memory image, store stream and device reads against Spike, every
+load value checked by the core models, and the fault pair at 01 throughout.
+Each run that escalates ends with the fault pair held at 10 and the cause in
+ERR_INFO, both cores held halted and never resumed, and the stores on AXI a
+prefix of the program's, between the stores surely verified and those that
+can have verified. These tests and the counterexample tests check every
+rollback with the rollback monitor and the core models (section 1) and add
+the checks of the table from the rollback watcher.
+
+.. list-table:: Rollback watcher checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Restore traffic
+     - The writes, ``pc_load`` and ``inv_req`` of each rollback the same to
+       both cores in the same cycles. A lockstep exit, which loads a
+       different PC into each core, is left out.
+   * - mcycle
+     - The cycle of its write since the leading core's resume at lockstep
+       entry, less the cycles with that core's ``halt_req`` high, to the
+       same count without the halts, each bound widened by 8 cycles
+   * - Store writes
+     - Each after the trailing core presented the store, and no store
+       presented again after its write, up to a lockstep exit
+
+The core model keeps a store it has not transferred valid through a halt
+without drain, which a core must abandon, so these tests drop it once the
+core has acknowledged (Known Issues, section 3). Runs whose stimulus does
+not rest on the memory latency use 10 cycles rather than 40 to keep the
+per-landing time down.
+
+The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
+``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
+through 1 to 4 and memory latency 40. Every case passes except
+split-to-rollback (mcycle) and the two undo-ecc cases, which cannot inject
+yet.
+
+.. list-table:: Rollback test cases
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus
+   * - drain-slverr
+     - Verified stores held on B, a data mismatch, SLVERR in the rollback's
+       halt
+   * - device-replay
+     - CRC fault on a device load after its read, timer interrupt during the
+       restore writes
+   * - undo-ecc-single, -double
+     - Single or double error in every undo word at the rollback's halt
+   * - irq-boundary
+     - irq0_i changes aimed at distance boundaries every 16 instructions
+   * - split-to-rollback
+     - Split to mode 2 with writes outstanding, CRC fault in the first epochs
+   * - banks-waking
+     - Boundaries every 4 instructions, B held until two banks are in
+       retention, then a fetch mismatch
+   * - retry-limit-1, -2
+     - Spurious trailing-core fetch a third into the program and two cycles
+       after every resume of the trailing core
+   * - transients-recover
+     - Three fetch mismatches at RETRY_LIMIT 1, each after two epochs have
+       verified since the last resume
+   * - second-in-restore, second-after-resume
+     - The trailing core's ``inv_ack_i`` withheld during the restore, with
+       ACK_TIMEOUT 100, or a second fetch mismatch three cycles after the
+       trailing core's resume
+   * - reset-halt, -quiesce, -restore, -invalidate, -resume
+     - Reset three cycles after the halt, in the quiesce with reads
+       outstanding, after ten restore writes, between ``inv_req`` and
+       ``inv_ack_i``, or between the two cores' resumes
+
+The undo words are reached by a hierarchical path with ``{bank}`` and
+``{lane}`` in place of the slot and retirement lane, held in
+``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
+unit's path and word layout are not listed yet.
 
 3 Cover Points
 ==============
