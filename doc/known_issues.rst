@@ -20,49 +20,47 @@ missing from the design as specified.
 
    * - Feature
      - State and reason
-   * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, minstret and mcycle restore, replay on re-execution,
-       retry counting and escalation after RETRY_LIMIT
-     - The checkpoint unit's restore walk, the undo banks and the io unit's
-       replay buffer are built and unit-tested, but the sequencer does not run
-       the rollback. In mode 2 a mismatch escalates as in mode 1.
-   * - Switch between the two lockstep modes at a boundary
-     - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention.
-   * - CNT_REPLAY and CNT_ROLLBACK
-     - Both stay 0, because no replay or rollback happens yet.
-   * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
-       point waiting for a slot
-     - Such stalls are counted as cause 1 (drain point), 2 (store-threshold
-       hold) or 6 (bus).
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
        STORE_THRESH, but a store is presented no earlier than it retires, and
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
-       epoch. It waits for a free slot, and in rollback mode for the next
-       slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. Because a core holds at most 14 retired stores
-       that have not transferred (interface, Data Port), such an epoch still
-       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
-   * - Back-to-back device stores in rollback mode
-     - No boundary is placed in the cycle after another in mode 2, because
-       the slot after the next one has its undo bank off and cannot be
-       opened. The boundary between two adjacent device stores is then merged
-       with the one after the second store. A pair can need boundaries in
-       three consecutive cycles, so the banks of the two slots beyond the
-       next one would have to be out of the off state, while the
-       architecture keeps only the next slot's bank there. In both modes two
-       device stores retired in one cycle share the boundary after the second
-       one, as the interface specification allows.
-   * - Counter mirrors for minstret and mcycle
-     - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore. The counter-mirror
-       table does not say that the mcycle mirror takes the value a restore
-       writes. If it does not, the mirror lags the cores by the halt time of
-       each rollback, and a second rollback writes an mcycle below the
-       cores' own count. The rollback tests require that mcycle never moves
-       backwards.
+       epoch. It waits when all eight slots are occupied, and in rollback mode
+       when it falls less than 10 cycles after the boundary two before it,
+       while the bank of its slot leaves the off state. Because a core holds
+       at most 14 retired stores that have not transferred (interface, Data
+       Port), such an epoch still holds at most STORE_THRESH + 16 stores and
+       fits the buffer of 64.
+   * - Device stores close together in rollback mode
+     - The banks of the next two free slots are held in retention, so two
+       boundaries can follow in consecutive cycles, but a third waits for its
+       slot's bank to leave the off state, which takes 8 cycles. Two device
+       stores retired in consecutive cycles, each alone in its cycle and after
+       another instruction of the same epoch, need boundaries in three
+       consecutive cycles, and the boundary after the second store is then
+       placed late. The same can happen whenever three boundaries fall within
+       10 cycles. Bracketing such a pair would need the banks of the next
+       three free slots in retention. In both modes two device stores retired
+       in one cycle share the boundary after the second one, as the interface
+       specification allows.
+   * - Reads of loads taken before a rollback
+     - A normal load taken in the cycles before detection can still be in the
+       store buffer's lookup when the halt rises, and its AXI read is issued
+       later. The quiesce covers it by lasting at least 10 cycles rather
+       than by an idle flag from the store buffer, so a longer lookup
+       pipeline would need a longer minimum.
+   * - Cause 12 in ERR_INFO
+     - The escalation table of the interface specification (Fault Pair)
+       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
+       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
+       mismatch's own report, and the first-error log keeps the mismatch, so
+       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
+       report.
+   * - Device access issued in the cycle after detection
+     - The io unit can issue a device load or atomic that met its conditions
+       in the detection cycle, one cycle after the halt decision. The access
+       depends on verified state only, is waited for by the quiesce and is
+       kept for replay.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -77,21 +75,37 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
-       RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
-   * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - Both run in mode 2, where a boundary can follow another only after
-       about ten cycles, and the core model retires stores without waiting
-       for them to be presented. Epochs then hold more than STORE_THRESH
-       stores (section 1). SG-4 counts 42 epochs for 80 stores at a
-       threshold of 1. In SG-5 the 32 stores written are exactly those of
-       the 7 verified epochs, which hold 3 to 5 stores each, so no
-       unverified store reached AXI.
+   * - ``dv/top/test_counterexamples.py`` RB-1 (seed 11, skew 4) and
+       ``dv/top/test_rollback_corners.py`` split-to-rollback (seed 46,
+       skew 4)
+     - Design failure. Both roll back to the first epoch after lockstep
+       entry, and mcycle is restored 16 cycles above the cycles since the
+       leading core's resume at entry (384 against at most 376 with 368
+       cycles since the resume in RB-1 at memory latency 40, 236 against 228
+       at latency 10). The counter mirror is zero at entry and counts only
+       cycles in which the leading core is not halted, so it appears to
+       count the last 16 cycles of the entry halt. Rollbacks to later epochs
+       restore mcycle within the bounds. Both cores get the same value.
+   * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
+       skew 4)
+     - Design failure. A spurious trailing-core fetch in the cycle in which
+       both cores present the same store is logged in ERR_INFO with cause 2
+       (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), as 0x800000a2. The
+       interface gives cause 1 (ERR_REQ_FETCH) for a fetch request mismatch.
+       The same spurious fetch at other points of other tests is logged with
+       cause 1 (0x800000a1). Escalation and the store bound are as
+       specified.
+   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
+     - A check that cannot run. The hierarchical path and layout of the undo
+       words are not yet listed in the verification plan, so nothing is
+       injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
+       takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
+       lane.
+   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
+     - Device stores close together in rollback mode (section 1). The bench
+       gives the checkpoint unit's readiness with two banks in retention, and
+       the boundary after the second store of the pair ``I, D, D`` is placed
+       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
@@ -137,6 +151,12 @@ been run, and every target not yet measured.
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
+   * - ``make formal`` of the checkpoint stack since the counter mirrors
+     - Not run. The harness does not yet connect the checkpoint's record,
+       leading-run and mode-switch ports, its file list lacks
+       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
+       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
+       after a boundary on ``boundary_i``.
    * - ``make pnr`` of the whole design
      - Not run. The whole design synthesizes to 361,352 cells, past the
        40,000 cells that one layout takes, and the unit sizes are package
@@ -183,9 +203,11 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Measured by every rollback run of ``dv/top/test_rollback.py`` once
-       the rollback sequence is built. Detection is not visible at the
-       ports and is taken as the cycle before ``halt_req`` rises, so a
+     - Measured by every rollback run of ``dv/top/test_rollback.py``, and
+       checked by the same rollback monitor in every rollback of
+       ``dv/top/test_counterexamples.py`` and
+       ``dv/top/test_rollback_corners.py``. Detection is not visible at the
+       ports and is taken as two cycles before ``halt_req`` rises, so a
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
    * - Rollback target at the top level
@@ -206,15 +228,29 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Top-level write error in mode 2
-     - The top-level write error tests run in mode 1. In mode 2 only SquashWait
-       (SG-5) injects SLVERR at the top level, and it is expected to fail.
+   * - Cause 12 in ERR_INFO at the retry limit
+     - Not seen at the top level. ERR_INFO keeps the first error reported,
+       and the mismatch found at the limit is reported in its detection
+       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
+       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
+       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
+       it. The runs show the second.
+   * - Core model at a halt without drain
+     - The core model keeps a retired store that it has not yet transferred
+       valid on the data port through the halt, and the block takes it in
+       the cycle in which ``halt_req`` falls, before the model sees the
+       resume. A core abandons its outstanding requests at such a halt, so
+       the counterexample and rollback corner tests drop that request once
+       the core has acknowledged (``drop_requests_at_halt`` in
+       ``dv/tb/counterexamples.py``). Without it RB-7 and transients-recover
+       fail with stores missing from AXI, and transients-recover then hangs
+       at a device load. ``dv/top/test_rollback.py`` runs the model as it
+       is.
    * - House style of local types
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own
        state enums and internal packed structs instead of taking them from a
-       package, and the policy registers some outputs directly in ``_o``
-       ports. Behaviour is not affected.
+       package. Behaviour is not affected.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
