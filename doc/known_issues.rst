@@ -182,11 +182,20 @@ been run, and every target not yet measured.
      - The top-level write error tests run in mode 1. In mode 2 only SquashWait
        (SG-5) injects SLVERR at the top level, and it is expected to fail.
    * - House style of local types
-     - Several units (bus, checkpoint, compare, control, ingress, io,
-       sequencer, shadow, signature and store buffer) still declare their own
-       state enums and internal packed structs instead of taking them from a
-       package, and the policy registers some outputs directly in ``_o``
-       ports. Behaviour is not affected.
+     - The bus, the control unit and the store buffer's load lookup take their
+       state enums and packed structs from ``kun_bus_pkg``,
+       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
+       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
+       them. The checkpoint, compare, ingress, io, sequencer, shadow and
+       signature units and the epoch and drain blocks of the store buffer
+       still declare their own. The move was made together with the split of
+       the three longest files and covers those units only, and most of the
+       others are being reworked for mode 2. The policy registers some
+       outputs directly in ``_o`` ports. Behaviour is not affected.
+   * - Store-gate check of ``make formal`` after the lookup split
+     - Fails to elaborate. ``dv/formal/sb_gate.sby`` lists its sources itself
+       and does not yet name ``rtl/pkg/kun_sb_pkg.sv`` and
+       ``rtl/store_buffer/kun_sb_forward.sv``.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
