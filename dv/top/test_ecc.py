@@ -1,0 +1,50 @@
+# =============================================================================
+# test_ecc.py
+# Single and double upsets in lockstep with rollback
+# =============================================================================
+
+import pytest
+
+from test_policy import MONITOR
+from top_build import Job
+
+MODULE = "cocotb_ecc"
+UNLISTED = ("the injection site is not listed in the verification plan (Injection Sites), so "
+            "the test cannot inject and fails at once")
+
+# test case, seed, settings, expected-failure reason
+CASES = [
+    ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 MONITOR),
+    ("EccScrub",         602, {"KUN_SKEW": 3},                 None),
+    ("EccBufferSingle",  603, {"KUN_SKEW": 1},                 None),
+    ("EccUndoSingle",    604, {"KUN_SKEW": 4},                 MONITOR),
+    ("EccBufferDouble",  605, {"KUN_SKEW": 2},                 None),
+    ("EccShadowDouble",  606, {"KUN_SKEW": 3},                 None),
+    ("EccUndoDouble",    607, {"KUN_SKEW": 1},                 None),
+    ("EccAddressSingle", 608, {"KUN_SKEW": 2},                 UNLISTED),
+    ("EccAddressDouble", 610, {"KUN_SKEW": 4},                 UNLISTED),
+    ("EccStrobeSingle",  611, {"KUN_SKEW": 1, "KUN_COPY": 0}, UNLISTED),
+    ("EccStrobeSingle",  612, {"KUN_SKEW": 2, "KUN_COPY": 1}, UNLISTED),
+    ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, UNLISTED),
+]
+
+
+def job_id(job):
+    extra = "-".join(f"{key[4:].lower()}{value}" for key, value in sorted(job.env.items()))
+    return f"{job.testcase}-{extra}-s{job.seed}"
+
+
+def params():
+    result = []
+    for testcase, seed, env, reason in CASES:
+        job = Job(MODULE, testcase, seed=seed, cost=1, env=dict(env))
+        marks = [pytest.mark.sim(job)]
+        if reason:
+            marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        result.append(pytest.param(job, marks=marks, id=job_id(job)))
+    return result
+
+
+@pytest.mark.parametrize("job", params())
+def test_ecc(sim, job):
+    sim(job)
