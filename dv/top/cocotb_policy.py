@@ -488,3 +488,217 @@ class PolicyTriggers(PolicyTest):
         await super().rollback_checks(finished, stores)
         self.errors += self.rollback_errors(self.plans)
         await self.counters()
+
+
+# -----------------------------------------------------------------------------
+# Interrupts
+# -----------------------------------------------------------------------------
+
+
+class IrqCounts:
+    """Per core, the retirement count from retire_i, restarted at each
+    resume at the count the core model resumed at, and every change of
+    irq_o as (edge, value, count), the count being the instructions the
+    core had completed when it first saw the change."""
+
+    def __init__(self, dut, models):
+        self.dut = dut
+        self.models = models
+        self.edge = 0
+        self.counts = [0, 0]
+        self.changes = ([], [])
+        self.resumes = ([], [])
+        self.last_irq = [0, 0]
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        ports = [(getattr(dut, f"core{core}_retire_i"), getattr(dut, f"core{core}_irq_o"),
+                  getattr(dut, f"core{core}_restore_o")) for core in range(2)]
+        halted = [1, 1]
+        restores = [0, 0]
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            self.edge += 1
+            for core, (retire, irq, restore) in enumerate(ports):
+                model = self.models[core]
+                if len(model.restores) != restores[core]:
+                    restores[core] = len(model.restores)
+                    self.counts[core] = model.restores[-1]["count"]
+                halt = int(restore.value) >> 225 & 1
+                if halted[core] and not halt:
+                    self.resumes[core].append(self.edge)
+                halted[core] = halt
+                word = int(retire.value)
+                for lane in range(kt.NUM_LANES):
+                    record = word >> (lane * RECORD_BITS)
+                    if record >> REC_VALID & 1 and record >> REC_LAST & 1:
+                        self.counts[core] += 1
+                value = int(irq.value)
+                if value != self.last_irq[core]:
+                    self.changes[core].append((self.edge, value, self.counts[core]))
+                    self.last_irq[core] = value
+
+    def errors(self, skew):
+        """Both cores see the same changes at the same counts, the trailing
+        core SKEW cycles later. The first difference is reported with the
+        value core0 had held."""
+        lead, trail = self.changes
+        for number, (first, second) in enumerate(zip(lead, trail)):
+            if first[1:] != second[1:] or second[0] - first[0] != skew:
+                held = lead[number - 1][1] if number else 0
+                return [f"irq_o change {number}: core1 saw {second[1]:#x} at edge {second[0]} "
+                        f"after {second[2]} instructions, where core0 saw its next change "
+                        f"({first[1]:#x}) at edge {first[0]} after {first[2]} and had held "
+                        f"{held:#x} since edge {lead[number - 1][0] if number else 0}; core1 "
+                        f"resumed at edges {self.resumes[1][:8]}"]
+        if len(lead) != len(trail):
+            return [f"core0 saw {len(lead)} irq_o changes and core1 {len(trail)}"]
+        return []
+
+
+@policy_test
+class InterruptBoundaries(PolicyDistance):
+    """irq0_i changes aimed at the model's boundaries, and one change in
+    each rollback between the halt and the resume, during the four
+    rollbacks of PolicyDistance. Both cores must see every irq_o change at
+    the same retirement count, SKEW cycles apart, across the rollbacks.
+    The core models take no interrupt (mie stays 0), so the count at which
+    each core first sees a change stands for the instruction it would be
+    taken on. At least one change must reach the leading core within a
+    cycle of a boundary."""
+
+    AIM = 10
+
+    def setup(self):
+        super().setup()
+        self.irqs = IrqCounts(cocotb.top, [self.lead, self.trail])
+        self.irqs.start()
+        self.retired = RetireLog(cocotb.top, self.lead)
+        self.retired.start()
+        self.aim_model = PolicyModel(self.trace, self.regs, self.device_ranges())
+        self.rollback_changes = []
+        cocotb.start_soon(self.aim())
+        cocotb.start_soon(self.during_rollbacks())
+
+    def toggle(self):
+        dut = cocotb.top
+        dut.irq0_i.value = int(dut.irq0_i.value) ^ self.random.randrange(1, 8)
+        dut.irq1_i.value = self.random.randrange(8)
+
+    async def aim(self):
+        """Changes irq0_i when core0 is up to AIM instructions short of the
+        next boundary of the model, after a wait of up to two cycles, so the
+        change reaches irq_o through the synchronizer around the boundary."""
+        dut = cocotb.top
+        rollbacks = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            done = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+            if len(done) != rollbacks:
+                rollbacks = len(done)
+                self.aim_model.rollback(done[-1]["count"])
+            count = self.lead.count
+            self.aim_model.advance(count + 64)
+            ahead = [end for end, _ in self.aim_model.boundaries() if end > count]
+            if not ahead or count < ahead[0] - self.random.randrange(0, self.AIM):
+                continue
+            await ClockCycles(dut.clk_i, self.random.randrange(0, 3))
+            self.toggle()
+            while self.lead.count < ahead[0] and self.lead.state == 0:
+                await RisingEdge(dut.clk_i)
+
+    async def during_rollbacks(self):
+        dut = cocotb.top
+        restore = dut.core0_restore_o
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            word = int(restore.value)
+            halt = word >> 225 & 1
+            if halt and not previous and not word >> 224 & 1:
+                await ClockCycles(dut.clk_i, self.random.randrange(4, 60))
+                self.toggle()
+                self.rollback_changes.append(self.now())
+            previous = halt
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.irqs.errors(self.skew)
+        boundaries = [self.retired.edges.get(end, []) for end, _ in self.model.boundaries()]
+        edges = sorted(edge for group in boundaries for edge in group)
+        offsets = []
+        for edge, _, _ in self.irqs.changes[0]:
+            if edges:
+                nearest = min(edges, key=lambda boundary: abs(boundary - edge))
+                offsets.append(edge - nearest)
+        near = {offset: offsets.count(offset) for offset in range(-4, 5)}
+        self.env.logger.info(f"irq_o changes {len(self.irqs.changes[0])}, {len(edges)} boundary "
+                             f"edges, changes by offset from the nearest {near}, changes in "
+                             f"rollbacks at cycles {self.rollback_changes}")
+        if not any(near.get(offset) for offset in (-1, 0, 1)):
+            self.errors.append("no irq_o change reached core0 within a cycle of a boundary")
+        if len(self.rollback_changes) < self.expected_rollbacks:
+            self.errors.append(f"irq0_i changed in {len(self.rollback_changes)} of "
+                               f"{self.expected_rollbacks} rollbacks")
+
+
+@policy_test
+class InterruptReplay(PolicyTest):
+    """A record fault on the device load of the triggers program rolls back
+    the load's own epoch after the device read, so the re-executed load is
+    answered from the replay buffer. irq0_i rises two cycles after the
+    leading core's resume, while the replay entry is pending, so irq_o
+    must stay 0 on both cores until the load's instruction completes and
+    then rise at the same retirement count on both, SKEW cycles apart.
+    The device is read once, as in Spike, and CNT_REPLAY counts the
+    reuse."""
+
+    default_program = "policy_triggers"
+    policy = PolicyTriggers.policy
+    EXTERNAL = 0b100
+
+    def setup(self):
+        super().setup()
+        self.irqs = IrqCounts(cocotb.top, [self.lead, self.trail])
+        self.irqs.start()
+
+    def arm(self):
+        pc = self.env.cores[0].symbols["device_load"]
+        self.load = next(step.index for step in self.trace.steps if step.pc == pc)
+        cocotb.start_soon(self.raise_after_resume())
+        return self.arm_plans([FaultPlan(self.load, DRAIN)])
+
+    async def raise_after_resume(self):
+        dut = cocotb.top
+        while not any(entry["kind"] == "rollback" for entry in self.lead.restores):
+            await RisingEdge(dut.clk_i)
+        await ClockCycles(dut.clk_i, 2)
+        dut.irq0_i.value = self.EXTERNAL
+        self.raised = self.now()
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.rollback_errors(self.plans)
+        self.errors += self.irqs.errors(self.skew)
+        replays = await self.read("CNT_REPLAY")
+        if replays < 1:
+            self.errors.append(f"CNT_REPLAY {replays} after the device load's re-execution")
+        changes = self.irqs.changes[0]
+        resume = self.irqs.resumes[0][-1] if self.irqs.resumes[0] else None
+        after = [change for change in changes if resume is not None and change[0] > resume]
+        self.env.logger.info(f"device load at step {self.load}, core0 resumed at edge {resume}, "
+                             f"irq0_i raised at cycle {getattr(self, 'raised', None)}, irq_o "
+                             f"changes {changes}, CNT_REPLAY {replays}")
+        if not after:
+            self.errors.append("irq_o never rose after the resume")
+        elif after[0][2] < self.load + 1:
+            self.errors.append(f"irq_o changed to {after[0][1]:#x} on core0 after {after[0][2]} "
+                               f"instructions, before the replayed device load at step "
+                               f"{self.load} completed")
+        else:
+            self.env.cover.hit("irq.held_by_replay", 2)
