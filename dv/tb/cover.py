@@ -1,6 +1,6 @@
 # =============================================================================
 # cover.py
-# Top-level cover points of modes 0 and 1
+# Top-level cover points of every mode
 # =============================================================================
 
 import bisect
@@ -62,20 +62,75 @@ for _master, _direction in (("m0f", "read"), ("m0d", "read"), ("m0d", "write"),
                             ("m1f", "read"), ("m1d", "read"), ("m1d", "write")):
     _require(f"outstanding.{_master}.{_direction}", ANY)
 
+# Points of mode 2, kept apart so that the merge of modes 0 and 1 is judged
+# on its own
+REQUIRED_ROLLBACK = {}
+
+
+def _require_rollback(name, modes=(2,), shown=None):
+    REQUIRED_ROLLBACK[shown or f"{name}@2"] = (name, modes)
+
+
+_require_rollback("mode.2")
+for _change in ("0-2", "2-0", "1-2", "2-1"):
+    _require_rollback(f"change.{_change}")
+for _skew in range(1, 5):
+    _require_rollback(f"skew.{_skew}")
+for _trigger in ("instruction", "store_threshold", "store_age", "device", "interrupt",
+                 "post_rollback", "drain", "mode"):
+    _require_rollback(f"trigger.{_trigger}")
+for _cause in range(1, 6):
+    _require_rollback(f"mismatch.{_cause}")
+for _cause in (7, 8, 9, 10, 11, 12):
+    _require_rollback(f"escalation.{_cause}")
+for _step in ("halt", "quiesce", "restore", "invalidate", "pc_load", "resume", "escalated"):
+    _require_rollback(f"rollback.{_step}")
+for _kind in ("device_load", "amo", "lr", "sc", "fence", "fence_i"):
+    _require_rollback(f"drain.{_kind}")
+for _kind in ("device_load", "amo", "sc", "reissued"):
+    _require_rollback(f"replay.{_kind}")
+for _count in range(1, 4):
+    _require_rollback(f"retry.{_count}")
+for _count in range(1, 9):
+    _require_rollback(f"rollback.epochs.{_count}")
+for _change in ("off-retention", "retention-active", "active-retention", "retention-off"):
+    _require_rollback(f"bank.{_change}")
+for _state in ("off", "retention", "active"):
+    _require_rollback(f"bank.at_detection.{_state}")
+for _cause in range(7):
+    _require_rollback(f"stall.{_cause}")
+_require_rollback("irq.held_by_replay")
+_require_rollback("ecc.scrub_repair")
+
 DRAIN_KINDS = {kt.DOP_AMO: "amo", kt.DOP_LR: "lr", kt.DOP_SC: "sc", kt.DOP_FENCE: "fence",
                kt.DOP_FENCE_I: "fence_i"}
+REPLAYED = ("device_load", "amo", "lr", "sc")
 ATOMIC_ID = 0b1000
 OUTSTANDING_LIMIT = 16
 STORE_BUFFER_DEPTH = 64
 
 # Register offsets the collector follows
+REG_CTRL = 0x004
 REG_MODE = 0x008
+REG_STATUS = 0x00C
 REG_DIST_MIN = 0x030
 REG_DIST_MAX = 0x034
 REG_STORE_THRESH = 0x044
 REG_STORE_AGE = 0x048
 REG_DEV_BASE = 0x080
 REG_ERR_INFO = 0x100
+REG_CNT_STALL = 0x140
+REG_BANK_STATE = 0x180
+CTRL_CNT_CLR = 1 << 3
+STATUS_MODE_BUSY = 1 << 2
+STATUS_RUNNING = 1 << 3
+BANK_NAMES = ("off", "retention", "active", "state3")
+UNDO_BANKS = 8
+STALL_CAUSES = 7
+
+# A BANK_STATE read this many cycles or fewer before a rollback's halt
+# stands for the banks at detection, which is one cycle before the halt.
+BANK_READ_AGE = 6
 POLICY_RESET = {REG_DIST_MIN: 128, REG_DIST_MAX: 1024, REG_STORE_THRESH: 32, REG_STORE_AGE: 256}
 
 # Record fields of kun_retire_t
@@ -87,6 +142,10 @@ REC_TRAP = 6
 REC_INTR = 5
 
 RESTORE_HALT = 225
+RESTORE_DRAIN = 224
+RESTORE_LANE_VALID = (223, 144)
+RESTORE_PC_LOAD = 65
+RESTORE_INV_REQ = 0
 DRSP_VALID = 68
 
 # An event shortly before a store's record can still close the store's
@@ -142,15 +201,25 @@ class Lockstep:
     skew: int = None
 
 
+@dataclass
+class RollbackSteps:
+    """Steps of one rollback seen at the ports, from the leading core's
+    halt without drain."""
+    halt: int
+    steps: set = field(default_factory=set)
+    abandoned: set = field(default_factory=set)
+
+
 # -----------------------------------------------------------------------------
 # Collector
 # -----------------------------------------------------------------------------
 
 
 class CoverCollector(uvm_component):
-    """Records the cover points of modes 0 and 1 from the core ports, the APB
+    """Records the cover points of every mode from the core ports, the APB
     slave and the AXI slave models, and writes them to cover.json in the
-    run folder.
+    run folder. Tests add the points that only they can judge, such as a
+    boundary seen through a rollback's restored count, with hit().
 
     The mode in force is taken from each resume: both halt_req falling in one
     cycle is split mode, core 1 following core 0 is lockstep with that skew
@@ -158,7 +227,18 @@ class CoverCollector(uvm_component):
     the ports, so each store written on AXI in lockstep is given the trigger
     that closed its epoch when only one trigger could have, judged from the
     policy registers and the records, requests and halts since the last
-    boundary the ports prove.
+    boundary the ports prove, until the first rollback of the stay.
+
+    A rollback is a halt without drain of the leading core in mode 2, and
+    its steps are the halt, both acknowledges, restore writes, inv_req,
+    pc_load and the resume. A drain point of mode 2 that made no access of
+    ID 1000 on set 0 was answered from the replay buffer, and one that a
+    rollback abandoned before its access and that is issued after the
+    resume was issued again. Bank transitions and the bank states at
+    detection come from BANK_STATE reads, stall causes from CNT_STALL reads
+    while one mode has been in force, the switch between the lockstep modes
+    from STATUS reads, and the retry counts from the leading core model's
+    resumes.
     """
 
     period = None
@@ -191,6 +271,12 @@ class CoverCollector(uvm_component):
         self.held_request = [None, None]
         self.atomic_op = [None, None]
         self.read_cycles = {}
+        self.rollback = None
+        self.reissue = set()
+        self.banks = None
+        self.bank_read = None
+        self.modes_since_clear = set()
+        self.stall_reads = {}
 
     def connect(self, axi_sets):
         for index, axi_set in enumerate(axi_sets):
@@ -229,7 +315,9 @@ class CoverCollector(uvm_component):
 
     def apb_write(self, addr, data, strb):
         mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
-        if addr == REG_MODE:
+        if addr == REG_CTRL and data & mask & CTRL_CNT_CLR:
+            self.modes_since_clear = {self.mode} - {None}
+        elif addr == REG_MODE:
             value = (self.mode_register & ~mask | data & mask) & 3
             if value == 0 and self.mode in (1, 2):
                 self.exit_pending = True
@@ -246,6 +334,12 @@ class CoverCollector(uvm_component):
             entry[slot] = entry[slot] & ~mask | data & mask
 
     def apb_read(self, addr, data):
+        if addr == REG_STATUS:
+            self.status_read(data)
+        elif addr == REG_BANK_STATE:
+            self.bank_read_done(data)
+        elif REG_CNT_STALL <= addr < REG_CNT_STALL + 4 * STALL_CAUSES:
+            self.stall_read((addr - REG_CNT_STALL) // 4, data)
         if addr != REG_ERR_INFO or not data >> 31:
             return
         cause = data & 0xF
@@ -255,6 +349,39 @@ class CoverCollector(uvm_component):
             self.hit(f"escalation.{cause}")
         elif cause == 13:
             self.hit("logged.13")
+
+    def status_read(self, data):
+        """A switch between the lockstep modes has no resume, so it is taken
+        from STATUS once the change is complete."""
+        mode = data & 3
+        if data & STATUS_RUNNING and not data & STATUS_MODE_BUSY and mode in (1, 2) \
+                and self.mode in (1, 2) and mode != self.mode:
+            self.hit(f"change.{self.mode}-{mode}", mode)
+            self.mode = mode
+            self.modes_since_clear.add(mode)
+
+    def bank_read_done(self, data):
+        states = [data >> (2 * slot) & 3 for slot in range(UNDO_BANKS)]
+        if self.banks is not None:
+            for old, new in zip(self.banks, states):
+                if old != new:
+                    self.hit(f"bank.{BANK_NAMES[old]}-{BANK_NAMES[new]}")
+        self.banks = states
+        self.bank_read = self.now()
+
+    def stall_read(self, cause, value):
+        """A stall counter that has counted while only one mode has been in
+        force since reset or CNT_CLR belongs to that mode. Cause 5 counts
+        only in a start or mode change, which belongs to every mode it
+        involves."""
+        if not value:
+            return
+        modes = self.modes_since_clear
+        if len(modes) == 1:
+            self.hit(f"stall.{cause}", next(iter(modes)))
+        elif cause == 5:
+            for mode in modes:
+                self.hit(f"stall.{cause}", mode)
 
     def in_device(self, addr):
         for base_lo, base_hi, limit_lo, limit_hi in self.ranges:
@@ -269,14 +396,23 @@ class CoverCollector(uvm_component):
     # Modes
     # -------------------------------------------------------------------------
 
-    def halt_edges(self, cycle, halts):
+    def halt_edges(self, cycle, words, acks):
+        halts = [word >> RESTORE_HALT & 1 for word in words]
         fell = [self.halts[core] and not halts[core] for core in range(2)]
         rose = [halts[core] and not self.halts[core] for core in range(2)]
         self.halts = halts
+        lead = words[0]
+        if rose[0] and self.mode == 2 and self.escalated is None \
+                and not lead >> RESTORE_DRAIN & 1:
+            self.rollback_halt(cycle)
         if rose[0] and self.lockstep is not None and self.exit_pending:
             self.lockstep.exit_halts.append(cycle)
+        if self.rollback is not None:
+            self.rollback_progress(lead, acks)
         if fell[0] and fell[1]:
             self.resumed(0, cycle)
+        elif fell[0] and self.rollback is not None:
+            self.rollback_resume(cycle)
         elif fell[0] and self.mode_register in (1, 2):
             self.lead_resume = cycle
             self.resumed(self.mode_register, cycle)
@@ -288,13 +424,62 @@ class CoverCollector(uvm_component):
                 if self.lockstep is not None:
                     self.lockstep.skew = skew
 
+    # -------------------------------------------------------------------------
+    # Rollbacks
+    # -------------------------------------------------------------------------
+
+    def rollback_halt(self, cycle):
+        """Drain points that core 0 presented and that made no access of
+        ID 1000 are abandoned, and are issued again when re-executed."""
+        self.rollback = RollbackSteps(cycle, {"halt"})
+        for op, kind, _, fields, _, accessed in self.pending[0].values():
+            if kind in ("device_load", "amo", "lr", "sc") and not accessed:
+                self.rollback.abandoned.add(fields["pc"])
+        if self.banks is not None and cycle - self.bank_read <= BANK_READ_AGE:
+            for state in set(self.banks):
+                self.hit(f"bank.at_detection.{BANK_NAMES[state]}", 2)
+
+    def rollback_progress(self, word, acks):
+        steps = self.rollback.steps
+        if all(acks):
+            steps.add("quiesce")
+        if any(word >> bit & 1 for bit in RESTORE_LANE_VALID):
+            steps.add("restore")
+        if word >> RESTORE_INV_REQ & 1:
+            steps.add("invalidate")
+        if word >> RESTORE_PC_LOAD & 1:
+            steps.add("pc_load")
+
+    def rollback_resume(self, cycle):
+        """Trigger inference stops at the first rollback of a lockstep stay,
+        because the store buffer model no longer follows the buffer."""
+        self.rollback.steps.add("resume")
+        for step in self.rollback.steps:
+            self.hit(f"rollback.{step}", 2)
+        self.reissue |= self.rollback.abandoned
+        self.rollback = None
+        self.lead_resume = cycle
+        self.pending = [{}, {}]
+        self.lockstep = None
+
+    def rollback_escalated(self):
+        """An escalation that ends a rollback comes after the quiesce. One
+        that comes with the halt, such as the retry limit's, is no
+        rollback at all."""
+        if "quiesce" in self.rollback.steps:
+            for step in self.rollback.steps | {"escalated"}:
+                self.hit(f"rollback.{step}", 2)
+        self.rollback = None
+
     def resumed(self, mode, cycle):
         if self.mode is not None and mode != self.mode:
             self.hit(f"change.{self.mode}-{mode}", mode)
         self.mode = mode
+        self.modes_since_clear.add(mode)
         self.hit(f"mode.{mode}", mode)
         self.exit_pending = False
         self.pending = [{}, {}]
+        self.reissue = set()
         if mode in (1, 2):
             self.policy_since_resume()
             self.lockstep = Lockstep(start=cycle, bound=(cycle, 0, 0))
@@ -344,7 +529,7 @@ class CoverCollector(uvm_component):
         if lockstep is not None and op == kt.DOP_LOAD and not device:
             load = self.lookup(fields, cycle)
             load.read = self.read_cycles.get(fields["id"]) == cycle
-        self.pending[core][fields["id"]] = (op, kind, load, fields, cycle)
+        self.pending[core][fields["id"]] = [op, kind, load, fields, cycle, False]
 
     def lookup(self, fields, cycle):
         """Entries of the store buffer model that hold the youngest copy of
@@ -368,7 +553,7 @@ class CoverCollector(uvm_component):
         entry = self.pending[core].pop(ident, None)
         if entry is None:
             return
-        op, kind, load, fields, accepted = entry
+        op, kind, load, fields, accepted, accessed = entry
         data = field_bits(raw, 1, 64)
         err = raw & 1
         if err:
@@ -377,7 +562,18 @@ class CoverCollector(uvm_component):
             self.hit("sc.failure" if data & 1 else "sc.success")
             self.sc_log.append((accepted, cycle, fields["pc"], fields["addr"], data & 1))
         if kind is not None and self.mode in (1, 2) and self.escalated is None:
-            self.hit(f"drain.{kind}")
+            # In mode 2 a drain point that made no access of ID 1000 was
+            # answered from the replay buffer. An SC that fails without an
+            # access had no reservation, and a fence makes no access.
+            replayed = self.mode == 2 and not accessed and kind in REPLAYED \
+                and not (op == kt.DOP_SC and data & 1)
+            if replayed:
+                self.hit(f"replay.{kind}")
+            else:
+                self.hit(f"drain.{kind}")
+                if accessed and fields["pc"] in self.reissue:
+                    self.reissue.discard(fields["pc"])
+                    self.hit("replay.reissued")
             if self.lockstep is not None:
                 self.lockstep.device_events.append(cycle)
                 self.mark(cycle, cycle)
@@ -473,7 +669,17 @@ class CoverCollector(uvm_component):
     # AXI slave callbacks
     # -------------------------------------------------------------------------
 
+    def drain_access(self, index, ident):
+        """An access of ID 1000 on set 0 in lockstep belongs to the drain
+        point that core 0 has outstanding."""
+        if index == 0 and ident == ATOMIC_ID and self.mode in (1, 2):
+            for entry in self.pending[0].values():
+                if entry[1] is not None:
+                    entry[5] = True
+
     def read_address(self, index, port, read):
+        if not port.fetch:
+            self.drain_access(index, read.arid)
         if port.fetch or self.mode not in (1, 2) or read.arid >= 8:
             return
         self.read_cycles[read.arid] = self.now()
@@ -488,6 +694,7 @@ class CoverCollector(uvm_component):
             self.hit("amo.monitor" if read.resp == 1 else "amo.no_monitor")
 
     def write_address(self, index, write):
+        self.drain_access(index, write.awid)
         lockstep = self.lockstep
         if write.awid != 0 or index != 0 or lockstep is None or self.mode not in (1, 2):
             return
@@ -509,7 +716,7 @@ class CoverCollector(uvm_component):
             if not lockstep.buffer:
                 break
             number = lockstep.buffer.popleft()[0]
-            for _, _, load, _, _ in self.pending[0].values():
+            for _, _, load, _, _, _ in self.pending[0].values():
                 if load is not None and number in load.sources \
                         and cycle <= load.cycle + LOOKUP_SLACK:
                     load.ambiguous = True
@@ -525,7 +732,7 @@ class CoverCollector(uvm_component):
             prefix = f"core{core}_"
             cores.append([getattr(dut, prefix + name) for name in
                           ("dreq_valid_i", "dreq_ready_o", "dreq_i", "drsp_o", "restore_o",
-                           "retire_i")])
+                           "retire_i", "halt_ack_i")])
         psel, penable, pready = dut.s_apb_psel_i, dut.s_apb_penable_i, dut.s_apb_pready_o
         paddr, pwrite, pwdata = dut.s_apb_paddr_i, dut.s_apb_pwrite_i, dut.s_apb_pwdata_i
         pstrb, prdata, pslverr = dut.s_apb_pstrb_i, dut.s_apb_prdata_o, dut.s_apb_pslverr_o
@@ -552,12 +759,14 @@ class CoverCollector(uvm_component):
                 self.fault = int(value)
                 if self.fault == 0b10 and self.escalated is None:
                     self.escalated = cycle
-            self.halt_edges(cycle, [int(cores[core][4].value) >> RESTORE_HALT & 1
-                                    for core in range(2)])
+                    if self.rollback is not None:
+                        self.rollback_escalated()
+            self.halt_edges(cycle, [int(cores[core][4].value) for core in range(2)],
+                            [int(cores[core][6].value) for core in range(2)])
 
             # Requests, responses and records
             for core in self.tracked_cores():
-                valid, ready, request, response, _, retire = cores[core]
+                valid, ready, request, response, _, retire, _ = cores[core]
                 raw = int(response.value)
                 if raw >> DRSP_VALID & 1:
                     self.response(core, cycle, raw)
@@ -582,7 +791,27 @@ class CoverCollector(uvm_component):
                 result[f"{port.prefix}.write"] = port.peak_writes
         return result
 
+    def retry_counts(self):
+        """The retry counter at each rollback, from the retirement counts
+        the leading core model resumed at. It is cleared only when an epoch
+        opened after the forced post-rollback epoch verifies, so a rollback
+        to the previous target or to the count one after it (the
+        post-rollback boundary) finds it uncleared."""
+        cores = getattr(self.get_parent(), "cores", [])
+        model = getattr(cores[0], "model", None) if cores else None
+        counts, retry, target = [], 0, None
+        for entry in getattr(model, "restores", []):
+            if entry["kind"] != "rollback":
+                retry, target = 0, None
+                continue
+            retry = retry + 1 if target is not None and entry["count"] <= target + 1 else 1
+            target = entry["count"]
+            counts.append(retry)
+        return counts
+
     def extract_phase(self):
+        for retry in self.retry_counts():
+            self.hits[f"retry.{retry}@2"] += 1
         for name, peak in self.peaks().items():
             if peak >= OUTSTANDING_LIMIT:
                 self.hits[f"outstanding.{name}@*"] += 1

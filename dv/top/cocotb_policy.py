@@ -10,14 +10,16 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from cocotb_lockstep import env_int
+from cocotb_lockstep import HOLD_CYCLES, PROGRAM_CYCLES, env_int
 from cocotb_rollback import DEVICE_RANGES, TEST_CYCLES, RollbackTest
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
-from dv.tb.lockstep import ERR_CRC, FLD_SIGNATURE, SRC_SIGNATURE, plain_stores
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, FLD_DATA, FLD_SIGNATURE, SRC_COMPARE,
+                            SRC_SIGNATURE)
 from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, POST_ROLLBACK,
                               STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
-from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID
+from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE_BUSY
+from dv.tb.rollback import OneShot
 
 # Instructions the trailing core can complete between the boundary that
 # closes a mismatching epoch and its own halt: the signature pipeline, the
@@ -26,6 +28,12 @@ from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID
 HALT_SLACK = 64
 
 ERR_INFO_CHECKED = 0x8000_F0FF
+BOUNDARY_DOUBT = 8
+
+# Steps between two faults of one run, more than a core completes between a
+# mismatching epoch's end and its halt
+SPACING = 48
+MODE_READS = 2_000
 STALL_CAUSES = 7
 
 
@@ -42,11 +50,21 @@ def epoch_field(info):
 class FaultPlan:
     """A record fault at the given execution of a step, the trigger whose
     boundary starts the epoch it rolls back, and an own check of the
-    restored count for a boundary the model cannot place."""
+    restored count for a boundary the model cannot place. With request set
+    the fault is on the first presentation of the step's data request
+    instead (its data field), which the request compare finds at once."""
     step: int
     trigger: str
     execution: int = 1
     check: object = None
+    request: bool = False
+
+    @property
+    def logged(self):
+        """ERR_INFO bits the mismatch must set, less the epoch."""
+        if self.request:
+            return ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12
+        return ERR_INFO_VALID | ERR_CRC | FLD_SIGNATURE << 4 | SRC_SIGNATURE << 12
 
 
 # -----------------------------------------------------------------------------
@@ -122,7 +140,7 @@ class PolicyTest(RollbackTest):
         self.regs = PolicyRegs.from_writes(self.policy)
         self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
         self.logged = []
-        self.expected = (ERR_CRC, FLD_SIGNATURE, SRC_SIGNATURE)
+        self.plans = []
         cocotb.start_soon(self.log_rollbacks())
 
     def device_ranges(self):
@@ -132,7 +150,12 @@ class PolicyTest(RollbackTest):
         self.plans = plans
         self.expected_rollbacks = len(plans)
         for plan in plans:
-            self.faults.append(RecordFault(self.trail, self.now, plan.step, (plan.execution,)))
+            if plan.request:
+                fault = OneShot(self.trail, self.now)
+                fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
+            else:
+                fault = RecordFault(self.trail, self.now, plan.step, (plan.execution,))
+            self.faults.append(fault)
         self.env.logger.info("record faults at " + ", ".join(
             f"step {plan.step} execution {plan.execution} ({plan.trigger})" for plan in plans))
         return True
@@ -153,13 +176,11 @@ class PolicyTest(RollbackTest):
             self.logged.append(info)
 
     async def err_info_errors(self):
-        cause, field, source = self.expected
-        want = ERR_INFO_VALID | cause | field << 4 | source << 12
         errors = []
-        for number, info in enumerate(self.logged):
-            if info & ERR_INFO_CHECKED != want:
-                errors.append(f"rollback {number}: ERR_INFO {info:#010x}, expected cause {cause} "
-                              f"field {field} source {source}")
+        for number, (info, plan) in enumerate(zip(self.logged, getattr(self, "plans", []))):
+            if info & ERR_INFO_CHECKED != plan.logged:
+                errors.append(f"rollback {number}: ERR_INFO {info:#010x}, expected "
+                              f"{plan.logged:#010x} in the bits other than the epoch")
         return errors
 
     async def counters(self):
@@ -193,6 +214,13 @@ class PolicyTest(RollbackTest):
                 if not found:
                     self.model.close(restored, plan.trigger)
             epoch = self.model.epoch_of(plan.step)
+            if plan.request:
+                # The request compare can find the fault before the epoch
+                # ahead of the drain point has verified, so that epoch may
+                # be the target.
+                earlier = [e for e in self.model.epochs if e.end == epoch.start]
+                if earlier and restored == earlier[0].start:
+                    epoch = earlier[0]
             self.env.logger.info(
                 f"rollback {number}: fault at step {plan.step} ({plan.trigger}), model epoch "
                 f"[{epoch.start}, {epoch.end}) D {epoch.distance} after {epoch.checkpoints} "
@@ -203,7 +231,7 @@ class PolicyTest(RollbackTest):
                               f"count {restored}, the model's epoch starts at {epoch.start} "
                               f"({plan.trigger} boundary, D {epoch.distance} after "
                               f"{epoch.checkpoints} checkpoints since the last rollback)")
-            elif not epoch.end <= halted <= epoch.end + HALT_SLACK:
+            elif not plan.request and not epoch.end <= halted <= epoch.end + HALT_SLACK:
                 errors.append(f"rollback {number}: the trailing core halted at count {halted}, "
                               f"the model's epoch [{epoch.start}, {epoch.end}) of D "
                               f"{epoch.distance} ends {epoch.end}, so the mismatch was found "
@@ -211,17 +239,31 @@ class PolicyTest(RollbackTest):
             else:
                 self.env.cover.hit(f"trigger.{plan.trigger}", 2)
             idents.append(epoch.ident)
+            self.epoch_cover(restored, ahead["halt_position"])
             self.model.rollback(restored)
         if len(lead) != len(plans):
             errors.append(f"{len(lead)} rollbacks, the faults need {len(plans)}")
         if self.logged and len(self.logged) == len(idents):
             first = epoch_field(self.logged[0])
             for number, (info, ident) in enumerate(zip(self.logged, idents)):
+                if plans[number].request or plans[0].request:
+                    continue
                 want = (first + ident - idents[0]) % EPOCH_IDS
                 if epoch_field(info) != want:
                     errors.append(f"rollback {number}: ERR_INFO epoch {epoch_field(info)}, the "
                                   f"model's epochs since the first logged one give {want}")
         return errors
+
+    def epoch_cover(self, restored, halted):
+        """Epochs rolled back: the target and every younger one the model
+        opens up to the leading core's halt. A boundary within
+        BOUNDARY_DOUBT instructions of the halt may have come after
+        detection, and then the number is not known."""
+        self.model.advance(halted)
+        ends = [end for end, _ in self.model.boundaries() if restored < end <= halted]
+        if ends and ends[-1] > halted - BOUNDARY_DOUBT:
+            return
+        self.env.cover.hit(f"rollback.epochs.{len(ends) + 1}", 2)
 
     async def epoch_count_errors(self):
         self.model.finish()
@@ -702,3 +744,181 @@ class InterruptReplay(PolicyTest):
                                f"{self.load} completed")
         else:
             self.env.cover.hit("irq.held_by_replay", 2)
+
+
+# -----------------------------------------------------------------------------
+# Replay
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class PolicyReplay(PolicyTest):
+    """Drain points of the atomics program rolled back after and before
+    their access. A record fault on an AMO and on a successful SC rolls
+    back the access's own epoch after its write completed, so the
+    re-executed access is answered from the replay buffer with no second
+    AXI access. A request fault on a later AMO's data is found before the
+    AMO is issued, so it is abandoned and issued again when re-executed.
+    Memory, every value and CNT_REPLAY are checked against Spike."""
+
+    default_program = "atomics"
+
+    def arm(self):
+        steps = [step.index for step in self.trace.steps if step.access is not None
+                 and step.trap is None and step.access.op in (kt.DOP_AMO, kt.DOP_SC)]
+        amo = [index for index in steps if self.trace.steps[index].access.op == kt.DOP_AMO]
+        succeeded = [index for index in steps if self.trace.steps[index].access.op == kt.DOP_SC
+                     and self.trace.steps[index].access.expected == 0]
+        first = amo[0]
+        later = next(index for index in amo if index > first + SPACING)
+        sc = next(index for index in succeeded if index > later + SPACING)
+        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, request=True),
+                               FaultPlan(sc, DRAIN)])
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.rollback_errors(self.plans)
+        replays = await self.read("CNT_REPLAY")
+        self.env.logger.info(f"CNT_REPLAY {replays}")
+        if replays < 2:
+            self.errors.append(f"CNT_REPLAY {replays}, the AMO and the SC rolled back after "
+                               f"their writes must each be answered from the replay buffer")
+        await self.counters()
+
+
+# -----------------------------------------------------------------------------
+# Retry limit
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class PolicyRetry(PolicyTest):
+    """A record fault on every execution of one step of the register-only
+    loop. The first rollback restores the step's epoch, and each later one
+    the epoch after the post-rollback boundary, one count further on, so no
+    epoch opened after a forced post-rollback epoch verifies and the retry
+    counter is never cleared. RETRY_LIMIT (3) rollbacks are made, to the
+    model's counts, and the fourth mismatch escalates with cause 12 from
+    the rollback sequencer. ERR_CLR after each rollback leaves cause 12 as
+    the first error. Both cores stay halted with no restore traffic after
+    the escalation."""
+
+    RETRY_LIMIT = 3
+    ERR_RETRY_LIMIT = 12
+    SRC_SEQUENCER = 7
+
+    def arm(self):
+        epoch = self.model.epoch_of(len(self.trace.steps) // 2)
+        self.fault_step = (epoch.start + epoch.end) // 2
+        executions = range(1, self.RETRY_LIMIT + 2)
+        self.faults.append(RecordFault(self.trail, self.now, self.fault_step, executions))
+        self.plans = [FaultPlan(self.fault_step, INSTRUCTION, execution)
+                      for execution in executions][:self.RETRY_LIMIT]
+        self.expected_rollbacks = self.RETRY_LIMIT
+        return True
+
+    async def body(self):
+        self.setup()
+        self.arm()
+        await self.start_lockstep()
+        dut = cocotb.top
+        for _ in range(PROGRAM_CYCLES // 10):
+            await ClockCycles(dut.clk_i, 10)
+            if self.monitor.escalation.cycle is not None:
+                break
+        else:
+            self.errors.append("no escalation after the repeated fault")
+            return
+        await ClockCycles(dut.clk_i, HOLD_CYCLES)
+        await self.escalation_checks()
+
+    async def escalation_checks(self):
+        errors = self.errors
+        rollbacks = [entry["count"] for entry in self.lead.restores if entry["kind"] == "rollback"]
+        targets = []
+        for _ in range(self.RETRY_LIMIT):
+            targets.append(self.model.epoch_of(self.fault_step).start)
+            self.model.rollback(targets[-1])
+        self.env.logger.info(f"fault at step {self.fault_step} on every execution: restored "
+                             f"counts {rollbacks}, model {targets}, fault pair 10 at cycle "
+                             f"{self.monitor.escalation.cycle}")
+        if rollbacks != targets:
+            errors.append(f"restored counts {rollbacks}, the model gives {targets}")
+        values = {name: await self.read(name) for name in
+                  ("ERR_INFO", "STATUS", "CNT_ROLLBACK", "CNT_ESCALATE", "CNT_MISMATCH")}
+        info = values["ERR_INFO"]
+        want = ERR_INFO_VALID | self.ERR_RETRY_LIMIT | self.SRC_SEQUENCER << 12
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"ERR_INFO {info:#010x}, expected {want:#010x} (cause 12 from the "
+                          f"rollback sequencer) in the bits other than the epoch")
+        for name, least, most in (("CNT_ROLLBACK", self.RETRY_LIMIT, self.RETRY_LIMIT),
+                                  ("CNT_ESCALATE", 1, 1),
+                                  ("CNT_MISMATCH", self.RETRY_LIMIT + 1, None)):
+            if values[name] < least or most is not None and values[name] > most:
+                errors.append(f"{name} {values[name]}, expected "
+                              f"{least if most == least else f'at least {least}'}")
+        if not values["STATUS"] & STATUS_ESCALATED:
+            errors.append(f"STATUS {values['STATUS']:#x} without ESCALATED")
+        escalation = self.monitor.escalation.cycle
+        for core in range(2):
+            late = [event[0] for event in self.monitor.restore_events[core]
+                    if event[0] > escalation]
+            if late:
+                errors.append(f"core{core} got restore traffic at cycles {late[:4]} after the "
+                              f"escalation at cycle {escalation}")
+            restore = kt.RESTORE.unpack(int(getattr(cocotb.top, f"core{core}_restore_o").value))
+            if not restore["halt_req"]:
+                errors.append(f"core{core} resumed after the escalation")
+        errors += self.monitor.escalation.halt_drops
+        if self.env.sets[0].image.write_log:
+            errors.append("stores written, but the loop's epochs hold none")
+        self.errors += self.rollback_monitor.errors[:6]
+
+
+# -----------------------------------------------------------------------------
+# Switch between the lockstep modes
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class ModeChanges(PolicyTest):
+    """START in mode 1, a switch to mode 2 a tenth into the register-only
+    loop, a record fault once every epoch of mode 1 has verified, which
+    rolls back the model's epoch, and a switch back to mode 1 near the
+    end. STATUS shows each mode once its change is complete, with
+    MODE_BUSY clear, and the program ends with Spike's memory image."""
+
+    policy = {"DIST_MIN": 32, "DIST_MAX": 32}
+    mode = 1
+
+    def arm(self):
+        steps = len(self.trace.steps)
+        self.switch_steps = (steps // 10, steps * 7 // 10)
+        epoch = self.model.epoch_of(steps // 2)
+        cocotb.start_soon(self.switches())
+        return self.arm_plans([FaultPlan((epoch.start + epoch.end) // 2, INSTRUCTION)])
+
+    async def switches(self):
+        dut = cocotb.top
+        self.switched = []
+        for step, mode in zip(self.switch_steps, (2, 1)):
+            while self.lead.position < step:
+                await RisingEdge(dut.clk_i)
+            await self.write("MODE", mode)
+            written = self.now()
+            for _ in range(MODE_READS):
+                status = await self.read("STATUS")
+                if status & 3 == mode and not status & STATUS_MODE_BUSY:
+                    self.switched.append((mode, written, self.now()))
+                    break
+            else:
+                self.errors.append(f"STATUS {status:#x}: mode {mode} not in force within "
+                                   f"{MODE_READS} reads of the MODE write at cycle {written}")
+                return
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.env.logger.info(f"mode changes (mode, MODE write, STATUS read) {self.switched}")
+        if len(self.switched) != 2:
+            self.errors.append(f"mode changes {self.switched}, expected to mode 2 and back")
+        self.errors += self.rollback_errors(self.plans)
