@@ -173,7 +173,7 @@ class CounterexampleTest(LockstepTest):
         restore traffic, which would also hold a lockstep exit's two PC
         loads to one value. The watcher compares the traffic of rollbacks."""
         monitor = self.rollback_monitor
-        errors = monitor.errors + monitor.read_errors()
+        errors = monitor.errors + monitor.halt_errors()
         if latency:
             errors += monitor.latency_errors()
         return errors + self.watch.traffic_errors()

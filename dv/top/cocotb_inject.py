@@ -276,7 +276,7 @@ class InjectCampaign(ModeProgram):
         watch = self.watch
         halts = [rollback.halt_cycle for rollback in watch.rollbacks]
         self.run_errors += monitor.errors[:12] + monitor.break_errors(halts) + monitor.set1_errors()
-        self.run_errors += watch.errors + watch.read_errors() + watch.traffic_errors()
+        self.run_errors += watch.errors + watch.halt_errors() + watch.traffic_errors()
         self.run_errors += self.recovery_errors()
         monitor._task.cancel()
         watch._task.cancel()
