@@ -49,13 +49,6 @@ missing from the design as specified.
        later. The quiesce covers it by lasting at least 10 cycles rather
        than by an idle flag from the store buffer, so a longer lookup
        pipeline would need a longer minimum.
-   * - Cause 12 in ERR_INFO
-     - The escalation table of the interface specification (Fault Pair)
-       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
-       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
-       mismatch's own report, and the first-error log keeps the mismatch, so
-       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
-       report.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
@@ -237,15 +230,15 @@ been run, and every target not yet measured.
        it. The runs show the second.
    * - Core model at a halt without drain
      - The core model keeps a retired store that it has not yet transferred
-       valid on the data port through the halt, and the block takes it in
-       the cycle in which ``halt_req`` falls, before the model sees the
-       resume. A core abandons its outstanding requests at such a halt, so
-       the counterexample and rollback corner tests drop that request once
-       the core has acknowledged (``drop_requests_at_halt`` in
-       ``dv/tb/counterexamples.py``). Without it RB-7 and transients-recover
-       fail with stores missing from AXI, and transients-recover then hangs
-       at a device load. ``dv/top/test_rollback.py`` runs the model as it
-       is.
+       valid on the data port through the halt. A core abandons its
+       outstanding requests at such a halt, so the counterexample and
+       rollback corner tests drop that request once the core has
+       acknowledged (``drop_requests_at_halt`` in
+       ``dv/tb/counterexamples.py``). In a rollback the block also takes and
+       discards a request presented while the core acknowledges, so the
+       store never reaches the store buffer in the cycle in which
+       ``halt_req`` falls, and RB-7 passes without the drop as well.
+       ``dv/top/test_rollback.py`` runs the model as it is.
    * - House style of local types
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own
