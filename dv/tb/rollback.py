@@ -86,6 +86,7 @@ class Rollback:
     pc_load_cycles: list = field(default_factory=list)
     inv_req_cycles: list = field(default_factory=list)
     breaches: list = field(default_factory=list)
+    acknowledged: bool = False
 
     @property
     def detection_bound(self):
@@ -109,9 +110,9 @@ class RollbackMonitor:
     read or an atomic's write response. It checks the sequence as it goes:
     the trailing core halted and resumed SKEW cycles after the leading one,
     identical restore traffic on both cores in the same cycles, from the
-    leading core's halt no response to either core until its own resume, no
-    leading-core request taken and no new AXI read other than a normal
-    load's until the resume, one inv_req during the writes, pc_load in the
+    leading core's halt no response to either core until its own resume, the
+    leading core's ready outputs low until its acknowledge, no new AXI read
+    other than a normal load's until the resume, one inv_req during the writes, pc_load in the
     cycle after the last write, the resume after both inv_ack pulses, and a
     first fetch at the restored PC's line.
     """
@@ -279,7 +280,8 @@ class RollbackMonitor:
 
     def _halted_ports(self, core, rollback, halt):
         """No response to either core from the leading core's halt until
-        its own resume, and no leading-core request taken meanwhile."""
+        its own resume, and the leading core's ready outputs low from its
+        halt until its acknowledge."""
         if self.cycle < rollback.halt_cycle or (not halt and core == 0):
             return
         if core == 1 and not halt and rollback.trail_halt_cycle is not None:
@@ -290,12 +292,14 @@ class RollbackMonitor:
                 rollback.breaches.append(f"cycle {self.cycle}: {name} valid to core{core}, "
                                          f"{self.cycle - rollback.halt_cycle} cycles after core0's "
                                          f"halt_req rose, before its resume")
-        if core == 0:
+        if core == 0 and int(port["halt_ack_i"].value):
+            rollback.acknowledged = True
+        if core == 0 and not rollback.acknowledged:
             for name in ("dreq_ready_o", "freq_ready_o"):
                 if int(port[name].value) and len(rollback.breaches) < 8:
                     rollback.breaches.append(f"cycle {self.cycle}: core0 {name} high "
                                              f"{self.cycle - rollback.halt_cycle} cycles after its "
-                                             f"halt_req rose, before its resume")
+                                             f"halt_req rose, before its halt_ack")
 
     def _resume_checks(self, rollback):
         if rollback.first_event_cycle is None:

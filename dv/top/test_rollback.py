@@ -12,10 +12,6 @@ import top_build
 from top_build import Job
 
 MODULE = "cocotb_rollback"
-COUNTERS = ("minstret and mcycle are restored from their shadow entries, not from the counter "
-            "mirrors: minstret reads 0 after a rollback past the entry step and mcycle 0, below "
-            "the cores' own count")
-REPLAY_COUNT = "CNT_REPLAY stays 0 when the replay buffer answers the re-executed device load"
 FETCH_CAUSE = ("a fetch-only mismatch in a cycle in which both cores present a data request is "
                "logged in ERR_INFO as cause 2 (data) with field FLD_FETCH_VLD, in mode 1 too")
 
@@ -55,12 +51,11 @@ def jobs():
 JOBS = jobs()
 
 
-def reason(job):
-    if job.testcase == "RollbackReplay":
-        return f"{COUNTERS}; {REPLAY_COUNT}"
+def marks(job):
+    result = [pytest.mark.sim(job)]
     if job.env.get("KUN_CASE") == "fetch_valid":
-        return f"{COUNTERS}; {FETCH_CAUSE}"
-    return COUNTERS
+        result.append(pytest.mark.xfail(strict=False, reason=FETCH_CAUSE))
+    return result
 
 
 def job_id(job):
@@ -69,10 +64,7 @@ def job_id(job):
     return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=[pytest.mark.sim(job),
-                                                           pytest.mark.xfail(strict=False,
-                                                                             reason=reason(job))],
-                                              id=job_id(job))
+@pytest.mark.parametrize("job", [pytest.param(job, marks=marks(job), id=job_id(job))
                                  for job in JOBS])
 def test_rollback(sim, job):
     sim(job)
@@ -93,23 +85,37 @@ def test_fetch_cause_beside_data(sim):
 
 
 def recovery_rows(records):
-    """README rows: one per run with a rollback, then the whole set."""
-    rows = []
-    everything = []
-    for name, record in records:
-        latencies = record["latencies"]
-        if not latencies:
-            continue
-        everything += latencies
-        rows.append(f"| Recovery time, {name} | 200 cycles | worst {max(latencies)}, mean "
-                    f"{sum(latencies) / len(latencies):.1f} over {len(latencies)} rollbacks | "
-                    f"`make test-top`, `test_rollback.py` |")
-    if everything:
-        rows.append(f"| Recovery time, detection to first fetch at the restored PC | 200 cycles | "
-                    f"worst {max(everything)}, mean {sum(everything) / len(everything):.1f} cycles "
-                    f"over {len(everything)} rollbacks in {len(rows)} runs, skews 1 to 4, memory "
-                    f"latency 40 | `make test-top`, `test_rollback.py` |")
-    return rows, everything
+    """README rows: one per test, then the whole session."""
+    tests = {}
+    for testcase, record in records:
+        if record["latencies"]:
+            entry = tests.setdefault(testcase, {"latencies": [], "runs": 0, "skews": set()})
+            entry["latencies"] += record["latencies"]
+            entry["runs"] += 1
+            entry["skews"].add(record["skew"])
+    rows = [_row(f"Recovery time, {name}", entry) for name, entry in tests.items()]
+    if tests:
+        total = {"latencies": [value for entry in tests.values() for value in entry["latencies"]],
+                 "runs": sum(entry["runs"] for entry in tests.values()),
+                 "skews": set().union(*(entry["skews"] for entry in tests.values()))}
+        rows.append(_row("Recovery time, detection to first fetch at the restored PC", total))
+        return rows, total["latencies"]
+    return rows, []
+
+
+def _row(label, entry):
+    latencies = entry["latencies"]
+    skews = sorted(entry["skews"])
+    if skews == list(SKEWS):
+        skew_text = "skews 1 to 4"
+    elif len(skews) > 1:
+        skew_text = "skews " + ", ".join(str(skew) for skew in skews[:-1]) + f" and {skews[-1]}"
+    else:
+        skew_text = f"skew {skews[0]}"
+    runs = f"{entry['runs']} run{'s' if entry['runs'] > 1 else ''}"
+    return (f"| {label} | 200 cycles | worst {max(latencies)}, mean "
+            f"{sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} rollbacks in "
+            f"{runs}, {skew_text}, memory latency 40 | `make test-top`, `test_rollback.py` |")
 
 
 def test_recovery_summary(sim_pool):
@@ -121,7 +127,7 @@ def test_recovery_summary(sim_pool):
         sim_pool.result(job)
         path = top_build.RUN_DIR / job.name / "rollback.json"
         if path.exists():
-            records.append((job_id(job), json.loads(path.read_text())))
+            records.append((job.testcase, json.loads(path.read_text())))
     rows, everything = recovery_rows(records)
     output = top_build.BUILD_DIR / "recovery.txt"
     output.write_text("\n".join(rows) + "\n")
