@@ -109,19 +109,16 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
-       ``test_recovery_summary``
-     - Each needs the rollback sequence, which is not built: mode 2 escalates
-       on the first mismatch, so no rollback is measured.
    * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
-       (FetchBesideData, fp program, seed 420, skew 3)
-     - A design failure in mode 1. When the trailing core drops its fetch
-       valid for one cycle in which both cores present the same data
-       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
-       10, FLD_FETCH_VLD), where the interface specification gives cause 1
-       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
-       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
-       in mode 2 as well.
+       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
+       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
+       322, skew 2)
+     - Design failure, the one SG-4-mismatch shows. When the trailing core
+       drops its fetch valid for one cycle in which both cores present the
+       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
+       with field 10, FLD_FETCH_VLD), where the interface specification
+       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
+       data request logs cause 1. In mode 2 the rollback itself is correct.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -207,7 +204,7 @@ been run, and every target not yet measured.
        checked by the same rollback monitor in every rollback of
        ``dv/top/test_counterexamples.py`` and
        ``dv/top/test_rollback_corners.py``. Detection is not visible at the
-       ports and is taken as two cycles before ``halt_req`` rises, so a
+       ports and is taken as the cycle before ``halt_req`` rises, so a
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
    * - Rollback target at the top level
@@ -235,17 +232,6 @@ been run, and every target not yet measured.
        log in every rollback halt and accepts either cause 12 in ERR_INFO, or
        the last mismatch there with ERR_COUNT 2, which counts cause 12 after
        it. The runs show the second.
-   * - Core model at a halt without drain
-     - The core model keeps a retired store that it has not yet transferred
-       valid on the data port through the halt, and the block takes it in
-       the cycle in which ``halt_req`` falls, before the model sees the
-       resume. A core abandons its outstanding requests at such a halt, so
-       the counterexample and rollback corner tests drop that request once
-       the core has acknowledged (``drop_requests_at_halt`` in
-       ``dv/tb/counterexamples.py``). Without it RB-7 and transients-recover
-       fail with stores missing from AXI, and transients-recover then hangs
-       at a device load. ``dv/top/test_rollback.py`` runs the model as it
-       is.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,

@@ -11,12 +11,9 @@ Kununurra-DCLS Verification Plan
 Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
-rollback sequence (restore walk driven by the sequencer, replay on
-re-execution, retry counting) is not built. The directed rollback tests of
-section 2.6 are written and run as expected failures until it is. The
-counterexample tests of section 2.4 and the rollback corner tests of section
-2.8 run on the rollback sequence now on the main branch, and those that fail
-are listed in the known issues.
+directed rollback tests of section 2.6, the counterexample tests of section
+2.4 and the rollback corner tests of section 2.8 run on the rollback sequence
+now on the main branch, and those that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -333,9 +330,8 @@ feature.
        (section 2.8): one-shot faults in requests and records, restored
        state and memory against Spike, recovery time. Injection into shadow
        state is planned.
-     - Exists. The runs of section 2.6 are expected to fail, and those of
-       sections 2.4 and 2.8 pass except as listed in the Known Issues,
-       section 2.
+     - Exists. The runs of sections 2.4, 2.6 and 2.8 pass except as listed
+       in the Known Issues, section 2.
    * - Retry and escalation
      - RetryLimit: a fault after every resume, escalation with cause 12,
        counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
@@ -578,9 +574,10 @@ document, section 2. Split mode showed no failure.
 ``dv/top/test_rollback.py`` runs the directed mismatches of mode 2. Each run
 starts lockstep with rollback from START, arms one-shot faults on the
 trailing core and runs the program to its end. The cases are listed in the
-table. ``fetch_addr``, ``addr``, ``crc_wdata``, ``watchdog`` and the replay
-case run at skews 1 to 4 in ``make test``, every other case at one skew, and
-``make test-rollback`` runs every case at every skew.
+table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
+to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
+one skew, 33 runs in all. ``make test-rollback`` runs every case at every skew,
+80 runs.
 
 .. list-table:: Directed mismatches in mode 2
    :header-rows: 1
@@ -938,7 +935,8 @@ The invariants and the checks that hold them are given in the table.
 =========
 
 The targets are the requirements' figures, measured on the team's programs
-with the testbench memory at 40 cycles of latency. None has been measured yet.
+with the testbench memory at 40 cycles of latency. Only the recovery time has
+been measured, by ``test_recovery_summary`` in ``dv/top/test_rollback.py``.
 The lockstep tests print the stall counters, but no figure is claimed from
 them.
 
@@ -953,7 +951,8 @@ them.
      - 200 cycles
      - Per rollback, as defined in the interface specification, section 10,
        excluding cycles waiting for AXI responses (section 2.6). The
-       maximum over the campaign is reported.
+       maximum over the campaign is reported. The 33 runs of ``make test``
+       gave a worst of 71 and a mean of 63.4 cycles over 37 rollbacks.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%
