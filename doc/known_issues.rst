@@ -208,6 +208,14 @@ been run, and every target not yet measured.
        ports and is taken as the cycle before ``halt_req`` rises, so a
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
+   * - mcycle across several rollbacks
+     - The counter-mirror table of the interface specification does not say
+       that the mcycle mirror takes the value a restore writes. If it does
+       not, the mirror lags the cores by each rollback's halt time, and a
+       later rollback can write an mcycle below the cores' own count. The
+       rollback tests require that mcycle never moves backwards, and
+       RollbackSeries (three rollbacks in one run) passes, but no test aims
+       at a second rollback with a shorter quiesce than the first.
    * - Rollback target at the top level
      - Boundaries are not visible at the ports, so the tests check only that
        the restored step lies between the last drain point completed before
