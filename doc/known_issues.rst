@@ -102,19 +102,16 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
-       ``test_recovery_summary``
-     - Each needs the rollback sequence, which is not built: mode 2 escalates
-       on the first mismatch, so no rollback is measured.
    * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
-       (FetchBesideData, fp program, seed 420, skew 3)
-     - A design failure in mode 1. When the trailing core drops its fetch
-       valid for one cycle in which both cores present the same data
-       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
-       10, FLD_FETCH_VLD), where the interface specification gives cause 1
-       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
-       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
-       in mode 2 as well.
+       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
+       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
+       322, skew 2)
+     - Design failure, the one SG-4-mismatch shows. When the trailing core
+       drops its fetch valid for one cycle in which both cores present the
+       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
+       with field 10, FLD_FETCH_VLD), where the interface specification
+       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
+       data request logs cause 1. In mode 2 the rollback itself is correct.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -196,13 +193,22 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Measured by every rollback run of ``dv/top/test_rollback.py``, and
+     - Met in the 33 runs of ``dv/top/test_rollback.py`` in ``make test``,
+       with a worst of 71 and a mean of 63.4 cycles over 37 rollbacks, and
        checked by the same rollback monitor in every rollback of
        ``dv/top/test_counterexamples.py`` and
        ``dv/top/test_rollback_corners.py``. Detection is not visible at the
-       ports and is taken as two cycles before ``halt_req`` rises, so a
+       ports and is taken as the cycle before ``halt_req`` rises, so a
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
+   * - mcycle across several rollbacks
+     - The counter-mirror table of the interface specification does not say
+       that the mcycle mirror takes the value a restore writes. If it does
+       not, the mirror lags the cores by each rollback's halt time, and a
+       later rollback can write an mcycle below the cores' own count. The
+       rollback tests require that mcycle never moves backwards, and
+       RollbackSeries (three rollbacks in one run) passes, but no test aims
+       at a second rollback with a shorter quiesce than the first.
    * - Rollback target at the top level
      - Boundaries are not visible at the ports, so the tests check only that
        the restored step lies between the last drain point completed before
