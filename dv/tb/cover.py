@@ -841,15 +841,16 @@ def counts(hits, name, modes):
     return total
 
 
-def waived_points(text):
-    """Cover point names and reasons from the table of points not reached in
-    the known issues."""
+def waived_points(text, modes="modes 0 and 1"):
+    """Cover point names and reasons from the known issues' table of points
+    not reached in the given modes."""
     waived = {}
     inside = False
     name = None
     for line in text.splitlines():
         if line.startswith(".. list-table::"):
-            inside = "cover points" in line.lower()
+            title = line.lower()
+            inside = "cover points" in title and title.rstrip().endswith(modes)
             name = None
             continue
         if inside and line and not line.startswith(" "):

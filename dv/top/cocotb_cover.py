@@ -43,6 +43,7 @@ SRC_SHADOW = 2
 SRC_STORE_BUFFER = 4
 ERR_INFO_CHECKED = 0x8000_F0FF
 
+MODE_ROLLBACK = 2
 MASK64 = (1 << 64) - 1
 REQUEST_QUEUE_DEPTH = 2
 SELFTEST_CYCLES = 4_000
@@ -282,6 +283,31 @@ class StoreBufferFull(LockProgram):
             self.errors.append(f"the port took stores until {watch.peak} had no B response, "
                                f"with {STORE_BUFFER_DEPTH} entries in the store buffer and "
                                f"{REQUEST_QUEUE_DEPTH} in the request queue")
+
+
+class RollbackStart:
+    """Starts lockstep with rollback (mode 2) instead of detection only."""
+
+    async def start_lockstep(self, pc=None):
+        pc = self.env.cores[0].entry if pc is None else pc
+        await self.program_device_range()
+        for name, value in self.policy.items():
+            await self.write(name, value)
+        await self.env.apb.write_pc("LOCK_PC", pc)
+        await self.write("SKEW", self.skew)
+        await self.write("MODE", MODE_ROLLBACK)
+        self.monitor.expect_entry(self.skew)
+        await self.write("CTRL", 1)
+        status = await self.wait_running()
+        if status & STATUS_MODE != MODE_ROLLBACK:
+            self.errors.append(f"STATUS {status:#x} after START, expected mode 2")
+
+
+@cover_test
+class StoreRunsRollback(RollbackStart, StoreRuns):
+    """StoreRuns in lockstep with rollback, with no fault: the same bursts,
+    the run of 8 and the store ahead of the interrupt written before their
+    fences, and the last epoch closed by the exit from mode 2."""
 
 
 # -----------------------------------------------------------------------------

@@ -9,7 +9,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cocotb_cover import (MASK64, PROMPT_CYCLES, SB_ENTRIES, SB_ENTRY_BITS,
+from cocotb_cover import (MASK64, PROMPT_CYCLES, SB_ENTRIES, SB_ENTRY_BITS, RollbackStart,
                           SHADOW_CODE_BITS, SHADOW_CSR_BASE, CSR_MSECCFG, InjectionTest,
                           ShadowPoison, StoreBufferEcc, internal)
 from cocotb_lockstep import ERR_INFO_CHECKED, PROGRAM_CYCLES
@@ -380,27 +380,13 @@ class EccUndoSingle(UndoTest):
 # -----------------------------------------------------------------------------
 
 
-class Mode2Escalation(InjectionTest):
+class Mode2Escalation(RollbackStart, InjectionTest):
     """An uncorrectable upset in mode 2 escalates as in mode 1: fault pair
     10, the cause and source in ERR_INFO, both cores held halted and never
     given a restore write, pc_load or resume after the escalation, no
     unverified store on AXI and CNT_ESCALATE 1."""
 
     rollbacks = 0
-
-    async def start_lockstep(self, pc=None):
-        pc = self.env.cores[0].entry if pc is None else pc
-        await self.program_device_range()
-        for name, value in self.policy.items():
-            await self.write(name, value)
-        await self.env.apb.write_pc("LOCK_PC", pc)
-        await self.write("SKEW", self.skew)
-        await self.write("MODE", MODE_ROLLBACK)
-        self.monitor.expect_entry(self.skew)
-        await self.write("CTRL", 1)
-        status = await self.wait_running()
-        if status & STATUS_MODE != MODE_ROLLBACK:
-            self.errors.append(f"STATUS {status:#x} after START, expected mode 2")
 
     async def escalation_checks(self):
         errors = self.errors

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import os
+import re
 from dataclasses import dataclass
 
 import cocotb
@@ -14,12 +15,13 @@ from cocotb_lockstep import HOLD_CYCLES, PROGRAM_CYCLES, env_int
 from cocotb_rollback import DEVICE_RANGES, TEST_CYCLES, RollbackTest
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
-from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, FLD_DATA, FLD_SIGNATURE, SRC_COMPARE,
-                            SRC_SIGNATURE)
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, FLD_DATA, FLD_SIGNATURE, RESTORE_DRAIN,
+                            RESTORE_HALT, SRC_COMPARE, SRC_SIGNATURE)
 from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, POST_ROLLBACK,
                               STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE_BUSY
 from dv.tb.rollback import OneShot
+from dv.tb.rollback_corners import BankPoll
 
 # Instructions the trailing core can complete between the boundary that
 # closes a mismatching epoch and its own halt: the signature pipeline, the
@@ -29,6 +31,8 @@ HALT_SLACK = 64
 
 ERR_INFO_CHECKED = 0x8000_F0FF
 BOUNDARY_DOUBT = 8
+READY_BREACH = re.compile(r"cycle (\d+): core0 (?:dreq|freq)_ready_o high (\d+) cycles after its "
+                          r"halt_req rose")
 
 # Steps between two faults of one run, more than a core completes between a
 # mismatching epoch's end and its halt
@@ -106,6 +110,35 @@ class RecordFault:
                 f"{[execution for _, execution in self.fired]}")
 
 
+class AckWatch:
+    """Cycles from each rise of the leading core's halt_req without drain
+    to its halt_ack_i."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.delays = []
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        restore, ack = dut.core0_restore_o, dut.core0_halt_ack_i
+        previous, rose = 1, None
+        while True:
+            await RisingEdge(dut.clk_i)
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1:
+                rose = 0
+            elif rose is not None:
+                rose += 1
+                if int(ack.value):
+                    self.delays.append(rose)
+                    rose = None
+            previous = halt
+
+
 # -----------------------------------------------------------------------------
 # Base test
 # -----------------------------------------------------------------------------
@@ -137,6 +170,10 @@ class PolicyTest(RollbackTest):
 
     def setup(self):
         super().setup()
+        self.acks = AckWatch(cocotb.top)
+        self.acks.start()
+        self.banks = BankPoll(self.env.apb, self.now)
+        self.banks.start()
         self.regs = PolicyRegs.from_writes(self.policy)
         self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
         self.logged = []
@@ -145,6 +182,23 @@ class PolicyTest(RollbackTest):
 
     def device_ranges(self):
         return DEVICE_RANGES
+
+    def monitor_errors(self):
+        """The rollback monitor still holds the leading core's ready low
+        until its resume, where the interface now lets it rise at the halt
+        acknowledge and discards what the core presents (Rollback Sequence
+        at the Ports, step 1). Its reports of ready high from that
+        acknowledge on are dropped here."""
+        return [error for error in super().monitor_errors() if not self.after_ack(error)]
+
+    def after_ack(self, error):
+        match = READY_BREACH.search(error)
+        if match is None:
+            return False
+        cycle, delay = int(match.group(1)), int(match.group(2))
+        halts = [rollback.halt_cycle for rollback in self.rollback_monitor.rollbacks]
+        number = sum(1 for halt in halts if halt <= cycle) - 1
+        return 0 <= number < len(self.acks.delays) and delay >= self.acks.delays[number]
 
     def arm_plans(self, plans):
         self.plans = plans
@@ -571,7 +625,7 @@ class IrqCounts:
                 if len(model.restores) != restores[core]:
                     restores[core] = len(model.restores)
                     self.counts[core] = model.restores[-1]["count"]
-                halt = int(restore.value) >> 225 & 1
+                halt = int(restore.value) >> RESTORE_HALT & 1
                 if halted[core] and not halt:
                     self.resumes[core].append(self.edge)
                 halted[core] = halt
@@ -661,8 +715,8 @@ class InterruptBoundaries(PolicyDistance):
         while True:
             await RisingEdge(dut.clk_i)
             word = int(restore.value)
-            halt = word >> 225 & 1
-            if halt and not previous and not word >> 224 & 1:
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1:
                 await ClockCycles(dut.clk_i, self.random.randrange(4, 60))
                 self.toggle()
                 self.rollback_changes.append(self.now())
@@ -922,3 +976,55 @@ class ModeChanges(PolicyTest):
         if len(self.switched) != 2:
             self.errors.append(f"mode changes {self.switched}, expected to mode 2 and back")
         self.errors += self.rollback_errors(self.plans)
+
+
+# -----------------------------------------------------------------------------
+# Store hold
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class StoreHold(PolicyTest):
+    """The store burst of policy_util at STORE_THRESH 1 with B responses
+    KUN_B_LATENCY cycles late, with no fault: one boundary per store, the
+    store hold waiting on slots and on the wake of their banks, and a full
+    store buffer. Halfway through the burst the stall counters are read,
+    then mode 1 is requested and, once in force, mode 2 again, so that the
+    stores held meanwhile stall under a mode change. The program ends with
+    Spike's memory image and every store written once, in order."""
+
+    default_program = "policy_util"
+    policy = {"DIST_MIN": 48, "DIST_MAX": 48, "STORE_THRESH": 1, "STORE_AGE": 1500}
+
+    def setup(self):
+        super().setup()
+        self.env.sets[0].data.write_latency = env_int("KUN_B_LATENCY", 120)
+
+    def arm(self):
+        self.expected_rollbacks = 0
+        symbols = self.env.cores[0].symbols
+        first = next(step.index for step in self.trace.steps if step.pc == symbols["burst_first"])
+        self.switches = cocotb.start_soon(self.switch(first + 40))
+        return True
+
+    async def switch(self, position):
+        dut = cocotb.top
+        while self.lead.position < position:
+            await RisingEdge(dut.clk_i)
+        await self.counters()
+        for mode in (1, 2):
+            await self.write("MODE", mode)
+            for _ in range(MODE_READS):
+                status = await self.read("STATUS")
+                if status & 3 == mode and not status & STATUS_MODE_BUSY:
+                    break
+            else:
+                self.errors.append(f"STATUS {status:#x}: mode {mode} not in force within "
+                                   f"{MODE_READS} reads")
+                return
+            self.env.logger.info(f"mode {mode} in force at cycle {self.now()}")
+
+    async def rollback_checks(self, finished, stores):
+        await self.switches
+        await super().rollback_checks(finished, stores)
+        await self.counters()

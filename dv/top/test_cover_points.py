@@ -1,6 +1,6 @@
 # =============================================================================
 # test_cover_points.py
-# Merged cover points of modes 0 and 1
+# Merged cover points of every mode
 # =============================================================================
 
 import json
@@ -8,10 +8,12 @@ import json
 import pytest
 
 import top_build
-from dv.tb.cover import ANY, COVER_FILE, REQUIRED, counts, waived_points
+from dv.tb.cover import (ANY, COVER_FILE, REQUIRED, REQUIRED_ROLLBACK, counts,
+                         waived_points)
 
 KNOWN_ISSUES = top_build.REPO / "doc" / "known_issues.rst"
 TABLE_FILE = top_build.BUILD_DIR / "cover_points.txt"
+ROLLBACK_TABLE_FILE = top_build.BUILD_DIR / "cover_points_mode2.txt"
 
 
 def merge(sim_pool):
@@ -43,18 +45,20 @@ def table(rows):
     return "\n".join(lines)
 
 
-@pytest.mark.merge_last
-def test_cover_points(sim_pool, capsys):
+def check(sim_pool, capsys, required, modes, output):
+    """Prints and writes the table of the required points and fails for a
+    point neither hit nor listed with its reason, and for a listed one that
+    was hit."""
     if not sim_pool.jobs:
         pytest.fail("no simulation ran in this session, so there are no cover points to merge")
     hits, runs, failed, silent = merge(sim_pool)
-    waived = waived_points(KNOWN_ISSUES.read_text())
+    waived = waived_points(KNOWN_ISSUES.read_text(), modes)
 
     rows = [("Point", "Modes", "Runs", "Hits", "First run", "State")]
     missing, stale = [], []
-    for shown, (name, modes) in REQUIRED.items():
-        total = counts(hits, name, modes)
-        hitting = sorted({job for key, jobs in runs.items() if counts({key: 1}, name, modes)
+    for shown, (name, point_modes) in required.items():
+        total = counts(hits, name, point_modes)
+        hitting = sorted({job for key, jobs in runs.items() if counts({key: 1}, name, point_modes)
                           for job in jobs})
         if total and shown in waived:
             state = "hit, but listed as not reached"
@@ -66,7 +70,7 @@ def test_cover_points(sim_pool, capsys):
         else:
             state = "MISSING"
             missing.append(shown)
-        mode_text = "any" if modes is ANY else ",".join(str(mode) for mode in modes)
+        mode_text = "any" if point_modes is ANY else ",".join(str(mode) for mode in point_modes)
         rows.append((shown, mode_text, len(hitting), total, hitting[0] if hitting else "-",
                      state[:90]))
     text = table(rows)
@@ -74,16 +78,16 @@ def test_cover_points(sim_pool, capsys):
     if failed:
         text += ":\n  " + "\n  ".join(sorted(failed))
     top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
-    TABLE_FILE.write_text(text + "\n")
+    output.write_text(text + "\n")
     with capsys.disabled():
-        print(f"\nCover points of modes 0 and 1\n{text}\n")
+        print(f"\nCover points of {modes}\n{text}\n")
 
     problems = []
     if missing:
         problems.append(f"cover points not reached and not listed in the known issues: {missing}")
     if stale:
         problems.append(f"cover points listed as not reached in the known issues but hit: {stale}")
-    unknown = sorted(set(waived) - set(REQUIRED))
+    unknown = sorted(set(waived) - set(required))
     if unknown:
         problems.append(f"the known issues list unknown cover points {unknown}")
     empty = sorted(name for name, reason in waived.items() if not reason)
@@ -93,3 +97,13 @@ def test_cover_points(sim_pool, capsys):
         problems.append(f"passing runs left no {COVER_FILE}: {silent}")
     if problems:
         pytest.fail("\n".join(problems), pytrace=False)
+
+
+@pytest.mark.merge_last
+def test_cover_points(sim_pool, capsys):
+    check(sim_pool, capsys, REQUIRED, "modes 0 and 1", TABLE_FILE)
+
+
+@pytest.mark.merge_last
+def test_cover_points_rollback(sim_pool, capsys):
+    check(sim_pool, capsys, REQUIRED_ROLLBACK, "mode 2", ROLLBACK_TABLE_FILE)
