@@ -1,6 +1,6 @@
 # =============================================================================
 # cocotb_cover.py
-# Directed tests for cover points of modes 0 and 1
+# Directed tests for cover points
 # =============================================================================
 
 import cocotb

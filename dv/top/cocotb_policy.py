@@ -15,8 +15,9 @@ from cocotb_lockstep import HOLD_CYCLES, PROGRAM_CYCLES, env_int
 from cocotb_rollback import DEVICE_RANGES, TEST_CYCLES, RollbackTest
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
-from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, FLD_DATA, FLD_SIGNATURE, RESTORE_DRAIN,
-                            RESTORE_HALT, SRC_COMPARE, SRC_SIGNATURE)
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, ERR_WATCHDOG, FLD_DATA,
+                            FLD_FETCH_ADR, FLD_NONE, FLD_SIGNATURE, RESTORE_DRAIN, RESTORE_HALT,
+                            SRC_COMPARE, SRC_SIGNATURE)
 from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, POST_ROLLBACK,
                               STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE_BUSY
@@ -50,25 +51,39 @@ def epoch_field(info):
     return info >> 8 & 0xF
 
 
+RECORD = "record"
+REQUEST = "request"
+FETCH = "fetch"
+WATCHDOG = "watchdog"
+
+# ERR_INFO of each fault kind, less the epoch
+LOGGED = {
+    RECORD:   ERR_INFO_VALID | ERR_CRC | FLD_SIGNATURE << 4 | SRC_SIGNATURE << 12,
+    REQUEST:  ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12,
+    FETCH:    ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_ADR << 4 | SRC_COMPARE << 12,
+    WATCHDOG: ERR_INFO_VALID | ERR_WATCHDOG | FLD_NONE << 4 | SRC_SIGNATURE << 12,
+}
+
+
 @dataclass
 class FaultPlan:
-    """A record fault at the given execution of a step, the trigger whose
-    boundary starts the epoch it rolls back, and an own check of the
-    restored count for a boundary the model cannot place. With request set
-    the fault is on the first presentation of the step's data request
-    instead (its data field), which the request compare finds at once."""
+    """A fault on the trailing core, the trigger whose boundary starts the
+    epoch it rolls back, and an own check of the restored count for a
+    boundary the model cannot place. A record fault flips the step's last
+    record at the given execution. A request fault changes the data of the
+    step's first data request, and a fetch fault the address of the first
+    fetch once the core has reached the step, both found by the request
+    compare at once. A watchdog fault withholds the records from the step
+    on until the halt."""
     step: int
     trigger: str
     execution: int = 1
     check: object = None
-    request: bool = False
+    kind: str = RECORD
 
     @property
     def logged(self):
-        """ERR_INFO bits the mismatch must set, less the epoch."""
-        if self.request:
-            return ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12
-        return ERR_INFO_VALID | ERR_CRC | FLD_SIGNATURE << 4 | SRC_SIGNATURE << 12
+        return LOGGED[self.kind]
 
 
 # -----------------------------------------------------------------------------
@@ -204,30 +219,42 @@ class PolicyTest(RollbackTest):
         self.plans = plans
         self.expected_rollbacks = len(plans)
         for plan in plans:
-            if plan.request:
-                fault = OneShot(self.trail, self.now)
-                fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
-            else:
+            if plan.kind == RECORD:
                 fault = RecordFault(self.trail, self.now, plan.step, (plan.execution,))
+            else:
+                fault = OneShot(self.trail, self.now)
+                if plan.kind == REQUEST:
+                    fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
+                elif plan.kind == FETCH:
+                    fault.freq_field(plan.step, "addr", lambda value: value ^ 0x40)
+                else:
+                    fault.records_stop(plan.step)
             self.faults.append(fault)
-        self.env.logger.info("record faults at " + ", ".join(
-            f"step {plan.step} execution {plan.execution} ({plan.trigger})" for plan in plans))
+        self.env.logger.info("faults at " + ", ".join(
+            f"step {plan.step} execution {plan.execution} ({plan.kind}, {plan.trigger})"
+            for plan in plans))
         return True
 
     async def log_rollbacks(self):
-        """ERR_INFO after each rollback, then ERR_CLR, so that the next
-        rollback's mismatch is the first error again."""
+        """ERR_INFO in each rollback's halt, then ERR_CLR, so that the next
+        rollback's mismatch is the first error again. The log is left alone
+        once the fault pair has risen."""
         dut = cocotb.top
-        seen = 0
+        restore = dut.core0_restore_o
+        previous = 1
         while True:
             await RisingEdge(dut.clk_i)
-            rollbacks = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
-            if len(rollbacks) == seen:
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            rose = halt and not previous and not word >> RESTORE_DRAIN & 1
+            previous = halt
+            if not rose or self.lead.state == 0 and not self.lead.restores:
                 continue
-            seen = len(rollbacks)
+            await ClockCycles(dut.clk_i, 2)
             info = await self.read("ERR_INFO")
-            await self.write("CTRL", CTRL_ERR_CLR)
-            self.logged.append(info)
+            if self.monitor.escalation.cycle is None:
+                await self.write("CTRL", CTRL_ERR_CLR)
+                self.logged.append(info)
 
     async def err_info_errors(self):
         errors = []
@@ -268,13 +295,20 @@ class PolicyTest(RollbackTest):
                 if not found:
                     self.model.close(restored, plan.trigger)
             epoch = self.model.epoch_of(plan.step)
-            if plan.request:
+            if plan.kind == REQUEST:
                 # The request compare can find the fault before the epoch
                 # ahead of the drain point has verified, so that epoch may
                 # be the target.
                 earlier = [e for e in self.model.epochs if e.end == epoch.start]
                 if earlier and restored == earlier[0].start:
                     epoch = earlier[0]
+            elif plan.kind == FETCH:
+                # A fetch runs ahead of retirement, so the target is only
+                # known to be an epoch of the model that the leading core
+                # had reached.
+                self.model.advance(ahead["halt_position"])
+                found = [e for e in self.model.epochs if e.start == restored]
+                epoch = found[0] if found and restored <= ahead["halt_position"] else epoch
             self.env.logger.info(
                 f"rollback {number}: fault at step {plan.step} ({plan.trigger}), model epoch "
                 f"[{epoch.start}, {epoch.end}) D {epoch.distance} after {epoch.checkpoints} "
@@ -285,24 +319,24 @@ class PolicyTest(RollbackTest):
                               f"count {restored}, the model's epoch starts at {epoch.start} "
                               f"({plan.trigger} boundary, D {epoch.distance} after "
                               f"{epoch.checkpoints} checkpoints since the last rollback)")
-            elif not plan.request and not epoch.end <= halted <= epoch.end + HALT_SLACK:
+            elif plan.kind == RECORD and not epoch.end <= halted <= epoch.end + HALT_SLACK:
                 errors.append(f"rollback {number}: the trailing core halted at count {halted}, "
                               f"the model's epoch [{epoch.start}, {epoch.end}) of D "
                               f"{epoch.distance} ends {epoch.end}, so the mismatch was found "
                               f"outside [{epoch.end}, {epoch.end + HALT_SLACK}]")
-            else:
+            elif plan.trigger is not None:
                 self.env.cover.hit(f"trigger.{plan.trigger}", 2)
             idents.append(epoch.ident)
             self.epoch_cover(restored, ahead["halt_position"])
             self.model.rollback(restored)
         if len(lead) != len(plans):
             errors.append(f"{len(lead)} rollbacks, the faults need {len(plans)}")
-        if self.logged and len(self.logged) == len(idents):
-            first = epoch_field(self.logged[0])
-            for number, (info, ident) in enumerate(zip(self.logged, idents)):
-                if plans[number].request or plans[0].request:
-                    continue
-                want = (first + ident - idents[0]) % EPOCH_IDS
+        records = [(number, info, ident) for number, (info, ident, plan)
+                   in enumerate(zip(self.logged, idents, plans)) if plan.kind == RECORD]
+        if records and len(self.logged) == len(idents):
+            _, first, base = records[0]
+            for number, info, ident in records:
+                want = (epoch_field(first) + ident - base) % EPOCH_IDS
                 if epoch_field(info) != want:
                     errors.append(f"rollback {number}: ERR_INFO epoch {epoch_field(info)}, the "
                                   f"model's epochs since the first logged one give {want}")
@@ -813,9 +847,13 @@ class PolicyReplay(PolicyTest):
     re-executed access is answered from the replay buffer with no second
     AXI access. A request fault on a later AMO's data is found before the
     AMO is issued, so it is abandoned and issued again when re-executed.
-    Memory, every value and CNT_REPLAY are checked against Spike."""
+    A watchdog fault (records withheld, CRC_WATCHDOG 128) follows, and a
+    fetch fault on the first fetch from that step on, which is the refetch
+    after the watchdog's rollback, for the other mismatch causes of mode 2. Memory, every value
+    and CNT_REPLAY are checked against Spike."""
 
     default_program = "atomics"
+    policy = {"CRC_WATCHDOG": 128}
 
     def arm(self):
         steps = [step.index for step in self.trace.steps if step.access is not None
@@ -826,8 +864,10 @@ class PolicyReplay(PolicyTest):
         first = amo[0]
         later = next(index for index in amo if index > first + SPACING)
         sc = next(index for index in succeeded if index > later + SPACING)
-        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, request=True),
-                               FaultPlan(sc, DRAIN)])
+        stop = sc + SPACING
+        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, kind=REQUEST),
+                               FaultPlan(sc, DRAIN), FaultPlan(stop, None, kind=WATCHDOG),
+                               FaultPlan(stop, None, kind=FETCH)])
 
     async def rollback_checks(self, finished, stores):
         await super().rollback_checks(finished, stores)

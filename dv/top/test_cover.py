@@ -1,6 +1,6 @@
 # =============================================================================
 # test_cover.py
-# Directed tests for cover points of modes 0 and 1
+# Directed tests for cover points
 # =============================================================================
 
 import pytest
@@ -11,14 +11,15 @@ MODULE = "cocotb_cover"
 
 # test case, seed, cost, settings
 CASES = [
-    ("StoreRuns",       90, 2, {"KUN_SKEW": 2}),
-    ("ForwardedLoads",  91, 2, {"KUN_SKEW": 1}),
-    ("ScFailure",       92, 2, {"KUN_SKEW": 4}),
-    ("StoreBufferFull", 98, 2, {"KUN_SKEW": 2}),
-    ("Outstanding",     93, 1, {}),
-    ("SelfTestFailure", 94, 1, {"KUN_SKEW": 3}),
-    ("StoreBufferEcc",  95, 2, {"KUN_SKEW": 2}),
-    ("ShadowPoison",    96, 1, {"KUN_SKEW": 1}),
+    ("StoreRuns",         90, 2, {"KUN_SKEW": 2}),
+    ("StoreRunsRollback", 97, 2, {"KUN_SKEW": 3}),
+    ("ForwardedLoads",    91, 2, {"KUN_SKEW": 1}),
+    ("ScFailure",         92, 2, {"KUN_SKEW": 4}),
+    ("StoreBufferFull",   98, 2, {"KUN_SKEW": 2}),
+    ("Outstanding",       93, 1, {}),
+    ("SelfTestFailure",   94, 1, {"KUN_SKEW": 3}),
+    ("StoreBufferEcc",    95, 2, {"KUN_SKEW": 2}),
+    ("ShadowPoison",      96, 1, {"KUN_SKEW": 1}),
 ]
 
 XFAIL = {}

@@ -5,7 +5,6 @@
 
 import pytest
 
-from test_policy import MONITOR
 from top_build import Job
 
 MODULE = "cocotb_ecc"
@@ -14,10 +13,10 @@ UNLISTED = ("the injection site is not listed in the verification plan (Injectio
 
 # test case, seed, settings, expected-failure reason
 CASES = [
-    ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 MONITOR),
+    ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 None),
     ("EccScrub",         602, {"KUN_SKEW": 3},                 None),
     ("EccBufferSingle",  603, {"KUN_SKEW": 1},                 None),
-    ("EccUndoSingle",    604, {"KUN_SKEW": 4},                 MONITOR),
+    ("EccUndoSingle",    604, {"KUN_SKEW": 4},                 None),
     ("EccBufferDouble",  605, {"KUN_SKEW": 2},                 None),
     ("EccShadowDouble",  606, {"KUN_SKEW": 3},                 None),
     ("EccUndoDouble",    607, {"KUN_SKEW": 1},                 None),

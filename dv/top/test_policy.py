@@ -13,16 +13,24 @@ from dv.tb.policy_ref import (DEVICE, DRAIN, INSTRUCTION, INTERRUPT, POST_ROLLBA
 from top_build import Job
 
 MODULE = "cocotb_policy"
-MONITOR = ("the rollback monitor of dv/tb/rollback.py reports dreq_ready_o and freq_ready_o "
-           "high after the leading core's halt acknowledge, where the interface now takes and "
-           "discards such a request (Rollback Sequence at the Ports, step 1)")
+IRQ_GLITCH = ("design failure: at each rollback core1_irq_o falls to 0 for SKEW cycles when "
+              "core1 acknowledges its halt, while core0_irq_o holds its value, so the trailing "
+              "core does not get the leading core's input SKEW cycles later")
+RETRY_CAUSE = ("design failure: after ERR_CLR following the third rollback, the mismatch that "
+               "meets RETRY_LIMIT is logged with cause 3, so ERR_INFO never shows cause 12")
 
 # test case, seed, settings, expected-failure reason
 CASES = [
-    ("PolicyDistance",    501, {"KUN_SKEW": 2},                      MONITOR),
-    ("PolicyUtilization", 511, {"KUN_SKEW": 3, "KUN_UTIL": "raise"},   MONITOR),
-    ("PolicyUtilization", 512, {"KUN_SKEW": 1, "KUN_UTIL": "control"}, MONITOR),
-    ("PolicyTriggers",    521, {"KUN_SKEW": 4},                      MONITOR),
+    ("PolicyDistance",      501, {"KUN_SKEW": 2},                        None),
+    ("PolicyUtilization",   511, {"KUN_SKEW": 3, "KUN_UTIL": "raise"},   None),
+    ("PolicyUtilization",   512, {"KUN_SKEW": 1, "KUN_UTIL": "control"}, None),
+    ("PolicyTriggers",      521, {"KUN_SKEW": 4},                        None),
+    ("InterruptBoundaries", 531, {"KUN_SKEW": 3},                        IRQ_GLITCH),
+    ("InterruptReplay",     532, {"KUN_SKEW": 2},                        None),
+    ("PolicyReplay",        541, {"KUN_SKEW": 2},                        None),
+    ("PolicyRetry",         551, {"KUN_SKEW": 1},                        RETRY_CAUSE),
+    ("ModeChanges",         561, {"KUN_SKEW": 3},                        None),
+    ("StoreHold",           571, {"KUN_SKEW": 2},                        None),
 ]
 
 
