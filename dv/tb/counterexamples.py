@@ -11,7 +11,6 @@ from cocotb.triggers import RisingEdge
 from . import kun_types as kt
 from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from .lockstep import DREQ_OP, RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
-from .core_model import HALTED
 from .ref_model import RESP_EXOKAY, RESP_OKAY, SetModel
 
 ATOMIC_ID = 0b1000
@@ -120,6 +119,8 @@ class Rollback:
         self.resume_cycle = None
         self.first_fetch_cycle = None
         self.wait_cycles = []
+        self.ready_cycles = []
+        self.acknowledged = False
         self.halted_cycles = None
         self.writes = ([], [])
         self.pc_loads = ([], [])
@@ -222,7 +223,7 @@ class RollbackWatch:
             prefix = f"core{core}_"
             ports.append({name: getattr(dut, prefix + name) for name in (
                 "restore_o", "halt_ack_i", "inv_ack_i", "drsp_o", "frsp_o", "dreq_valid_i",
-                "dreq_ready_o", "dreq_i", "freq_valid_i", "irq_o")})
+                "dreq_ready_o", "dreq_i", "freq_valid_i", "freq_ready_o", "irq_o")})
         previous = [(1, 0, 1)] * 2
         blocked = [False, False]
         while True:
@@ -257,9 +258,17 @@ class RollbackWatch:
                 if int(port["inv_ack_i"].value):
                     current.inv_acks[core].append(self.cycle)
 
-                # Halts of the leading core
+                # Halts of the leading core, and its ready outputs until it
+                # acknowledges a halt without drain
                 if core == 0:
                     self.lead_halted += halt
+                    if halt and ack:
+                        current.acknowledged = True
+                    if halt and was_halt and not current.acknowledged and not current.drain \
+                            and current.halt_cycle and len(current.ready_cycles) < 4 \
+                            and (int(port["dreq_ready_o"].value)
+                                 or int(port["freq_ready_o"].value)):
+                        current.ready_cycles.append(self.cycle)
                     if halt and not was_halt:
                         self.halts.append(Rollback(self.cycle, drain))
                     if was_halt and not halt:
@@ -371,6 +380,14 @@ class RollbackWatch:
                     errors.append(f"rollback halted at cycle {halt.halt_cycle}: {name} differ, "
                                   f"core0 {first[0]} core1 {first[1]}")
         return errors[:4]
+
+    def ready_errors(self):
+        """The leading core's dreq_ready_o and freq_ready_o stay low from
+        its halt for a rollback until its halt_ack_i (Rollback Sequence at
+        the Ports, step 1)."""
+        return [f"rollback halted at cycle {halt.halt_cycle}: core0 ready high at cycles "
+                f"{halt.ready_cycles} before its halt_ack_i"
+                for halt in self.rollbacks if halt.ready_cycles][:4]
 
     def restore_errors(self):
         """mcycle of every resumed rollback: the counter mirror counts the
@@ -525,21 +542,3 @@ def kept_memory_errors(trace, segments, image, kept):
             errors.append(f"memory {addr:#x}: expected {expected[offset]:#04x} got "
                           f"{image.ram[offset]:#04x}")
     return errors[:10]
-
-
-def drop_requests_at_halt(model):
-    """Makes a core model halted without drain stop presenting the store it
-    had not transferred at the halt. The model keeps that request valid
-    through the halt, and the block may take it in the cycle halt_req
-    falls, before the model sees the resume. A core abandons its
-    outstanding requests at such a halt (Core Ports, Restore Port), so the
-    request is dropped once the core has acknowledged."""
-    drive = model._drive
-
-    def drive_without_stale(lanes):
-        if model.state == HALTED and model.halt_kind == "halt" and model.dreq is not None:
-            model.dreq = None
-            model.dreq_step = None
-            model.issue_ptr = min(model.issue_ptr, model.count)
-        drive(lanes)
-    model._drive = drive_without_stale

@@ -14,11 +14,11 @@ from . import kun_types as kt
 # Undo words
 # -----------------------------------------------------------------------------
 
-# Hierarchical path of one undo RAM's words below the top level, with {bank}
-# and {lane} standing for the slot and the retirement lane. The checkpoint
-# unit's path is taken from the verification plan once it is listed there,
-# and KUN_UNDO_PATH overrides it.
-UNDO_WORDS = None
+# Path of one undo RAM's words below the top level, with {bank} and {lane}
+# standing for the slot and the retirement lane, as the verification plan
+# lists it. The RAM is one packed vector of UNDO_DEPTH code words, word k in
+# bits [72k+71:72k]. KUN_UNDO_PATH overrides the path.
+UNDO_WORDS = "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q"
 
 UNDO_BANKS = 8
 UNDO_LANES = 2
@@ -50,25 +50,14 @@ def resolve(top, path):
 
 def flip_undo_words(top, mask):
     """XORs mask into every undo word of every bank and lane. Returns the
-    number of words changed. The RAM may be an unpacked array of words or
-    one packed vector of UNDO_DEPTH words."""
+    number of words changed."""
     path = undo_path()
-    if path is None:
-        raise LookupError("the undo word path is not listed in the verification plan, and "
-                          "KUN_UNDO_PATH is not set")
     changed = 0
     for bank in range(UNDO_BANKS):
         for lane in range(UNDO_LANES):
             handle = resolve(top, path.format(bank=bank, lane=lane))
-            try:
-                words = [handle[index] for index in range(UNDO_DEPTH)]
-            except (TypeError, IndexError, AttributeError):
-                words = None
-            if words is not None:
-                for word in words:
-                    word.value = int(word.value) ^ mask
-                changed += len(words)
-                continue
+            if len(handle) != UNDO_DEPTH * UNDO_CODE_BITS:
+                raise ValueError(f"{path} has {len(handle)} bits, not {UNDO_DEPTH} words")
             value = int(handle.value)
             for index in range(UNDO_DEPTH):
                 value ^= mask << (index * UNDO_CODE_BITS)

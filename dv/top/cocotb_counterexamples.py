@@ -15,7 +15,7 @@ from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.counterexamples import (RollbackWatch, StoreDepth, TransientFault, WriteHold,
-                                   drop_requests_at_halt, kept_memory_errors)
+                                   kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
 from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
                             axi_store_beats, compare_stream, in_ranges, plain_stores)
@@ -100,8 +100,6 @@ class CounterexampleTest(LockstepTest):
         self.rollback_monitor = RollbackMonitor(dut, self.skew)
         self.rollback_monitor.start()
         self.fault = None
-        for model in (self.lead, self.trail):
-            drop_requests_at_halt(model)
 
     def now(self):
         return self.monitor.cycle
@@ -169,14 +167,19 @@ class CounterexampleTest(LockstepTest):
         return errors
 
     def rollback_errors(self, latency=True):
-        """The rollback monitor's checks except its comparison of all
-        restore traffic, which would also hold a lockstep exit's two PC
-        loads to one value. The watcher compares the traffic of rollbacks."""
+        """The rollback monitor's checks, except two that the watcher makes
+        in their place. The monitor compares all restore traffic, which
+        would also hold a lockstep exit's two PC loads to one value, and it
+        holds the leading core's ready outputs low until the resume, where
+        the interface lets them rise at the core's halt acknowledge and
+        discards what is taken then (Rollback Sequence at the Ports)."""
         monitor = self.rollback_monitor
-        errors = monitor.errors + monitor.read_errors()
-        if latency:
-            errors += monitor.latency_errors()
-        return errors + self.watch.traffic_errors()
+        left_out = set(monitor.traffic_errors())
+        if not latency:
+            left_out |= set(monitor.latency_errors())
+        errors = [error for error in monitor.errors_after() if error not in left_out
+                  and not re.search(r"core0 (dreq|freq)_ready_o high", error)]
+        return errors + self.watch.traffic_errors() + self.watch.ready_errors()
 
     def fault_fired(self):
         if self.fault is None or self.fault.fired_cycle is None:

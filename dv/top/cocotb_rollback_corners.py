@@ -695,9 +695,10 @@ class RetryLimit(CornerTest):
     completes, so no epoch after the restore point verifies. The mismatch
     found with the retry counter at RETRY_LIMIT (KUN_RETRY) escalates after
     exactly RETRY_LIMIT rollbacks, all to one step (Rollback). ERR_INFO
-    keeps the first error reported, so the log is cleared in each rollback
-    halt and must then hold cause 12, or the last mismatch with cause 12
-    counted after it in ERR_COUNT."""
+    keeps the first error reported, which at the limit is the mismatch
+    itself, so the log is cleared in each rollback halt and must then hold
+    the last mismatch, with the cause 12 report counted after it in
+    ERR_COUNT."""
 
     program = "device"
 
@@ -736,13 +737,11 @@ class RetryLimit(CornerTest):
                                f"{self.limit + 1}")
         info, count = values["ERR_INFO"], values["ERR_COUNT"]
         mismatch = ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_VLD << 4
-        if info & ERR_INFO_CAUSE == ERR_INFO_VALID | ERR_RETRY_LIMIT and count >= 1:
-            return
-        if info & 0x8000_00FF == mismatch and count >= 2:
-            return
-        self.errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after the log was cleared "
-                           f"in the last rollback halt: expected cause {ERR_RETRY_LIMIT}, or "
-                           f"the fetch mismatch with cause {ERR_RETRY_LIMIT} counted after it")
+        if info & 0x8000_00FF != mismatch or count != 2:
+            self.errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after the log was "
+                               f"cleared in the last rollback halt: expected the fetch mismatch "
+                               f"(cause {ERR_REQ_FETCH}, field {FLD_FETCH_VLD}) and a count of 2 "
+                               f"with the cause {ERR_RETRY_LIMIT} report")
 
     async def clear_at_halts(self):
         """ERR_CLR in every rollback halt, once the fault pair has stayed

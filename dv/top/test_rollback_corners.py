@@ -13,8 +13,6 @@ MODULE = "cocotb_rollback_corners"
 MCYCLE_ENTRY = ("after a rollback to the first epoch after lockstep entry, mcycle is restored "
                 "16 cycles above the cycles since the leading core's resume at entry, as if the "
                 "counter mirror had counted the last 16 cycles of the entry halt")
-UNDO_PATH = ("the hierarchical path of the undo words is not listed in the verification plan, "
-             "so no undo word can be upset")
 
 # Memory latency of the runs whose stimulus does not rest on it, to keep the
 # per-landing time down. The sweep runs keep the default of 40.
@@ -24,8 +22,8 @@ FAST = 10
 CASES = [
     ("drain-slverr",        "MismatchDrainWriteError",   41, 2, {"KUN_SKEW": 2},                                      None),
     ("device-replay",       "DeviceReadReplay",          42, 2, {"KUN_SKEW": 3, "KUN_LATENCY": FAST},                 None),
-    ("undo-ecc-single",     "UndoEcc",                   43, 2, {"KUN_SKEW": 1, "KUN_PART": "single"},                UNDO_PATH),
-    ("undo-ecc-double",     "UndoEcc",                   44, 1, {"KUN_SKEW": 4, "KUN_PART": "double"},                UNDO_PATH),
+    ("undo-ecc-single",     "UndoEcc",                   43, 2, {"KUN_SKEW": 1, "KUN_PART": "single"},                None),
+    ("undo-ecc-double",     "UndoEcc",                   44, 1, {"KUN_SKEW": 4, "KUN_PART": "double"},                None),
     ("irq-boundary",        "InterruptBoundaryRollback", 45, 4, {"KUN_SKEW": 2, "KUN_LATENCY": FAST},                 None),
     ("split-to-rollback",   "SplitToRollback",           46, 2, {"KUN_SKEW": 4, "KUN_LATENCY": FAST},                 MCYCLE_ENTRY),
     ("banks-waking",        "BanksWaking",               47, 2, {"KUN_SKEW": 3},                                      None),
