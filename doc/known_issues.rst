@@ -95,12 +95,6 @@ without failing it. The table names each one.
        The same spurious fetch at other points of other tests is logged with
        cause 1 (0x800000a1). Escalation and the store bound are as
        specified.
-   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
-     - A check that cannot run. The hierarchical path and layout of the undo
-       words are not yet listed in the verification plan, so nothing is
-       injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
-       takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
-       lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and
@@ -228,24 +222,13 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Cause 12 in ERR_INFO at the retry limit
-     - Not seen at the top level. ERR_INFO keeps the first error reported,
-       and the mismatch found at the limit is reported in its detection
-       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
-       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
-       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
-       it. The runs show the second.
-   * - Core model at a halt without drain
-     - The core model keeps a retired store that it has not yet transferred
-       valid on the data port through the halt, and the block takes it in
-       the cycle in which ``halt_req`` falls, before the model sees the
-       resume. A core abandons its outstanding requests at such a halt, so
-       the counterexample and rollback corner tests drop that request once
-       the core has acknowledged (``drop_requests_at_halt`` in
-       ``dv/tb/counterexamples.py``). Without it RB-7 and transients-recover
-       fail with stores missing from AXI, and transients-recover then hangs
-       at a device load. ``dv/top/test_rollback.py`` runs the model as it
-       is.
+   * - Leading-core ready outputs in a rollback halt
+     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
+       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
+       its resume, while the interface keeps them low only until the core's
+       ``halt_ack_i`` and discards what is taken after it. The counterexample
+       and rollback corner tests leave that check out and hold the outputs
+       low from the halt until the acknowledge instead.
    * - House style of local types
      - Several units (bus, checkpoint, compare, control, ingress, io,
        sequencer, shadow, signature and store buffer) still declare their own

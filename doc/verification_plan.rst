@@ -397,8 +397,9 @@ the table.
      - DeviceReadReplay, passes
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
-       cannot inject until the undo-word path is listed here, so it fails.
+     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc through
+       the undo-word site of section 2.7, single and double errors, which
+       pass
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
@@ -676,6 +677,11 @@ the checks of the table from the rollback watcher.
      - The writes, ``pc_load`` and ``inv_req`` of each rollback the same to
        both cores in the same cycles. A lockstep exit, which loads a
        different PC into each core, is left out.
+   * - Ready outputs
+     - The leading core's ``dreq_ready_o`` and ``freq_ready_o`` low from the
+       cycle after its halt for a rollback until its ``halt_ack_i``. The
+       rollback monitor's check to the resume is left out (Known Issues,
+       section 3).
    * - mcycle
      - The cycle of its write since the leading core's resume at lockstep
        entry, less the cycles with that core's ``halt_req`` high, to the
@@ -684,17 +690,13 @@ the checks of the table from the rollback watcher.
      - Each after the trailing core presented the store, and no store
        presented again after its write, up to a lockstep exit
 
-The core model keeps a store it has not transferred valid through a halt
-without drain, which a core must abandon, so these tests drop it once the
-core has acknowledged (Known Issues, section 3). Runs whose stimulus does
-not rest on the memory latency use 10 cycles rather than 40 to keep the
-per-landing time down.
+Runs whose stimulus does not rest on the memory latency use 10 cycles rather
+than 40 to keep the per-landing time down.
 
 The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
 ``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
 through 1 to 4 and memory latency 40. Every case passes except
-split-to-rollback (mcycle) and the two undo-ecc cases, which cannot inject
-yet.
+split-to-rollback, on the restored mcycle.
 
 .. list-table:: Rollback test cases
    :header-rows: 1
@@ -709,7 +711,8 @@ yet.
      - CRC fault on a device load after its read, timer interrupt during the
        restore writes
    * - undo-ecc-single, -double
-     - Single or double error in every undo word at the rollback's halt
+     - Single or double error in every undo word of every slot and lane at
+       the rollback's halt, through the site of section 2.7
    * - irq-boundary
      - irq0_i changes aimed at distance boundaries every 16 instructions
    * - split-to-rollback
@@ -731,11 +734,6 @@ yet.
      - Reset three cycles after the halt, in the quiesce with reads
        outstanding, after ten restore writes, between ``inv_req`` and
        ``inv_ack_i``, or between the two cores' resumes
-
-The undo words are reached by a hierarchical path with ``{bank}`` and
-``{lane}`` in place of the slot and retirement lane, held in
-``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
-unit's path and word layout are not listed yet.
 
 3 Cover Points
 ==============
