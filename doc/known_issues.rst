@@ -88,12 +88,6 @@ without failing it. The table names each one.
        The same spurious fetch at other points of other tests is logged with
        cause 1 (0x800000a1). Escalation and the store bound are as
        specified.
-   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
-     - A check that cannot run. The hierarchical path and layout of the undo
-       words are not yet listed in the verification plan, so nothing is
-       injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
-       takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
-       lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and
@@ -245,6 +239,13 @@ been run, and every target not yet measured.
        store never reaches the store buffer in the cycle in which
        ``halt_req`` falls, and RB-7 passes without the drop as well.
        ``dv/top/test_rollback.py`` runs the model as it is.
+   * - Leading-core ready outputs in a rollback halt
+     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
+       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
+       its resume, while the interface keeps them low only until the core's
+       ``halt_ack_i`` and discards what is taken after it. The counterexample
+       and rollback corner tests leave that check out and hold the outputs
+       low from the halt until the acknowledge instead.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,
