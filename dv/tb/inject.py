@@ -172,8 +172,9 @@ def summary_line(injections, target, runs):
     fired, counts, share, recovery = tally(injections)
     unfired = sum(1 for item in injections if item.outcome == NOT_FIRED)
     faults = "injection" if len(fired) == 1 else "injections"
+    plural = "s" if runs != 1 else ""
     text = (f"INJECT {target}: {len(fired):,} single transient {faults} in mode 2 over {runs} "
-            f"run{'s' if runs != 1 else ''}, {100 * share:.1f}% recovered ({counts[RECOVERED]:,} recovered, "
+            f"run{plural}, {100 * share:.1f}% recovered ({counts[RECOVERED]:,} recovered, "
             f"{counts[MASKED]:,} masked, {counts[ESCALATED]:,} escalated, {counts[SILENT]:,} "
             f"silent corruption)")
     if unfired:

@@ -697,8 +697,8 @@ class InjectCampaign(ModeProgram):
         for injection in injections:
             if not injection.rollback or injection.window_end is None:
                 continue
-            restores = [entry for entry in self.lead.restores
-                        if injection.cycle * period <= entry["time"] <= injection.window_end * period]
+            start, end = injection.cycle * period, injection.window_end * period
+            restores = [entry for entry in self.lead.restores if start <= entry["time"] <= end]
             for error in target_errors(restores, injection.position, self.drain_points):
                 evidence[id(injection)].append(error)
 

@@ -105,9 +105,9 @@ class RollbackTargets(ModeProgram):
         return await self.figures()
 
     async def figures(self):
-        """CNT_CYCLES is read first, in the cycle after both models finish. Banks can only gain active cycles in the
-        later reads, and the finished models hold no request, so no stall
-        cycle is added."""
+        """CNT_CYCLES is read first, in the cycle after both models finish.
+        Banks can only gain active cycles in the later reads, and the
+        finished models hold no request, so no stall cycle is added."""
         cycles = await self.read("CNT_CYCLES")
         stalls = [await self.read(f"CNT_STALL{k}") for k in range(len(STALL_CAUSES))]
         banks = [await self.read(f"CNT_BANK{s}") for s in range(BANKS)]
