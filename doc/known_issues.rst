@@ -122,6 +122,34 @@ without failing it. The table names each one.
        (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
        cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
        in mode 2 as well.
+   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
+       531, skew 3)
+     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
+       cycles from the cycle in which core 1 acknowledges its halt, while
+       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
+       edge 334 to 337 with both cores at count 99 in the first rollback of
+       the run). The interface gives the trailing core every input of the
+       leading core, ``irq_o`` included, SKEW cycles later, in every state.
+       It looks as if the delay line is cleared at the acknowledge with the
+       responses. Every other change reached both cores at the same count,
+       SKEW cycles apart, across four rollbacks.
+   * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
+       skew 1)
+     - Design failure. A record fault on every execution of step 448 gives
+       three rollbacks, to counts 384, 385 and 386 as the model predicts,
+       and the fourth mismatch escalates (fault pair 10 at cycle 1066). With
+       ERR_CLR written in the third rollback's halt, ERR_INFO then reads
+       0x800016D3, the fourth mismatch with cause 3, where the interface has
+       it show cause 12 once the log was cleared after the earlier
+       mismatches. The escalation, the restored counts and the halts are as
+       specified.
+   * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
+       EccStrobeSingle (copies 0 to 2)
+     - A check that cannot run. The store buffer's address code words and
+       strobe copies are not listed among the injection sites of the
+       verification plan, so nothing is injected and each test fails at
+       once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
+       with the layouts given in ``dv/top/cocotb_ecc.py``.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -142,10 +170,28 @@ been run, and every target not yet measured.
 
    * - Check
      - Reason
-   * - Line and branch coverage, and the cover points of mode 2
-     - CI adds them once the rollback mode runs at the top level. The cover
-       points of modes 0 and 1 are collected in every top-level run, and
-       those not reached are listed in section 4.
+   * - Line and branch coverage
+     - Not measured. The cover points of every mode are collected in every
+       top-level run, and those not reached are listed in section 4.
+   * - Boundaries between two rollbacks
+     - Not seen at the ports. The policy tests see one boundary exactly per
+       rollback, the end of the same epoch within 64 instructions, the epoch
+       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
+       misplaced and then corrected before the next rollback goes unseen.
+       The utilization raise is shown by one epoch of DIST_MAX/2 whose start
+       depends on timing and is not predicted. The store age boundary is
+       checked within one cycle below and eight above STORE_AGE, because the
+       policy's stages are not specified.
+   * - Two strobe copies of one buffered byte upset
+     - Not tested. The interface gives the outcome of a single strobe upset
+       only.
+   * - Rollback monitor and the ready outputs after the halt acknowledge
+     - The rollback monitor of ``dv/tb/rollback.py`` reports the leading
+       core's ``dreq_ready_o`` and ``freq_ready_o`` high before its resume,
+       where the interface now lets them rise at its halt acknowledge and
+       discards what the core presents. The tests of ``dv/top/test_policy.py``
+       and ``dv/top/test_ecc.py`` drop those reports from the acknowledge
+       on, so they do not check the discard itself.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the

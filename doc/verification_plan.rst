@@ -21,7 +21,7 @@ are listed in the known issues.
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
 model``) and the formal proof (``make formal``) run outside CI. The cover points
-of modes 0 and 1 are collected in every top-level run (section 3). Line and
+of every mode are collected in every top-level run (section 3). Line and
 branch coverage is not yet measured.
 
 1 Testbench
@@ -40,7 +40,7 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Sixteen bare-metal C and assembly programs in ``dv/tests/cases``,
+     - Nineteen bare-metal C and assembly programs in ``dv/tests/cases``,
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
@@ -80,8 +80,16 @@ values come from the model or from Spike. The table lists its components.
        once and in order on AXI, the lockstep port skew, and after an
        escalation only a verified prefix of the stores on AXI
      - Exists
+   * - Boundary policy model
+     - ``dv/tb/policy_ref.py``: the boundaries of a trace in retirement-count
+       space for the distance with its marks and the utilization raise, the
+       store threshold, the brackets of drain points and device stores,
+       interrupts and the post-rollback boundary, followed across rollbacks
+       with the epoch identifiers. It assumes a slot ready for every
+       boundary, and the store age is placed by the test that sees it
+     - Exists
    * - Cover collector
-     - The cover points of modes 0 and 1 seen at the core ports, the APB
+     - The cover points of every mode seen at the core ports, the APB
        slave, the fault pair and the AXI slave models (section 3)
      - Exists
    * - Restored-state check
@@ -273,8 +281,9 @@ feature.
      - Exists. Eight lockstep runs fail on an open store-buffer issue and
        are expected failures (Known Issues, section 2).
    * - Switch between the lockstep modes
-     - Under traffic
-     - Planned
+     - ModeChanges: mode 1 to mode 2 and back under the register-only loop,
+       with a rollback in mode 2 (section 2.9)
+     - Exists
    * - Lockstep write error
      - WriteErrorFence: SLVERR or DECERR on a store before a write fence, so
        exactly the stores older than the fence are written. WriteErrorStream:
@@ -372,6 +381,18 @@ feature.
      - Single transient injections across records, requests and shadow, each
        recovered or escalated, every miss printed
      - Planned
+   * - Boundary policy in mode 2
+     - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
+       PolicyRetry and StoreHold (section 2.9)
+     - Exists. PolicyRetry is expected to fail (Known Issues, section 2).
+   * - ECC in mode 2
+     - Single and double upsets in shadow entries, buffered bytes and undo
+       words, and the shadow scrub (section 2.9)
+     - Exists. The address and strobe cases cannot inject and fail.
+   * - Interrupts in mode 2
+     - InterruptBoundaries and InterruptReplay (section 2.9)
+     - Exists. InterruptBoundaries is expected to fail (Known Issues,
+       section 2).
 
 2.3 Corner Cases
 ----------------
@@ -397,14 +418,16 @@ the table.
      - DeviceReadReplay, passes
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
-       cannot inject until the undo-word path is listed here, so it fails.
+     - Unit test in ``dv/unit/checkpoint``. At the top level EccUndoSingle
+       and EccUndoDouble (section 2.9), which pass, and UndoEcc, which cannot
+       inject until its path is given, so it fails.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
-       (InterruptBoundaryRollback). The core models take no interrupt, so the
-       check is the retirement count at which each core first sees every
-       irq_o change.
+       (InterruptBoundaryRollback, and InterruptBoundaries across rollbacks,
+       expected to fail). The core models take no interrupt, so the check is
+       the retirement count at which each core first sees every irq_o
+       change.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
      - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
@@ -737,12 +760,141 @@ The undo words are reached by a hierarchical path with ``{bank}`` and
 ``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
 unit's path and word layout are not listed yet.
 
+2.9 Policy, ECC and Interrupt Tests
+-----------------------------------
+
+The tests of ``dv/top/test_policy.py`` and ``dv/top/test_ecc.py`` run in mode
+2 from START, ModeChanges from mode 1, on the programs ``policy`` (a
+register-only loop of 958 instructions), ``policy_util`` (80 stores, then the
+loop), ``policy_triggers`` (one stretch per trigger between fences),
+``atomics`` and ``cover``. Each run that recovers is held to the checks of
+RollbackTest (section 2.6), and each that escalates to those of the
+escalation by injection (section 2.2).
+
+Boundaries are not visible at the ports, so the policy is seen through
+rollbacks. A record fault on the trailing core makes the epoch that holds its
+step fail the signature compare when that epoch closes, and with every older
+epoch verified the rollback restores that epoch's start. Each such rollback
+shows one boundary exactly, as the restored retirement count, and the end of
+the same epoch to within 64 instructions, the most the trailing core is
+allowed to complete before its halt. ERR_INFO[11:8], read in the rollback's
+halt and then cleared, names the epoch, so the number of epochs between two
+rollbacks is seen modulo 16. CNT_EPOCHS at the end counts every epoch of the
+surviving timeline. Each of these is compared with the policy model
+(section 1). A boundary that is misplaced and then corrected before the next
+rollback shifts no identifier and no count, and is not seen. Faults of one run
+are at least 48 instructions apart, so each rollback is over before the next
+fault's step is reached. The tests drop the rollback monitor's reports of the
+leading core's ready outputs high from its halt acknowledge on, which the
+interface allows (Known Issues, section 3).
+
+The policy tests are given in the table.
+
+.. list-table:: Policy tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Registers
+     - Shows
+   * - PolicyDistance
+     - DIST_MIN 24, DIST_MAX 192, MARK1 3, MARK2 5
+     - An epoch of DIST_MIN before MARK1, of DIST_MAX/2 after it, of
+       DIST_MAX after MARK2 following the climb back from a rollback, and the
+       post-rollback boundary one count after a restore
+   * - PolicyUtilization
+     - DIST_MIN 48, DIST_MAX 512, marks out of reach, UTIL_MARKS 1 slot and
+       8 entries (``KUN_UTIL=raise``) or 8 and 64 (``control``), B responses
+       80 cycles late
+     - An epoch of exactly DIST_MAX/2 in the loop while the burst's stores
+       wait, whose start depends on when they are taken and is only logged,
+       or the model's epoch of DIST_MIN
+   * - PolicyTriggers
+     - DIST_MIN and DIST_MAX 1024, STORE_THRESH 4, STORE_AGE 64
+     - The epochs opened before and after a fence, before and after a device
+       store, by a device load, the fourth store, the store age and an
+       interrupt's trap record. The store age boundary must follow the
+       store's record by STORE_AGE cycles, less one and up to 8 more.
+   * - PolicyReplay
+     - CRC_WATCHDOG 128
+     - An AMO and an SC answered from the replay buffer, an AMO abandoned
+       before its access and issued again, a watchdog and a fetch mismatch
+   * - PolicyRetry
+     - Reset values
+     - RETRY_LIMIT rollbacks to the model's counts, then cause 12 from the
+       rollback sequencer
+   * - ModeChanges
+     - DIST_MIN and DIST_MAX 32
+     - Mode 1 to 2 and back in STATUS, a rollback in mode 2
+   * - StoreHold
+     - STORE_THRESH 1, B responses 120 cycles late
+     - The store hold, a full buffer and mode changes with stores held, for
+       the stall cover points
+
+The ECC tests are given in the table. Corrected upsets must be counted in
+CNT_ECC, logged nowhere, and leave the load values, restored registers and
+memory equal to Spike's. No test upsets two strobe copies of one byte,
+because the interface gives no outcome for it.
+
+.. list-table:: ECC tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Upset
+     - Outcome
+   * - EccShadowSingle
+     - One bit of s0's shadow entry, then a rollback
+     - Corrected, ERR_INFO holds the mismatch only
+   * - EccScrub
+     - One bit of mseccfg's entry, then, once CNT_ECC has counted it and the
+       word reads back repaired, another bit of the same word
+     - Both corrected by the scrub, no escalation
+   * - EccBufferSingle
+     - One bit of a buffered byte that a later load reads
+     - Corrected on the forward and the drain
+   * - EccUndoSingle
+     - One bit of a1's undo word in every slot and lane at the halt
+     - Corrected by the restore walk
+   * - EccBufferDouble, EccShadowDouble
+     - Two bits
+     - Escalation with cause 7 or 9, no rollback
+   * - EccUndoDouble
+     - Two bits of a1's undo word at the halt, ERR_CLR in the halt
+     - Escalation with cause 8 from the checkpoint unit during the restore,
+       no restore write, ``pc_load`` or resume after it
+   * - EccAddressSingle, EccAddressDouble, EccStrobeSingle (copies 0 to 2)
+     - Address code word, one strobe copy
+     - Not injected: the sites are not listed in section 2.7.
+       ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` give them.
+
+The interrupt tests are given in the table. The core models take no
+interrupt, so each core's retirement count when it first sees an irq_o change
+stands for the instruction it would take it on.
+
+.. list-table:: Interrupt tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - InterruptBoundaries
+     - irq0_i changes aimed at the model's boundaries during the rollbacks
+       of PolicyDistance, and one in each rollback's halt
+     - Every change at the same count on both cores, SKEW cycles apart, one
+       within a cycle of a boundary
+   * - InterruptReplay
+     - irq0_i raised two cycles after the resume while a device load's
+       replay entry is pending
+     - irq_o 0 until the replayed load completes, then the same count on
+       both cores
+
 3 Cover Points
 ==============
 
-The cover points below must all be hit at the top level. Those of split mode
-and detection-only lockstep are collected in every top-level run, and those
-that need the rollback sequence are not yet collected.
+The cover points below must all be hit at the top level. Those of every mode
+are collected in every top-level run.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -775,8 +927,10 @@ error is taken from each ERR_INFO read. The store buffer is modelled as the
 leading core's accepted stores less the beats of AWID 0 writes whose B
 response has been taken.
 
-Boundaries are not visible at the ports, so each store written on AXI in mode
-1 is given the trigger that closed its epoch when only one trigger can have.
+Boundaries are not visible at the ports, so each store written on AXI in a
+lockstep mode is given the trigger that closed its epoch when only one
+trigger can have, up to the first rollback of the lockstep stay, after which
+the store buffer model no longer follows the buffer.
 The epoch starts no earlier than the last boundary the ports prove: lockstep
 entry, a drain point's response, a device store's record, or the record of a
 store already written. From there the distance trigger is ruled out while
@@ -791,12 +945,14 @@ in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
 valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
-The last test of ``dv/top``, ``test_cover_points.py``, waits for every run of
-the session, merges the files of the passing runs, prints the table of points
-and writes it to ``build/top/cover_points.txt``. A failing run's hits are not
-counted. The test fails for every point that no passing run hit unless the
-Known Issues document, section 4, lists it with its reason, and also for a
-listed point that was hit. How each point is recorded is given in the table.
+The last tests of ``dv/top``, in ``test_cover_points.py``, wait for every run
+of the session, merge the files of the passing runs, print the table of
+points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
+to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
+not counted. Each test fails for every point of its modes that no passing run
+hit unless the Known Issues document, section 4, lists it with its reason, and
+also for a listed point that was hit. How each point of modes 0 and 1 is
+recorded is given in the table, and those of mode 2 in section 3.3.
 
 .. list-table:: Cover points of modes 0 and 1 and how they are recorded
    :header-rows: 1
@@ -897,6 +1053,72 @@ table, from one run of ``make test-top``.
    * - 16 outstanding reads on any master
      - None, because the core ports allow 8 data requests and 4 fetches
        (Known Issues, section 4)
+
+3.3 Cover Points of Mode 2
+--------------------------
+
+The points of mode 2 are recorded as given in the table. Each is counted in
+mode 2 unless the table says otherwise. A test adds the points that only it
+can judge, such as a trigger whose boundary it saw as a restored count.
+
+.. list-table:: Cover points of mode 2 and how they are recorded
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Recorded when
+   * - ``mode.2``, ``skew.1`` to ``skew.4``
+     - A resume, as in modes 0 and 1, with MODE 2
+   * - ``change.0-2``, ``change.2-0``
+     - A resume in a mode other than the previous resume's, counted in the
+       new mode
+   * - ``change.1-2``, ``change.2-1``
+     - A STATUS read with RUNNING set, MODE_BUSY clear and the other
+       lockstep mode, counted in the new mode
+   * - ``trigger.instruction``, ``.store_threshold``, ``.store_age``,
+       ``.device``, ``.interrupt``, ``.mode``
+     - As in mode 1 up to the first rollback of the lockstep stay, or a
+       rollback of section 2.9 that restores the model's boundary of that
+       trigger
+   * - ``trigger.post_rollback``, ``trigger.drain``
+     - A rollback of section 2.9 that restores the boundary one count after
+       the previous restore, or the one before or after a drain point
+   * - ``mismatch.1`` to ``.5``, ``escalation.7`` to ``.12``
+     - An ERR_INFO read with that cause, for an escalation while the fault
+       pair is 10
+   * - ``rollback.halt``, ``.quiesce``, ``.restore``, ``.invalidate``,
+       ``.pc_load``, ``.resume``
+     - The leading core's ``halt_req`` rising with ``halt_drain`` clear in
+       mode 2, both ``halt_ack_i`` high, a restore write, ``inv_req``,
+       ``pc_load`` and the leading core's resume, each counted at the resume
+   * - ``rollback.escalated``
+     - The fault pair rising after both acknowledges of a rollback
+   * - ``rollback.epochs.1`` to ``.8``
+     - A rollback of section 2.9 with the target and every younger epoch of
+       the model up to the leading core's halt, when no boundary of the
+       model lies within 8 instructions of the halt
+   * - ``drain.<kind>``, ``replay.device_load``, ``.amo``, ``.sc``
+     - A drain point answered with an access of ID 1000 on set 0 since its
+       request, or with none (an SC that fails without one had no
+       reservation and a fence never has one, so both count as issued)
+   * - ``replay.reissued``
+     - A drain point that a rollback abandoned before its access of ID 1000,
+       issued with one after the resume
+   * - ``retry.1`` to ``.3``
+     - The retry counter at each rollback, from the counts the leading core
+       model resumed at: one more than at the previous rollback when the
+       target is the previous one or the count after it, else 1
+   * - ``bank.off-retention``, ``.retention-active``,
+       ``.active-retention``, ``.retention-off``
+     - A slot's state in BANK_STATE changing between two reads
+   * - ``bank.at_detection.<state>``
+     - A state in the last BANK_STATE read, when it was made at most 6
+       cycles before a rollback's halt
+   * - ``stall.0`` to ``.6``
+     - A CNT_STALL read above zero with only mode 2 in force since reset or
+       CNT_CLR, or for cause 5 with mode 2 among the modes since then
+   * - ``irq.held_by_replay``, ``ecc.scrub_repair``
+     - InterruptReplay and EccScrub passing their checks
 
 4 Invariants
 ============

@@ -73,7 +73,7 @@ def _require_rollback(name, modes=(2,), shown=None):
 
 _require_rollback("mode.2")
 for _change in ("0-2", "2-0", "1-2", "2-1"):
-    _require_rollback(f"change.{_change}")
+    _require_rollback(f"change.{_change}", (int(_change[-1]),), f"change.{_change}")
 for _skew in range(1, 5):
     _require_rollback(f"skew.{_skew}")
 for _trigger in ("instruction", "store_threshold", "store_age", "device", "interrupt",

@@ -55,6 +55,12 @@ RECORD = "record"
 REQUEST = "request"
 FETCH = "fetch"
 WATCHDOG = "watchdog"
+REPLAY = "replay"
+ERR_REPLAY = 5
+ATOMIC_ID = 0b1000
+
+# The interface names no source unit for a replay mismatch
+SOURCE_BITS = 0xF << 12
 
 # ERR_INFO of each fault kind, less the epoch
 LOGGED = {
@@ -62,6 +68,7 @@ LOGGED = {
     REQUEST:  ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12,
     FETCH:    ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_ADR << 4 | SRC_COMPARE << 12,
     WATCHDOG: ERR_INFO_VALID | ERR_WATCHDOG | FLD_NONE << 4 | SRC_SIGNATURE << 12,
+    REPLAY:   ERR_INFO_VALID | ERR_REPLAY | FLD_NONE << 4,
 }
 
 
@@ -74,7 +81,9 @@ class FaultPlan:
     step's first data request, and a fetch fault the address of the first
     fetch once the core has reached the step, both found by the request
     compare at once. A watchdog fault withholds the records from the step
-    on until the halt."""
+    on until the halt. A replay fault changes the data of the step's second
+    presentation on both cores, so that the re-executed drain point differs
+    from its replay entry."""
     step: int
     trigger: str
     execution: int = 1
@@ -89,6 +98,16 @@ class FaultPlan:
 # -----------------------------------------------------------------------------
 # Faults on chosen executions
 # -----------------------------------------------------------------------------
+
+
+def chained(model, name, install):
+    """Installs a request hook of a OneShot behind the hook the model
+    already has, because OneShot replaces it."""
+    previous = getattr(model, name)
+    install()
+    hook = getattr(model, name)
+    if previous is not None:
+        setattr(model, name, lambda fields, cycle: hook(previous(fields, cycle), cycle))
 
 
 class RecordFault:
@@ -224,11 +243,19 @@ class PolicyTest(RollbackTest):
             else:
                 fault = OneShot(self.trail, self.now)
                 if plan.kind == REQUEST:
-                    fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
+                    chained(self.trail, "dreq_hook", lambda: fault.dreq_field(
+                        plan.step, "data", lambda value: value ^ 1))
                 elif plan.kind == FETCH:
-                    fault.freq_field(plan.step, "addr", lambda value: value ^ 0x40)
-                else:
+                    chained(self.trail, "freq_hook", lambda: fault.freq_field(
+                        plan.step, "addr", lambda value: value ^ 0x40))
+                elif plan.kind == WATCHDOG:
                     fault.records_stop(plan.step)
+                else:
+                    lead = OneShot(self.lead, self.now)
+                    for model, shot in ((self.trail, fault), (self.lead, lead)):
+                        chained(model, "dreq_hook", lambda shot=shot: shot.dreq_field(
+                            plan.step, "data", lambda value: value ^ 1, presentation=2))
+                    self.faults.append(lead)
             self.faults.append(fault)
         self.env.logger.info("faults at " + ", ".join(
             f"step {plan.step} execution {plan.execution} ({plan.kind}, {plan.trigger})"
@@ -259,7 +286,8 @@ class PolicyTest(RollbackTest):
     async def err_info_errors(self):
         errors = []
         for number, (info, plan) in enumerate(zip(self.logged, getattr(self, "plans", []))):
-            if info & ERR_INFO_CHECKED != plan.logged:
+            mask = ERR_INFO_CHECKED & ~SOURCE_BITS if plan.kind == REPLAY else ERR_INFO_CHECKED
+            if info & mask != plan.logged:
                 errors.append(f"rollback {number}: ERR_INFO {info:#010x}, expected "
                               f"{plan.logged:#010x} in the bits other than the epoch")
         return errors
@@ -600,9 +628,10 @@ class PolicyTriggers(PolicyTest):
         store = edges.get(self.age_store + 1, [None])[0]
         last = edges.get(restored, [None])[0]
         age = self.regs.age
-        self.env.logger.info(f"store age: store record at edge {store}, restored count {restored} "
-                             f"completed at edge {last}, {None if None in (store, last) else last - store} "
-                             f"cycles after the store, STORE_AGE {age}")
+        waited = None if None in (store, last) else last - store
+        self.env.logger.info(f"store age: store record at edge {store}, restored count "
+                             f"{restored} completed at edge {last}, {waited} cycles after the "
+                             f"store, STORE_AGE {age}")
         if store is None or last is None:
             return [f"no record edge for the store at step {self.age_store} or for count "
                     f"{restored}"]
@@ -845,7 +874,9 @@ class PolicyReplay(PolicyTest):
     their access. A record fault on an AMO and on a successful SC rolls
     back the access's own epoch after its write completed, so the
     re-executed access is answered from the replay buffer with no second
-    AXI access. A request fault on a later AMO's data is found before the
+    AXI access. The AMO's second execution differs from its replay entry on
+    both cores, which rolls back again with cause 5, and its third is
+    answered from the replay buffer. A request fault on a later AMO's data is found before the
     AMO is issued, so it is abandoned and issued again when re-executed.
     A watchdog fault (records withheld, CRC_WATCHDOG 128) follows, and a
     fetch fault on the first fetch from that step on, which is the refetch
@@ -865,8 +896,9 @@ class PolicyReplay(PolicyTest):
         later = next(index for index in amo if index > first + SPACING)
         sc = next(index for index in succeeded if index > later + SPACING)
         stop = sc + SPACING
-        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, kind=REQUEST),
-                               FaultPlan(sc, DRAIN), FaultPlan(stop, None, kind=WATCHDOG),
+        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(first, DRAIN, kind=REPLAY),
+                               FaultPlan(later, DRAIN, kind=REQUEST), FaultPlan(sc, DRAIN),
+                               FaultPlan(stop, None, kind=WATCHDOG),
                                FaultPlan(stop, None, kind=FETCH)])
 
     async def rollback_checks(self, finished, stores):
@@ -877,7 +909,19 @@ class PolicyReplay(PolicyTest):
         if replays < 2:
             self.errors.append(f"CNT_REPLAY {replays}, the AMO and the SC rolled back after "
                                f"their writes must each be answered from the replay buffer")
+        if self.atomic_reads() > self.spike_atomics():
+            self.errors.append(f"{self.atomic_reads()} exclusive reads of ID 1000, more than "
+                               f"the {self.spike_atomics()} atomics that read in Spike")
         await self.counters()
+
+
+    def atomic_reads(self):
+        return sum(1 for read in self.env.sets[0].image.read_log
+                   if read.arid == ATOMIC_ID and read.exclusive)
+
+    def spike_atomics(self):
+        return sum(1 for step in self.trace.steps if step.access is not None
+                   and step.trap is None and step.access.op in (kt.DOP_AMO, kt.DOP_LR))
 
 
 # -----------------------------------------------------------------------------
@@ -893,25 +937,35 @@ class PolicyRetry(PolicyTest):
     epoch opened after a forced post-rollback epoch verifies and the retry
     counter is never cleared. RETRY_LIMIT (3) rollbacks are made, to the
     model's counts, and the fourth mismatch escalates with cause 12 from
-    the rollback sequencer. ERR_CLR after each rollback leaves cause 12 as
-    the first error. Both cores stay halted with no restore traffic after
-    the escalation."""
+    the rollback sequencer. ERR_CLR in each rollback's halt leaves cause 12
+    as the first error. Both cores stay halted with no restore traffic
+    after the escalation. With KUN_RETRY=recover only the first
+    RETRY_LIMIT executions are hit, and the run recovers after the third
+    rollback."""
 
     RETRY_LIMIT = 3
     ERR_RETRY_LIMIT = 12
     SRC_SEQUENCER = 7
 
     def arm(self):
+        self.recover = os.environ.get("KUN_RETRY", "escalate") == "recover"
         epoch = self.model.epoch_of(len(self.trace.steps) // 2)
         self.fault_step = (epoch.start + epoch.end) // 2
-        executions = range(1, self.RETRY_LIMIT + 2)
+        executions = range(1, self.RETRY_LIMIT + (1 if self.recover else 2))
         self.faults.append(RecordFault(self.trail, self.now, self.fault_step, executions))
         self.plans = [FaultPlan(self.fault_step, INSTRUCTION, execution)
                       for execution in executions][:self.RETRY_LIMIT]
         self.expected_rollbacks = self.RETRY_LIMIT
         return True
 
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.rollback_errors(self.plans)
+
     async def body(self):
+        if os.environ.get("KUN_RETRY") == "recover":
+            await super().body()
+            return
         self.setup()
         self.arm()
         await self.start_lockstep()
@@ -1026,12 +1080,15 @@ class ModeChanges(PolicyTest):
 @policy_test
 class StoreHold(PolicyTest):
     """The store burst of policy_util at STORE_THRESH 1 with B responses
-    KUN_B_LATENCY cycles late, with no fault: one boundary per store, the
-    store hold waiting on slots and on the wake of their banks, and a full
-    store buffer. Halfway through the burst the stall counters are read,
-    then mode 1 is requested and, once in force, mode 2 again, so that the
+    KUN_B_LATENCY cycles late: one boundary per store, the store hold
+    waiting on slots and on the wake of their banks, and a full store
+    buffer. A record fault early in the burst rolls back while stores are
+    presented. Halfway through the burst the stall counters are read, then
+    mode 1 is requested and, once in force, mode 2 again, so that the
     stores held meanwhile stall under a mode change. The program ends with
-    Spike's memory image and every store written once, in order."""
+    Spike's memory image and every store written once, in order. Slots run
+    short here, so the rollback's target is held to the checks of every
+    rollback and not to the policy model."""
 
     default_program = "policy_util"
     policy = {"DIST_MIN": 48, "DIST_MAX": 48, "STORE_THRESH": 1, "STORE_AGE": 1500}
@@ -1041,11 +1098,10 @@ class StoreHold(PolicyTest):
         self.env.sets[0].data.write_latency = env_int("KUN_B_LATENCY", 120)
 
     def arm(self):
-        self.expected_rollbacks = 0
         symbols = self.env.cores[0].symbols
         first = next(step.index for step in self.trace.steps if step.pc == symbols["burst_first"])
         self.switches = cocotb.start_soon(self.switch(first + 40))
-        return True
+        return self.arm_plans([FaultPlan(first + 8, None)])
 
     async def switch(self, position):
         dut = cocotb.top

@@ -38,7 +38,7 @@ fence_first:
 after_fence:
         addi    a2, a2, 1
         spacer  GAP
-        fence   rw, rw
+        fence.i
         spacer  GAP
 
 # -----------------------------------------------------------------------------
