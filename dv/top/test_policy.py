@@ -29,6 +29,7 @@ CASES = [
     ("InterruptReplay",     532, {"KUN_SKEW": 2},                        None),
     ("PolicyReplay",        541, {"KUN_SKEW": 2},                        None),
     ("PolicyRetry",         551, {"KUN_SKEW": 1},                        RETRY_CAUSE),
+    ("PolicyRetry",         552, {"KUN_SKEW": 4, "KUN_RETRY": "recover"}, None),
     ("ModeChanges",         561, {"KUN_SKEW": 3},                        None),
     ("StoreHold",           571, {"KUN_SKEW": 2},                        None),
 ]
