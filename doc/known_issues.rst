@@ -257,11 +257,14 @@ been run, and every target not yet measured.
        design that raised ``halt_req`` later than the specification allows
        would be measured short by the excess.
    * - Rollback target at the top level
-     - Boundaries are not visible at the ports, so the tests check only that
-       the restored step lies between the last drain point completed before
-       the halt and the faulty step, and that the restore matches Spike's
-       state there. That it is the oldest unverified boundary is checked in
-       the checkpoint unit test only.
+     - Boundaries are not visible at the ports, so the rollback tests check
+       only that the restored step lies between the last drain point
+       completed before the halt and the faulty step, and that the restore
+       matches Spike's state there. The policy tests (verification plan,
+       section 2.9) check the restored count against the policy model where
+       every older epoch has verified at detection. That it is the oldest
+       unverified boundary in every case is checked in the checkpoint unit
+       test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
@@ -310,8 +313,8 @@ been run, and every target not yet measured.
 4 Cover Points Not Reached
 ==========================
 
-The cover points of modes 0 and 1 that no top-level test reaches are listed in
-the table, each with the reason. The final top-level test fails for any other
+The cover points that no passing top-level run reaches are listed in the two
+tables, each with the reason. The final top-level tests fail for any other
 point that no passing run hits.
 
 .. list-table:: Cover points not reached in modes 0 and 1
@@ -335,3 +338,41 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
+
+The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
+``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``, which reach every other
+point of mode 2 on their own.
+
+.. list-table:: Cover points not reached in mode 2
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``change.0-2``
+     - Only split-to-rollback in ``dv/top/test_rollback_corners.py`` switches
+       from split mode to mode 2, and it fails on the mcycle it restores
+       (section 2).
+   * - ``escalation.12@2``
+     - The mismatch that meets RETRY_LIMIT is logged with cause 3 even when
+       the log was cleared in the rollback before it (section 2), so no
+       ERR_INFO read shows cause 12.
+   * - ``rollback.epochs.4@2``
+     - The number of epochs a rollback discards is not visible at the ports.
+       It is taken from the policy model in the policy tests, whose
+       rollbacks discard one to three epochs. More need epochs left
+       unverified behind stores that wait for the store buffer, where slots
+       run short and the model no longer places the boundaries.
+   * - ``rollback.epochs.5@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.6@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.7@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.8@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``stall.1@2``
+     - A stall under cause 1 needs a request held behind a drain point at
+       the head of the request queue. The core model presents nothing after
+       a drain point until its response, which the data port allows but does
+       not require, so no request waits behind one.

@@ -831,12 +831,13 @@ The policy tests are given in the table.
      - The store hold, a full buffer and mode changes with stores held, for
        the stall cover points
 
-The ECC tests are given in the table. Corrected upsets must be counted in
+The ECC tests, with two other escalations of a rollback, are given in the
+table. Corrected upsets must be counted in
 CNT_ECC, logged nowhere, and leave the load values, restored registers and
 memory equal to Spike's. No test upsets two strobe copies of one byte,
 because the interface gives no outcome for it.
 
-.. list-table:: ECC tests
+.. list-table:: ECC and escalation tests
    :header-rows: 1
    :widths: 24 40 36
 
@@ -867,6 +868,14 @@ because the interface gives no outcome for it.
      - Address code word, one strobe copy
      - Not injected: the sites are not listed in section 2.7.
        ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` give them.
+   * - WriteErrorRollback
+     - SLVERR on the write of the fifth store of a burst
+     - Escalation with cause 10, no rollback, STATUS.BUS_ERR, the stores of
+       the failed write left out of memory
+   * - AckTimeoutRollback
+     - The trailing core never acknowledges a rollback's halt, ACK_TIMEOUT
+       100, ERR_CLR in the halt
+     - Escalation with cause 11, no restore write, ``pc_load`` or resume
 
 The interrupt tests are given in the table. The core models take no
 interrupt, so each core's retirement count when it first sees an irq_o change

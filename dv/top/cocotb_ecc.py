@@ -1,6 +1,6 @@
 # =============================================================================
 # cocotb_ecc.py
-# Single and double upsets in lockstep with rollback
+# Upsets and escalations in lockstep with rollback
 # =============================================================================
 
 import os
@@ -19,7 +19,8 @@ from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS
 from dv.tb.lockstep import FLD_NONE, RESTORE_DRAIN, RESTORE_HALT
 from dv.tb.policy_ref import INSTRUCTION, PolicyModel, PolicyRegs
-from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE
+from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS,
+                             STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE)
 from dv.tb.rollback_corners import resolve
 
 MODE_ROLLBACK = 2
@@ -42,6 +43,7 @@ STROBE_COPIES = 3
 ERR_SB_ECC = 7
 ERR_UNDO_ECC = 8
 ERR_SHADOW_ECC = 9
+ERR_ACK_TIMEOUT = 11
 SRC_SHADOW = 2
 SRC_CHECKPOINT = 3
 SRC_STORE_BUFFER = 4
@@ -393,8 +395,9 @@ class Mode2Escalation(RollbackStart, InjectionTest):
         values = await self.registers("STATUS", "ERR_INFO", "ERR_COUNT", "CNT_ESCALATE",
                                       "CNT_ROLLBACK", "CNT_ECC")
         info = values["ERR_INFO"]
-        want = ERR_INFO_VALID | self.cause | FLD_NONE << 4 | self.source << 12
-        if info & ERR_INFO_CHECKED != want:
+        want = ERR_INFO_VALID | self.cause | FLD_NONE << 4 | (self.source or 0) << 12
+        mask = ERR_INFO_CHECKED & ~(0xF << 12) if self.source is None else ERR_INFO_CHECKED
+        if info & mask != want & mask:
             errors.append(f"ERR_INFO {info:#010x}: cause {info & 0xF} field {info >> 4 & 0xF} "
                           f"source {info >> 12 & 0xF}, expected cause {self.cause} field 0 "
                           f"source {self.source}")
@@ -491,4 +494,77 @@ class EccUndoDouble(Mode2Escalation):
                 self.monitor.halt_rises[0][-1]:
             self.errors.append("the restore started before ERR_CLR took effect, so the cause "
                                "of the escalation cannot be read")
+        return True
+
+
+# -----------------------------------------------------------------------------
+# Other escalations of mode 2
+# -----------------------------------------------------------------------------
+
+
+@ecc_test
+class WriteErrorRollback(Mode2Escalation):
+    """SLVERR on the write that carries the fifth store of the policy_util
+    burst in mode 2: the write error escalates with cause 10, with no
+    rollback, and STATUS.BUS_ERR is set. The stores on AXI are the
+    program's in order, those of the failed write answered with the error,
+    and memory holds the others. The interface names no source unit for a
+    write error, so the store buffer and the bus are both accepted, as in
+    mode 1."""
+
+    default_program = "policy_util"
+    cause = ERR_BUS_WRITE
+    source = None
+    STORE = 5
+
+    async def inject(self):
+        self.fail_store(self.STORE)
+        return True
+
+    async def escalation_checks(self):
+        values = await super().escalation_checks()
+        status = values["STATUS"]
+        if not status & STATUS_BUS_ERR:
+            self.errors.append(f"STATUS {status:#x} without BUS_ERR after a write error")
+        if values["ERR_INFO"] >> 12 & 0xF not in (ERR_SRC_BUS, SRC_STORE_BUFFER):
+            self.errors.append(f"ERR_INFO {values['ERR_INFO']:#010x}: source "
+                               f"{values['ERR_INFO'] >> 12 & 0xF}, expected the store buffer or "
+                               f"the bus")
+
+    def store_bound_errors(self):
+        if self.failed is None:
+            return [f"store {self.STORE} was never written"]
+        errors, beats, _ = self.stream()
+        return errors + self.memory_errors(beats)
+
+
+@ecc_test
+class AckTimeoutRollback(Mode2Escalation):
+    """A record fault in the register-only loop starts a rollback, and the
+    trailing core never acknowledges its halt. After ACK_TIMEOUT (100)
+    counted cycles the rollback escalates with cause 11 and the cores get
+    no restore write, pc_load or resume. ERR_CLR in the halt leaves cause
+    11 as the first error. The interface names no source unit for it."""
+
+    default_program = "policy"
+    cause = ERR_ACK_TIMEOUT
+    source = None
+    rollbacks = 1
+    policy = {"ACK_TIMEOUT": 100}
+
+    async def inject(self):
+        self.fault_step = epoch_middle(self.trace, self.policy, len(self.trace.steps) // 2)
+        RecordFault(self.trail, lambda: self.monitor.cycle, self.fault_step)
+        if not await rollback_halt(self):
+            return False
+        model = self.trail
+        drive = model._drive
+
+        def withheld(lanes):
+            drive(lanes)
+            model.halt_ack_i.value = 0
+        model._drive = withheld
+        await self.write("CTRL", CTRL_ERR_CLR)
+        self.env.logger.info(f"core1 withholds its halt acknowledge from cycle "
+                             f"{self.monitor.cycle}")
         return True

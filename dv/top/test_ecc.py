@@ -1,6 +1,6 @@
 # =============================================================================
 # test_ecc.py
-# Single and double upsets in lockstep with rollback
+# Upsets and escalations in lockstep with rollback
 # =============================================================================
 
 import pytest
@@ -25,6 +25,8 @@ CASES = [
     ("EccStrobeSingle",  611, {"KUN_SKEW": 1, "KUN_COPY": 0}, UNLISTED),
     ("EccStrobeSingle",  612, {"KUN_SKEW": 2, "KUN_COPY": 1}, UNLISTED),
     ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, UNLISTED),
+    ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
+    ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
 ]
 
 
