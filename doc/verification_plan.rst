@@ -776,8 +776,9 @@ rollbacks. A record fault on the trailing core makes the epoch that holds its
 step fail the signature compare when that epoch closes, and with every older
 epoch verified the rollback restores that epoch's start. Each such rollback
 shows one boundary exactly, as the restored retirement count, and the end of
-the same epoch to within 64 instructions, the most the trailing core is
-allowed to complete before its halt. ERR_INFO[11:8], read in the rollback's
+the same epoch to within 64 instructions, the testbench's bound on what the
+trailing core completes between that end and its halt, which the interface
+does not bound. ERR_INFO[11:8], read in the rollback's
 halt and then cleared, names the epoch, so the number of epochs between two
 rollbacks is seen modulo 16. CNT_EPOCHS at the end counts every epoch of the
 surviving timeline. Each of these is compared with the policy model

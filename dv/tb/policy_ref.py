@@ -23,7 +23,6 @@ from dataclasses import dataclass, field
 from . import kun_types as kt
 
 EPOCH_IDS = 16
-COUNT_MASK = (1 << 32) - 1
 
 INSTRUCTION = "instruction"
 STORE_THRESHOLD = "store_threshold"

@@ -30,21 +30,17 @@ MODE_ROLLBACK = 2
 UNDO_WORDS = "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q"
 UNDO_BANKS = 8
 UNDO_LANES = 2
-UNDO_DEPTH = 96
 
-# Sites the verification plan does not list yet. A path given here, with
-# the layout in the docstrings of the tests that use it, lets them run.
+# Paths from the environment for sites the verification plan does not list
+# yet, with the layouts given by the tests that use them
 ADDRESS_PATH = os.environ.get("KUN_SB_ADDR_PATH")
 STROBE_PATH = os.environ.get("KUN_SB_STROBE_PATH")
 SB_ADDRESS_BITS = 44
 SB_LANES = 8
-STROBE_COPIES = 3
 
 ERR_SB_ECC = 7
 ERR_UNDO_ECC = 8
-ERR_SHADOW_ECC = 9
 ERR_ACK_TIMEOUT = 11
-SRC_SHADOW = 2
 SRC_CHECKPOINT = 3
 SRC_STORE_BUFFER = 4
 
