@@ -71,6 +71,7 @@ module kun_ckpt_mirror
   logic [XLEN-1:0] instret_d;
   logic [XLEN-1:0] mcycle_q;
   logic [XLEN-1:0] mcycle_d;
+  logic [XLEN-1:0] mcycle_next;
   logic [XLEN-1:0] free_q;
 
   logic [XLEN-1:0] instret_lane0;
@@ -85,6 +86,10 @@ module kun_ckpt_mirror
   assign instret_lane1 = load_instret[1] ? rec_i[1].wdata :
       load_instret[0] ? rec_i[0].wdata + XLEN'(count[1]) :
       instret_q + XLEN'(count[0]) + XLEN'(count[1]);
+
+  // The halt acknowledge arrives late from the core, so it selects a
+  // finished increment rather than feeding the carry chain.
+  assign mcycle_next = mcycle_q + 1'b1;
 
   assign mcycle_lane0 = load_mcycle[0] ? rec_i[0].wdata : mcycle_q;
   assign mcycle_lane1 = load_mcycle[1] ? rec_i[1].wdata : mcycle_lane0;
@@ -142,7 +147,7 @@ module kun_ckpt_mirror
   // with the cores halted, so they match the cores once the writes land.
   always_comb begin
     instret_d = (rec_i[0].valid || rec_i[1].valid) ? instret_lane1 : instret_q;
-    mcycle_d  = (load_mcycle != '0) ? mcycle_lane1 : mcycle_q + XLEN'(lead_run_i);
+    mcycle_d  = (load_mcycle != '0) ? mcycle_lane1 : lead_run_i ? mcycle_next : mcycle_q;
     if (restore_q) begin
       instret_d = restore_instret_q;
       mcycle_d  = {restore_high, restore_low_q[HALF-1:0]};
