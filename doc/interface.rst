@@ -1033,12 +1033,11 @@ that was opened after the forced post-rollback epoch verifies, which is the
 second epoch verified after the resume and the first sign of progress past the
 restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
-rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
-sequencer reports this escalation with cause 12 in the cycle after detection.
-ERR_INFO keeps the first error reported, which is at the latest the mismatch
-itself in the detection cycle, so ERR_INFO shows a mismatch cause and
-ERR_COUNT counts the cause 12 report as well. A mismatch whose target was opened in mode 1 escalates as well
-(section 4.6).
+rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
+a mismatch is logged with cause 12 in place of its own cause, with its own
+field, epoch and address. The sequencer reports the escalation once more with
+cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
+A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt
 acknowledges and both invalidate acknowledges. An error that escalates

@@ -47,6 +47,7 @@ module kun_rollback_seq
     output logic                                 close_req_o,
     input  logic                                 close_ack_i,
     output logic                                 escalate_o,
+    output logic                                 retry_spent_o,
     output kun_err_t                             err_o
 );
 
@@ -701,6 +702,9 @@ module kun_rollback_seq
   assign epoch_entry_o = epoch_entry_q;
   assign count_load_o = count_load_q;
   assign escalate_o = escalate_q;
+
+  // A mismatch now would escalate for the retry limit
+  assign retry_spent_o = can_roll_back && retry_spent && !escalate_q;
   assign err_o = err_q;
 
   // Responses to the cores stop once escalated. Verification runs one cycle

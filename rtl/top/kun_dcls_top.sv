@@ -275,6 +275,8 @@ module kun_dcls_top
   logic                                                   selftest_busy;
   logic                                                   selftest_fail;
   kun_err_t           [NUM_ERR_SRC-1:0]                   err_src;
+  kun_err_t           [NUM_ERR_SRC-1:0]                   err_log;
+  logic                                                   retry_spent;
   kun_events_t                                            events;
 
   // Split-mode data path and fetch path toward the bus
@@ -422,7 +424,7 @@ module kun_dcls_top
       .mode_i          (mode),
       .skew_i          (skew),
       .mode_busy_i     (mode_busy),
-      .err_i           (err_src),
+      .err_i           (err_log),
       .escalate_i      (escalate),
       .events_i        (events),
       .bank_pwr_i      (bank_pwr),
@@ -485,6 +487,7 @@ module kun_dcls_top
       .close_req_o     (seq_close_req),
       .close_ack_i     (close_ack),
       .escalate_o      (escalate),
+      .retry_spent_o   (retry_spent),
       .err_o           (err_src[ERR_SRC_SEQ])
   );
 
@@ -927,6 +930,23 @@ module kun_dcls_top
       .m1d_axi_rvalid_i (m1d_axi_rvalid_i),
       .m1d_axi_rready_o (m1d_axi_rready_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // Error log view
+  // ---------------------------------------------------------------------------
+
+  // A mismatch found with the retry count spent escalates, and the first-error
+  // log must name the retry limit rather than the mismatch. The sequencer's
+  // own report of it comes a cycle later, too late for the log.
+  always_comb begin
+    err_log = err_src;
+    for (int src = 0; src < NUM_ERR_SRC; src++) begin
+      if (retry_spent && (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC,
+                                                     ERR_WATCHDOG, ERR_REPLAY})) begin
+        err_log[src].cause = ERR_RETRY_LIMIT;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Event strobes for the counters
