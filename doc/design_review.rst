@@ -38,9 +38,7 @@ the finding applies to it.
        epoch unverified at that moment is restored.
      - Unit test ``dv/unit/checkpoint`` (freeze stops verification and
        commit, in-order resume after). Top-level tests
-       ``dv/top/test_counterexamples.py`` RB-1 and SG-1. SG-1 passes, and
-       RB-1 holds its target and store but fails on the restored mcycle
-       (known issues).
+       ``dv/top/test_counterexamples.py`` RB-1 and SG-1, which pass.
    * - 2
      - A boundary splits a cycle between a ``lui a0`` in lane 0 (end of epoch
        E) and a dependent ``addi a0`` in lane 1 (start of E+1). Lane 1 saves
@@ -149,9 +147,9 @@ the finding applies to it.
      - Unit test ``dv/unit/checkpoint`` (in rollback mode a slot is ready
        only once its bank is out of the off state, checked every cycle, and
        the wake queue keeps every undo write). Top-level tests
-       ``dv/top/test_rollback_corners.py`` banks-waking, which passes, and
-       split-to-rollback, which fails on the restored mcycle only. The switch
-       from mode 1 to mode 2 is not covered at the top level.
+       ``dv/top/test_rollback_corners.py`` banks-waking and
+       split-to-rollback, which pass. The switch from mode 1 to mode 2 is not
+       covered at the top level.
    * - 13
      - A device store is known only from its request, which can come after its
        record, so the boundary before it cannot be placed.
@@ -222,8 +220,7 @@ same columns.
      - Every top-level rollback test checks mcycle and minstret written alike
        to both cores and minstret through the restored step, and the
        counterexample and corner tests mcycle against the cycles since
-       lockstep entry. After a rollback to the first epoch mcycle is 16
-       cycles high (known issues). A discarded epoch with a trap or a write
+       lockstep entry. These pass. A discarded epoch with a trap or a write
        to minstret is not yet covered.
    * - 19
      - A corrupted fetch address in the leading core can read a device before
@@ -267,9 +264,7 @@ concern the rollback sequence. The table uses the same columns as above.
        finds its slot free.
      - Serious
      - M1
-     - Top-level test ``dv/top/test_counterexamples.py`` RB-1. The target is
-       held, but the test is expected to fail on the restored mcycle, as
-       listed in the known issues
+     - Top-level test ``dv/top/test_counterexamples.py`` RB-1, passes
    * - RB-2
      - A normal load's data reaches the leading core after its halt
        acknowledge.
@@ -345,9 +340,8 @@ concern the rollback sequence. The table uses the same columns as above.
      - Unit tests ``dv/unit/policy`` (store hold, and at most STORE_THRESH
        stores an epoch for a core that retires a store as it is taken) and
        ``dv/unit/ingress`` (hold through the skew line). Top-level test
-       ``dv/top/test_counterexamples.py`` SG-4-slot passes, with epochs of
-       at most St + 16 stores as the interface allows. SG-4-mismatch is
-       expected to fail on the cause it logs, as listed in the known issues.
+       ``dv/top/test_counterexamples.py`` SG-4-slot and SG-4-mismatch pass,
+       with epochs of at most St + 16 stores as the interface allows.
    * - SG-5
      - An escalation in the cycle after a verify drops the stores before
        their verified bits are set.

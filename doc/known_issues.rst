@@ -75,26 +75,6 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1 (seed 11, skew 4) and
-       ``dv/top/test_rollback_corners.py`` split-to-rollback (seed 46,
-       skew 4)
-     - Design failure. Both roll back to the first epoch after lockstep
-       entry, and mcycle is restored 16 cycles above the cycles since the
-       leading core's resume at entry (384 against at most 376 with 368
-       cycles since the resume in RB-1 at memory latency 40, 236 against 228
-       at latency 10). The counter mirror is zero at entry and counts only
-       cycles in which the leading core is not halted, so it appears to
-       count the last 16 cycles of the entry halt. Rollbacks to later epochs
-       restore mcycle within the bounds. Both cores get the same value.
-   * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
-       skew 4)
-     - Design failure. A spurious trailing-core fetch in the cycle in which
-       both cores present the same store is logged in ERR_INFO with cause 2
-       (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), as 0x800000a2. The
-       interface gives cause 1 (ERR_REQ_FETCH) for a fetch request mismatch.
-       The same spurious fetch at other points of other tests is logged with
-       cause 1 (0x800000a1). Escalation and the store bound are as
-       specified.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and

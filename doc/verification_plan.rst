@@ -15,8 +15,7 @@ rollback sequence (restore walk driven by the sequencer, replay on
 re-execution, retry counting) is not built. The directed rollback tests of
 section 2.6 are written and run as expected failures until it is. The
 counterexample tests of section 2.4 and the rollback corner tests of section
-2.8 run on the rollback sequence now on the main branch, and those that fail
-are listed in the known issues.
+2.8 run on the rollback sequence now on the main branch and pass.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -333,9 +332,8 @@ feature.
        (section 2.8): one-shot faults in requests and records, restored
        state and memory against Spike, recovery time. Injection into shadow
        state is planned.
-     - Exists. The runs of section 2.6 are expected to fail, and those of
-       sections 2.4 and 2.8 pass except as listed in the Known Issues,
-       section 2.
+     - Exists. The runs of section 2.6 are expected to fail (Known Issues,
+       section 2), and those of sections 2.4 and 2.8 pass.
    * - Retry and escalation
      - RetryLimit: a fault after every resume, escalation with cause 12,
        counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
@@ -361,12 +359,12 @@ feature.
        minstret against the instret mirror, and the tests of sections 2.4
        and 2.8 also mcycle against the cycles since lockstep entry. No
        program writes minstret.
-     - Exists in part. mcycle fails after a rollback to the first epoch
-       (Known Issues, section 2).
+     - Exists in part, passes
    * - Fetch mismatch beside a data request
      - FetchBesideData: mode 1, the trailing core drops its fetch valid in
        a cycle with an equal data request, ERR_INFO cause 1 with
-       FLD_FETCH_VLD. SG-4-mismatch shows the same with a spurious fetch.
+       FLD_FETCH_VLD. SG-4-mismatch checks the same with a spurious fetch
+       and passes.
      - Exists, expected to fail (Known Issues, section 2)
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
@@ -409,7 +407,7 @@ the table.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
      - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
-       epochs, SplitToRollback, which fails on mcycle only.
+       epochs, SplitToRollback, which passes.
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
      - BanksWaking, passes
@@ -421,10 +419,8 @@ Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
 outcome given there, in ``dv/top/test_counterexamples.py``, with the
 expectations the interface supports where the two differ. RB-4 and SG-4 run
-as two cases each, one per part. Every case passes except RB-1, on the mcycle
-it restores, and SG-4-mismatch, on the cause it logs, which are expected
-failures listed in the known issues. Every rollback in them is held to the
-checks of section 2.8.
+as two cases each, one per part. Every case passes, and every rollback in them
+is held to the checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -435,7 +431,7 @@ checks of section 2.8.
      - Status
    * - RB-1
      - Fetch fault before the trailing core presents the closed epoch's store
-     - Expected failure (mcycle)
+     - Passes
    * - RB-2
      - Fetch mismatch while a slow normal load is outstanding
      - Passes
@@ -475,7 +471,7 @@ checks of section 2.8.
      - Stores at a threshold of 1 in mode 2: the hold stalls the port, at most
        66 stores without a B response, epochs of at most St + 16 stores. A
        mismatch with a store in mode 1: no younger store written
-     - Slot part passes, mismatch part expected failure (cause logged)
+     - Passes
    * - SG-5
      - SLVERR at an AMO's exclusive read, which shows every older epoch
        verified, with verified stores waiting in the buffer: exactly the
@@ -695,8 +691,7 @@ than 40 to keep the per-landing time down.
 
 The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
 ``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
-through 1 to 4 and memory latency 40. Every case passes except
-split-to-rollback, on the restored mcycle.
+through 1 to 4 and memory latency 40. Every case passes.
 
 .. list-table:: Rollback test cases
    :header-rows: 1

@@ -8,12 +8,6 @@ import pytest
 from top_build import Job
 
 MODULE = "cocotb_counterexamples"
-MCYCLE_ENTRY = ("after a rollback to the first epoch after lockstep entry, mcycle is restored "
-                "16 cycles above the cycles since the leading core's resume at entry, as if the "
-                "counter mirror had counted the last 16 cycles of the entry halt")
-FETCH_CAUSE = ("a fetch-valid mismatch in a cycle in which both cores present an equal store "
-               "is logged with cause 2 (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), where the "
-               "interface gives cause 1 for a fetch request mismatch")
 
 # Memory latency of the runs whose stimulus does not rest on it, to keep the
 # per-landing time down
@@ -22,7 +16,7 @@ FAST = 10
 # trace: test case, seed, cost, extra settings per run, reason when known to fail.
 # A trace with parts that fail for different reasons is given one row per part.
 CASES = [
-    ("RB-1",          "FrozenTarget",          11, 2, [{"KUN_LATENCY": FAST}],                       MCYCLE_ENTRY),
+    ("RB-1",          "FrozenTarget",          11, 2, [{"KUN_LATENCY": FAST}],                       None),
     ("RB-2",          "LoadAfterAck",          12, 2, [{}],                                          None),
     ("RB-3",          "ReplayBeforeInterrupt", 13, 2, [{"KUN_LATENCY": FAST}],                       None),
     ("RB-4-device",   "QuiesceOnAccess",       14, 2, [{"KUN_PART": "device", "KUN_LATENCY": FAST}], None),
@@ -36,7 +30,7 @@ CASES = [
     ("SG-2",          "VerifiedBit",           22, 2, [{}],                                          None),
     ("SG-3",          "StoreThreshold",        23, 2, [{}],                                          None),
     ("SG-4-slot",     "ThresholdStall",        24, 2, [{"KUN_PART": "slot"}],                        None),
-    ("SG-4-mismatch", "ThresholdStall",        24, 1, [{"KUN_PART": "mismatch"}],                    FETCH_CAUSE),
+    ("SG-4-mismatch", "ThresholdStall",        24, 1, [{"KUN_PART": "mismatch"}],                    None),
     ("SG-5",          "SquashWait",            25, 1, [{}],                                          None),
 ]
 

@@ -10,9 +10,6 @@ import pytest
 from top_build import Job
 
 MODULE = "cocotb_rollback_corners"
-MCYCLE_ENTRY = ("after a rollback to the first epoch after lockstep entry, mcycle is restored "
-                "16 cycles above the cycles since the leading core's resume at entry, as if the "
-                "counter mirror had counted the last 16 cycles of the entry halt")
 
 # Memory latency of the runs whose stimulus does not rest on it, to keep the
 # per-landing time down. The sweep runs keep the default of 40.
@@ -25,7 +22,7 @@ CASES = [
     ("undo-ecc-single",     "UndoEcc",                   43, 2, {"KUN_SKEW": 1, "KUN_PART": "single"},                None),
     ("undo-ecc-double",     "UndoEcc",                   44, 1, {"KUN_SKEW": 4, "KUN_PART": "double"},                None),
     ("irq-boundary",        "InterruptBoundaryRollback", 45, 4, {"KUN_SKEW": 2, "KUN_LATENCY": FAST},                 None),
-    ("split-to-rollback",   "SplitToRollback",           46, 2, {"KUN_SKEW": 4, "KUN_LATENCY": FAST},                 MCYCLE_ENTRY),
+    ("split-to-rollback",   "SplitToRollback",           46, 2, {"KUN_SKEW": 4, "KUN_LATENCY": FAST},                 None),
     ("banks-waking",        "BanksWaking",               47, 2, {"KUN_SKEW": 3},                                      None),
     ("retry-limit-2",       "RetryLimit",                48, 1, {"KUN_SKEW": 2, "KUN_RETRY": 2, "KUN_LATENCY": FAST}, None),
     ("retry-limit-1",       "RetryLimit",                49, 1, {"KUN_SKEW": 4, "KUN_RETRY": 1, "KUN_LATENCY": FAST}, None),
