@@ -4,6 +4,7 @@
 # =============================================================================
 
 import os
+import re
 from dataclasses import dataclass
 
 import cocotb
@@ -14,12 +15,14 @@ from cocotb_lockstep import HOLD_CYCLES, PROGRAM_CYCLES, env_int
 from cocotb_rollback import DEVICE_RANGES, TEST_CYCLES, RollbackTest
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
-from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, FLD_DATA, FLD_SIGNATURE, SRC_COMPARE,
-                            SRC_SIGNATURE)
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, ERR_WATCHDOG, FLD_DATA,
+                            FLD_FETCH_ADR, FLD_NONE, FLD_SIGNATURE, RESTORE_DRAIN, RESTORE_HALT,
+                            SRC_COMPARE, SRC_SIGNATURE)
 from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, POST_ROLLBACK,
                               STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE_BUSY
 from dv.tb.rollback import OneShot
+from dv.tb.rollback_corners import BankPoll
 
 # Instructions the trailing core can complete between the boundary that
 # closes a mismatching epoch and its own halt: the signature pipeline, the
@@ -29,6 +32,8 @@ HALT_SLACK = 64
 
 ERR_INFO_CHECKED = 0x8000_F0FF
 BOUNDARY_DOUBT = 8
+READY_BREACH = re.compile(r"cycle (\d+): core0 (?:dreq|freq)_ready_o high (\d+) cycles after its "
+                          r"halt_req rose")
 
 # Steps between two faults of one run, more than a core completes between a
 # mismatching epoch's end and its halt
@@ -46,25 +51,39 @@ def epoch_field(info):
     return info >> 8 & 0xF
 
 
+RECORD = "record"
+REQUEST = "request"
+FETCH = "fetch"
+WATCHDOG = "watchdog"
+
+# ERR_INFO of each fault kind, less the epoch
+LOGGED = {
+    RECORD:   ERR_INFO_VALID | ERR_CRC | FLD_SIGNATURE << 4 | SRC_SIGNATURE << 12,
+    REQUEST:  ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12,
+    FETCH:    ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_ADR << 4 | SRC_COMPARE << 12,
+    WATCHDOG: ERR_INFO_VALID | ERR_WATCHDOG | FLD_NONE << 4 | SRC_SIGNATURE << 12,
+}
+
+
 @dataclass
 class FaultPlan:
-    """A record fault at the given execution of a step, the trigger whose
-    boundary starts the epoch it rolls back, and an own check of the
-    restored count for a boundary the model cannot place. With request set
-    the fault is on the first presentation of the step's data request
-    instead (its data field), which the request compare finds at once."""
+    """A fault on the trailing core, the trigger whose boundary starts the
+    epoch it rolls back, and an own check of the restored count for a
+    boundary the model cannot place. A record fault flips the step's last
+    record at the given execution. A request fault changes the data of the
+    step's first data request, and a fetch fault the address of the first
+    fetch once the core has reached the step, both found by the request
+    compare at once. A watchdog fault withholds the records from the step
+    on until the halt."""
     step: int
     trigger: str
     execution: int = 1
     check: object = None
-    request: bool = False
+    kind: str = RECORD
 
     @property
     def logged(self):
-        """ERR_INFO bits the mismatch must set, less the epoch."""
-        if self.request:
-            return ERR_INFO_VALID | ERR_REQ_DATA | FLD_DATA << 4 | SRC_COMPARE << 12
-        return ERR_INFO_VALID | ERR_CRC | FLD_SIGNATURE << 4 | SRC_SIGNATURE << 12
+        return LOGGED[self.kind]
 
 
 # -----------------------------------------------------------------------------
@@ -106,6 +125,35 @@ class RecordFault:
                 f"{[execution for _, execution in self.fired]}")
 
 
+class AckWatch:
+    """Cycles from each rise of the leading core's halt_req without drain
+    to its halt_ack_i."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.delays = []
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        restore, ack = dut.core0_restore_o, dut.core0_halt_ack_i
+        previous, rose = 1, None
+        while True:
+            await RisingEdge(dut.clk_i)
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1:
+                rose = 0
+            elif rose is not None:
+                rose += 1
+                if int(ack.value):
+                    self.delays.append(rose)
+                    rose = None
+            previous = halt
+
+
 # -----------------------------------------------------------------------------
 # Base test
 # -----------------------------------------------------------------------------
@@ -137,6 +185,10 @@ class PolicyTest(RollbackTest):
 
     def setup(self):
         super().setup()
+        self.acks = AckWatch(cocotb.top)
+        self.acks.start()
+        self.banks = BankPoll(self.env.apb, self.now)
+        self.banks.start()
         self.regs = PolicyRegs.from_writes(self.policy)
         self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
         self.logged = []
@@ -146,34 +198,63 @@ class PolicyTest(RollbackTest):
     def device_ranges(self):
         return DEVICE_RANGES
 
+    def monitor_errors(self):
+        """The rollback monitor still holds the leading core's ready low
+        until its resume, where the interface now lets it rise at the halt
+        acknowledge and discards what the core presents (Rollback Sequence
+        at the Ports, step 1). Its reports of ready high from that
+        acknowledge on are dropped here."""
+        return [error for error in super().monitor_errors() if not self.after_ack(error)]
+
+    def after_ack(self, error):
+        match = READY_BREACH.search(error)
+        if match is None:
+            return False
+        cycle, delay = int(match.group(1)), int(match.group(2))
+        halts = [rollback.halt_cycle for rollback in self.rollback_monitor.rollbacks]
+        number = sum(1 for halt in halts if halt <= cycle) - 1
+        return 0 <= number < len(self.acks.delays) and delay >= self.acks.delays[number]
+
     def arm_plans(self, plans):
         self.plans = plans
         self.expected_rollbacks = len(plans)
         for plan in plans:
-            if plan.request:
-                fault = OneShot(self.trail, self.now)
-                fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
-            else:
+            if plan.kind == RECORD:
                 fault = RecordFault(self.trail, self.now, plan.step, (plan.execution,))
+            else:
+                fault = OneShot(self.trail, self.now)
+                if plan.kind == REQUEST:
+                    fault.dreq_field(plan.step, "data", lambda value: value ^ 1)
+                elif plan.kind == FETCH:
+                    fault.freq_field(plan.step, "addr", lambda value: value ^ 0x40)
+                else:
+                    fault.records_stop(plan.step)
             self.faults.append(fault)
-        self.env.logger.info("record faults at " + ", ".join(
-            f"step {plan.step} execution {plan.execution} ({plan.trigger})" for plan in plans))
+        self.env.logger.info("faults at " + ", ".join(
+            f"step {plan.step} execution {plan.execution} ({plan.kind}, {plan.trigger})"
+            for plan in plans))
         return True
 
     async def log_rollbacks(self):
-        """ERR_INFO after each rollback, then ERR_CLR, so that the next
-        rollback's mismatch is the first error again."""
+        """ERR_INFO in each rollback's halt, then ERR_CLR, so that the next
+        rollback's mismatch is the first error again. The log is left alone
+        once the fault pair has risen."""
         dut = cocotb.top
-        seen = 0
+        restore = dut.core0_restore_o
+        previous = 1
         while True:
             await RisingEdge(dut.clk_i)
-            rollbacks = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
-            if len(rollbacks) == seen:
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            rose = halt and not previous and not word >> RESTORE_DRAIN & 1
+            previous = halt
+            if not rose or self.lead.state == 0 and not self.lead.restores:
                 continue
-            seen = len(rollbacks)
+            await ClockCycles(dut.clk_i, 2)
             info = await self.read("ERR_INFO")
-            await self.write("CTRL", CTRL_ERR_CLR)
-            self.logged.append(info)
+            if self.monitor.escalation.cycle is None:
+                await self.write("CTRL", CTRL_ERR_CLR)
+                self.logged.append(info)
 
     async def err_info_errors(self):
         errors = []
@@ -214,13 +295,20 @@ class PolicyTest(RollbackTest):
                 if not found:
                     self.model.close(restored, plan.trigger)
             epoch = self.model.epoch_of(plan.step)
-            if plan.request:
+            if plan.kind == REQUEST:
                 # The request compare can find the fault before the epoch
                 # ahead of the drain point has verified, so that epoch may
                 # be the target.
                 earlier = [e for e in self.model.epochs if e.end == epoch.start]
                 if earlier and restored == earlier[0].start:
                     epoch = earlier[0]
+            elif plan.kind == FETCH:
+                # A fetch runs ahead of retirement, so the target is only
+                # known to be an epoch of the model that the leading core
+                # had reached.
+                self.model.advance(ahead["halt_position"])
+                found = [e for e in self.model.epochs if e.start == restored]
+                epoch = found[0] if found and restored <= ahead["halt_position"] else epoch
             self.env.logger.info(
                 f"rollback {number}: fault at step {plan.step} ({plan.trigger}), model epoch "
                 f"[{epoch.start}, {epoch.end}) D {epoch.distance} after {epoch.checkpoints} "
@@ -231,24 +319,24 @@ class PolicyTest(RollbackTest):
                               f"count {restored}, the model's epoch starts at {epoch.start} "
                               f"({plan.trigger} boundary, D {epoch.distance} after "
                               f"{epoch.checkpoints} checkpoints since the last rollback)")
-            elif not plan.request and not epoch.end <= halted <= epoch.end + HALT_SLACK:
+            elif plan.kind == RECORD and not epoch.end <= halted <= epoch.end + HALT_SLACK:
                 errors.append(f"rollback {number}: the trailing core halted at count {halted}, "
                               f"the model's epoch [{epoch.start}, {epoch.end}) of D "
                               f"{epoch.distance} ends {epoch.end}, so the mismatch was found "
                               f"outside [{epoch.end}, {epoch.end + HALT_SLACK}]")
-            else:
+            elif plan.trigger is not None:
                 self.env.cover.hit(f"trigger.{plan.trigger}", 2)
             idents.append(epoch.ident)
             self.epoch_cover(restored, ahead["halt_position"])
             self.model.rollback(restored)
         if len(lead) != len(plans):
             errors.append(f"{len(lead)} rollbacks, the faults need {len(plans)}")
-        if self.logged and len(self.logged) == len(idents):
-            first = epoch_field(self.logged[0])
-            for number, (info, ident) in enumerate(zip(self.logged, idents)):
-                if plans[number].request or plans[0].request:
-                    continue
-                want = (first + ident - idents[0]) % EPOCH_IDS
+        records = [(number, info, ident) for number, (info, ident, plan)
+                   in enumerate(zip(self.logged, idents, plans)) if plan.kind == RECORD]
+        if records and len(self.logged) == len(idents):
+            _, first, base = records[0]
+            for number, info, ident in records:
+                want = (epoch_field(first) + ident - base) % EPOCH_IDS
                 if epoch_field(info) != want:
                     errors.append(f"rollback {number}: ERR_INFO epoch {epoch_field(info)}, the "
                                   f"model's epochs since the first logged one give {want}")
@@ -571,7 +659,7 @@ class IrqCounts:
                 if len(model.restores) != restores[core]:
                     restores[core] = len(model.restores)
                     self.counts[core] = model.restores[-1]["count"]
-                halt = int(restore.value) >> 225 & 1
+                halt = int(restore.value) >> RESTORE_HALT & 1
                 if halted[core] and not halt:
                     self.resumes[core].append(self.edge)
                 halted[core] = halt
@@ -661,8 +749,8 @@ class InterruptBoundaries(PolicyDistance):
         while True:
             await RisingEdge(dut.clk_i)
             word = int(restore.value)
-            halt = word >> 225 & 1
-            if halt and not previous and not word >> 224 & 1:
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1:
                 await ClockCycles(dut.clk_i, self.random.randrange(4, 60))
                 self.toggle()
                 self.rollback_changes.append(self.now())
@@ -759,9 +847,13 @@ class PolicyReplay(PolicyTest):
     re-executed access is answered from the replay buffer with no second
     AXI access. A request fault on a later AMO's data is found before the
     AMO is issued, so it is abandoned and issued again when re-executed.
-    Memory, every value and CNT_REPLAY are checked against Spike."""
+    A watchdog fault (records withheld, CRC_WATCHDOG 128) follows, and a
+    fetch fault on the first fetch from that step on, which is the refetch
+    after the watchdog's rollback, for the other mismatch causes of mode 2. Memory, every value
+    and CNT_REPLAY are checked against Spike."""
 
     default_program = "atomics"
+    policy = {"CRC_WATCHDOG": 128}
 
     def arm(self):
         steps = [step.index for step in self.trace.steps if step.access is not None
@@ -772,8 +864,10 @@ class PolicyReplay(PolicyTest):
         first = amo[0]
         later = next(index for index in amo if index > first + SPACING)
         sc = next(index for index in succeeded if index > later + SPACING)
-        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, request=True),
-                               FaultPlan(sc, DRAIN)])
+        stop = sc + SPACING
+        return self.arm_plans([FaultPlan(first, DRAIN), FaultPlan(later, DRAIN, kind=REQUEST),
+                               FaultPlan(sc, DRAIN), FaultPlan(stop, None, kind=WATCHDOG),
+                               FaultPlan(stop, None, kind=FETCH)])
 
     async def rollback_checks(self, finished, stores):
         await super().rollback_checks(finished, stores)
@@ -922,3 +1016,55 @@ class ModeChanges(PolicyTest):
         if len(self.switched) != 2:
             self.errors.append(f"mode changes {self.switched}, expected to mode 2 and back")
         self.errors += self.rollback_errors(self.plans)
+
+
+# -----------------------------------------------------------------------------
+# Store hold
+# -----------------------------------------------------------------------------
+
+
+@policy_test
+class StoreHold(PolicyTest):
+    """The store burst of policy_util at STORE_THRESH 1 with B responses
+    KUN_B_LATENCY cycles late, with no fault: one boundary per store, the
+    store hold waiting on slots and on the wake of their banks, and a full
+    store buffer. Halfway through the burst the stall counters are read,
+    then mode 1 is requested and, once in force, mode 2 again, so that the
+    stores held meanwhile stall under a mode change. The program ends with
+    Spike's memory image and every store written once, in order."""
+
+    default_program = "policy_util"
+    policy = {"DIST_MIN": 48, "DIST_MAX": 48, "STORE_THRESH": 1, "STORE_AGE": 1500}
+
+    def setup(self):
+        super().setup()
+        self.env.sets[0].data.write_latency = env_int("KUN_B_LATENCY", 120)
+
+    def arm(self):
+        self.expected_rollbacks = 0
+        symbols = self.env.cores[0].symbols
+        first = next(step.index for step in self.trace.steps if step.pc == symbols["burst_first"])
+        self.switches = cocotb.start_soon(self.switch(first + 40))
+        return True
+
+    async def switch(self, position):
+        dut = cocotb.top
+        while self.lead.position < position:
+            await RisingEdge(dut.clk_i)
+        await self.counters()
+        for mode in (1, 2):
+            await self.write("MODE", mode)
+            for _ in range(MODE_READS):
+                status = await self.read("STATUS")
+                if status & 3 == mode and not status & STATUS_MODE_BUSY:
+                    break
+            else:
+                self.errors.append(f"STATUS {status:#x}: mode {mode} not in force within "
+                                   f"{MODE_READS} reads")
+                return
+            self.env.logger.info(f"mode {mode} in force at cycle {self.now()}")
+
+    async def rollback_checks(self, finished, stores):
+        await self.switches
+        await super().rollback_checks(finished, stores)
+        await self.counters()
