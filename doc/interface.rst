@@ -50,7 +50,8 @@ reach the SoC. AXI set 1 is idle outside split mode.
 2 Clock and Reset
 =================
 
-The block has one clock and one reset, listed in the table below.
+The block has one clock, one reset and a test-mode input, listed in the table
+below.
 
 .. list-table:: Clock and reset
    :header-rows: 1
@@ -71,6 +72,12 @@ The block has one clock and one reset, listed in the table below.
      - Asynchronous reset, active low. Assertion takes effect at once.
        Release is synchronized inside the block and takes effect after two
        rising edges of ``clk_i``.
+   * - ``test_mode_i``
+     - in
+     - 1
+     - Scan test mode. While it is high every clock gate of the block is
+       held open, so scan shift and capture reach every flop. It must be low
+       in functional operation and is static there.
 
 There is one clock domain, so a reset of one domain is the reset of the whole
 block. From the assertion of ``rst_ni`` until the second rising edge of

@@ -99,6 +99,7 @@ def drive_inputs_idle(dut):
     so that only the block's own state starts random."""
     dut.rst_ni.value = Immediate(0)
     dut.clk_i.value = Immediate(0)
+    dut.test_mode_i.value = Immediate(0)
     for core in range(2):
         drive_core_idle(dut, core)
     dut.irq0_i.value = Immediate(0)

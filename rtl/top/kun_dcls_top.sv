@@ -8,6 +8,7 @@ module kun_dcls_top
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_mode_i,
 
     // -------------------------------------------------------------------------
     // Core 0
@@ -200,7 +201,7 @@ module kun_dcls_top
   kun_clock_gate u_check_gate (
       .clk_i    (clk_i),
       .en_i     (check_clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_mode_i),
       .clk_o    (clk_check)
   );
 
