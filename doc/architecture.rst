@@ -316,14 +316,9 @@ in an undo word or a poisoned shadow entry escalates.
 8 Rollback Sequence
 ===================
 
-The rollback sequence is not built yet. The sequencer runs start-up, lockstep
-entry and exit and escalation, and the checkpoint, shadow, store buffer and io
-units hold their rollback paths with unit tests, but the restore walk driven by
-the sequencer, the replay on re-execution and the retry counting are missing.
-This section describes the design's target. Detection-only lockstep is built.
-
-The sequencer steps through the states below. Detection also starts the wake of
-every unverified bank.
+In rollback mode a mismatch starts the sequence below in the cycle after
+detection. The sequencer steps through the states below. Detection also starts
+the wake of every unverified bank.
 
 1. Halt. Freeze verification and commit, raise halt to both cores (the trailing
    one skew cycles later), stop the policy and issue no new reads.
