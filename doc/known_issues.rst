@@ -109,16 +109,6 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
-       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
-       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
-       322, skew 2)
-     - Design failure, the one SG-4-mismatch shows. When the trailing core
-       drops its fetch valid for one cycle in which both cores present the
-       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
-       with field 10, FLD_FETCH_VLD), where the interface specification
-       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
-       data request logs cause 1. In mode 2 the rollback itself is correct.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

@@ -12,8 +12,6 @@ import top_build
 from top_build import Job
 
 MODULE = "cocotb_rollback"
-FETCH_CAUSE = ("a fetch-only mismatch in a cycle in which both cores present a data request is "
-               "logged in ERR_INFO as cause 2 (data) with field FLD_FETCH_VLD, in mode 1 too")
 
 # One case of each of causes 1 to 4 runs at every skew, the replay case at
 # skews 1 and 4, the other fields at one skew each. KUN_ROLLBACK_ALL=1 (make
@@ -51,20 +49,13 @@ def jobs():
 JOBS = jobs()
 
 
-def marks(job):
-    result = [pytest.mark.sim(job)]
-    if job.env.get("KUN_CASE") == "fetch_valid":
-        result.append(pytest.mark.xfail(strict=False, reason=FETCH_CAUSE))
-    return result
-
-
 def job_id(job):
     case = job.env.get("KUN_CASE")
     name = f"{job.testcase}-{case}" if case else job.testcase
     return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=marks(job), id=job_id(job))
+@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
                                  for job in JOBS])
 def test_rollback(sim, job):
     sim(job)
@@ -74,7 +65,6 @@ FETCH_JOB = rollback_job("FetchBesideData", 420, 3)
 
 
 @pytest.mark.sim(FETCH_JOB)
-@pytest.mark.xfail(strict=False, reason=FETCH_CAUSE)
 def test_fetch_cause_beside_data(sim):
     sim(FETCH_JOB)
 
@@ -113,9 +103,10 @@ def _row(label, entry):
     else:
         skew_text = f"skew {skews[0]}"
     runs = f"{entry['runs']} run{'s' if entry['runs'] > 1 else ''}"
+    target = "`make test-rollback`" if SWEEP else "`make test-top`, `test_rollback.py`"
     return (f"| {label} | 200 cycles | worst {max(latencies)}, mean "
             f"{sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} rollbacks in "
-            f"{runs}, {skew_text}, memory latency 40 | `make test-top`, `test_rollback.py` |")
+            f"{runs}, {skew_text}, memory latency 40 | {target} |")
 
 
 def test_recovery_summary(sim_pool):
