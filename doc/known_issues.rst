@@ -49,13 +49,6 @@ missing from the design as specified.
        later. The quiesce covers it by lasting at least 10 cycles rather
        than by an idle flag from the store buffer, so a longer lookup
        pipeline would need a longer minimum.
-   * - Cause 12 in ERR_INFO
-     - The escalation table of the interface specification (Fault Pair)
-       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
-       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
-       mismatch's own report, and the first-error log keeps the mismatch, so
-       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
-       report.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
@@ -75,32 +68,6 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1 (seed 11, skew 4) and
-       ``dv/top/test_rollback_corners.py`` split-to-rollback (seed 46,
-       skew 4)
-     - Design failure. Both roll back to the first epoch after lockstep
-       entry, and mcycle is restored 16 cycles above the cycles since the
-       leading core's resume at entry (384 against at most 376 with 368
-       cycles since the resume in RB-1 at memory latency 40, 236 against 228
-       at latency 10). The counter mirror is zero at entry and counts only
-       cycles in which the leading core is not halted, so it appears to
-       count the last 16 cycles of the entry halt. Rollbacks to later epochs
-       restore mcycle within the bounds. Both cores get the same value.
-   * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
-       skew 4)
-     - Design failure. A spurious trailing-core fetch in the cycle in which
-       both cores present the same store is logged in ERR_INFO with cause 2
-       (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), as 0x800000a2. The
-       interface gives cause 1 (ERR_REQ_FETCH) for a fetch request mismatch.
-       The same spurious fetch at other points of other tests is logged with
-       cause 1 (0x800000a1). Escalation and the store bound are as
-       specified.
-   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
-     - A check that cannot run. The hierarchical path and layout of the undo
-       words are not yet listed in the verification plan, so nothing is
-       injected and the test fails with the path unknown. ``KUN_UNDO_PATH``
-       takes the path with ``{bank}`` and ``{lane}`` in place of the slot and
-       lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and
@@ -109,6 +76,34 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
+   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
+       531, skew 3)
+     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
+       cycles from the cycle in which core 1 acknowledges its halt, while
+       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
+       edge 334 to 337 with both cores at count 99 in the first rollback of
+       the run). The interface gives the trailing core every input of the
+       leading core, ``irq_o`` included, SKEW cycles later, in every state.
+       It looks as if the delay line is cleared at the acknowledge with the
+       responses. Every other change reached both cores at the same count,
+       SKEW cycles apart, across four rollbacks.
+   * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
+       skew 1)
+     - Design failure. A record fault on every execution of step 448 gives
+       three rollbacks, to counts 384, 385 and 386 as the model predicts,
+       and the fourth mismatch escalates (fault pair 10 at cycle 1066). With
+       ERR_CLR written in the third rollback's halt, ERR_INFO then reads
+       0x800016D3, the fourth mismatch with cause 3, where the interface has
+       it show cause 12 once the log was cleared after the earlier
+       mismatches. The escalation, the restored counts and the halts are as
+       specified.
+   * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
+       EccStrobeSingle (copies 0 to 2)
+     - A check that cannot run. The store buffer's address code words and
+       strobe copies are not listed among the injection sites of the
+       verification plan, so nothing is injected and each test fails at
+       once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
+       with the layouts given in ``dv/top/cocotb_ecc.py``.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -129,10 +124,28 @@ been run, and every target not yet measured.
 
    * - Check
      - Reason
-   * - Line and branch coverage, and the cover points of mode 2
-     - CI adds them once the rollback mode runs at the top level. The cover
-       points of modes 0 and 1 are collected in every top-level run, and
-       those not reached are listed in section 4.
+   * - Line and branch coverage
+     - Not measured. The cover points of every mode are collected in every
+       top-level run, and those not reached are listed in section 4.
+   * - Boundaries between two rollbacks
+     - Not seen at the ports. The policy tests see one boundary exactly per
+       rollback, the end of the same epoch within 64 instructions, the epoch
+       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
+       misplaced and then corrected before the next rollback goes unseen.
+       The utilization raise is shown by one epoch of DIST_MAX/2 whose start
+       depends on timing and is not predicted. The store age boundary is
+       checked within one cycle below and eight above STORE_AGE, because the
+       policy's stages are not specified.
+   * - Two strobe copies of one buffered byte upset
+     - Not tested. The interface gives the outcome of a single strobe upset
+       only.
+   * - Rollback monitor and the ready outputs after the halt acknowledge
+     - The rollback monitor of ``dv/tb/rollback.py`` reports the leading
+       core's ``dreq_ready_o`` and ``freq_ready_o`` high before its resume,
+       where the interface now lets them rise at its halt acknowledge and
+       discards what the core presents. The tests of ``dv/top/test_policy.py``
+       and ``dv/top/test_ecc.py`` drop those reports from the acknowledge
+       on, so they do not check the discard itself.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the
@@ -207,11 +220,14 @@ been run, and every target not yet measured.
        RollbackSeries (three rollbacks in one run) passes, but no test aims
        at a second rollback with a shorter quiesce than the first.
    * - Rollback target at the top level
-     - Boundaries are not visible at the ports, so the tests check only that
-       the restored step lies between the last drain point completed before
-       the halt and the faulty step, and that the restore matches Spike's
-       state there. That it is the oldest unverified boundary is checked in
-       the checkpoint unit test only.
+     - Boundaries are not visible at the ports, so the rollback tests check
+       only that the restored step lies between the last drain point
+       completed before the halt and the faulty step, and that the restore
+       matches Spike's state there. The policy tests (verification plan,
+       section 2.9) check the restored count against the policy model where
+       every older epoch has verified at detection. That it is the oldest
+       unverified boundary in every case is checked in the checkpoint unit
+       test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
@@ -231,6 +247,24 @@ been run, and every target not yet measured.
        log in every rollback halt and accepts either cause 12 in ERR_INFO, or
        the last mismatch there with ERR_COUNT 2, which counts cause 12 after
        it. The runs show the second.
+   * - Core model at a halt without drain
+     - The core model keeps a retired store that it has not yet transferred
+       valid on the data port through the halt. A core abandons its
+       outstanding requests at such a halt, so the counterexample and
+       rollback corner tests drop that request once the core has
+       acknowledged (``drop_requests_at_halt`` in
+       ``dv/tb/counterexamples.py``). In a rollback the block also takes and
+       discards a request presented while the core acknowledges, so the
+       store never reaches the store buffer in the cycle in which
+       ``halt_req`` falls, and RB-7 passes without the drop as well.
+       ``dv/top/test_rollback.py`` runs the model as it is.
+   * - Leading-core ready outputs in a rollback halt
+     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
+       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
+       its resume, while the interface keeps them low only until the core's
+       ``halt_ack_i`` and discards what is taken after it. The counterexample
+       and rollback corner tests leave that check out and hold the outputs
+       low from the halt until the acknowledge instead.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,
@@ -259,8 +293,8 @@ been run, and every target not yet measured.
 4 Cover Points Not Reached
 ==========================
 
-The cover points of modes 0 and 1 that no top-level test reaches are listed in
-the table, each with the reason. The final top-level test fails for any other
+The cover points that no passing top-level run reaches are listed in the two
+tables, each with the reason. The final top-level tests fail for any other
 point that no passing run hits.
 
 .. list-table:: Cover points not reached in modes 0 and 1
@@ -284,3 +318,41 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
+
+The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
+``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``, which reach every other
+point of mode 2 on their own.
+
+.. list-table:: Cover points not reached in mode 2
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``change.0-2``
+     - Only split-to-rollback in ``dv/top/test_rollback_corners.py`` switches
+       from split mode to mode 2, and it fails on the mcycle it restores
+       (section 2).
+   * - ``escalation.12@2``
+     - The mismatch that meets RETRY_LIMIT is logged with cause 3 even when
+       the log was cleared in the rollback before it (section 2), so no
+       ERR_INFO read shows cause 12.
+   * - ``rollback.epochs.4@2``
+     - The number of epochs a rollback discards is not visible at the ports.
+       It is taken from the policy model in the policy tests, whose
+       rollbacks discard one to three epochs. More need epochs left
+       unverified behind stores that wait for the store buffer, where slots
+       run short and the model no longer places the boundaries.
+   * - ``rollback.epochs.5@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.6@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.7@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.8@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``stall.1@2``
+     - A stall under cause 1 needs a request held behind a drain point at
+       the head of the request queue. The core model presents nothing after
+       a drain point until its response, which the data port allows but does
+       not require, so no request waits behind one.

@@ -1,11 +1,10 @@
 # =============================================================================
 # test_ecc.py
-# Single and double upsets in lockstep with rollback
+# Upsets and escalations in lockstep with rollback
 # =============================================================================
 
 import pytest
 
-from test_policy import MONITOR
 from top_build import Job
 
 MODULE = "cocotb_ecc"
@@ -14,10 +13,10 @@ UNLISTED = ("the injection site is not listed in the verification plan (Injectio
 
 # test case, seed, settings, expected-failure reason
 CASES = [
-    ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 MONITOR),
+    ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 None),
     ("EccScrub",         602, {"KUN_SKEW": 3},                 None),
     ("EccBufferSingle",  603, {"KUN_SKEW": 1},                 None),
-    ("EccUndoSingle",    604, {"KUN_SKEW": 4},                 MONITOR),
+    ("EccUndoSingle",    604, {"KUN_SKEW": 4},                 None),
     ("EccBufferDouble",  605, {"KUN_SKEW": 2},                 None),
     ("EccShadowDouble",  606, {"KUN_SKEW": 3},                 None),
     ("EccUndoDouble",    607, {"KUN_SKEW": 1},                 None),
@@ -26,6 +25,8 @@ CASES = [
     ("EccStrobeSingle",  611, {"KUN_SKEW": 1, "KUN_COPY": 0}, UNLISTED),
     ("EccStrobeSingle",  612, {"KUN_SKEW": 2, "KUN_COPY": 1}, UNLISTED),
     ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, UNLISTED),
+    ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
+    ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
 ]
 
 
