@@ -247,24 +247,6 @@ been run, and every target not yet measured.
        log in every rollback halt and accepts either cause 12 in ERR_INFO, or
        the last mismatch there with ERR_COUNT 2, which counts cause 12 after
        it. The runs show the second.
-   * - Core model at a halt without drain
-     - The core model keeps a retired store that it has not yet transferred
-       valid on the data port through the halt. A core abandons its
-       outstanding requests at such a halt, so the counterexample and
-       rollback corner tests drop that request once the core has
-       acknowledged (``drop_requests_at_halt`` in
-       ``dv/tb/counterexamples.py``). In a rollback the block also takes and
-       discards a request presented while the core acknowledges, so the
-       store never reaches the store buffer in the cycle in which
-       ``halt_req`` falls, and RB-7 passes without the drop as well.
-       ``dv/top/test_rollback.py`` runs the model as it is.
-   * - Leading-core ready outputs in a rollback halt
-     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
-       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
-       its resume, while the interface keeps them low only until the core's
-       ``halt_ack_i`` and discards what is taken after it. The counterexample
-       and rollback corner tests leave that check out and hold the outputs
-       low from the halt until the acknowledge instead.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,
