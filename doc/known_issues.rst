@@ -76,24 +76,6 @@ without failing it. The table names each one.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
-       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
-       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
-       322, skew 2)
-     - Design failure, the one SG-4-mismatch shows. When the trailing core
-       drops its fetch valid for one cycle in which both cores present the
-       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
-       with field 10, FLD_FETCH_VLD), where the interface specification
-       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
-       data request logs cause 1. In mode 2 the rollback itself is correct.
-       (FetchBesideData, fp program, seed 420, skew 3)
-     - A design failure in mode 1. When the trailing core drops its fetch
-       valid for one cycle in which both cores present the same data
-       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
-       10, FLD_FETCH_VLD), where the interface specification gives cause 1
-       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
-       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
-       in mode 2 as well.
    * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
        531, skew 3)
      - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
@@ -265,24 +247,6 @@ been run, and every target not yet measured.
        log in every rollback halt and accepts either cause 12 in ERR_INFO, or
        the last mismatch there with ERR_COUNT 2, which counts cause 12 after
        it. The runs show the second.
-   * - Core model at a halt without drain
-     - The core model keeps a retired store that it has not yet transferred
-       valid on the data port through the halt. A core abandons its
-       outstanding requests at such a halt, so the counterexample and
-       rollback corner tests drop that request once the core has
-       acknowledged (``drop_requests_at_halt`` in
-       ``dv/tb/counterexamples.py``). In a rollback the block also takes and
-       discards a request presented while the core acknowledges, so the
-       store never reaches the store buffer in the cycle in which
-       ``halt_req`` falls, and RB-7 passes without the drop as well.
-       ``dv/top/test_rollback.py`` runs the model as it is.
-   * - Leading-core ready outputs in a rollback halt
-     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
-       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
-       its resume, while the interface keeps them low only until the core's
-       ``halt_ack_i`` and discards what is taken after it. The counterexample
-       and rollback corner tests leave that check out and hold the outputs
-       low from the halt until the acknowledge instead.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,
