@@ -201,13 +201,6 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Leading-core ready outputs in a rollback halt
-     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
-       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
-       its resume, while the interface keeps them low only until the core's
-       ``halt_ack_i`` and discards what is taken after it. The counterexample
-       and rollback corner tests leave that check out and hold the outputs
-       low from the halt until the acknowledge instead.
    * - House style of local types
      - The bus, the control unit and the store buffer's load lookup take their
        state enums and packed structs from ``kun_bus_pkg``,

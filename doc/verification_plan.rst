@@ -674,9 +674,7 @@ the checks of the table from the rollback watcher.
        different PC into each core, is left out.
    * - Ready outputs
      - The leading core's ``dreq_ready_o`` and ``freq_ready_o`` low from the
-       cycle after its halt for a rollback until its ``halt_ack_i``. The
-       rollback monitor's check to the resume is left out (Known Issues,
-       section 3).
+       cycle after its halt for a rollback until its ``halt_ack_i``
    * - mcycle
      - The cycle of its write since the leading core's resume at lockstep
        entry, less the cycles with that core's ``halt_req`` high, to the

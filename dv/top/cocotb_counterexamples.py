@@ -167,18 +167,14 @@ class CounterexampleTest(LockstepTest):
         return errors
 
     def rollback_errors(self, latency=True):
-        """The rollback monitor's checks, except two that the watcher makes
-        in their place. The monitor compares all restore traffic, which
-        would also hold a lockstep exit's two PC loads to one value, and it
-        holds the leading core's ready outputs low until the resume, where
-        the interface lets them rise at the core's halt acknowledge and
-        discards what is taken then (Rollback Sequence at the Ports)."""
+        """The rollback monitor's checks, except its comparison of all
+        restore traffic, which would also hold a lockstep exit's two PC
+        loads to one value. The watcher compares the traffic of rollbacks."""
         monitor = self.rollback_monitor
         left_out = set(monitor.traffic_errors())
         if not latency:
             left_out |= set(monitor.latency_errors())
-        errors = [error for error in monitor.errors_after() if error not in left_out
-                  and not re.search(r"core0 (dreq|freq)_ready_o high", error)]
+        errors = [error for error in monitor.errors_after() if error not in left_out]
         return errors + self.watch.traffic_errors() + self.watch.ready_errors()
 
     def fault_fired(self):
