@@ -50,7 +50,8 @@ reach the SoC. AXI set 1 is idle outside split mode.
 2 Clock and Reset
 =================
 
-The block has one clock and one reset, listed in the table below.
+The block has one clock, one reset and a test-mode input, listed in the table
+below.
 
 .. list-table:: Clock and reset
    :header-rows: 1
@@ -71,6 +72,12 @@ The block has one clock and one reset, listed in the table below.
      - Asynchronous reset, active low. Assertion takes effect at once.
        Release is synchronized inside the block and takes effect after two
        rising edges of ``clk_i``.
+   * - ``test_mode_i``
+     - in
+     - 1
+     - Scan test mode. While it is high every clock gate of the block is
+       held open, so scan shift and capture reach every flop. It must be low
+       in functional operation and is static there.
 
 There is one clock domain, so a reset of one domain is the reset of the whole
 block. From the assertion of ``rst_ni`` until the second rising edge of
@@ -1033,12 +1040,11 @@ that was opened after the forced post-rollback epoch verifies, which is the
 second epoch verified after the resume and the first sign of progress past the
 restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
-rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
-sequencer reports this escalation with cause 12 in the cycle after detection.
-ERR_INFO keeps the first error reported, which is at the latest the mismatch
-itself in the detection cycle, so ERR_INFO shows a mismatch cause and
-ERR_COUNT counts the cause 12 report as well. A mismatch whose target was opened in mode 1 escalates as well
-(section 4.6).
+rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
+a mismatch is logged with cause 12 in place of its own cause, with its own
+field, epoch and address. The sequencer reports the escalation once more with
+cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
+A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt
 acknowledges and both invalidate acknowledges. An error that escalates

@@ -20,9 +20,8 @@ from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE
 from dv.tb.counterexamples import (RollbackWatch, TransientFault, WriteHold,
                                    kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, PROGRAM_DIR, TbConfig, assert_reset, run_seed
-from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
-                            LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
-                            plain_stores)
+from dv.tb.lockstep import (FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT, LockstepMonitor,
+                            axi_store_beats, compare_stream, drain_steps, plain_stores)
 from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED,
                              FAULT_HEALTHY, REG_BY_NAME, RESP_SLVERR, STATUS_BUS_ERR,
                              STATUS_ESCALATED, STATUS_MODE)
@@ -694,11 +693,10 @@ class RetryLimit(CornerTest):
     cycles after every resume of the trailing core, before any instruction
     completes, so no epoch after the restore point verifies. The mismatch
     found with the retry counter at RETRY_LIMIT (KUN_RETRY) escalates after
-    exactly RETRY_LIMIT rollbacks, all to one step (Rollback). ERR_INFO
-    keeps the first error reported, which at the limit is the mismatch
-    itself, so the log is cleared in each rollback halt and must then hold
-    the last mismatch, with the cause 12 report counted after it in
-    ERR_COUNT."""
+    exactly RETRY_LIMIT rollbacks, all to one step (Rollback). The log is
+    cleared in each rollback halt, so ERR_INFO then holds the last mismatch
+    with cause 12 in place of its own and its own field, and ERR_COUNT
+    counts it and the sequencer's second cause 12 report."""
 
     program = "device"
 
@@ -736,12 +734,12 @@ class RetryLimit(CornerTest):
             self.errors.append(f"CNT_MISMATCH {values['CNT_MISMATCH']}, expected at least "
                                f"{self.limit + 1}")
         info, count = values["ERR_INFO"], values["ERR_COUNT"]
-        mismatch = ERR_INFO_VALID | ERR_REQ_FETCH | FLD_FETCH_VLD << 4
-        if info & 0x8000_00FF != mismatch or count != 2:
+        want = ERR_INFO_VALID | ERR_RETRY_LIMIT | FLD_FETCH_VLD << 4
+        if info & 0x8000_00FF != want or count != 2:
             self.errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after the log was "
-                               f"cleared in the last rollback halt: expected the fetch mismatch "
-                               f"(cause {ERR_REQ_FETCH}, field {FLD_FETCH_VLD}) and a count of 2 "
-                               f"with the cause {ERR_RETRY_LIMIT} report")
+                               f"cleared in the last rollback halt: expected cause "
+                               f"{ERR_RETRY_LIMIT} with the fetch mismatch's field "
+                               f"{FLD_FETCH_VLD}, and a count of 2")
 
     async def clear_at_halts(self):
         """ERR_CLR in every rollback halt, once the fault pair has stayed
