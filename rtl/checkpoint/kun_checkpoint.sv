@@ -94,6 +94,7 @@ module kun_checkpoint
   logic                                         running_q;
   slot_t                                        head_q;
   slot_t                                        head_d;
+  slot_t                                        head_succ;
   slot_t                                        open_q;
   slot_t                                        open_d;
   logic            [ SLOT_W:0]                  used_q;
@@ -114,6 +115,7 @@ module kun_checkpoint
   // Before lockstep entry the next slot to open is slot 0
   assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
   assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
+  assign head_succ  = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -147,6 +149,46 @@ module kun_checkpoint
   assign to_detect = (mode_i == MODE_ROLLBACK) && (cfg_i.mode_req == MODE_DETECT);
   assign opened_logged = (mode_i == MODE_ROLLBACK) ? !to_detect : to_rollback;
   assign mode_switch_o = allocate & (to_rollback | to_detect);
+
+  // ---------------------------------------------------------------------------
+  // Head slot start
+  // ---------------------------------------------------------------------------
+
+  // The head slot's start is copied from the table as the head moves, and the
+  // target is driven from these registers. The rollback sequence passes the
+  // target PC to the core ports in the same cycle, which leaves no time for a
+  // slot select in front of it.
+
+  kun_epoch_t                   head_epoch_q;
+  logic       [  RET_CNT_W-1:0] head_count_q;
+  logic       [       XLEN-1:0] head_pc_q;
+  logic       [STORE_SEQ_W-1:0] head_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= '0;
+      head_seq_q   <= '0;
+    end else if (entry_i) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= cfg_i.lock_entry_pc;
+      head_seq_q   <= '0;
+    end else if (!restore_done) begin
+      if (allocate && next_slot == head_d) begin
+        head_epoch_q <= boundary_i.epoch;
+        head_count_q <= boundary_i.count;
+        head_pc_q    <= boundary_i.start_pc;
+        head_seq_q   <= boundary_i.store_seq;
+      end else if (commit) begin
+        head_epoch_q <= epoch_q[head_succ];
+        head_count_q <= start_count_q[head_succ];
+        head_pc_q    <= start_pc_q[head_succ];
+        head_seq_q   <= start_seq_q[head_succ];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Verification
@@ -215,7 +257,7 @@ module kun_checkpoint
       matched_q[head_q] & stores_done[head_q];
 
   assign verified_o.valid = commit;
-  assign verified_o.epoch = epoch_q[head_q];
+  assign verified_o.epoch = head_epoch_q;
 
   // ---------------------------------------------------------------------------
   // Allocation, commit and reopen
@@ -249,7 +291,7 @@ module kun_checkpoint
       end
       if (commit) begin
         state_d[head_q] = SLOT_FREE;
-        head_d          = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        head_d          = head_succ;
       end
       used_d = used_q + (SLOT_W + 1)'(allocate) - (SLOT_W + 1)'(commit);
     end
@@ -469,7 +511,7 @@ module kun_checkpoint
       .rst_ni          (rst_ni),
       .start_i         (restore_start_i),
       .head_i          (head_q),
-      .epoch_i         (epoch_q[head_q]),
+      .epoch_i         (head_epoch_q),
       .dirty_i         (dirty_q),
       .lane_i          (lane_q),
       .ready_i         (restore_ready),
@@ -507,10 +549,10 @@ module kun_checkpoint
 
   assign target_o.valid = running_q;
   assign target_o.logged = running_q & (&(logged_q | free_vec));
-  assign target_o.epoch = epoch_q[head_q];
-  assign target_o.count = start_count_q[head_q];
-  assign target_o.start_pc = start_pc_q[head_q];
-  assign target_o.store_seq = start_seq_q[head_q];
+  assign target_o.epoch = head_epoch_q;
+  assign target_o.count = head_count_q;
+  assign target_o.start_pc = head_pc_q;
+  assign target_o.store_seq = head_seq_q;
 
   // ---------------------------------------------------------------------------
   // Rollback and power assertions
@@ -557,6 +599,14 @@ module kun_checkpoint
   `KUN_ASSERT(allocate_in_order, allocate |=> (open_q == $past(next_slot)), clk_i, rst_ni)
 
   `KUN_ASSERT(commit_from_head, commit |-> (state_q[head_q] == SLOT_CLOSED), clk_i, rst_ni)
+
+  logic head_start_same;
+
+  assign head_start_same = (head_epoch_q == epoch_q[head_q]) &&
+      (head_count_q == start_count_q[head_q]) && (head_pc_q == start_pc_q[head_q]) &&
+      (head_seq_q == start_seq_q[head_q]);
+
+  `KUN_ASSERT(head_start_copied, head_start_same, clk_i, rst_ni)
 
   `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
 
