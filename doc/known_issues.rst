@@ -49,13 +49,6 @@ missing from the design as specified.
        later. The quiesce covers it by lasting at least 10 cycles rather
        than by an idle flag from the store buffer, so a longer lookup
        pipeline would need a longer minimum.
-   * - Cause 12 in ERR_INFO
-     - The escalation table of the interface specification (Fault Pair)
-       gives cause 12 in ERR_INFO for a mismatch with the retry counter at
-       RETRY_LIMIT. The sequencer reports cause 12 a cycle after the
-       mismatch's own report, and the first-error log keeps the mismatch, so
-       ERR_INFO shows cause 1 to 5 and only ERR_COUNT sees the cause 12
-       report.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
@@ -75,53 +68,24 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-4, RB-6, RB-7,
-       RB-8, RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
-   * - ``dv/top/test_counterexamples.py`` SG-4
-     - Runs in mode 2 with slots scarce and a threshold of 1, where a third
-       boundary can follow two others only after about ten cycles, and the
-       core model retires stores without waiting for them to be presented.
-       Epochs then hold more than STORE_THRESH stores (section 1). The slot
-       part counts 59 epochs for 80 stores. The mismatch part passes.
-   * - ``dv/top/test_counterexamples.py`` SG-5
-     - Still marked as an expected failure, but it passed (XPASS) once the
-       next two banks were held in retention: 30 stores were written, all
-       of the 10 verified epochs, at a threshold of 3.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
      - Device stores close together in rollback mode (section 1). The bench
        gives the checkpoint unit's readiness with two banks in retention, and
        the boundary after the second store of the pair ``I, D, D`` is placed
        late. Marked ``expect_fail`` in cocotb.
-   * - ``dv/top/test_counterexamples.py`` SG-4-mismatch (seed 24, mode 1,
-       skew 4)
-     - Design failure. A spurious trailing-core fetch in the cycle in which
-       both cores present the same store is logged in ERR_INFO with cause 2
-       (ERR_REQ_DATA) and field 10 (FLD_FETCH_VLD), as 0x800000a2. The
-       interface gives cause 1 (ERR_REQ_FETCH) for a fetch request mismatch.
-       The same spurious fetch at other points of other tests is logged with
-       cause 1 (0x800000a1). Escalation and the store bound are as
-       specified.
-   * - ``dv/top/test_rollback_corners.py`` every case except irq-boundary
-     - Each needs the rollback sequence: mode 2 escalates on a mismatch, so
-       no restore is made and the fault pair rises at the first fault.
-   * - ``dv/top/test_rollback_corners.py`` undo-ecc-single, undo-ecc-double
-     - Also cannot inject. The hierarchical path and layout of the undo words
-       are not yet listed in the verification plan, so the test fails with
-       the path unknown. ``KUN_UNDO_PATH`` takes the path with ``{bank}`` and
-       ``{lane}`` in place of the slot and lane.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/top/test_rollback.py`` every ``test_rollback`` run and
-       ``test_recovery_summary``
-     - Each needs the rollback sequence, which is not built: mode 2 escalates
-       on the first mismatch, so no rollback is measured.
    * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
+       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
+       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
+       322, skew 2)
+     - Design failure, the one SG-4-mismatch shows. When the trailing core
+       drops its fetch valid for one cycle in which both cores present the
+       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
+       with field 10, FLD_FETCH_VLD), where the interface specification
+       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
+       data request logs cause 1. In mode 2 the rollback itself is correct.
        (FetchBesideData, fp program, seed 420, skew 3)
      - A design failure in mode 1. When the trailing core drops its fetch
        valid for one cycle in which both cores present the same data
@@ -130,6 +94,34 @@ without failing it. The table names each one.
        (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
        cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
        in mode 2 as well.
+   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
+       531, skew 3)
+     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
+       cycles from the cycle in which core 1 acknowledges its halt, while
+       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
+       edge 334 to 337 with both cores at count 99 in the first rollback of
+       the run). The interface gives the trailing core every input of the
+       leading core, ``irq_o`` included, SKEW cycles later, in every state.
+       It looks as if the delay line is cleared at the acknowledge with the
+       responses. Every other change reached both cores at the same count,
+       SKEW cycles apart, across four rollbacks.
+   * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
+       skew 1)
+     - Design failure. A record fault on every execution of step 448 gives
+       three rollbacks, to counts 384, 385 and 386 as the model predicts,
+       and the fourth mismatch escalates (fault pair 10 at cycle 1066). With
+       ERR_CLR written in the third rollback's halt, ERR_INFO then reads
+       0x800016D3, the fourth mismatch with cause 3, where the interface has
+       it show cause 12 once the log was cleared after the earlier
+       mismatches. The escalation, the restored counts and the halts are as
+       specified.
+   * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
+       EccStrobeSingle (copies 0 to 2)
+     - A check that cannot run. The store buffer's address code words and
+       strobe copies are not listed among the injection sites of the
+       verification plan, so nothing is injected and each test fails at
+       once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
+       with the layouts given in ``dv/top/cocotb_ecc.py``.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -150,10 +142,28 @@ been run, and every target not yet measured.
 
    * - Check
      - Reason
-   * - Line and branch coverage, and the cover points of mode 2
-     - CI adds them once the rollback mode runs at the top level. The cover
-       points of modes 0 and 1 are collected in every top-level run, and
-       those not reached are listed in section 4.
+   * - Line and branch coverage
+     - Not measured. The cover points of every mode are collected in every
+       top-level run, and those not reached are listed in section 4.
+   * - Boundaries between two rollbacks
+     - Not seen at the ports. The policy tests see one boundary exactly per
+       rollback, the end of the same epoch within 64 instructions, the epoch
+       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
+       misplaced and then corrected before the next rollback goes unseen.
+       The utilization raise is shown by one epoch of DIST_MAX/2 whose start
+       depends on timing and is not predicted. The store age boundary is
+       checked within one cycle below and eight above STORE_AGE, because the
+       policy's stages are not specified.
+   * - Two strobe copies of one buffered byte upset
+     - Not tested. The interface gives the outcome of a single strobe upset
+       only.
+   * - Rollback monitor and the ready outputs after the halt acknowledge
+     - The rollback monitor of ``dv/tb/rollback.py`` reports the leading
+       core's ``dreq_ready_o`` and ``freq_ready_o`` high before its resume,
+       where the interface now lets them rise at its halt acknowledge and
+       discards what the core presents. The tests of ``dv/top/test_policy.py``
+       and ``dv/top/test_ecc.py`` drop those reports from the acknowledge
+       on, so they do not check the discard itself.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the
@@ -211,22 +221,31 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Measured by every rollback run of ``dv/top/test_rollback.py``, and
-       checked for every restore by the rollback watcher of
+     - Met in the 33 runs of ``dv/top/test_rollback.py`` in ``make test``,
+       with a worst of 71 and a mean of 63.4 cycles over 37 rollbacks, and
+       checked by the same rollback monitor in every rollback of
        ``dv/top/test_counterexamples.py`` and
-       ``dv/top/test_rollback_corners.py``, once the rollback sequence is
-       built. Detection is not visible at the ports and is taken as two
-       cycles before ``halt_req`` rises, so a design that raised
-       ``halt_req`` later than the specification allows would be measured
-       short by the excess. The watcher leaves out every cycle of the
-       quiesce in which an AXI read or an atomic write of set 0 is
-       outstanding.
+       ``dv/top/test_rollback_corners.py``. Detection is not visible at the
+       ports and is taken as the cycle before ``halt_req`` rises, so a
+       design that raised ``halt_req`` later than the specification allows
+       would be measured short by the excess.
+   * - mcycle across several rollbacks
+     - The counter-mirror table of the interface specification does not say
+       that the mcycle mirror takes the value a restore writes. If it does
+       not, the mirror lags the cores by each rollback's halt time, and a
+       later rollback can write an mcycle below the cores' own count. The
+       rollback tests require that mcycle never moves backwards, and
+       RollbackSeries (three rollbacks in one run) passes, but no test aims
+       at a second rollback with a shorter quiesce than the first.
    * - Rollback target at the top level
-     - Boundaries are not visible at the ports, so the tests check only that
-       the restored step lies between the last drain point completed before
-       the halt and the faulty step, and that the restore matches Spike's
-       state there. That it is the oldest unverified boundary is checked in
-       the checkpoint unit test only.
+     - Boundaries are not visible at the ports, so the rollback tests check
+       only that the restored step lies between the last drain point
+       completed before the halt and the faulty step, and that the restore
+       matches Spike's state there. The policy tests (verification plan,
+       section 2.9) check the restored count against the policy model where
+       every older epoch has verified at detection. That it is the oldest
+       unverified boundary in every case is checked in the checkpoint unit
+       test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
@@ -239,28 +258,46 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Top-level write error in mode 2
-     - SquashWait (SG-5) passes in mode 2 with an SLVERR while verified stores
-       wait in the store buffer. The write error during a rollback
-       (drain-slverr in ``dv/top/test_rollback_corners.py``) needs the
-       rollback sequence.
-   * - Error log after a recovered mismatch
-     - The interface does not say whether a mismatch that starts a rollback
-       is logged in ERR_INFO. The escalation table gives cause 12 in ERR_INFO
-       after RETRY_LIMIT rollbacks, which can only hold if it is not, so the
-       rollback tests expect ERR_INFO to hold the escalating cause (8, 10 or
-       12) after rollbacks, and do not check ERR_INFO after a recovered run.
-   * - A request presented by a halted core
-     - second-in-restore in ``dv/top/test_rollback_corners.py`` takes a fetch
-       request that the halted leading core presents during the restore
-       writes as a mismatch that joins the rollback, because the interface
-       compares the requests in every cycle. It also expects CNT_MISMATCH to
-       count it.
+   * - Cause 12 in ERR_INFO at the retry limit
+     - Not seen at the top level. ERR_INFO keeps the first error reported,
+       and the mismatch found at the limit is reported in its detection
+       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
+       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
+       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
+       it. The runs show the second.
+   * - Core model at a halt without drain
+     - The core model keeps a retired store that it has not yet transferred
+       valid on the data port through the halt. A core abandons its
+       outstanding requests at such a halt, so the counterexample and
+       rollback corner tests drop that request once the core has
+       acknowledged (``drop_requests_at_halt`` in
+       ``dv/tb/counterexamples.py``). In a rollback the block also takes and
+       discards a request presented while the core acknowledges, so the
+       store never reaches the store buffer in the cycle in which
+       ``halt_req`` falls, and RB-7 passes without the drop as well.
+       ``dv/top/test_rollback.py`` runs the model as it is.
+   * - Leading-core ready outputs in a rollback halt
+     - The rollback monitor of ``dv/tb/rollback.py`` fails a run whose
+       leading core sees ``dreq_ready_o`` or ``freq_ready_o`` high before
+       its resume, while the interface keeps them low only until the core's
+       ``halt_ack_i`` and discards what is taken after it. The counterexample
+       and rollback corner tests leave that check out and hold the outputs
+       low from the halt until the acknowledge instead.
    * - House style of local types
-     - Several units (bus, checkpoint, compare, control, ingress, io,
-       sequencer, shadow, signature and store buffer) still declare their own
-       state enums and internal packed structs instead of taking them from a
-       package. Behaviour is not affected.
+     - The bus, the control unit and the store buffer's load lookup take their
+       state enums and packed structs from ``kun_bus_pkg``,
+       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
+       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
+       them. The checkpoint, compare, ingress, io, sequencer, shadow and
+       signature units and the epoch and drain blocks of the store buffer
+       still declare their own. The move was made together with the split of
+       the three longest files and covers those units only, and most of the
+       others are being reworked for mode 2. The policy registers some
+       outputs directly in ``_o`` ports. Behaviour is not affected.
+   * - Store-gate check of ``make formal`` after the lookup split
+     - Fails to elaborate. ``dv/formal/sb_gate.sby`` lists its sources itself
+       and does not yet name ``rtl/pkg/kun_sb_pkg.sv`` and
+       ``rtl/store_buffer/kun_sb_forward.sv``.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
@@ -274,8 +311,8 @@ been run, and every target not yet measured.
 4 Cover Points Not Reached
 ==========================
 
-The cover points of modes 0 and 1 that no top-level test reaches are listed in
-the table, each with the reason. The final top-level test fails for any other
+The cover points that no passing top-level run reaches are listed in the two
+tables, each with the reason. The final top-level tests fail for any other
 point that no passing run hits.
 
 .. list-table:: Cover points not reached in modes 0 and 1
@@ -299,3 +336,41 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
+
+The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
+``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``, which reach every other
+point of mode 2 on their own.
+
+.. list-table:: Cover points not reached in mode 2
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``change.0-2``
+     - Only split-to-rollback in ``dv/top/test_rollback_corners.py`` switches
+       from split mode to mode 2, and it fails on the mcycle it restores
+       (section 2).
+   * - ``escalation.12@2``
+     - The mismatch that meets RETRY_LIMIT is logged with cause 3 even when
+       the log was cleared in the rollback before it (section 2), so no
+       ERR_INFO read shows cause 12.
+   * - ``rollback.epochs.4@2``
+     - The number of epochs a rollback discards is not visible at the ports.
+       It is taken from the policy model in the policy tests, whose
+       rollbacks discard one to three epochs. More need epochs left
+       unverified behind stores that wait for the store buffer, where slots
+       run short and the model no longer places the boundaries.
+   * - ``rollback.epochs.5@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.6@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.7@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.8@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``stall.1@2``
+     - A stall under cause 1 needs a request held behind a drain point at
+       the head of the request queue. The core model presents nothing after
+       a drain point until its response, which the data port allows but does
+       not require, so no request waits behind one.

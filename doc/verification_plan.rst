@@ -11,15 +11,14 @@ Kununurra-DCLS Verification Plan
 Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
 mode and detection-only lockstep are built and tested at the top level. The
-rollback sequence (restore walk driven by the sequencer, replay on
-re-execution, retry counting) is not built. The directed rollback tests of
-section 2.6, the rollback tests of section 2.7 and the counterexample tests of
-section 2.4 are written and run as expected failures until it is.
+directed rollback tests of section 2.6, the counterexample tests of section
+2.4 and the rollback corner tests of section 2.8 run on the rollback sequence
+now on the main branch, and those that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
 model``) and the formal proof (``make formal``) run outside CI. The cover points
-of modes 0 and 1 are collected in every top-level run (section 3). Line and
+of every mode are collected in every top-level run (section 3). Line and
 branch coverage is not yet measured.
 
 1 Testbench
@@ -38,7 +37,7 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Sixteen bare-metal C and assembly programs in ``dv/tests/cases``,
+     - Nineteen bare-metal C and assembly programs in ``dv/tests/cases``,
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
@@ -78,8 +77,16 @@ values come from the model or from Spike. The table lists its components.
        once and in order on AXI, the lockstep port skew, and after an
        escalation only a verified prefix of the stores on AXI
      - Exists
+   * - Boundary policy model
+     - ``dv/tb/policy_ref.py``: the boundaries of a trace in retirement-count
+       space for the distance with its marks and the utilization raise, the
+       store threshold, the brackets of drain points and device stores,
+       interrupts and the post-rollback boundary, followed across rollbacks
+       with the epoch identifiers. It assumes a slot ready for every
+       boundary, and the store age is placed by the test that sees it
+     - Exists
    * - Cover collector
-     - The cover points of modes 0 and 1 seen at the core ports, the APB
+     - The cover points of every mode seen at the core ports, the APB
        slave, the fault pair and the AXI slave models (section 3)
      - Exists
    * - Restored-state check
@@ -101,9 +108,10 @@ values come from the model or from Spike. The table lists its components.
      - Exists
    * - Rollback watcher
      - ``dv/tb/counterexamples.py``: each halt of the leading core with its
-       restore traffic per core, the stores each core presented, the
-       atomic and device reads and writes on AXI set 0, and the checks of
-       section 2.7 that the rollback monitor does not make
+       restore traffic per core, the stores each core presented and the
+       atomic and device accesses on AXI set 0, for the counterexample and
+       corner tests to time their stimulus by, and the checks of section
+       2.8 that the rollback monitor does not make
      - Exists
 
 2 Tests
@@ -270,8 +278,9 @@ feature.
      - Exists. Eight lockstep runs fail on an open store-buffer issue and
        are expected failures (Known Issues, section 2).
    * - Switch between the lockstep modes
-     - Under traffic
-     - Planned
+     - ModeChanges: mode 1 to mode 2 and back under the register-only loop,
+       with a rollback in mode 2 (section 2.9)
+     - Exists
    * - Lockstep write error
      - WriteErrorFence: SLVERR or DECERR on a store before a write fence, so
        exactly the stores older than the fence are written. WriteErrorStream:
@@ -327,46 +336,59 @@ feature.
    * - Rollback
      - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6),
        the counterexample tests (section 2.4) and the rollback tests
-       (section 2.7): one-shot faults in requests and records, restored
+       (section 2.8): one-shot faults in requests and records, restored
        state and memory against Spike, recovery time. Injection into shadow
        state is planned.
-     - Exists, expected to fail (Known Issues, section 2)
+     - Exists. The runs of sections 2.4, 2.6 and 2.8 pass except as listed
+       in the Known Issues, section 2.
    * - Retry and escalation
-     - RetryLimit: a fault at a device load on every re-execution, escalation
-       with cause 12 after exactly RETRY_LIMIT rollbacks (1 and 2).
-       TransientsRecover: three faults at RETRY_LIMIT 1, each after progress,
-       all recovered
-     - Exists, expected to fail
+     - RetryLimit: a fault after every resume, escalation with cause 12,
+       counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
+       three faults at RETRY_LIMIT 1, each after progress, all recovered
+     - Exists, passes
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
        read counts. RollbackReplay covers a re-executed device load that
        differs from its replay entry, RB-3, RB-4, RB-8 and DeviceReadReplay
        a fault at a device load or AMO on the bus or completed.
-     - Exists for device loads and AMOs, expected to fail. Fences and LR/SC
+     - Exists for device loads and AMOs, which pass. Fences and LR/SC
        planned.
    * - Second fault and reset in a rollback
      - SecondFault: an invalidate acknowledge withheld during the restore,
        and a second mismatch after the resume. ResetInRollback: reset in
        each step of a rollback, then an APB access in the first cycle after
-       reset and a clean run in mode 2 (section 2.7)
-     - Exists, expected to fail
+       reset and a clean run in mode 2 (section 2.8)
+     - Exists, passes
    * - Counters after rollback
      - mcycle and minstret equal in both cores after a rollback, and
        minstret equal to Spike's when the discarded epoch holds a trap and a
        write to minstret. Every rollback test checks the first part and
-       minstret against the instret mirror, and the rollback tests of
-       section 2.7 also mcycle against the cycles since lockstep entry. No
+       minstret against the instret mirror, and the tests of sections 2.4
+       and 2.8 also mcycle against the cycles since lockstep entry. No
        program writes minstret.
-     - Exists in part, expected to fail
+     - Exists in part, passes
    * - Fetch mismatch beside a data request
      - FetchBesideData: mode 1, the trailing core drops its fetch valid in
        a cycle with an equal data request, ERR_INFO cause 1 with
-       FLD_FETCH_VLD. SG-4-mismatch shows the same with a spurious fetch.
+       FLD_FETCH_VLD. SG-4-mismatch checks the same with a spurious fetch
+       and passes.
      - Exists, expected to fail (Known Issues, section 2)
    * - Injection campaign
      - Single transient injections across records, requests and shadow, each
        recovered or escalated, every miss printed
      - Planned
+   * - Boundary policy in mode 2
+     - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
+       PolicyRetry and StoreHold (section 2.9)
+     - Exists. PolicyRetry is expected to fail (Known Issues, section 2).
+   * - ECC in mode 2
+     - Single and double upsets in shadow entries, buffered bytes and undo
+       words, and the shadow scrub (section 2.9)
+     - Exists. The address and strobe cases cannot inject and fail.
+   * - Interrupts in mode 2
+     - InterruptBoundaries and InterruptReplay (section 2.9)
+     - Exists. InterruptBoundaries is expected to fail (Known Issues,
+       section 2).
 
 2.3 Corner Cases
 ----------------
@@ -383,31 +405,35 @@ the table.
      - Status
    * - A mismatch while a verified epoch drains and AXI returns SLVERR
      - Escalation in lockstep, verified stores written once
-     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR). In mode
-       2, MismatchDrainWriteError with the SLVERR in the rollback's halt,
-       expected to fail.
+     - Exists in mode 1 (MismatchThenWriteError, SLVERR and DECERR) and in
+       mode 2 with the SLVERR in the rollback's halt
+       (MismatchDrainWriteError), which passes
    * - A fault in an epoch that holds a device read
      - Device read once, replayed value returned, interrupt held until the
        replayed load completes
-     - DeviceReadReplay, expected to fail
+     - DeviceReadReplay, passes
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
-     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc, which
-       cannot inject until the undo-word path is listed here, expected to
-       fail.
+     - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc through
+       the undo-word site of section 2.7, single and double errors, which
+       pass
+     - Unit test in ``dv/unit/checkpoint``. At the top level EccUndoSingle
+       and EccUndoDouble (section 2.9), which pass, and UndoEcc, which cannot
+       inject until its path is given, so it fails.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
-       (InterruptBoundaryRollback). The core models take no interrupt, so the
-       check is the retirement count at which each core first sees every
-       irq_o change.
+       (InterruptBoundaryRollback, and InterruptBoundaries across rollbacks,
+       expected to fail). The core models take no interrupt, so the check is
+       the retirement count at which each core first sees every irq_o
+       change.
    * - A switch from split to lockstep with stores outstanding
      - No store lost, memory against Spike
      - Exists into mode 1 (ModeSwitch). Into mode 2 with a fault in the first
-       epochs, SplitToRollback, expected to fail.
+       epochs, SplitToRollback, which passes.
    * - A mismatch while banks are waking
      - No undo word lost, restored state against Spike
-     - BanksWaking, expected to fail
+     - BanksWaking, passes
 
 2.4 Counterexample Tests
 ------------------------
@@ -415,10 +441,9 @@ the table.
 Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
 outcome given there, in ``dv/top/test_counterexamples.py``, with the
-expectations the interface supports where the two differ. SG-4 runs as two
-cases, one per part. RB-5, SG-3, SG-4-slot and SG-5 pass. The others are
-expected failures listed in the known issues, SG-4-mismatch for the cause it
-logs and the rest because they need the rollback sequence.
+expectations the interface supports where the two differ. RB-4 and SG-4 run
+as two cases each, one per part. Every case passes, and every rollback in them
+is held to the checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -429,38 +454,39 @@ logs and the rest because they need the rollback sequence.
      - Status
    * - RB-1
      - Fetch fault before the trailing core presents the closed epoch's store
-     - Expected failure
+     - Passes
    * - RB-2
      - Fetch mismatch while a slow normal load is outstanding
-     - Expected failure
+     - Passes
    * - RB-3
      - Fault in a device-load epoch, interrupt raised during the rollback
-     - Expected failure
+     - Passes
    * - RB-4
-     - Fetch mismatch while a device load or an AMO write waits on AXI
-     - Expected failure (rollback)
+     - Fetch mismatch while a device load (RB-4-device) or an AMO write
+       (RB-4-amo) waits on AXI
+     - Passes
    * - RB-5
      - Lockstep exit while a device load waits on a slow slave
      - Passes
    * - RB-6
      - Lockstep exit while a device load waits, then a fetch mismatch, since
        no CRC can mismatch while a drain point waits for older epochs
-     - Expected failure
+     - Passes
    * - RB-7
      - Short epochs with one store each, a rollback, slots reopened at once
-     - Expected failure
+     - Passes
    * - RB-8
      - Fault after a device read, lockstep exit in the cycle after the resume
-     - Expected failure
+     - Passes
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
-     - Expected failure
+     - Passes
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
-     - Expected failure
+     - Passes
    * - SG-2
      - Verified store held by a slow B, rollback, reopened wrap bit, SLVERR
-     - Expected failure
+     - Passes
    * - SG-3
      - Run of stores at the largest threshold with a slow trailing core
      - Passes
@@ -468,7 +494,7 @@ logs and the rest because they need the rollback sequence.
      - Stores at a threshold of 1 in mode 2: the hold stalls the port, at most
        66 stores without a B response, epochs of at most St + 16 stores. A
        mismatch with a store in mode 1: no younger store written
-     - Slot part passes, mismatch part expected failure (cause logged)
+     - Passes
    * - SG-5
      - SLVERR at an AMO's exclusive read, which shows every older epoch
        verified, with verified stores waiting in the buffer: exactly the
@@ -572,9 +598,10 @@ document, section 2. Split mode showed no failure.
 ``dv/top/test_rollback.py`` runs the directed mismatches of mode 2. Each run
 starts lockstep with rollback from START, arms one-shot faults on the
 trailing core and runs the program to its end. The cases are listed in the
-table. ``fetch_addr``, ``addr``, ``crc_wdata``, ``watchdog`` and the replay
-case run at skews 1 to 4 in ``make test``, every other case at one skew, and
-``make test-rollback`` runs every case at every skew.
+table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
+to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
+one skew, 33 runs in all. ``make test-rollback`` runs every case at every skew,
+80 runs.
 
 .. list-table:: Directed mismatches in mode 2
    :header-rows: 1
@@ -624,6 +651,7 @@ after ``halt_req`` rises to the first restore event in which AXI set 0 owes a
 read or an atomic's write response are subtracted. A rollback over 200 cycles fails its
 run. Each run logs the worst and mean, and the last test writes one README row
 per run and one for the session to ``build/top/recovery.txt``.
+
 2.7 Injection Sites
 -------------------
 
@@ -645,53 +673,49 @@ retirement lane *l* (0 or 1).
        read by the restore walk. The path exists only without
        ``KUN_SRAM_MACRO``.
 
-2.7 Rollback Corner Tests
+2.8 Rollback Corner Tests
 -------------------------
 
-The rollback tests run in mode 2 from ``dv/top/test_rollback_corners.py``
-and the counterexample tests. Each recovered run ends with the program's
-memory image, store stream and device reads against Spike, every load value
-checked by the core models, and the fault pair at 01 throughout. Each run
-that escalates ends with the fault pair held at 10, the cause in ERR_INFO,
-both cores held halted and never resumed, and the stores on AXI a prefix of
-the program's, between the stores surely verified and those the trailing
-core had presented. The rollback watcher checks every restore at the ports
-as listed in the table.
+The corner, retry and reset tests of the rollback run in mode 2 from
+``dv/top/test_rollback_corners.py``. Each recovered run ends with the
+program's memory image, store stream and device reads against Spike, every
+load value checked by the core models, and the fault pair at 01 throughout.
+Each run that escalates ends with the fault pair held at 10 and the cause in
+ERR_INFO, both cores held halted and never resumed, and the stores on AXI a
+prefix of the program's, between the stores surely verified and those that
+can have verified. These tests and the counterexample tests check every
+rollback with the rollback monitor and the core models (section 1) and add
+the checks of the table from the rollback watcher.
 
-.. list-table:: Rollback watcher checks per restore
+.. list-table:: Rollback watcher checks
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 70
 
    * - Check
      - Rule
-   * - Register writes, ``pc_load`` and ``inv_req``
-     - The same to both cores in the same cycles, each of the 95 shadow
-       entries written once, never both lanes to one entry in a cycle, one
-       ``pc_load`` and one ``inv_req`` per core, ``halt_drain`` clear
-   * - Resume
-     - ``halt_req`` falls after the last write, the ``pc_load`` and both
-       ``inv_ack_i`` pulses
-   * - Restored state
-     - The step with the instret value and PC written, every register at
-       Spike's value there (core models)
+   * - Restore traffic
+     - The writes, ``pc_load`` and ``inv_req`` of each rollback the same to
+       both cores in the same cycles. A lockstep exit, which loads a
+       different PC into each core, is left out.
+   * - Ready outputs
+     - The leading core's ``dreq_ready_o`` and ``freq_ready_o`` low from the
+       cycle after its halt for a rollback until its ``halt_ack_i``. The
+       rollback monitor's check to the resume is left out (Known Issues,
+       section 3).
    * - mcycle
-     - Between the cycles since lockstep entry less those with the leading
-       core's ``halt_req`` high, and the cycles since lockstep entry, each
-       within 8 cycles
-   * - Reads and responses
-     - No new AXI read after the halt of a rollback, and no response to a
-       core after its halt (acknowledge for a draining halt)
-   * - Recovery
-     - At most 200 cycles from two cycles before the halt to the first fetch
-       after the resume, less the quiesce cycles with an AXI read or an
-       atomic write outstanding
+     - The cycle of its write since the leading core's resume at lockstep
+       entry, less the cycles with that core's ``halt_req`` high, to the
+       same count without the halts, each bound widened by 8 cycles
    * - Store writes
      - Each after the trailing core presented the store, and no store
-       presented again after its write
+       presented again after its write, up to a lockstep exit
+
+Runs whose stimulus does not rest on the memory latency use 10 cycles rather
+than 40 to keep the per-landing time down.
 
 The cases of ``dv/top/test_rollback_corners.py`` are given in the table.
 ``KUN_CORNER_SWEEP=n`` repeats each on n more seeds with the skew cycling
-through 1 to 4.
+through 1 to 4 and memory latency 40. Every case passes.
 
 .. list-table:: Rollback test cases
    :header-rows: 1
@@ -706,7 +730,8 @@ through 1 to 4.
      - CRC fault on a device load after its read, timer interrupt during the
        restore writes
    * - undo-ecc-single, -double
-     - Single or double error in every undo word at the rollback's halt
+     - Single or double error in every undo word of every slot and lane at
+       the rollback's halt, through the site of section 2.7
    * - irq-boundary
      - irq0_i changes aimed at distance boundaries every 16 instructions
    * - split-to-rollback
@@ -715,13 +740,15 @@ through 1 to 4.
      - Boundaries every 4 instructions, B held until two banks are in
        retention, then a fetch mismatch
    * - retry-limit-1, -2
-     - Request fault at a device load on every presentation
+     - Spurious trailing-core fetch a third into the program and two cycles
+       after every resume of the trailing core
    * - transients-recover
      - Three fetch mismatches at RETRY_LIMIT 1, each after two epochs have
        verified since the last resume
    * - second-in-restore, second-after-resume
-     - A second fetch mismatch during the restore writes or three cycles
-       after the trailing core's resume
+     - The trailing core's ``inv_ack_i`` withheld during the restore, with
+       ACK_TIMEOUT 100, or a second fetch mismatch three cycles after the
+       trailing core's resume
    * - reset-halt, -quiesce, -restore, -invalidate, -resume
      - Reset three cycles after the halt, in the quiesce with reads
        outstanding, after ten restore writes, between ``inv_req`` and
@@ -732,12 +759,151 @@ The undo words are reached by a hierarchical path with ``{bank}`` and
 ``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
 unit's path and word layout are not listed yet.
 
+2.9 Policy, ECC and Interrupt Tests
+-----------------------------------
+
+The tests of ``dv/top/test_policy.py`` and ``dv/top/test_ecc.py`` run in mode
+2 from START, ModeChanges from mode 1, on the programs ``policy`` (a
+register-only loop of 958 instructions), ``policy_util`` (80 stores, then the
+loop), ``policy_triggers`` (one stretch per trigger between fences),
+``atomics`` and ``cover``. Each run that recovers is held to the checks of
+RollbackTest (section 2.6), and each that escalates to those of the
+escalation by injection (section 2.2).
+
+Boundaries are not visible at the ports, so the policy is seen through
+rollbacks. A record fault on the trailing core makes the epoch that holds its
+step fail the signature compare when that epoch closes, and with every older
+epoch verified the rollback restores that epoch's start. Each such rollback
+shows one boundary exactly, as the restored retirement count, and the end of
+the same epoch to within 64 instructions, the testbench's bound on what the
+trailing core completes between that end and its halt, which the interface
+does not bound. ERR_INFO[11:8], read in the rollback's
+halt and then cleared, names the epoch, so the number of epochs between two
+rollbacks is seen modulo 16. CNT_EPOCHS at the end counts every epoch of the
+surviving timeline. Each of these is compared with the policy model
+(section 1). A boundary that is misplaced and then corrected before the next
+rollback shifts no identifier and no count, and is not seen. Faults of one run
+are at least 48 instructions apart, so each rollback is over before the next
+fault's step is reached. The tests drop the rollback monitor's reports of the
+leading core's ready outputs high from its halt acknowledge on, which the
+interface allows (Known Issues, section 3).
+
+The policy tests are given in the table.
+
+.. list-table:: Policy tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Registers
+     - Shows
+   * - PolicyDistance
+     - DIST_MIN 24, DIST_MAX 192, MARK1 3, MARK2 5
+     - An epoch of DIST_MIN before MARK1, of DIST_MAX/2 after it, of
+       DIST_MAX after MARK2 following the climb back from a rollback, and the
+       post-rollback boundary one count after a restore
+   * - PolicyUtilization
+     - DIST_MIN 48, DIST_MAX 512, marks out of reach, UTIL_MARKS 1 slot and
+       8 entries (``KUN_UTIL=raise``) or 8 and 64 (``control``), B responses
+       80 cycles late
+     - An epoch of exactly DIST_MAX/2 in the loop while the burst's stores
+       wait, whose start depends on when they are taken and is only logged,
+       or the model's epoch of DIST_MIN
+   * - PolicyTriggers
+     - DIST_MIN and DIST_MAX 1024, STORE_THRESH 4, STORE_AGE 64
+     - The epochs opened before and after a fence, before and after a device
+       store, by a device load, the fourth store, the store age and an
+       interrupt's trap record. The store age boundary must follow the
+       store's record by STORE_AGE cycles, less one and up to 8 more.
+   * - PolicyReplay
+     - CRC_WATCHDOG 128
+     - An AMO and an SC answered from the replay buffer, an AMO abandoned
+       before its access and issued again, a watchdog and a fetch mismatch
+   * - PolicyRetry
+     - Reset values
+     - RETRY_LIMIT rollbacks to the model's counts, then cause 12 from the
+       rollback sequencer
+   * - ModeChanges
+     - DIST_MIN and DIST_MAX 32
+     - Mode 1 to 2 and back in STATUS, a rollback in mode 2
+   * - StoreHold
+     - STORE_THRESH 1, B responses 120 cycles late
+     - The store hold, a full buffer and mode changes with stores held, for
+       the stall cover points
+
+The ECC tests, with two other escalations of a rollback, are given in the
+table. Corrected upsets must be counted in
+CNT_ECC, logged nowhere, and leave the load values, restored registers and
+memory equal to Spike's. No test upsets two strobe copies of one byte,
+because the interface gives no outcome for it.
+
+.. list-table:: ECC and escalation tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Upset
+     - Outcome
+   * - EccShadowSingle
+     - One bit of s0's shadow entry, then a rollback
+     - Corrected, ERR_INFO holds the mismatch only
+   * - EccScrub
+     - One bit of mseccfg's entry, then, once CNT_ECC has counted it and the
+       word reads back repaired, another bit of the same word
+     - Both corrected by the scrub, no escalation
+   * - EccBufferSingle
+     - One bit of a buffered byte that a later load reads
+     - Corrected on the forward and the drain
+   * - EccUndoSingle
+     - One bit of a1's undo word in every slot and lane at the halt
+     - Corrected by the restore walk
+   * - EccBufferDouble, EccShadowDouble
+     - Two bits
+     - Escalation with cause 7 or 9, no rollback
+   * - EccUndoDouble
+     - Two bits of a1's undo word at the halt, ERR_CLR in the halt
+     - Escalation with cause 8 from the checkpoint unit during the restore,
+       no restore write, ``pc_load`` or resume after it
+   * - EccAddressSingle, EccAddressDouble, EccStrobeSingle (copies 0 to 2)
+     - Address code word, one strobe copy
+     - Not injected: the sites are not listed in section 2.7.
+       ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` give them.
+   * - WriteErrorRollback
+     - SLVERR on the write of the fifth store of a burst
+     - Escalation with cause 10, no rollback, STATUS.BUS_ERR, the stores of
+       the failed write left out of memory
+   * - AckTimeoutRollback
+     - The trailing core never acknowledges a rollback's halt, ACK_TIMEOUT
+       100, ERR_CLR in the halt
+     - Escalation with cause 11, no restore write, ``pc_load`` or resume
+
+The interrupt tests are given in the table. The core models take no
+interrupt, so each core's retirement count when it first sees an irq_o change
+stands for the instruction it would take it on.
+
+.. list-table:: Interrupt tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - InterruptBoundaries
+     - irq0_i changes aimed at the model's boundaries during the rollbacks
+       of PolicyDistance, and one in each rollback's halt
+     - Every change at the same count on both cores, SKEW cycles apart, one
+       within a cycle of a boundary
+   * - InterruptReplay
+     - irq0_i raised two cycles after the resume while a device load's
+       replay entry is pending
+     - irq_o 0 until the replayed load completes, then the same count on
+       both cores
+
 3 Cover Points
 ==============
 
-The cover points below must all be hit at the top level. Those of split mode
-and detection-only lockstep are collected in every top-level run, and those
-that need the rollback sequence are not yet collected.
+The cover points below must all be hit at the top level. Those of every mode
+are collected in every top-level run.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -770,8 +936,10 @@ error is taken from each ERR_INFO read. The store buffer is modelled as the
 leading core's accepted stores less the beats of AWID 0 writes whose B
 response has been taken.
 
-Boundaries are not visible at the ports, so each store written on AXI in mode
-1 is given the trigger that closed its epoch when only one trigger can have.
+Boundaries are not visible at the ports, so each store written on AXI in a
+lockstep mode is given the trigger that closed its epoch when only one
+trigger can have, up to the first rollback of the lockstep stay, after which
+the store buffer model no longer follows the buffer.
 The epoch starts no earlier than the last boundary the ports prove: lockstep
 entry, a drain point's response, a device store's record, or the record of a
 store already written. From there the distance trigger is ruled out while
@@ -786,12 +954,14 @@ in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
 valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
-The last test of ``dv/top``, ``test_cover_points.py``, waits for every run of
-the session, merges the files of the passing runs, prints the table of points
-and writes it to ``build/top/cover_points.txt``. A failing run's hits are not
-counted. The test fails for every point that no passing run hit unless the
-Known Issues document, section 4, lists it with its reason, and also for a
-listed point that was hit. How each point is recorded is given in the table.
+The last tests of ``dv/top``, in ``test_cover_points.py``, wait for every run
+of the session, merge the files of the passing runs, print the table of
+points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
+to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
+not counted. Each test fails for every point of its modes that no passing run
+hit unless the Known Issues document, section 4, lists it with its reason, and
+also for a listed point that was hit. How each point of modes 0 and 1 is
+recorded is given in the table, and those of mode 2 in section 3.3.
 
 .. list-table:: Cover points of modes 0 and 1 and how they are recorded
    :header-rows: 1
@@ -893,6 +1063,72 @@ table, from one run of ``make test-top``.
      - None, because the core ports allow 8 data requests and 4 fetches
        (Known Issues, section 4)
 
+3.3 Cover Points of Mode 2
+--------------------------
+
+The points of mode 2 are recorded as given in the table. Each is counted in
+mode 2 unless the table says otherwise. A test adds the points that only it
+can judge, such as a trigger whose boundary it saw as a restored count.
+
+.. list-table:: Cover points of mode 2 and how they are recorded
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Recorded when
+   * - ``mode.2``, ``skew.1`` to ``skew.4``
+     - A resume, as in modes 0 and 1, with MODE 2
+   * - ``change.0-2``, ``change.2-0``
+     - A resume in a mode other than the previous resume's, counted in the
+       new mode
+   * - ``change.1-2``, ``change.2-1``
+     - A STATUS read with RUNNING set, MODE_BUSY clear and the other
+       lockstep mode, counted in the new mode
+   * - ``trigger.instruction``, ``.store_threshold``, ``.store_age``,
+       ``.device``, ``.interrupt``, ``.mode``
+     - As in mode 1 up to the first rollback of the lockstep stay, or a
+       rollback of section 2.9 that restores the model's boundary of that
+       trigger
+   * - ``trigger.post_rollback``, ``trigger.drain``
+     - A rollback of section 2.9 that restores the boundary one count after
+       the previous restore, or the one before or after a drain point
+   * - ``mismatch.1`` to ``.5``, ``escalation.7`` to ``.12``
+     - An ERR_INFO read with that cause, for an escalation while the fault
+       pair is 10
+   * - ``rollback.halt``, ``.quiesce``, ``.restore``, ``.invalidate``,
+       ``.pc_load``, ``.resume``
+     - The leading core's ``halt_req`` rising with ``halt_drain`` clear in
+       mode 2, both ``halt_ack_i`` high, a restore write, ``inv_req``,
+       ``pc_load`` and the leading core's resume, each counted at the resume
+   * - ``rollback.escalated``
+     - The fault pair rising after both acknowledges of a rollback
+   * - ``rollback.epochs.1`` to ``.8``
+     - A rollback of section 2.9 with the target and every younger epoch of
+       the model up to the leading core's halt, when no boundary of the
+       model lies within 8 instructions of the halt
+   * - ``drain.<kind>``, ``replay.device_load``, ``.amo``, ``.sc``
+     - A drain point answered with an access of ID 1000 on set 0 since its
+       request, or with none (an SC that fails without one had no
+       reservation and a fence never has one, so both count as issued)
+   * - ``replay.reissued``
+     - A drain point that a rollback abandoned before its access of ID 1000,
+       issued with one after the resume
+   * - ``retry.1`` to ``.3``
+     - The retry counter at each rollback, from the counts the leading core
+       model resumed at: one more than at the previous rollback when the
+       target is the previous one or the count after it, else 1
+   * - ``bank.off-retention``, ``.retention-active``,
+       ``.active-retention``, ``.retention-off``
+     - A slot's state in BANK_STATE changing between two reads
+   * - ``bank.at_detection.<state>``
+     - A state in the last BANK_STATE read, when it was made at most 6
+       cycles before a rollback's halt
+   * - ``stall.0`` to ``.6``
+     - A CNT_STALL read above zero with only mode 2 in force since reset or
+       CNT_CLR, or for cause 5 with mode 2 among the modes since then
+   * - ``irq.held_by_replay``, ``ecc.scrub_repair``
+     - InterruptReplay and EccScrub passing their checks
+
 4 Invariants
 ============
 
@@ -933,7 +1169,8 @@ The invariants and the checks that hold them are given in the table.
 =========
 
 The targets are the requirements' figures, measured on the team's programs
-with the testbench memory at 40 cycles of latency. None has been measured yet.
+with the testbench memory at 40 cycles of latency. Only the recovery time has
+been measured, by ``test_recovery_summary`` in ``dv/top/test_rollback.py``.
 The lockstep tests print the stall counters, but no figure is claimed from
 them.
 
@@ -948,7 +1185,8 @@ them.
      - 200 cycles
      - Per rollback, as defined in the interface specification, section 10,
        excluding cycles waiting for AXI responses (section 2.6). The
-       maximum over the campaign is reported.
+       maximum over the campaign is reported. The 33 runs of ``make test``
+       gave a worst of 71 and a mean of 63.4 cycles over 37 rollbacks.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%

@@ -86,6 +86,7 @@ class Rollback:
     pc_load_cycles: list = field(default_factory=list)
     inv_req_cycles: list = field(default_factory=list)
     breaches: list = field(default_factory=list)
+    acknowledged: bool = False
 
     @property
     def detection_bound(self):
@@ -109,9 +110,9 @@ class RollbackMonitor:
     read or an atomic's write response. It checks the sequence as it goes:
     the trailing core halted and resumed SKEW cycles after the leading one,
     identical restore traffic on both cores in the same cycles, from the
-    leading core's halt no response to either core until its own resume, no
-    leading-core request taken and no new AXI read other than a normal
-    load's until the resume, one inv_req during the writes, pc_load in the
+    leading core's halt no response to either core until its own resume, the
+    leading core's ready outputs low until its acknowledge, no new AXI read
+    other than a normal load's until the resume, one inv_req during the writes, pc_load in the
     cycle after the last write, the resume after both inv_ack pulses, and a
     first fetch at the restored PC's line.
     """
@@ -128,6 +129,8 @@ class RollbackMonitor:
         self.atomic_reads_open = 0
         self.atomic_writes_open = 0
         self.time = lambda: get_sim_time("ps")
+        self.origin = None
+        self.latest = None
         self._previous_halt = [1, 1]
         self._arvalid = {"m0f": 0, "m0d": 0}
         self._task = None
@@ -178,6 +181,9 @@ class RollbackMonitor:
     def sample(self):
         """One cycle, sampled at its rising edge."""
         self.cycle += 1
+        self.latest = (self.cycle, self.time())
+        if self.origin is None:
+            self.origin = self.latest
         self._axi()
         restores = [int(self.ports[core]["restore_o"].value) for core in range(2)]
         for core in range(2):
@@ -274,7 +280,8 @@ class RollbackMonitor:
 
     def _halted_ports(self, core, rollback, halt):
         """No response to either core from the leading core's halt until
-        its own resume, and no leading-core request taken meanwhile."""
+        its own resume, and the leading core's ready outputs low from its
+        halt until its acknowledge."""
         if self.cycle < rollback.halt_cycle or (not halt and core == 0):
             return
         if core == 1 and not halt and rollback.trail_halt_cycle is not None:
@@ -285,12 +292,14 @@ class RollbackMonitor:
                 rollback.breaches.append(f"cycle {self.cycle}: {name} valid to core{core}, "
                                          f"{self.cycle - rollback.halt_cycle} cycles after core0's "
                                          f"halt_req rose, before its resume")
-        if core == 0:
+        if core == 0 and int(port["halt_ack_i"].value):
+            rollback.acknowledged = True
+        if core == 0 and not rollback.acknowledged:
             for name in ("dreq_ready_o", "freq_ready_o"):
                 if int(port[name].value) and len(rollback.breaches) < 8:
                     rollback.breaches.append(f"cycle {self.cycle}: core0 {name} high "
                                              f"{self.cycle - rollback.halt_cycle} cycles after its "
-                                             f"halt_req rose, before its resume")
+                                             f"halt_req rose, before its halt_ack")
 
     def _resume_checks(self, rollback):
         if rollback.first_event_cycle is None:
@@ -348,6 +357,13 @@ class RollbackMonitor:
         if len(lead) != len(trail):
             return [f"restore traffic: {len(lead)} events to core0, {len(trail)} to core1"]
         return []
+
+    def cycle_at(self, time):
+        """Monitor cycle of a simulation time."""
+        if self.origin is None or self.latest[0] == self.origin[0]:
+            return None
+        period = (self.latest[1] - self.origin[1]) / (self.latest[0] - self.origin[0])
+        return self.origin[0] + round((time - self.origin[1]) / period)
 
     def latencies(self):
         return [rollback.latency for rollback in self.rollbacks if rollback.latency is not None]
@@ -429,7 +445,11 @@ def store_errors(stores, monitor, models, observed, complete):
         for time, step in model.store_log:
             times.setdefault(step, []).append(time)
         presented.append(times)
-    for number in range(length):
+    good = next((number for number, (want, got) in enumerate(zip(stores, observed))
+                 if want[1:] != got), min(length, len(stores)))
+    if good < length:
+        errors += _stray_write(stores, monitor, presented, observed, good)
+    for number in range(good):
         step = stores[number][0]
         cycle, time = aw[number]
         trail = presented[1].get(step, [])
@@ -443,6 +463,19 @@ def store_errors(stores, monitor, models, observed, complete):
             errors.append(f"{where}, then presented again by core{again[0][0]} after a rollback")
             break
     return errors
+
+
+def _stray_write(stores, monitor, presented, observed, number):
+    """Where the first write that breaks the program order came from."""
+    cycle = monitor.aw_stores[number][0] if number < len(monitor.aw_stores) else None
+    same = [index for index, store in enumerate(stores) if store[1:] == observed[number]]
+    if not same:
+        return [f"write {number} at AW cycle {cycle} is no store of the program"]
+    index = min(same, key=lambda candidate: abs(candidate - number))
+    step = stores[index][0]
+    when = [[monitor.cycle_at(time) for time in times.get(step, [])] for times in presented]
+    return [f"write {number} at AW cycle {cycle} is store {index} of step {step}, presented by "
+            f"core0 at cycles {when[0]} and core1 at cycles {when[1]}"]
 
 
 def invariant_errors(trace, monitor, models, write_log, complete):

@@ -8,15 +8,17 @@ import re
 
 import cocotb
 
+from . import kun_types as kt
+
 # -----------------------------------------------------------------------------
 # Undo words
 # -----------------------------------------------------------------------------
 
-# Hierarchical path of one undo RAM's words below the top level, with {bank}
-# and {lane} standing for the slot and the retirement lane. The checkpoint
-# unit's path is taken from the verification plan once it is listed there,
-# and KUN_UNDO_PATH overrides it.
-UNDO_WORDS = None
+# Path of one undo RAM's words below the top level, with {bank} and {lane}
+# standing for the slot and the retirement lane, as the verification plan
+# lists it. The RAM is one packed vector of UNDO_DEPTH code words, word k in
+# bits [72k+71:72k]. KUN_UNDO_PATH overrides the path.
+UNDO_WORDS = "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q"
 
 UNDO_BANKS = 8
 UNDO_LANES = 2
@@ -48,25 +50,14 @@ def resolve(top, path):
 
 def flip_undo_words(top, mask):
     """XORs mask into every undo word of every bank and lane. Returns the
-    number of words changed. The RAM may be an unpacked array of words or
-    one packed vector of UNDO_DEPTH words."""
+    number of words changed."""
     path = undo_path()
-    if path is None:
-        raise LookupError("the undo word path is not listed in the verification plan, and "
-                          "KUN_UNDO_PATH is not set")
     changed = 0
     for bank in range(UNDO_BANKS):
         for lane in range(UNDO_LANES):
             handle = resolve(top, path.format(bank=bank, lane=lane))
-            try:
-                words = [handle[index] for index in range(UNDO_DEPTH)]
-            except (TypeError, IndexError, AttributeError):
-                words = None
-            if words is not None:
-                for word in words:
-                    word.value = int(word.value) ^ mask
-                changed += len(words)
-                continue
+            if len(handle) != UNDO_DEPTH * UNDO_CODE_BITS:
+                raise ValueError(f"{path} has {len(handle)} bits, not {UNDO_DEPTH} words")
             value = int(handle.value)
             for index in range(UNDO_DEPTH):
                 value ^= mask << (index * UNDO_CODE_BITS)
@@ -93,18 +84,22 @@ class BankPoll:
         self.apb = apb
         self.now = now
         self.samples = []
+        self.running = False
         self.task = None
 
     def start(self):
+        self.running = True
         self.task = cocotb.start_soon(self._run())
 
-    def stop(self):
+    async def stop(self):
+        """Ends after the read in progress, so no APB transfer is cut."""
+        self.running = False
         if self.task is not None:
-            self.task.cancel()
+            await self.task
             self.task = None
 
     async def _run(self):
-        while True:
+        while self.running:
             cycle = self.now()
             value = await self.apb.read_reg("BANK_STATE")
             self.samples.append((cycle, bank_states(value)))
@@ -116,3 +111,57 @@ class BankPoll:
 
     def between(self, first, last):
         return [(read, states) for read, states in self.samples if first <= read <= last]
+
+
+# -----------------------------------------------------------------------------
+# Fault after every resume
+# -----------------------------------------------------------------------------
+
+
+class RepeatedFault:
+    """A spurious fetch request of one core model, first in the first cycle
+    in which first() holds and then delay cycles after each of its resumes.
+    It meets every re-execution before an instruction completes, so no epoch
+    after the restore point can verify."""
+
+    def __init__(self, model, now, first, delay):
+        self.model = model
+        self.now = now
+        self.first = first
+        self.delay = delay
+        self.cycles = []
+        self.description = None
+        self.resumed_at = None
+        self.running = False
+        self._drive = model._drive
+        model._drive = self._drive_with_fault
+
+    @property
+    def fired_cycle(self):
+        return self.cycles[0] if self.cycles else None
+
+    def _drive_with_fault(self, lanes):
+        self._drive(lanes)
+        model = self.model
+        running = model.state == 0
+        if running and not self.running:
+            self.resumed_at = model.cycles
+        self.running = running
+        if self.cycles:
+            due = self.resumed_at is not None and model.cycles >= self.resumed_at + self.delay
+        else:
+            due = self.first()
+        if not due or not running or model.fetch_req is not None:
+            return
+        busy = set(model.fetch_out)
+        free = [ident for ident in range(kt.MAX_FETCHES) if ident not in busy]
+        if not free:
+            return
+        line = model.trace.pc_at(min(model.position, len(model.trace.steps) - 1)) \
+            & ~(kt.LINE_BYTES - 1)
+        model.freq_valid_i.value = 1
+        model.freq_i.value = kt.FREQ.pack({"id": free[-1], "addr": line})
+        self.cycles.append(self.now())
+        self.resumed_at = None
+        if self.description is None:
+            self.description = f"spurious fetch of line {line:#x} at step {model.position}"

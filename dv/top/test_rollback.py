@@ -12,16 +12,17 @@ import top_build
 from top_build import Job
 
 MODULE = "cocotb_rollback"
-ROLLBACK = "mode 2 escalates on a mismatch, the rollback sequence is not built"
 FETCH_CAUSE = ("a fetch-only mismatch in a cycle in which both cores present a data request is "
                "logged in ERR_INFO as cause 2 (data) with field FLD_FETCH_VLD, in mode 1 too")
 
-# One case of each cause runs at every skew, the other fields at one skew
-# each. KUN_ROLLBACK_ALL=1 (make test-rollback) runs every case at every
-# skew.
+# One case of each of causes 1 to 4 runs at every skew, the replay case at
+# skews 1 and 4, the other fields at one skew each. KUN_ROLLBACK_ALL=1 (make
+# test-rollback) runs every case at every skew.
 CAUSES = ["fetch_addr", "addr", "crc_wdata", "watchdog"]
 FIELDS = ["fetch_id", "fetch_valid", "op", "id", "size", "data", "store_data", "amo",
           "order_fence", "order_amo", "pc", "valid", "crc_pc", "crc_dest"]
+# Cases on the atomics program run about four times as long as the others
+SLOW = {"amo", "order_amo", "crc_dest"}
 SKEWS = (1, 2, 3, 4)
 SWEEP = os.environ.get("KUN_ROLLBACK_ALL") == "1"
 
@@ -36,9 +37,12 @@ def jobs():
     result = []
     for number, case in enumerate(CAUSES + FIELDS):
         skews = SKEWS if SWEEP or case in CAUSES else (SKEWS[number % 4],)
-        result += [rollback_job("RollbackMismatch", 300 + 4 * number + skew, skew, KUN_CASE=case)
+        cost = 3 if case in SLOW else 1
+        result += [rollback_job("RollbackMismatch", 300 + 4 * number + skew, skew, cost,
+                                KUN_CASE=case)
                    for skew in skews]
-    result += [rollback_job("RollbackReplay", 400 + skew, skew, 2) for skew in SKEWS]
+    result += [rollback_job("RollbackReplay", 400 + skew, skew, 4)
+               for skew in (SKEWS if SWEEP else (1, 4))]
     result += [rollback_job("RollbackSeries", 410 + skew, skew, 2)
                for skew in (SKEWS if SWEEP else (2,))]
     return result
@@ -47,16 +51,20 @@ def jobs():
 JOBS = jobs()
 
 
+def marks(job):
+    result = [pytest.mark.sim(job)]
+    if job.env.get("KUN_CASE") == "fetch_valid":
+        result.append(pytest.mark.xfail(strict=False, reason=FETCH_CAUSE))
+    return result
+
+
 def job_id(job):
     case = job.env.get("KUN_CASE")
     name = f"{job.testcase}-{case}" if case else job.testcase
     return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=[pytest.mark.sim(job),
-                                                           pytest.mark.xfail(strict=False,
-                                                                             reason=ROLLBACK)],
-                                              id=job_id(job))
+@pytest.mark.parametrize("job", [pytest.param(job, marks=marks(job), id=job_id(job))
                                  for job in JOBS])
 def test_rollback(sim, job):
     sim(job)
@@ -77,26 +85,39 @@ def test_fetch_cause_beside_data(sim):
 
 
 def recovery_rows(records):
-    """README rows: one per run with a rollback, then the whole set."""
-    rows = []
-    everything = []
-    for name, record in records:
-        latencies = record["latencies"]
-        if not latencies:
-            continue
-        everything += latencies
-        rows.append(f"| Recovery time, {name} | 200 cycles | worst {max(latencies)}, mean "
-                    f"{sum(latencies) / len(latencies):.1f} over {len(latencies)} rollbacks | "
-                    f"`make test-top`, `test_rollback.py` |")
-    if everything:
-        rows.append(f"| Recovery time, detection to first fetch at the restored PC | 200 cycles | "
-                    f"worst {max(everything)}, mean {sum(everything) / len(everything):.1f} cycles "
-                    f"over {len(everything)} rollbacks in {len(rows)} runs, skews 1 to 4, memory "
-                    f"latency 40 | `make test-top`, `test_rollback.py` |")
-    return rows, everything
+    """README rows: one per test, then the whole session."""
+    tests = {}
+    for testcase, record in records:
+        if record["latencies"]:
+            entry = tests.setdefault(testcase, {"latencies": [], "runs": 0, "skews": set()})
+            entry["latencies"] += record["latencies"]
+            entry["runs"] += 1
+            entry["skews"].add(record["skew"])
+    rows = [_row(f"Recovery time, {name}", entry) for name, entry in tests.items()]
+    if tests:
+        total = {"latencies": [value for entry in tests.values() for value in entry["latencies"]],
+                 "runs": sum(entry["runs"] for entry in tests.values()),
+                 "skews": set().union(*(entry["skews"] for entry in tests.values()))}
+        rows.append(_row("Recovery time, detection to first fetch at the restored PC", total))
+        return rows, total["latencies"]
+    return rows, []
 
 
-@pytest.mark.xfail(strict=False, reason=ROLLBACK)
+def _row(label, entry):
+    latencies = entry["latencies"]
+    skews = sorted(entry["skews"])
+    if skews == list(SKEWS):
+        skew_text = "skews 1 to 4"
+    elif len(skews) > 1:
+        skew_text = "skews " + ", ".join(str(skew) for skew in skews[:-1]) + f" and {skews[-1]}"
+    else:
+        skew_text = f"skew {skews[0]}"
+    runs = f"{entry['runs']} run{'s' if entry['runs'] > 1 else ''}"
+    return (f"| {label} | 200 cycles | worst {max(latencies)}, mean "
+            f"{sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} rollbacks in "
+            f"{runs}, {skew_text}, memory latency 40 | `make test-top`, `test_rollback.py` |")
+
+
 def test_recovery_summary(sim_pool):
     """Collects the recovery times of every rollback run of the session,
     writes the README rows to build/top/recovery.txt and prints them.
@@ -106,7 +127,7 @@ def test_recovery_summary(sim_pool):
         sim_pool.result(job)
         path = top_build.RUN_DIR / job.name / "rollback.json"
         if path.exists():
-            records.append((job_id(job), json.loads(path.read_text())))
+            records.append((job.testcase, json.loads(path.read_text())))
     rows, everything = recovery_rows(records)
     output = top_build.BUILD_DIR / "recovery.txt"
     output.write_text("\n".join(rows) + "\n")
