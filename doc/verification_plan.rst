@@ -342,9 +342,10 @@ feature.
      - Exists. The runs of sections 2.4, 2.6 and 2.8 pass except as listed
        in the Known Issues, section 2.
    * - Retry and escalation
-     - RetryLimit: a fault after every resume, escalation with cause 12,
-       counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
-       three faults at RETRY_LIMIT 1, each after progress, all recovered
+     - RetryLimit: a fault after every resume, escalation after exactly
+       RETRY_LIMIT rollbacks (1 and 2) with cause 12 in ERR_INFO and two
+       errors in ERR_COUNT. TransientsRecover: three faults at RETRY_LIMIT 1,
+       each after progress, all recovered
      - Exists, passes
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
