@@ -109,12 +109,12 @@ without failing it. The table names each one.
        skew 1)
      - Design failure. A record fault on every execution of step 448 gives
        three rollbacks, to counts 384, 385 and 386 as the model predicts,
-       and the fourth mismatch escalates (fault pair 10 at cycle 1066). With
+       and the fourth mismatch escalates (fault pair 10 at cycle 1103). With
        ERR_CLR written in the third rollback's halt, ERR_INFO then reads
-       0x800016D3, the fourth mismatch with cause 3, where the interface has
-       it show cause 12 once the log was cleared after the earlier
-       mismatches. The escalation, the restored counts and the halts are as
-       specified.
+       0x800016DC: cause 12 with source unit 1 (signature), the unit that
+       found the mismatch. The interface has the rollback sequencer report
+       this escalation, which is unit 7. Before the fix that logs cause 12
+       the same run read cause 3.
    * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
        EccStrobeSingle (copies 0 to 2)
      - A check that cannot run. The store buffer's address code words and
@@ -352,9 +352,8 @@ point of mode 2 on their own.
        from split mode to mode 2, and it fails on the mcycle it restores
        (section 2).
    * - ``escalation.12@2``
-     - The mismatch that meets RETRY_LIMIT is logged with cause 3 even when
-       the log was cleared in the rollback before it (section 2), so no
-       ERR_INFO read shows cause 12.
+     - Only PolicyRetry reads ERR_INFO with cause 12 at the retry limit, and
+       it fails on the source unit logged with it (section 2).
    * - ``rollback.epochs.4@2``
      - The number of epochs a rollback discards is not visible at the ports.
        It is taken from the policy model in the policy tests, whose

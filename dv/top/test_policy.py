@@ -16,8 +16,9 @@ MODULE = "cocotb_policy"
 IRQ_GLITCH = ("design failure: at each rollback core1_irq_o falls to 0 for SKEW cycles when "
               "core1 acknowledges its halt, while core0_irq_o holds its value, so the trailing "
               "core does not get the leading core's input SKEW cycles later")
-RETRY_CAUSE = ("design failure: after ERR_CLR following the third rollback, the mismatch that "
-               "meets RETRY_LIMIT is logged with cause 3, so ERR_INFO never shows cause 12")
+RETRY_CAUSE = ("design failure: the escalation at RETRY_LIMIT is logged with cause 12 but with "
+               "source unit 1 (signature), where the interface has the rollback sequencer "
+               "(unit 7) report it")
 
 # test case, seed, settings, expected-failure reason
 CASES = [
