@@ -415,11 +415,8 @@ the table.
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
      - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc through
-       the undo-word site of section 2.7, single and double errors, which
-       pass
-     - Unit test in ``dv/unit/checkpoint``. At the top level EccUndoSingle
-       and EccUndoDouble (section 2.9), which pass, and UndoEcc, which cannot
-       inject until its path is given, so it fails.
+       the undo-word site of section 2.7, single and double errors, and
+       EccUndoSingle and EccUndoDouble (section 2.9), which all pass
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
