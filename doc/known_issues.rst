@@ -139,13 +139,6 @@ been run, and every target not yet measured.
    * - Two strobe copies of one buffered byte upset
      - Not tested. The interface gives the outcome of a single strobe upset
        only.
-   * - Rollback monitor and the ready outputs after the halt acknowledge
-     - The rollback monitor of ``dv/tb/rollback.py`` reports the leading
-       core's ``dreq_ready_o`` and ``freq_ready_o`` high before its resume,
-       where the interface now lets them rise at its halt acknowledge and
-       discards what the core presents. The tests of ``dv/top/test_policy.py``
-       and ``dv/top/test_ecc.py`` drop those reports from the acknowledge
-       on, so they do not check the discard itself.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the

@@ -780,9 +780,7 @@ surviving timeline. Each of these is compared with the policy model
 (section 1). A boundary that is misplaced and then corrected before the next
 rollback shifts no identifier and no count, and is not seen. Faults of one run
 are at least 48 instructions apart, so each rollback is over before the next
-fault's step is reached. The tests drop the rollback monitor's reports of the
-leading core's ready outputs high from its halt acknowledge on, which the
-interface allows (Known Issues, section 3).
+fault's step is reached.
 
 The policy tests are given in the table.
 

@@ -4,7 +4,6 @@
 # =============================================================================
 
 import os
-import re
 from dataclasses import dataclass
 
 import cocotb
@@ -32,8 +31,6 @@ HALT_SLACK = 64
 
 ERR_INFO_CHECKED = 0x8000_F0FF
 BOUNDARY_DOUBT = 8
-READY_BREACH = re.compile(r"cycle (\d+): core0 (?:dreq|freq)_ready_o high (\d+) cycles after its "
-                          r"halt_req rose")
 
 # Steps between two faults of one run, more than a core completes between a
 # mismatching epoch's end and its halt
@@ -144,35 +141,6 @@ class RecordFault:
                 f"{[execution for _, execution in self.fired]}")
 
 
-class AckWatch:
-    """Cycles from each rise of the leading core's halt_req without drain
-    to its halt_ack_i."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.delays = []
-
-    def start(self):
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        restore, ack = dut.core0_restore_o, dut.core0_halt_ack_i
-        previous, rose = 1, None
-        while True:
-            await RisingEdge(dut.clk_i)
-            word = int(restore.value)
-            halt = word >> RESTORE_HALT & 1
-            if halt and not previous and not word >> RESTORE_DRAIN & 1:
-                rose = 0
-            elif rose is not None:
-                rose += 1
-                if int(ack.value):
-                    self.delays.append(rose)
-                    rose = None
-            previous = halt
-
-
 # -----------------------------------------------------------------------------
 # Base test
 # -----------------------------------------------------------------------------
@@ -204,8 +172,6 @@ class PolicyTest(RollbackTest):
 
     def setup(self):
         super().setup()
-        self.acks = AckWatch(cocotb.top)
-        self.acks.start()
         self.banks = BankPoll(self.env.apb, self.now)
         self.banks.start()
         self.regs = PolicyRegs.from_writes(self.policy)
@@ -216,23 +182,6 @@ class PolicyTest(RollbackTest):
 
     def device_ranges(self):
         return DEVICE_RANGES
-
-    def monitor_errors(self):
-        """The rollback monitor still holds the leading core's ready low
-        until its resume, where the interface now lets it rise at the halt
-        acknowledge and discards what the core presents (Rollback Sequence
-        at the Ports, step 1). Its reports of ready high from that
-        acknowledge on are dropped here."""
-        return [error for error in super().monitor_errors() if not self.after_ack(error)]
-
-    def after_ack(self, error):
-        match = READY_BREACH.search(error)
-        if match is None:
-            return False
-        cycle, delay = int(match.group(1)), int(match.group(2))
-        halts = [rollback.halt_cycle for rollback in self.rollback_monitor.rollbacks]
-        number = sum(1 for halt in halts if halt <= cycle) - 1
-        return 0 <= number < len(self.acks.delays) and delay >= self.acks.delays[number]
 
     def arm_plans(self, plans):
         self.plans = plans
