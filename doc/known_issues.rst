@@ -91,12 +91,12 @@ without failing it. The table names each one.
        skew 1)
      - Design failure. A record fault on every execution of step 448 gives
        three rollbacks, to counts 384, 385 and 386 as the model predicts,
-       and the fourth mismatch escalates (fault pair 10 at cycle 1066). With
+       and the fourth mismatch escalates (fault pair 10 at cycle 1103). With
        ERR_CLR written in the third rollback's halt, ERR_INFO then reads
-       0x800016D3, the fourth mismatch with cause 3, where the interface has
-       it show cause 12 once the log was cleared after the earlier
-       mismatches. The escalation, the restored counts and the halts are as
-       specified.
+       0x800016DC: cause 12 with source unit 1 (signature), the unit that
+       found the mismatch. The interface has the rollback sequencer report
+       this escalation, which is unit 7. Before the fix that logs cause 12
+       the same run read cause 3.
    * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
        EccStrobeSingle (copies 0 to 2)
      - A check that cannot run. The store buffer's address code words and
@@ -139,13 +139,6 @@ been run, and every target not yet measured.
    * - Two strobe copies of one buffered byte upset
      - Not tested. The interface gives the outcome of a single strobe upset
        only.
-   * - Rollback monitor and the ready outputs after the halt acknowledge
-     - The rollback monitor of ``dv/tb/rollback.py`` reports the leading
-       core's ``dreq_ready_o`` and ``freq_ready_o`` high before its resume,
-       where the interface now lets them rise at its halt acknowledge and
-       discards what the core presents. The tests of ``dv/top/test_policy.py``
-       and ``dv/top/test_ecc.py`` drop those reports from the acknowledge
-       on, so they do not check the discard itself.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the
@@ -316,9 +309,8 @@ point of mode 2 on their own.
        from split mode to mode 2, and it fails on the mcycle it restores
        (section 2).
    * - ``escalation.12@2``
-     - The mismatch that meets RETRY_LIMIT is logged with cause 3 even when
-       the log was cleared in the rollback before it (section 2), so no
-       ERR_INFO read shows cause 12.
+     - Only PolicyRetry reads ERR_INFO with cause 12 at the retry limit, and
+       it fails on the source unit logged with it (section 2).
    * - ``rollback.epochs.4@2``
      - The number of epochs a rollback discards is not visible at the ports.
        It is taken from the policy model in the policy tests, whose

@@ -416,11 +416,8 @@ the table.
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
      - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc through
-       the undo-word site of section 2.7, single and double errors, which
-       pass
-     - Unit test in ``dv/unit/checkpoint``. At the top level EccUndoSingle
-       and EccUndoDouble (section 2.9), which pass, and UndoEcc, which cannot
-       inject until its path is given, so it fails.
+       the undo-word site of section 2.7, single and double errors, and
+       EccUndoSingle and EccUndoDouble (section 2.9), which all pass
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
@@ -784,9 +781,7 @@ surviving timeline. Each of these is compared with the policy model
 (section 1). A boundary that is misplaced and then corrected before the next
 rollback shifts no identifier and no count, and is not seen. Faults of one run
 are at least 48 instructions apart, so each rollback is over before the next
-fault's step is reached. The tests drop the rollback monitor's reports of the
-leading core's ready outputs high from its halt acknowledge on, which the
-interface allows (Known Issues, section 3).
+fault's step is reached.
 
 The policy tests are given in the table.
 
