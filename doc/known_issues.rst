@@ -259,7 +259,8 @@ been run, and every target not yet measured.
    * - Store-gate check of ``make formal`` after the lookup split
      - Fails to elaborate. ``dv/formal/sb_gate.sby`` lists its sources itself
        and does not yet name ``rtl/pkg/kun_sb_pkg.sv`` and
-       ``rtl/store_buffer/kun_sb_forward.sv``.
+       ``rtl/store_buffer/kun_sb_forward.sv``. A copy of the file with the
+       two added passed to depth 14.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
