@@ -20,28 +20,29 @@ FETCH_REQUEST = "fetch request"
 SHADOW = "shadow entry"
 SB_ADDRESS = "store buffer address"
 SB_LANE = "store buffer byte lane"
+UNDO = "undo word"
 
 # Internal state, below the top level. The store buffer's address code word
-# array is named as in its unit bench.
+# array is named as in its unit bench, and the undo words as in the
+# verification plan's injection sites, for undo bank s and lane l.
 STATE = {
     SHADOW:     "u_shadow.entry_q",
     SB_ADDRESS: "u_store_buffer.addr_code_q",
     SB_LANE:    "u_store_buffer.lane_code_q",
+    UNDO:       "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q",
 }
 
-# Code word layouts: shadow entries are (72,64) words, buffer addresses
-# (44,37) words and buffer bytes (13,8) words, entry by entry
+# Code word layouts: shadow entries and undo words are (72,64) words, buffer
+# addresses (44,37) words and buffer bytes (13,8) words, entry by entry
 SHADOW_ENTRIES = 95
 SHADOW_CODE_BITS = 72
 SB_ENTRIES = 64
 SB_ADDRESS_BITS = 44
 SB_LANES = 8
 SB_LANE_BITS = 13
-
-# Sites that the campaign cannot reach yet, with the reason
-LEFT_OUT = {
-    "undo bank word": "its word path is not yet named in the verification plan",
-}
+UNDO_BANKS = 8
+UNDO_LANES = 2
+UNDO_WORDS = 96
 
 
 def _fields(layout, prefix=""):
@@ -63,9 +64,9 @@ PORT_FIELDS = {RECORD: RECORD_FIELDS, DATA_REQUEST: DATA_FIELDS, FETCH_REQUEST: 
 
 # Every site as (group, field), with the groups drawn with equal weight
 SITES = [(group, name) for group, fields in PORT_FIELDS.items() for name in fields]
-SITES += [(SHADOW, None), (SB_ADDRESS, None), (SB_LANE, None)]
+SITES += [(SHADOW, None), (SB_ADDRESS, None), (SB_LANE, None), (UNDO, None)]
 GROUPS = {RECORD: [RECORD], DATA_REQUEST: [DATA_REQUEST], FETCH_REQUEST: [FETCH_REQUEST],
-          SHADOW: [SHADOW], "store buffer": [SB_ADDRESS, SB_LANE]}
+          SHADOW: [SHADOW], "store buffer": [SB_ADDRESS, SB_LANE], UNDO: [UNDO]}
 
 
 def site_name(group, name):
@@ -128,8 +129,9 @@ class Injection:
 
 def schedule(seed, count, program="", skew=0):
     """count injections in program order. Each is drawn group first, so
-    that records, data requests, fetch requests, shadow and store buffer
-    are hit equally often, and fires at a share of the program's steps."""
+    that records, data requests, fetch requests, shadow, store buffer and
+    undo words are hit equally often, and fires at a share of the
+    program's steps."""
     rng = random.Random(seed)
     fractions = sorted(rng.random() for _ in range(count))
     plan = []

@@ -20,16 +20,17 @@ from cocotb_targets import ModeProgram
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, RESET_CYCLES, assert_reset, release_reset
-from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, LEFT_OUT, MASKED, NOT_FIRED,
-                          PORT_FIELDS, RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES,
-                          SB_LANE, SB_LANE_BITS, SB_LANES, SHADOW, SHADOW_CODE_BITS,
-                          SHADOW_ENTRIES, STATE, PortFaults, classify, now_cycle, record_errors,
-                          schedule, summary_line)
+from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED, PORT_FIELDS,
+                          RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES, SB_LANE,
+                          SB_LANE_BITS, SB_LANES, SHADOW, SHADOW_CODE_BITS, SHADOW_ENTRIES, STATE,
+                          UNDO, UNDO_BANKS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
+                          now_cycle, record_errors, schedule, summary_line)
 from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
                             in_ranges, plain_stores)
 from dv.tb.ref_model import RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)
+from dv.tb.rollback_corners import resolve
 
 INJECT_FILE = "inject.json"
 
@@ -65,11 +66,12 @@ def inject_test(cls):
     return pyuvm.test(timeout_time=TEST_CYCLES * CLOCK_PERIOD_PS, timeout_unit="ps")(cls)
 
 
-def internal(name):
-    handle = cocotb.top
-    for part in STATE[name].split("."):
-        handle = getattr(handle, part)
-    return handle
+def internal(name, **where):
+    return resolve(cocotb.top, STATE[name].format(**where))
+
+
+def word_of(handle, index, width):
+    return int(handle.value) >> (index * width) & ((1 << width) - 1)
 
 
 def beats_with_cycles(write_log):
@@ -391,7 +393,7 @@ class InjectCampaign(ModeProgram):
         """The program's length, or on a second try the step of the last
         request that the site needs, so that a fetch or store fault whose
         share falls after the program's last fetch or store still fires."""
-        if not injection.tries or injection.group in (SHADOW, RECORD):
+        if not injection.tries or injection.group in (SHADOW, UNDO, RECORD):
             return len(self.trace.steps)
         core = 0 if injection.core is None else injection.core
         group = FETCH_REQUEST if injection.group == FETCH_REQUEST else DATA_REQUEST
@@ -441,11 +443,18 @@ class InjectCampaign(ModeProgram):
             bit = rng.randrange(SHADOW_CODE_BITS)
             await FallingEdge(cocotb.top.clk_i)
             words = internal(SHADOW)
-            value = int(words.value) ^ 1 << (entry * SHADOW_CODE_BITS + bit)
-            words.value = value
-            injection.upset_word = (entry, value >> (entry * SHADOW_CODE_BITS)
-                                    & ((1 << SHADOW_CODE_BITS) - 1))
+            words.value = int(words.value) ^ 1 << (entry * SHADOW_CODE_BITS + bit)
+            injection.upset_word = (STATE[SHADOW], entry, word_of(words, entry, SHADOW_CODE_BITS))
             on_fire(f"shadow entry {entry} code bit {bit}", None)
+            return
+        if injection.group == UNDO:
+            bank, lane, entry = await self.next_undo_word()
+            bit = rng.randrange(SHADOW_CODE_BITS)
+            words = internal(UNDO, bank=bank, lane=lane)
+            words.value = int(words.value) ^ 1 << (entry * SHADOW_CODE_BITS + bit)
+            path = STATE[UNDO].format(bank=bank, lane=lane)
+            injection.upset_word = (path, entry, word_of(words, entry, SHADOW_CODE_BITS))
+            on_fire(f"undo bank {bank} lane {lane} word {entry} code bit {bit}", None)
             return
         while True:
             taken = await self.next_store_entry()
@@ -466,6 +475,23 @@ class InjectCampaign(ModeProgram):
             injection.upset_store = fields["addr"]
             on_fire(f"{text}, store to {fields['addr']:#x} size {fields['size']}", None)
             return
+
+    async def next_undo_word(self):
+        """The next undo word to be written: the first word of any bank and
+        lane that changes, so that the upset sits in a word that a restore
+        from that slot would read."""
+        dut = cocotb.top
+        handles = [(bank, lane, internal(UNDO, bank=bank, lane=lane))
+                   for bank in range(UNDO_BANKS) for lane in range(UNDO_LANES)]
+        await FallingEdge(dut.clk_i)
+        before = [int(handle.value) for _, _, handle in handles]
+        while True:
+            await FallingEdge(dut.clk_i)
+            for (bank, lane, handle), old in zip(handles, before):
+                difference = int(handle.value) ^ old
+                if difference:
+                    low = (difference & -difference).bit_length() - 1
+                    return bank, lane, min(low // SHADOW_CODE_BITS, UNDO_WORDS - 1)
 
     async def next_store_entry(self):
         """The entry that the leading core's next store takes: the only
@@ -574,22 +600,21 @@ class InjectCampaign(ModeProgram):
 
     def upset_pending(self, injection):
         """An upset store buffer entry stays pending until its store has
-        been written, and an upset shadow entry until its word has changed
-        (corrected by the scrub or written again) or SHADOW_SETTLE cycles
-        have passed, so that what it leads to falls in its own window."""
+        been written, and an upset shadow entry or undo word until the word
+        has changed (corrected by the scrub, written again or freed) or
+        SHADOW_SETTLE cycles have passed, so that what it leads to falls in
+        its own window."""
         if injection.upset_store is not None:
             return not any(cycle > injection.cycle and addr == injection.upset_store
                            for cycle, addr, _, _ in beats_with_cycles(
                                self.env.sets[0].image.write_log))
         if injection.upset_word is not None:
-            entry, value = injection.upset_word
-            now = int(internal(SHADOW).value) >> (entry * SHADOW_CODE_BITS) \
-                & ((1 << SHADOW_CODE_BITS) - 1)
-            if now != value:
+            path, entry, value = injection.upset_word
+            if word_of(resolve(cocotb.top, path), entry, SHADOW_CODE_BITS) != value:
                 return False
             if self.now() - injection.cycle < SHADOW_SETTLE:
                 return True
-            injection.notes.append(f"shadow entry {entry} still upset after {SHADOW_SETTLE} "
+            injection.notes.append(f"word {entry} of {path} still upset after {SHADOW_SETTLE} "
                                    f"cycles")
             injection.upset_word = None
         return False
@@ -783,8 +808,6 @@ class InjectCampaign(ModeProgram):
                 log.warning(f"MISS {line}; " + "; ".join(injection.notes[:4]))
         log.info(summary_line(self.plan, f"{self.cfg.programs[0]} skew {self.skew} seed "
                               f"{self.cfg.seed}", 1))
-        for site, reason in LEFT_OUT.items():
-            log.info(f"site left out: {site}, {reason}")
         if self.strict:
             self.run_errors += [f"{injection.outcome}: {injection.where()}, {injection.detail}; "
                                 + "; ".join(injection.notes[:4]) for injection in self.plan

@@ -10,7 +10,7 @@ import pytest
 
 import top_build
 from cocotb_inject import INJECT_FILE
-from dv.tb.inject import (ESCALATED, LEFT_OUT, MASKED, RECOVERED, SILENT, Injection,
+from dv.tb.inject import (ESCALATED, MASKED, RECOVERED, SILENT, Injection,
                           summary_line, tally)
 from top_build import Job
 
@@ -35,16 +35,19 @@ CAMPAIGN = [(name, skew, count) for name, count in PROGRAMS.items() for skew in 
 COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, "atomics": 4,
         "cover": 3, "muldiv": 3, "traps": 3}
 
-ROLLBACK = ("mode 2 escalates on a mismatch because the rollback sequence is not built, so "
-            "every fault that raises a mismatch is escalated")
-STORE_ORDER = ("after a rollback to the lockstep-entry epoch the stores are written out of "
-               "program order and one is lost (fp, seed 500, skew 1, a record cause.intr flip on "
-               "core 1 at cycle 228)")
+FETCH_AFTER_HALT = ("a fetch that core 0 presents in the cycles before a rollback's detection "
+                    "reaches m0f as a new read after halt_req has risen, which the rollback "
+                    "sequence forbids (fences, seed 502, skew 3, fault 7, a fetch valid raised "
+                    "on core 0)")
 
-# Faults of the campaign that show a design failure, each run alone with
-# KUN_INJECT_STRICT (Known Issues, section 2): program, skew, seed,
-# injections of the run, fault number, reason
-CASES = [("fp", 1, 500, 13, 0, STORE_ORDER)]
+# Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
+# seed, injections of the run, fault number, and the reason when it fails
+# (Known Issues, section 2). The first lost a store after a rollback to the
+# lockstep-entry epoch before the store buffer's rollback fixes.
+CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, FETCH_AFTER_HALT)]
+
+# Runs of the campaign that fail on a design failure
+KNOWN = {("fences", 3, 502): FETCH_AFTER_HALT}
 
 
 def jobs(runs, base):
@@ -71,8 +74,18 @@ def injections_of(job):
             for entry in result["injections"]]
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
-                                 for job in JOBS])
+def run_params():
+    result = []
+    for job in JOBS:
+        marks = [pytest.mark.sim(job)]
+        reason = KNOWN.get((job.env["KUN_PROG"], job.env["KUN_SKEW"], job.seed))
+        if reason:
+            marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        result.append(pytest.param(job, marks=marks, id=job_id(job)))
+    return result
+
+
+@pytest.mark.parametrize("job", run_params())
 def test_inject_run(sim, job):
     """The run itself: no testbench failure, no AXI protocol error and no
     mismatch against Spike that no fault can explain."""
@@ -85,9 +98,10 @@ def case_params():
         job = Job(MODULE, "InjectCampaign", seed=seed,
                   env={"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count,
                        "KUN_INJECT_ONLY": number, "KUN_INJECT_STRICT": 1})
-        result.append(pytest.param(job, marks=[pytest.mark.sim(job),
-                                               pytest.mark.xfail(strict=False, reason=reason)],
-                                   id=f"{name}-skew{skew}-s{seed}-fault{number}"))
+        marks = [pytest.mark.sim(job)]
+        if reason:
+            marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        result.append(pytest.param(job, marks=marks, id=f"{name}-skew{skew}-s{seed}-fault{number}"))
     return result
 
 
@@ -98,7 +112,6 @@ def test_inject_case(sim, job):
 
 
 @pytest.mark.merge_last
-@pytest.mark.xfail(strict=False, reason=ROLLBACK)
 def test_inject_campaign(sim_pool, capsys):
     """Classifies every injection of the runs above and fails below 99%
     recovered or masked, or on any silent corruption.
@@ -128,7 +141,6 @@ def test_inject_campaign(sim_pool, capsys):
     lines = [f"{item.outcome}: {item.where()}, {item.detail}; {'; '.join(item.notes[:3])}"
              for item in injections if item.outcome not in (RECOVERED, MASKED)]
     lines.append(summary_line(injections, TARGET, len(runs)))
-    lines += [f"site left out: {site}, {reason}" for site, reason in LEFT_OUT.items()]
     text = "\n".join(lines)
     top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
     SUMMARY_FILE.write_text(text + "\n")
