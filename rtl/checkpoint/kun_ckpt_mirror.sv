@@ -74,6 +74,7 @@ module kun_ckpt_mirror
   logic [XLEN-1:0] mcycle_d;
   logic [XLEN-1:0] mcycle_next;
   logic [XLEN-1:0] free_q;
+  logic [XLEN-1:0] free_next;
   logic            free_run_q;
 
   logic [XLEN-1:0] instret_lane0;
@@ -89,9 +90,10 @@ module kun_ckpt_mirror
       load_instret[0] ? rec_i[0].wdata + XLEN'(count[1]) :
       instret_q + XLEN'(count[0]) + XLEN'(count[1]);
 
-  // The halt acknowledge arrives late from the core, so it selects a
-  // finished increment rather than feeding the carry chain.
+  // The halt acknowledge arrives late from the core, so it selects between
+  // finished increments and held counts instead of feeding a carry chain.
   assign mcycle_next = mcycle_q + 1'b1;
+  assign free_next = free_q + 1'b1;
 
   assign mcycle_lane0 = load_mcycle[0] ? rec_i[0].wdata : mcycle_q;
   assign mcycle_lane1 = load_mcycle[1] ? rec_i[1].wdata : mcycle_lane0;
@@ -170,7 +172,7 @@ module kun_ckpt_mirror
     end else begin
       instret_q  <= instret_d;
       mcycle_q   <= mcycle_d;
-      free_q     <= entry_i ? '0 : free_q + XLEN'(free_run_q || lead_run_i);
+      free_q     <= entry_i ? '0 : (free_run_q || lead_run_i) ? free_next : free_q;
       free_run_q <= !entry_i && (free_run_q || lead_run_i);
       skip_q     <= !entry_i && !restore_q && skip_d;
     end
