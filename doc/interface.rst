@@ -2260,8 +2260,9 @@ mirrors that follow the privileged architecture's rules.
        leading core is not halted, and loaded with ``wdata`` by a record that
        writes CSR 0xB00. At every boundary the slot keeps the mirror's
        offset against a free-running cycle count, and a restore writes that
-       offset plus the current free-running count, so time moves on across
-       a rollback and a write in a discarded epoch is undone. The
+       offset plus the free-running count of at most four cycles before the
+       write, so time moves on across a rollback and a write in a discarded
+       epoch is undone. The mirror takes the value written. The
        free-running count is zero, like the mirror, in the cycle in which
        the leading core is released at the end of the lockstep entry, so a
        restore to the first epoch gives the cycles since that release.

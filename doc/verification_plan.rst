@@ -655,9 +655,9 @@ per run and one for the session to ``build/top/recovery.txt``.
 -------------------
 
 Faults are injected by writing internal state through the simulator. The
-undo RAM arrays of the behavioural ``kun_sram`` model are public for this,
-and the table gives their path below the top level for slot *s* (0 to 7) and
-retirement lane *l* (0 or 1).
+arrays in the table are public for this. The undo paths are given for slot
+*s* (0 to 7) and retirement lane *l* (0 or 1), and store-buffer entry *e* is
+0 to 63. Every array is one packed vector with word 0 in the low bits.
 
 .. list-table:: Injection sites
    :header-rows: 1
@@ -671,6 +671,19 @@ retirement lane *l* (0 or 1).
        [72\ *k*\ +71:72\ *k*\ ], written while the slot is live and
        read by the restore walk. The path exists only without
        ``KUN_SRAM_MACRO``.
+   * - Shadow entry
+     - ``u_shadow.entry_q``, 95 code words of 72 bits, entry *k* at bits
+       [72\ *k*\ +71:72\ *k*\ ]. Listed CSR *n* is entry 63 + *n*.
+   * - Store-buffer address
+     - ``u_store_buffer.addr_code_q``, 64 (44,37) code words, entry *e* at
+       bits [44\ *e*\ +43:44\ *e*\ ].
+   * - Store-buffer byte lane
+     - ``u_store_buffer.lane_code_q``, 64 entries of eight (13,8) code words,
+       lane *b* of entry *e* at bits [104\ *e* + 13\ *b*\ +12:104\ *e* + 13\ *b*\ ].
+   * - Store-buffer strobe copy
+     - ``u_store_buffer.strb_q``, 64 entries of three copies of eight
+       strobes, strobe *b* of copy *c* of entry *e* at bit
+       24\ *e* + 8\ *c* + *b*.
 
 2.8 Rollback Corner Tests
 -------------------------

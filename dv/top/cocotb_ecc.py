@@ -33,8 +33,10 @@ UNDO_LANES = 2
 
 # Paths from the environment for sites the verification plan does not list
 # yet, with the layouts given by the tests that use them
-ADDRESS_PATH = os.environ.get("KUN_SB_ADDR_PATH")
-STROBE_PATH = os.environ.get("KUN_SB_STROBE_PATH")
+# Injection sites of the verification plan, overridable for another build
+ADDRESS_PATH = os.environ.get("KUN_SB_ADDR_PATH", "u_store_buffer.addr_code_q")
+STROBE_PATH = os.environ.get("KUN_SB_STROBE_PATH", "u_store_buffer.strb_q")
+STROBE_COPIES = 3
 SB_ADDRESS_BITS = 44
 SB_LANES = 8
 
@@ -314,7 +316,8 @@ class EccAddressSingle(ListedSiteTest):
 @ecc_test
 class EccStrobeSingle(ListedSiteTest):
     """One copy of the strobe of byte 0 of the entry that ecc_store takes,
-    each copy in turn on KUN_COPY. KUN_SB_STROBE_PATH names the copies with
+    each copy in turn on KUN_COPY. KUN_SB_STROBE_PATH names either one packed
+    array of 64 entries of three copies of eight strobes, or the copies with
     {copy} for 0 to 2, each a packed array of 64 entries of eight strobes,
     entry 0 in the low bits."""
 
@@ -327,7 +330,11 @@ class EccStrobeSingle(ListedSiteTest):
         entry = await store_entry(self, "ecc_store")
         if entry is None:
             return
-        flip_word(resolve(cocotb.top, self.path.format(copy=copy)), entry, SB_LANES, 1)
+        if "{copy}" in self.path:
+            flip_word(resolve(cocotb.top, self.path.format(copy=copy)), entry, SB_LANES, 1)
+        else:
+            # One array with the copies of an entry side by side, copy 0 low
+            flip_word(resolve(cocotb.top, self.path), entry * STROBE_COPIES + copy, SB_LANES, 1)
         self.injected = f"strobe copy {copy} of byte 0 of store buffer entry {entry}"
 
     async def rollback_checks(self, finished, stores):

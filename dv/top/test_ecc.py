@@ -8,8 +8,6 @@ import pytest
 from top_build import Job
 
 MODULE = "cocotb_ecc"
-UNLISTED = ("the injection site is not listed in the verification plan (Injection Sites), so "
-            "the test cannot inject and fails at once")
 
 # test case, seed, settings, expected-failure reason
 CASES = [
@@ -20,11 +18,11 @@ CASES = [
     ("EccBufferDouble",  605, {"KUN_SKEW": 2},                 None),
     ("EccShadowDouble",  606, {"KUN_SKEW": 3},                 None),
     ("EccUndoDouble",    607, {"KUN_SKEW": 1},                 None),
-    ("EccAddressSingle", 608, {"KUN_SKEW": 2},                 UNLISTED),
-    ("EccAddressDouble", 610, {"KUN_SKEW": 4},                 UNLISTED),
-    ("EccStrobeSingle",  611, {"KUN_SKEW": 1, "KUN_COPY": 0}, UNLISTED),
-    ("EccStrobeSingle",  612, {"KUN_SKEW": 2, "KUN_COPY": 1}, UNLISTED),
-    ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, UNLISTED),
+    ("EccAddressSingle", 608, {"KUN_SKEW": 2},                 None),
+    ("EccAddressDouble", 610, {"KUN_SKEW": 4},                 None),
+    ("EccStrobeSingle",  611, {"KUN_SKEW": 1, "KUN_COPY": 0}, None),
+    ("EccStrobeSingle",  612, {"KUN_SKEW": 2, "KUN_COPY": 1}, None),
+    ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, None),
     ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
     ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
 ]

@@ -44,6 +44,7 @@ module kun_checkpoint
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(SLOTS - 1);
+  localparam logic [SHADOW_IDX_W-1:0] MCYCLE_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 2);
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
 
@@ -464,22 +465,38 @@ module kun_checkpoint
 
   logic [XLEN-1:0] mirror_instret;
   logic [XLEN-1:0] mirror_mcycle;
+  logic            mcycle_sent;
+  logic [XLEN-1:0] mcycle_sent_value;
+
+  // The mcycle mirror follows the value the walk writes to the cores
+  always_comb begin
+    mcycle_sent       = 1'b0;
+    mcycle_sent_value = rest_wr_o[0].data;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rest_wr_o[lane].valid && (rest_wr_o[lane].idx == MCYCLE_ENTRY)) begin
+        mcycle_sent       = 1'b1;
+        mcycle_sent_value = rest_wr_o[lane].data;
+      end
+    end
+  end
 
   kun_ckpt_mirror #(
       .SLOTS(SLOTS)
   ) u_mirror (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .entry_i     (entry_i),
-      .rec_i       (rec_i),
-      .rec_epoch_i (rec_epoch_i),
-      .lead_run_i  (lead_run_i),
-      .save_i      (allocate),
-      .save_epoch_i(boundary_i.epoch),
-      .restore_i   (restore_start_i),
-      .target_i    (head_q),
-      .instret_o   (mirror_instret),
-      .mcycle_o    (mirror_mcycle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_i            (entry_i),
+      .rec_i              (rec_i),
+      .rec_epoch_i        (rec_epoch_i),
+      .lead_run_i         (lead_run_i),
+      .save_i             (allocate),
+      .save_epoch_i       (boundary_i.epoch),
+      .restore_i          (restore_start_i),
+      .target_i           (head_q),
+      .mcycle_sent_i      (mcycle_sent),
+      .mcycle_sent_value_i(mcycle_sent_value),
+      .instret_o          (mirror_instret),
+      .mcycle_o           (mirror_mcycle)
   );
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,8 @@ module kun_ckpt_mirror
     input  kun_epoch_t                      save_epoch_i,
     input  logic                            restore_i,
     input  logic           [SLOT_IDX_W-1:0] target_i,
+    input  logic                            mcycle_sent_i,
+    input  logic           [      XLEN-1:0] mcycle_sent_value_i,
     output logic           [      XLEN-1:0] instret_o,
     output logic           [      XLEN-1:0] mcycle_o
 );
@@ -143,18 +145,24 @@ module kun_ckpt_mirror
       if (restore_q) begin
         instret_o <= restore_instret_q;
         mcycle_o  <= {restore_high, restore_low_q[HALF-1:0]};
+      end else begin
+        mcycle_o <= mcycle_o + XLEN'(free_run_q || lead_run_i);
       end
     end
   end
 
-  // The mirrors take the restored values in the cycle the values are ready,
-  // with the cores halted, so they match the cores once the writes land.
+  // The instret mirror takes the restored value in the cycle it is ready, with
+  // the cores halted. The mcycle value sent keeps counting until the walk
+  // writes it, so it is current when it reaches the cores, and the mirror
+  // takes it in that cycle.
   always_comb begin
     instret_d = (rec_i[0].valid || rec_i[1].valid) ? instret_lane1 : instret_q;
     mcycle_d  = (load_mcycle != '0) ? mcycle_lane1 : lead_run_i ? mcycle_next : mcycle_q;
     if (restore_q) begin
       instret_d = restore_instret_q;
-      mcycle_d  = {restore_high, restore_low_q[HALF-1:0]};
+    end
+    if (mcycle_sent_i) begin
+      mcycle_d = mcycle_sent_value_i;
     end
     if (entry_i) begin
       instret_d = '0;

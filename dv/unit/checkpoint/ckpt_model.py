@@ -321,6 +321,9 @@ class MirrorModel:
         instret, offset = self.saved[slot]
         mcycle = (offset + self.free) & MASK64
         self.instret = instret
-        self.mcycle = mcycle
         self.wrote = False
         return instret, mcycle
+
+    def sent(self, value):
+        """The mcycle mirror takes the value the walk writes to the cores."""
+        self.mcycle = value

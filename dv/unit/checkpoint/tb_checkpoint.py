@@ -18,6 +18,9 @@ from ckpt_model import (BOUNDARY, CFG, CLOSED, CODE_LANES, CSR_MCYCLE, CSR_MINST
 
 ENTRY_PC = 0x8000_0000
 VERIFY_LAG = 2
+# The walk's output register and the mirror's two-cycle add
+MCYCLE_SEND_LAG = 4
+MASK64 = (1 << 64) - 1
 SEQ_MASK = 0xFFFF_FFFF
 SETTLE = {PWR_OFF: 2, PWR_RETENTION: 16, PWR_ACTIVE: 16}
 
@@ -230,6 +233,8 @@ class Bench:
             if out["rest_wr"][lane]["valid"]:
                 self.rest_writes.append((n, out["rest_wr"][lane]["idx"],
                                          out["rest_wr"][lane]["data"]))
+                if out["rest_wr"][lane]["idx"] == MCYCLE_ENTRY:
+                    self.mcycle_sent = (self.mirror.free, out["rest_wr"][lane]["data"])
         if out["err"]["valid"]:
             self.errors.append((n, out["err"]["cause"], out["err"]["addr"]))
         if out["restore_done"]:
@@ -253,6 +258,9 @@ class Bench:
             self.mirror.cycle(inputs.get("recs", [{}, {}]),
                               inputs.get("epochs", [None, None]),
                               inputs.get("lead_run", 0), opened)
+            for lane in range(2):
+                if out["rest_wr"][lane]["valid"] and out["rest_wr"][lane]["idx"] == MCYCLE_ENTRY:
+                    self.mirror.sent(out["rest_wr"][lane]["data"])
             if inputs.get("boundary"):
                 mode = self.mode
                 if out["mode_switch"]:
@@ -487,7 +495,8 @@ async def rollback(bench, traffic, wait=0, poke=None):
 
     # The counter mirrors replace the saved minstret and mcycle, whatever
     # their words hold
-    expected[MINSTRET_ENTRY], expected[MCYCLE_ENTRY] = bench.mirror.restore(model.head)
+    expected[MINSTRET_ENTRY], at_start = bench.mirror.restore(model.head)
+    offset = (at_start - bench.mirror.free) & MASK64
     bad = {(cause, idx) for cause, idx in bad if idx not in (MINSTRET_ENTRY, MCYCLE_ENTRY)}
 
     bench.rest_writes = []
@@ -506,6 +515,13 @@ async def rollback(bench, traffic, wait=0, poke=None):
         assert idx not in written, f"entry {idx} written twice"
         written[idx] = data
     assert sorted(written) == list(range(NUM_SHADOW)), "entries missing from the walk"
+    # mcycle is the target's offset plus the free-running count when it is
+    # sent, taken up to MCYCLE_SEND_LAG cycles ahead of the write
+    free_at_send, sent = bench.mcycle_sent
+    current = (offset + free_at_send) & MASK64
+    assert 0 <= (current - sent) & MASK64 <= MCYCLE_SEND_LAG, \
+        f"mcycle restored {sent:#x}, current value at the write {current:#x}"
+    expected[MCYCLE_ENTRY] = sent
     bad_idx = {idx for _, idx in bad}
     for idx in range(NUM_SHADOW):
         if idx not in bad_idx:

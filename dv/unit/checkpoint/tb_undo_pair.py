@@ -205,11 +205,11 @@ async def rollback(pair, run):
     for _ in range(rng_wait(run)):
         await pair.tick(freeze_i=1)
     # minstret is the count at the boundary. mcycle is its value there plus
-    # every cycle since, so time moves on across the rollback.
+    # every cycle since, up to the cycle the walk writes it, so time moves on
+    # across the rollback.
     regs = list(regs)
     regs[MINSTRET] = count
-    regs[MCYCLE] = (mcycle + pair.free - cycle) & ((1 << 64) - 1)
-    pair.mcycle = regs[MCYCLE]
+    earliest = (mcycle + pair.free - cycle) & ((1 << 64) - 1)
     await pair.tick(freeze_i=1, restore_start_i=1)
     cycles = 0
     while not (await pair.tick(freeze_i=1))["done"]:
@@ -220,6 +220,12 @@ async def rollback(pair, run):
     await pair.tick(freeze_i=1, pc_load_i=1)
     out = await pair.tick()
     assert out["pc"] == start_pc
+    restored = pair.entry(MCYCLE) & ((1 << 64) - 1)
+    latest = (mcycle + pair.free - cycle) & ((1 << 64) - 1)
+    assert earliest <= restored <= latest, \
+        f"mcycle restored {restored:#x}, expected {earliest:#x} to {latest:#x}"
+    regs[MCYCLE] = restored
+    pair.mcycle = restored
     for idx in range(NUM_SHADOW):
         assert pair.entry(idx) == encode(regs[idx]), \
             f"entry {idx} after rollback to {target}: {pair.entry(idx):#x} " \
