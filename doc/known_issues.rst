@@ -104,6 +104,19 @@ without failing it. The table names each one.
        verification plan, so nothing is injected and each test fails at
        once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
        with the layouts given in ``dv/top/cocotb_ecc.py``.
+   * - ``dv/top/test_rollback_gaps.py`` trap-counters (TrapCounterEpoch,
+       rollback_gaps program, seed 64, skew 1)
+     - Design failure. The rollback to step 82, with ``halt_req`` at cycle
+       507 and core 0's ``halt_ack_i`` at cycle 516, writes mcycle 417 in
+       cycle 556, which is 456 cycles after the release at lockstep entry
+       (cycle 100). No mcycle write survives ahead of the target and no halt
+       came before, so the counter mirror rule of the interface gives the
+       cycles since the release, within 8. The value is that of a count that
+       stops at the leading core's acknowledge, so time does not move on
+       across the halt. The discarded write of 2^46 is undone and minstret
+       follows the instret mirror. The three rollbacks of atomic-epochs show
+       the shortfall adding up (39, 95 and 151 cycles, the first on a restore
+       to the first epoch), which that test logs without checking.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

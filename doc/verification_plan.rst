@@ -894,6 +894,66 @@ stands for the instruction it would take it on.
      - irq_o 0 until the replayed load completes, then the same count on
        both cores
 
+2.10 Rollback Gap Tests
+-----------------------
+
+The tests of ``dv/top/test_rollback_gaps.py`` cover a switch from mode 1 to
+mode 2 under traffic and rollbacks over drain points, traps and counter
+writes. The program ``rollback_gaps`` holds a FENCE, an LR/SC pair and an
+AMO, then two traps (an ecall and a write of mhartid) taken by its own
+handler and writes of minstret and mcycle, alone between two fences. Its
+labels place the faults. Each run that recovers is held to the checks of
+section 2.8, and the one that escalates to the escalation checks of the same
+section, with memory built from the writes that were kept.
+
+The cases are given in the table. Each runs once, on the seed and skew named
+in the test file, and the four take about two CPU minutes.
+
+.. list-table:: Rollback gap cases
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Case
+     - Stimulus
+     - Check
+   * - switch-early
+     - ``muldiv`` in mode 1 with distance and store triggers out of reach,
+       MODE 2 written a quarter into the program, and a record fault on the
+       trailing core's copy of a step the leading core retired before the
+       write
+     - STATUS mode 1 with MODE_BUSY set until the change, then escalation
+       with cause 3 and field 13 after mode 2 is in force, no rollback
+   * - switch-late
+     - ``muldiv`` in mode 1, MODE 2 written a fifth into the program, a
+       trailing-core fetch mismatch once CNT_EPOCHS has grown by 8 after mode
+       2 is in force
+     - STATUS as above, one rollback to a step after the MODE write, cause 1
+       and field 10 in ERR_INFO
+   * - atomic-epochs
+     - Record faults on the step before the FENCE, then on the SC and the
+       AMO after their writes
+     - Targets before the FENCE, at the SC and at the AMO, CNT_REPLAY 0, 0
+       and 1 at the halts and 2 at the end, exclusive reads and writes per
+       address as in Spike's run
+   * - trap-counters
+     - Record fault after the mcycle write, closed by the second fence
+     - Target at the ecall, minstret from the instret mirror, mcycle the
+       cycles since the lockstep release within 8 and below the discarded
+       write
+
+CNT_EPOCHS growing by 8 from a read taken with mode 2 in force means that
+every epoch opened in mode 1 has verified, because at most eight epochs are
+live. In switch-early the change took effect about 530 cycles after the write,
+at the first boundary that fell due. switch-early, switch-late and
+atomic-epochs pass. trap-counters fails on the restored mcycle and is marked
+as an expected failure (known issues, section 2). The mcycle check of
+trap-counters is stricter than the watcher's of section 2.8, which also
+accepts a count that stops while the leading core is halted.
+
+No fault is placed between an LR and its SC. A rollback clears the
+reservation, so the SC then fails, as the interface allows, and the
+trace-replaying core model cannot follow a run that leaves Spike's path.
+
 3 Cover Points
 ==============
 
