@@ -295,8 +295,10 @@ point that no passing run hits.
      - As for ``outstanding.m0d.read``.
 
 The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
-``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``, which reach every other
-point of mode 2 on their own.
+``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``. These reach every other
+point of mode 2 except ``change.0-2@2`` and ``escalation.12@2``, which the
+split-to-rollback and retry-limit cases of ``dv/top/test_rollback_corners.py``
+reach.
 
 .. list-table:: Cover points not reached in mode 2
    :header-rows: 1
@@ -304,13 +306,6 @@ point of mode 2 on their own.
 
    * - Cover point
      - Reason
-   * - ``change.0-2``
-     - Only split-to-rollback in ``dv/top/test_rollback_corners.py`` switches
-       from split mode to mode 2, and it fails on the mcycle it restores
-       (section 2).
-   * - ``escalation.12@2``
-     - Only PolicyRetry reads ERR_INFO with cause 12 at the retry limit, and
-       it fails on the source unit logged with it (section 2).
    * - ``rollback.epochs.4@2``
      - The number of epochs a rollback discards is not visible at the ports.
        It is taken from the policy model in the policy tests, whose
