@@ -1041,8 +1041,8 @@ second epoch verified after the resume and the first sign of progress past the
 restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
 rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
-a mismatch is logged with cause 12 in place of its own cause, with its own
-field, epoch and address. The sequencer reports the escalation once more with
+a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
+of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
 cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 

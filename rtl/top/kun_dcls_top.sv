@@ -937,14 +937,23 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   // A mismatch found with the retry count spent escalates, and the first-error
-  // log must name the retry limit rather than the mismatch. The sequencer's
-  // own report of it comes a cycle later, too late for the log.
+  // log must name the retry limit, reported by the sequencer, rather than the
+  // mismatch. The sequencer's own report of it comes a cycle later, too late
+  // for the log.
   always_comb begin
-    err_log = err_src;
-    for (int src = 0; src < NUM_ERR_SRC; src++) begin
-      if (retry_spent && (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC,
-                                                     ERR_WATCHDOG, ERR_REPLAY})) begin
-        err_log[src].cause = ERR_RETRY_LIMIT;
+    logic limit_logged;
+    err_log      = err_src;
+    limit_logged = 1'b0;
+    for (int src = 0; src < NUM_ERR_SRC - 1; src++) begin
+      if (retry_spent && err_src[src].valid &&
+          (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC, ERR_WATCHDOG,
+                                      ERR_REPLAY})) begin
+        err_log[src].valid = 1'b0;
+        if (!limit_logged) begin
+          err_log[ERR_SRC_SEQ]       = err_src[src];
+          err_log[ERR_SRC_SEQ].cause = ERR_RETRY_LIMIT;
+          limit_logged               = 1'b1;
+        end
       end
     end
   end
