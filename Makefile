@@ -18,7 +18,7 @@ VLT_WAIVER := rtl/lint_waivers.vlt
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top model formal mutants mutants-list synth pnr clean
+.PHONY: ci lint elab test test-unit test-top test-rollback model formal mutants mutants-list synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -61,6 +61,10 @@ mutants:
 model:
 	$(MAKE) -C dv/model
 
+# Every directed mode 2 mismatch at every skew, about 80 top-level runs
+test-rollback:
+	KUN_ROLLBACK_ALL=1 $(PYTHON) -m pytest -q dv/top/test_rollback.py
+
 formal:
 	mkdir -p $(BUILD)/formal
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
@@ -86,6 +90,12 @@ pnr:
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list
+
+# Single transient faults in mode 2 on every program at skews 1 to 4. The
+# top-level tests run a subset of 48 of them.
+.PHONY: inject
+inject:
+	KUN_INJECT_FULL=1 $(PYTHON) -m pytest -q dv/top/test_inject.py
 
 clean:
 	rm -rf $(BUILD)

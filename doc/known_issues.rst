@@ -20,44 +20,40 @@ missing from the design as specified.
 
    * - Feature
      - State and reason
-   * - Rollback sequence: halt and quiesce after a mismatch, restore walk driven
-       by the sequencer, minstret and mcycle restore, replay on re-execution,
-       retry counting and escalation after RETRY_LIMIT
-     - The checkpoint unit's restore walk, the undo banks and the io unit's
-       replay buffer are built and unit-tested, but the sequencer does not run
-       the rollback. In mode 2 a mismatch escalates as in mode 1.
-   * - Switch between the two lockstep modes at a boundary
-     - The sequencer applies a change between modes 1 and 2 at once, not at the
-       first boundary whose slot's bank has reached retention.
-   * - CNT_REPLAY and CNT_ROLLBACK
-     - Both stay 0, because no replay or rollback happens yet.
-   * - Stall causes 3 (bank wake) and 4 (rollback), and cause 2 for a drain
-       point waiting for a slot
-     - Such stalls are counted as cause 1 (drain point), 2 (store-threshold
-       hold) or 6 (bus).
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
        STORE_THRESH, but a store is presented no earlier than it retires, and
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
-       epoch. It waits for a free slot, and in rollback mode for the next
-       slot's undo bank, which leaves the off state about ten cycles after
-       the previous boundary. Because a core holds at most 14 retired stores
-       that have not transferred (interface, Data Port), such an epoch still
-       holds at most STORE_THRESH + 16 stores and fits the buffer of 64.
-   * - Back-to-back device stores in rollback mode
-     - No boundary is placed in the cycle after another in mode 2, because
-       the slot after the next one has its undo bank off and cannot be
-       opened. The boundary between two adjacent device stores is then merged
-       with the one after the second store. A pair can need boundaries in
-       three consecutive cycles, so the banks of the two slots beyond the
-       next one would have to be out of the off state, while the
-       architecture keeps only the next slot's bank there. In both modes two
-       device stores retired in one cycle share the boundary after the second
-       one, as the interface specification allows.
-   * - Counter mirrors for minstret and mcycle
-     - Specified with the rollback sequence (interface, Rollback Sequence) and
-       not built. They are needed only by the restore.
+       epoch. It waits when all eight slots are occupied, and in rollback mode
+       when it falls less than 10 cycles after the boundary two before it,
+       while the bank of its slot leaves the off state. Because a core holds
+       at most 14 retired stores that have not transferred (interface, Data
+       Port), such an epoch still holds at most STORE_THRESH + 16 stores and
+       fits the buffer of 64.
+   * - Device stores close together in rollback mode
+     - The banks of the next two free slots are held in retention, so two
+       boundaries can follow in consecutive cycles, but a third waits for its
+       slot's bank to leave the off state, which takes 8 cycles. Two device
+       stores retired in consecutive cycles, each alone in its cycle and after
+       another instruction of the same epoch, need boundaries in three
+       consecutive cycles, and the boundary after the second store is then
+       placed late. The same can happen whenever three boundaries fall within
+       10 cycles. Bracketing such a pair would need the banks of the next
+       three free slots in retention. In both modes two device stores retired
+       in one cycle share the boundary after the second one, as the interface
+       specification allows.
+   * - Reads of loads taken before a rollback
+     - A normal load taken in the cycles before detection can still be in the
+       store buffer's lookup when the halt rises, and its AXI read is issued
+       later. The quiesce covers it by lasting at least 10 cycles rather
+       than by an idle flag from the store buffer, so a longer lookup
+       pipeline would need a longer minimum.
+   * - Device access issued in the cycle after detection
+     - The io unit can issue a device load or atomic that met its conditions
+       in the detection cycle, one cycle after the halt decision. The access
+       depends on verified state only, is waited for by the quiesce and is
+       kept for replay.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -72,24 +68,55 @@ without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/top/test_counterexamples.py`` RB-1, RB-2, RB-3, RB-6, RB-7, RB-8,
-       RB-9, SG-1, SG-2
-     - Each needs the rollback sequence, which is not built: mode 2 escalates on
-       a mismatch.
-   * - ``dv/top/test_counterexamples.py`` RB-4
-     - Needs the rollback sequence (quiesce with a device load or an AMO on the
-       bus).
-   * - ``dv/top/test_counterexamples.py`` SG-4, SG-5
-     - Both run in mode 2, where a boundary can follow another only after
-       about ten cycles, and the core model retires stores without waiting
-       for them to be presented. Epochs then hold more than STORE_THRESH
-       stores (section 1). SG-4 counts 42 epochs for 80 stores at a
-       threshold of 1. In SG-5 the 32 stores written are exactly those of
-       the 7 verified epochs, which hold 3 to 5 stores each, so no
-       unverified store reached AXI.
+   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
+     - Device stores close together in rollback mode (section 1). The bench
+       gives the checkpoint unit's readiness with two banks in retention, and
+       the boundary after the second store of the pair ``I, D, D`` is placed
+       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
      - Back-to-back device stores in rollback mode (section 1). Marked
        ``expect_fail`` in cocotb.
+   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
+       531, skew 3)
+     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
+       cycles from the cycle in which core 1 acknowledges its halt, while
+       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
+       edge 334 to 337 with both cores at count 99 in the first rollback of
+       the run). The interface gives the trailing core every input of the
+       leading core, ``irq_o`` included, SKEW cycles later, in every state.
+       It looks as if the delay line is cleared at the acknowledge with the
+       responses. Every other change reached both cores at the same count,
+       SKEW cycles apart, across four rollbacks.
+   * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
+       skew 1)
+     - Design failure. A record fault on every execution of step 448 gives
+       three rollbacks, to counts 384, 385 and 386 as the model predicts,
+       and the fourth mismatch escalates (fault pair 10 at cycle 1103). With
+       ERR_CLR written in the third rollback's halt, ERR_INFO then reads
+       0x800016DC: cause 12 with source unit 1 (signature), the unit that
+       found the mismatch. The interface has the rollback sequencer report
+       this escalation, which is unit 7. Before the fix that logs cause 12
+       the same run read cause 3.
+   * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
+       EccStrobeSingle (copies 0 to 2)
+     - A check that cannot run. The store buffer's address code words and
+       strobe copies are not listed among the injection sites of the
+       verification plan, so nothing is injected and each test fails at
+       once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
+       with the layouts given in ``dv/top/cocotb_ecc.py``.
+   * - ``dv/top/test_rollback_gaps.py`` trap-counters (TrapCounterEpoch,
+       rollback_gaps program, seed 64, skew 1)
+     - Design failure. The rollback to step 82, with ``halt_req`` at cycle
+       507 and core 0's ``halt_ack_i`` at cycle 516, writes mcycle 417 in
+       cycle 556, which is 456 cycles after the release at lockstep entry
+       (cycle 100). No mcycle write survives ahead of the target and no halt
+       came before, so the counter mirror rule of the interface gives the
+       cycles since the release, within 8. The value is that of a count that
+       stops at the leading core's acknowledge, so time does not move on
+       across the halt. The discarded write of 2^46 is undone and minstret
+       follows the instret mirror. The three rollbacks of atomic-epochs show
+       the shortfall adding up (39, 95 and 151 cycles, the first on a restore
+       to the first epoch), which that test logs without checking.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -110,15 +137,32 @@ been run, and every target not yet measured.
 
    * - Check
      - Reason
-   * - Line and branch coverage, and the cover points of mode 2
-     - CI adds them once the rollback mode runs at the top level. The cover
-       points of modes 0 and 1 are collected in every top-level run, and
-       those not reached are listed in section 4.
+   * - Line and branch coverage
+     - Not measured. The cover points of every mode are collected in every
+       top-level run, and those not reached are listed in section 4.
+   * - Boundaries between two rollbacks
+     - Not seen at the ports. The policy tests see one boundary exactly per
+       rollback, the end of the same epoch within 64 instructions, the epoch
+       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
+       misplaced and then corrected before the next rollback goes unseen.
+       The utilization raise is shown by one epoch of DIST_MAX/2 whose start
+       depends on timing and is not predicted. The store age boundary is
+       checked within one cycle below and eight above STORE_AGE, because the
+       policy's stages are not specified.
+   * - Two strobe copies of one buffered byte upset
+     - Not tested. The interface gives the outcome of a single strobe upset
+       only.
    * - Formal in CI
      - ``make formal`` runs outside CI. It proves the checkpoint stack
        invariants at four slots (unbounded) and checks the store gate and the
        in-order drain of a four-entry store buffer to a bounded depth of 14
        cycles from reset. An unbounded store-gate proof has not finished.
+   * - ``make formal`` of the checkpoint stack since the counter mirrors
+     - Not run. The harness does not yet connect the checkpoint's record,
+       leading-run and mode-switch ports, its file list lacks
+       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
+       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
+       after a boundary on ``boundary_i``.
    * - ``make pnr`` of the whole design
      - Not run. The whole design synthesizes to 361,352 cells, past the
        40,000 cells that one layout takes, and the unit sizes are package
@@ -165,7 +209,31 @@ been run, and every target not yet measured.
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
    * - Recovery latency, under 200 cycles
-     - Needs the rollback sequence.
+     - Met in the 33 runs of ``dv/top/test_rollback.py`` in ``make test``,
+       with a worst of 71 and a mean of 63.4 cycles over 37 rollbacks, and
+       checked by the same rollback monitor in every rollback of
+       ``dv/top/test_counterexamples.py`` and
+       ``dv/top/test_rollback_corners.py``. Detection is not visible at the
+       ports and is taken as the cycle before ``halt_req`` rises, so a
+       design that raised ``halt_req`` later than the specification allows
+       would be measured short by the excess.
+   * - mcycle across several rollbacks
+     - The counter-mirror table of the interface specification does not say
+       that the mcycle mirror takes the value a restore writes. If it does
+       not, the mirror lags the cores by each rollback's halt time, and a
+       later rollback can write an mcycle below the cores' own count. The
+       rollback tests require that mcycle never moves backwards, and
+       RollbackSeries (three rollbacks in one run) passes, but no test aims
+       at a second rollback with a shorter quiesce than the first.
+   * - Rollback target at the top level
+     - Boundaries are not visible at the ports, so the rollback tests check
+       only that the restored step lies between the last drain point
+       completed before the halt and the faulty step, and that the restore
+       matches Spike's state there. The policy tests (verification plan,
+       section 2.9) check the restored count against the policy model where
+       every older epoch has verified at detection. That it is the oldest
+       unverified boundary in every case is checked in the checkpoint unit
+       test only.
    * - Stall cycles at most 3% in error-free rollback mode
      - Not measured. The lockstep tests print the leading core's stall counts
        and CNT_STALL per program in mode 1 only.
@@ -178,15 +246,29 @@ been run, and every target not yet measured.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Top-level write error in mode 2
-     - The top-level write error tests run in mode 1. In mode 2 only SquashWait
-       (SG-5) injects SLVERR at the top level, and it is expected to fail.
+   * - Cause 12 in ERR_INFO at the retry limit
+     - Not seen at the top level. ERR_INFO keeps the first error reported,
+       and the mismatch found at the limit is reported in its detection
+       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
+       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
+       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
+       it. The runs show the second.
    * - House style of local types
-     - Several units (bus, checkpoint, compare, control, ingress, io,
-       sequencer, shadow, signature and store buffer) still declare their own
-       state enums and internal packed structs instead of taking them from a
-       package, and the policy registers some outputs directly in ``_o``
-       ports. Behaviour is not affected.
+     - The bus, the control unit and the store buffer's load lookup take their
+       state enums and packed structs from ``kun_bus_pkg``,
+       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
+       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
+       them. The checkpoint, compare, ingress, io, sequencer, shadow and
+       signature units and the epoch and drain blocks of the store buffer
+       still declare their own. The move was made together with the split of
+       the three longest files and covers those units only, and most of the
+       others are being reworked for mode 2. The policy registers some
+       outputs directly in ``_o`` ports. Behaviour is not affected.
+   * - Store-gate check of ``make formal`` after the lookup split
+     - Fails to elaborate. ``dv/formal/sb_gate.sby`` lists its sources itself
+       and does not yet name ``rtl/pkg/kun_sb_pkg.sv`` and
+       ``rtl/store_buffer/kun_sb_forward.sv``. A copy of the file with the
+       two added passed to depth 14.
    * - Per-landing CI time
      - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
        clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
@@ -200,8 +282,8 @@ been run, and every target not yet measured.
 4 Cover Points Not Reached
 ==========================
 
-The cover points of modes 0 and 1 that no top-level test reaches are listed in
-the table, each with the reason. The final top-level test fails for any other
+The cover points that no passing top-level run reaches are listed in the two
+tables, each with the reason. The final top-level tests fail for any other
 point that no passing run hits.
 
 .. list-table:: Cover points not reached in modes 0 and 1
@@ -225,3 +307,35 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
+
+The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
+``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``. These reach every other
+point of mode 2 except ``change.0-2@2`` and ``escalation.12@2``, which the
+split-to-rollback and retry-limit cases of ``dv/top/test_rollback_corners.py``
+reach.
+
+.. list-table:: Cover points not reached in mode 2
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``rollback.epochs.4@2``
+     - The number of epochs a rollback discards is not visible at the ports.
+       It is taken from the policy model in the policy tests, whose
+       rollbacks discard one to three epochs. More need epochs left
+       unverified behind stores that wait for the store buffer, where slots
+       run short and the model no longer places the boundaries.
+   * - ``rollback.epochs.5@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.6@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.7@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.8@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``stall.1@2``
+     - A stall under cause 1 needs a request held behind a drain point at
+       the head of the request queue. The core model presents nothing after
+       a drain point until its response, which the data port allows but does
+       not require, so no request waits behind one.

@@ -3,13 +3,22 @@
 # Transient faults and rollback watchers for directed tests
 # =============================================================================
 
+from collections import deque
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from . import kun_types as kt
-from .lockstep import RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
+from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
+from .lockstep import DREQ_OP, RESTORE_DRAIN, RESTORE_HALT, RSP_VALID, _fmt
+from .ref_model import RESP_EXOKAY, RESP_OKAY, SetModel
 
 ATOMIC_ID = 0b1000
+
+# The restored mcycle is checked against the cycles since lockstep entry
+# with this slack, for the mirror's own pipeline and the write's place in
+# the walk.
+MCYCLE_SLACK = 8
 
 
 # -----------------------------------------------------------------------------
@@ -93,24 +102,64 @@ class TransientFault:
 
 
 class Rollback:
-    def __init__(self, halt_cycle):
+    """One halt of the leading core and what the restore ports carried in
+    it, per core. Cycles are the watcher's."""
+
+    def __init__(self, halt_cycle, drain):
         self.halt_cycle = halt_cycle
+        self.drain = drain
         self.minstret = None
+        self.mcycle = None
+        self.mcycle_cycle = None
         self.pc = None
+        self.position = None
         self.first_write_cycle = None
+        self.last_write_cycle = None
+        self.drain_at_write = None
         self.resume_cycle = None
         self.first_fetch_cycle = None
-        self.axi_wait_cycles = 0
+        self.wait_cycles = []
+        self.ready_cycles = []
+        self.acknowledged = False
+        self.halted_cycles = None
+        self.writes = ([], [])
+        self.pc_loads = ([], [])
+        self.inv_reqs = ([], [])
+        self.inv_acks = ([], [])
+
+    @property
+    def entry(self):
+        """Lockstep entry: the reset halt, or a draining halt whose drain
+        stays set through the writes."""
+        return self.halt_cycle == 0 or bool(self.drain_at_write)
+
+    @property
+    def axi_wait_cycles(self):
+        return len(self.wait_cycles)
+
+    def recovery_from(self, detection):
+        """Detection to the first fetch after the resume, less the cycles
+        spent waiting for AXI responses after detection."""
+        if self.first_fetch_cycle is None:
+            return None
+        waits = sum(1 for cycle in self.wait_cycles if cycle >= detection)
+        return self.first_fetch_cycle - detection - waits
+
+    @property
+    def recovery(self):
+        """Detection is taken as two cycles before the halt, the latest the
+        specification allows."""
+        return self.recovery_from(self.halt_cycle - 2)
 
 
 class RollbackWatch:
-    """Follows the restore ports and the AXI set 0 data port every cycle.
+    """Follows the restore ports and the AXI set 0 masters every cycle.
 
-    It records each halt of the leading core, the restore values given in
-    it, and the responses given to a core while it may receive none. At a
-    restore it tells both core models the minstret value written, so they
-    resume at that retirement count and check the PC and every register
-    against the Spike trace there.
+    It records each halt of the leading core with the restore traffic of
+    both cores, the stores each core presented, and the atomic and device
+    accesses on set 0, for the tests to time their stimulus by. The
+    sequence itself is checked by the rollback monitor and the core models.
+    The restored mcycle is checked here against the counter mirror's rule.
     """
 
     def __init__(self, dut, models, stores):
@@ -118,21 +167,40 @@ class RollbackWatch:
         self.models = models
         self.stores = stores
         self.cycle = 0
-        self.halts = []
+        self.halts = [Rollback(0, 0)]
         self.errors = []
         self.presented = ([], [])
         self.reads_open = {}
+        self.fetches_open = 0
         self.atomic_reads = []
         self.atomic_writes = []
-        self.device_reads = []
         self.irq = []
+        self.entry_resume = None
+        self.lead_halted = 0
+        self._task = None
 
     def start(self):
-        cocotb.start_soon(self._run())
+        self._task = cocotb.start_soon(self._run())
+        return self._task
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
 
     @property
     def rollbacks(self):
-        return [halt for halt in self.halts if halt.minstret is not None]
+        return [halt for halt in self.halts if halt.first_write_cycle is not None
+                and not halt.entry]
+
+    def resolve_positions(self):
+        """Each resumed rollback's step, from the leading core model's
+        record of its restores, which come in the same order."""
+        restores = [restore for restore in self.models[0].restores
+                    if restore["kind"] == "rollback"]
+        resumed = [halt for halt in self.rollbacks if halt.resume_cycle is not None]
+        for halt, restore in zip(resumed, restores):
+            halt.position = restore["position"]
 
     def _store_number(self, core, entry):
         """Program store number of a presentation. A core presents its
@@ -154,8 +222,8 @@ class RollbackWatch:
         for core in range(2):
             prefix = f"core{core}_"
             ports.append({name: getattr(dut, prefix + name) for name in (
-                "restore_o", "halt_ack_i", "drsp_o", "frsp_o", "dreq_valid_i", "dreq_ready_o",
-                "dreq_i", "freq_valid_i", "irq_o")})
+                "restore_o", "halt_ack_i", "inv_ack_i", "drsp_o", "frsp_o", "dreq_valid_i",
+                "dreq_ready_o", "dreq_i", "freq_valid_i", "freq_ready_o", "irq_o")})
         previous = [(1, 0, 1)] * 2
         blocked = [False, False]
         while True:
@@ -171,6 +239,7 @@ class RollbackWatch:
                 drain = restore >> RESTORE_DRAIN & 1
                 ack = int(port["halt_ack_i"].value)
                 was_halt, was_drain, was_ack = previous[core]
+                current = self.halts[-1]
 
                 # Responses while halted
                 if was_halt and (not was_drain or was_ack) and halt:
@@ -183,17 +252,34 @@ class RollbackWatch:
                             self.errors.append(f"cycle {self.cycle}: {name} valid to core{core} "
                                                f"while halted (halt_drain {drain}, halt_ack {ack})")
 
-                # Halts and restore values of the leading core
+                # Restore port events of both cores
+                if halt or was_halt:
+                    self._events(core, current, kt.RESTORE.unpack(restore), drain)
+                if int(port["inv_ack_i"].value):
+                    current.inv_acks[core].append(self.cycle)
+
+                # Halts of the leading core, and its ready outputs until it
+                # acknowledges a halt without drain
                 if core == 0:
+                    self.lead_halted += halt
+                    if halt and ack:
+                        current.acknowledged = True
+                    if halt and was_halt and not current.acknowledged and not current.drain \
+                            and current.halt_cycle and len(current.ready_cycles) < 4 \
+                            and (int(port["dreq_ready_o"].value)
+                                 or int(port["freq_ready_o"].value)):
+                        current.ready_cycles.append(self.cycle)
                     if halt and not was_halt:
-                        self.halts.append(Rollback(self.cycle))
-                    if self.halts and halt:
-                        self._restore(self.halts[-1], kt.RESTORE.unpack(restore))
-                    if self.halts and was_halt and not halt:
-                        self.halts[-1].resume_cycle = self.cycle
-                    if self.halts and not halt and self.halts[-1].first_fetch_cycle is None \
+                        self.halts.append(Rollback(self.cycle, drain))
+                    if was_halt and not halt:
+                        current.resume_cycle = self.cycle
+                        if current.entry:
+                            self.entry_resume = self.cycle
+                            self.lead_halted = 0
+                    if not halt and current.resume_cycle is not None \
+                            and current.first_fetch_cycle is None \
                             and int(port["freq_valid_i"].value):
-                        self.halts[-1].first_fetch_cycle = self.cycle
+                        current.first_fetch_cycle = self.cycle
                     self.irq.append(int(port["irq_o"].value))
                     if len(self.irq) > 4096:
                         del self.irq[:2048]
@@ -210,23 +296,45 @@ class RollbackWatch:
                         self.presented[core].append((self.cycle, self._store_number(core, entry),
                                                      entry))
 
-    def _restore(self, halt, restore):
-        for lane in restore["wr"]:
-            if not lane["valid"]:
-                continue
+    def _events(self, core, halt, restore, drain):
+        lanes = tuple((lane["dest"], lane["idx"], lane["data"]) for lane in restore["wr"]
+                      if lane["valid"])
+        if lanes:
+            halt.writes[core].append((self.cycle, lanes))
+        if restore["pc_load"]:
+            halt.pc_loads[core].append((self.cycle, restore["pc"]))
+        if restore["inv_req"]:
+            halt.inv_reqs[core].append(self.cycle)
+        if core != 0:
+            return
+        if lanes:
             if halt.first_write_cycle is None:
                 halt.first_write_cycle = self.cycle
-            if lane["dest"] == kt.DEST_CSR and lane["idx"] == kt.CSR_MINSTRET:
-                halt.minstret = lane["data"]
-                for model in self.models:
-                    model.set_resume_count(lane["data"])
+                halt.drain_at_write = drain
+            halt.last_write_cycle = self.cycle
+        for dest, idx, data in lanes:
+            if dest == kt.DEST_CSR and idx == kt.CSR_MINSTRET:
+                halt.minstret = data
+            if dest == kt.DEST_CSR and idx == kt.CSR_MCYCLE:
+                halt.mcycle = data
+                halt.mcycle_cycle = self.cycle
+                halt.halted_cycles = self.lead_halted
         if restore["pc_load"]:
             halt.pc = restore["pc"]
 
     def _axi(self):
         dut = self.dut
-        if self.halts and self.halts[-1].resume_cycle is None and self.reads_open:
-            self.halts[-1].axi_wait_cycles += 1
+        current = self.halts[-1]
+        quiescing = current.resume_cycle is None and current.first_write_cycle is None
+        if quiescing and current.halt_cycle and (self.reads_open or self.fetches_open or any(
+                entry[2] is None for entry in self.atomic_writes)):
+            current.wait_cycles.append(self.cycle)
+
+        if int(dut.m0f_axi_arvalid_o.value) and int(dut.m0f_axi_arready_i.value):
+            self.fetches_open += 1
+        if int(dut.m0f_axi_rvalid_i.value) and int(dut.m0f_axi_rready_o.value) \
+                and int(dut.m0f_axi_rlast_i.value):
+            self.fetches_open = max(0, self.fetches_open - 1)
         if int(dut.m0d_axi_arvalid_o.value) and int(dut.m0d_axi_arready_i.value):
             ident = int(dut.m0d_axi_arid_o.value)
             self.reads_open[ident] = self.reads_open.get(ident, 0) + 1
@@ -258,6 +366,48 @@ class RollbackWatch:
     # Checks
     # -------------------------------------------------------------------------
 
+    def traffic_errors(self):
+        """Register writes, pc_load and inv_req of a rollback go to both
+        cores in the same cycles with the same values. A lockstep exit
+        loads a different PC into each core, so only rollbacks count."""
+        errors = []
+        for halt in self.rollbacks:
+            for name in ("writes", "pc_loads", "inv_reqs"):
+                lead, trail = getattr(halt, name)
+                if lead != trail:
+                    first = next((pair for pair in zip(lead, trail) if pair[0] != pair[1]),
+                                 (lead[len(trail):][:1], trail[len(lead):][:1]))
+                    errors.append(f"rollback halted at cycle {halt.halt_cycle}: {name} differ, "
+                                  f"core0 {first[0]} core1 {first[1]}")
+        return errors[:4]
+
+    def ready_errors(self):
+        """The leading core's dreq_ready_o and freq_ready_o stay low from
+        its halt for a rollback until its halt_ack_i (Rollback Sequence at
+        the Ports, step 1)."""
+        return [f"rollback halted at cycle {halt.halt_cycle}: core0 ready high at cycles "
+                f"{halt.ready_cycles} before its halt_ack_i"
+                for halt in self.rollbacks if halt.ready_cycles][:4]
+
+    def restore_errors(self):
+        """mcycle of every resumed rollback: the counter mirror counts the
+        cycles since lockstep entry in which the leading core was not
+        halted, and a restore writes its value at the target boundary plus
+        the cycles since (Rollback Sequence at the Ports, Counter
+        mirrors)."""
+        errors = []
+        for halt in self.rollbacks:
+            if halt.resume_cycle is None or self.entry_resume is None or halt.mcycle is None:
+                continue
+            since = halt.mcycle_cycle - self.entry_resume
+            low = since - halt.halted_cycles - MCYCLE_SLACK
+            high = since + MCYCLE_SLACK
+            if not low <= halt.mcycle <= high:
+                errors.append(f"rollback halted at cycle {halt.halt_cycle}: mcycle restored as "
+                              f"{halt.mcycle}, expected {low} to {high} from the {since} cycles "
+                              f"since lockstep entry, {halt.halted_cycles} of them halted")
+        return errors[:4]
+
     def gate_errors(self, aw_cycles, end=None):
         """Every store write must follow the trailing core's presentation of
         the same store, and the trailing core must never present that store
@@ -282,7 +432,113 @@ class RollbackWatch:
         return errors
 
     def rollback_summary(self):
-        return [f"halt at {halt.halt_cycle}, minstret {halt.minstret}, pc "
-                f"{'none' if halt.pc is None else hex(halt.pc)}, resume {halt.resume_cycle}, "
-                f"first fetch {halt.first_fetch_cycle}, AXI wait {halt.axi_wait_cycles}"
-                for halt in self.halts]
+        self.resolve_positions()
+        return [f"halt at {halt.halt_cycle}{' (drain)' if halt.drain else ''}, minstret "
+                f"{halt.minstret}, pc {'none' if halt.pc is None else hex(halt.pc)}, step "
+                f"{halt.position}, writes {halt.first_write_cycle}-{halt.last_write_cycle}, "
+                f"resume {halt.resume_cycle}, first fetch {halt.first_fetch_cycle}, AXI wait "
+                f"{halt.axi_wait_cycles}, recovery {halt.recovery}"
+                for halt in self.halts[1:]]
+
+
+# -----------------------------------------------------------------------------
+# Store buffer depth and held write responses
+# -----------------------------------------------------------------------------
+
+
+class StoreDepth:
+    """Stores the leading core's port has taken that have no B response
+    yet, at most 66 (Store Gating). Valid only on a run without a rollback
+    or escalation, which drop stores without a write."""
+
+    LIMIT = 66
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.taken = 0
+        self.answered = 0
+        self.bursts = deque()
+        self.deepest = 0
+
+    def start(self):
+        return cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            if int(dut.core0_dreq_valid_i.value) and int(dut.core0_dreq_ready_o.value) \
+                    and int(dut.core0_dreq_i.value) >> DREQ_OP & 7 == kt.DOP_STORE:
+                self.taken += 1
+            if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value) \
+                    and int(dut.m0d_axi_awid_o.value) == 0:
+                self.bursts.append(int(dut.m0d_axi_awlen_o.value) + 1)
+            if int(dut.m0d_axi_bvalid_i.value) and int(dut.m0d_axi_bready_o.value) \
+                    and int(dut.m0d_axi_bid_i.value) == 0 and self.bursts:
+                self.answered += self.bursts.popleft()
+            self.deepest = max(self.deepest, self.taken - self.answered)
+
+
+class WriteHold:
+    """Holds the B responses of the store writes whose first beat is past a
+    given store number, until released. AWID 0 beats are numbered in
+    order, so beat n carries program store n."""
+
+    def __init__(self, port):
+        self.port = port
+        self.beats = 0
+        self.after = None
+        self.task = None
+        port.on_write_address.append(self._number)
+
+    def _number(self, write):
+        if write.awid == 0:
+            write.first_beat = self.beats
+            self.beats += write.beats
+
+    def held(self):
+        return [write for write in self.port.b_queue
+                if getattr(write, "first_beat", -1) > self.after]
+
+    def hold(self, after):
+        self.after = after
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        port = self.port
+        while True:
+            await RisingEdge(port.clock)
+            for write in self.held():
+                write.ready_cycle = max(write.ready_cycle, port.cycle + 2)
+
+    def release(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+
+def kept_memory_errors(trace, segments, image, kept):
+    """RAM bytes the program writes, against the loaded image with only the
+    kept (addr, bytes, value) store writes applied in order. Words that a
+    performed atomic wrote are left out, because an atomic may complete
+    after an escalation."""
+    model = SetModel(trace, segments, RAM_BASE, RAM_SIZE, DEVICE_BASE, DEVICE_SIZE)
+    expected = bytearray(model.initial)
+    for addr, width, value in kept:
+        for byte in range(width):
+            offset = addr + byte - RAM_BASE
+            if 0 <= offset < RAM_SIZE:
+                expected[offset] = value >> (8 * byte) & 0xFF
+    atomic = {record.addr & ~7 for record in image.write_log
+              if record.awid == ATOMIC_ID and record.resp in (RESP_OKAY, RESP_EXOKAY)}
+    errors = []
+    for addr in sorted(model.written_addresses()):
+        offset = addr - RAM_BASE
+        if addr & ~7 in atomic or not 0 <= offset < RAM_SIZE:
+            continue
+        if image.ram[offset] != expected[offset]:
+            errors.append(f"memory {addr:#x}: expected {expected[offset]:#04x} got "
+                          f"{image.ram[offset]:#04x}")
+    return errors[:10]

@@ -14,6 +14,9 @@ module kun_checkpoint
     input  kun_mode_e                                              mode_i,
     input  logic                                                   entry_i,
     input  kun_boundary_t                                          boundary_i,
+    input  kun_rec_lanes_t                                         rec_i,
+    input  kun_epoch_t         [  NUM_LANES-1:0]                   rec_epoch_i,
+    input  logic                                                   lead_run_i,
     input  kun_undo_wr_lanes_t                                     undo_wr_i,
     input  kun_sig_result_t                                        sig_result_i,
     input  logic               [STORE_SEQ_W-1:0]                   store_seq_i,
@@ -22,6 +25,7 @@ module kun_checkpoint
     input  logic                                                   wake_warn_i,
     input  logic                                                   wake_all_i,
     output logic                                                   slot_ready_o,
+    output logic                                                   mode_switch_o,
     output logic               [       SLOT_W:0]                   used_o,
     output kun_verified_t                                          verified_o,
     output logic                                                   all_verified_o,
@@ -40,6 +44,7 @@ module kun_checkpoint
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(SLOTS - 1);
+  localparam logic [SHADOW_IDX_W-1:0] MCYCLE_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 2);
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
 
@@ -78,6 +83,7 @@ module kun_checkpoint
   logic            [SLOTS-1:0][       XLEN-1:0] start_pc_q;
   logic            [SLOTS-1:0][  RET_CNT_W-1:0] start_count_q;
   logic            [SLOTS-1:0][STORE_SEQ_W-1:0] start_seq_q;
+  logic            [SLOTS-1:0]                  logged_q;
   logic            [SLOTS-1:0]                  matched_q;
   logic            [SLOTS-1:0]                  matched_d;
   logic            [SLOTS-1:0]                  seq_closed_q;
@@ -89,12 +95,14 @@ module kun_checkpoint
   logic                                         running_q;
   slot_t                                        head_q;
   slot_t                                        head_d;
+  slot_t                                        head_succ;
   slot_t                                        open_q;
   slot_t                                        open_d;
   logic            [ SLOT_W:0]                  used_q;
   logic            [ SLOT_W:0]                  used_d;
 
   slot_t                                        next_slot;
+  slot_t                                        after_slot;
   logic                                         allocate;
   logic                                         commit;
   logic                                         restore_done;
@@ -103,9 +111,12 @@ module kun_checkpoint
   logic            [SLOTS-1:0]                  closed_vec;
   logic            [SLOTS-1:0]                  free_vec;
   logic            [SLOTS-1:0]                  next_vec;
+  logic            [SLOTS-1:0]                  ahead_vec;
 
   // Before lockstep entry the next slot to open is slot 0
-  assign next_slot = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
+  assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
+  assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
+  assign head_succ  = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -115,6 +126,69 @@ module kun_checkpoint
     end
     next_vec = '0;
     next_vec[next_slot] = free_vec[next_slot];
+    ahead_vec = '0;
+    ahead_vec[after_slot] = free_vec[next_slot] & free_vec[after_slot];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Switch between the lockstep modes
+  // ---------------------------------------------------------------------------
+
+  // A switch to rollback mode waits for a boundary whose new slot's bank is
+  // out of the off state. A switch back takes the next boundary. The slot a
+  // boundary opens is logged when rollback mode holds from that boundary on.
+
+  logic powered;
+  logic to_rollback;
+  logic to_detect;
+  logic opened_logged;
+
+  assign powered = mode_i == MODE_ROLLBACK;
+
+  assign to_rollback = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK) &&
+      (bank_pwr_o[next_slot] != PWR_OFF);
+  assign to_detect = (mode_i == MODE_ROLLBACK) && (cfg_i.mode_req == MODE_DETECT);
+  assign opened_logged = (mode_i == MODE_ROLLBACK) ? !to_detect : to_rollback;
+  assign mode_switch_o = allocate & (to_rollback | to_detect);
+
+  // ---------------------------------------------------------------------------
+  // Head slot start
+  // ---------------------------------------------------------------------------
+
+  // The head slot's start is copied from the table as the head moves, and the
+  // target is driven from these registers. The rollback sequence passes the
+  // target PC to the core ports in the same cycle, which leaves no time for a
+  // slot select in front of it.
+
+  kun_epoch_t                   head_epoch_q;
+  logic       [  RET_CNT_W-1:0] head_count_q;
+  logic       [       XLEN-1:0] head_pc_q;
+  logic       [STORE_SEQ_W-1:0] head_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= '0;
+      head_seq_q   <= '0;
+    end else if (entry_i) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= cfg_i.lock_entry_pc;
+      head_seq_q   <= '0;
+    end else if (!restore_done) begin
+      if (allocate && next_slot == head_d) begin
+        head_epoch_q <= boundary_i.epoch;
+        head_count_q <= boundary_i.count;
+        head_pc_q    <= boundary_i.start_pc;
+        head_seq_q   <= boundary_i.store_seq;
+      end else if (commit) begin
+        head_epoch_q <= epoch_q[head_succ];
+        head_count_q <= start_count_q[head_succ];
+        head_pc_q    <= start_pc_q[head_succ];
+        head_seq_q   <= start_seq_q[head_succ];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -184,7 +258,7 @@ module kun_checkpoint
       matched_q[head_q] & stores_done[head_q];
 
   assign verified_o.valid = commit;
-  assign verified_o.epoch = epoch_q[head_q];
+  assign verified_o.epoch = head_epoch_q;
 
   // ---------------------------------------------------------------------------
   // Allocation, commit and reopen
@@ -218,7 +292,7 @@ module kun_checkpoint
       end
       if (commit) begin
         state_d[head_q] = SLOT_FREE;
-        head_d          = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        head_d          = head_succ;
       end
       used_d = used_q + (SLOT_W + 1)'(allocate) - (SLOT_W + 1)'(commit);
     end
@@ -232,6 +306,7 @@ module kun_checkpoint
       open_q        <= '0;
       used_q        <= '0;
       matched_q     <= '0;
+      logged_q      <= '0;
       epoch_q       <= '0;
       start_pc_q    <= '0;
       start_count_q <= '0;
@@ -246,6 +321,7 @@ module kun_checkpoint
 
       if (entry_i) begin
         matched_q        <= '0;
+        logged_q[0]      <= mode_i == MODE_ROLLBACK;
         epoch_q[0]       <= '0;
         start_pc_q[0]    <= cfg_i.lock_entry_pc;
         start_count_q[0] <= '0;
@@ -254,6 +330,7 @@ module kun_checkpoint
         matched_q <= '0;
       end else if (allocate) begin
         matched_q[next_slot]     <= 1'b0;
+        logged_q[next_slot]      <= opened_logged;
         epoch_q[next_slot]       <= boundary_i.epoch;
         start_pc_q[next_slot]    <= boundary_i.start_pc;
         start_count_q[next_slot] <= boundary_i.count;
@@ -269,14 +346,19 @@ module kun_checkpoint
   logic  [    SLOTS-1:0][NUM_SHADOW-1:0] dirty_q;
   logic  [    SLOTS-1:0][NUM_SHADOW-1:0] lane_q;
   logic  [    SLOTS-1:0]                 any_dirty_q;
+  logic  [NUM_LANES-1:0]                 undo_live;
   logic  [NUM_LANES-1:0]                 undo_take;
   slot_t [NUM_LANES-1:0]                 undo_slot;
 
+  // Writes for a slot opened in detection-only mode are dropped. Such a slot
+  // is never restored, and its bank may be off, which would hold every later
+  // write of the lane in the wake queue for the wake from off.
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo
     assign undo_slot[lane] = slot_of(undo_wr_i[lane].epoch.slot);
-    assign undo_take[lane] = undo_wr_i[lane].valid & ~entry_i &
+    assign undo_live[lane] = undo_wr_i[lane].valid & ~entry_i &
         ~free_vec[undo_slot[lane]] & (epoch_q[undo_slot[lane]] == undo_wr_i[lane].epoch) &
         (undo_wr_i[lane].idx < SHADOW_IDX_W'(NUM_SHADOW));
+    assign undo_take[lane] = undo_live[lane] & logged_q[undo_slot[lane]] & powered;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,11 +392,11 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode. While a switch to it is requested
-  // only the next slot's bank is raised, so it reaches retention before the
-  // boundary at which the switch takes effect.
+  // Banks are powered in rollback mode. The banks of the next two free slots
+  // are held in retention, so two boundaries can follow in consecutive
+  // cycles. While a switch to rollback mode is requested only those two are
+  // raised.
 
-  logic                                                     powered;
   logic                                                     prewarm;
   logic                                                     wake_all_q;
   logic                                                     banks_idle;
@@ -324,7 +406,6 @@ module kun_checkpoint
   logic [NUM_LANES-1:0][  ECC_CODE_W-1:0]                   undo_code;
   logic [NUM_LANES-1:0][SHADOW_IDX_W-1:0]                   undo_idx;
 
-  assign powered = mode_i == MODE_ROLLBACK;
   assign prewarm = (mode_i == MODE_DETECT) && (cfg_i.mode_req == MODE_ROLLBACK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,6 +445,7 @@ module kun_checkpoint
       .open_i     (bank_open),
       .closed_i   (closed_vec),
       .next_i     (next_vec),
+      .ahead_i    (ahead_vec),
       .wake_warn_i(wake_warn_i),
       .wake_all_i (wake_all_q | wake_all_i),
       .wr_valid_i (undo_take),
@@ -378,10 +460,57 @@ module kun_checkpoint
   );
 
   // ---------------------------------------------------------------------------
+  // Counter mirrors
+  // ---------------------------------------------------------------------------
+
+  logic [XLEN-1:0] mirror_instret;
+  logic [XLEN-1:0] mirror_mcycle;
+  logic            mcycle_sent;
+  logic [XLEN-1:0] mcycle_sent_value;
+
+  // The mcycle mirror follows the value the walk writes to the cores
+  always_comb begin
+    mcycle_sent       = 1'b0;
+    mcycle_sent_value = rest_wr_o[0].data;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rest_wr_o[lane].valid && (rest_wr_o[lane].idx == MCYCLE_ENTRY)) begin
+        mcycle_sent       = 1'b1;
+        mcycle_sent_value = rest_wr_o[lane].data;
+      end
+    end
+  end
+
+  kun_ckpt_mirror #(
+      .SLOTS(SLOTS)
+  ) u_mirror (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_i            (entry_i),
+      .rec_i              (rec_i),
+      .rec_epoch_i        (rec_epoch_i),
+      .lead_run_i         (lead_run_i),
+      .save_i             (allocate),
+      .save_epoch_i       (boundary_i.epoch),
+      .restore_i          (restore_start_i),
+      .target_i           (head_q),
+      .mcycle_sent_i      (mcycle_sent),
+      .mcycle_sent_value_i(mcycle_sent_value),
+      .instret_o          (mirror_instret),
+      .mcycle_o           (mirror_mcycle)
+  );
+
+  // ---------------------------------------------------------------------------
   // Restore
   // ---------------------------------------------------------------------------
 
-  logic restore_ready;
+  logic [SLOTS-1:0] bank_awake;
+  logic             restore_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bank_awake[slot] = bank_pwr_o[slot] != PWR_OFF;
+    end
+  end
 
   always_comb begin
     restore_ready = banks_idle;
@@ -399,7 +528,7 @@ module kun_checkpoint
       .rst_ni          (rst_ni),
       .start_i         (restore_start_i),
       .head_i          (head_q),
-      .epoch_i         (epoch_q[head_q]),
+      .epoch_i         (head_epoch_q),
       .dirty_i         (dirty_q),
       .lane_i          (lane_q),
       .ready_i         (restore_ready),
@@ -408,6 +537,8 @@ module kun_checkpoint
       .rd_data_i       (rd_data),
       .shadow_rd_idx_o (shadow_rd_idx_o),
       .shadow_rd_code_i(shadow_rd_code_i),
+      .instret_i       (mirror_instret),
+      .mcycle_i        (mirror_mcycle),
       .rest_wr_o       (rest_wr_o),
       .busy_o          (restore_busy),
       .done_o          (restore_done),
@@ -421,17 +552,52 @@ module kun_checkpoint
   // Status outputs
   // ---------------------------------------------------------------------------
 
-  assign slot_ready_o = running_q & ~restore_busy & (used_q < (SLOT_W + 1)'(SLOTS)) &
-      ((mode_i != MODE_ROLLBACK) || (bank_pwr_o[next_slot] != PWR_OFF));
+  // A boundary on boundary_i takes the next slot in this cycle, so the policy
+  // is shown the slot after it, in the mode that holds from that boundary on.
+  logic ready_next;
+  logic ready_after;
+
+  assign ready_next = (used_q < (SLOT_W + 1)'(SLOTS)) && (!powered || bank_awake[next_slot]);
+  assign ready_after = (used_q < (SLOT_W + 1)'(SLOTS - 1)) &&
+      (!opened_logged || bank_awake[after_slot]);
+  assign slot_ready_o = running_q & ~restore_busy & (allocate ? ready_after : ready_next);
   assign used_o = used_q;
   assign all_verified_o = closed_vec == '0;
 
   assign target_o.valid = running_q;
-  assign target_o.logged = (mode_i == MODE_ROLLBACK);
-  assign target_o.epoch = epoch_q[head_q];
-  assign target_o.count = start_count_q[head_q];
-  assign target_o.start_pc = start_pc_q[head_q];
-  assign target_o.store_seq = start_seq_q[head_q];
+  assign target_o.logged = running_q & (&(logged_q | free_vec));
+  assign target_o.epoch = head_epoch_q;
+  assign target_o.count = head_count_q;
+  assign target_o.start_pc = head_pc_q;
+  assign target_o.store_seq = head_seq_q;
+
+  // ---------------------------------------------------------------------------
+  // Rollback and power assertions
+  // ---------------------------------------------------------------------------
+
+  logic [SLOTS-1:0] bank_read;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bank_read[slot] = rd_req[slot] != '0;
+    end
+  end
+
+  `KUN_ASSERT(no_verify_while_frozen, freeze_i |-> !verified_o.valid, clk_i, rst_ni)
+
+  `KUN_ASSERT(at_most_two_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake) <= 2),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(slot_opened_in_retention,
+              (allocate && (powered || to_rollback)) |-> bank_awake[next_slot], clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_reads_awake_banks, (bank_read & ~bank_awake) == '0, clk_i, rst_ni)
+
+  `KUN_ASSERT(switch_at_boundary, mode_switch_o |-> allocate, clk_i, rst_ni)
+
+  `KUN_COVER(switch_to_rollback, mode_switch_o && (mode_i == MODE_DETECT), clk_i, rst_ni)
+
+  `KUN_COVER(switch_to_detect, mode_switch_o && (mode_i == MODE_ROLLBACK), clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -440,8 +606,8 @@ module kun_checkpoint
   `KUN_ASSERT_INIT(slots_power_of_two,
                    (SLOTS >= 2) && (SLOTS == (1 << SLOT_IDX_W)) && (SLOTS <= NUM_SLOTS))
 
-  `KUN_ASSERT(boundary_needs_slot, (boundary_i.valid && running_q && !entry_i) |-> slot_ready_o,
-              clk_i, rst_ni)
+  `KUN_ASSERT(boundary_needs_slot, (boundary_i.valid && running_q && !entry_i) |-> $past
+                                   (slot_ready_o), clk_i, rst_ni)
 
   `KUN_ASSERT(boundary_epoch_in_sequence,
               (boundary_i.valid && running_q && !entry_i) |-> (boundary_i.epoch == next_epoch(
@@ -450,6 +616,14 @@ module kun_checkpoint
   `KUN_ASSERT(allocate_in_order, allocate |=> (open_q == $past(next_slot)), clk_i, rst_ni)
 
   `KUN_ASSERT(commit_from_head, commit |-> (state_q[head_q] == SLOT_CLOSED), clk_i, rst_ni)
+
+  logic head_start_same;
+
+  assign head_start_same = (head_epoch_q == epoch_q[head_q]) &&
+      (head_count_q == start_count_q[head_q]) && (head_pc_q == start_pc_q[head_q]) &&
+      (head_seq_q == start_seq_q[head_q]);
+
+  `KUN_ASSERT(head_start_copied, head_start_same, clk_i, rst_ni)
 
   `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
 
@@ -460,17 +634,16 @@ module kun_checkpoint
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [STORE_SEQ_W-1:0] compared;
       logic [STORE_SEQ_W-1:0] taken;
-      compared = store_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-      taken    = taken_seq_i - start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
-      stores_done_whole[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] &
-          ~taken[STORE_SEQ_W-1];
+      compared = store_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      taken = taken_seq_i - start_seq_q[(slot==SLOTS-1)?0 : slot+1];
+      stores_done_whole[slot] = closed_vec[slot] & ~compared[STORE_SEQ_W-1] & ~taken[STORE_SEQ_W-1];
     end
   end
 
   `KUN_ASSERT(stores_done_whole_distance, stores_done == $past(stores_done_whole), clk_i, rst_ni)
 
   `KUN_ASSERT(undo_for_live_epoch,
-              (undo_wr_i[0].valid == undo_take[0]) && (undo_wr_i[1].valid == undo_take[1]), clk_i,
+              (undo_wr_i[0].valid == undo_live[0]) && (undo_wr_i[1].valid == undo_live[1]), clk_i,
               rst_ni)
 
   logic [NUM_LANES-1:0] undo_repeat;
