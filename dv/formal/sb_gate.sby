@@ -22,8 +22,8 @@ gate: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-drain: read_slang -D FORMAL -D KUN_SB_DRAIN --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_epoch.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
-~drain: read_slang -D FORMAL --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_epoch.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
+drain: read_slang -D FORMAL -D KUN_SB_DRAIN --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_pkg.sv kun_sb_epoch.sv kun_sb_forward.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
+~drain: read_slang -D FORMAL --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_pkg.sv kun_sb_epoch.sv kun_sb_forward.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
 prep -top kun_sb_formal
 # The drain proof leaves the entry properties of the store buffer to the
 # gate proof. It takes any output of the SEC-DED decoders, which covers every
@@ -43,7 +43,9 @@ rtl/lib/kun_sb_addr_enc.sv
 rtl/lib/kun_sb_addr_dec.sv
 rtl/lib/kun_sb_addr_match.sv
 rtl/lib/kun_fifo.sv
+rtl/pkg/kun_sb_pkg.sv
 rtl/store_buffer/kun_sb_epoch.sv
+rtl/store_buffer/kun_sb_forward.sv
 rtl/store_buffer/kun_sb_lookup.sv
 rtl/store_buffer/kun_sb_drain.sv
 rtl/store_buffer/kun_sb_wait.sv
