@@ -13,7 +13,7 @@ prove: mode prove
 ghost: mode prove
 ghost: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 64
 
 [engines]
 prove: abc pdr
@@ -21,8 +21,8 @@ ghost: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-ghost: read_slang -D FORMAL -D KUN_CKPT_GHOST --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_checkpoint.sv kun_ckpt_formal.sv
-~ghost: read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_checkpoint.sv kun_ckpt_formal.sv
+ghost: read_slang -D FORMAL -D KUN_CKPT_GHOST --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
+~ghost: read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
 prep -top kun_ckpt_formal
 # The reference proof takes the stack invariants as proved by the stack proof
 ghost: chformal -assert2assume a:src=*kun_checkpoint.sv*
@@ -38,5 +38,6 @@ rtl/lib/kun_fifo.sv
 rtl/lib/kun_sram.sv
 rtl/checkpoint/kun_ckpt_banks.sv
 rtl/checkpoint/kun_ckpt_restore.sv
+rtl/checkpoint/kun_ckpt_mirror.sv
 rtl/checkpoint/kun_checkpoint.sv
 dv/unit/checkpoint/formal/kun_ckpt_formal.sv

@@ -12,6 +12,9 @@ module kun_ckpt_formal
     input kun_mode_e                                            mode_i,
     input logic                                                 entry_i,
     input kun_boundary_t                                        boundary_i,
+    input kun_rec_lanes_t                                       rec_i,
+    input kun_epoch_t         [  NUM_LANES-1:0]                 rec_epoch_i,
+    input logic                                                 lead_run_i,
     input kun_undo_wr_lanes_t                                   undo_wr_i,
     input kun_sig_result_t                                      sig_result_i,
     input logic               [STORE_SEQ_W-1:0]                 store_seq_i,
@@ -49,6 +52,9 @@ module kun_ckpt_formal
       .mode_i          (mode_i),
       .entry_i         (entry_i),
       .boundary_i      (boundary_i),
+      .rec_i           (rec_i),
+      .rec_epoch_i     (rec_epoch_i),
+      .lead_run_i      (lead_run_i),
       .undo_wr_i       (undo_wr_i),
       .sig_result_i    (sig_result_i),
       .store_seq_i     (store_seq_i),
@@ -57,6 +63,7 @@ module kun_ckpt_formal
       .wake_warn_i     (wake_warn_i),
       .wake_all_i      (wake_all_i),
       .slot_ready_o    (slot_ready),
+      .mode_switch_o   (),
       .used_o          (used),
       .verified_o      (verified),
       .all_verified_o  (all_verified),
@@ -99,6 +106,7 @@ module kun_ckpt_formal
   kun_epoch_t expected_epoch;
   logic       running_q;
   logic       restoring_q;
+  logic       ready_q;
   logic       first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -110,7 +118,9 @@ module kun_ckpt_formal
       open_epoch_q <= '0;
       running_q    <= 1'b0;
       restoring_q  <= 1'b0;
+      ready_q      <= 1'b0;
     end else begin
+      ready_q <= slot_ready;
       if (entry_i) begin
         open_epoch_q <= '0;
         running_q    <= 1'b1;
@@ -135,15 +145,17 @@ module kun_ckpt_formal
     end
   end
 
+  // The policy places a boundary only after a cycle that showed a slot ready.
   // Verification and commit stop from detection until the restore has ended,
-  // and a restore runs only in rollback mode
-  always @(posedge clk_i) begin
+  // and a restore runs only in rollback mode to a logged target.
+  always_comb begin
     if (rst_ni) begin
       assume (!boundary_i.valid ||
-              (running_q && !entry_i && !restoring_q && slot_ready &&
+              (running_q && !entry_i && !restoring_q && ready_q &&
                boundary_i.epoch == expected_epoch));
       assume (!restore_start_i ||
-              (running_q && !restoring_q && !entry_i && freeze_i && mode_i == MODE_ROLLBACK));
+              (running_q && !restoring_q && !entry_i && freeze_i && mode_i == MODE_ROLLBACK &&
+               target.logged));
       assume (!restoring_q || (freeze_i && mode_i == MODE_ROLLBACK));
       assume (!entry_i || !restoring_q);
       assume (undo_wr_i[0].epoch.slot <= LAST_SLOT && undo_wr_i[1].epoch.slot <= LAST_SLOT);
@@ -218,7 +230,7 @@ module kun_ckpt_formal
                                           head == forced_head_q);
 
   // The reference proof below takes these as proved by the stack proof
-  always @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
 `ifndef KUN_CKPT_GHOST
       no_commit_frozen : assert (frozen_ok);
@@ -311,7 +323,7 @@ module kun_ckpt_formal
   end
 
   // Signature verdicts come only for closed live epochs
-  always @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni && sig_result_i.valid) begin
       assume (running_q && live_n_q >= LIVE_W'(2) && !entry_i);
       assume (sig_result_i.epoch == live_q[0].epoch ||
@@ -320,7 +332,7 @@ module kun_ckpt_formal
     end
   end
 
-  always @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni && running_q) begin
       // The target is the oldest unverified epoch's start
       target_oldest : assert (target.epoch == live_q[0].epoch &&
@@ -341,7 +353,7 @@ module kun_ckpt_formal
 
     assign slot = live_head_q + idx_t'(k);
 
-    always @(posedge clk_i) begin
+    always_comb begin
       if (rst_ni && running_q) begin
         if (k < int'(live_n_q)) begin
           slot_holds : assert (
@@ -361,7 +373,7 @@ module kun_ckpt_formal
     end
   end
 
-  always @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
       running_mirror : assert (u_checkpoint.running_q == running_q);
       if (running_q) begin
@@ -372,6 +384,24 @@ module kun_ckpt_formal
                               !live_q[live_n_q-1].matched);
         last_verified : assert (!u_checkpoint.last_verified_valid_q ||
                                 next_epoch(u_checkpoint.last_verified_q) == live_q[0].epoch);
+      end
+
+      // The restore walk ends exactly once, with its pipeline empty behind it
+      if (restoring_q) begin
+        walk_phase : assert (
+            3'(u_checkpoint.u_restore.state_q != 2'd0) + 3'(u_checkpoint.u_restore.read_last_q) +
+            3'(u_checkpoint.u_restore.word_last_q) + 3'(u_checkpoint.u_restore.done_q) == 3'd1);
+        walk_tail : assert (
+            (!u_checkpoint.u_restore.word_last_q || !u_checkpoint.u_restore.read_q[0].valid) &&
+            (!u_checkpoint.u_restore.done_q || (!u_checkpoint.u_restore.read_q[0].valid &&
+                                                 !u_checkpoint.u_restore.word_q[0].valid)));
+      end else begin
+        walk_idle : assert (u_checkpoint.u_restore.state_q == 2'd0 &&
+                            !u_checkpoint.u_restore.read_last_q &&
+                            !u_checkpoint.u_restore.word_last_q && !u_checkpoint.u_restore.done_q &&
+                            !u_checkpoint.u_restore.read_q[0].valid &&
+                            !u_checkpoint.u_restore.word_q[0].valid &&
+                            !u_checkpoint.u_restore.rest_wr_q[0].valid);
       end
     end
   end
