@@ -693,6 +693,9 @@ module kun_checkpoint
               ($countones(free_vec) == SLOTS - 1) && (open_q == head_q) && $stable(head_q) &&
               (used_q == (SLOT_W + 1)'(1))), clk_i, rst_ni)
 
+  // The forced post-rollback boundary is never deferred for want of a slot
+  `KUN_ASSERT(slot_ready_after_restore, restore_done |=> slot_ready_o, clk_i, rst_ni)
+
   // The store buffer retags a late boundary's stores in the cycle after the
   // boundary, so the epoch that boundary closes must not verify before the
   // cycle after that.
