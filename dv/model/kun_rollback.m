@@ -137,8 +137,8 @@ type
     sent     : boolean;
   end;
 
-  SeqState : enum { SQ_RUN, SQ_HALT, SQ_RESTORE, SQ_RESUME, SQ_MODE_HALT,
-                    SQ_MODE_DRAIN, SQ_SPLIT, SQ_ESC };
+  SeqState : enum { SQ_RUN, SQ_HALT, SQ_RESTORE, SQ_MODE_HALT, SQ_MODE_DRAIN,
+                    SQ_SPLIT, SQ_ESC };
 
   IoState  : enum { IO_IDLE, IO_DEV, IO_AMO_RD, IO_AMO_WR };
   IrqLine  : enum { IRQ_IDLE, IRQ_HIGH, IRQ_CLEARED };
@@ -157,6 +157,8 @@ var
   seq        : SeqState;
   seq_q      : SeqQ;
   frozen     : boolean;
+  grace      : boolean;
+  trail_late : boolean;
   target     : SlotId;
   halt_sent  : array [CoreId] of boolean;
   halt_drain : array [CoreId] of boolean;
@@ -354,8 +356,8 @@ begin
   -- delay line carries it what the leading core received meanwhile
   for c : CoreId do
     if !RULE_FLUSH
-       | ((seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME)
-          & (!acked[c] | (c = 1 & seq = SQ_RESUME & RULE_TRAIL_LINE))) then
+       | ((seq = SQ_RUN | seq = SQ_MODE_HALT)
+          & (!acked[c] | (c = 1 & trail_late & RULE_TRAIL_LINE))) then
       m.core := c;
       data_send(c, m);
     endif;
@@ -442,12 +444,35 @@ begin
   endif;
 end;
 
+-- The bottom slot meets its verify condition
+function verify_ready(s : SlotId) : boolean;
+begin
+  return slot[s].st = S_CLOSED
+         & slot[s].crc[0] = CRC_GOOD & slot[s].crc[1] = CRC_GOOD
+         & slot[s].ncmp = slot[s].nst;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Detection, halt and escalation
 -- -----------------------------------------------------------------------------
 
+-- The trailing core's resume, skew cycles after the leading core's. The
+-- rollback ended with the leading core's resume.
+procedure resume_trailing();
+begin
+  send_simple(1, M_RESUME);
+  halt_sent[1] := false;
+  halt_drain[1] := false;
+  acked[1] := false;
+  inv_acked[1] := false;
+  trail_late := false;
+end;
+
 procedure halt_core(c : CoreId);
 begin
+  if c = 1 & trail_late then
+    resume_trailing();
+  endif;
   if !halt_sent[c] then
     halt_sent[c] := true;
     send_simple(c, M_HALT);
@@ -467,6 +492,7 @@ procedure escalate();
 begin
   fault_pair := true;
   frozen := true;
+  grace := false;
   halt_drain[0] := false;
   halt_drain[1] := false;
   halt_core(0);
@@ -477,19 +503,34 @@ begin
   seq := SQ_ESC;
 end;
 
+-- Detection. Verification stops with the timing of an escalation, so the
+-- bottom slot still verifies when its condition already holds, and the
+-- target is the slot above it.
 procedure latch();
 begin
   if seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_MODE_DRAIN then
+    if trail_late then
+      resume_trailing();
+    endif;
     if RULE_FREEZE then
       frozen := true;
     endif;
-    target := bottom;
-    latch_tgt := bottom;
+    grace := verify_ready(bottom);
+    if grace then
+      target := next_slot(bottom);
+    else
+      target := bottom;
+    endif;
+    latch_tgt := target;
     if RULE_DRAIN_CANCEL then
       halt_drain[0] := false;
       halt_drain[1] := false;
     endif;
-    if retry = RETRY_LIMIT then
+    -- responses still in the delay line toward the trailing core are dropped
+    if RULE_FLUSH then
+      data_flush(1);
+    endif;
+    if retry >= RETRY_LIMIT then
       escalate();
     else
       retry := retry + 1;
@@ -574,6 +615,8 @@ begin
   seq_q.n := 0;
   undefine seq_q.buf;
   frozen := false;
+  grace := false;
+  trail_late := false;
   undefine target;
   undefine latch_tgt;
   retry := 0;
@@ -672,7 +715,7 @@ ruleset c : CoreId do
         endif;
       case K_LOAD:
         -- no new read is issued from detection until the resume
-        if c = 0 & (seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME) then
+        if c = 0 & (seq = SQ_RUN | seq = SQ_MODE_HALT) then
           assert !bus_ld "second normal load outstanding";
           bus_ld := true;
         endif;
@@ -688,16 +731,20 @@ ruleset c : CoreId do
   end;
 
   -- Present a retired store on the data port
+  -- From detection to the resume the leading core's requests are not taken,
+  -- and the trailing core's are taken and discarded without a compare.
   rule "core present store"
     !core[c].hung & core[c].unpres & core[c].st != C_HALTED
-    & (c = 1 | sb_n < SB_DEPTH)
-    & (c = 0 | st_cmp[core[c].un_id] = ST_LPRES)
+    & (c = 1 | (sb_n < SB_DEPTH & seq != SQ_HALT & seq != SQ_RESTORE))
+    & (c = 0 | st_cmp[core[c].un_id] = ST_LPRES | seq = SQ_HALT | seq = SQ_RESTORE)
   ==>
   var id : StoreId;
   begin
     id := core[c].un_id;
     core[c].unpres := false;
-    if c = 0 then
+    if c = 1 & (seq = SQ_HALT | seq = SQ_RESTORE) then
+      -- discarded
+    elsif c = 0 then
       st_cmp[id] := ST_LPRES;
       st_bad[id] := core[c].un_bad;
       sb_alloc(id, st_slot[id], core[c].un_bad);
@@ -716,7 +763,7 @@ ruleset c : CoreId do
   rule "core take interrupt"
     !core[c].hung & core[c].st = C_RUN & !core[c].at.inh
     & (c = 1 | (!core[0].draining & ENV_IRQ & irq = IRQ_HIGH & !irq_at_ok & !(RULE_HOLD_IRQ & replay_due)
-                & (seq = SQ_RUN | seq = SQ_RESUME) & boundary_ok()))
+                & seq = SQ_RUN & boundary_ok()))
     & (c = 0 | (irq_at_ok & core[1].at.cnt = irq_at))
   ==>
   begin
@@ -896,20 +943,18 @@ endruleset;
 
 rule "policy close at end"
   core[0].st = C_RUN & kind_of(core[0].at) = K_END & !open_empty()
-  & boundary_ok() & (seq = SQ_RUN | seq = SQ_RESUME)
+  & boundary_ok() & seq = SQ_RUN
 ==>
 begin
   boundary();
 end;
 
 rule "verify and commit"
-  !frozen & seq != SQ_ESC
-  & slot[bottom].st = S_CLOSED
-  & slot[bottom].crc[0] = CRC_GOOD & slot[bottom].crc[1] = CRC_GOOD
-  & slot[bottom].ncmp = slot[bottom].nst
+  (!frozen | grace) & seq != SQ_ESC & verify_ready(bottom)
 ==>
 var m : Msg;
 begin
+  grace := false;
   for i : StoreId do
     if st_cmp[i] = ST_CMPD & st_slot[i] = bottom then
       st_ver[i] := true;
@@ -1083,7 +1128,7 @@ rule "bus load response"
 ==>
 begin
   bus_ld := false;
-  if seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_RESUME | !RULE_FLUSH then
+  if seq = SQ_RUN | seq = SQ_MODE_HALT | !RULE_FLUSH then
     if core[0].st = C_WAIT then
       respond(M_LD_RSP, ACC_NONE, core[0].at.cnt, false);
     endif;
@@ -1266,7 +1311,7 @@ end;
 
 -- Quiesce done: restore the oldest unverified epoch
 rule "sequencer restore"
-  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld
+  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld & !grace
   & (io = IO_IDLE | !RULE_QUIESCE_CHK)
 ==>
 var m : Msg;
@@ -1345,23 +1390,19 @@ begin
   halt_drain[0] := false;
   acked[0] := false;
   inv_acked[0] := false;
-  replay_due := rb_valid;
-  seq := SQ_RESUME;
-end;
-
-rule "sequencer resume trailing"
-  seq = SQ_RESUME
-==>
-begin
-  send_simple(1, M_RESUME);
-  halt_sent[1] := false;
-  halt_drain[1] := false;
-  acked[1] := false;
-  inv_acked[1] := false;
   frozen := false;
   undefine target;
   undefine latch_tgt;
+  replay_due := rb_valid;
+  trail_late := true;
   seq := SQ_RUN;
+end;
+
+rule "trailing core resume"
+  trail_late
+==>
+begin
+  resume_trailing();
 end;
 
 -- Acknowledge limit expired: only a core that never answers reaches it
