@@ -94,17 +94,6 @@ without failing it. The table names each one.
        (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
        cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
        in mode 2 as well.
-   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
-       531, skew 3)
-     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
-       cycles from the cycle in which core 1 acknowledges its halt, while
-       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
-       edge 334 to 337 with both cores at count 99 in the first rollback of
-       the run). The interface gives the trailing core every input of the
-       leading core, ``irq_o`` included, SKEW cycles later, in every state.
-       It looks as if the delay line is cleared at the acknowledge with the
-       responses. Every other change reached both cores at the same count,
-       SKEW cycles apart, across four rollbacks.
    * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
        skew 1)
      - Design failure. A record fault on every execution of step 448 gives

@@ -219,7 +219,6 @@ module kun_ingress
     kun_drsp_t             drsp;
     logic                  freq_ready;
     kun_frsp_t             frsp;
-    logic [CORE_IRQ_W-1:0] irq;
   } trail_in_t;
 
   trail_in_t lead_inputs;
@@ -243,8 +242,7 @@ module kun_ingress
         dreq_ready: (lead_in_ready && ports_live_q && !rollback_i) || lead_discard,
         drsp: lead_drsp,
         freq_ready: lead_fetch_ready,
-        frsp: fetch_rsp_i[LEAD],
-        irq: lead_irq_i
+        frsp: fetch_rsp_i[LEAD]
     };
     lead_inputs.drsp.valid = lead_drsp.valid && !flush_i && !rollback_i && !core_halt_ack_i[LEAD];
     lead_inputs.frsp.valid = fetch_rsp_i[LEAD].valid && !flush_i && !rollback_i &&
@@ -276,6 +274,22 @@ module kun_ingress
       .skew_i (skew_i),
       .data_i (lead_inputs),
       .data_o (trail_inputs)
+  );
+
+  // Interrupt lines have their own line that is never cleared, so the
+  // trailing core sees the leading core's lines SKEW cycles later through a
+  // halt acknowledge too.
+  logic [CORE_IRQ_W-1:0] trail_irq;
+
+  kun_skew_line #(
+      .WIDTH(CORE_IRQ_W)
+  ) u_trail_irq (
+      .clk_i  (clk_check_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .skew_i (skew_i),
+      .data_i (lead_irq_i),
+      .data_o (trail_irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -389,12 +403,12 @@ module kun_ingress
       core_freq_ready_o[LEAD]  = lead_inputs.freq_ready;
       core_drsp_o[LEAD]        = lead_inputs.drsp;
       core_frsp_o[LEAD]        = lead_inputs.frsp;
-      core_irq_o[LEAD]         = lead_inputs.irq;
+      core_irq_o[LEAD]         = lead_irq_i;
       core_dreq_ready_o[TRAIL] = trail_inputs.dreq_ready;
       core_freq_ready_o[TRAIL] = trail_inputs.freq_ready;
       core_drsp_o[TRAIL]       = trail_inputs.drsp;
       core_frsp_o[TRAIL]       = trail_inputs.frsp;
-      core_irq_o[TRAIL]        = trail_inputs.irq;
+      core_irq_o[TRAIL]        = trail_irq;
 
       // Responses the leading core took before detection are still in the
       // line. The trailing core gets none of them, so neither core takes a
