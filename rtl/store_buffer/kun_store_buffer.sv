@@ -556,8 +556,10 @@ module kun_store_buffer
     end
   end
 
-  `KUN_ASSERT(issue_once_in_order, drain_read |-> (!issued_q[drain_idx] && ((drain_ptr == head_q) ||
-              issued_q[idx_t'(drain_idx-idx_t'(1))])), clk_i, rst_ni)
+  `KUN_ASSERT(
+      issue_once_in_order,
+      drain_read |-> (!issued_q[drain_idx] && ((drain_ptr == head_q) || issued_q[idx_t'(drain_idx-idx_t'(1))])),
+      clk_i, rst_ni)
 
   `KUN_ASSERT(free_only_read, (freed & ~(valid_q & issued_q)) == '0, clk_i, rst_ni)
 
@@ -565,17 +567,21 @@ module kun_store_buffer
 
   `KUN_ASSERT(squash_drops_unverified, squash_i |=> ((valid_q & ~verified_q) == '0), clk_i, rst_ni)
 
-  `KUN_ASSERT(squash_keeps_verified, squash_i |=> ((($past(valid_q & verified_d & ~freed)) & ~valid_q) ==
-              '0), clk_i, rst_ni)
+  `KUN_ASSERT(squash_drops_no_verified, squash_i |=> ((($past(valid_q & verified_d & ~freed)
+                                        ) & ~valid_q) == '0), clk_i, rst_ni)
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_gate_assert
-    `KUN_ASSERT(verified_by_own_epoch, (valid_q[i] && !verified_q[i]) |=> (!verified_q[i] ||
-                $past(verified_i.valid && (verified_i.epoch == epoch_q[i]))), clk_i, rst_ni)
+    `KUN_ASSERT(verified_by_own_epoch,
+                (valid_q[i] && !verified_q[i]) |=> (!verified_q[i] || $past(
+                    verified_i.valid && (verified_i.epoch == epoch_q[i])
+                )),
+                clk_i, rst_ni)
 
     // A late boundary's stores are retagged in the cycle after it, so their
     // old epoch must not verify in that cycle.
-    `KUN_ASSERT(no_verify_of_retagged, retag_hit[i] |-> !(verified_i.valid && (verified_i.epoch ==
-                epoch_q[i])), clk_i, rst_ni)
+    `KUN_ASSERT(no_verify_of_retagged,
+                retag_hit[i] |-> !(verified_i.valid && (verified_i.epoch == epoch_q[i])), clk_i,
+                rst_ni)
   end
 
   // Corrected upsets toward the event counters
