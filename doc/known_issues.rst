@@ -87,6 +87,24 @@ without failing it. The table names each one.
        It looks as if the delay line is cleared at the acknowledge with the
        responses. Every other change reached both cores at the same count,
        SKEW cycles apart, across four rollbacks.
+   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
+       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
+       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
+       322, skew 2)
+     - Design failure, the one SG-4-mismatch shows. When the trailing core
+       drops its fetch valid for one cycle in which both cores present the
+       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
+       with field 10, FLD_FETCH_VLD), where the interface specification
+       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
+       data request logs cause 1. In mode 2 the rollback itself is correct.
+       (FetchBesideData, fp program, seed 420, skew 3)
+     - A design failure in mode 1. When the trailing core drops its fetch
+       valid for one cycle in which both cores present the same data
+       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
+       10, FLD_FETCH_VLD), where the interface specification gives cause 1
+       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
+       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
+       in mode 2 as well.
    * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
        skew 1)
      - Design failure. A record fault on every execution of step 448 gives
