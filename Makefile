@@ -65,10 +65,17 @@ model:
 test-rollback:
 	KUN_ROLLBACK_ALL=1 $(PYTHON) -m pytest -q dv/top/test_rollback.py
 
+# Each sby run fails on a counterexample, an unreached cover or an undecided
+# proof. The cover runs show that the environment of each proof reaches the
+# cases it is about.
 formal:
 	mkdir -p $(BUILD)/formal
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
-	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate
+	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_ghost ghost
+	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_cover cover
+	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_drain drain
+	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate gate
+	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_cover cover
 
 # The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
 # module that synth and pnr take, the whole design by default.

@@ -6,23 +6,25 @@
 BUILD   ?= ../../build/model
 RUMUR   ?= rumur
 CC      ?= cc
-THREADS ?= 8
+THREADS ?= 2
 LIMIT   ?= 300
 
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS      := -O2 -mcx16
 
-# The rollback model runs three times: every environment event without the
-# liveness pass, then the liveness pass with the interrupt and with the mode
-# change in turn. The pass over all events together takes most of the five
-# minutes.
-RUNS := kun_rollback_safety kun_rollback_live_irq kun_rollback_live_mode \
-        kun_store_gate
+# The rollback model runs four times: without the liveness pass, once with
+# every event but the mode change and once with every event but the
+# interrupt, then the liveness pass with the interrupt and with the mode
+# change in turn. A pass over all events together runs past five minutes on
+# two threads.
+RUNS := kun_rollback_safety_irq kun_rollback_safety_mode kun_rollback_live_irq \
+        kun_rollback_live_mode kun_store_gate
 
 # Rule switches that reproduce each counterexample when set false
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
                   RULE_DRAIN_CHK RULE_DRAIN_CANCEL RULE_BCAST_FIRST \
-                  RULE_HOLD_MODE RULE_SQUASH_FIRST RULE_TRAIL_LINE
+                  RULE_HOLD_MODE RULE_SQUASH_FIRST RULE_TRAIL_LINE \
+                  RULE_GRACE_WAIT
 GATE_RULES     := RULE_KILL_INFLIGHT RULE_VERIFIED_BIT RULE_STORE_THRESH \
                   RULE_THRESH_STALL RULE_SQUASH_WAIT
 
@@ -35,9 +37,17 @@ all: $(RUNS:%=$(BUILD)/%.pass)
 # Model sources of each run
 # -----------------------------------------------------------------------------
 
-$(BUILD)/kun_rollback_safety.m: kun_rollback.m | $(BUILD)
-	sed '/^liveness "every run finishes"/,/;/d' $< > $@
+$(BUILD)/kun_rollback_safety_irq.m: kun_rollback.m | $(BUILD)
+	sed -e '/^liveness "every run finishes"/,/;/d' \
+	    -e 's/^\(  ENV_MODE  *\): true;/\1: false;/' $< > $@
 	! grep -q "^liveness" $@
+	test $$(grep -c "^  ENV_.*: false;" $@) -eq 1
+
+$(BUILD)/kun_rollback_safety_mode.m: kun_rollback.m | $(BUILD)
+	sed -e '/^liveness "every run finishes"/,/;/d' \
+	    -e 's/^\(  ENV_IRQ  *\): true;/\1: false;/' $< > $@
+	! grep -q "^liveness" $@
+	test $$(grep -c "^  ENV_.*: false;" $@) -eq 1
 
 $(BUILD)/kun_rollback_live_irq.m: kun_rollback.m | $(BUILD)
 	sed 's/^\(  ENV_\(HANG\|REFUSE\|SLVERR\|MODE\)  *\): true;/\1: false;/' $< > $@

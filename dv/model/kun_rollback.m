@@ -35,6 +35,7 @@ const
   RULE_HOLD_MODE    : true;
   RULE_SQUASH_FIRST : true;
   RULE_TRAIL_LINE   : true;
+  RULE_GRACE_WAIT   : true;
 
   -- Program: two stores, a normal load, a device load and an AMO, then end.
   -- The interrupt handler is one device load of its own.
@@ -1244,7 +1245,11 @@ begin
       endif;
       acked[m.core] := true;
       if seq = SQ_MODE_HALT & m.core = 0 & halt_drain[0] then
-        -- the trailing core's halt is the leading core's, skew cycles later
+        -- the trailing core's halt is the leading core's, skew cycles later,
+        -- so it follows a resume still on its way
+        if trail_late then
+          resume_trailing();
+        endif;
         halt_drain[1] := true;
         halt_sent[1] := true;
         undefine resp;
@@ -1311,7 +1316,7 @@ end;
 
 -- Quiesce done: restore the oldest unverified epoch
 rule "sequencer restore"
-  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld & !grace
+  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld & (!grace | !RULE_GRACE_WAIT)
   & (io = IO_IDLE | !RULE_QUIESCE_CHK)
 ==>
 var m : Msg;
@@ -1438,8 +1443,8 @@ end;
 -- Properties
 -- -----------------------------------------------------------------------------
 
-invariant "a single transient fault never escalates"
-  fault_pair -> (faults >= 2 | hangs > 0 | slverrs > 0);
+invariant "no more faults than the retry limit escalate"
+  fault_pair -> (faults > RETRY_LIMIT | hangs > 0 | slverrs > 0);
 
 invariant "verified stores are written in order"
   forall i : StoreId do st_ver[i] = false -> mem_next <= i endforall;
