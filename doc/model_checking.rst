@@ -12,8 +12,9 @@ Model Checking
 ========
 
 The ordering and replay rules of the subsystem are checked in two small
-Murphi models before the rollback sequencer's restore path and the replay
-logic are written. The first model (``dv/model/kun_rollback.m``) works at the
+Murphi models, which were written before the rollback sequencer and follow the
+rollback sequence of the interface specification, sections 5.8, 9.2, 9.3 and
+10. The first model (``dv/model/kun_rollback.m``) works at the
 level of messages. It holds the rollback sequencer, both cores, the store
 buffer, the io unit with its replay buffer and the bus, and it runs a short
 program with a store before and after a device load and an atomic, under
@@ -26,10 +27,10 @@ freeze and drain pipeline with free inputs every cycle.
 Both models are run by ``make model`` from the repository root, which calls
 the Makefile in ``dv/model``. It translates each model with rumur, compiles
 the verifier with ``cc -O2 -mcx16``, runs it with a limit of 300 seconds and
-fails on any error trace, time-out or crash. Outputs go to ``build/model``.
-The target is not part of CI. The rollback model is run in three
-configurations (section 5), because its liveness pass over every environment
-event at once comes too close to the limit.
+fails on any error trace, time-out or crash. The search uses two threads
+(``THREADS``). Outputs go to ``build/model``. The target is not part of CI.
+The rollback model is run in four configurations (section 5), because a pass
+over every environment event at once runs past the limit.
 
 Every rule that the models showed to be needed is held in a constant named
 ``RULE_*`` at the top of each model. ``make -C dv/model counterexamples``
@@ -66,7 +67,9 @@ keeps.
    * - Sequencer
      - Run, halt, restore, draining halt, mode drain, split, escalated.
        Halt, acknowledge and invalidate flags per core, retry counter with a
-       limit of 2, the post-rollback phase, the restore target
+       limit of 1, the post-rollback phase, the restore target, a flag for
+       the one verification still allowed after detection and a flag for the
+       trailing core's resume still on its way
    * - Checkpoint, policy, signature
      - Three slots in a ring with state, start point, end count, one CRC
        verdict per core, stores retired and stores compared. Shared state,
@@ -337,20 +340,20 @@ satisfy it from a state that is in fact stuck.
      - After the inputs stop injecting errors, from every state a state with
        an empty store buffer and only the open slot live can be reached
    * - Recovery
-     - A single transient fault never raises the fault pair
+     - No more transient faults than RETRY_LIMIT raise the fault pair
      - A store threshold epoch never holds more stores than the threshold
 
 5 Results
 =========
 
 The models were run with rumur v2025.02.02 (Debian package 2025.02.02-1) and
-gcc 12.2 on an 8-core machine that other jobs were loading at the same time,
-so the times are an upper figure. The command is ``make model`` from the
-repository root. The verifier uses 8 threads for the search and one for the
-liveness pass that follows it. The configurations of the rollback model
-differ only in which environment events of section 2.3 are enabled, which
-the Makefile sets on a copy of the source. The table gives the result of
-each run.
+gcc 12.4 on an 8-core machine that other jobs were loading at the same time
+(load average about 30), so the times are an upper figure. The command is
+``make model`` from the repository root. The verifier uses 2 threads for the
+search and one for the liveness pass that follows it. The configurations of
+the rollback model differ only in which environment events of section 2.3
+are enabled, which the Makefile sets on a copy of the source. The table gives
+the result of each run.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -362,37 +365,42 @@ each run.
      - States
      - Rules fired (millions)
      - Wall time
-   * - ``kun_rollback_safety``
-     - Every event
+   * - ``kun_rollback_safety_irq``
+     - Every event but the mode change
      - Not run
-     - 23,815,742
-     - 82.7
-     - 126 s
+     - 13,314,212
+     - 45.5
+     - 112 s
+   * - ``kun_rollback_safety_mode``
+     - Every event but the interrupt
+     - Not run
+     - 2,736,598
+     - 9.3
+     - 20 s
    * - ``kun_rollback_live_irq``
      - Faults and interrupt
      - Proved
-     - 2,302,350
-     - 8.0
-     - 96 s
+     - 3,279,714
+     - 11.4
+     - 212 s
    * - ``kun_rollback_live_mode``
      - Faults and mode change
      - Proved
-     - 488,888
-     - 1.7
-     - 15 s
+     - 705,260
+     - 2.5
+     - 34 s
    * - ``kun_store_gate``
      - Every input
      - Proved
      - 968,544
      - 19.6
-     - 115 s
+     - 146 s
 
-Every run ended with no error. Three earlier runs of the liveness pass
-decided the split. With every event enabled it did not finish within 300 s.
-With the hang and refusal off it explored 11,341,790 states and passed in
-261 s, and with SLVERR also off, 5,917,780 states in 258 s. Both are too
-close to the limit on a loaded machine, so the interrupt and the mode change
-are now taken in separate runs.
+Every run ended with no error. The rollback model with every event enabled
+and no liveness pass explored 32,850,864 states without error, but took
+325 s on two threads, past the limit, so the interrupt and the mode change are
+now taken in separate safety runs as well. ``make -C dv/model
+counterexamples`` gave an error trace for each of the 16 rule switches.
 
 6 Rules Decided While Modeling
 ==============================
@@ -409,19 +417,18 @@ in section 7 were shown necessary by a trace.
      - Statement
      - Evidence
    * - M1
-     - Verification and commit stop in the cycle in which a mismatch is
-       detected. A verify that meets its condition in that cycle is
-       cancelled, and the target is the bottom slot of that cycle.
-     - RB-1, SG-1
+     - Verification and commit stop with the timing of an escalation. The
+       bottom epoch still verifies when its condition holds in the detection
+       cycle, and no later epoch does. The target is the bottom slot once
+       verification has stopped, and the restore reads it only then.
+     - RB-1, RB-11, SG-1
    * - M2
-     - From the cycle a core acknowledges a halt until it is resumed, no load
-       or checked-access response is delivered to it, and the delay line
-       toward the trailing core is cleared at its acknowledge. The gate is
-       the acknowledge, not the core's own halted state, because the
-       trailing core resumes skew cycles after the leading core and must
-       still receive the responses that the leading core received after its
-       resume.
-     - RB-2
+     - From detection until a core is resumed, no load or checked-access
+       response is delivered to it, and the responses already in the delay
+       line toward the trailing core are dropped at detection. From the
+       leading core's resume, the responses it receives go into the delay
+       line as usual and reach the trailing core after its own resume.
+     - RB-2, RB-10
    * - M3
      - After a resume, while a replay entry waits for its access to be
        executed again, interrupt delivery to both cores is held.
@@ -484,6 +491,23 @@ in section 7 were shown necessary by a trace.
        start while a checked access is on the bus. The quiesce rules above
        are written for that case.
      - Model choice
+   * - M17
+     - The rollback ends when the leading core is resumed, and the trailing
+       core is resumed skew cycles later. A mismatch after the leading
+       core's resume starts a new rollback, and the trailing core then sees
+       its resume before the new halt request.
+     - Model choice
+   * - M18
+     - From detection to the resume, no request of the leading core is
+       taken, and a store or checked access the trailing core presents is
+       discarded without a compare.
+     - Model choice
+   * - M19
+     - A mismatch escalates instead of rolling back when the retry counter
+       has reached RETRY_LIMIT, so RETRY_LIMIT rollbacks are made without
+       progress. The counter is cleared when an epoch opened after the
+       forced post-rollback epoch verifies.
+     - Model choice
 
 7 Counterexamples
 =================
@@ -505,18 +529,18 @@ each one.
      - Fix
    * - RB-1
      - ``RULE_FREEZE``, restore target already verified
-     - The leading core closes the first epoch, which holds store 0, at the
-       device load. A fault in the leading core is caught by the fetch
-       compare and the first epoch is latched as the target. The trailing
-       core then presents store 0, the epoch meets its verify condition
-       during the halt and is committed, and the restore finds its slot
-       free.
+     - The leading core takes the interrupt and closes the epoch of its trap
+       record at the handler's device load. A fault in the leading core is
+       caught by the fetch compare before the trailing core has reached the
+       trap, so the epoch is latched as the target. The trailing core then
+       takes the interrupt, the epoch meets its verify condition during the
+       halt and is committed, and the restore finds its slot free.
      - M1
    * - RB-2
      - ``RULE_FLUSH``, response to a core that is not waiting
      - The leading core's load is on the bus when a fetch mismatch is
-       latched. The load data is queued toward the leading core before its
-       halt acknowledge and delivered after it.
+       detected. The load data is delivered after detection, and the
+       leading core takes it after its halt acknowledge.
      - M2
    * - RB-3
      - ``RULE_HOLD_IRQ``, device load performed twice
@@ -573,6 +597,23 @@ each one.
        resume. Store 0 is executed again, compared and verified, and the
        late squash then drops it.
      - M9
+   * - RB-10
+     - ``RULE_TRAIL_LINE``, deadlock
+     - A rollback returns to the epoch of the normal load. The leading core
+       resumes, issues the load and takes its data before the trailing core
+       is resumed. The data is not passed into the delay line, so the
+       resumed trailing core waits for it forever, and the draining halt of
+       a mode change requested meanwhile never completes.
+     - M2
+   * - RB-11
+     - ``RULE_GRACE_WAIT``, restore target is not the oldest unverified
+       epoch
+     - The interrupt boundary closes the first epoch and both cores reach
+       it, so it meets its verify condition when a fetch mismatch is
+       detected. It may still verify, and the target is the slot above it.
+       The restore starts before that verification, so the slot it reopens
+       is not the oldest unverified one.
+     - M1
    * - SG-1
      - ``RULE_KILL_INFLIGHT``, restore target already verified
      - An epoch with stores closes and its trailing CRC arrives. A mismatch
@@ -672,6 +713,18 @@ test is carried in the known issues.
        walk as short as the design allows.
      - The squash is applied before the first resume. The re-executed store
        is written once.
+   * - RB-10
+     - A rollback whose target epoch starts with a normal load to memory
+       with a short latency, at skew 4, with a lockstep exit requested
+       during the rollback.
+     - The load data reaches the trailing core after its resume, both cores
+       complete the load at the same retirement count, and the exit
+       completes.
+   * - RB-11
+     - A mismatch injected in the cycle in which the bottom epoch's last CRC
+       compare completes, with a younger epoch live.
+     - The bottom epoch verifies and its stores are written once. The
+       restore returns to the start of the younger epoch.
    * - SG-1
      - A mismatch injected in the cycle in which the bottom epoch's last
        store compare completes.
@@ -701,11 +754,11 @@ test is carried in the known issues.
 8 What the Models Leave Out
 ===========================
 
-The rollback model was cut down for time in one way. Its liveness pass runs
-in two configurations, one with the interrupt and one with the mode change,
-with no core hang, exclusive-write refusal or SLVERR, and never with every
-event together. The safety properties and the stuck check do see every
-event together. The items below are outside the models by choice.
+The rollback model was cut down for time in one way. Each of its runs has
+either the interrupt or the mode change, never both, so no run checks an
+interrupt and a mode change in one trace. The liveness pass also runs
+without a core hang, exclusive-write refusal or SLVERR. The items below are
+outside the models by choice.
 
 - Data values. Stores, loads and CRCs carry only good or faulty, and a fault
   in both cores never yields equal values. Byte merging, forwarding to loads
@@ -728,7 +781,14 @@ event together. The items below are outside the models by choice.
   entry into lockstep.
 - In the rollback model, cycle timing, the store threshold and a full store
   buffer. The skew is the ordering of the trailing core behind the leading
-  core. In the store gate model, the cores, the io unit and the replay
-  buffer.
+  core, and the trailing core's resume may come any number of steps after
+  the leading core's. The 10-cycle quiesce wait, the retirement settle time
+  and the recovery budget of section 10 are timing and are not modeled. In
+  the store gate model, the cores, the io unit and the replay buffer.
+- Mode 1 epochs after a change between the lockstep modes, and with them the
+  escalation of a mismatch whose target was opened in mode 1.
+- The request queue of the leading core. A store is taken by the store
+  buffer in the step that presents it, so the squash of a queued request is
+  not modeled.
 - More than two faults, more than one interrupt, mode change, hang, SLVERR
-  or refusal in a run, and a retry limit other than 2.
+  or refusal in a run, and a retry limit other than 1.
