@@ -29,7 +29,7 @@ the Makefile in ``dv/model``. It translates each model with rumur, compiles
 the verifier with ``cc -O2 -mcx16``, runs it with a limit of 300 seconds and
 fails on any error trace, time-out or crash. The search uses two threads
 (``THREADS``). Outputs go to ``build/model``. The target is not part of CI.
-The rollback model is run in four configurations (section 5), because a pass
+The rollback model is run in five configurations (section 5), because a pass
 over every environment event at once runs past the limit.
 
 Every rule that the models showed to be needed is held in a constant named
@@ -67,7 +67,7 @@ keeps.
    * - Sequencer
      - Run, halt, restore, draining halt, mode drain, split, escalated.
        Halt, acknowledge and invalidate flags per core, retry counter with a
-       limit of 1, the post-rollback phase, the restore target, a flag for
+       limit of 1 (2 in one run), the post-rollback phase, the restore target, a flag for
        the one verification still allowed after detection and a flag for the
        trailing core's resume still on its way
    * - Checkpoint, policy, signature
@@ -173,7 +173,7 @@ given. Each budget is the smallest at which the events meet one another.
      - Budget
      - Effect
    * - Transient fault in a core
-     - 2
+     - 2 (3 in one run)
      - The core's later records, requests and fetches differ. Detected by
        CRC, request compare or fetch compare
    * - Interrupt line rises
@@ -389,6 +389,12 @@ the result of each run.
      - 705,260
      - 2.5
      - 34 s
+   * - ``kun_rollback_retry``
+     - Three faults at a retry limit of 2
+     - Proved
+     - 739,550
+     - 2.5
+     - 50 s
    * - ``kun_store_gate``
      - Every input
      - Proved
@@ -791,4 +797,6 @@ outside the models by choice.
   buffer in the step that presents it, so the squash of a queued request is
   not modeled.
 - More than two faults, more than one interrupt, mode change, hang, SLVERR
-  or refusal in a run, and a retry limit other than 1.
+  or refusal in a run, and a retry limit other than 1. The run
+  ``kun_rollback_retry`` is the one exception, with three faults at a retry
+  limit of 2 and no other event.

@@ -12,13 +12,14 @@ LIMIT   ?= 300
 RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS      := -O2 -mcx16
 
-# The rollback model runs four times: without the liveness pass, once with
+# The rollback model runs five times: without the liveness pass, once with
 # every event but the mode change and once with every event but the
 # interrupt, then the liveness pass with the interrupt and with the mode
-# change in turn. A pass over all events together runs past five minutes on
-# two threads.
+# change in turn, and with faults only at a retry limit of 2 and three
+# faults. A pass over all events together runs past five minutes on two
+# threads.
 RUNS := kun_rollback_safety_irq kun_rollback_safety_mode kun_rollback_live_irq \
-        kun_rollback_live_mode kun_store_gate
+        kun_rollback_live_mode kun_rollback_retry kun_store_gate
 
 # Rule switches that reproduce each counterexample when set false
 ROLLBACK_RULES := RULE_FREEZE RULE_FLUSH RULE_HOLD_IRQ RULE_QUIESCE_CHK \
@@ -56,6 +57,12 @@ $(BUILD)/kun_rollback_live_irq.m: kun_rollback.m | $(BUILD)
 $(BUILD)/kun_rollback_live_mode.m: kun_rollback.m | $(BUILD)
 	sed 's/^\(  ENV_\(HANG\|REFUSE\|SLVERR\|IRQ\)  *\): true;/\1: false;/' $< > $@
 	test $$(grep -c "^  ENV_.*: false;" $@) -eq 4
+
+$(BUILD)/kun_rollback_retry.m: kun_rollback.m | $(BUILD)
+	sed -e 's/^\(  ENV_\(IRQ\|MODE\|HANG\|SLVERR\|REFUSE\)  *\): true;/\1: false;/' \
+	    -e 's/^\(  RETRY_LIMIT  *\): 1;/\1: 2;/' -e 's/^\(  MAX_FAULTS  *\): 2;/\1: 3;/' $< > $@
+	test $$(grep -c "^  ENV_.*: false;" $@) -eq 5
+	grep -q "^  RETRY_LIMIT  *: 2;" $@ && grep -q "^  MAX_FAULTS  *: 3;" $@
 
 $(BUILD)/kun_store_gate.m: kun_store_gate.m | $(BUILD)
 	cp $< $@
