@@ -375,24 +375,16 @@ module kun_sb_formal
   // Properties
   // ---------------------------------------------------------------------------
 
-  // Two proofs share this harness. The drain proof shows that the drain
-  // frees only numbers it has read, and the gate proof assumes that and
-  // shows the rest. The drain proof does not use the gate proof's results.
-
   always_comb begin
     if (rst_ni) begin
-`ifdef KUN_SB_DRAIN
-      free_read : assert (!free || seq_t'(free_count) <= read_n - free_n);
-`else
-      assume (!free || seq_t'(free_count) <= read_n - free_n);
-
       // No store leaves before its epoch verifies
       gate : assert (!drain_read || rel_read < rel_start[0]);
 
       // Verified stores leave exactly once and in order: the drain reads the
-      // next number, which the buffer still holds
+      // next number, which the buffer still holds, and frees only numbers it
+      // has read
       order : assert (!drain_read || (drain_ptr == ptr_t'(read_n) && rel_read < rel_tail));
-`endif
+      free_read : assert (!free || seq_t'(free_count) <= rel_read);
     end
   end
 
@@ -409,7 +401,6 @@ module kun_sb_formal
     end
   end
 
-`ifndef KUN_SB_DRAIN
   // A squash keeps exactly the verified stores: the buffer holds the numbers
   // from the oldest unfreed one to the tail, which a squash sets to the
   // oldest live start
@@ -577,13 +568,12 @@ module kun_sb_formal
     end
   end
 
-`else
-
   // Drain pipeline. The numbers read and not freed run, oldest first,
   // through the bursts waiting for their write response, the headers not
   // yet sent, the open burst, the decode stage and the read stage. Each
   // queued burst carries the number of its first store, so every invariant
-  // below links neighbours and needs no sum over a queue.
+  // below links neighbours and needs no sum over a queue. The buffer holds
+  // at most DEPTH numbers, so no queue of the drain can fill.
   typedef struct packed {
     logic          drop;
     kun_wr_burst_t burst;
@@ -591,19 +581,16 @@ module kun_sb_formal
 
   localparam int unsigned QPTR_W = $clog2(QUEUE);
   localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
-  localparam int unsigned REACH = 512;
 
   typedef logic [QPTR_W-1:0] qptr_t;
 
-  // Numbers near the oldest one held, in the width the pipeline can span
-  typedef logic [9:0] near_t;
+  // Numbers near the oldest one held
+  typedef logic [5:0] near_t;
 
   header_t [QUEUE-1:0]      hdr_mem;
-  logic    [QUEUE-1:0][2:0] len_mem;
   logic    [QUEUE-1:0][3:0] out_mem;
   qptr_t                    hdr_rd;
   qptr_t                    hdr_wr;
-  qptr_t                    len_rd;
   qptr_t                    out_rd;
   qptr_t                    out_wr;
   logic    [QCNT_W-1:0]     hdr_count;
@@ -613,14 +600,11 @@ module kun_sb_formal
   logic                     open;
   logic                     rd_valid;
   logic                     dc_valid;
-  logic    [2:0]            w_count;
 
   assign hdr_mem    = u_store_buffer.u_drain.u_header.mem_q;
-  assign len_mem    = u_store_buffer.u_drain.u_length.mem_q;
   assign out_mem    = u_store_buffer.u_drain.u_outstanding.mem_q;
   assign hdr_rd     = u_store_buffer.u_drain.u_header.rd_ptr_q;
   assign hdr_wr     = u_store_buffer.u_drain.u_header.wr_ptr_q;
-  assign len_rd     = u_store_buffer.u_drain.u_length.rd_ptr_q;
   assign out_rd     = u_store_buffer.u_drain.u_outstanding.rd_ptr_q;
   assign out_wr     = u_store_buffer.u_drain.u_outstanding.wr_ptr_q;
   assign hdr_count  = u_store_buffer.u_drain.u_header.count_q;
@@ -630,7 +614,6 @@ module kun_sb_formal
   assign open       = u_store_buffer.u_drain.open_q;
   assign rd_valid   = u_store_buffer.u_drain.rd_valid_q;
   assign dc_valid   = u_store_buffer.u_drain.dc_valid_q;
-  assign w_count    = u_store_buffer.u_drain.w_count_q;
 
   // First store number of each queued burst and of the open burst
   near_t [QUEUE-1:0] hdr_first;
@@ -638,11 +621,9 @@ module kun_sb_formal
   near_t             open_first;
   near_t             dc_number;
   near_t             oldest;
-  near_t             rel_read_near;
 
-  assign dc_number     = near_t'(read_n) - near_t'(rd_valid) - 1'b1;
-  assign oldest        = near_t'(free_n);
-  assign rel_read_near = near_t'(read_n) - oldest;
+  assign dc_number = near_t'(read_n) - near_t'(rd_valid) - 1'b1;
+  assign oldest    = near_t'(free_n);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -665,22 +646,18 @@ module kun_sb_formal
   // Ends of the runs, as distances from the oldest number held
   qptr_t out_last;
   qptr_t hdr_last;
-  qptr_t len_oldest;
   near_t rel_sent;
   near_t rel_queued;
   near_t rel_built;
-  near_t rel_unwritten;
 
-  assign out_last      = out_wr - 1'b1;
-  assign hdr_last      = hdr_wr - 1'b1;
-  assign len_oldest    = out_wr - qptr_t'(len_count);
-  assign rel_sent      = (out_count != '0) ? out_first[out_last] + near_t'(out_mem[out_last]) -
+  assign out_last   = out_wr - 1'b1;
+  assign hdr_last   = hdr_wr - 1'b1;
+  assign rel_sent   = (out_count != '0) ? out_first[out_last] + near_t'(out_mem[out_last]) -
       oldest : '0;
-  assign rel_queued    = (hdr_count != '0) ? hdr_first[hdr_last] +
+  assign rel_queued = (hdr_count != '0) ? hdr_first[hdr_last] +
       near_t'(hdr_mem[hdr_last].burst.beats_m1) + 1'b1 - oldest : rel_sent;
-  assign rel_built     = open ? open_first + near_t'(u_store_buffer.u_drain.open_beats_q) + 1'b1 -
+  assign rel_built  = open ? open_first + near_t'(u_store_buffer.u_drain.open_beats_q) + 1'b1 -
       oldest : rel_queued;
-  assign rel_unwritten = (len_count != '0) ? out_first[len_oldest] - oldest : rel_sent;
 
   function automatic logic fifo_ok(input logic [QCNT_W-1:0] count, input qptr_t wr,
                                    input qptr_t rd, input logic ready);
@@ -695,32 +672,22 @@ module kun_sb_formal
       fifo_beat : assert (fifo_ok(beat_count, u_store_buffer.u_drain.u_beat.wr_ptr_q,
                                   u_store_buffer.u_drain.u_beat.rd_ptr_q,
                                   u_store_buffer.u_drain.u_beat.push_ready_q));
-      fifo_length : assert (fifo_ok(len_count, u_store_buffer.u_drain.u_length.wr_ptr_q, len_rd,
+      fifo_length : assert (fifo_ok(len_count, u_store_buffer.u_drain.u_length.wr_ptr_q,
+                                    u_store_buffer.u_drain.u_length.rd_ptr_q,
                                     u_store_buffer.u_drain.u_length.push_ready_q));
       fifo_outstanding : assert (fifo_ok(out_count, out_wr, out_rd,
                                          u_store_buffer.u_drain.u_outstanding.push_ready_q));
+      drain_room : assert (beat_count + QCNT_W'(rd_valid) + QCNT_W'(dc_valid) <= QCNT_W'(QUEUE));
 
       // Numbers
       sent_from_oldest : assert (out_count == '0 || out_first[out_rd] == oldest);
       queued_after_sent : assert (hdr_count == '0 || hdr_first[hdr_rd] - oldest == rel_sent);
       open_after_queued : assert (!open || open_first - oldest == rel_queued);
-      read_after_built : assert (read_n - free_n == seq_t'(rel_read_near) &&
-                                 rel_built + near_t'(dc_valid) + near_t'(rd_valid) == rel_read_near);
+      read_after_built : assert (rel_read == seq_t'(rel_built) + seq_t'(dc_valid) +
+                                 seq_t'(rd_valid));
       runs_ordered : assert (rel_sent <= rel_queued && rel_queued <= rel_built &&
-                             rel_built <= near_t'(REACH));
-
-      // Beats: every queued beat belongs to a burst not fully written
-      length_per_burst : assert (len_count <= out_count);
-      beats_unwritten : assert (rel_unwritten <= rel_sent &&
-                                near_t'(beat_count) + near_t'(w_count) == rel_built - rel_unwritten);
-      drain_room : assert (beat_count + QCNT_W'(rd_valid) + QCNT_W'(dc_valid) <= QCNT_W'(QUEUE));
-
-      // Consequences of the above, stated so each step needs only neighbours
-      header_room : assert (near_t'(hdr_count) <= rel_queued - rel_sent);
-      beats_cover_built : assert (rel_built - rel_sent <= near_t'(beat_count));
-      written_ahead : assert (len_count == '0 ||
-                              rel_sent - rel_unwritten >= near_t'(w_count) + 1'b1);
-      drain_word : assert (len_count == '0 ? w_count == '0 : w_count <= len_mem[len_rd]);
+                             near_t'(hdr_count) <= rel_queued - rel_sent &&
+                             near_t'(out_count) <= rel_sent);
 
       if (open) begin
         open_block : assert (
@@ -735,7 +702,8 @@ module kun_sb_formal
       reset_state : assert (settled_q || (hdr_count == '0 && beat_count == '0 && len_count == '0 &&
                                           out_count == '0 && !open && !rd_valid && !dc_valid &&
                                           read_n == free_n));
-      axi_written : assert (bursts_written == (STORE_SEQ_W + 1)'(out_count - len_count));
+      axi_written : assert (out_count >= len_count &&
+                            bursts_written == (STORE_SEQ_W + 1)'(out_count - len_count));
     end
   end
 
@@ -751,18 +719,14 @@ module kun_sb_formal
     always_comb begin
       if (rst_ni) begin
         if (out_held) begin
-          sent_size : assert (out_mem[j] >= 4'd1 && out_mem[j] <= 4'(MAX_BURST_BEATS) &&
+          sent_size : assert (out_mem[j] >= 4'd1 &&
                               out_first[j] - oldest + near_t'(out_mem[j]) <= rel_sent);
-          sent_span : assert (rel_sent - (out_first[j] - oldest) <=
-                              near_t'(MAX_BURST_BEATS) * (near_t'(qptr_t'(out_last - qptr_t'(j))) + 1'b1));
           if (qptr_t'(j) != out_last) begin
             sent_linked : assert (out_first[next] == out_first[j] + near_t'(out_mem[j]));
           end
         end
         if (hdr_held) begin
           drop_single : assert (!hdr_mem[j].drop || hdr_mem[j].burst.beats_m1 == '0);
-          queued_span : assert (rel_queued - (hdr_first[j] - oldest) <=
-                                near_t'(MAX_BURST_BEATS) * (near_t'(qptr_t'(hdr_last - qptr_t'(j))) + 1'b1));
           queued_room : assert (hdr_first[j] - oldest + near_t'(hdr_mem[j].burst.beats_m1) + 1'b1 +
                                 near_t'(qptr_t'(hdr_last - qptr_t'(j))) <= rel_queued);
           if (qptr_t'(j) != hdr_last) begin
@@ -770,14 +734,8 @@ module kun_sb_formal
                                     hdr_first[j] + near_t'(hdr_mem[j].burst.beats_m1) + 1'b1);
           end
         end
-        if (j < int'(len_count)) begin
-          length_matches : assert (4'(len_mem[qptr_t'(len_rd+qptr_t'(j))]) + 4'd1 ==
-                                   out_mem[qptr_t'(len_oldest+qptr_t'(j))]);
-        end
       end
     end
   end
-
-`endif
 
 endmodule

@@ -4,32 +4,25 @@
 # =============================================================================
 
 [tasks]
-drain
 gate
 cover
 
 [options]
-drain: mode prove
-drain: depth 1
 gate: mode prove
 gate: depth 1
 cover: mode cover
 cover: depth 16
 
 [engines]
-drain: smtbmc bitwuzla
 gate: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-drain: read_slang -D FORMAL -D KUN_SB_DRAIN --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_pkg.sv kun_sb_epoch.sv kun_sb_forward.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
-~drain: read_slang -D FORMAL --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_pkg.sv kun_sb_epoch.sv kun_sb_forward.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
+read_slang -D FORMAL --top kun_sb_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_sb_lane_enc.sv kun_sb_lane_dec.sv kun_sb_addr_enc.sv kun_sb_addr_dec.sv kun_sb_addr_match.sv kun_fifo.sv kun_sb_pkg.sv kun_sb_epoch.sv kun_sb_forward.sv kun_sb_lookup.sv kun_sb_drain.sv kun_sb_wait.sv kun_store_buffer.sv kun_sb_formal.sv
 prep -top kun_sb_formal
-# The drain proof leaves the entry properties of the store buffer to the
-# gate proof. It takes any output of the SEC-DED decoders, which covers every
-# address, burst join and uncorrectable store the decoders can produce.
-drain: chformal -assert -remove a:src=*kun_store_buffer.sv*
-drain: cutpoint w:u_store_buffer.u_drain.word w:u_store_buffer.u_drain.addr_double w:u_store_buffer.u_drain.lane_double
+# The proof takes any output of the SEC-DED decoders on the drain path, which
+# covers every address, burst join and uncorrectable store they can produce.
+cutpoint w:u_store_buffer.u_drain.word w:u_store_buffer.u_drain.addr_double w:u_store_buffer.u_drain.lane_double
 async2sync
 
 [files]
