@@ -73,7 +73,6 @@ formal:
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_ghost ghost
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_cover cover
-	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_drain drain
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate gate
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_cover cover
 

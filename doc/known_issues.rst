@@ -49,6 +49,15 @@ missing from the design as specified.
        later. The quiesce covers it by lasting at least 10 cycles rather
        than by an idle flag from the store buffer, so a longer lookup
        pipeline would need a longer minimum.
+   * - Stores still written after an escalation
+     - The interface specification, section 5.7, says that a store is still
+       written when its epoch and every older one met the verify condition
+       by the detection cycle. Verification stops two cycles after
+       detection and the checkpoint unit verifies one epoch per cycle, so
+       when three or more epochs met the condition but waited behind an
+       older one, the youngest of them do not verify and their stores are
+       dropped. No unverified store is written. Found by reading the RTL and
+       not tested.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
@@ -171,16 +180,10 @@ been run, and every target not yet measured.
      - Not tested. The interface gives the outcome of a single strobe upset
        only.
    * - Formal in CI
-     - ``make formal`` runs outside CI. It proves the checkpoint stack
-       invariants at four slots (unbounded) and checks the store gate and the
-       in-order drain of a four-entry store buffer to a bounded depth of 14
-       cycles from reset. An unbounded store-gate proof has not finished.
-   * - ``make formal`` of the checkpoint stack since the counter mirrors
-     - Not run. The harness does not yet connect the checkpoint's record,
-       leading-run and mode-switch ports, its file list lacks
-       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
-       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
-       after a boundary on ``boundary_i``.
+     - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
+       and 4 store-buffer entries, leave the AXI channels and the restore
+       data out, and assume at most four live epochs in the store-gate proof
+       (verification plan, section 6).
    * - ``make pnr`` of the whole design
      - Not run. The whole design synthesizes to 361,352 cells, past the
        40,000 cells that one layout takes, and the unit sizes are package

@@ -328,9 +328,12 @@ satisfy it from a state that is in fact stuck.
        happen once. A mode switch must leave no replay entry and no
        presented access behind
      - Not modeled
-   * - The restore target is the oldest epoch unverified at the latch
-     - At restore the target equals the bottom slot latched, is not
-       verified, and starts no later than the first fault of either core
+   * - The restore target is the oldest epoch unverified once verification
+       has stopped
+     - At restore the target equals the slot latched at detection (the
+       bottom slot, or the one above it when the bottom slot may still
+       verify), is the bottom slot, is not verified, and starts no later
+       than the first fault of either core
      - At restore the target is still live and equals the bottom pointer
    * - No deadlock
      - No state without a successor (rumur's stuck check). After the

@@ -1209,15 +1209,17 @@ The invariants and the checks that hold them are given in the table.
    * - Invariant
      - Check
    * - No store reaches AXI before its epoch verifies
-     - Store buffer assertion on every drain read, and the lockstep
-       scoreboard after an escalation, and a bounded formal check at four
-       entries (``make formal``).
+     - Store buffer assertions on every drain read, the lockstep scoreboard
+       after an escalation, and the store-gate proof at four entries
+       (section 6).
    * - Every verified store is written exactly once and in order, across any
        number of rollbacks
      - Scoreboard on the AW and W channels. Across rollbacks, the AWID 0
        writes must be a prefix of Spike's stores, each AW handshake must
        follow the trailing core's presentation of its store, and no core
-       may present that store again afterwards (``store_errors``).
+       may present that store again afterwards (``store_errors``). Inside
+       the store buffer, up to the drain's frees, the store-gate proof at
+       four entries (section 6).
    * - Either the final memory image equals Spike's or the fault pair rises
      - End-of-test check in the split and lockstep tests
    * - No device load or atomic is performed twice
@@ -1275,30 +1277,109 @@ them.
 6 Formal
 ========
 
-``make formal`` runs SymbiYosys outside CI. The properties are written as
-single-expression assertions for Yosys and also as concurrent SVA run in
-Verilator. The table gives each proof.
+``make formal`` runs SymbiYosys outside CI, one run per task in the table.
+Each run fails on a counterexample, an unreached cover or an undecided
+proof. The harnesses (``dv/unit/checkpoint/formal`` and ``dv/formal``) hold a
+reference model written from the interface specification, and the design's
+registers are compared with it. The properties are single-expression
+assertions for Yosys, and the store-gate and checkpoint properties are
+repeated as concurrent assertions in the RTL, which the unit tests run in
+Verilator. The store buffer and the checkpoint unit are reduced to 4 entries
+and 4 slots through their parameters, as the product's sizes are package
+constants. Every other constant is the product's.
 
 .. list-table:: Formal proofs
    :header-rows: 1
-   :widths: 40 42 18
+   :widths: 12 44 28 16
 
-   * - Property
-     - Size and engine
-     - Status
-   * - Checkpoint stack: live slots contiguous from the bottom, the open slot
-       on top, free slots with no dirty bit, the used count exact, and
-       commits from the bottom in epoch order
-     - Checkpoint at 4 slots, unbounded proof (abc pdr), with a cover task
-       to depth 12
-     - Exists, outside CI
-   * - Store gate: no AXI write of an entry without its verified bit, and
-       entries leave in allocation order
-     - Store buffer at 4 entries, bounded model check to depth 14 from reset
-       (smtbmc with bitwuzla); an unbounded proof has not finished
-     - Exists, outside CI, bounded
+   * - Task
+     - Property
+     - Engine and depth
+     - Result
+   * - Checkpoint ``prove``
+     - Live slots contiguous from the bottom, the open slot on top, free
+       slots with no dirty bit, the used count exact and commits in epoch
+       order. No commit while frozen. In the cycle after a restore the
+       target slot is open again, every other slot is free and the head and
+       target are unchanged, and a slot is ready, so the forced
+       post-rollback boundary is never deferred. That boundary closes the
+       target slot and opens the one above it.
+     - abc pdr, unbounded
+     - Proved, 78 s
+   * - Checkpoint ``ghost``
+     - The target is the start (epoch, retirement count, PC, store number)
+       of the oldest unverified epoch of a reference list of live epochs.
+       Verification is of the oldest live epoch only, once it is closed and
+       its signatures matched, so it stays in order.
+     - smtbmc with bitwuzla, k-induction of length 1. Takes the ``prove``
+       task's properties as assumptions
+     - Proved, 19 s
+   * - Checkpoint ``cover``
+     - A full slot table that commits, and the forced boundary placed after
+       a restore in rollback mode
+     - smtbmc with yices, depth 64
+     - Reached at steps 6 and 58, 156 s
+   * - Store buffer ``gate``
+     - No store is read for the drain before its epoch has verified. The
+       drain reads the stores in order, each once, while the buffer holds
+       them, and frees only stores it has read, because every store read and
+       not freed lies in exactly one stage between the read stage and the
+       write responses. The buffer holds exactly the stores from the oldest
+       one not freed to the tail, and a squash moves the tail to the oldest
+       store not verified, so it keeps exactly the verified ones.
+     - smtbmc with bitwuzla, k-induction of length 1
+     - Proved, 483 s
+   * - Store buffer ``cover``
+     - A drain read during a retag, a squash with verified and unverified
+       entries, a drain read in the cycle that rebuilds the tail, a freed
+       two-store burst, a count load with entries held, a store that takes a
+       pending epoch start, and a verification in a retag cycle
+     - smtbmc with yices, depth 16
+     - Reached within 11 steps
 
-An undecided proof counts as a failure.
+The times are wall-clock times on the shared 8-core machine under load. The
+whole of ``make formal`` took 12.5 minutes.
+
+The store-gate reference numbers the stores in the order the buffer takes
+them, as the boundary's store sequence counts them, and keeps the unverified
+epochs in order with their start numbers. Its environment follows the
+specification. Boundaries open the next epoch at a non-decreasing store
+number at most 16 stores past the taken count, so late boundaries and those
+ahead of the count are both covered, and at most four epochs are live. An
+epoch verifies in order, once every store of it has been taken, and no
+earlier than the second cycle after the boundary that closed it. A squash
+can come at any time, after which no store, boundary or verification comes
+until the count load, which reloads the oldest live epoch's start. A write
+response comes only for a burst whose last beat has been sent. Every other
+input is free, including the mode, store addresses and data, loads and the
+AXI readies. The proof lets the address and data SEC-DED decoders on the
+drain path produce any value, which covers every burst join and
+uncorrectable store they can produce. Each queued burst carries the number of its first store in
+the reference, so the invariants link neighbouring queue entries rather than
+summing a queue. A formulation with sums over the queues did not finish
+within an hour and was replaced.
+
+The rule that an epoch verifies no earlier than the second cycle after the
+boundary that closed it is a timing contract between the two units. A late boundary's stores are retagged in the cycle after the boundary,
+so a verification of the epoch that boundary closed in that cycle would mark
+them verified under their old tag. The checkpoint unit compares the store
+counts one cycle late and never verifies an epoch in that cycle. A bounded
+run without the rule found the store of a late boundary read for the drain
+before its own epoch verified, in 5 steps. The checkpoint assertion
+``verify_after_close`` and the store-buffer assertion
+``no_verify_of_retagged`` hold the contract in simulation.
+
+The following is not proved.
+
+* The product sizes. The proofs run at 4 slots and 4 entries.
+* The AXI channels themselves. The proof covers which stores the drain reads
+  and frees, but the bursts and beats on AW and W, and the store addresses
+  and data, are not compared with the reference.
+* The checkpoint's store counts, which are free inputs, so the stores-done
+  compare is not checked against the reference, and the undo bank contents,
+  the restore data and the counter mirrors. Bank power is covered only where
+  it decides slot readiness.
+* More than four live epochs in the store-gate proof.
 
 7 Model Checking
 ================

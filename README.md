@@ -75,8 +75,8 @@ only the first builds of a run compile the Verilator runtime library.
 | `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | Unit tests (`dv/unit`) and top-level tests (`dv/top`), cocotb on Verilator with assertions on and fixed seeds |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make model` | The Murphi models with rumur from Debian (outside CI, about six minutes) |
-| `make formal` | SymbiYosys: checkpoint stack invariants at four slots (unbounded) and the store gate of a four-entry store buffer (bounded, depth 14), outside CI |
+| `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
+| `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), all unbounded, with cover runs, outside CI |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
