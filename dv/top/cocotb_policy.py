@@ -30,6 +30,7 @@ from dv.tb.rollback_corners import BankPoll
 HALT_SLACK = 64
 
 ERR_INFO_CHECKED = 0x8000_F0FF
+ERR_INFO_FIELD = 0x0000_00F0
 BOUNDARY_DOUBT = 8
 
 # Steps between two faults of one run, more than a core completes between a
@@ -945,7 +946,8 @@ class PolicyRetry(PolicyTest):
                   ("ERR_INFO", "STATUS", "CNT_ROLLBACK", "CNT_ESCALATE", "CNT_MISMATCH")}
         info = values["ERR_INFO"]
         want = ERR_INFO_VALID | self.ERR_RETRY_LIMIT | self.SRC_SEQUENCER << 12
-        if info & ERR_INFO_CHECKED != want:
+        # The field is the escalating mismatch's own (Rollback)
+        if info & ERR_INFO_CHECKED & ~ERR_INFO_FIELD != want:
             errors.append(f"ERR_INFO {info:#010x}, expected {want:#010x} (cause 12 from the "
                           f"rollback sequencer) in the bits other than the epoch")
         for name, least, most in (("CNT_ROLLBACK", self.RETRY_LIMIT, self.RETRY_LIMIT),

@@ -13,23 +13,16 @@ from dv.tb.policy_ref import (DEVICE, DRAIN, INSTRUCTION, INTERRUPT, POST_ROLLBA
 from top_build import Job
 
 MODULE = "cocotb_policy"
-IRQ_GLITCH = ("design failure: at each rollback core1_irq_o falls to 0 for SKEW cycles when "
-              "core1 acknowledges its halt, while core0_irq_o holds its value, so the trailing "
-              "core does not get the leading core's input SKEW cycles later")
-RETRY_CAUSE = ("design failure: the escalation at RETRY_LIMIT is logged with cause 12 but with "
-               "source unit 1 (signature), where the interface has the rollback sequencer "
-               "(unit 7) report it")
-
 # test case, seed, settings, expected-failure reason
 CASES = [
     ("PolicyDistance",      501, {"KUN_SKEW": 2},                        None),
     ("PolicyUtilization",   511, {"KUN_SKEW": 3, "KUN_UTIL": "raise"},   None),
     ("PolicyUtilization",   512, {"KUN_SKEW": 1, "KUN_UTIL": "control"}, None),
     ("PolicyTriggers",      521, {"KUN_SKEW": 4},                        None),
-    ("InterruptBoundaries", 531, {"KUN_SKEW": 3},                        IRQ_GLITCH),
+    ("InterruptBoundaries", 531, {"KUN_SKEW": 3},                        None),
     ("InterruptReplay",     532, {"KUN_SKEW": 2},                        None),
     ("PolicyReplay",        541, {"KUN_SKEW": 2},                        None),
-    ("PolicyRetry",         551, {"KUN_SKEW": 1},                        RETRY_CAUSE),
+    ("PolicyRetry",         551, {"KUN_SKEW": 1},                        None),
     ("PolicyRetry",         552, {"KUN_SKEW": 4, "KUN_RETRY": "recover"}, None),
     ("ModeChanges",         561, {"KUN_SKEW": 3},                        None),
     ("StoreHold",           571, {"KUN_SKEW": 2},                        None),
