@@ -10,8 +10,7 @@ rtl/ingress/kun_skew_line.sv
 rtl/ingress/kun_ingress_format.sv
 rtl/ingress/kun_ingress.sv
 rtl/compare/kun_compare.sv
-rtl/signature/kun_sig_engine.sv
-rtl/signature/kun_signature.sv
+-f rtl/signature/kun_signature.f
 -f rtl/policy/kun_policy.f
 -f rtl/shadow/kun_shadow.f
 -f rtl/checkpoint/kun_checkpoint.f
