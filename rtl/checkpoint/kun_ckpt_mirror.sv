@@ -72,38 +72,66 @@ module kun_ckpt_mirror
 
   logic [XLEN-1:0] instret_q;
   logic [XLEN-1:0] instret_d;
+  logic [     1:0] instret_step_q;
+  logic [     1:0] instret_step_d;
+  logic [XLEN-1:0] instret_count;
   logic [XLEN-1:0] mcycle_q;
   logic [XLEN-1:0] mcycle_d;
-  logic [XLEN-1:0] mcycle_next;
+  logic            mcycle_step_q;
+  logic            mcycle_step_d;
+  logic [XLEN-1:0] mcycle_count;
   logic [XLEN-1:0] free_q;
-  logic [XLEN-1:0] free_next;
   logic            free_run_q;
+  logic [XLEN-1:0] free_count;
 
   logic [XLEN-1:0] instret_lane0;
+  logic [     1:0] instret_lane0_step;
   logic [XLEN-1:0] instret_lane1;
+  logic [     1:0] instret_lane1_step;
   logic [XLEN-1:0] instret_at_boundary;
+  logic [     1:0] instret_boundary_step;
   logic [XLEN-1:0] mcycle_lane0;
   logic [XLEN-1:0] mcycle_lane1;
   logic [XLEN-1:0] mcycle_at_boundary;
 
-  // Both increments run beside the loads and are only selected
-  assign instret_lane0 = load_instret[0] ? rec_i[0].wdata : instret_q + XLEN'(count[0]);
-  assign instret_lane1 = load_instret[1] ? rec_i[1].wdata :
-      load_instret[0] ? rec_i[0].wdata + XLEN'(count[1]) :
-      instret_q + XLEN'(count[0]) + XLEN'(count[1]);
+  // No count register adds in the cycle that decides its increment. The
+  // retirements of a record pair and the halt acknowledge, which arrives late
+  // from the core, are registered as a step and added in the next cycle. Each
+  // register lags by its step, and the _count signals hold the counts of the
+  // current cycle. The free count's step is free_run_q itself.
+  assign instret_count = instret_q + XLEN'(instret_step_q);
+  assign mcycle_count  = mcycle_q + XLEN'(mcycle_step_q);
+  assign free_count    = free_q + XLEN'(free_run_q);
 
-  // The halt acknowledge arrives late from the core, so it selects between
-  // finished increments and held counts instead of feeding a carry chain.
-  assign mcycle_next = mcycle_q + 1'b1;
-  assign free_next = free_q + 1'b1;
+  // A lane's instret is a base and the retirements still to add to it
+  always_comb begin
+    if (load_instret[0]) begin
+      instret_lane0      = rec_i[0].wdata;
+      instret_lane0_step = '0;
+    end else begin
+      instret_lane0      = instret_count;
+      instret_lane0_step = 2'(count[0]);
+    end
 
-  assign mcycle_lane0 = load_mcycle[0] ? rec_i[0].wdata : mcycle_q;
+    if (load_instret[1]) begin
+      instret_lane1      = rec_i[1].wdata;
+      instret_lane1_step = '0;
+    end else begin
+      instret_lane1      = instret_lane0;
+      instret_lane1_step = instret_lane0_step + 2'(count[1]);
+    end
+  end
+
+  assign mcycle_lane0 = load_mcycle[0] ? rec_i[0].wdata : mcycle_count;
   assign mcycle_lane1 = load_mcycle[1] ? rec_i[1].wdata : mcycle_lane0;
 
   // A boundary takes the lanes of the epoch it closes
-  assign instret_at_boundary = new_epoch[0] ? instret_q : new_epoch[1] ? instret_lane0 :
+  assign instret_at_boundary = new_epoch[0] ? instret_count : new_epoch[1] ? instret_lane0 :
       instret_lane1;
-  assign mcycle_at_boundary = new_epoch[0] ? mcycle_q : new_epoch[1] ? mcycle_lane0 : mcycle_lane1;
+  assign instret_boundary_step = new_epoch[0] ? '0 : new_epoch[1] ? instret_lane0_step :
+      instret_lane1_step;
+  assign mcycle_at_boundary = new_epoch[0] ? mcycle_count : new_epoch[1] ? mcycle_lane0 :
+      mcycle_lane1;
 
   // ---------------------------------------------------------------------------
   // Restore values
@@ -122,6 +150,8 @@ module kun_ckpt_mirror
   logic [ HALF-1:0]           restore_free_high_q;
   logic [ XLEN-1:0]           restore_instret_q;
   logic [ HALF-1:0]           restore_high;
+  logic [ XLEN-1:0]           sent_q;
+  logic                       sent_step_q;
 
   assign restore_high = restore_offset_high_q + restore_free_high_q + HALF'(restore_low_q[HALF]);
 
@@ -133,56 +163,72 @@ module kun_ckpt_mirror
       restore_free_high_q   <= '0;
       restore_instret_q     <= '0;
       instret_o             <= '0;
-      mcycle_o              <= '0;
+      sent_q                <= '0;
+      sent_step_q           <= 1'b0;
     end else begin
       restore_q <= restore_i;
       if (restore_i) begin
-        restore_low_q <= {1'b0, slot_offset_q[target_i][HALF-1:0]} + {1'b0, free_q[HALF-1:0]};
+        restore_low_q <= {1'b0, slot_offset_q[target_i][HALF-1:0]} + {1'b0, free_count[HALF-1:0]};
         restore_offset_high_q <= slot_offset_q[target_i][XLEN-1:HALF];
-        restore_free_high_q <= free_q[XLEN-1:HALF];
+        restore_free_high_q <= free_count[XLEN-1:HALF];
         restore_instret_q <= slot_instret_q[target_i];
       end
       if (restore_q) begin
-        instret_o <= restore_instret_q;
-        mcycle_o  <= {restore_high, restore_low_q[HALF-1:0]};
+        instret_o   <= restore_instret_q;
+        sent_q      <= {restore_high, restore_low_q[HALF-1:0]};
+        sent_step_q <= 1'b0;
       end else begin
-        mcycle_o <= mcycle_o + XLEN'(free_run_q || lead_run_i);
+        sent_q      <= mcycle_o;
+        sent_step_q <= free_run_q || lead_run_i;
       end
     end
   end
+
+  // The value sent lags by its step like the counts
+  assign mcycle_o = sent_q + XLEN'(sent_step_q);
 
   // The instret mirror takes the restored value in the cycle it is ready, with
   // the cores halted. The mcycle value sent keeps counting until the walk
   // writes it, so it is current when it reaches the cores, and the mirror
   // takes it in that cycle.
   always_comb begin
-    instret_d = (rec_i[0].valid || rec_i[1].valid) ? instret_lane1 : instret_q;
-    mcycle_d  = (load_mcycle != '0) ? mcycle_lane1 : lead_run_i ? mcycle_next : mcycle_q;
+    instret_d      = instret_lane1;
+    instret_step_d = instret_lane1_step;
+    mcycle_d       = (load_mcycle != '0) ? mcycle_lane1 : mcycle_count;
+    mcycle_step_d  = (load_mcycle == '0) && lead_run_i;
     if (restore_q) begin
-      instret_d = restore_instret_q;
+      instret_d      = restore_instret_q;
+      instret_step_d = '0;
     end
     if (mcycle_sent_i) begin
-      mcycle_d = mcycle_sent_value_i;
+      mcycle_d      = mcycle_sent_value_i;
+      mcycle_step_d = 1'b0;
     end
     if (entry_i) begin
-      instret_d = '0;
-      mcycle_d  = '0;
+      instret_d      = '0;
+      instret_step_d = '0;
+      mcycle_d       = '0;
+      mcycle_step_d  = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      instret_q  <= '0;
-      mcycle_q   <= '0;
-      free_q     <= '0;
-      free_run_q <= 1'b0;
-      skip_q     <= 1'b0;
+      instret_q      <= '0;
+      instret_step_q <= '0;
+      mcycle_q       <= '0;
+      mcycle_step_q  <= 1'b0;
+      free_q         <= '0;
+      free_run_q     <= 1'b0;
+      skip_q         <= 1'b0;
     end else begin
-      instret_q  <= instret_d;
-      mcycle_q   <= mcycle_d;
-      free_q     <= entry_i ? '0 : (free_run_q || lead_run_i) ? free_next : free_q;
-      free_run_q <= !entry_i && (free_run_q || lead_run_i);
-      skip_q     <= !entry_i && !restore_q && skip_d;
+      instret_q      <= instret_d;
+      instret_step_q <= instret_step_d;
+      mcycle_q       <= mcycle_d;
+      mcycle_step_q  <= mcycle_step_d;
+      free_q         <= entry_i ? '0 : free_count;
+      free_run_q     <= !entry_i && (free_run_q || lead_run_i);
+      skip_q         <= !entry_i && !restore_q && skip_d;
     end
   end
 
@@ -196,6 +242,7 @@ module kun_ckpt_mirror
   logic                  save_q;
   logic [SLOT_IDX_W-1:0] save_slot_q;
   logic [      XLEN-1:0] save_instret_q;
+  logic [           1:0] save_instret_step_q;
   logic [        HALF:0] save_low_q;
   logic [      HALF-1:0] save_mcycle_high_q;
   logic [      HALF-1:0] save_free_high_q;
@@ -205,29 +252,31 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      save_q             <= 1'b0;
-      save_slot_q        <= '0;
-      save_instret_q     <= '0;
-      save_low_q         <= '0;
-      save_mcycle_high_q <= '0;
-      save_free_high_q   <= '0;
-      slot_instret_q     <= '0;
-      slot_offset_q      <= '0;
+      save_q              <= 1'b0;
+      save_slot_q         <= '0;
+      save_instret_q      <= '0;
+      save_instret_step_q <= '0;
+      save_low_q          <= '0;
+      save_mcycle_high_q  <= '0;
+      save_free_high_q    <= '0;
+      slot_instret_q      <= '0;
+      slot_offset_q       <= '0;
     end else begin
       save_q <= save_i && !entry_i;
       if (save_i) begin
         save_slot_q <= SLOT_IDX_W'(save_epoch_i.slot);
         save_instret_q <= instret_at_boundary;
-        save_low_q <= {1'b0, mcycle_at_boundary[HALF-1:0]} - {1'b0, free_q[HALF-1:0]};
+        save_instret_step_q <= instret_boundary_step;
+        save_low_q <= {1'b0, mcycle_at_boundary[HALF-1:0]} - {1'b0, free_count[HALF-1:0]};
         save_mcycle_high_q <= mcycle_at_boundary[XLEN-1:HALF];
-        save_free_high_q <= free_q[XLEN-1:HALF];
+        save_free_high_q <= free_count[XLEN-1:HALF];
       end
 
       if (entry_i) begin
         slot_instret_q[0] <= '0;
         slot_offset_q[0]  <= '0;
       end else if (save_q) begin
-        slot_instret_q[save_slot_q] <= save_instret_q;
+        slot_instret_q[save_slot_q] <= save_instret_q + XLEN'(save_instret_step_q);
         slot_offset_q[save_slot_q]  <= {save_high, save_low_q[HALF-1:0]};
       end
     end
@@ -246,15 +295,17 @@ module kun_ckpt_mirror
   logic [SLOT_IDX_W-1:0] check_slot;
   logic [      XLEN-1:0] check_offset;
   logic [      XLEN-1:0] check_restore;
+  logic [      XLEN-1:0] check_instret;
 
   assign check_slot    = SLOT_IDX_W'(save_epoch_i.slot);
-  assign check_offset  = mcycle_at_boundary - free_q;
-  assign check_restore = slot_offset_q[target_i] + free_q;
+  assign check_offset  = mcycle_at_boundary - free_count;
+  assign check_restore = slot_offset_q[target_i] + free_count;
+  assign check_instret = instret_at_boundary + XLEN'(instret_boundary_step);
 
   // Every boundary leaves both mirrors in its slot
   `KUN_ASSERT(mirrors_saved_at_boundary,
               ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((slot_instret_q[$past
-              (check_slot, 2)] == $past(instret_at_boundary, 2)) && (slot_offset_q[$past
+              (check_slot, 2)] == $past(check_instret, 2)) && (slot_offset_q[$past
               (check_slot, 2)] == $past(check_offset, 2))), clk_i, rst_ni)
 
   `KUN_ASSERT(restore_sum_whole, $past(restore_i, 2) |-> (mcycle_o == $past(check_restore, 2)),
