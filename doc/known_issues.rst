@@ -8,17 +8,18 @@
 Kununurra-DCLS Known Issues
 ============================
 
-1 Features Not Yet Built
-========================
+1 Limitations of the Design
+===========================
 
-Split mode and lockstep with detection only are built. The table lists what is
-missing from the design as specified.
+Split mode, lockstep with detection only and lockstep with rollback are built.
+The table lists where the design as built departs from what a user could
+expect, or from a review finding that is still open.
 
-.. list-table:: Features not yet built
+.. list-table:: Limitations
    :header-rows: 1
    :widths: 40 60
 
-   * - Feature
+   * - Item
      - State and reason
    * - At most STORE_THRESH stores in an epoch
      - The store hold keeps the open epoch's share of the store buffer at
@@ -30,7 +31,7 @@ missing from the design as specified.
        while the bank of its slot leaves the off state. Because a core holds
        at most 14 retired stores that have not transferred (interface, Data
        Port), such an epoch still holds at most STORE_THRESH + 16 stores and
-       fits the buffer of 64.
+       fits the buffer of 64. The interface, section 5.4, states this bound.
    * - Device stores close together in rollback mode
      - The banks of the next two free slots are held in retention, so two
        boundaries can follow in consecutive cycles, but a third waits for its
@@ -38,29 +39,45 @@ missing from the design as specified.
        stores retired in consecutive cycles, each alone in its cycle and after
        another instruction of the same epoch, need boundaries in three
        consecutive cycles, and the boundary after the second store is then
-       placed late. The same can happen whenever three boundaries fall within
-       10 cycles. Bracketing such a pair would need the banks of the next
-       three free slots in retention. In both modes two device stores retired
-       in one cycle share the boundary after the second one, as the interface
-       specification allows.
-   * - Reads of loads taken before a rollback
-     - A normal load taken in the cycles before detection can still be in the
-       store buffer's lookup when the halt rises, and its AXI read is issued
-       later. The quiesce covers it by lasting at least 10 cycles rather
-       than by an idle flag from the store buffer, so a longer lookup
-       pipeline would need a longer minimum.
+       placed late. Bracketing such a pair would need the banks of the next
+       three free slots in retention. The stores are still gated and written
+       once, only later. In both modes two device stores retired in one cycle
+       share the boundary after the second one, as the interface allows.
+   * - Reads of requests taken before a rollback
+     - A normal load or a fetch taken in the cycles before detection can still
+       be in the store buffer's lookup or the fetch master when the halt
+       rises, and its AXI read is issued after ``halt_req``. The quiesce waits
+       for it by lasting at least 10 cycles and by the bus idle flags, and its
+       response is dropped, so no core sees it. The injection campaign shows
+       it once as a fetch (``fences``, seed 502, skew 3).
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access
        depends on verified state only, is waited for by the quiesce and is
        kept for replay.
+   * - Device-range check on the leading core's data request
+     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
+       and the ingress queue and skew-line registers, behind the core port's
+       input delay. The last whole-design synthesis shows these paths with
+       positive slack (+21.9 ps and up).
+   * - Sizes as package constants
+     - The store-buffer depth, the shadow's CSR list and the outstanding
+       limits are package constants, not parameters of the top level, so
+       there is no reduced-size build for layout.
+   * - House style of local types
+     - The bus, the control unit and the store buffer's load lookup take their
+       state enums and packed structs from ``kun_bus_pkg``,
+       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
+       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
+       them. The checkpoint, compare, ingress, io, sequencer, shadow and
+       signature units and the epoch and drain blocks of the store buffer
+       still declare their own.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
 
-A test that fails stays in the suite. Tests that fail because a feature of
-section 1 is missing are marked as expected failures, so they run in CI
-without failing it. The table names each one.
+A test that fails stays in the suite, marked as an expected failure so that it
+runs in CI without failing it. The table names each one.
 
 .. list-table:: Expected failures in ``make test``
    :header-rows: 1
@@ -73,68 +90,22 @@ without failing it. The table names each one.
        gives the checkpoint unit's readiness with two banks in retention, and
        the boundary after the second store of the pair ``I, D, D`` is placed
        late. Marked ``expect_fail`` in cocotb.
-   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback``
-     - Back-to-back device stores in rollback mode (section 1). Marked
-       ``expect_fail`` in cocotb.
-   * - ``dv/top/test_policy.py`` InterruptBoundaries (policy program, seed
-       531, skew 3)
-     - Design failure. At every rollback ``core1_irq_o`` falls to 0 for SKEW
-       cycles from the cycle in which core 1 acknowledges its halt, while
-       ``core0_irq_o`` holds its value (0x7 from edge 307, core 1 at 0 from
-       edge 334 to 337 with both cores at count 99 in the first rollback of
-       the run). The interface gives the trailing core every input of the
-       leading core, ``irq_o`` included, SKEW cycles later, in every state.
-       It looks as if the delay line is cleared at the acknowledge with the
-       responses. Every other change reached both cores at the same count,
-       SKEW cycles apart, across four rollbacks.
-   * - ``dv/top/test_rollback.py`` ``test_fetch_cause_beside_data``
-       (FetchBesideData, fp program, mode 1, seed 420, skew 3) and the
-       ``fetch_valid`` run of ``test_rollback`` (fp program, mode 2, seed
-       322, skew 2)
-     - Design failure, the one SG-4-mismatch shows. When the trailing core
-       drops its fetch valid for one cycle in which both cores present the
-       same data request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA,
-       with field 10, FLD_FETCH_VLD), where the interface specification
-       gives cause 1 (ERR_REQ_FETCH). The same drop in a cycle without a
-       data request logs cause 1. In mode 2 the rollback itself is correct.
-       (FetchBesideData, fp program, seed 420, skew 3)
-     - A design failure in mode 1. When the trailing core drops its fetch
-       valid for one cycle in which both cores present the same data
-       request, ERR_INFO reads 0x800000A2 (cause 2, ERR_REQ_DATA, with field
-       10, FLD_FETCH_VLD), where the interface specification gives cause 1
-       (ERR_REQ_FETCH). The same drop in a cycle without a data request logs
-       cause 1. The ``fetch_valid`` rollback case (seed 322, skew 2) shows it
-       in mode 2 as well.
-   * - ``dv/top/test_policy.py`` PolicyRetry (policy program, seed 551,
-       skew 1)
-     - Design failure. A record fault on every execution of step 448 gives
-       three rollbacks, to counts 384, 385 and 386 as the model predicts,
-       and the fourth mismatch escalates (fault pair 10 at cycle 1103). With
-       ERR_CLR written in the third rollback's halt, ERR_INFO then reads
-       0x800016DC: cause 12 with source unit 1 (signature), the unit that
-       found the mismatch. The interface has the rollback sequencer report
-       this escalation, which is unit 7. Before the fix that logs cause 12
-       the same run read cause 3.
-   * - ``dv/top/test_ecc.py`` EccAddressSingle, EccAddressDouble and
-       EccStrobeSingle (copies 0 to 2)
-     - A check that cannot run. The store buffer's address code words and
-       strobe copies are not listed among the injection sites of the
-       verification plan, so nothing is injected and each test fails at
-       once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
-       with the layouts given in ``dv/top/cocotb_ecc.py``.
-   * - ``dv/top/test_rollback_gaps.py`` trap-counters (TrapCounterEpoch,
-       rollback_gaps program, seed 64, skew 1)
-     - Design failure. The rollback to step 82, with ``halt_req`` at cycle
-       507 and core 0's ``halt_ack_i`` at cycle 516, writes mcycle 417 in
-       cycle 556, which is 456 cycles after the release at lockstep entry
-       (cycle 100). No mcycle write survives ahead of the target and no halt
-       came before, so the counter mirror rule of the interface gives the
-       cycles since the release, within 8. The value is that of a count that
-       stops at the leading core's acknowledge, so time does not move on
-       across the halt. The discarded write of 2^46 is undone and minstret
-       follows the instret mirror. The three rollbacks of atomic-epochs show
-       the shortfall adding up (39, 95 and 151 cycles, the first on a restore
-       to the first epoch), which that test logs without checking.
+   * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
+     - The stall target is missed. store_loop presents about one store every
+       two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
+       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
+       shows the same share, so the cause is the drain rate of short bursts
+       and not the rollback logic. Not yet worked on.
+   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502
+     - The fetch read issued after ``halt_req`` of section 1 (a fetch valid
+       raised on core 0, fault 7). The test holds the block to no new AXI
+       read after the halt, which the design does not meet for requests
+       taken before detection. Every injection of the run recovers.
+   * - ``dv/top/test_rollback_gaps.py`` trap-counters (seed 64, skew 1)
+     - Marked when the restored mcycle was 39 cycles short of the cycles
+       since the lockstep release. The mcycle value sent by the restore now
+       keeps counting until the walk writes it, and the mark is kept until
+       the test has been rerun on that design.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -142,14 +113,13 @@ without failing it. The table names each one.
        boundary except one after, which the test requires. Both cores saw
        every change at the same retirement count, SKEW cycles apart.
 
-
 3 Checks Not Yet Run
 ====================
 
 The table lists every check of the verification and sign-off rules that has not
-been run, and every target not yet measured.
+been run or not been met, and what the tests cannot observe.
 
-.. list-table:: Checks not yet run
+.. list-table:: Checks not yet run or unmet
    :header-rows: 1
    :widths: 40 60
 
@@ -158,53 +128,29 @@ been run, and every target not yet measured.
    * - Line and branch coverage
      - Not measured. The cover points of every mode are collected in every
        top-level run, and those not reached are listed in section 4.
-   * - Boundaries between two rollbacks
-     - Not seen at the ports. The policy tests see one boundary exactly per
-       rollback, the end of the same epoch within 64 instructions, the epoch
-       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
-       misplaced and then corrected before the next rollback goes unseen.
-       The utilization raise is shown by one epoch of DIST_MAX/2 whose start
-       depends on timing and is not predicted. The store age boundary is
-       checked within one cycle below and eight above STORE_AGE, because the
-       policy's stages are not specified.
-   * - Two strobe copies of one buffered byte upset
-     - Not tested. The interface gives the outcome of a single strobe upset
-       only.
+   * - Setup timing at 575 MHz of the whole design
+     - Unmet in the last run of ``make synth``: worst slack -524.2 ps, total
+       -5,955 ps. Every failing path ran from ``core0_halt_ack_i`` or the
+       policy's record output into the 64-bit counters of the checkpoint's
+       counter mirrors. The mirrors were then restructured so that no counter
+       adds in the cycle that decides its increment. The whole design has not
+       been synthesized again since.
    * - Formal in CI
-     - ``make formal`` runs outside CI. It proves the checkpoint stack
-       invariants at four slots (unbounded) and checks the store gate and the
-       in-order drain of a four-entry store buffer to a bounded depth of 14
-       cycles from reset. An unbounded store-gate proof has not finished.
-   * - ``make formal`` of the checkpoint stack since the counter mirrors
-     - Not run. The harness does not yet connect the checkpoint's record,
-       leading-run and mode-switch ports, its file list lacks
-       ``kun_ckpt_mirror.sv``, and it assumes a boundary only in a cycle with
-       ``slot_ready_o`` high, while ``slot_ready_o`` now describes the slot
-       after a boundary on ``boundary_i``.
-   * - ``make pnr`` of the whole design
-     - Not run. The whole design synthesizes to 361,352 cells, past the
-       40,000 cells that one layout takes, and the unit sizes are package
-       constants, so there is no reduced-size build. Layout is run unit by
-       unit instead.
-   * - ``make pnr`` of the units past 40,000 cells
-     - Not run. ``kun_store_buffer`` (121,062 cells), ``kun_shadow``
-       (109,440), ``kun_checkpoint`` (52,356, of which 32 are macros),
-       ``kun_bus`` (48,587) and ``kun_signature`` (47,561) are too large for
-       one layout.
+     - ``make formal`` runs outside CI. What each proof reaches, and the
+       depth of any bounded proof, is given in the verification plan.
+   * - ``make pnr`` of the whole design and of the units past 40,000 cells
+     - Not run. The whole design synthesizes to 442,436 cells, past the
+       40,000 cells of one layout, and there is no reduced-size build.
    * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
        corner
-     - Unmet. The layout stopped in clock-tree synthesis with a worst hold
-       slack of -114.3 ps, after hold repair reached the flow's buffer limit.
-       The worst endpoints are registers loaded straight from input ports,
-       where the 50 ps minimum input delay is shorter than the clock insertion
-       delay.
-   * - ``make pnr`` of ``kun_compare``, ``kun_io`` and ``kun_rollback_seq``
-     - Not run. ``kun_control`` and ``kun_ingress`` have been laid out with
-       no negative slack.
-   * - Undo banks in the whole-design synthesis
-     - The sequencer holds ``restore_start_o`` low, so ``make synth`` removes
-       the undo banks and the logic that only feeds them. Their timing in
-       context is not measured until the rollback sequence is built.
+     - Unmet on older RTL. The layout stopped in clock-tree synthesis with a
+       worst hold slack of -114.3 ps, after hold repair reached the flow's
+       buffer limit. The worst endpoints were registers loaded straight from
+       input ports, where the 50 ps minimum input delay is shorter than the
+       clock insertion delay.
+   * - ``make pnr`` of the other units since the rollback sequence
+     - Not run. ``kun_control`` and ``kun_ingress`` were laid out with no
+       negative slack before the rollback sequence was built.
    * - Recovery and removal of the synchronized reset
      - Not checked. A unit run takes ``rst_ni`` as a false path, and the
        whole design, where the synchronizer output is timed, has not been
@@ -213,12 +159,13 @@ been run, and every target not yet measured.
      - Not run. The synthesized netlist has not been run through a top-level
        test, nor started from X in Icarus to check that every control output
        is known after reset.
-   * - Device-range check on the leading core's data request
-     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
-       and the ingress queue and skew-line registers, behind the core port's
-       input delay. Only the range enables and the OR across the ranges are
-       behind the registers. It was not among the failing paths of the
-       whole-design synthesis, which had no negative slack.
+   * - Scan test mode
+     - ``test_mode_i`` is checked by lint and elaboration only. The testbench
+       ties it low, and no test drives it high.
+   * - Injection count of the full campaign
+     - Unmet by a small margin. ``make inject`` draws 1,014 injections, of
+       which 987 fire, below the 1,000 the campaign must make. The campaign
+       prints each of the 27 that did not fire with its seed and site.
    * - Top-level tests of a drain point compared before io takes it, and of
        the acknowledge limit with a held request
      - Both are covered by unit tests (io and sequencer). At the top level
@@ -226,76 +173,37 @@ been run, and every target not yet measured.
        and a drain point that does not wait for them, and the second a store
        buffer full of unverified stores with the bus idle. No test program
        reaches either.
-   * - Recovery latency, under 200 cycles
-     - Met in the 33 runs of ``dv/top/test_rollback.py`` in ``make test``,
-       with a worst of 71 and a mean of 63.4 cycles over 37 rollbacks, and
-       checked by the same rollback monitor in every rollback of
-       ``dv/top/test_counterexamples.py`` and
-       ``dv/top/test_rollback_corners.py``. Detection is not visible at the
-       ports and is taken as the cycle before ``halt_req`` rises, so a
-       design that raised ``halt_req`` later than the specification allows
-       would be measured short by the excess.
-   * - mcycle across several rollbacks
-     - The counter-mirror table of the interface specification does not say
-       that the mcycle mirror takes the value a restore writes. If it does
-       not, the mirror lags the cores by each rollback's halt time, and a
-       later rollback can write an mcycle below the cores' own count. The
-       rollback tests require that mcycle never moves backwards, and
-       RollbackSeries (three rollbacks in one run) passes, but no test aims
-       at a second rollback with a shorter quiesce than the first.
    * - Rollback target at the top level
      - Boundaries are not visible at the ports, so the rollback tests check
-       only that the restored step lies between the last drain point
-       completed before the halt and the faulty step, and that the restore
-       matches Spike's state there. The policy tests (verification plan,
-       section 2.9) check the restored count against the policy model where
-       every older epoch has verified at detection. That it is the oldest
-       unverified boundary in every case is checked in the checkpoint unit
-       test only.
-   * - Stall cycles at most 3% in error-free rollback mode
-     - Not measured. The lockstep tests print the leading core's stall counts
-       and CNT_STALL per program in mode 1 only.
-   * - Undo banks out of the active state for 70% of bank-cycles; checking
-       units gated for 99% of cycles in split mode
-     - Not measured. CNT_BANK and CNT_GATED exist but no test reads them
-       against the target yet.
-   * - 99% of single transient injections recovered
-     - Needs the rollback sequence.
+       that the restored step lies between the last drain point completed
+       before the halt and the faulty step, and that the restore matches
+       Spike's state there. The policy tests check the restored count
+       against the policy model where every older epoch has verified at
+       detection. That it is the oldest unverified boundary in every case is
+       checked in the checkpoint unit test only.
+   * - Boundaries between two rollbacks
+     - Not seen at the ports. The policy tests see one boundary exactly per
+       rollback, the end of the same epoch within 64 instructions, the epoch
+       identifiers modulo 16 and the final CNT_EPOCHS, so a boundary
+       misplaced and then corrected before the next rollback goes unseen.
+   * - Recovery time at the ports
+     - Detection is not visible at the ports and is taken as the cycle before
+       ``halt_req`` rises, as section 10 of the interface gives it, so a
+       design that raised ``halt_req`` later would be measured short by the
+       excess.
+   * - Two strobe copies of one buffered byte upset
+     - Not tested. The interface gives the outcome of a single strobe upset
+       only.
+   * - Rollback with an LR and its SC on either side of the target, and of a
+       completed FENCE
+     - Not tested at the top level. A rollback clears the reservation, so
+       the SC then fails, which the trace-replaying core model cannot follow.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
-   * - Cause 12 in ERR_INFO at the retry limit
-     - Not seen at the top level. ERR_INFO keeps the first error reported,
-       and the mismatch found at the limit is reported in its detection
-       cycle, one cycle before the sequencer's cause 12. RetryLimit clears the
-       log in every rollback halt and accepts either cause 12 in ERR_INFO, or
-       the last mismatch there with ERR_COUNT 2, which counts cause 12 after
-       it. The runs show the second.
-   * - House style of local types
-     - The bus, the control unit and the store buffer's load lookup take their
-       state enums and packed structs from ``kun_bus_pkg``,
-       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
-       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
-       them. The checkpoint, compare, ingress, io, sequencer, shadow and
-       signature units and the epoch and drain blocks of the store buffer
-       still declare their own. The move was made together with the split of
-       the three longest files and covers those units only, and most of the
-       others are being reworked for mode 2. The policy registers some
-       outputs directly in ``_o`` ports. Behaviour is not affected.
-   * - Store-gate check of ``make formal`` after the lookup split
-     - Fails to elaborate. ``dv/formal/sb_gate.sby`` lists its sources itself
-       and does not yet name ``rtl/pkg/kun_sb_pkg.sv`` and
-       ``rtl/store_buffer/kun_sb_forward.sv``. A copy of the file with the
-       two added passed to depth 14.
    * - Per-landing CI time
-     - Met on a quiet machine and missed under load. ``.ci/run`` from a fresh
-       clone, which calls ``make ci JOBS=8``, took 9 minutes 43 seconds on 8
-       cores with little other load, and 16 minutes while other simulations
-       held the load average between 13 and 40. The mutant stage ends with
-       store-buffer row 13 and the eqy proof of row 23, and the test stage
-       with the longest lock-program run. Row 13 took 861 s once at a load
-       average of about 50, so the wall-clock limit of a mutant run is
-       1,800 s.
+     - Above the ten-minute aim and the half-hour aim once the rollback tests
+       were added. The figure is in the verification plan.
 
 4 Cover Points Not Reached
 ==========================
@@ -338,20 +246,12 @@ reach.
 
    * - Cover point
      - Reason
-   * - ``rollback.epochs.4@2``
+   * - ``rollback.epochs.4@2`` to ``rollback.epochs.8@2``
      - The number of epochs a rollback discards is not visible at the ports.
        It is taken from the policy model in the policy tests, whose
        rollbacks discard one to three epochs. More need epochs left
        unverified behind stores that wait for the store buffer, where slots
        run short and the model no longer places the boundaries.
-   * - ``rollback.epochs.5@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.6@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.7@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.8@2``
-     - As for ``rollback.epochs.4@2``.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

@@ -83,16 +83,11 @@ false path leaves its recovery and removal to the whole-design layout.
 3 Synthesis
 ===========
 
-The figures of this document were measured on the RTL as it stood before the
-RTL review of the design review document (section 4) restructured the
-signature's close match, the store-buffer lookup and wait, the lockstep
-fetch's device-range check, the APB decode and the checkpoint's store-count
-compare. Neither ``make synth`` nor ``make pnr`` has been run on the design
-since.
-
-The whole design was synthesized and timed by ``make synth``. The timing is
-taken before placement, with ideal clocks and without wire parasitics, so it
-bounds the logic delay only. The table gives the results.
+The whole design was synthesized and timed by ``make synth`` once the
+rollback sequence drove the restore, so the undo banks and the restore logic
+are kept. The timing is taken before placement, with ideal clocks and without
+wire parasitics, so it bounds the logic delay only. The table gives the
+results.
 
 .. list-table:: Whole design, ``make synth``
    :header-rows: 1
@@ -101,26 +96,27 @@ bounds the logic delay only. The table gives the results.
    * - Figure
      - Value
    * - Standard cells
-     - 361,352
-   * - Standard-cell area
-     - 48,441 um^2
-   * - Flops (with asynchronous reset, without)
-     - 46,910 (14,692, 32,218)
+     - 442,436
+   * - Design area, macros included
+     - 67,262 um^2
    * - RAM macros
-     - 0
+     - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
    * - Worst negative slack at the slow corner (setup)
-     - none, worst slack +206.8 ps
+     - -524.2 ps
    * - Total negative slack at the slow corner (setup)
-     - 0 ps
-   * - Run time and peak memory
-     - 36 minutes, 1.9 GB
+     - -5,955 ps
 
-No RAM macro is left at the top level. The sequencer holds
-``restore_start_o`` low because the rollback sequence is not built, so the
-restore walk never reads the undo banks, and synthesis removes the banks and
-the logic that only feeds them. The whole-design figures therefore leave
-out the 32 undo-bank macros. The checkpoint unit synthesized alone keeps all
-32.
+Every failing path ended in the 64-bit counters of the checkpoint's counter
+mirrors, starting at ``core0_halt_ack_i`` (the leading core's run flag, which
+decided the increment of the free-running count in the same cycle) or at the
+policy's record output (the instret increments of a record pair). The mirrors
+were then restructured so that each increment is registered as a step and
+added in the next cycle, and the checkpoint unit alone met the clock with a
+worst slack of +153.7 ps (``make synth UNIT=kun_checkpoint``). The whole
+design has not been synthesized again since that change. The worst paths
+outside the mirrors had positive slack: the device-range compares from
+``core0_dreq_i`` into the ingress registers (+21.9 ps) and the trailing
+signature count (+48.2 ps).
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split.

@@ -10,10 +10,8 @@ Kununurra-DCLS Verification Plan
 
 Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
-mode and detection-only lockstep are built and tested at the top level. The
-directed rollback tests of section 2.6, the counterexample tests of section
-2.4 and the rollback corner tests of section 2.8 run on the rollback sequence
-now on the main branch, and those that fail are listed in the known issues.
+mode, detection-only lockstep and lockstep with rollback are built and tested
+at the top level, and the tests that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make

@@ -5,10 +5,12 @@ RV64GC cores that each retire up to two instructions per cycle. It runs the
 cores either independently (split mode) or in delayed lockstep with 1 to 4
 cycles of skew, checks each epoch with a CRC-64 retirement signature, compares
 every outbound request field by field, and holds stores in a 64-entry gated
-store buffer until their epoch verifies. It is written in synthesizable
-SystemVerilog for one clock (target 575 MHz on ASAP7) and attaches to the SoC
-through AXI4 masters, an APB4 register slave, interrupt lines and a two-rail
-fault pair.
+store buffer until their epoch verifies. In rollback mode it keeps a shadow
+of the architectural state with an undo bank per checkpoint, and a mismatch
+restores both cores to the last verified boundary instead of raising the fault
+pair. It is written in synthesizable SystemVerilog for one clock (target
+575 MHz on ASAP7) and attaches to the SoC through AXI4 masters, an APB4
+register slave, interrupt lines and a two-rail fault pair.
 
 ## Block Diagram
 
@@ -43,7 +45,8 @@ The table gives each feature and its state in this repository.
 | APB4 registers, first-error log, event and stall counters, fault pair | Built, tested |
 | AXI4 masters with 16 outstanding per direction, atomic engine, error mapping, lockstep refusal of device-range fetches | Built, tested |
 | Lockstep with detection only: skew lines, request compare with self-test, CRC-64 signatures, policy, shadow, checkpoint slots, gated store buffer with ECC and forwarding, drain points, mode entry and exit, escalation | Built, tested at the top level at skews 1 to 4 |
-| Lockstep with rollback | Undo banks, restore walk and replay buffer built and unit-tested; the rollback sequence itself is not built, so a mismatch in mode 2 escalates |
+| Lockstep with rollback: halt, quiesce, squash of unverified stores, parallel restore from the undo banks with SEC-DED, counter mirrors for minstret and mcycle, resume with the skew, forced post-rollback boundary, retry counting and escalation, device replay, interrupt hold, two banks kept in retention, switch between the lockstep modes at a boundary | Built, tested at the top level at skews 1 to 4 |
+| Scan test mode input that holds the checking clock gate open | Built, checked by lint and elaboration only |
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/architecture.rst` and `doc/units.rst`, the protocol models in
@@ -74,9 +77,11 @@ only the first builds of a run compile the Verilator runtime library.
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the macro build (`KUN_SRAM_MACRO`), waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | Unit tests (`dv/unit`) and top-level tests (`dv/top`), cocotb on Verilator with assertions on and fixed seeds |
+| `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI |
+| `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make model` | The Murphi models with rumur from Debian (outside CI, about six minutes) |
-| `make formal` | SymbiYosys: checkpoint stack invariants at four slots (unbounded) and the store gate of a four-entry store buffer (bounded, depth 14), outside CI |
+| `make formal` | SymbiYosys: checkpoint stack invariants at four slots and the store gate of a four-entry store buffer, outside CI (see the verification plan for what each proof reaches) |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
@@ -86,30 +91,26 @@ Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
 ## Measured Results
 
 The figures below come from the runs named with them. Every other target of
-the requirements is unmeasured and listed in `doc/known_issues.rst`.
+the requirements is unmeasured and listed in `doc/known_issues.rst`. The
+testbench memory answers after 40 cycles in every run below.
 
 | Figure | Target | Measured | Run |
 |---|---|---|---|
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in each split program run (CNT_GATED against CNT_CYCLES) | `make test-top`, `SplitPrograms` runs |
-| Top-level tests | | 104 pass, 13 expected failures (rollback not built, store threshold in mode 2, one interrupt-boundary stimulus gap), every mode 0 and 1 cover point hit except four listed as unreachable | `make test-top` |
-| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 27 caught by their tests, 1 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
-| Unit tests | | 91 pass | `make test-unit` |
-| Per-landing CI time | ten minutes (aim) | 9 minutes 43 seconds on 8 cores with a light load, 16 minutes with other simulations running (load average 13 to 40) | `.ci/run` from a fresh clone, which calls `make ci JOBS=8` |
-| Synthesized size, whole design | | 361,352 cells, 48,441 um^2, 46,910 flops, no RAM macro (the undo banks are removed while the rollback sequence is not built) | `make synth` |
-| Setup slack at 575 MHz, slow corner, before placement | no negative slack | worst +206.8 ps, total negative slack 0 | `make synth` |
-| Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells | `make pnr UNIT=kun_control` |
-| Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
-| Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 63.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4; worst 71, mean 63.2 over 92 rollbacks in the full sweep | `make test-top` (`test_rollback.py`), `make test-rollback` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of 987 fired injections (505 recovered, 482 masked, 0 escalated, 0 silent corruption), 27 drawn injections never fired, longest recovery 73 cycles | `make inject` |
+| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4 | `make test-top` (`test_targets.py`) |
+| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-top` (`test_targets.py`) |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-top` (`test_targets.py`, `SplitPrograms`) |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason | `make mutants` |
+| Synthesized size, whole design | | 442,436 cells, 67,262 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
+| Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet before the last counter-mirror restructuring: worst -524.2 ps, total -5,955 ps, every failing path in the checkpoint's counter mirrors; not measured again since | `make synth` |
+| Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |
+| Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells, on older RTL | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
+| Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit, on older RTL | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
 
-The synthesis and layout figures were measured on the RTL before the latest
-timing restructuring (see the physical design document) and have not been
-measured again since. The whole design (361,352 cells) is past the 40,000
-cells of one layout, so `make pnr` is run unit by unit from one configuration
-and constraint file. `kun_control` and `kun_ingress` have been laid out, and
-the layout of `kun_policy` failed hold. The units past 40,000 cells (store
-buffer, shadow, checkpoint, bus and signature) have not been laid out, nor
-has the whole design.
-
-Recovery latency, stall cycles in rollback mode, undo-bank residency,
-recovered injections and the layout timing of the whole design have not been
-measured.
+The counts of unit and top-level tests and the per-landing CI time are given
+in `doc/verification_plan.rst` with the run that measured them. The whole
+design is past the 40,000 cells of one layout, so `make pnr` is run unit by
+unit from one configuration and constraint file. The layouts above were made
+before the rollback sequence was built and have not been repeated, and the
+units past 40,000 cells and the whole design have not been laid out.
