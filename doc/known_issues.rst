@@ -101,11 +101,6 @@ runs in CI without failing it. The table names each one.
        raised on core 0, fault 7). The test holds the block to no new AXI
        read after the halt, which the design does not meet for requests
        taken before detection. Every injection of the run recovers.
-   * - ``dv/top/test_rollback_gaps.py`` trap-counters (seed 64, skew 1)
-     - Marked when the restored mcycle was 39 cycles short of the cycles
-       since the lockstep release. The mcycle value sent by the restore now
-       keeps counting until the walk writes it, and the mark is kept until
-       the test has been rerun on that design.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

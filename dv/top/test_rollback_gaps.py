@@ -12,16 +12,12 @@ MODULE = "cocotb_rollback_gaps"
 # Memory latency of the runs whose stimulus does not rest on it
 FAST = 10
 
-MCYCLE_SHORT = ("mcycle restored 39 cycles short of the cycles since the lockstep release, "
-                "as if the free-running count stopped at core 0's halt acknowledge "
-                "(known issues, section 2)")
-
 # name, test case, seed, cost, settings, reason when known to fail
 CASES = [
     ("switch-early",  "SwitchThenFault",  61, 2, {"KUN_SKEW": 3, "KUN_PART": "early"},       None),
     ("switch-late",   "SwitchThenFault",  62, 2, {"KUN_SKEW": 2, "KUN_PART": "late"},        None),
     ("atomic-epochs", "AtomicEpochs",     63, 1, {"KUN_SKEW": 4, "KUN_LATENCY": FAST},       None),
-    ("trap-counters", "TrapCounterEpoch", 64, 1, {"KUN_SKEW": 1, "KUN_LATENCY": FAST},       MCYCLE_SHORT),
+    ("trap-counters", "TrapCounterEpoch", 64, 1, {"KUN_SKEW": 1, "KUN_LATENCY": FAST},       None),
 ]
 
 
