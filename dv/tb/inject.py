@@ -221,6 +221,7 @@ class PortFaults:
         self.now = now
         self.armed = None
         self.on_fire = None
+        self.records = 0
         self.last_request = {DATA_REQUEST: 0, FETCH_REQUEST: 0}
         model.record_hook = self._record
         model.dreq_hook = self._dreq
@@ -228,6 +229,7 @@ class PortFaults:
         drive = model._drive
 
         def wrapped(lanes):
+            self.records = len(lanes)
             drive(lanes)
             if model.dreq is not None:
                 self.last_request[DATA_REQUEST] = model.position
@@ -266,6 +268,13 @@ class PortFaults:
             return fields
         _, name, bit, chosen = self.armed
         if lane != chosen or (name != "valid" and not fields.get("valid")):
+            return fields
+
+        # A valid flip that would leave lane 1 valid without lane 0 waits for
+        # another cycle. The ingress asserts that core rule and stops the
+        # simulation, and the interface gives no outcome for such a record.
+        keeps_rule = self.records < 2 if lane == 0 else self.records >= 1
+        if name == "valid" and not keeps_rule:
             return fields
         old, new = _flip_field(fields, name, bit)
         self._fire(f"lane {lane} record {name} bit {bit}: {old:#x} -> {new:#x}",

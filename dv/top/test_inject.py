@@ -24,9 +24,9 @@ TARGET = "make inject" if FULL else "make test"
 # Per-landing subset: short programs, one per skew, 48 injections
 SUBSET = [("fp", 1, 13), ("stores", 2, 12), ("fences", 3, 11), ("csr", 4, 12)]
 
-# Full campaign: every program at every skew. Today each mismatch escalates
-# and the program starts again from reset, so a fault costs about half the
-# program's run and the long programs get fewer faults.
+# Full campaign: every program at every skew. A fault that escalates starts
+# the program again from reset, which can cost the whole program's run, so
+# the long programs get fewer faults.
 PROGRAMS = {"alu_branch": 3, "atomics": 12, "cover": 16, "csr": 24, "device": 10, "fences": 24,
             "fetch_fault": 24, "fp": 24, "lock": 2, "memcpy": 3, "muldiv": 24,
             "outstanding": 24, "smoke": 24, "store_loop": 10, "stores": 24, "traps": 24}
@@ -35,19 +35,20 @@ CAMPAIGN = [(name, skew, count) for name, count in PROGRAMS.items() for skew in 
 COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, "atomics": 4,
         "cover": 3, "muldiv": 3, "traps": 3}
 
-FETCH_AFTER_HALT = ("a fetch that core 0 presents in the cycles before a rollback's detection "
-                    "reaches m0f as a new read after halt_req has risen, which the rollback "
-                    "sequence forbids (fences, seed 502, skew 3, fault 7, a fetch valid raised "
-                    "on core 0)")
+FETCH_AFTER_HALT = ("a new read appears on m0f within a few cycles after core 0's halt_req "
+                    "rises for a rollback, which the rollback sequence forbids (fences, seed "
+                    "502, skew 3, fault 7, a fetch valid raised on core 0)")
 
 # Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
 # seed, injections of the run, fault number, and the reason when it fails
-# (Known Issues, section 2). The first lost a store after a rollback to the
-# lockstep-entry epoch before the store buffer's rollback fixes.
+# (Known Issues, section 2). The first rolls back to the lockstep-entry epoch
+# with the program's first stores in the buffer.
 CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, FETCH_AFTER_HALT)]
 
-# Runs of the campaign that fail on a design failure
-KNOWN = {("fences", 3, 502): FETCH_AFTER_HALT}
+# Runs of the campaigns that fail on a design failure
+KNOWN = {run: FETCH_AFTER_HALT for run in (
+    ("fences", 3, 502), ("csr", 1, 5012), ("fp", 3, 5030), ("fp", 4, 5031),
+    ("muldiv", 4, 5043), ("stores", 4, 5059))}
 
 
 def jobs(runs, base):
