@@ -96,11 +96,13 @@ runs in CI without failing it. The table names each one.
        10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
        shows the same share, so the cause is the drain rate of short bursts
        and not the rollback logic. Not yet worked on.
-   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502
-     - The fetch read issued after ``halt_req`` of section 1 (a fetch valid
-       raised on core 0, fault 7). The test holds the block to no new AXI
-       read after the halt, which the design does not meet for requests
-       taken before detection. Every injection of the run recovers.
+   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
+       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
+       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059)
+     - The read issued after ``halt_req`` of section 1. The test holds the
+       block to no new AXI read after the halt, which the design does not
+       meet for requests taken before detection. Every injection of these
+       runs recovers.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
