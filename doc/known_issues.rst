@@ -133,8 +133,18 @@ been run or not been met, and what the tests cannot observe.
        adds in the cycle that decides its increment. The whole design has not
        been synthesized again since.
    * - Formal in CI
-     - ``make formal`` runs outside CI. What each proof reaches, and the
-       depth of any bounded proof, is given in the verification plan.
+     - ``make formal`` runs outside CI. What each proof reaches is given in
+       the verification plan, section 6.
+   * - Unbounded proof of the store gate
+     - Unmet. The store gate of a four-entry store buffer is checked to a
+       bounded depth of 14 cycles from reset. The induction runs tried with
+       added invariants did not close. The checkpoint stack proof at four
+       slots has not been extended to the freeze, the restore and the forced
+       post-rollback boundary, and the concurrent assertions added to the
+       checkpoint and store buffer for it run in Verilator only.
+   * - Counterexamples RB-10 and RB-11 of the rollback model
+     - No top-level test yet. The model checking document gives the case
+       each one needs.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
      - Not run. The whole design synthesizes to 442,436 cells, past the
        40,000 cells of one layout, and there is no reduced-size build.
