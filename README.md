@@ -101,6 +101,9 @@ testbench memory answers after 40 cycles in every run below.
 | Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4 | `make test-top` (`test_targets.py`) |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-top` (`test_targets.py`) |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-top` (`test_targets.py`, `SplitPrograms`) |
+| Unit tests | | 108 pass | `make test-unit` |
+| Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: the mutant stage took 12 minutes and the test stage 49 minutes from a fresh clone with other simulations and a synthesis running on the same 8 cores | `make ci JOBS=8` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason | `make mutants` |
 | Synthesized size, whole design | | 442,436 cells, 67,262 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet before the last counter-mirror restructuring: worst -524.2 ps, total -5,955 ps, every failing path in the checkpoint's counter mirrors; not measured again since | `make synth` |
@@ -108,8 +111,7 @@ testbench memory answers after 40 cycles in every run below.
 | Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells, on older RTL | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
 | Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit, on older RTL | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
 
-The counts of unit and top-level tests and the per-landing CI time are given
-in `doc/verification_plan.rst` with the run that measured them. The whole
+The whole
 design is past the 40,000 cells of one layout, so `make pnr` is run unit by
 unit from one configuration and constraint file. The layouts above were made
 before the rollback sequence was built and have not been repeated, and the
