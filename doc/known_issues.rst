@@ -122,6 +122,25 @@ without failing it. The table names each one.
        verification plan, so nothing is injected and each test fails at
        once. ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` take the paths
        with the layouts given in ``dv/top/cocotb_ecc.py``.
+   * - ``dv/top/test_inject.py`` ``test_inject_run`` with fences at skew 3
+       (seed 502), and ``test_inject_case`` fences-skew3-s502-fault7
+     - Design failure. Fault 7 raises core 0's fetch valid for one cycle
+       with identifier 3 and line 0x800003C0, and the fetch compare starts a
+       rollback. Within two cycles after core 0's ``halt_req`` rose, a new
+       AR appears on ``m0f`` (fetch identifier 0). The interface's rollback
+       sequence (section 10, step 1) takes no leading-core request from the
+       halt on and passes no queued one on. Every fault of the run is still
+       recovered or masked.
+       ``make inject`` shows the same in 5 of its 64 runs (csr at skew 1,
+       fp at skews 3 and 4, muldiv and stores at skew 4), which are
+       expected failures there.
+   * - ``dv/top/test_targets.py`` ``test_rollback_targets`` with store_loop
+       at skews 1 and 4
+     - The stall target is missed. store_loop presents about one store
+       every two cycles, the store buffer fills, and CNT_STALL0 (store
+       buffer full) reaches 10.7% of CNT_CYCLES at skew 1 and 12.2% at
+       skew 4, against 3%. Mode 1 shows the same share (10.3% at skew 1),
+       so the buffer's drain rate and not the rollback mode sets it.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -246,15 +265,26 @@ been run, and every target not yet measured.
        every older epoch has verified at detection. That it is the oldest
        unverified boundary in every case is checked in the checkpoint unit
        test only.
-   * - Stall cycles at most 3% in error-free rollback mode
-     - Not measured. The lockstep tests print the leading core's stall counts
-       and CNT_STALL per program in mode 1 only.
-   * - Undo banks out of the active state for 70% of bank-cycles; checking
-       units gated for 99% of cycles in split mode
-     - Not measured. CNT_BANK and CNT_GATED exist but no test reads them
-       against the target yet.
-   * - 99% of single transient injections recovered
-     - Needs the rollback sequence.
+   * - Stall cycles of the drain-point waits
+     - Not part of the stall target. A stall cycle is a cycle with a data
+       request held by ``dreq_ready_o`` low, so a core that waits for the
+       answer to a drain point is not stalled by that definition. The lock
+       program waits so for most of its run and shows no stall cycle.
+   * - Record valid upsets against the lane rule
+     - Not injected. A valid flip that would leave lane 1 valid without lane
+       0 waits for a cycle where it keeps the rule, because the ingress
+       asserts the rule (``lane1_needs_lane0``) and stops the simulation,
+       and the interface gives no outcome for such a record.
+   * - Faults that find no site
+     - 28 of the 1,088 faults of ``make inject`` never fire, each after a
+       second try, because the program has no request, store or undo-word
+       write left after the fault's share of it. They are reported and
+       counted neither way.
+   * - Shadow and undo-word upsets found late
+     - The injection campaign waits at most 2,000 cycles for an upset shadow
+       entry or undo word to be corrected, written again or freed. An upset
+       still present at a later restore is charged to the fault that caused
+       that restore.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.

@@ -374,9 +374,16 @@ feature.
        and passes.
      - Exists, expected to fail (Known Issues, section 2)
    * - Injection campaign
-     - Single transient injections across records, requests and shadow, each
-       recovered or escalated, every miss printed
-     - Planned
+     - InjectCampaign: single transient faults in mode 2 on records, data
+       and fetch requests, shadow entries, store-buffer code words and undo
+       words, each classified against Spike (section 2.10)
+     - Exists. One run and one case fail on a fetch read after the halt
+       and are expected failures (Known Issues, section 2).
+   * - Error-free rollback mode
+     - RollbackTargets: every program at skews 1 and 4 in mode 2 with no
+       fault, with the stall and undo-bank figures of section 5
+     - Exists. store_loop misses the stall target and is an expected
+       failure at both skews (Known Issues, section 2).
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
@@ -899,6 +906,134 @@ stands for the instruction it would take it on.
      - irq_o 0 until the replayed load completes, then the same count on
        both cores
 
+2.10 Injection Campaign
+-----------------------
+
+Each run of the campaign (``InjectCampaign`` in ``dv/top/cocotb_inject.py``)
+starts one program on both cores in mode 2 and injects single transient
+faults drawn from the run's seed. A fault is drawn group first, so that the
+six groups of the table below are hit equally often, and then field, core,
+lane, entry and bit. It fires once the core it hits (the leading core for
+internal state) has reached a random share of the program's steps, after 1
+to 63 further cycles. The sites are given in the table.
+
+.. list-table:: Injection sites
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Group
+     - Site
+     - Fault
+   * - Retirement records
+     - Every field of ``kun_retire_t``, either core, either lane
+     - One bit flipped for one cycle in a lane that holds a record. A valid
+       bit can also be raised in an empty lane.
+   * - Data requests
+     - Every field of ``kun_dreq_t`` and the valid, either core
+     - One bit flipped in the first cycle of the next request, or its valid
+       dropped for one cycle
+   * - Fetch requests
+     - ``id``, ``addr`` and the valid, either core
+     - One bit of the next fetch flipped, or the valid dropped for one cycle
+       of a presented fetch or raised for one cycle with a free identifier
+   * - Shadow
+     - ``u_shadow.entry_q``, 95 (72,64) code words
+     - One bit of a random entry
+   * - Store buffer
+     - ``u_store_buffer.addr_code_q``, 64 (44,37) code words, and
+       ``u_store_buffer.lane_code_q``, 512 (13,8) code words
+     - One bit of the address, or of a byte lane the store writes, in the
+       entry that the leading core's next store takes
+   * - Undo words
+     - The undo-word site of section 2.7, 8 banks of 2 lanes of 96 (72,64)
+       code words
+     - One bit of the next undo word to be written, in any bank and lane
+
+The port faults change only what the core model drives, through its record,
+data and fetch hooks, and the model goes on as a healthy core would. The
+internal names are those of the cover tests, of the store buffer's unit
+bench and of section 2.7. The entry that a store takes is the only one whose
+byte code words change within 32 cycles of its presentation, and the store
+buffer's code words are given new random contents at every reset so that a
+replayed store still changes its entry.
+
+Several faults share a run, and each outcome is classified alone because the
+next fault is armed only once the window of the one before has closed. A
+window closes at the first of the events below.
+
+* An escalation. The block is then reset, the memories are loaded again and
+  the program starts again for the faults left.
+* After a rollback, two epochs verified after the resume: the forced epoch
+  and one opened after it, which clears the retry counter.
+* With no rollback, a rise of CNT_EPOCHS by eight, because at most eight
+  epochs are live at the fault, or the answer to a drain point presented
+  after the fault. Either proves that the epoch open at the fault has
+  verified. An upset store-buffer entry also waits for its store's write,
+  and an upset shadow entry or undo word for its word to change, for at
+  most 2,000 cycles.
+* At the end of the program, 1,000 cycles after the last store has been
+  written, longer than the store age limit and the CRC watchdog.
+
+The outcomes are given in the table. The result is every load value and
+restored register, checked by the core models, the store stream on AXI set
+0 (each store exactly once and in program order), the device reads and the
+final memory and device image. Each piece of evidence against Spike goes to
+the latest fault that fired before it. A core-model message between a fault
+and the halt of its rollback belongs to the discarded epochs and is kept as
+a note. The core models check every restore against Spike's state and the
+instret mirror, and the rollback monitor of section 2.6 checks each rollback
+at the ports. Its sequence errors fail the run. The lockstep monitor's skew
+rule is not applied from two cycles before each halt to SKEW + 1 cycles
+after it, because the responses in the delay line toward the trailing core
+are dropped at detection (Interface, section 9.2). A store written before the
+trailing core presented it, or presented again after its write, and a
+restore target after the faulty step or before a completed drain point, are
+evidence against the fault whose window holds them.
+
+.. list-table:: Injection outcomes
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - Condition
+   * - Recovered
+     - CNT_MISMATCH rose, the fault pair stayed 01 and the result is Spike's
+   * - Masked
+     - No mismatch, the fault pair stayed 01 and the result is Spike's.
+       Counted with recovered and reported separately.
+   * - Escalated
+     - The fault pair rose to 10
+   * - Silent corruption
+     - The result differs from Spike's, or the program stops retiring, with
+       the fault pair at 01
+
+``test_inject.py`` classifies the faults of its runs and fails below 99%
+recovered or masked, or on any silent corruption. It prints every fault that
+was neither, with its seed, site and cycle, and one summary line, which it
+also writes to ``build/top/inject.txt``. An AXI request that the slave
+models reject inside a fault's window is kept as a note of that fault.
+``KUN_INJECT_ONLY`` runs chosen faults of a run's plan alone, and
+``test_inject_case`` keeps such faults as regression tests, each of which
+must be recovered or masked. The two campaigns are given in the table.
+
+.. list-table:: Injection campaigns
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - fp, stores, fences and csr at skews 1 to 4 in turn, 48 faults, seeds
+       500 to 503
+   * - ``make inject``
+     - Every program at every skew, 1,088 faults, seeds 5000 to 5063. The
+       long programs get fewer faults (lock 2, alu_branch and memcpy 3 per
+       run), because a fault that escalates starts the program again. The
+       run also fails with fewer than 1,000 faults fired. It took 9,763 s of
+       CPU time, two runs at a time on a machine shared with other work,
+       and its longest run (lock at skew 3) took 1,049 s. On 8 cores that
+       comes to about 25 minutes, which has not been measured.
+
 3 Cover Points
 ==============
 
@@ -1169,10 +1304,18 @@ The invariants and the checks that hold them are given in the table.
 =========
 
 The targets are the requirements' figures, measured on the team's programs
-with the testbench memory at 40 cycles of latency. Only the recovery time has
-been measured, by ``test_recovery_summary`` in ``dv/top/test_rollback.py``.
-The lockstep tests print the stall counters, but no figure is claimed from
-them.
+with the testbench memory at 40 cycles of latency and 30% backpressure per
+channel. ``test_targets.py`` runs every program at skews 1 and 4 in mode 2
+with no fault (RollbackTargets). It clears the counters with CTRL.CNT_CLR
+once STATUS shows the cores running and reads them in the cycle after both
+core models finish, so each figure covers one program's run. Each run fails
+on its own figure, and the last test prints one line per figure and writes
+them to ``build/top/targets.txt``. The gating figure is the one that
+SplitPrograms measures, read from its runs. The 32 runs took 1,575 s of CPU
+time on a machine shared with other work, 1,247 s of it in lock, alu_branch
+and memcpy. The recovery time is measured by the rollback tests (section
+2.6) and the injection campaign. How each target is measured is given in the
+table.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -1190,19 +1333,50 @@ them.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%
-     - Sum of CNT_STALL0 to CNT_STALL5 over CNT_CYCLES for each program.
-       CNT_STALL6 (AXI backpressure) is not caused by the block. Until causes
-       2 to 4 are counted separately, their cycles fall under the other
-       causes.
+     - Sum of CNT_STALL0 to CNT_STALL5 over CNT_CYCLES for each run.
+       CNT_STALL6 (AXI backpressure) is not caused by the block and is
+       printed only.
    * - Undo banks out of the active state, error-free rollback mode
      - 70% of bank-cycles
-     - 1 minus the sum of CNT_BANK0 to CNT_BANK7 over 8 times CNT_CYCLES
+     - 1 minus the sum of CNT_BANK0 to CNT_BANK7 over 8 times CNT_CYCLES,
+       for each run
    * - Checking units gated in split mode
      - 99% of cycles
-     - CNT_GATED over CNT_CYCLES
+     - CNT_GATED over CNT_CYCLES after each SplitPrograms run
    * - Single transient injections recovered
      - 99%
-     - Injection campaign, every escalated injection printed
+     - Injection campaign (section 2.10), recovered and masked faults over
+       all faults fired, with no silent corruption
+
+A stall cycle is one in which the leading core holds a data request that is
+not taken (Interface, Counters), so the cycles in which a core waits for the
+answer to a drain point are not counted. The lock program spends most of its
+cycles so and shows no stall cycle. The figures measured are given in the
+table.
+
+.. list-table:: Measured targets
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - Recovery time
+     - Met. Worst 73 cycles over the rollbacks of the 547 recovered faults
+       of ``make inject``, and 71 in the rollback tests (row above)
+   * - Stall, error-free mode 2
+     - Missed by store_loop, whose causes 0 to 5 reach 10.7% of CNT_CYCLES at
+       skew 1 and 12.2% at skew 4, nearly all cause 0 (store buffer full).
+       Every other program stays at or below 0.83% (memcpy at skew 4), and
+       most show no stall cycle. 32 runs.
+   * - Undo banks out of the active state
+     - Met, at least 85.0% of bank-cycles (csr at skew 1), 32 runs
+   * - Gating in split mode
+     - Met, every cycle gated in each of the 10 SplitPrograms runs
+   * - Single transient injections
+     - Met. ``make inject``: 1,060 faults fired, 100.0% recovered (547
+       recovered, 513 masked, none escalated, no silent corruption), 28 not
+       fired. ``make test``: 48 faults, 100.0% recovered (19 recovered, 29
+       masked), 300 s of CPU time.
 
 6 Formal
 ========
