@@ -1041,8 +1041,8 @@ second epoch verified after the resume and the first sign of progress past the
 restore point. Lockstep entry also clears it. A mismatch found while the
 counter equals or exceeds RETRY_LIMIT escalates instead of starting a
 rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
-a mismatch is logged with cause 12 in place of its own cause, with its own
-field, epoch and address. The sequencer reports the escalation once more with
+a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
+of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
 cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 
@@ -2260,8 +2260,9 @@ mirrors that follow the privileged architecture's rules.
        leading core is not halted, and loaded with ``wdata`` by a record that
        writes CSR 0xB00. At every boundary the slot keeps the mirror's
        offset against a free-running cycle count, and a restore writes that
-       offset plus the current free-running count, so time moves on across
-       a rollback and a write in a discarded epoch is undone. The
+       offset plus the free-running count of at most four cycles before the
+       write, so time moves on across a rollback and a write in a discarded
+       epoch is undone. The mirror takes the value written. The
        free-running count is zero, like the mirror, in the cycle in which
        the leading core is released at the end of the lockstep entry, so a
        restore to the first epoch gives the cycles since that release.

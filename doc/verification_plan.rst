@@ -10,10 +10,8 @@ Kununurra-DCLS Verification Plan
 
 Status is given for every item as it stands in the repository: *exists* means
 the item is committed and runs, *planned* means it is not yet written. Split
-mode and detection-only lockstep are built and tested at the top level. The
-directed rollback tests of section 2.6, the counterexample tests of section
-2.4 and the rollback corner tests of section 2.8 run on the rollback sequence
-now on the main branch, and those that fail are listed in the known issues.
+mode, detection-only lockstep and lockstep with rollback are built and tested
+at the top level, and the tests that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
 mutant run and every unit and top-level test. The Murphi models (``make
@@ -342,9 +340,10 @@ feature.
      - Exists. The runs of sections 2.4, 2.6 and 2.8 pass except as listed
        in the Known Issues, section 2.
    * - Retry and escalation
-     - RetryLimit: a fault after every resume, escalation with cause 12,
-       counted in ERR_COUNT, after exactly RETRY_LIMIT rollbacks (1 and 2). TransientsRecover:
-       three faults at RETRY_LIMIT 1, each after progress, all recovered
+     - RetryLimit: a fault after every resume, escalation after exactly
+       RETRY_LIMIT rollbacks (1 and 2) with cause 12 in ERR_INFO and two
+       errors in ERR_COUNT. TransientsRecover: three faults at RETRY_LIMIT 1,
+       each after progress, all recovered
      - Exists, passes
    * - Drain points and replay
      - Device loads, atomics and fences with a mismatch at each step, device
@@ -372,11 +371,11 @@ feature.
        a cycle with an equal data request, ERR_INFO cause 1 with
        FLD_FETCH_VLD. SG-4-mismatch checks the same with a spurious fetch
        and passes.
-     - Exists, expected to fail (Known Issues, section 2)
+     - Exists, passes
    * - Injection campaign
      - InjectCampaign: single transient faults in mode 2 on records, data
        and fetch requests, shadow entries, store-buffer code words and undo
-       words, each classified against Spike (section 2.10)
+       words, each classified against Spike (section 2.11)
      - Exists. One run and one case fail on a fetch read after the halt
        and are expected failures (Known Issues, section 2).
    * - Error-free rollback mode
@@ -422,11 +421,8 @@ the table.
    * - An ECC error in an undo bank during restore
      - Single error corrected, double error escalates
      - Unit test in ``dv/unit/checkpoint``. At the top level UndoEcc through
-       the undo-word site of section 2.7, single and double errors, which
-       pass
-     - Unit test in ``dv/unit/checkpoint``. At the top level EccUndoSingle
-       and EccUndoDouble (section 2.9), which pass, and UndoEcc, which cannot
-       inject until its path is given, so it fails.
+       the undo-word site of section 2.7, single and double errors, and
+       EccUndoSingle and EccUndoDouble (section 2.9), which all pass
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
@@ -608,7 +604,8 @@ trailing core and runs the program to its end. The cases are listed in the
 table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
 to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
 one skew, 33 runs in all. ``make test-rollback`` runs every case at every skew,
-80 runs.
+80 runs, which all passed with a worst recovery time of 71 and a mean of 63.2
+cycles over 92 rollbacks.
 
 .. list-table:: Directed mismatches in mode 2
    :header-rows: 1
@@ -663,9 +660,9 @@ per run and one for the session to ``build/top/recovery.txt``.
 -------------------
 
 Faults are injected by writing internal state through the simulator. The
-undo RAM arrays of the behavioural ``kun_sram`` model are public for this,
-and the table gives their path below the top level for slot *s* (0 to 7) and
-retirement lane *l* (0 or 1).
+arrays in the table are public for this. The undo paths are given for slot
+*s* (0 to 7) and retirement lane *l* (0 or 1), and store-buffer entry *e* is
+0 to 63. Every array is one packed vector with word 0 in the low bits.
 
 .. list-table:: Injection sites
    :header-rows: 1
@@ -679,6 +676,19 @@ retirement lane *l* (0 or 1).
        [72\ *k*\ +71:72\ *k*\ ], written while the slot is live and
        read by the restore walk. The path exists only without
        ``KUN_SRAM_MACRO``.
+   * - Shadow entry
+     - ``u_shadow.entry_q``, 95 code words of 72 bits, entry *k* at bits
+       [72\ *k*\ +71:72\ *k*\ ]. Listed CSR *n* is entry 63 + *n*.
+   * - Store-buffer address
+     - ``u_store_buffer.addr_code_q``, 64 (44,37) code words, entry *e* at
+       bits [44\ *e*\ +43:44\ *e*\ ].
+   * - Store-buffer byte lane
+     - ``u_store_buffer.lane_code_q``, 64 entries of eight (13,8) code words,
+       lane *b* of entry *e* at bits [104\ *e* + 13\ *b*\ +12:104\ *e* + 13\ *b*\ ].
+   * - Store-buffer strobe copy
+     - ``u_store_buffer.strb_q``, 64 entries of three copies of eight
+       strobes, strobe *b* of copy *c* of entry *e* at bit
+       24\ *e* + 8\ *c* + *b*.
 
 2.8 Rollback Corner Tests
 -------------------------
@@ -706,9 +716,7 @@ the checks of the table from the rollback watcher.
        different PC into each core, is left out.
    * - Ready outputs
      - The leading core's ``dreq_ready_o`` and ``freq_ready_o`` low from the
-       cycle after its halt for a rollback until its ``halt_ack_i``. The
-       rollback monitor's check to the resume is left out (Known Issues,
-       section 3).
+       cycle after its halt for a rollback until its ``halt_ack_i``
    * - mcycle
      - The cycle of its write since the leading core's resume at lockstep
        entry, less the cycles with that core's ``halt_req`` high, to the
@@ -791,9 +799,7 @@ surviving timeline. Each of these is compared with the policy model
 (section 1). A boundary that is misplaced and then corrected before the next
 rollback shifts no identifier and no count, and is not seen. Faults of one run
 are at least 48 instructions apart, so each rollback is over before the next
-fault's step is reached. The tests drop the rollback monitor's reports of the
-leading core's ready outputs high from its halt acknowledge on, which the
-interface allows (Known Issues, section 3).
+fault's step is reached.
 
 The policy tests are given in the table.
 
@@ -906,7 +912,67 @@ stands for the instruction it would take it on.
      - irq_o 0 until the replayed load completes, then the same count on
        both cores
 
-2.10 Injection Campaign
+2.10 Rollback Gap Tests
+-----------------------
+
+The tests of ``dv/top/test_rollback_gaps.py`` cover a switch from mode 1 to
+mode 2 under traffic and rollbacks over drain points, traps and counter
+writes. The program ``rollback_gaps`` holds a FENCE, an LR/SC pair and an
+AMO, then two traps (an ecall and a write of mhartid) taken by its own
+handler and writes of minstret and mcycle, alone between two fences. Its
+labels place the faults. Each run that recovers is held to the checks of
+section 2.8, and the one that escalates to the escalation checks of the same
+section, with memory built from the writes that were kept.
+
+The cases are given in the table. Each runs once, on the seed and skew named
+in the test file, and the four take about two CPU minutes.
+
+.. list-table:: Rollback gap cases
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Case
+     - Stimulus
+     - Check
+   * - switch-early
+     - ``muldiv`` in mode 1 with distance and store triggers out of reach,
+       MODE 2 written a quarter into the program, and a record fault on the
+       trailing core's copy of a step the leading core retired before the
+       write
+     - STATUS mode 1 with MODE_BUSY set until the change, then escalation
+       with cause 3 and field 13 after mode 2 is in force, no rollback
+   * - switch-late
+     - ``muldiv`` in mode 1, MODE 2 written a fifth into the program, a
+       trailing-core fetch mismatch once CNT_EPOCHS has grown by 8 after mode
+       2 is in force
+     - STATUS as above, one rollback to a step after the MODE write, cause 1
+       and field 10 in ERR_INFO
+   * - atomic-epochs
+     - Record faults on the step before the FENCE, then on the SC and the
+       AMO after their writes
+     - Targets before the FENCE, at the SC and at the AMO, CNT_REPLAY 0, 0
+       and 1 at the halts and 2 at the end, exclusive reads and writes per
+       address as in Spike's run
+   * - trap-counters
+     - Record fault after the mcycle write, closed by the second fence
+     - Target at the ecall, minstret from the instret mirror, mcycle the
+       cycles since the lockstep release within 8 and below the discarded
+       write
+
+CNT_EPOCHS growing by 8 from a read taken with mode 2 in force means that
+every epoch opened in mode 1 has verified, because at most eight epochs are
+live. In switch-early the change took effect about 530 cycles after the write,
+at the first boundary that fell due. switch-early, switch-late and
+atomic-epochs pass. trap-counters fails on the restored mcycle and is marked
+as an expected failure (known issues, section 2). The mcycle check of
+trap-counters is stricter than the watcher's of section 2.8, which also
+accepts a count that stops while the leading core is halted.
+
+No fault is placed between an LR and its SC. A rollback clears the
+reservation, so the SC then fails, as the interface allows, and the
+trace-replaying core model cannot follow a run that leaves Spike's path.
+
+2.11 Injection Campaign
 -----------------------
 
 Each run of the campaign (``InjectCampaign`` in ``dv/top/cocotb_inject.py``)
@@ -937,22 +1003,21 @@ to 63 further cycles. The sites are given in the table.
      - One bit of the next fetch flipped, or the valid dropped for one cycle
        of a presented fetch or raised for one cycle with a free identifier
    * - Shadow
-     - ``u_shadow.entry_q``, 95 (72,64) code words
+     - The shadow-entry site of section 2.7, 95 code words
      - One bit of a random entry
    * - Store buffer
-     - ``u_store_buffer.addr_code_q``, 64 (44,37) code words, and
-       ``u_store_buffer.lane_code_q``, 512 (13,8) code words
+     - The store-buffer address and byte-lane sites of section 2.7
      - One bit of the address, or of a byte lane the store writes, in the
        entry that the leading core's next store takes
    * - Undo words
-     - The undo-word site of section 2.7, 8 banks of 2 lanes of 96 (72,64)
-       code words
+     - The undo-word site of section 2.7, 8 slots of 2 lanes of 96 code
+       words
      - One bit of the next undo word to be written, in any bank and lane
 
 The port faults change only what the core model drives, through its record,
 data and fetch hooks, and the model goes on as a healthy core would. The
-internal names are those of the cover tests, of the store buffer's unit
-bench and of section 2.7. The entry that a store takes is the only one whose
+internal state is written at the sites of section 2.7. The entry that a store
+takes is the only one whose
 byte code words change within 32 cycles of its presentation, and the store
 buffer's code words are given new random contents at every reset so that a
 replayed store still changes its entry.
@@ -1345,7 +1410,7 @@ table.
      - CNT_GATED over CNT_CYCLES after each SplitPrograms run
    * - Single transient injections recovered
      - 99%
-     - Injection campaign (section 2.10), recovered and masked faults over
+     - Injection campaign (section 2.11), recovered and masked faults over
        all faults fired, with no silent corruption
 
 A stall cycle is one in which the leading core holds a data request that is

@@ -10,7 +10,7 @@
 const
   NUM_SLOTS    : 3;
   SB_DEPTH     : 2;
-  RETRY_LIMIT  : 2;
+  RETRY_LIMIT  : 1;
   MAX_FAULTS   : 2;
   CTRL_DEPTH   : 3;
   DATA_DEPTH   : 2;
@@ -34,6 +34,8 @@ const
   RULE_BCAST_FIRST  : true;
   RULE_HOLD_MODE    : true;
   RULE_SQUASH_FIRST : true;
+  RULE_TRAIL_LINE   : true;
+  RULE_GRACE_WAIT   : true;
 
   -- Program: two stores, a normal load, a device load and an AMO, then end.
   -- The interrupt handler is one device load of its own.
@@ -156,6 +158,8 @@ var
   seq        : SeqState;
   seq_q      : SeqQ;
   frozen     : boolean;
+  grace      : boolean;
+  trail_late : boolean;
   target     : SlotId;
   halt_sent  : array [CoreId] of boolean;
   halt_drain : array [CoreId] of boolean;
@@ -349,8 +353,12 @@ begin
   m.point.pos := 0;
   m.point.inh := false;
   m.stale := g;
+  -- The trailing core resumes skew cycles after the leading core, and the
+  -- delay line carries it what the leading core received meanwhile
   for c : CoreId do
-    if !RULE_FLUSH | ((seq = SQ_RUN | seq = SQ_MODE_HALT) & !acked[c]) then
+    if !RULE_FLUSH
+       | ((seq = SQ_RUN | seq = SQ_MODE_HALT)
+          & (!acked[c] | (c = 1 & trail_late & RULE_TRAIL_LINE))) then
       m.core := c;
       data_send(c, m);
     endif;
@@ -437,12 +445,35 @@ begin
   endif;
 end;
 
+-- The bottom slot meets its verify condition
+function verify_ready(s : SlotId) : boolean;
+begin
+  return slot[s].st = S_CLOSED
+         & slot[s].crc[0] = CRC_GOOD & slot[s].crc[1] = CRC_GOOD
+         & slot[s].ncmp = slot[s].nst;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Detection, halt and escalation
 -- -----------------------------------------------------------------------------
 
+-- The trailing core's resume, skew cycles after the leading core's. The
+-- rollback ended with the leading core's resume.
+procedure resume_trailing();
+begin
+  send_simple(1, M_RESUME);
+  halt_sent[1] := false;
+  halt_drain[1] := false;
+  acked[1] := false;
+  inv_acked[1] := false;
+  trail_late := false;
+end;
+
 procedure halt_core(c : CoreId);
 begin
+  if c = 1 & trail_late then
+    resume_trailing();
+  endif;
   if !halt_sent[c] then
     halt_sent[c] := true;
     send_simple(c, M_HALT);
@@ -462,6 +493,7 @@ procedure escalate();
 begin
   fault_pair := true;
   frozen := true;
+  grace := false;
   halt_drain[0] := false;
   halt_drain[1] := false;
   halt_core(0);
@@ -472,19 +504,34 @@ begin
   seq := SQ_ESC;
 end;
 
+-- Detection. Verification stops with the timing of an escalation, so the
+-- bottom slot still verifies when its condition already holds, and the
+-- target is the slot above it.
 procedure latch();
 begin
   if seq = SQ_RUN | seq = SQ_MODE_HALT | seq = SQ_MODE_DRAIN then
+    if trail_late then
+      resume_trailing();
+    endif;
     if RULE_FREEZE then
       frozen := true;
     endif;
-    target := bottom;
-    latch_tgt := bottom;
+    grace := verify_ready(bottom);
+    if grace then
+      target := next_slot(bottom);
+    else
+      target := bottom;
+    endif;
+    latch_tgt := target;
     if RULE_DRAIN_CANCEL then
       halt_drain[0] := false;
       halt_drain[1] := false;
     endif;
-    if retry + 1 >= RETRY_LIMIT then
+    -- responses still in the delay line toward the trailing core are dropped
+    if RULE_FLUSH then
+      data_flush(1);
+    endif;
+    if retry >= RETRY_LIMIT then
       escalate();
     else
       retry := retry + 1;
@@ -569,6 +616,8 @@ begin
   seq_q.n := 0;
   undefine seq_q.buf;
   frozen := false;
+  grace := false;
+  trail_late := false;
   undefine target;
   undefine latch_tgt;
   retry := 0;
@@ -666,7 +715,8 @@ ruleset c : CoreId do
           if c = 1 then trail_close(); endif;
         endif;
       case K_LOAD:
-        if c = 0 then
+        -- no new read is issued from detection until the resume
+        if c = 0 & (seq = SQ_RUN | seq = SQ_MODE_HALT) then
           assert !bus_ld "second normal load outstanding";
           bus_ld := true;
         endif;
@@ -682,16 +732,20 @@ ruleset c : CoreId do
   end;
 
   -- Present a retired store on the data port
+  -- From detection to the resume the leading core's requests are not taken,
+  -- and the trailing core's are taken and discarded without a compare.
   rule "core present store"
     !core[c].hung & core[c].unpres & core[c].st != C_HALTED
-    & (c = 1 | sb_n < SB_DEPTH)
-    & (c = 0 | st_cmp[core[c].un_id] = ST_LPRES)
+    & (c = 1 | (sb_n < SB_DEPTH & seq != SQ_HALT & seq != SQ_RESTORE))
+    & (c = 0 | st_cmp[core[c].un_id] = ST_LPRES | seq = SQ_HALT | seq = SQ_RESTORE)
   ==>
   var id : StoreId;
   begin
     id := core[c].un_id;
     core[c].unpres := false;
-    if c = 0 then
+    if c = 1 & (seq = SQ_HALT | seq = SQ_RESTORE) then
+      -- discarded
+    elsif c = 0 then
       st_cmp[id] := ST_LPRES;
       st_bad[id] := core[c].un_bad;
       sb_alloc(id, st_slot[id], core[c].un_bad);
@@ -897,13 +951,11 @@ begin
 end;
 
 rule "verify and commit"
-  !frozen & seq != SQ_ESC
-  & slot[bottom].st = S_CLOSED
-  & slot[bottom].crc[0] = CRC_GOOD & slot[bottom].crc[1] = CRC_GOOD
-  & slot[bottom].ncmp = slot[bottom].nst
+  (!frozen | grace) & seq != SQ_ESC & verify_ready(bottom)
 ==>
 var m : Msg;
 begin
+  grace := false;
   for i : StoreId do
     if st_cmp[i] = ST_CMPD & st_slot[i] = bottom then
       st_ver[i] := true;
@@ -1193,7 +1245,11 @@ begin
       endif;
       acked[m.core] := true;
       if seq = SQ_MODE_HALT & m.core = 0 & halt_drain[0] then
-        -- the trailing core's halt is the leading core's, skew cycles later
+        -- the trailing core's halt is the leading core's, skew cycles later,
+        -- so it follows a resume still on its way
+        if trail_late then
+          resume_trailing();
+        endif;
         halt_drain[1] := true;
         halt_sent[1] := true;
         undefine resp;
@@ -1260,7 +1316,7 @@ end;
 
 -- Quiesce done: restore the oldest unverified epoch
 rule "sequencer restore"
-  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld
+  seq = SQ_HALT & acked[0] & acked[1] & !bus_ld & (!grace | !RULE_GRACE_WAIT)
   & (io = IO_IDLE | !RULE_QUIESCE_CHK)
 ==>
 var m : Msg;
@@ -1327,23 +1383,31 @@ begin
   seq := SQ_RESTORE;
 end;
 
+-- The leading core resumes first and the trailing core skew cycles later.
+-- The rollback ends with the trailing core's resume.
 rule "sequencer resume"
   seq = SQ_RESTORE & inv_acked[0] & inv_acked[1]
   & (sb_q.n = 0 | !RULE_SQUASH_FIRST)
 ==>
 begin
-  for c : CoreId do
-    send_simple(c, M_RESUME);
-    halt_sent[c] := false;
-    halt_drain[c] := false;
-    acked[c] := false;
-    inv_acked[c] := false;
-  endfor;
+  send_simple(0, M_RESUME);
+  halt_sent[0] := false;
+  halt_drain[0] := false;
+  acked[0] := false;
+  inv_acked[0] := false;
   frozen := false;
   undefine target;
   undefine latch_tgt;
   replay_due := rb_valid;
+  trail_late := true;
   seq := SQ_RUN;
+end;
+
+rule "trailing core resume"
+  trail_late
+==>
+begin
+  resume_trailing();
 end;
 
 -- Acknowledge limit expired: only a core that never answers reaches it
@@ -1379,8 +1443,8 @@ end;
 -- Properties
 -- -----------------------------------------------------------------------------
 
-invariant "a single transient fault never escalates"
-  fault_pair -> (faults >= 2 | hangs > 0 | slverrs > 0);
+invariant "no more faults than the retry limit escalate"
+  fault_pair -> (faults > RETRY_LIMIT | hangs > 0 | slverrs > 0);
 
 invariant "verified stores are written in order"
   forall i : StoreId do st_ver[i] = false -> mem_next <= i endforall;

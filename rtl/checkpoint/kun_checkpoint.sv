@@ -44,6 +44,7 @@ module kun_checkpoint
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(SLOTS - 1);
+  localparam logic [SHADOW_IDX_W-1:0] MCYCLE_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 2);
 
   typedef logic [SLOT_IDX_W-1:0] slot_t;
 
@@ -94,6 +95,7 @@ module kun_checkpoint
   logic                                         running_q;
   slot_t                                        head_q;
   slot_t                                        head_d;
+  slot_t                                        head_succ;
   slot_t                                        open_q;
   slot_t                                        open_d;
   logic            [ SLOT_W:0]                  used_q;
@@ -114,6 +116,7 @@ module kun_checkpoint
   // Before lockstep entry the next slot to open is slot 0
   assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
   assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
+  assign head_succ  = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -147,6 +150,46 @@ module kun_checkpoint
   assign to_detect = (mode_i == MODE_ROLLBACK) && (cfg_i.mode_req == MODE_DETECT);
   assign opened_logged = (mode_i == MODE_ROLLBACK) ? !to_detect : to_rollback;
   assign mode_switch_o = allocate & (to_rollback | to_detect);
+
+  // ---------------------------------------------------------------------------
+  // Head slot start
+  // ---------------------------------------------------------------------------
+
+  // The head slot's start is copied from the table as the head moves, and the
+  // target is driven from these registers. The rollback sequence passes the
+  // target PC to the core ports in the same cycle, which leaves no time for a
+  // slot select in front of it.
+
+  kun_epoch_t                   head_epoch_q;
+  logic       [  RET_CNT_W-1:0] head_count_q;
+  logic       [       XLEN-1:0] head_pc_q;
+  logic       [STORE_SEQ_W-1:0] head_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= '0;
+      head_seq_q   <= '0;
+    end else if (entry_i) begin
+      head_epoch_q <= '0;
+      head_count_q <= '0;
+      head_pc_q    <= cfg_i.lock_entry_pc;
+      head_seq_q   <= '0;
+    end else if (!restore_done) begin
+      if (allocate && next_slot == head_d) begin
+        head_epoch_q <= boundary_i.epoch;
+        head_count_q <= boundary_i.count;
+        head_pc_q    <= boundary_i.start_pc;
+        head_seq_q   <= boundary_i.store_seq;
+      end else if (commit) begin
+        head_epoch_q <= epoch_q[head_succ];
+        head_count_q <= start_count_q[head_succ];
+        head_pc_q    <= start_pc_q[head_succ];
+        head_seq_q   <= start_seq_q[head_succ];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Verification
@@ -215,7 +258,7 @@ module kun_checkpoint
       matched_q[head_q] & stores_done[head_q];
 
   assign verified_o.valid = commit;
-  assign verified_o.epoch = epoch_q[head_q];
+  assign verified_o.epoch = head_epoch_q;
 
   // ---------------------------------------------------------------------------
   // Allocation, commit and reopen
@@ -249,7 +292,7 @@ module kun_checkpoint
       end
       if (commit) begin
         state_d[head_q] = SLOT_FREE;
-        head_d          = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        head_d          = head_succ;
       end
       used_d = used_q + (SLOT_W + 1)'(allocate) - (SLOT_W + 1)'(commit);
     end
@@ -422,22 +465,38 @@ module kun_checkpoint
 
   logic [XLEN-1:0] mirror_instret;
   logic [XLEN-1:0] mirror_mcycle;
+  logic            mcycle_sent;
+  logic [XLEN-1:0] mcycle_sent_value;
+
+  // The mcycle mirror follows the value the walk writes to the cores
+  always_comb begin
+    mcycle_sent       = 1'b0;
+    mcycle_sent_value = rest_wr_o[0].data;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rest_wr_o[lane].valid && (rest_wr_o[lane].idx == MCYCLE_ENTRY)) begin
+        mcycle_sent       = 1'b1;
+        mcycle_sent_value = rest_wr_o[lane].data;
+      end
+    end
+  end
 
   kun_ckpt_mirror #(
       .SLOTS(SLOTS)
   ) u_mirror (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .entry_i     (entry_i),
-      .rec_i       (rec_i),
-      .rec_epoch_i (rec_epoch_i),
-      .lead_run_i  (lead_run_i),
-      .save_i      (allocate),
-      .save_epoch_i(boundary_i.epoch),
-      .restore_i   (restore_start_i),
-      .target_i    (head_q),
-      .instret_o   (mirror_instret),
-      .mcycle_o    (mirror_mcycle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_i            (entry_i),
+      .rec_i              (rec_i),
+      .rec_epoch_i        (rec_epoch_i),
+      .lead_run_i         (lead_run_i),
+      .save_i             (allocate),
+      .save_epoch_i       (boundary_i.epoch),
+      .restore_i          (restore_start_i),
+      .target_i           (head_q),
+      .mcycle_sent_i      (mcycle_sent),
+      .mcycle_sent_value_i(mcycle_sent_value),
+      .instret_o          (mirror_instret),
+      .mcycle_o           (mirror_mcycle)
   );
 
   // ---------------------------------------------------------------------------
@@ -469,7 +528,7 @@ module kun_checkpoint
       .rst_ni          (rst_ni),
       .start_i         (restore_start_i),
       .head_i          (head_q),
-      .epoch_i         (epoch_q[head_q]),
+      .epoch_i         (head_epoch_q),
       .dirty_i         (dirty_q),
       .lane_i          (lane_q),
       .ready_i         (restore_ready),
@@ -507,10 +566,10 @@ module kun_checkpoint
 
   assign target_o.valid = running_q;
   assign target_o.logged = running_q & (&(logged_q | free_vec));
-  assign target_o.epoch = epoch_q[head_q];
-  assign target_o.count = start_count_q[head_q];
-  assign target_o.start_pc = start_pc_q[head_q];
-  assign target_o.store_seq = start_seq_q[head_q];
+  assign target_o.epoch = head_epoch_q;
+  assign target_o.count = head_count_q;
+  assign target_o.start_pc = head_pc_q;
+  assign target_o.store_seq = head_seq_q;
 
   // ---------------------------------------------------------------------------
   // Rollback and power assertions
@@ -557,6 +616,14 @@ module kun_checkpoint
   `KUN_ASSERT(allocate_in_order, allocate |=> (open_q == $past(next_slot)), clk_i, rst_ni)
 
   `KUN_ASSERT(commit_from_head, commit |-> (state_q[head_q] == SLOT_CLOSED), clk_i, rst_ni)
+
+  logic head_start_same;
+
+  assign head_start_same = (head_epoch_q == epoch_q[head_q]) &&
+      (head_count_q == start_count_q[head_q]) && (head_pc_q == start_pc_q[head_q]) &&
+      (head_seq_q == start_seq_q[head_q]);
+
+  `KUN_ASSERT(head_start_copied, head_start_same, clk_i, rst_ni)
 
   `KUN_ASSERT(no_commit_while_frozen, freeze_i |-> !commit, clk_i, rst_ni)
 
@@ -616,6 +683,23 @@ module kun_checkpoint
   `KUN_COVER(buffer_full, used_q == (SLOT_W + 1)'(SLOTS), clk_i, rst_ni)
 
   `KUN_COVER(commit_with_boundary, commit && allocate, clk_i, rst_ni)
+
+  // Target, restore and verification order. The stack proof in
+  // dv/unit/checkpoint/formal holds the same properties.
+  `KUN_ASSERT(target_after_last_verified, (running_q && last_verified_valid_q) |->
+              (!free_vec[head_q] && (target_o.epoch == next_epoch(last_verified_q))), clk_i, rst_ni)
+
+  `KUN_ASSERT(restore_reopens_target, restore_done |=> ((state_q[head_q] == SLOT_OPEN) &&
+              ($countones(free_vec) == SLOTS - 1) && (open_q == head_q) && $stable(head_q) &&
+              (used_q == (SLOT_W + 1)'(1))), clk_i, rst_ni)
+
+  // The forced post-rollback boundary is never deferred for want of a slot
+  `KUN_ASSERT(slot_ready_after_restore, restore_done |=> slot_ready_o, clk_i, rst_ni)
+
+  // The store buffer retags a late boundary's stores in the cycle after the
+  // boundary, so the epoch that boundary closes must not verify before the
+  // cycle after that.
+  `KUN_ASSERT(verify_after_close, commit |-> seq_closed_q[head_q], clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Stack invariants
