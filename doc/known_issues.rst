@@ -98,7 +98,8 @@ runs in CI without failing it. The table names each one.
        and not the rollback logic. Not yet worked on.
    * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
        ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
-       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059)
+       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
+       and ``test_inject_case`` fences-skew3-s502-fault7
      - The read issued after ``halt_req`` of section 1. The test holds the
        block to no new AXI read after the halt, which the design does not
        meet for requests taken before detection. Every injection of these
@@ -205,6 +206,26 @@ been run or not been met, and what the tests cannot observe.
        completed FENCE
      - Not tested at the top level. A rollback clears the reservation, so
        the SC then fails, which the trace-replaying core model cannot follow.
+   * - Stall cycles of the drain-point waits
+     - Not part of the stall target. A stall cycle is a cycle with a data
+       request held by ``dreq_ready_o`` low, so a core that waits for the
+       answer to a drain point is not stalled by that definition. The lock
+       program waits so for most of its run and shows no stall cycle.
+   * - Record valid upsets against the lane rule
+     - Not injected. A valid flip that would leave lane 1 valid without lane
+       0 waits for a cycle where it keeps the rule, because the ingress
+       asserts the rule (``lane1_needs_lane0``) and stops the simulation,
+       and the interface gives no outcome for such a record.
+   * - Faults that find no site
+     - 28 of the 1,088 faults of ``make inject`` never fire, each after a
+       second try, because the program has no request, store or undo-word
+       write left after the fault's share of it. They are reported and
+       counted neither way.
+   * - Shadow and undo-word upsets found late
+     - The injection campaign waits at most 2,000 cycles for an upset shadow
+       entry or undo word to be corrected, written again or freed. An upset
+       still present at a later restore is charged to the fault that caused
+       that restore.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
