@@ -170,10 +170,6 @@ been run or not been met, and what the tests cannot observe.
    * - Scan test mode
      - ``test_mode_i`` is checked by lint and elaboration only. The testbench
        ties it low, and no test drives it high.
-   * - Injection count of the full campaign
-     - Unmet by a small margin. ``make inject`` draws 1,014 injections, of
-       which 987 fire, below the 1,000 the campaign must make. The campaign
-       prints each of the 27 that did not fire with its seed and site.
    * - Top-level tests of a drain point compared before io takes it, and of
        the acknowledge limit with a held request
      - Both are covered by unit tests (io and sequencer). At the top level
