@@ -686,12 +686,15 @@ module kun_checkpoint
 
   // Target, restore and verification order. The stack proof in
   // dv/unit/checkpoint/formal holds the same properties.
-  `KUN_ASSERT(target_after_last_verified, (running_q && last_verified_valid_q) |->
-              (!free_vec[head_q] && (target_o.epoch == next_epoch(last_verified_q))), clk_i, rst_ni)
+  `KUN_ASSERT(
+      target_after_last_verified,
+      (running_q && last_verified_valid_q) |-> (!free_vec[head_q] && (target_o.epoch == next_epoch(
+      last_verified_q))), clk_i, rst_ni)
 
-  `KUN_ASSERT(restore_reopens_target, restore_done |=> ((state_q[head_q] == SLOT_OPEN) &&
-              ($countones(free_vec) == SLOTS - 1) && (open_q == head_q) && $stable(head_q) &&
-              (used_q == (SLOT_W + 1)'(1))), clk_i, rst_ni)
+  `KUN_ASSERT(restore_reopens_target,
+              restore_done |=> ((state_q[head_q] == SLOT_OPEN) && ($countones(free_vec)
+              == SLOTS - 1) && (open_q == head_q) && $stable(head_q)
+              && (used_q == (SLOT_W + 1)'(1))), clk_i, rst_ni)
 
   // The forced post-rollback boundary is never deferred for want of a slot
   `KUN_ASSERT(slot_ready_after_restore, restore_done |=> slot_ready_o, clk_i, rst_ni)
