@@ -274,12 +274,20 @@ reach.
 
    * - Cover point
      - Reason
-   * - ``rollback.epochs.4@2`` to ``rollback.epochs.8@2``
+   * - ``rollback.epochs.4@2``
      - The number of epochs a rollback discards is not visible at the ports.
        It is taken from the policy model in the policy tests, whose
        rollbacks discard one to three epochs. More need epochs left
        unverified behind stores that wait for the store buffer, where slots
        run short and the model no longer places the boundaries.
+   * - ``rollback.epochs.5@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.6@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.7@2``
+     - As for ``rollback.epochs.4@2``.
+   * - ``rollback.epochs.8@2``
+     - As for ``rollback.epochs.4@2``.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

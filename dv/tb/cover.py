@@ -857,7 +857,9 @@ def waived_points(text, modes="modes 0 and 1"):
             inside = False
         if not inside:
             continue
-        match = re.match(r"\s*\* - ``([a-z0-9_.@-]+)``", line)
+        match = re.match(r"\s*\* - ``([a-z0-9_.@-]+)``(.*)$", line)
+        if match and match.group(2).strip():
+            raise ValueError(f"a cover point row names one point alone, not {line.strip()!r}")
         if match:
             name = match.group(1)
             waived[name] = ""
