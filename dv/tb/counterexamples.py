@@ -442,6 +442,72 @@ class RollbackWatch:
 
 
 # -----------------------------------------------------------------------------
+# Responses and halts around a resume
+# -----------------------------------------------------------------------------
+
+
+class ResponseLog:
+    """Valid data and fetch responses to both cores and the cycles in which
+    halt_req rises and falls, all counted by one sampler so that the two
+    cores' events can be set side by side."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.responses = ([], [])
+        self.rises = ([], [])
+        self.falls = ([], [])
+        self.taken = ([], [])
+        self.reads = []
+        self._task = None
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+        return self._task
+
+    async def _run(self):
+        dut = self.dut
+        requests = [(getattr(dut, f"core{core}_dreq_valid_i"), getattr(dut, f"core{core}_dreq_ready_o"),
+                     getattr(dut, f"core{core}_dreq_i")) for core in range(2)]
+        ports = [(getattr(dut, f"core{core}_drsp_o"), getattr(dut, f"core{core}_frsp_o"),
+                  getattr(dut, f"core{core}_restore_o")) for core in range(2)]
+        previous = [1, 1]
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            self.cycle += 1
+            for core, (drsp, frsp, restore) in enumerate(ports):
+                for kind, port in (("data", drsp), ("fetch", frsp)):
+                    raw = int(port.value)
+                    if raw >> RSP_VALID & 1:
+                        self.responses[core].append((self.cycle, kind, raw))
+                halt = int(restore.value) >> RESTORE_HALT & 1
+                if halt and not previous[core]:
+                    self.rises[core].append(self.cycle)
+                if previous[core] and not halt:
+                    self.falls[core].append(self.cycle)
+                previous[core] = halt
+                valid, ready, request = requests[core]
+                if int(valid.value) and int(ready.value):
+                    self.taken[core].append((self.cycle, int(request.value) >> DREQ_OP & 7))
+            if int(dut.m0d_axi_arvalid_o.value) and int(dut.m0d_axi_arready_i.value):
+                self.reads.append((self.cycle, "AR", int(dut.m0d_axi_arid_o.value)))
+            if int(dut.m0d_axi_rvalid_i.value) and int(dut.m0d_axi_rready_o.value):
+                self.reads.append((self.cycle, "R", int(dut.m0d_axi_rid_i.value)))
+
+    def between(self, core, first, last):
+        """Responses to core in cycles [first, last)."""
+        return [entry for entry in self.responses[core] if first <= entry[0] < last]
+
+    def fall_after(self, core, cycle):
+        return next((fall for fall in self.falls[core] if fall > cycle), None)
+
+    def rise_after(self, core, cycle):
+        return next((rise for rise in self.rises[core] if rise > cycle), None)
+
+
+# -----------------------------------------------------------------------------
 # Store buffer depth and held write responses
 # -----------------------------------------------------------------------------
 

@@ -3,8 +3,10 @@
 # Directed tests from the protocol model counterexamples
 # =============================================================================
 
+import json
 import os
 import re
+from pathlib import Path
 
 import cocotb
 import pyuvm
@@ -14,14 +16,15 @@ from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses
                              env_int)
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
-from dv.tb.counterexamples import (RollbackWatch, StoreDepth, TransientFault, WriteHold,
-                                   kept_memory_errors)
+from dv.tb.counterexamples import (ResponseLog, RollbackWatch, StoreDepth, TransientFault,
+                                   WriteHold, kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
 from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
                             axi_store_beats, compare_stream, in_ranges, plain_stores)
 from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY,
                              RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE,
                              SetModel)
+from dv.tb.policy_ref import PolicyModel, PolicyRegs
 from dv.tb.rollback import RollbackMonitor
 
 DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
@@ -33,6 +36,12 @@ EVENT_CYCLES = 20_000
 SLOW_LATENCY = 400
 HELD_LATENCY = 1_500
 RECOVERY_CYCLES = 200
+FAST_LATENCY = 1
+
+# RB-11: steps between the last store of the epoch and its end, and the
+# result file of each run
+STORE_LEAD = 6
+RB11_FILE = "rb11.json"
 READY_LOW_CYCLES = 2_000
 
 # A threshold boundary that waits lets the core's retired stores join the
@@ -689,6 +698,252 @@ class SquashFirst(CounterexampleTest):
         await self.start_lockstep()
         finished = await self.run_to_end()
         await self.rollback_checks(finished, target_limit=store)
+
+
+@counterexample
+class TrailLine(CounterexampleTest):
+    """RB-10. A CRC fault rolls back to an epoch that starts with a normal
+    load, and the set 0 memory then answers in FAST_LATENCY cycles without
+    stalls. A lockstep exit is requested during the rollback
+    (KUN_PART=rollback), or in the cycle in which the re-executed load's
+    data reaches the leading core, so that the draining halt meets the
+    data in the delay line toward the trailing core (KUN_PART=load).
+    Every response to the leading core between its resume and the trailing
+    core's must reach the trailing core SKEW cycles later, both cores must
+    stop for the exit at one retirement count, past the load when the
+    leading core completed it, and the exit must complete."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 29, "DIST_MAX": 58, "STORE_THRESH": 48, "STORE_AGE": 400}
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "rollback")
+        return super().make_config()
+
+    def setup(self):
+        super().setup()
+        self.responses = ResponseLog(cocotb.top)
+        self.responses.start()
+        for core in self.env.cores:
+            drop_abandoned_responses(core.model)
+
+    def load_epoch(self):
+        """The model's first epoch from a third of the program on that
+        starts with a normal load to RAM."""
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        for epoch in model.closed():
+            step = self.trace.steps[epoch.start] if epoch.start < len(self.trace.steps) else None
+            if epoch.start < len(self.trace.steps) // 3 or step is None or step.trap is not None:
+                continue
+            access = step.access
+            if access is not None and access.op == kt.DOP_LOAD \
+                    and not in_ranges(access.addr, DEVICE_RANGES):
+                return epoch
+        return None
+
+    def fast_memory(self, fast):
+        for port in (self.env.sets[0].data, self.env.sets[0].fetch):
+            port.latency = FAST_LATENCY if fast else self.latency
+            port.stall = 0.0 if fast else self.stall
+
+    async def body(self):
+        self.setup()
+        log = self.responses
+        epoch = self.load_epoch()
+        if epoch is None:
+            self.errors.append("no epoch of the model starts with a normal load")
+            return
+        load = epoch.start
+        fault = min(load + 6, epoch.end - 1)
+        self.env.logger.info(f"model epoch [{epoch.start}, {epoch.end}) starts with the load of "
+                             f"step {load} at {self.trace.steps[load].access.addr:#x}, record "
+                             f"fault at step {fault}")
+        self.inject(self.trail).record_flip(fault)
+        await self.start_lockstep()
+        await self.env.apb.write_pc("SPLIT_PC1", self.env.cores[1].entry)
+        if not await self.until(lambda: self.fault.fired_cycle is not None, RUN_CYCLES,
+                                "the record fault"):
+            return
+        halts = len(self.watch.halts)
+        if not await self.until(lambda: len(self.watch.halts) > halts, EVENT_CYCLES,
+                                "the rollback halt"):
+            return
+        halt = self.watch.halts[-1]
+        halted_at = log.cycle
+        self.fast_memory(True)
+        self.mode_write = None
+        if self.part == "rollback":
+            self.mode_write = log.cycle
+            await self.write("MODE", 0)
+            if halt.resume_cycle is not None:
+                self.errors.append("MODE was written after the resume, not during the rollback")
+        if not await self.until(lambda: log.fall_after(0, halted_at) is not None, EVENT_CYCLES,
+                                "the resume after the rollback"):
+            return
+        lead_resume = log.fall_after(0, halted_at)
+        if self.part == "load":
+            if not await self.until(lambda: any(entry[1] == "data" for entry
+                                                in log.between(0, lead_resume, log.cycle + 1)),
+                                    EVENT_CYCLES, f"the data of the re-executed load of step "
+                                    f"{load} at the leading core"):
+                return
+            self.mode_write = log.cycle
+            await self.write("MODE", 0)
+        self.monitor.expect_exit()
+        if not await self.trailing_resumed():
+            return
+        self.exit_write = self.monitor.cycle
+        if not await self.wait_both_halted():
+            return
+        stopped = (self.lead.position, self.trail.position)
+        self.fast_memory(False)
+        self.window_checks(load, lead_resume, stopped)
+        restores = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+        if not restores or restores[0]["count"] != load:
+            self.errors.append(f"restored counts {[entry['count'] for entry in restores]}, the "
+                               f"model's epoch of the fault starts at {load}")
+        await self.split_phase()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+        if await self.read("CNT_ROLLBACK") != 1:
+            self.errors.append("CNT_ROLLBACK is not 1 after one record fault")
+
+    def window_checks(self, load, lead_resume, stopped):
+        """Responses between the two resumes, and the stop counts."""
+        log = self.responses
+        trail_resume = log.fall_after(1, lead_resume)
+        window = log.between(0, lead_resume, trail_resume or log.cycle)
+        later = set(log.responses[1])
+        missing = [(cycle, kind) for cycle, kind, raw in window
+                   if (cycle + self.skew, kind, raw) not in later]
+        first = {kind: next((entry[0] for entry in log.responses[0]
+                             if entry[0] >= lead_resume and entry[1] == kind), None)
+                 for kind in ("fetch", "data")}
+        trail_data = next((entry[0] for entry in log.responses[1]
+                           if trail_resume is not None and entry[0] >= trail_resume
+                           and entry[1] == "data"), None)
+        drain = log.rise_after(0, lead_resume)
+        self.env.logger.info(
+            f"RB-10 {self.part} skew {self.skew}: leading core resumed at {lead_resume}, trailing "
+            f"at {trail_resume}, {len(window)} responses to the leading core between them, first "
+            f"fetch beat to it at {first['fetch']}, first data at {first['data']} (trailing core "
+            f"{trail_data}), MODE write at {self.mode_write}, exit halt at {drain}, cores stopped "
+            f"at steps {stopped}, load at step {load}")
+        if trail_resume is None or trail_resume - lead_resume != self.skew:
+            self.errors.append(f"trailing core resumed at {trail_resume}, the leading core at "
+                               f"{lead_resume}, SKEW is {self.skew}")
+        if missing:
+            self.errors.append(f"responses to the leading core at {missing[:4]} between the two "
+                               f"resumes did not reach the trailing core {self.skew} cycles later")
+        if stopped[0] != stopped[1]:
+            self.errors.append(f"cores stopped for the exit at steps {stopped}, expected one "
+                               f"retirement count")
+        if self.part == "load":
+            if stopped[0] <= load:
+                self.errors.append(f"the load's data reached the leading core at {first['data']} "
+                                   f"before the exit halt at {drain}, but it stopped at step "
+                                   f"{stopped[0]} without completing the load of step {load}")
+            if trail_data is None or first["data"] is None \
+                    or trail_data != first["data"] + self.skew:
+                self.errors.append(f"the load's data reached the leading core at {first['data']} "
+                                   f"and the trailing core at {trail_data}, SKEW is {self.skew}")
+
+
+@counterexample
+class VerifyAtDetection(CounterexampleTest):
+    """RB-11. A spurious fetch of the trailing core is injected KUN_OFFSET
+    cycles after the leading core completes the last instruction of the
+    model's epoch E, which holds stores and whose last store comes well
+    before its end, so that E's CRC compare is the last part of its verify
+    condition. The younger epoch is open. The restore must return to the
+    start of E when E had not verified, or else to the start of the next
+    epoch, and E's stores are then written exactly once. Each run writes
+    its detection cycle and restored count to RB11_FILE, and the sweep over
+    the offsets is checked by test_counterexamples.py."""
+
+    program = "stores"
+    latency = 10
+    policy = {"DIST_MIN": 24, "DIST_MAX": 48, "STORE_THRESH": 48, "STORE_AGE": 400}
+
+    def store_epoch(self):
+        """The model's first epoch from 40% of the program on with a store at
+        least STORE_LEAD steps before its end and a store in the epoch after
+        it, and the epoch after it."""
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        numbers = [store[0] for store in self.stores]
+        closed = model.closed()
+        for epoch, following in zip(closed, closed[1:]):
+            if epoch.start < len(self.trace.steps) * 2 // 5:
+                continue
+            own = [step for step in numbers if epoch.start <= step < epoch.end]
+            younger = [step for step in numbers if following.start <= step < following.end]
+            if own and younger and epoch.end - 1 - own[-1] >= STORE_LEAD:
+                return epoch, following
+        return None, None
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        self.responses = ResponseLog(dut)
+        self.responses.start()
+        offset = env_int("KUN_OFFSET", 6)
+        epoch, following = self.store_epoch()
+        if epoch is None:
+            self.errors.append("no epoch of the model fits RB-11")
+            return
+        self.completed = None
+        lead = self.lead
+        clock = self.responses
+
+        async def completion():
+            while lead.count < epoch.end:
+                await RisingEdge(dut.clk_i)
+            self.completed = clock.cycle
+        cocotb.start_soon(completion())
+        self.fault = TransientFault(self.trail, lambda: clock.cycle)
+        self.fault.spurious_fetch(lambda: self.completed is not None
+                                  and clock.cycle >= self.completed + offset)
+        own = [number for number, store in enumerate(self.stores)
+               if epoch.start <= store[0] < epoch.end]
+        self.env.logger.info(f"model epoch E [{epoch.start}, {epoch.end}) with stores {own}, "
+                             f"next [{following.start}, {following.end}), fetch fault {offset} "
+                             f"cycles after the leading core completes E")
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        # A spurious fetch is no step of the program, so the step it fired
+        # at does not bound the target. The rule below does.
+        self.fault.fired_position = None
+        await self.rollback_checks(finished)
+
+        # Restore target against the rule
+        restores = [entry["count"] for entry in lead.restores if entry["kind"] == "rollback"]
+        fired = self.fault.fired_cycle
+        rise = clock.rise_after(0, fired) if fired is not None else None
+        detection = rise - 1 if rise is not None else None
+        restored = restores[0] if restores else None
+        record = {"offset": offset, "completed": self.completed, "fired": fired,
+                  "detection": detection, "restored": restored, "start": epoch.start,
+                  "end": epoch.end, "stores": own,
+                  "verified": restored == epoch.end}
+        if self.completed is not None and detection is not None:
+            record["after"] = detection - self.completed
+        self.env.logger.info(f"RB-11 {record}")
+        folder = os.environ.get("KUN_RUN_DIR")
+        if folder:
+            Path(folder, RB11_FILE).write_text(json.dumps(record, indent=1) + "\n")
+        if len(restores) != 1:
+            self.errors.append(f"restored counts {restores}, expected one rollback")
+        elif restored not in (epoch.start, epoch.end):
+            self.errors.append(f"restored count {restored}: with E [{epoch.start}, {epoch.end}) the "
+                               f"bottom epoch at detection, the oldest unverified epoch starts at "
+                               f"{epoch.start} or, once E verified, at {epoch.end}")
+        if fired is not None and self.completed is not None and fired < self.completed + offset:
+            self.errors.append(f"fault fired at {fired}, before the aimed cycle "
+                               f"{self.completed + offset}")
 
 
 # -----------------------------------------------------------------------------

@@ -3,8 +3,12 @@
 # Directed top-level tests from the model counterexamples
 # =============================================================================
 
+import json
+
 import pytest
 
+import top_build
+from cocotb_counterexamples import RB11_FILE
 from top_build import Job
 
 MODULE = "cocotb_counterexamples"
@@ -26,6 +30,11 @@ CASES = [
     ("RB-7",          "BroadcastFirst",        17, 2, [{}],                                          None),
     ("RB-8",          "ModeAfterReplay",       18, 2, [{"KUN_LATENCY": FAST}],                       None),
     ("RB-9",          "SquashFirst",           19, 2, [{}],                                          None),
+    ("RB-10-skew4",   "TrailLine",             26, 1, [{"KUN_PART": "rollback"}],                    None),
+    ("RB-10-skew3",   "TrailLine",             26, 1, [{"KUN_PART": "rollback", "KUN_SKEW": 3}],     None),
+    ("RB-10-skew2",   "TrailLine",             26, 1, [{"KUN_PART": "rollback", "KUN_SKEW": 2}],     None),
+    ("RB-10-skew1",   "TrailLine",             26, 1, [{"KUN_PART": "rollback", "KUN_SKEW": 1}],     None),
+    ("RB-10-load",    "TrailLine",             26, 1, [{"KUN_PART": "load"}],                        None),
     ("SG-1",          "KillInflight",          21, 2, [{}],                                          None),
     ("SG-2",          "VerifiedBit",           22, 2, [{}],                                          None),
     ("SG-3",          "StoreThreshold",        23, 2, [{}],                                          None),
@@ -57,3 +66,52 @@ def test_counterexample(sim_pool, sim, jobs):
         sim_pool.submit(job)
     for job in jobs:
         sim(job)
+
+
+# RB-11: fetch fault offsets from the cycle in which the leading core
+# completes the epoch. The epoch first verified at offset 9 at skew 4, and
+# the sweep reaches six cycles either side, so a signature or compare
+# pipeline that changes by a few cycles still moves the outcome inside it.
+RB11_OFFSETS = range(3, 16)
+RB11_JOBS = [Job(MODULE, "VerifyAtDetection", seed=27, cost=1, env={"KUN_OFFSET": offset})
+             for offset in RB11_OFFSETS]
+
+
+def rb11_record(job):
+    path = top_build.RUN_DIR / job.name / RB11_FILE
+    return json.loads(path.read_text()) if path.exists() else None
+
+
+@pytest.mark.parametrize("jobs", [pytest.param(RB11_JOBS, id="RB-11",
+                                               marks=[pytest.mark.sim(job) for job in RB11_JOBS])])
+def test_rb11_sweep(sim_pool, sim, jobs):
+    """Every run passes on its own, and across the sweep the epoch E is
+    the target for every detection before some cycle and verifies for every
+    detection from it on, which the rule allows only at one cycle, so that
+    both outcomes show that the cycle of E's last compare was hit."""
+    for job in jobs:
+        sim_pool.submit(job)
+    failures = []
+    for job in jobs:
+        try:
+            sim(job)
+        except BaseException as error:
+            failures.append(f"{job.name}: {error}")
+    records = [rb11_record(job) for job in jobs]
+    lines = [f"offset {r['offset']}: detection {r.get('after')} cycles after the leading core "
+             f"completed E, restored count {r['restored']} (E [{r['start']}, {r['end']}))"
+             for r in records if r]
+    missing = [job.name for job, record in zip(jobs, records) if record is None]
+    if missing:
+        failures.append(f"no result from {missing}")
+    known = [r for r in records if r and r.get("after") is not None]
+    rolled = [r["after"] for r in known if r["restored"] == r["start"]]
+    kept = [r["after"] for r in known if r["restored"] == r["end"]]
+    if not rolled or not kept:
+        failures.append("the sweep did not reach the cycle of E's last compare: E was "
+                        f"{'never' if not kept else 'always'} verified at detection")
+    elif max(rolled) >= min(kept):
+        failures.append(f"E rolled back for detections up to {max(rolled)} cycles after the "
+                        f"leading core completed it, but verified for one at {min(kept)}")
+    if failures:
+        pytest.fail("\n".join(failures + lines), pytrace=False)
