@@ -147,9 +147,13 @@ been run or not been met, and what the tests cannot observe.
        and 4 store-buffer entries, leave the AXI channels and the restore
        data out, and assume at most four live epochs in the store-gate proof
        (verification plan, section 6).
-   * - Counterexamples RB-10 and RB-11 of the rollback model
-     - No top-level test yet. The model checking document gives the case
-       each one needs.
+   * - Response to the leading core between the two resumes (RB-10)
+     - Not reached at the ports. The invalidate clears the leading core's
+       I-cache, and its first fetch beat after a resume arrives 7 cycles
+       later with memory answering in one cycle, so nothing reaches it
+       before the trailing core resumes at skew 4 or less. The RB-10 tests
+       check the delay line with the load's data there when the exit's
+       draining halt rises instead.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
      - Not run. The whole design synthesizes to 442,436 cells, past the
        40,000 cells of one layout, and there is no reduced-size build.
@@ -188,7 +192,10 @@ been run or not been met, and what the tests cannot observe.
        Spike's state there. The policy tests check the restored count
        against the policy model where every older epoch has verified at
        detection. That it is the oldest unverified boundary in every case is
-       checked in the checkpoint unit test only.
+       checked in the checkpoint unit test only. At the top level RB-11
+       checks it for a bottom epoch that meets its verify condition around
+       detection, where the cycle of its last compare is not visible, so
+       the test checks one consistent cycle across a sweep.
    * - Boundaries between two rollbacks
      - Not seen at the ports. The policy tests see one boundary exactly per
        rollback, the end of the same epoch within 64 instructions, the epoch

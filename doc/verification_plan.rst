@@ -445,8 +445,9 @@ Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
 outcome given there, in ``dv/top/test_counterexamples.py``, with the
 expectations the interface supports where the two differ. RB-4 and SG-4 run
-as two cases each, one per part. Every case passes, and every rollback in them
-is held to the checks of section 2.8.
+as two cases each, one per part, RB-10 as five and RB-11 as one sweep of
+thirteen runs. Every case passes, and every rollback in them is held to the
+checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -484,6 +485,16 @@ is held to the checks of section 2.8.
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
      - Passes
+   * - RB-10
+     - Rollback to an epoch that starts with a normal load, memory answering
+       in one cycle. A lockstep exit written during the rollback at skews 1
+       to 4 (RB-10-skew1 to RB-10-skew4), and at skew 4 one written in the
+       cycle in which the load's data reaches the leading core (RB-10-load)
+     - Passes
+   * - RB-11
+     - Fetch mismatch 3 to 15 cycles after the leading core completes an
+       epoch with stores, one run per cycle at skew 4
+     - Passes
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
      - Passes
@@ -503,6 +514,41 @@ is held to the checks of section 2.8.
        verified, with verified stores waiting in the buffer: exactly the
        stores older than the AMO written
      - Passes
+
+RB-10 uses the ``stores`` program with DIST_MIN 29 and DIST_MAX 58, so the
+policy model places a boundary ahead of a load from RAM at step 261, and a
+record fault on the trailing core in that epoch makes it the restore target.
+From the halt on, set 0 answers fetches and loads after one cycle without
+stalls. The case the model found cannot be formed at the ports. The leading
+core's I-cache is cleared by the invalidate, and its first fetch beat after
+the resume arrives 7 cycles later, so no response reaches it before the
+trailing core resumes, even at skew 4. With the exit written during the
+rollback, the draining halt reaches the leading core in the cycle after its
+resume, both cores stop at the load's count before issuing it, and the exit
+completes. RB-10-load writes MODE in the cycle in which the re-executed load's
+data reaches the leading core. The draining halt then reaches the leading core
+in the cycle in which the same data reaches the trailing core through the
+delay line, and both cores stop at step 263, two steps past the load. Every
+part checks that the responses between the two resumes (none in these runs)
+reach the trailing core SKEW cycles later, the restored count against the
+policy model, one stop count for both cores, the exit sequence and both sets
+against Spike after the split.
+
+RB-11 uses the ``stores`` program with DIST_MIN 24 and DIST_MAX 48 and takes
+the policy model's epoch E [288, 312), whose last store is 11 steps before
+its end, so its trailing CRC compare completes last. A spurious fetch of the
+trailing core is injected 3 to 15 cycles after the leading core completes
+E, one run per cycle, and the detection cycle is taken as the cycle before
+``halt_req`` rises. Each run must restore to the start of E or, when E met
+its verify condition by detection, to the start of the epoch after it, must
+write no store at or past the restored count before the resume, and must
+write every store exactly once and in order. Across the sweep, E must be the
+target for every detection before one cycle and verified for every
+detection from it on, and both outcomes must occur. The cycle at which E's
+last compare completes is not visible at the ports, so the sweep shows that
+the rule is applied at one cycle, not that this cycle is the detection cycle
+itself. At skew 4 E verifies for detections 14 or more cycles after the
+leading core completed it.
 
 2.5 Random Programs
 -------------------

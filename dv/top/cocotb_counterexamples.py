@@ -941,6 +941,19 @@ class VerifyAtDetection(CounterexampleTest):
             self.errors.append(f"restored count {restored}: with E [{epoch.start}, {epoch.end}) the "
                                f"bottom epoch at detection, the oldest unverified epoch starts at "
                                f"{epoch.start} or, once E verified, at {epoch.end}")
+        # No store of the target or a younger epoch reaches AXI before the
+        # restore
+        younger = [number for number, store in enumerate(self.stores)
+                   if restored is not None and store[0] >= restored]
+        aw = self.monitor.store_aw_cycles()
+        rises = [cycle for cycle in self.monitor.halt_rises[0] if cycle > 1]
+        falls = [cycle for cycle in self.monitor.halt_falls[0] if rises and cycle > rises[-1]]
+        early = [(number, aw[number]) for number in younger
+                 if falls and number < len(aw) and aw[number] < falls[0]]
+        if early:
+            self.errors.append(f"stores {early[:4]} (number, AW cycle) of the restored count "
+                               f"{restored} on or after it reached AXI before the resume at "
+                               f"cycle {falls[0]}")
         if fired is not None and self.completed is not None and fired < self.completed + offset:
             self.errors.append(f"fault fired at {fired}, before the aimed cycle "
                                f"{self.completed + offset}")
