@@ -550,6 +550,33 @@ the rule is applied at one cycle, not that this cycle is the detection cycle
 itself. At skew 4 E verifies for detections 14 or more cycles after the
 leading core completed it.
 
+The rule of the interface, section 5.7, for the stores still written after
+an escalation is tested in mode 1 by ``test_escalation_backlog`` in the same
+file, a sweep of fourteen runs of the ``backlog`` program. Its burst of 72
+stores fills the store buffer while every B response is held, a register-only
+gap then closes two epochs without stores, and three spaced stores close one
+epoch each before a dense tail stops retirement. The policy model, at
+DIST_MIN 16 with the marks out of reach, gives these as epochs 7 (the burst's
+last twelve stores), 8 and 9 (the gap) and 10 to 12. Once the leading core
+has waited 40 cycles for its store queue, the B responses are released and
+the waiting stores are presented one per cycle, so epochs 10 to 12 meet
+their verify condition while they wait behind epochs 8 and 9. A spurious
+fetch of the trailing core escalates 12 to 25 cycles after the release, one
+run per cycle. Each run must write whole epochs of the model, in order and
+once, and the youngest epoch written must have been completed by the
+trailing core, and its last store presented by both cores, no later than the
+cycle after detection. Across the sweep the stores written must not shrink
+as detection moves later, and two epochs with stores must first be written
+for detection cycles at least as far apart as their distance in the model's
+list, because epochs verify in order and at most one per cycle. The trailing
+core presents the last store of epoch 7 18 cycles after the release and
+those of epochs 10, 11 and 12 in the three cycles after it. Epoch 7 is first
+written for a detection 21 cycles after the release, and epochs 10, 11 and 12
+for detections 24, 25 and 26, so the gap epochs verify in the two cycles
+between and epochs 10 to 12 each wait two cycles. Detection is taken as the cycle before ``halt_req`` rises, as
+for a rollback. The interface gives no separate timing for the escalation
+halt, and a halt that came later would only make the check more lenient.
+
 2.5 Random Programs
 -------------------
 

@@ -42,6 +42,11 @@ FAST_LATENCY = 1
 # result file of each run
 STORE_LEAD = 6
 RB11_FILE = "rb11.json"
+
+# Escalation backlog: cycles the leading core waits for its store queue
+# before the held B responses are released, and the result file
+HOLD_STALL = 40
+BACKLOG_FILE = "backlog.json"
 READY_LOW_CYCLES = 2_000
 
 # A threshold boundary that waits lets the core's retired stores join the
@@ -957,6 +962,140 @@ class VerifyAtDetection(CounterexampleTest):
         if fired is not None and self.completed is not None and fired < self.completed + offset:
             self.errors.append(f"fault fired at {fired}, before the aimed cycle "
                                f"{self.completed + offset}")
+
+
+# -----------------------------------------------------------------------------
+# Stores written after an escalation
+# -----------------------------------------------------------------------------
+
+
+@counterexample
+class EscalationBacklog(CounterexampleTest):
+    """Interface 5.7 in mode 1. Every B response of the backlog program's
+    stores is held, so its burst fills the store buffer and the request
+    queue, and the core keeps up to 14 retired stores. The register-only
+    gap then closes two epochs without stores, and the spaced stores one
+    epoch each, before the tail stops retirement. The hold is released
+    once the core has waited HOLD_STALL cycles for its store queue, and the
+    waiting stores are then presented one per cycle. The epochs of the
+    spaced stores meet their verify condition one cycle after another but
+    wait behind the two gap epochs. A spurious fetch of the trailing core
+    escalates KUN_OFFSET cycles after the release. Each run writes what it
+    saw to BACKLOG_FILE, and test_counterexamples.py checks the sweep."""
+
+    program = "backlog"
+    mode = 1
+    latency = 10
+    policy = {"DIST_MIN": 16, "DIST_MAX": 32, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+              "STORE_THRESH": 48, "STORE_AGE": 2048}
+
+    def model_epochs(self):
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        return model.closed()
+
+    async def trail_counts(self, log):
+        """The trailing core's retirement count at each change."""
+        trail = self.trail
+        self.counts = [(0, 0)]
+        while True:
+            await RisingEdge(cocotb.top.clk_i)
+            if trail.count != self.counts[-1][1]:
+                self.counts.append((log.cycle, trail.count))
+
+    def reached(self, count):
+        return next((cycle for cycle, value in self.counts if value >= count), None)
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        log = ResponseLog(dut)
+        log.start()
+        cocotb.start_soon(self.trail_counts(log))
+        offset = env_int("KUN_OFFSET", 0)
+        epochs = self.model_epochs()
+        hold = WriteHold(self.env.sets[0].data)
+        hold.hold(-1)
+        self.released = None
+        self.fault = TransientFault(self.trail, lambda: log.cycle)
+        self.fault.spurious_fetch(lambda: self.released is not None
+                                  and log.cycle >= self.released + offset)
+        await self.start_lockstep()
+        lead = self.lead
+        if not await self.until(lambda: lead.stalls["store_queue"] > HOLD_STALL, RUN_CYCLES,
+                                "the leading core waiting for its store queue"):
+            hold.release()
+            return
+        self.released = log.cycle
+        hold.release()
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, EVENT_CYCLES,
+                                "the escalation", healthy=False):
+            return
+        await ClockCycles(dut.clk_i, 500)
+        await self.wait_idle()
+        await self.backlog_checks(log, epochs, offset)
+
+    async def backlog_checks(self, log, epochs, offset):
+        """The stores written form whole epochs of the model, in order and
+        once, and every written store's epoch and every older one met the
+        verify condition no later than the cycle after detection, as far as
+        the ports show it."""
+        fired = self.fault.fired_cycle
+        rise = log.rise_after(0, fired) if fired is not None else None
+        if rise is None:
+            self.errors.append("no halt after the spurious fetch")
+            return
+        detection = rise - 1
+        last = detection + 1
+        info = await self.read("ERR_INFO")
+        if info & 0x8000_000F != ERR_INFO_VALID | ERR_REQ_FETCH:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {ERR_REQ_FETCH}")
+        beats = store_beats(self.env.sets[0].image.write_log)
+        errors, written = compare_stream([store[1:] for store in self.stores],
+                                         [beat[:3] for beat in beats], "set 0 stores")
+        self.errors += errors
+
+        # Whole epochs
+        steps = [store[0] for store in self.stores]
+        ends = {}
+        for index, epoch in enumerate(epochs):
+            count = sum(1 for step in steps if step < epoch.end)
+            ends.setdefault(count, index)
+        youngest = ends.get(written)
+        if youngest is None:
+            self.errors.append(f"{written} stores written, which ends inside an epoch of the model "
+                               f"(whole epochs end after {sorted(ends)[:40]} stores)")
+
+        # Verify condition by the cycle after detection
+        late = []
+        presented, taken = ([cycle for cycle, op in log.taken[core] if op == kt.DOP_STORE]
+                            for core in (1, 0))
+        if youngest is not None and written:
+            epoch = epochs[youngest]
+            completed = self.reached(epoch.end)
+            trail_cycle = presented[written - 1] if len(presented) >= written else None
+            lead_cycle = taken[written - 1] if len(taken) >= written else None
+            for what, cycle in (("the trailing core completed", completed),
+                                ("the trailing core presented the last store of", trail_cycle),
+                                ("the leading core's port took the last store of", lead_cycle)):
+                if cycle is None or cycle > last:
+                    late.append(f"{what} epoch {youngest} [{epoch.start}, {epoch.end}) at "
+                                f"{cycle}, after cycle {last}")
+        self.errors += [f"{written} stores written, but {text}" for text in late]
+        record = {"offset": offset, "released": self.released, "fired": fired,
+                  "detection": detection, "written": written, "youngest": youngest,
+                  "store_of": [next((index for index, epoch in enumerate(epochs)
+                                     if epoch.start <= step < epoch.end), None)
+                               for step in steps],
+                  "presented": len([cycle for cycle in presented if cycle <= last]),
+                  "trail_stores": {number: cycle - self.released
+                                   for number, cycle in enumerate(presented)
+                                   if cycle >= self.released}}
+        self.env.logger.info(f"BACKLOG {record}")
+        folder = os.environ.get("KUN_RUN_DIR")
+        if folder:
+            Path(folder, BACKLOG_FILE).write_text(json.dumps(record, indent=1) + "\n")
 
 
 # -----------------------------------------------------------------------------

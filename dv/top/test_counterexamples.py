@@ -8,7 +8,7 @@ import json
 import pytest
 
 import top_build
-from cocotb_counterexamples import RB11_FILE
+from cocotb_counterexamples import BACKLOG_FILE, RB11_FILE
 from top_build import Job
 
 MODULE = "cocotb_counterexamples"
@@ -115,3 +115,72 @@ def test_rb11_sweep(sim_pool, sim, jobs):
                         f"leading core completed it, but verified for one at {min(kept)}")
     if failures:
         pytest.fail("\n".join(failures + lines), pytrace=False)
+
+
+# Stores written after an escalation (interface, section 5.7): fetch fault
+# offsets from the release of the held B responses. The epochs from the one
+# holding the burst's last stores to the last spaced store first verified
+# at offsets 16 to 21, and the sweep reaches four cycles either side.
+BACKLOG_OFFSETS = range(12, 26)
+BACKLOG_JOBS = [Job(MODULE, "EscalationBacklog", seed=28, cost=1, env={"KUN_OFFSET": offset})
+                for offset in BACKLOG_OFFSETS]
+
+
+def backlog_record(job):
+    path = top_build.RUN_DIR / job.name / BACKLOG_FILE
+    return json.loads(path.read_text()) if path.exists() else None
+
+
+@pytest.mark.parametrize("jobs", [pytest.param(BACKLOG_JOBS, id="escalation-backlog",
+                                               marks=[pytest.mark.sim(job)
+                                                      for job in BACKLOG_JOBS])])
+def test_escalation_backlog(sim_pool, sim, jobs):
+    """Every run passes on its own. Across the sweep an epoch's stores,
+    once written for some detection cycle, are written for every later
+    one, and two epochs with stores are first written for detection cycles
+    at least as far apart as their distance in the model's epoch list,
+    because epochs verify in order and at most one per cycle."""
+    for job in jobs:
+        sim_pool.submit(job)
+    failures = []
+    for job in jobs:
+        try:
+            sim(job)
+        except BaseException as error:
+            failures.append(f"{job.name}: {error}")
+    records = sorted((r for r in (backlog_record(job) for job in jobs) if r),
+                     key=lambda r: r["detection"])
+    lines = [f"offset {r['offset']}: detection {r['detection'] - r['released']} cycles after the "
+             f"release, {r['written']} stores written, youngest written epoch {r['youngest']}"
+             for r in records]
+    if len(records) != len(jobs):
+        failures.append(f"{len(jobs) - len(records)} runs left no result")
+    for earlier, later in zip(records, records[1:]):
+        if later["written"] < earlier["written"]:
+            failures.append(f"{earlier['written']} stores written for detection "
+                            f"{earlier['detection']}, {later['written']} for {later['detection']}")
+    detections = {r["detection"] for r in records}
+    first = {}
+    for r in records:
+        if r["youngest"] is not None and r["youngest"] not in first:
+            first[r["youngest"]] = r["detection"]
+    exact = {index: cycle for index, cycle in first.items() if cycle - 1 in detections}
+    pairs = sorted(exact.items())
+    for (older, cycle_older), (younger, cycle_younger) in zip(pairs, pairs[1:]):
+        if cycle_younger - cycle_older < younger - older:
+            failures.append(f"epoch {older} first written for detection {cycle_older}, epoch "
+                            f"{younger} for {cycle_younger}, but {younger - older} epochs verify "
+                            f"in no fewer cycles")
+    if len(exact) < 2:
+        failures.append(f"the sweep saw fewer than two epochs verify at a known cycle: {exact}")
+    latest = records[-1]["trail_stores"] if records else {}
+    for index, cycle in sorted(first.items()):
+        stores = [number for number, epoch in enumerate(records[-1]["store_of"])
+                  if epoch == index] if records else []
+        shown = latest.get(str(stores[-1])) if stores else None
+        lines.append(f"epoch {index}: first written for detection "
+                     f"{cycle - records[0]['released']} cycles after the release, its last store "
+                     f"presented by the trailing core at {shown}")
+    if failures:
+        pytest.fail("\n".join(failures + lines), pytrace=False)
+    print("\n".join(lines))
