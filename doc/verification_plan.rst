@@ -551,31 +551,42 @@ itself. At skew 4 E verifies for detections 14 or more cycles after the
 leading core completed it.
 
 The rule of the interface, section 5.7, for the stores still written after
-an escalation is tested in mode 1 by ``test_escalation_backlog`` in the same
-file, a sweep of fourteen runs of the ``backlog`` program. Its burst of 72
-stores fills the store buffer while every B response is held, a register-only
-gap then closes two epochs without stores, and three spaced stores close one
-epoch each before a dense tail stops retirement. The policy model, at
-DIST_MIN 16 with the marks out of reach, gives these as epochs 7 (the burst's
-last twelve stores), 8 and 9 (the gap) and 10 to 12. Once the leading core
-has waited 40 cycles for its store queue, the B responses are released and
-the waiting stores are presented one per cycle, so epochs 10 to 12 meet
-their verify condition while they wait behind epochs 8 and 9. A spurious
-fetch of the trailing core escalates 12 to 25 cycles after the release, one
-run per cycle. Each run must write whole epochs of the model, in order and
-once, and the youngest epoch written must have been completed by the
-trailing core, and its last store presented by both cores, no later than the
-cycle after detection. Across the sweep the stores written must not shrink
-as detection moves later, and two epochs with stores must first be written
-for detection cycles at least as far apart as their distance in the model's
-list, because epochs verify in order and at most one per cycle. The trailing
-core presents the last store of epoch 7 18 cycles after the release and
-those of epochs 10, 11 and 12 in the three cycles after it. Epoch 7 is first
-written for a detection 21 cycles after the release, and epochs 10, 11 and 12
-for detections 24, 25 and 26, so the gap epochs verify in the two cycles
-between and epochs 10 to 12 each wait two cycles. Detection is taken as the cycle before ``halt_req`` rises, as
-for a rollback. The interface gives no separate timing for the escalation
-halt, and a halt that came later would only make the check more lenient.
+an escalation is tested by ``test_escalation_backlog`` in the same file on
+the ``backlog`` program. Its burst of 72 stores fills the store buffer while
+every B response is held, a register-only gap then closes two epochs without
+stores, and three spaced stores close one epoch each before a dense tail
+stops retirement. The policy model, at DIST_MIN 16 with the marks out of
+reach, gives these as epochs 7 (the burst's last twelve stores), 8 and 9
+(the gap) and 10 to 12. Once the leading core has waited 40 cycles for its
+store queue, the B responses are released and the waiting stores are
+presented one per cycle, so epochs 10 to 12 meet their verify condition
+while they wait behind epochs 8 and 9. The test runs as two sweeps. In
+mode 1 a spurious fetch of the trailing core escalates 12 to 25 cycles after
+the release, one run per cycle. In mode 2 the held write that carries one of
+the stores 36 to 48 is answered SLVERR, which escalates at once. The store
+buffer merges these stores into bursts, so the mode 2 sweep reaches fewer
+detection cycles.
+
+Each run must write whole epochs of the model, in order and once, and the
+youngest epoch written must have been completed by the trailing core, and
+its last store presented by both cores, no later than the cycle after
+detection. Detection is taken as the cycle before ``halt_req`` rises, as for
+a rollback. The interface gives no separate timing for the escalation halt,
+and a halt that came later would only make the check more lenient. An epoch
+is written for a detection cycle exactly when it verified by the cycle
+after, so the runs that did and did not write an epoch bound its verify
+cycle. Across a sweep the stores written must not shrink as detection moves
+later, and two epochs k apart in the model's list must be able to verify at
+least k cycles apart within their bounds, because epochs verify in order and
+at most one per cycle. In the mode 1 sweep the trailing core presents the
+last store of epoch 7 18 cycles after the release and those of epochs 10, 11
+and 12 in the three cycles after it. Epoch 7 verifies 22 cycles after the
+release and epochs 10, 11 and 12 25, 26 and 27 cycles after it, so epochs 8
+and 9 verify in the two cycles between and epochs 10 to 12 each wait two
+cycles behind them. A design that wrote every epoch that had met the
+condition by detection would write epoch 10 for a detection two cycles
+earlier and fail the sweep. The mode 2 sweep shows the same cycles for
+epochs 7 and 12.
 
 2.5 Random Programs
 -------------------

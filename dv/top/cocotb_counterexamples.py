@@ -971,21 +971,31 @@ class VerifyAtDetection(CounterexampleTest):
 
 @counterexample
 class EscalationBacklog(CounterexampleTest):
-    """Interface 5.7 in mode 1. Every B response of the backlog program's
-    stores is held, so its burst fills the store buffer and the request
-    queue, and the core keeps up to 14 retired stores. The register-only
-    gap then closes two epochs without stores, and the spaced stores one
-    epoch each, before the tail stops retirement. The hold is released
-    once the core has waited HOLD_STALL cycles for its store queue, and the
-    waiting stores are then presented one per cycle. The epochs of the
-    spaced stores meet their verify condition one cycle after another but
-    wait behind the two gap epochs. A spurious fetch of the trailing core
-    escalates KUN_OFFSET cycles after the release. Each run writes what it
-    saw to BACKLOG_FILE, and test_counterexamples.py checks the sweep."""
+    """Interface 5.7. Every B response of the backlog program's stores is
+    held, so its burst fills the store buffer and the request queue, and
+    the core keeps up to 14 retired stores. The register-only gap then
+    closes two epochs without stores, and the spaced stores one epoch each,
+    before the tail stops retirement. The hold is released once the core
+    has waited HOLD_STALL cycles for its store queue, and the waiting
+    stores are then presented one per cycle. The epochs of the spaced
+    stores meet their verify condition one cycle after another but wait
+    behind the two gap epochs.
+
+    KUN_PART=fetch escalates in mode 1 by a spurious fetch of the trailing
+    core KUN_OFFSET cycles after the release. KUN_PART=slverr escalates in
+    mode 2 by an SLVERR on the held write that carries store KUN_OFFSET.
+    Each run writes what it saw to BACKLOG_FILE, and test_counterexamples.py
+    checks the sweep."""
 
     program = "backlog"
     mode = 1
     latency = 10
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "fetch")
+        if self.part == "slverr":
+            self.mode = 2
+        return super().make_config()
     policy = {"DIST_MIN": 16, "DIST_MAX": 32, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
               "STORE_THRESH": 48, "STORE_AGE": 2048}
 
@@ -1019,8 +1029,11 @@ class EscalationBacklog(CounterexampleTest):
         hold.hold(-1)
         self.released = None
         self.fault = TransientFault(self.trail, lambda: log.cycle)
-        self.fault.spurious_fetch(lambda: self.released is not None
-                                  and log.cycle >= self.released + offset)
+        if self.part == "fetch":
+            self.fault.spurious_fetch(lambda: self.released is not None
+                                      and log.cycle >= self.released + offset)
+        else:
+            self.env.sets[0].image.fail_next_write(self.stores[offset][1])
         await self.start_lockstep()
         lead = self.lead
         if not await self.until(lambda: lead.stalls["store_queue"] > HOLD_STALL, RUN_CYCLES,
@@ -1041,17 +1054,30 @@ class EscalationBacklog(CounterexampleTest):
         once, and every written store's epoch and every older one met the
         verify condition no later than the cycle after detection, as far as
         the ports show it."""
-        fired = self.fault.fired_cycle
+        beats = store_beats(self.env.sets[0].image.write_log)
+        if self.part == "fetch":
+            fired = self.fault.fired_cycle
+            cause = ERR_REQ_FETCH
+        else:
+            # The store buffer merges stores into bursts, and the whole burst
+            # that carries store KUN_OFFSET is answered SLVERR
+            failed = [number for number, beat in enumerate(beats) if beat[3] == RESP_SLVERR]
+            fired = self.released
+            cause = ERR_BUS_WRITE
+            if offset not in failed or failed != list(range(failed[0], failed[-1] + 1)):
+                self.errors.append(f"store writes {failed} answered SLVERR, expected one burst "
+                                   f"with store {offset}")
         rise = log.rise_after(0, fired) if fired is not None else None
         if rise is None:
-            self.errors.append("no halt after the spurious fetch")
+            self.errors.append("no escalation halt after the fault")
             return
         detection = rise - 1
         last = detection + 1
         info = await self.read("ERR_INFO")
-        if info & 0x8000_000F != ERR_INFO_VALID | ERR_REQ_FETCH:
-            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {ERR_REQ_FETCH}")
-        beats = store_beats(self.env.sets[0].image.write_log)
+        if info & 0x8000_000F != ERR_INFO_VALID | cause:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {cause}")
+        if await self.read("CNT_ROLLBACK"):
+            self.errors.append("CNT_ROLLBACK is not 0 after an escalation")
         errors, written = compare_stream([store[1:] for store in self.stores],
                                          [beat[:3] for beat in beats], "set 0 stores")
         self.errors += errors

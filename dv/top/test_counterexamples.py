@@ -124,6 +124,10 @@ def test_rb11_sweep(sim_pool, sim, jobs):
 BACKLOG_OFFSETS = range(12, 26)
 BACKLOG_JOBS = [Job(MODULE, "EscalationBacklog", seed=28, cost=1, env={"KUN_OFFSET": offset})
                 for offset in BACKLOG_OFFSETS]
+BACKLOG_SLVERR = range(36, 50, 2)
+BACKLOG_SLVERR_JOBS = [Job(MODULE, "EscalationBacklog", seed=28, cost=1,
+                           env={"KUN_PART": "slverr", "KUN_OFFSET": store})
+                       for store in BACKLOG_SLVERR]
 
 
 def backlog_record(job):
@@ -131,15 +135,19 @@ def backlog_record(job):
     return json.loads(path.read_text()) if path.exists() else None
 
 
-@pytest.mark.parametrize("jobs", [pytest.param(BACKLOG_JOBS, id="escalation-backlog",
-                                               marks=[pytest.mark.sim(job)
-                                                      for job in BACKLOG_JOBS])])
+@pytest.mark.parametrize("jobs", [
+    pytest.param(BACKLOG_JOBS, id="escalation-backlog-fetch",
+                 marks=[pytest.mark.sim(job) for job in BACKLOG_JOBS]),
+    pytest.param(BACKLOG_SLVERR_JOBS, id="escalation-backlog-slverr",
+                 marks=[pytest.mark.sim(job) for job in BACKLOG_SLVERR_JOBS])])
 def test_escalation_backlog(sim_pool, sim, jobs):
     """Every run passes on its own. Across the sweep an epoch's stores,
     once written for some detection cycle, are written for every later
-    one, and two epochs with stores are first written for detection cycles
-    at least as far apart as their distance in the model's epoch list,
-    because epochs verify in order and at most one per cycle."""
+    one. An epoch is written for detection d exactly when it verified by
+    d + 1, so each epoch with stores gets bounds on its verify cycle from
+    the runs that did and did not write it. Epochs verify in order and at
+    most one per cycle, so two epochs k apart in the model's list must be
+    able to verify at least k cycles apart within their bounds."""
     for job in jobs:
         sim_pool.submit(job)
     failures = []
@@ -159,28 +167,35 @@ def test_escalation_backlog(sim_pool, sim, jobs):
         if later["written"] < earlier["written"]:
             failures.append(f"{earlier['written']} stores written for detection "
                             f"{earlier['detection']}, {later['written']} for {later['detection']}")
-    detections = {r["detection"] for r in records}
-    first = {}
-    for r in records:
-        if r["youngest"] is not None and r["youngest"] not in first:
-            first[r["youngest"]] = r["detection"]
-    exact = {index: cycle for index, cycle in first.items() if cycle - 1 in detections}
-    pairs = sorted(exact.items())
-    for (older, cycle_older), (younger, cycle_younger) in zip(pairs, pairs[1:]):
-        if cycle_younger - cycle_older < younger - older:
-            failures.append(f"epoch {older} first written for detection {cycle_older}, epoch "
-                            f"{younger} for {cycle_younger}, but {younger - older} epochs verify "
-                            f"in no fewer cycles")
-    if len(exact) < 2:
-        failures.append(f"the sweep saw fewer than two epochs verify at a known cycle: {exact}")
+
+    # Verify cycle bounds of each epoch with stores
+    epochs = sorted({epoch for r in records for epoch in r["store_of"] if epoch is not None})
+    bounds = {}
+    for epoch in epochs:
+        written = [r["detection"] for r in records if r["youngest"] is not None
+                   and r["youngest"] >= epoch]
+        waiting = [r["detection"] for r in records if r["youngest"] is None
+                   or r["youngest"] < epoch]
+        if written and waiting:
+            bounds[epoch] = (max(waiting) + 2, min(written) + 1)
+    pairs = sorted(bounds.items())
+    for number, (older, (low_older, _)) in enumerate(pairs):
+        for younger, (_, high_younger) in pairs[number + 1:]:
+            if high_younger - low_older < younger - older:
+                failures.append(f"epoch {older} verified no earlier than {low_older}, epoch "
+                                f"{younger} no later than {high_younger}, but {younger - older} "
+                                f"epochs verify in no fewer cycles")
+    if len(bounds) < 2:
+        failures.append(f"the sweep bounded the verify cycle of fewer than two epochs with "
+                        f"stores: {bounds}")
+    released = records[0]["released"] if records else 0
     latest = records[-1]["trail_stores"] if records else {}
-    for index, cycle in sorted(first.items()):
-        stores = [number for number, epoch in enumerate(records[-1]["store_of"])
-                  if epoch == index] if records else []
-        shown = latest.get(str(stores[-1])) if stores else None
-        lines.append(f"epoch {index}: first written for detection "
-                     f"{cycle - records[0]['released']} cycles after the release, its last store "
-                     f"presented by the trailing core at {shown}")
+    for epoch, (low, high) in sorted(bounds.items()):
+        stores = [number for number, owner in enumerate(records[-1]["store_of"])
+                  if owner == epoch]
+        lines.append(f"epoch {epoch}: verified {low - released} to {high - released} cycles after "
+                     f"the release, its last store presented by the trailing core at "
+                     f"{latest.get(str(stores[-1])) if stores else None}")
     if failures:
         pytest.fail("\n".join(failures + lines), pytrace=False)
     print("\n".join(lines))
