@@ -36,6 +36,7 @@ EVENT_CYCLES = 20_000
 SLOW_LATENCY = 400
 HELD_LATENCY = 1_500
 RECOVERY_CYCLES = 200
+READY_LOW_CYCLES = 2_000
 FAST_LATENCY = 1
 
 # RB-11: steps between the last store of the epoch and its end, and the
@@ -47,7 +48,6 @@ RB11_FILE = "rb11.json"
 # before the held B responses are released, and the result file
 HOLD_STALL = 40
 BACKLOG_FILE = "backlog.json"
-READY_LOW_CYCLES = 2_000
 
 # A threshold boundary that waits lets the core's retired stores join the
 # open epoch: two in the request queue and 14 in the core (Store Gating)
