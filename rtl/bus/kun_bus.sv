@@ -5,7 +5,9 @@
 
 module kun_bus
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     // Only the device ranges are read here
@@ -202,7 +204,7 @@ module kun_bus
   end
 
   assign split = split_q;
-  assign lock  = lock_q;
+  assign lock = lock_q;
 
   // Every mode change drops the local reservations of both sets
   assign mode_change = mode_i != mode_q;
@@ -211,7 +213,9 @@ module kun_bus
   // Fetch masters
   // ---------------------------------------------------------------------------
 
-  kun_bus_fetch u_fetch0 (
+  kun_bus_fetch #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_fetch0 (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (1'b1),
@@ -245,7 +249,9 @@ module kun_bus
       .axi_rready_o  (m0f_axi_rready_o)
   );
 
-  kun_bus_fetch u_fetch1 (
+  kun_bus_fetch #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_fetch1 (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (split),
@@ -283,7 +289,9 @@ module kun_bus
   // Data masters
   // ---------------------------------------------------------------------------
 
-  kun_bus_data u_data0 (
+  kun_bus_data #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_data0 (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .split_i         (split),
@@ -354,7 +362,9 @@ module kun_bus
       .axi_rready_o    (m0d_axi_rready_o)
   );
 
-  kun_bus_data u_data1 (
+  kun_bus_data #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_data1 (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .split_i         (split),
@@ -490,8 +500,7 @@ module kun_bus
 
   // A set-0 error comes only from a split-mode write, and the mode changes only
   // once that write's response has left, so a lockstep refusal never meets it.
-  `KUN_ASSERT(refusal_never_meets_set0_error, !(set_err[0].valid && fetch0_refused), clk_i,
-              rst_ni)
+  `KUN_ASSERT(refusal_never_meets_set0_error, !(set_err[0].valid && fetch0_refused), clk_i, rst_ni)
 
   `KUN_ASSERT(error_cause_known,
               err_o.valid |-> ((err_o.cause == ERR_BUS_WRITE) || (err_o.cause == ERR_FETCH_DEVICE)),

@@ -6,7 +6,9 @@
 module kun_bus_data
   import kun_pkg::*;
   import kun_bus_pkg::*;
-(
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic                                            split_i,
@@ -339,7 +341,9 @@ module kun_bus_data
 
   assign b_in = '{id: axi_bid_i, resp: axi_bresp_i};
 
-  kun_bus_write u_write (
+  kun_bus_write #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_write (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .split_i         (split_i),

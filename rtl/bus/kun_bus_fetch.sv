@@ -6,7 +6,9 @@
 module kun_bus_fetch
   import kun_pkg::*;
   import kun_bus_pkg::*;
-(
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        enable_i,
@@ -45,8 +47,8 @@ module kun_bus_fetch
 
   `include "kun_assert.svh"
 
-  localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_OUTSTAND + 1);
-  localparam logic [OUT_CNT_W-1:0] CNT_MAX = OUT_CNT_W'(AXI_MAX_OUTSTAND);
+  localparam int unsigned OUT_CNT_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam logic [OUT_CNT_W-1:0] CNT_MAX = OUT_CNT_W'(AXI_OUTSTANDING);
   localparam int unsigned BEAT_CNT_W = $clog2(FETCH_BEATS);
 
   logic                                   take;
@@ -270,8 +272,8 @@ module kun_bus_fetch
 
   `KUN_ASSERT(refused_line_not_on_axi, refuse_fire |-> !slice_valid, clk_i, rst_ni)
 
-  `KUN_ASSERT(error_beat_without_data, (fetch_rsp_o.valid && fetch_rsp_o.err) |->
-              (fetch_rsp_o.data == '0), clk_i, rst_ni)
+  `KUN_ASSERT(error_beat_without_data,
+              (fetch_rsp_o.valid && fetch_rsp_o.err) |-> (fetch_rsp_o.data == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(registers_counted, (reg_valid_q || check_valid_q) |-> (count_q != '0), clk_i, rst_ni)
 

@@ -6,7 +6,9 @@
 module kun_bus_write
   import kun_pkg::*;
   import kun_bus_pkg::*;
-(
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            split_i,
@@ -62,7 +64,7 @@ module kun_bus_write
 
   `include "kun_assert.svh"
 
-  localparam int unsigned OUT_CNT_W = $clog2(AXI_MAX_OUTSTAND + 1);
+  localparam int unsigned OUT_CNT_W = $clog2(AXI_OUTSTANDING + 1);
   localparam logic [AXI_ID_W-1:0] WRITE_ID = '0;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
 
@@ -135,7 +137,9 @@ module kun_bus_write
   assign snoop_addr_o     = wt_push.addr;
   assign snoop_beats_m1_o = wt_push.beats_m1;
 
-  kun_bus_wtable u_wtable (
+  kun_bus_wtable #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_wtable (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .reserve_i   (at_write_busy_i),
@@ -193,7 +197,7 @@ module kun_bus_write
   // The engine's address waits until every plain burst already addressed has
   // sent its data, so its single beat is next on W. Plain addresses are held
   // back while the engine waits, so it cannot be starved.
-  assign wt_full = wt_count == OUT_CNT_W'(AXI_MAX_OUTSTAND);
+  assign wt_full = wt_count == OUT_CNT_W'(AXI_OUTSTANDING);
   assign at_aw_ready_o = aw_in_ready && (w_credit_q == '0) && !wt_full;
   assign wt_aw_ready = aw_in_ready && !at_aw_valid_i;
   assign aw_in_valid = at_aw_valid_i ? at_aw_ready_o : (wt_aw_valid && aw_in_ready);
@@ -365,7 +369,7 @@ module kun_bus_write
 
   // The engine's write counts once its address has left
   `KUN_ASSERT(writes_bounded,
-              (32'(wt_count) + 32'(at_write_busy_i && !at_aw_valid_i)) <= AXI_MAX_OUTSTAND, clk_i,
+              (32'(wt_count) + 32'(at_write_busy_i && !at_aw_valid_i)) <= AXI_OUTSTANDING, clk_i,
               rst_ni)
 
   `KUN_ASSERT(credit_bounded, w_credit_q <= wt_count, clk_i, rst_ni)

@@ -5,30 +5,32 @@
 
 module kun_bus_wtable
   import kun_pkg::*;
-(
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           reserve_i,
-    input  logic                                           push_valid_i,
-    output logic                                           push_ready_o,
-    input  kun_wr_burst_t                                  push_i,
-    output logic                                           aw_valid_o,
-    input  logic                                           aw_ready_i,
-    output kun_wr_burst_t                                  aw_o,
-    input  logic                                           pop_i,
-    output kun_wr_burst_t                                  head_o,
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          reserve_i,
+    input  logic                                          push_valid_i,
+    output logic                                          push_ready_o,
+    input  kun_wr_burst_t                                 push_i,
+    output logic                                          aw_valid_o,
+    input  logic                                          aw_ready_i,
+    output kun_wr_burst_t                                 aw_o,
+    input  logic                                          pop_i,
+    output kun_wr_burst_t                                 head_o,
     // The lookup is by 8-byte word, so the byte offset is not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [                   PADDR_W-1:0] query_addr_i,
+    input  logic          [                  PADDR_W-1:0] query_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                           hazard_o,
-    output logic          [$clog2(AXI_MAX_OUTSTAND+1)-1:0] count_o,
-    output logic                                           empty_o
+    output logic                                          hazard_o,
+    output logic          [$clog2(AXI_OUTSTANDING+1)-1:0] count_o,
+    output logic                                          empty_o
 );
 
   `include "kun_assert.svh"
 
-  localparam int unsigned DEPTH = AXI_MAX_OUTSTAND;
+  localparam int unsigned DEPTH = AXI_OUTSTANDING;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned OUT_CNT_W = $clog2(DEPTH + 1);
 

@@ -6,7 +6,9 @@
 module kun_checkpoint
   import kun_pkg::*;
 #(
-    parameter int unsigned SLOTS = NUM_SLOTS
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    parameter int unsigned SHADOW_CSRS = NUM_CSR,
+    localparam int unsigned SHADOW_ENTRIES = NUM_INT + NUM_FP + SHADOW_CSRS
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -235,10 +237,10 @@ module kun_checkpoint
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [STORE_SEQ_W-1:0] start;
-        start = start_seq_q[(slot == SLOTS - 1) ? 0 : slot + 1];
+        start = start_seq_q[(slot==SLOTS-1)?0 : slot+1];
         seq_closed_q[slot] <= closed_vec[slot];
         for (int count = 0; count < 2; count++) begin
-          logic [SEQ_HALF:0]   low;
+          logic [  SEQ_HALF:0] low;
           logic [SEQ_HALF-1:0] high;
           low  = {1'b0, seq_count[count][SEQ_HALF-1:0]} - {1'b0, start[SEQ_HALF-1:0]};
           high = seq_count[count][STORE_SEQ_W-1:SEQ_HALF] - start[STORE_SEQ_W-1:SEQ_HALF];
@@ -312,12 +314,12 @@ module kun_checkpoint
       start_count_q <= '0;
       start_seq_q   <= '0;
     end else begin
-      running_q     <= running_q | entry_i;
-      state_q       <= state_d;
-      head_q        <= head_d;
-      open_q        <= open_d;
-      used_q        <= used_d;
-      matched_q     <= matched_d;
+      running_q <= running_q | entry_i;
+      state_q   <= state_d;
+      head_q    <= head_d;
+      open_q    <= open_d;
+      used_q    <= used_d;
+      matched_q <= matched_d;
 
       if (entry_i) begin
         matched_q        <= '0;
@@ -343,12 +345,12 @@ module kun_checkpoint
   // Dirty and lane vectors
   // ---------------------------------------------------------------------------
 
-  logic  [    SLOTS-1:0][NUM_SHADOW-1:0] dirty_q;
-  logic  [    SLOTS-1:0][NUM_SHADOW-1:0] lane_q;
-  logic  [    SLOTS-1:0]                 any_dirty_q;
-  logic  [NUM_LANES-1:0]                 undo_live;
-  logic  [NUM_LANES-1:0]                 undo_take;
-  slot_t [NUM_LANES-1:0]                 undo_slot;
+  logic  [    SLOTS-1:0][SHADOW_ENTRIES-1:0] dirty_q;
+  logic  [    SLOTS-1:0][SHADOW_ENTRIES-1:0] lane_q;
+  logic  [    SLOTS-1:0]                     any_dirty_q;
+  logic  [NUM_LANES-1:0]                     undo_live;
+  logic  [NUM_LANES-1:0]                     undo_take;
+  slot_t [NUM_LANES-1:0]                     undo_slot;
 
   // Writes for a slot opened in detection-only mode are dropped. Such a slot
   // is never restored, and its bank may be off, which would hold every later
@@ -357,7 +359,7 @@ module kun_checkpoint
     assign undo_slot[lane] = slot_of(undo_wr_i[lane].epoch.slot);
     assign undo_live[lane] = undo_wr_i[lane].valid & ~entry_i &
         ~free_vec[undo_slot[lane]] & (epoch_q[undo_slot[lane]] == undo_wr_i[lane].epoch) &
-        (undo_wr_i[lane].idx < SHADOW_IDX_W'(NUM_SHADOW));
+        (undo_wr_i[lane].idx < SHADOW_IDX_W'(SHADOW_ENTRIES));
     assign undo_take[lane] = undo_live[lane] & logged_q[undo_slot[lane]] & powered;
   end
 
@@ -522,7 +524,8 @@ module kun_checkpoint
   end
 
   kun_ckpt_restore #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .SHADOW_CSRS(SHADOW_CSRS)
   ) u_restore (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -7,15 +7,17 @@ module kun_ckpt_restore
   import kun_pkg::*;
 #(
     parameter int unsigned SLOTS = NUM_SLOTS,
-    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS)
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS),
+    parameter int unsigned SHADOW_CSRS = NUM_CSR,
+    localparam int unsigned SHADOW_ENTRIES = NUM_INT + NUM_FP + SHADOW_CSRS
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic start_i,
     input logic [SLOT_IDX_W-1:0] head_i,
     input kun_epoch_t epoch_i,
-    input logic [SLOTS-1:0][NUM_SHADOW-1:0] dirty_i,
-    input logic [SLOTS-1:0][NUM_SHADOW-1:0] lane_i,
+    input logic [SLOTS-1:0][SHADOW_ENTRIES-1:0] dirty_i,
+    input logic [SLOTS-1:0][SHADOW_ENTRIES-1:0] lane_i,
     input logic ready_i,
     output logic [SLOTS-1:0][NUM_LANES-1:0] rd_req_o,
     output logic [SLOTS-1:0][NUM_LANES-1:0][SHADOW_IDX_W-1:0] rd_addr_o,
@@ -33,7 +35,7 @@ module kun_ckpt_restore
 
   `include "kun_assert.svh"
 
-  localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(NUM_SHADOW - 1);
+  localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(SHADOW_ENTRIES - 1);
 
   // Shadow entries of CSR list entries 1 (minstret) and 2 (mcycle)
   localparam logic [SHADOW_IDX_W-1:0] MINSTRET_ENTRY = SHADOW_IDX_W'(SHADOW_CSR_BASE + 1);
@@ -53,8 +55,8 @@ module kun_ckpt_restore
     WALK_RUN    = 2'd3
   } walk_state_e;
 
-  walk_state_e                             state_q;
-  walk_state_e                             state_d;
+  walk_state_e                                 state_q;
+  walk_state_e                                 state_d;
 
   // ---------------------------------------------------------------------------
   // Source selection, stage 1: dirty bits in age order
@@ -63,14 +65,14 @@ module kun_ckpt_restore
   // Column k of an entry holds slot head + k, so the oldest unverified slot
   // with the entry saved is the lowest set column.
 
-  logic        [NUM_SHADOW-1:0][SLOTS-1:0] aged_dirty_q;
-  logic        [NUM_SHADOW-1:0][SLOTS-1:0] aged_lane_q;
-  logic        [SLOT_IDX_W-1:0]            head_q;
+  logic        [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_dirty_q;
+  logic        [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_lane_q;
+  logic        [    SLOT_IDX_W-1:0]            head_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       head_q <= head_i;
-      for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+      for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
         for (int age = 0; age < SLOTS; age++) begin
           aged_dirty_q[entry][age] <= dirty_i[SLOT_IDX_W'(head_i+SLOT_IDX_W'(age))][entry];
           aged_lane_q[entry][age]  <= lane_i[SLOT_IDX_W'(head_i+SLOT_IDX_W'(age))][entry];
@@ -83,10 +85,10 @@ module kun_ckpt_restore
   // Source selection, stage 2: oldest saved copy
   // ---------------------------------------------------------------------------
 
-  source_t [NUM_SHADOW-1:0] selected;
+  source_t [SHADOW_ENTRIES-1:0] selected;
 
   always_comb begin
-    for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+    for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
       selected[entry] = '0;
       for (int age = SLOTS - 1; age >= 0; age--) begin
         if (aged_dirty_q[entry][age]) begin
@@ -106,14 +108,14 @@ module kun_ckpt_restore
   // at the cursor are always in positions 0 and 1. A pair in one RAM issues
   // only the first entry.
 
-  source_t [  NUM_SHADOW-1:0] source_q;
-  source_t [  NUM_SHADOW-1:0] source_d;
-  logic    [SHADOW_IDX_W-1:0] cursor_q;
-  logic    [SHADOW_IDX_W-1:0] cursor_d;
-  logic                       second_valid;
-  logic                       conflict;
-  logic    [   NUM_LANES-1:0] issue;
-  logic                       issue_last;
+  source_t [SHADOW_ENTRIES-1:0] source_q;
+  source_t [SHADOW_ENTRIES-1:0] source_d;
+  logic    [  SHADOW_IDX_W-1:0] cursor_q;
+  logic    [  SHADOW_IDX_W-1:0] cursor_d;
+  logic                         second_valid;
+  logic                         conflict;
+  logic    [     NUM_LANES-1:0] issue;
+  logic                         issue_last;
 
   assign second_valid = cursor_q < LAST_ENTRY;
   assign conflict = source_q[0].undo & source_q[1].undo &
@@ -148,10 +150,10 @@ module kun_ckpt_restore
       WALK_RUN: begin
         if (issue[1]) begin
           cursor_d = cursor_q + SHADOW_IDX_W'(2);
-          source_d = {source_t'('0), source_t'('0), source_q[NUM_SHADOW-1:2]};
+          source_d = {source_t'('0), source_t'('0), source_q[SHADOW_ENTRIES-1:2]};
         end else begin
           cursor_d = cursor_q + 1'b1;
-          source_d = {source_t'('0), source_q[NUM_SHADOW-1:1]};
+          source_d = {source_t'('0), source_q[SHADOW_ENTRIES-1:1]};
         end
         if (issue_last) begin
           state_d  = WALK_IDLE;

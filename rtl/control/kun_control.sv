@@ -6,7 +6,9 @@
 module kun_control
   import kun_pkg::*;
   import kun_control_pkg::*;
-(
+#(
+    parameter int unsigned SB_ENTRIES = SB_DEPTH
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          psel_i,
@@ -78,7 +80,9 @@ module kun_control
   // Registers
   // ---------------------------------------------------------------------------
 
-  kun_control_regs u_regs (
+  kun_control_regs #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_regs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .psel_i     (psel_i),

@@ -6,7 +6,9 @@
 module kun_control_regs
   import kun_pkg::*;
   import kun_control_pkg::*;
-(
+#(
+    parameter int unsigned SB_ENTRIES = SB_DEPTH
+) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     input  logic                                                     psel_i,
@@ -102,6 +104,13 @@ module kun_control_regs
   localparam int unsigned UTIL_CB_W = 4;
   localparam int unsigned UTIL_SB_LSB = 16;
   localparam int unsigned UTIL_SB_W = SB_IDX_W + 1;
+
+  // The threshold limit and both resets follow a reduced store buffer. At
+  // the default depth they are the register table's 48, 32 and 48.
+  localparam int unsigned THRESH_MAX = SB_ENTRIES - SB_HELD_STORES;
+  localparam int unsigned THRESH_RESET =
+      (STORE_THRESH_RESET < THRESH_MAX) ? STORE_THRESH_RESET : THRESH_MAX;
+  localparam int unsigned SB_MARK_RESET = SB_ENTRIES * 3 / 4;
   localparam int unsigned ERR_VALID_BIT = 31;
 
   localparam kun_cfg_t CFG_RESET = '{
@@ -114,8 +123,8 @@ module kun_control_regs
       mark1: CNT_W'(8),
       mark2: CNT_W'(32),
       cb_util_mark: 4'd6,
-      sb_util_mark: (SB_IDX_W + 1)'(48),
-      store_thresh: 6'd32,
+      sb_util_mark: UTIL_SB_W'(SB_MARK_RESET),
+      store_thresh: 6'(THRESH_RESET),
       store_age_limit: CYCLE_LIMIT_W'(256),
       retry_limit: 8'd3,
       crc_watchdog: CYCLE_LIMIT_W'(512),
@@ -313,12 +322,11 @@ module kun_control_regs
         wr_illegal = (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] == '0) ||
             (util_marks_new[UTIL_CB_LSB+:UTIL_CB_W] > UTIL_CB_W'(NUM_SLOTS)) ||
             (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] == '0) ||
-            (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] > UTIL_SB_W'(SB_DEPTH));
+            (util_marks_new[UTIL_SB_LSB+:UTIL_SB_W] > UTIL_SB_W'(SB_ENTRIES));
       end
       ADDR_STORE_THRESH: begin
         rd_data = APB_DATA_W'(cfg_q.store_thresh);
-        wr_illegal = (store_thresh_new[5:0] == '0) ||
-            (store_thresh_new[5:0] > 6'(STORE_THRESH_MAX));
+        wr_illegal = (store_thresh_new[5:0] == '0) || (store_thresh_new[5:0] > 6'(THRESH_MAX));
       end
       ADDR_STORE_AGE: begin
         rd_data = APB_DATA_W'(cfg_q.store_age_limit);
@@ -541,10 +549,9 @@ module kun_control_regs
               (cfg_q.cb_util_mark != '0) && (cfg_q.cb_util_mark <= UTIL_CB_W'(NUM_SLOTS)), clk_i,
               rst_ni)
   `KUN_ASSERT(cfg_sb_mark_legal,
-              (cfg_q.sb_util_mark != '0) && (cfg_q.sb_util_mark <= UTIL_SB_W'(SB_DEPTH)), clk_i,
+              (cfg_q.sb_util_mark != '0) && (cfg_q.sb_util_mark <= UTIL_SB_W'(SB_ENTRIES)), clk_i,
               rst_ni)
   `KUN_ASSERT(cfg_thresh_legal,
-              (cfg_q.store_thresh != '0) && (cfg_q.store_thresh <= 6'(STORE_THRESH_MAX)), clk_i,
-              rst_ni)
+              (cfg_q.store_thresh != '0) && (cfg_q.store_thresh <= 6'(THRESH_MAX)), clk_i, rst_ni)
 
 endmodule

@@ -5,7 +5,9 @@
 
 module kun_ingress
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned SHADOW_CSRS = NUM_CSR
+) (
     input  logic                                               clk_i,
     input  logic                                               clk_check_i,
     input  logic                                               rst_ni,
@@ -356,7 +358,9 @@ module kun_ingress
   // Retirement records
   // ---------------------------------------------------------------------------
 
-  kun_ingress_format u_lead_format (
+  kun_ingress_format #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_lead_format (
       .clk_i   (clk_check_i),
       .rst_ni  (rst_ni),
       .enable_i(lockstep),
@@ -365,7 +369,9 @@ module kun_ingress
       .rec_o   (lead_rec_o)
   );
 
-  kun_ingress_format u_trail_format (
+  kun_ingress_format #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_trail_format (
       .clk_i   (clk_check_i),
       .rst_ni  (rst_ni),
       .enable_i(lockstep),

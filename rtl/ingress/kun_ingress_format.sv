@@ -5,7 +5,9 @@
 
 module kun_ingress_format
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned SHADOW_CSRS = NUM_CSR
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              enable_i,
@@ -78,7 +80,7 @@ module kun_ingress_format
                                       SHADOW_IDX_W'(capture_q[lane].dest_idx[4:0]);
         end
         DEST_CSR: begin
-          for (int entry = 0; entry < NUM_CSR; entry++) begin
+          for (int entry = 0; entry < SHADOW_CSRS; entry++) begin
             if (capture_q[lane].dest_idx == CSR_LIST[entry]) begin
               format_d[lane].shadow_hit = 1'b1;
               format_d[lane].shadow_idx = SHADOW_IDX_W'(SHADOW_CSR_BASE + entry);

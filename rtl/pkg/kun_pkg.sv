@@ -74,7 +74,13 @@ package kun_pkg;
 
   localparam int unsigned SB_DEPTH = 64;
   localparam int unsigned SB_IDX_W = 6;
-  localparam int unsigned STORE_THRESH_MAX = 48;
+  localparam int unsigned STORE_THRESH_RESET = 32;
+
+  // An epoch whose threshold boundary waits holds St stores in the buffer,
+  // two in the request queue and up to 14 still in the core, and it must fit
+  // the buffer whole.
+  localparam int unsigned SB_HELD_STORES = 16;
+  localparam int unsigned STORE_THRESH_MAX = SB_DEPTH - SB_HELD_STORES;
   localparam int unsigned NUM_DEV_RANGES = 8;
   localparam int unsigned DEV_IDX_W = 3;
   localparam int unsigned MAX_BURST_BEATS = 8;

@@ -5,7 +5,10 @@
 
 module kun_rollback_seq
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned SHADOW_CSRS = NUM_CSR,
+    localparam int unsigned SHADOW_ENTRIES = NUM_INT + NUM_FP + SHADOW_CSRS
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  kun_cfg_t                             cfg_i,
@@ -55,7 +58,7 @@ module kun_rollback_seq
 
   localparam int unsigned LEAD = 0;
   localparam int unsigned TRAIL = 1;
-  localparam int unsigned WR_STEPS = (NUM_SHADOW + NUM_LANES - 1) / NUM_LANES;
+  localparam int unsigned WR_STEPS = (SHADOW_ENTRIES + NUM_LANES - 1) / NUM_LANES;
   localparam int unsigned WR_STEP_W = $clog2(WR_STEPS + 1);
   localparam int unsigned RETRY_W = 8;
 
@@ -595,7 +598,7 @@ module kun_rollback_seq
         value = CSR_RESET[idx-SHADOW_IDX_W'(SHADOW_CSR_BASE)];
       end
       entry_wr[lane] = '0;
-      if ((state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(NUM_SHADOW))) begin
+      if ((state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(SHADOW_ENTRIES))) begin
         entry_wr[lane] = shadow_rwr(idx, value);
       end
     end

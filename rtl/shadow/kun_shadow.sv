@@ -6,7 +6,10 @@
 module kun_shadow
   import kun_pkg::*;
   import kun_ecc_pkg::*;
-(
+#(
+    parameter int unsigned SHADOW_CSRS = NUM_CSR,
+    localparam int unsigned SHADOW_ENTRIES = NUM_INT + NUM_FP + SHADOW_CSRS
+) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  kun_mode_e                                            mode_i,
@@ -28,9 +31,9 @@ module kun_shadow
   `include "kun_assert.svh"
 
   typedef logic [ECC_CODE_W-1:0] code_t;
-  typedef logic [NUM_SHADOW-1:0] entry_vec_t;
+  typedef logic [SHADOW_ENTRIES-1:0] entry_vec_t;
 
-  localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(NUM_SHADOW - 1);
+  localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(SHADOW_ENTRIES - 1);
 
   // Entry state at lockstep entry: zero registers, listed CSRs at reset
   function automatic code_t entry_code(input int unsigned entry);
@@ -83,7 +86,7 @@ module kun_shadow
       stage_d[lane].idx     = idx;
       stage_d[lane].select  = '0;
       stage_d[lane].code    = code;
-      for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+      for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
         stage_d[lane].select[entry] = idx == SHADOW_IDX_W'(entry);
       end
     end
@@ -184,15 +187,15 @@ module kun_shadow
   // Entry array
   // ---------------------------------------------------------------------------
 
-  code_t [NUM_SHADOW-1:0] entry_q  /* verilator public_flat_rw */;
-  code_t [NUM_SHADOW-1:0] entry_d;
-  code_t [ NUM_LANES-1:0] old_code;
+  code_t [SHADOW_ENTRIES-1:0] entry_q  /* verilator public_flat_rw */;
+  code_t [SHADOW_ENTRIES-1:0] entry_d;
+  code_t [NUM_LANES-1:0] old_code;
 
   // Old value in program order
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       old_code[lane] = '0;
-      for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+      for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
         old_code[lane] |= entry_q[entry] & {ECC_CODE_W{stage_q[lane].select[entry]}};
       end
     end
@@ -213,7 +216,7 @@ module kun_shadow
   // meets a record write to its entry.
   always_comb begin
     entry_d = entry_q;
-    for (int entry = 0; entry < NUM_SHADOW; entry++) begin
+    for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
       if (init_i) begin
         entry_d[entry] = entry_code(entry);
       end else if (stage_q[1].valid && stage_q[1].select[entry]) begin

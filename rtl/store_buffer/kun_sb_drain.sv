@@ -8,7 +8,8 @@
 module kun_sb_drain
   import kun_pkg::*;
 #(
-    parameter int unsigned DEPTH = SB_DEPTH
+    parameter int unsigned DEPTH = SB_DEPTH,
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -371,7 +372,7 @@ module kun_sb_drain
   // Lengths of bursts whose address is out and whose data is not
   kun_fifo #(
       .WIDTH(BEATS_W),
-      .DEPTH(AXI_MAX_OUTSTAND)
+      .DEPTH(AXI_OUTSTANDING)
   ) u_length (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -390,7 +391,7 @@ module kun_sb_drain
   // Entry counts of bursts waiting for their write response
   kun_fifo #(
       .WIDTH(FREE_W),
-      .DEPTH(AXI_MAX_OUTSTAND)
+      .DEPTH(AXI_OUTSTANDING)
   ) u_outstanding (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

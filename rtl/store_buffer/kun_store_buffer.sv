@@ -8,7 +8,8 @@
 module kun_store_buffer
   import kun_pkg::*;
 #(
-    parameter int unsigned DEPTH = SB_DEPTH
+    parameter int unsigned DEPTH = SB_DEPTH,
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -331,7 +332,8 @@ module kun_store_buffer
   logic     drain_corrected;
 
   kun_sb_drain #(
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
   ) u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

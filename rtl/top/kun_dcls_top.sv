@@ -5,7 +5,11 @@
 
 module kun_dcls_top
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned SB_ENTRIES = SB_DEPTH,
+    parameter int unsigned SHADOW_CSRS = NUM_CSR,
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic test_mode_i,
@@ -407,7 +411,9 @@ module kun_dcls_top
   // Control
   // ---------------------------------------------------------------------------
 
-  kun_control u_control (
+  kun_control #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_control (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .psel_i          (s_apb_psel_i),
@@ -446,7 +452,9 @@ module kun_dcls_top
   assign lead_retire = core_retire[0][0].valid || core_retire[0][1].valid;
   assign lead_run    = !core_halt_ack[0];
 
-  kun_rollback_seq u_rollback_seq (
+  kun_rollback_seq #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_rollback_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
@@ -496,7 +504,9 @@ module kun_dcls_top
   // Ingress
   // ---------------------------------------------------------------------------
 
-  kun_ingress u_ingress (
+  kun_ingress #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_ingress (
       .clk_i                 (clk_i),
       .clk_check_i           (clk_check),
       .rst_ni                (rst_n),
@@ -647,7 +657,9 @@ module kun_dcls_top
   // Shadow
   // ---------------------------------------------------------------------------
 
-  kun_shadow u_shadow (
+  kun_shadow #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_shadow (
       .clk_i          (clk_check),
       .rst_ni         (rst_n),
       .mode_i         (mode),
@@ -670,7 +682,9 @@ module kun_dcls_top
   // Checkpoint
   // ---------------------------------------------------------------------------
 
-  kun_checkpoint u_checkpoint (
+  kun_checkpoint #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_checkpoint (
       .clk_i           (clk_check),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
@@ -707,7 +721,10 @@ module kun_dcls_top
   // Store buffer
   // ---------------------------------------------------------------------------
 
-  kun_store_buffer u_store_buffer (
+  kun_store_buffer #(
+      .DEPTH(SB_ENTRIES),
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_store_buffer (
       .clk_i           (clk_check),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
@@ -791,7 +808,9 @@ module kun_dcls_top
   // Bus
   // ---------------------------------------------------------------------------
 
-  kun_bus u_bus (
+  kun_bus #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_bus (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
@@ -994,5 +1013,14 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(fault_pair_complementary, fault_o[1] ^ fault_o[0], clk_i, rst_n)
+
+  // Sizes. St must reach 1 with room for the 16 stores held outside the
+  // buffer, the mirrors need minstret and mcycle in the shadow, and the write
+  // table keeps one place for the atomic engine.
+  `KUN_ASSERT_INIT(sb_entries_legal, (SB_ENTRIES == 2 ** $clog2(SB_ENTRIES)
+                   ) && (SB_ENTRIES > SB_HELD_STORES) && (SB_ENTRIES <= SB_DEPTH))
+  `KUN_ASSERT_INIT(shadow_csrs_legal, (SHADOW_CSRS >= 3) && (SHADOW_CSRS <= NUM_CSR))
+  `KUN_ASSERT_INIT(axi_outstanding_legal,
+                   (AXI_OUTSTANDING >= 2) && (AXI_OUTSTANDING <= AXI_MAX_OUTSTAND))
 
 endmodule
