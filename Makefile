@@ -12,6 +12,10 @@ JOBS       ?= 4
 # Lint waivers, each with its reason, live in the waiver file.
 VLT_WAIVER := rtl/lint_waivers.vlt
 
+# Reduced sizes for layout, linted and elaborated beside the shipped ones
+REDUCED    := SB_ENTRIES=32 SHADOW_CSRS=8 AXI_OUTSTANDING=4
+REDUCED_READ = read_slang --top $(TOP) --unroll-limit=1000000 $(addprefix -G ,$(REDUCED)) -f $(FILELIST)
+
 # Every Verilator build compiles the same runtime library. ccache keeps one
 # copy of each object in the build folder, so only the first build of a run
 # compiles it.
@@ -38,10 +42,13 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -DKUN_SRAM_MACRO $(VLT_WAIVER) -f $(FILELIST) -f rtl/lib/kun_macro_models.f
 	slang --top $(TOP) -f $(FILELIST)
 	slang --top $(TOP) -DKUN_SRAM_MACRO -f $(FILELIST) -f rtl/lib/kun_macro_models.f
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(REDUCED)) $(VLT_WAIVER) -f $(FILELIST)
+	slang --top $(TOP) $(addprefix -G ,$(REDUCED)) -f $(FILELIST)
 
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/reduced.log -p '$(REDUCED_READ); script syn/elab_checks.ys'
 
 test: test-unit test-top
 

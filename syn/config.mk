@@ -25,7 +25,8 @@ export SDC_FILE             = $(ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
-export SYNTH_SLANG_ARGS     = --unroll-limit=1000000
+# SIZES overrides parameters of the module built, as NAME=VALUE pairs
+export SYNTH_SLANG_ARGS     = --unroll-limit=1000000 $(addprefix -G ,$(SIZES))
 
 # -----------------------------------------------------------------------------
 # Undo-bank macros and corners
