@@ -30,24 +30,30 @@ def pytest_collection_modifyitems(items):
 
 
 class SimPool:
-    """Builds the top level once, then runs every selected job in parallel."""
+    """Builds the top level once per configuration that the selected jobs
+    use, then runs every selected job in parallel."""
 
     def __init__(self, jobs):
         self.jobs = jobs
         self.futures = {}
         self.lock = threading.Lock()
-        self.build_error = None
+        self.build_errors = {}
         self.executor = ThreadPoolExecutor(max_workers=top_build.workers())
-        log = top_build.BUILD_DIR / "build.log"
         top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
-        try:
-            top_build.build(log_file=log)
-        except Exception as error:
-            self.build_error = f"top-level build failed: {error}\n{top_build.tail(log)}"
-            return
+        configs = sorted({job.config for job in jobs} or {"default"},
+                         key=lambda config: config != "default")
+        for config in configs:
+            suffix = "" if config == "default" else f"_{config}"
+            log = top_build.BUILD_DIR / f"build{suffix}.log"
+            try:
+                top_build.build(log_file=log, config=config)
+            except Exception as error:
+                self.build_errors[config] = (f"top-level build ({config}) failed: {error}\n"
+                                             f"{top_build.tail(log)}")
         # Longest runs start first so that they do not set the end time
         for job in sorted(jobs, key=lambda job: -job.cost):
-            self.submit(job)
+            if job.config not in self.build_errors:
+                self.submit(job)
 
     def submit(self, job):
         with self.lock:
@@ -56,8 +62,8 @@ class SimPool:
             return self.futures[job.name]
 
     def result(self, job):
-        if self.build_error:
-            pytest.fail(self.build_error, pytrace=False)
+        if job.config in self.build_errors:
+            pytest.fail(self.build_errors[job.config], pytrace=False)
         return self.submit(job).result()
 
     def close(self):

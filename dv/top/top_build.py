@@ -21,6 +21,24 @@ SIM_DIR = BUILD_DIR / "sim"
 RUN_DIR = BUILD_DIR / "runs"
 WHOLE_LIST = REPO / "rtl" / "kun_dcls.f"
 
+# Top-level parameters of each build. The default build takes the package
+# sizes. The reduced build is the smallest store buffer that the store
+# threshold allows (32 entries, St up to 16) with four outstanding writes and
+# fetches. It keeps every CSR in the shadow, because the restore checks of
+# the testbench expect the full list.
+CONFIGS = {
+    "default": {},
+    "reduced": {"SB_ENTRIES": 32, "AXI_OUTSTANDING": 4},
+}
+
+
+def sim_dir(config="default"):
+    return SIM_DIR if config == "default" else BUILD_DIR / f"sim_{config}"
+
+
+def run_dir(config="default"):
+    return RUN_DIR if config == "default" else BUILD_DIR / f"runs_{config}"
+
 # Verilator settings: assertions on, X and uninitialized state randomized at
 # run time from the seed. The C++ keeps Verilator's default -Os, because -O2
 # saved only a fifth of the run time and cost more in the build.
@@ -91,9 +109,10 @@ def design_sources():
     return sources, includes, defines
 
 
-def build(log_file=None):
+def build(log_file=None, config="default"):
     sources, includes, defines = design_sources()
-    SIM_DIR.mkdir(parents=True, exist_ok=True)
+    directory = sim_dir(config)
+    directory.mkdir(parents=True, exist_ok=True)
     # Every simulation waits for this build, so it takes a compile job per
     # core rather than cocotb's default of four
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = workers()
@@ -102,13 +121,14 @@ def build(log_file=None):
         sources=sources,
         includes=includes,
         defines=defines,
+        parameters=CONFIGS[config],
         hdl_toplevel=TOP,
         build_args=BUILD_ARGS,
-        build_dir=SIM_DIR,
+        build_dir=directory,
         timescale=("1ns", "1ps"),
         log_file=log_file,
     )
-    return SIM_DIR
+    return directory
 
 
 # -----------------------------------------------------------------------------
@@ -123,10 +143,13 @@ class Job:
     seed: int = 1
     env: dict = field(default_factory=dict)
     cost: int = 1
+    config: str = "default"
 
     @property
     def name(self):
         suffix = "".join(f"-{key.lower()}_{value}" for key, value in sorted(self.env.items()))
+        if self.config != "default":
+            suffix += f"-{self.config}"
         return f"{self.module}.{self.testcase}{suffix}-s{self.seed}"
 
 
@@ -140,7 +163,7 @@ class Result:
 
 def run(job):
     """Runs one cocotb test on the built model and reads its result file."""
-    directory = RUN_DIR / job.name
+    directory = run_dir(job.config) / job.name
     directory.mkdir(parents=True, exist_ok=True)
     results = directory / "results.xml"
     log = directory / "sim.log"
@@ -149,6 +172,7 @@ def run(job):
             stale.unlink()
     env = {key: str(value) for key, value in job.env.items()}
     env["KUN_RUN_DIR"] = str(directory)
+    env.update({f"KUN_{key}": str(value) for key, value in CONFIGS[job.config].items()})
     runner = get_runner("verilator")
     try:
         runner.test(
@@ -157,7 +181,7 @@ def run(job):
             hdl_toplevel_lang="verilog",
             testcase=job.testcase,
             seed=job.seed,
-            build_dir=SIM_DIR,
+            build_dir=sim_dir(job.config),
             test_dir=directory,
             results_xml=str(results),
             extra_env=env,
