@@ -47,6 +47,51 @@ copies of the leading core's requests and never reach AXI. Stores are held in a
 64-entry store buffer until their epoch has verified, so only checked stores
 reach the SoC. AXI set 1 is idle outside split mode.
 
+1.1 Parameters
+--------------
+
+The top level ``kun_dcls_top`` has three size parameters, listed in the table
+below. Their defaults are the sizes that this document specifies, and every
+figure elsewhere in it is given for the defaults. Smaller values build a
+reduced design for layout and test. Values outside the legal range stop
+elaboration.
+
+.. list-table:: Top-level parameters
+   :header-rows: 1
+   :widths: 20 10 18 52
+
+   * - Parameter
+     - Default
+     - Legal values
+     - Effect
+   * - ``SB_ENTRIES``
+     - 64
+     - 32 or 64
+     - Store-buffer entries. The STORE_THRESH limit is ``SB_ENTRIES`` - 16
+       and its reset value the smaller of 32 and that limit. The store-buffer
+       mark of UTIL_MARKS ranges from 1 to ``SB_ENTRIES`` and resets to
+       three quarters of it.
+   * - ``SHADOW_CSRS``
+     - 32
+     - 3 to 32
+     - CSRs in the shadow state, which are entries 0 to ``SHADOW_CSRS`` - 1
+       of the list in section 3.3. A CSR outside them is neither saved nor
+       restored.
+   * - ``AXI_OUTSTANDING``
+     - 16
+     - 2 to 16
+     - Write transactions outstanding per data master and line reads
+       outstanding per fetch master
+
+The store buffer depth must be a power of two. Its lower bound comes from the
+store gate (section 5.4). An epoch whose threshold boundary waits holds St
+stores in the buffer and up to 16 more in the request queue and the core, and
+it must fit the buffer whole, so St is at most ``SB_ENTRIES`` - 16 and a depth
+of 16 leaves no legal St. Reads of a data master are bounded by the core's
+eight load IDs and one atomic access, not by ``AXI_OUTSTANDING``. Register
+field widths and the widths of the port structs do not change with the
+parameters.
+
 2 Clock and Reset
 =================
 

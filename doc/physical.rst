@@ -239,13 +239,27 @@ store-buffer youngest select (19 levels) is the worst path inside one unit.
 5 Layout
 ========
 
-The whole design is past the 40,000 cells that one layout takes, and its sizes
-are package constants, so ``make pnr`` takes it unit by unit. The units were
+The whole design is past the 40,000 cells that one layout takes, so
+``make pnr`` takes it unit by unit. The units were
 chosen from the worst paths of section 4 among those under 40,000 cells
 (``kun_control``, ``kun_ingress`` and ``kun_policy``). ``kun_bus``, the other
 unit with paths in that list, is past 40,000 cells. Every unit port takes the
 input or output delay of section 2 in place of its real neighbour, so a unit's
 figures are not its timing within the whole design.
+
+The size parameters of the top level (Interface, section 1.1) build a
+reduced design, and the make variable ``SIZES`` passes them to the flow as
+top-level overrides, for example
+``make synth SIZES="SB_ENTRIES=32 SHADOW_CSRS=8 AXI_OUTSTANDING=4"``. A unit
+run takes the unit's own parameter names (``DEPTH`` and ``AXI_OUTSTANDING``
+of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
+``kun_shadow``). The smallest sizes a layout can use are 32 store-buffer
+entries, 3 shadow CSRs and 2 outstanding transactions. No reduced build has
+been synthesized, so its cell counts are not known. The signature unit
+(47,561 cells) and the checkpoint unit (52,356 cells) do not depend on these
+parameters, so even the smallest reduced design stays past 40,000 cells and
+is laid out unit by unit. The parameters shrink the store buffer, the shadow
+and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
 ``CORE_UTILIZATION`` is lowered on the command line for it. The table gives the

@@ -18,6 +18,33 @@ Types are the package's. The shadow, checkpoint and store buffer each report
 a corrected single-bit error on ``ecc_corrected_o``, which control counts in
 CNT_ECC.
 
+The top level passes its size parameters (Interface, section 1.1) to the
+units in the table below. Each defaults to the package constant named with
+it, so a unit built alone has the specified sizes. Widths derived from a
+parameter (pointers, counts) are local parameters of the unit. The shadow
+index keeps the package's 7 bits, because it is a field of ``kun_rec_t``,
+and the store-buffer fill count on ``used_o`` keeps the 7 bits of the
+UTIL_MARKS field it is compared with.
+
+.. list-table:: Unit size parameters
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Parameter
+     - Units
+     - Default
+   * - ``SB_ENTRIES``
+     - control (STORE_THRESH and UTIL_MARKS limits and resets), store
+       buffer as ``DEPTH``
+     - ``SB_DEPTH`` (64)
+   * - ``SHADOW_CSRS``
+     - ingress, shadow, checkpoint, rollback sequencer
+     - ``NUM_CSR`` (32)
+   * - ``AXI_OUTSTANDING``
+     - bus (fetch and write masters, write table), store buffer (drain
+       queues of bursts in flight)
+     - ``AXI_MAX_OUTSTAND`` (16)
+
 1 Ingress
 =========
 
