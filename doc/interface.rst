@@ -1017,21 +1017,29 @@ buffer, so a store whose epoch verified in the cycles just before the
 escalation is still written.
 
 Detection is the cycle in which the escalating event is registered, as in
-section 10. A store is still written after an escalation when its epoch's CRC
-pair and the epoch's last store were compared equal, and that store had been
-taken into the store buffer, no later than the detection cycle, and the same
-holds for every older epoch. The stores of every other epoch are dropped.
+section 10. Epochs verify in order, at most one per cycle, and none verifies
+after the cycle that follows detection. A store is still written after an
+escalation when its epoch verified no later than that cycle. The stores of
+every other epoch are dropped. An epoch can verify only when its CRC pair and
+its last store were compared equal, and that store had been taken into the
+store buffer, so no store of an epoch that failed the compare is ever
+written. When three or more epochs had met that condition by the detection
+cycle and were still waiting behind an older one, the youngest of them do not
+verify and their stores are dropped.
 
 5.8 Rollback
 ------------
 
 In mode 2 a mismatch starts a rollback. Verification and commit stop with the
-timing of an escalation (section 5.7), so an epoch whose CRC pair and last
-store were compared equal no later than the detection cycle can still verify.
-The target is the oldest epoch not verified once verification has stopped,
-and every younger epoch is rolled back with it. The sequence seen at the ports
-is given in section 10. A mismatch reported while a rollback is in progress
-joins that rollback, and no second rollback is started for it. A mismatch
+timing of an escalation (section 5.7), so an epoch that verifies no later than
+the cycle after detection stays verified and its stores are written. The
+target is the oldest epoch not verified once verification has stopped, and it
+is taken two cycles after detection. Every younger epoch is rolled back with
+it. The sequence seen at the ports is given in section 10. A rollback is in
+progress from its detection cycle until ``halt_req`` falls for the leading
+core. A mismatch reported in that time joins the rollback, and no second
+rollback is started for it. A mismatch found after the leading core's resume
+starts a new rollback. A mismatch
 during a lockstep exit in mode 2 also starts a rollback, and the exit starts
 again from its draining halt after the resume.
 
@@ -2112,6 +2120,10 @@ given in the table.
        detection
      - Dropped. Neither core receives a response from the cycle after
        detection until its resume.
+   * - Response to the leading core between its resume and the trailing
+       core's resume
+     - Delivered to the leading core and passed into the delay line, so the
+       trailing core receives it SKEW cycles later, after its own resume.
    * - Trailing-core request between the two halts
      - Not compared. Request comparison pauses from the cycle after
        detection to the leading core's resume, because the trailing core no
@@ -2221,7 +2233,8 @@ detection, the cycle in which the mismatch is registered.
    record and every read taken before the halt is accounted for. In the
    next cycle the unverified stores are dropped from the tail of the store
    buffer and the restore starts, at least 12 cycles after detection and 8
-   cycles after the last retirement record.
+   cycles after the last retirement record. The restore target is taken two
+   cycles after detection, once verification has stopped (section 5.8).
 3. Every shadow entry is written to both cores in parallel, two per cycle,
    with ``dest`` and ``idx`` as in section 3.6: 31 integer, 32 FP and 32 CSR
    writes, each with its value at the target boundary. A pair whose saved

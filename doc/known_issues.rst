@@ -50,15 +50,6 @@ expect, or from a review finding that is still open.
        for it by lasting at least 10 cycles and by the bus idle flags, and its
        response is dropped, so no core sees it. The injection campaign shows
        it once as a fetch (``fences``, seed 502, skew 3).
-   * - Stores still written after an escalation
-     - The interface specification, section 5.7, says that a store is still
-       written when its epoch and every older one met the verify condition
-       by the detection cycle. Verification stops two cycles after
-       detection and the checkpoint unit verifies one epoch per cycle, so
-       when three or more epochs met the condition but waited behind an
-       older one, the youngest of them do not verify and their stores are
-       dropped. No unverified store is written. Found by reading the RTL and
-       not tested.
    * - Device access issued in the cycle after detection
      - The io unit can issue a device load or atomic that met its conditions
        in the detection cycle, one cycle after the halt decision. The access

@@ -295,6 +295,12 @@ entries two per cycle.
      - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
 
+An epoch never verifies in the cycle after the boundary that closes it,
+because the store buffer retags a late boundary's stores in that cycle. Both
+units assert this contract. ``freeze_i`` rises two cycles after detection,
+so the last epoch can verify in the cycle after detection, and ``target_o``
+is taken in the first frozen cycle.
+
 The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
 source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
 ``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
