@@ -9,7 +9,7 @@
 rtl/ingress/kun_skew_line.sv
 rtl/ingress/kun_ingress_format.sv
 rtl/ingress/kun_ingress.sv
-rtl/compare/kun_compare.sv
+-f rtl/compare/kun_compare.f
 -f rtl/signature/kun_signature.f
 -f rtl/policy/kun_policy.f
 -f rtl/shadow/kun_shadow.f

@@ -5,6 +5,7 @@
 
 module kun_compare
   import kun_pkg::*;
+  import kun_compare_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -35,33 +36,10 @@ module kun_compare
   // Compared vector
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic      dreq_valid;
-    kun_dreq_t dreq;
-    logic      freq_valid;
-    kun_freq_t freq;
-  } cmp_vec_t;
-
   localparam int unsigned VEC_W = $bits(cmp_vec_t);
   localparam int unsigned BIT_IDX_W = $clog2(VEC_W);
   localparam int unsigned STEP_W = BIT_IDX_W + 2;
   localparam int unsigned NUM_FIELDS = 12;
-
-  // One bit per compared field, in reporting priority order
-  typedef struct packed {
-    logic dreq_valid;
-    logic op;
-    logic id;
-    logic addr;
-    logic size;
-    logic data;
-    logic amo;
-    logic order;
-    logic pc;
-    logic freq_valid;
-    logic freq_id;
-    logic freq_addr;
-  } field_diff_t;
 
   // ---------------------------------------------------------------------------
   // Stage 0: input capture, self-test patterns on idle cycles

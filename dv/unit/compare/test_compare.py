@@ -17,7 +17,8 @@ def test_compare():
     sources = [REPO / line.strip() for line in (REPO / "rtl/lib/kun_lib.f").read_text().splitlines()
                if line.strip().endswith(".sv")]
     runner.build(
-        sources=sources + [REPO / "rtl/compare/kun_compare.sv"],
+        sources=sources + [REPO / "rtl/pkg/kun_compare_pkg.sv",
+                           REPO / "rtl/compare/kun_compare.sv"],
         includes=[REPO / "rtl/lib"],
         hdl_toplevel="kun_compare",
         build_args=["--assert", "-Wno-fatal"],
