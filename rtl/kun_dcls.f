@@ -15,6 +15,6 @@ rtl/ingress/kun_ingress.sv
 -f rtl/shadow/kun_shadow.f
 -f rtl/checkpoint/kun_checkpoint.f
 -f rtl/store_buffer/kun_store_buffer.f
-rtl/io/kun_io.sv
+-f rtl/io/kun_io.f
 rtl/rollback_seq/kun_rollback_seq.sv
 rtl/top/kun_dcls_top.sv

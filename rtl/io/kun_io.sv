@@ -5,6 +5,7 @@
 
 module kun_io
   import kun_pkg::*;
+  import kun_io_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            clk_check_i,
@@ -59,24 +60,6 @@ module kun_io
   // ---------------------------------------------------------------------------
   // Drain-point sequence
   // ---------------------------------------------------------------------------
-
-  typedef enum logic [2:0] {
-    IO_IDLE    = 3'd0,
-    IO_CLOSE   = 3'd1,
-    IO_SETTLE  = 3'd2,
-    IO_WAIT    = 3'd3,
-    IO_ISSUE   = 3'd4,
-    IO_ACCESS  = 3'd5,
-    IO_RESPOND = 3'd6
-  } io_state_e;
-
-  typedef struct packed {
-    logic            valid;
-    kun_epoch_t      epoch;
-    kun_dreq_t       req;
-    logic [XLEN-1:0] data;
-    logic            err;
-  } replay_t;
 
   io_state_e                 state_d;
   io_state_e                 state_q;

@@ -10,7 +10,7 @@ from cocotb_tools.runner import get_results, get_runner
 REPO = Path(__file__).resolve().parents[3]
 BUILD = REPO / "build" / "io"
 SEED = 7321
-UNIT_SOURCES = ["rtl/io/kun_io.sv"]
+UNIT_SOURCES = ["rtl/pkg/kun_io_pkg.sv", "rtl/io/kun_io.sv"]
 
 
 def library_sources():
