@@ -16,5 +16,5 @@ rtl/ingress/kun_ingress.sv
 -f rtl/checkpoint/kun_checkpoint.f
 -f rtl/store_buffer/kun_store_buffer.f
 -f rtl/io/kun_io.f
-rtl/rollback_seq/kun_rollback_seq.sv
+-f rtl/rollback_seq/kun_rollback_seq.f
 rtl/top/kun_dcls_top.sv

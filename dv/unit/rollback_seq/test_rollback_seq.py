@@ -10,7 +10,7 @@ from cocotb_tools.runner import get_results, get_runner
 REPO = Path(__file__).resolve().parents[3]
 BUILD = REPO / "build" / "rollback_seq"
 SEED = 9191
-UNIT_SOURCES = ["rtl/rollback_seq/kun_rollback_seq.sv"]
+UNIT_SOURCES = ["rtl/pkg/kun_rollback_seq_pkg.sv", "rtl/rollback_seq/kun_rollback_seq.sv"]
 
 
 def library_sources():
