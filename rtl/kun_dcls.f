@@ -6,9 +6,7 @@
 -f rtl/lib/kun_lib.f
 -f rtl/bus/kun_bus.f
 -f rtl/control/kun_control.f
-rtl/ingress/kun_skew_line.sv
-rtl/ingress/kun_ingress_format.sv
-rtl/ingress/kun_ingress.sv
+-f rtl/ingress/kun_ingress.f
 -f rtl/compare/kun_compare.f
 -f rtl/signature/kun_signature.f
 -f rtl/policy/kun_policy.f

@@ -5,6 +5,7 @@
 
 module kun_ingress
   import kun_pkg::*;
+  import kun_ingress_pkg::*;
 #(
     parameter int unsigned SHADOW_CSRS = NUM_CSR
 ) (
@@ -101,22 +102,6 @@ module kun_ingress
   // ---------------------------------------------------------------------------
   // Leading data requests: slice, classify, route
   // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    logic      device;
-    kun_dreq_t req;
-  } lead_req_t;
-
-  // A request address against the bounds of every device range
-  typedef struct packed {
-    logic [NUM_DEV_RANGES-1:0] above_base;
-    logic [NUM_DEV_RANGES-1:0] below_limit;
-  } dev_bounds_t;
-
-  typedef struct packed {
-    dev_bounds_t bounds;
-    kun_dreq_t   req;
-  } lead_entry_t;
 
   function automatic logic in_device(input logic [NUM_DEV_RANGES-1:0] enable,
                                      input dev_bounds_t bounds);
@@ -216,13 +201,6 @@ module kun_ingress
   // Skew lines toward the trailing core
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic      dreq_ready;
-    kun_drsp_t drsp;
-    logic      freq_ready;
-    kun_frsp_t frsp;
-  } trail_in_t;
-
   trail_in_t lead_inputs;
   trail_in_t trail_inputs;
 
@@ -297,14 +275,6 @@ module kun_ingress
   // ---------------------------------------------------------------------------
   // Requests toward the comparator
   // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    logic        dreq_valid;
-    dev_bounds_t dreq_bounds;
-    kun_dreq_t   dreq;
-    logic        freq_valid;
-    kun_freq_t   freq;
-  } lead_seen_t;
 
   lead_seen_t lead_seen;
   lead_seen_t lead_delayed;

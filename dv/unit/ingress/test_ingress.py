@@ -12,6 +12,7 @@ BUILD = REPO / "build" / "ingress"
 SEED = 5150
 UNIT_SOURCES = [
     "rtl/bus/kun_bus_dev_match.sv",
+    "rtl/pkg/kun_ingress_pkg.sv",
     "rtl/ingress/kun_skew_line.sv",
     "rtl/ingress/kun_ingress_format.sv",
     "rtl/ingress/kun_ingress.sv",
