@@ -5,6 +5,7 @@
 
 module kun_sig_engine
   import kun_pkg::*;
+  import kun_signature_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -27,19 +28,6 @@ module kun_sig_engine
 
   localparam logic [CRC_W-1:0] CRC_POLY = 64'h42F0_E1EB_A9EA_3693;
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
-
-  typedef struct packed {
-    logic                  last;
-    logic                  store;
-    logic [XLEN-1:0]       pc;
-    logic [XLEN-1:0]       next_pc;
-    logic [INSN_W-1:0]     insn;
-    kun_dest_e             dest;
-    logic [CSR_ADDR_W-1:0] dest_idx;
-    logic [XLEN-1:0]       wdata;
-    logic                  trap;
-    kun_cause_t            cause;
-  } image_t;
 
   localparam int unsigned IMG_W = $bits(image_t);
   localparam int unsigned ONE_W = CRC_W + IMG_W;
@@ -139,11 +127,6 @@ module kun_sig_engine
   // Boundary queue
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    kun_epoch_t           epoch;
-    logic [RET_CNT_W-1:0] count;
-  } bnd_entry_t;
-
   logic       bnd_valid;
   logic       bnd_pop;
   bnd_entry_t bnd_head;
@@ -170,13 +153,6 @@ module kun_sig_engine
   // ---------------------------------------------------------------------------
   // Stage A: close position, count and data contributions
   // ---------------------------------------------------------------------------
-
-  typedef enum logic [1:0] {
-    CLOSE_NONE   = 2'd0,
-    CLOSE_BEFORE = 2'd1,
-    CLOSE_AFTER0 = 2'd2,
-    CLOSE_AFTER1 = 2'd3
-  } close_e;
 
   // A + B == K without a carry chain: every sum bit must equal the carry
   // that the bit below would produce if the sum were K.

@@ -5,6 +5,7 @@
 
 module kun_signature
   import kun_pkg::*;
+  import kun_signature_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -27,11 +28,6 @@ module kun_signature
   // ---------------------------------------------------------------------------
   // Engines
   // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    kun_epoch_t       epoch;
-    logic [CRC_W-1:0] crc;
-  } closed_t;
 
   logic    lockstep;
   logic    lead_close;
@@ -72,13 +68,6 @@ module kun_signature
   // ---------------------------------------------------------------------------
   // Closed epochs waiting for their partner
   // ---------------------------------------------------------------------------
-
-  localparam int unsigned STAMP_W = CYCLE_LIMIT_W + 1;
-
-  typedef struct packed {
-    closed_t            closed;
-    logic [STAMP_W-1:0] due;
-  } lead_entry_t;
 
   logic                      lead_waiting;
   logic                      trail_waiting;

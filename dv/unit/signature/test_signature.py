@@ -17,7 +17,8 @@ def test_signature():
     lib = [REPO / line.strip() for line in (REPO / "rtl/lib/kun_lib.f").read_text().splitlines()
            if line.strip().endswith(".sv")]
     runner.build(
-        sources=lib + [REPO / "rtl/signature/kun_sig_engine.sv", REPO / "rtl/signature/kun_signature.sv"],
+        sources=lib + [REPO / "rtl/pkg/kun_signature_pkg.sv", REPO / "rtl/signature/kun_sig_engine.sv",
+                       REPO / "rtl/signature/kun_signature.sv"],
         includes=[REPO / "rtl/lib"],
         hdl_toplevel="kun_signature",
         build_args=["--assert", "-Wno-fatal"],
