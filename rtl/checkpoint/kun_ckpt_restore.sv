@@ -5,6 +5,7 @@
 
 module kun_ckpt_restore
   import kun_pkg::*;
+  import kun_ckpt_pkg::*;
 #(
     parameter int unsigned SLOTS = NUM_SLOTS,
     localparam int unsigned SLOT_IDX_W = $clog2(SLOTS),
@@ -47,13 +48,6 @@ module kun_ckpt_restore
     logic [SLOT_IDX_W-1:0] slot;
     logic                  lane;
   } source_t;
-
-  typedef enum logic [1:0] {
-    WALK_IDLE   = 2'd0,
-    WALK_SELECT = 2'd1,
-    WALK_WAIT   = 2'd2,
-    WALK_RUN    = 2'd3
-  } walk_state_e;
 
   walk_state_e                                 state_q;
   walk_state_e                                 state_d;
@@ -202,13 +196,6 @@ module kun_ckpt_restore
     logic [SHADOW_IDX_W-1:0] idx;
     source_t                 source;
   } read_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic [SHADOW_IDX_W-1:0] idx;
-    logic                    undo;
-    logic [ECC_CODE_W-1:0]   code;
-  } word_t;
 
   read_t [NUM_LANES-1:0] read_q;
   word_t [NUM_LANES-1:0] word_q;

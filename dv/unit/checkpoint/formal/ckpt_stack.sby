@@ -21,8 +21,8 @@ ghost: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-ghost: read_slang -D FORMAL -D KUN_CKPT_GHOST --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
-~ghost: read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
+ghost: read_slang -D FORMAL -D KUN_CKPT_GHOST --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_pkg.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
+~ghost: read_slang -D FORMAL --top kun_ckpt_formal --unroll-limit=1000000 kun_pkg.sv kun_ecc_pkg.sv kun_secded72_dec.sv kun_fifo.sv kun_sram.sv kun_ckpt_pkg.sv kun_ckpt_banks.sv kun_ckpt_restore.sv kun_ckpt_mirror.sv kun_checkpoint.sv kun_ckpt_formal.sv
 prep -top kun_ckpt_formal
 # The reference proof takes the stack invariants as proved by the stack proof
 ghost: chformal -assert2assume a:src=*kun_checkpoint.sv*
@@ -36,6 +36,7 @@ rtl/lib/kun_assert.svh
 rtl/lib/kun_secded72_dec.sv
 rtl/lib/kun_fifo.sv
 rtl/lib/kun_sram.sv
+rtl/pkg/kun_ckpt_pkg.sv
 rtl/checkpoint/kun_ckpt_banks.sv
 rtl/checkpoint/kun_ckpt_restore.sv
 rtl/checkpoint/kun_ckpt_mirror.sv
