@@ -1,6 +1,6 @@
 // =============================================================================
 // kun_sb_pkg.sv
-// Store buffer load-slot states and indices
+// Store buffer load slots, epoch starts and drain records
 // =============================================================================
 
 package kun_sb_pkg;
@@ -22,5 +22,28 @@ package kun_sb_pkg;
     LOAD_READ   = 3'd3,
     LOAD_DONE   = 3'd4
   } kun_sb_load_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Epoch start table
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [STORE_SEQ_W-1:0] seq;
+    kun_epoch_t             epoch;
+  } start_t;
+
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } beat_t;
+
+  typedef struct packed {
+    logic          drop;
+    kun_wr_burst_t burst;
+  } header_t;
 
 endpackage

@@ -7,6 +7,7 @@
 
 module kun_sb_drain
   import kun_pkg::*;
+  import kun_sb_pkg::*;
 #(
     parameter int unsigned DEPTH = SB_DEPTH,
     parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
@@ -48,11 +49,6 @@ module kun_sb_drain
   localparam int unsigned FREE_W = $clog2(MAX_BURST_BEATS + 1);
   localparam int unsigned WORD_W = SB_ADDR_DATA_W;
   localparam logic [2:0] LAST_WORD = 3'd7;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } beat_t;
 
   // ---------------------------------------------------------------------------
   // Read stage
@@ -194,11 +190,6 @@ module kun_sb_drain
   // word of the block, or in the first cycle without a store. A store with an
   // uncorrectable address or written byte forms a burst of its own marked for
   // drop, like a device store, so that no other store shares its header.
-
-  typedef struct packed {
-    logic          drop;
-    kun_wr_burst_t burst;
-  } header_t;
 
   logic                        open_q;
   logic                        open_d;

@@ -7,6 +7,7 @@
 
 module kun_sb_epoch
   import kun_pkg::*;
+  import kun_sb_pkg::*;
 #(
     parameter int unsigned DEPTH = SB_DEPTH
 ) (
@@ -30,11 +31,6 @@ module kun_sb_epoch
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned NUM_START = NUM_SLOTS;
   localparam int unsigned START_IDX_W = SLOT_W;
-
-  typedef struct packed {
-    logic [STORE_SEQ_W-1:0] seq;
-    kun_epoch_t             epoch;
-  } start_t;
 
   // ---------------------------------------------------------------------------
   // Start table
