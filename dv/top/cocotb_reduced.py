@@ -8,7 +8,8 @@ import os
 import pyuvm
 
 from cocotb_lockstep import StoreBufferRun
-from cocotb_rollback import RollbackMismatch, rollback_test
+from cocotb_rollback import TEST_CYCLES, RollbackMismatch
+from dv.tb.env import CLOCK_PERIOD_PS
 from dv.tb.ref_model import REG_BY_NAME
 
 # Stores held outside the buffer while a threshold boundary waits: two in
@@ -73,7 +74,9 @@ class ReducedStoreRun(ReducedSize, StoreBufferRun):
     buffer fills, against Spike."""
 
 
-@rollback_test
+# pyuvm registers a test in the module that applies its decorator, so the
+# rollback tests' own decorator cannot be reused here.
+@pyuvm.test(timeout_time=TEST_CYCLES * CLOCK_PERIOD_PS, timeout_unit="ps")
 class ReducedRollback(ReducedSize, RollbackMismatch):
     """A directed mismatch in mode 2 on a store-heavy program, with the
     rollback squashing stores of the smaller buffer, against Spike."""
