@@ -60,18 +60,34 @@ expect, or from a review finding that is still open.
        and the ingress queue and skew-line registers, behind the core port's
        input delay. The last whole-design synthesis shows these paths with
        positive slack (+21.9 ps and up).
-   * - Sizes as package constants
-     - The store-buffer depth, the shadow's CSR list and the outstanding
-       limits are package constants, not parameters of the top level, so
-       there is no reduced-size build for layout.
+   * - Reduced sizes
+     - ``SB_ENTRIES``, ``SHADOW_CSRS`` and ``AXI_OUTSTANDING`` of the top
+       level scale the store buffer, the shadow list and the write and fetch
+       limits (Interface, section 1.1). The reads of a data master stay
+       bounded by the core's eight load IDs and the atomic engine, not by
+       ``AXI_OUTSTANDING``. The undo banks keep their 96 words and the shadow
+       index its 7 bits at fewer CSRs, because the RAM tiling and
+       ``kun_rec_t`` do not follow the parameter. The smallest store buffer
+       is 32 entries, because an epoch of St + 16 stores must fit it and St
+       is at least 1.
    * - House style of local types
-     - The bus, the control unit and the store buffer's load lookup take their
-       state enums and packed structs from ``kun_bus_pkg``,
-       ``kun_control_pkg`` and ``kun_sb_pkg``. Only the vector types of
-       ``kun_sb_forward`` stay local, because its ``DEPTH`` parameter sizes
-       them. The checkpoint, compare, ingress, io, sequencer, shadow and
-       signature units and the epoch and drain blocks of the store buffer
-       still declare their own.
+     - Every unit takes its state enums and packed structs from a package:
+       ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
+       ``kun_ingress_pkg``, ``kun_io_pkg``, ``kun_rollback_seq_pkg``,
+       ``kun_signature_pkg``, ``kun_sb_pkg`` (load slots, epoch starts and
+       drain records) and ``kun_ckpt_pkg`` (restore walk). Types that a
+       module parameter sizes stay local: the vector types of
+       ``kun_sb_forward`` (``DEPTH``), the source and read records of
+       ``kun_ckpt_restore``, the queue and write records of
+       ``kun_ckpt_banks`` and the slot index of ``kun_checkpoint``
+       (``SLOTS``), and the write-stage record and entry vector of
+       ``kun_shadow`` (``SHADOW_CSRS``), so the shadow has no package. Plain
+       vector types also stay local (the store buffer's pointers, the CRC
+       fold matrices and the shadow's code word). The moved types keep their module names (for example ``seq_state_e`` and
+       ``replay_t``) inside their packages, without the ``kun_<unit>_``
+       prefix of the bus and control types, so that the module bodies did not
+       change while other edits of the same files were open. The rename is
+       still to be done.
 
 2 Failing and Expected-to-Fail Tests
 ====================================
@@ -133,6 +149,16 @@ been run or not been met, and what the tests cannot observe.
        counter mirrors. The mirrors were then restructured so that no counter
        adds in the cycle that decides its increment. The whole design has not
        been synthesized again since.
+   * - Reduced sizes
+     - Two top-level runs take the reduced build of ``dv/top/top_build.py``
+       (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
+       store-data mismatch with rollback on the stores program in mode 2,
+       both against Spike (``dv/top/test_reduced.py``). Every other test
+       runs at the default sizes, and no unit test runs at a reduced size.
+       ``SHADOW_CSRS`` below 32 is linted and elaborated (at 8) but not
+       simulated, because the lockstep entry and restore checks of the
+       testbench expect the full CSR list. No reduced design has been
+       synthesized.
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore

@@ -16,7 +16,10 @@ so their split-mode paths run while the checking clock is stopped. Port groups
 are given by name, and the clock, reset and mode are left out of the tables.
 Types are the package's. The shadow, checkpoint and store buffer each report
 a corrected single-bit error on ``ecc_corrected_o``, which control counts in
-CNT_ECC.
+CNT_ECC. A unit's state enums and records are declared in its own package
+(``kun_<unit>_pkg``, with ``kun_sb_pkg`` for the store buffer and
+``kun_ckpt_pkg`` for the checkpoint), except those that a unit parameter
+sizes.
 
 The top level passes its size parameters (Interface, section 1.1) to the
 units in the table below. Each defaults to the package constant named with

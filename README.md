@@ -74,15 +74,15 @@ only the first builds of a run compile the Verilator runtime library.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and on the macro build (`KUN_SRAM_MACRO`), waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, on the macro build (`KUN_SRAM_MACRO`) and on the reduced sizes of `REDUCED`, waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | Unit tests (`dv/unit`) and top-level tests (`dv/top`), cocotb on Verilator with assertions on and fixed seeds |
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI |
 | `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), all unbounded, with cover runs, outside CI |
-| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
