@@ -53,8 +53,8 @@ reach the SoC. AXI set 1 is idle outside split mode.
 The top level ``kun_dcls_top`` has three size parameters, listed in the table
 below. Their defaults are the sizes that this document specifies, and every
 figure elsewhere in it is given for the defaults. Smaller values build a
-reduced design for layout and test. Values outside the legal range stop
-elaboration.
+reduced design for layout and test. A value outside the legal range fails an
+assertion at the start of simulation.
 
 .. list-table:: Top-level parameters
    :header-rows: 1
