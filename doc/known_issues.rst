@@ -213,6 +213,13 @@ been run or not been met, and what the tests cannot observe.
        checks it for a bottom epoch that meets its verify condition around
        detection, where the cycle of its last compare is not visible, so
        the test checks one consistent cycle across a sweep.
+   * - Last verification after an escalation at the ports
+     - Not seen exactly. The escalation backlog sweeps bound each epoch's
+       verify cycle by the runs that did and did not write its stores, and
+       check the order and the rate of one epoch per cycle. Whether the last
+       epoch verifies in the cycle after detection, and not a fixed number
+       of cycles earlier or later, is not visible, because the compare and
+       verify cycles have no port.
    * - Boundaries between two rollbacks
      - Not seen at the ports. The policy tests see one boundary exactly per
        rollback, the end of the same epoch within 64 instructions, the epoch

@@ -535,20 +535,19 @@ policy model, one stop count for both cores, the exit sequence and both sets
 against Spike after the split.
 
 RB-11 uses the ``stores`` program with DIST_MIN 24 and DIST_MAX 48 and takes
-the policy model's epoch E [288, 312), whose last store is 11 steps before
-its end, so its trailing CRC compare completes last. A spurious fetch of the
-trailing core is injected 3 to 15 cycles after the leading core completes
-E, one run per cycle, and the detection cycle is taken as the cycle before
-``halt_req`` rises. Each run must restore to the start of E or, when E met
-its verify condition by detection, to the start of the epoch after it, must
-write no store at or past the restored count before the resume, and must
+the policy model's epoch E [288, 312), whose last store is 11 steps before its
+end, so its trailing CRC compare completes last. A spurious fetch of the
+trailing core is injected 3 to 15 cycles after the leading core completes E,
+one run per cycle, and the detection cycle is taken as the cycle before
+``halt_req`` rises. Each run must restore to the start of E or, when E
+verified by the cycle after detection, to the start of the epoch after it,
+must write no store at or past the restored count before the resume, and must
 write every store exactly once and in order. Across the sweep, E must be the
-target for every detection before one cycle and verified for every
-detection from it on, and both outcomes must occur. The cycle at which E's
-last compare completes is not visible at the ports, so the sweep shows that
-the rule is applied at one cycle, not that this cycle is the detection cycle
-itself. At skew 4 E verifies for detections 14 or more cycles after the
-leading core completed it.
+target for every detection before one cycle and verified for every detection
+from it on, and both outcomes must occur. The cycle in which E verifies is not
+visible at the ports, so the sweep shows that the rule is applied at one
+cycle, not that this cycle is the one after detection. At skew 4 E verifies
+for detections 14 or more cycles after the leading core completed it.
 
 The rule of the interface, section 5.7, for the stores still written after
 an escalation is tested by ``test_escalation_backlog`` in the same file on
