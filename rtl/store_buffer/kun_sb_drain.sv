@@ -64,8 +64,6 @@ module kun_sb_drain
   logic       [         IDX_W-1:0]                     rd_idx;
   logic       [  BEAT_COUNT_W-1:0]                     beat_count;
   logic       [  BEAT_COUNT_W+1:0]                     in_flight;
-  logic                                                ahead;
-  logic                                                ahead_q;
   logic                                                read;
   logic                                                rd_valid_q;
   logic       [SB_ADDR_CODE_W-1:0]                     rd_addr_q;
@@ -80,18 +78,16 @@ module kun_sb_drain
   assign rd_idx = rd_ptr_q[IDX_W-1:0];
   assign in_flight = (BEAT_COUNT_W + 2)'(beat_count) + (BEAT_COUNT_W + 2)'(rd_valid_q) +
       (BEAT_COUNT_W + 2)'(dc_valid_q);
-  assign ahead = (rd_ptr_q != tail_i) && entry_valid_i[rd_idx] && entry_verified_i[rd_idx];
-  assign read = ahead && (in_flight < (BEAT_COUNT_W + 2)'(BEAT_DEPTH));
+  assign read = (rd_ptr_q != tail_i) && entry_valid_i[rd_idx] && entry_verified_i[rd_idx] &&
+      (in_flight < (BEAT_COUNT_W + 2)'(BEAT_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q   <= '0;
       rd_valid_q <= 1'b0;
-      ahead_q    <= 1'b0;
     end else begin
       rd_ptr_q   <= rd_ptr_q + PTR_W'(read);
       rd_valid_q <= read;
-      ahead_q    <= ahead;
     end
   end
 
@@ -194,15 +190,9 @@ module kun_sb_drain
 
   // A burst stays open while each next store falls on the next word of the
   // same block. It closes when a store does not join, when it reaches the last
-  // word of the block, or in the first cycle in which no verified store is in
-  // the read and decode stages or waiting at the read pointer. A store with an
+  // word of the block, or in the first cycle without a store. A store with an
   // uncorrectable address or written byte forms a burst of its own marked for
   // drop, like a device store, so that no other store shares its header.
-  //
-  // The burst is kept open across a gap left by a read that waits for beat
-  // room. Closing it there would send a short burst, and while the write
-  // responses are slow every short burst takes an outstanding write and
-  // makes the next gap more likely.
 
   typedef struct packed {
     logic          drop;
@@ -289,7 +279,7 @@ module kun_sb_drain
         hdr_drop = dc_bad_q;
         open_d   = 1'b0;
       end
-    end else if (open_q && !ahead_q) begin
+    end else if (open_q) begin
       hdr_push = 1'b1;
       open_d   = 1'b0;
     end
@@ -488,7 +478,5 @@ module kun_sb_drain
                         (wr_beat_o)), clk_i, rst_ni)
 
   `KUN_COVER(full_burst, aw_fire && (wr_burst_o.beats_m1 == 3'd7), clk_i, rst_ni)
-
-  `KUN_COVER(open_across_gap, open_q && !dc_valid_q && ahead_q, clk_i, rst_ni)
 
 endmodule
