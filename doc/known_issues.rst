@@ -100,11 +100,29 @@ runs in CI without failing it. The table names each one.
        the boundary after the second store of the pair ``I, D, D`` is placed
        late. Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
-     - The stall target is missed. store_loop presents about one store every
-       two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
-       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
-       shows the same share, so the cause is the drain rate of short bursts
-       and not the rollback logic. Not yet worked on.
+     - The stall target is missed and cannot be met by this program with the
+       testbench memory of the target runs. CNT_STALL0 (SB_FULL) reaches
+       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. The
+       limit is the W channel. Every store is written as exactly one W beat
+       (Interface, section 6.2), and the testbench memory raises WREADY in
+       70% of cycles, so at most 0.7 stores per cycle reach AXI on average.
+       At skew 1 the main loop presents its 2,304 stores in 3,512 cycles, of
+       which 1,143 are stalled, so the core needs 2,369 cycles for them
+       without stalls. At most 66 stores can wait without a write response
+       (Interface, section 5.4), so the loop cannot end before
+       (2,304 - 66) / 0.7 = 3,197 cycles and is stalled for at least 828.
+       The run counts 219 cycles of cause 6, so at least 609 cycles of
+       cause 0 remain, which is 7.3% of the 8,347 cycles the run would then
+       take. Skew 4 gives 7.2% by the same count. In the cycles in which
+       the store buffer refused a store, the W channel carried a beat or
+       waited on WREADY in 91% at skew 1 and 82% at skew 4, where more of
+       the buffer waits for verification. Mode 1 shows the same stall share. Cause 0
+       therefore counts the memory's W backpressure once the store buffer
+       has filled behind it. Keeping a burst open while its next store waits
+       for room in the drain's beat queue cut the write transactions from
+       1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
+       so it was not kept. Holding it open only while four or more older
+       beats were queued gave the same figures.
    * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
        ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
        4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),

@@ -1433,8 +1433,10 @@ table.
    * - Stall, error-free mode 2
      - Missed by store_loop, whose causes 0 to 5 reach 10.7% of CNT_CYCLES at
        skew 1 and 12.2% at skew 4, nearly all cause 0 (store buffer full).
-       Every other program stays at or below 0.83% (memcpy at skew 4), and
-       most show no stall cycle. 32 runs.
+       Its stores need more W beats than the testbench memory accepts, which
+       bounds it at about 7% (Known Issues, section 2). Every other program
+       stays at or below 0.83% (memcpy at skew 4), and most show no stall
+       cycle. 32 runs.
    * - Undo banks out of the active state
      - Met, at least 85.0% of bank-cycles (csr at skew 1), 32 runs
    * - Gating in split mode

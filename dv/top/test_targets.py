@@ -26,9 +26,10 @@ COST = {"lock": 8, "store_loop": 8, "memcpy": 8, "alu_branch": 4, "atomics": 2, 
         "cover": 2, "muldiv": 2, "traps": 2}
 
 # Runs that miss a target, with the reason (Known Issues, section 2)
-SB_FULL = ("store_loop presents about one store every two cycles, the store buffer fills and "
-           "CNT_STALL0 (SB_FULL) reaches 10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, "
-           "above the 3% target; mode 1 shows the same share")
+SB_FULL = ("CNT_STALL0 (SB_FULL) reaches 10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, "
+           "above the 3% target, which store_loop cannot meet: each store is one W beat, the "
+           "testbench memory takes a beat in 70% of cycles, and the main loop presents its "
+           "2,304 stores faster than that, which leaves at least about 7% (Known Issues, section 2)")
 KNOWN = {("store_loop", 1): SB_FULL, ("store_loop", 4): SB_FULL}
 
 JOBS = [Job(MODULE, "RollbackTargets", seed=200 + 2 * number + (skew == SKEWS[1]),
