@@ -7,8 +7,10 @@
 
 module kun_sb_drain
   import kun_pkg::*;
+  import kun_sb_pkg::*;
 #(
-    parameter int unsigned DEPTH = SB_DEPTH
+    parameter int unsigned DEPTH = SB_DEPTH,
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,11 +49,6 @@ module kun_sb_drain
   localparam int unsigned FREE_W = $clog2(MAX_BURST_BEATS + 1);
   localparam int unsigned WORD_W = SB_ADDR_DATA_W;
   localparam logic [2:0] LAST_WORD = 3'd7;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } beat_t;
 
   // ---------------------------------------------------------------------------
   // Read stage
@@ -193,11 +190,6 @@ module kun_sb_drain
   // word of the block, or in the first cycle without a store. A store with an
   // uncorrectable address or written byte forms a burst of its own marked for
   // drop, like a device store, so that no other store shares its header.
-
-  typedef struct packed {
-    logic          drop;
-    kun_wr_burst_t burst;
-  } header_t;
 
   logic                        open_q;
   logic                        open_d;
@@ -371,7 +363,7 @@ module kun_sb_drain
   // Lengths of bursts whose address is out and whose data is not
   kun_fifo #(
       .WIDTH(BEATS_W),
-      .DEPTH(AXI_MAX_OUTSTAND)
+      .DEPTH(AXI_OUTSTANDING)
   ) u_length (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -390,7 +382,7 @@ module kun_sb_drain
   // Entry counts of bursts waiting for their write response
   kun_fifo #(
       .WIDTH(FREE_W),
-      .DEPTH(AXI_MAX_OUTSTAND)
+      .DEPTH(AXI_OUTSTANDING)
   ) u_outstanding (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
