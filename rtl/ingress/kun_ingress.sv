@@ -97,7 +97,7 @@ module kun_ingress
   assign lockstep = !split;
 
   // ---------------------------------------------------------------------------
-  // Leading data requests: slice, classify, route
+  // Leading data requests: queue, classify, route
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
@@ -105,40 +105,13 @@ module kun_ingress
     kun_dreq_t req;
   } lead_req_t;
 
-  // A request address against the bounds of every device range
-  typedef struct packed {
-    logic [NUM_DEV_RANGES-1:0] above_base;
-    logic [NUM_DEV_RANGES-1:0] below_limit;
-  } dev_bounds_t;
-
-  typedef struct packed {
-    dev_bounds_t bounds;
-    kun_dreq_t   req;
-  } lead_entry_t;
-
-  function automatic logic in_device(input logic [NUM_DEV_RANGES-1:0] enable,
-                                     input dev_bounds_t bounds);
-    return |(enable & bounds.above_base & bounds.below_limit);
-  endfunction
-
-  dev_bounds_t lead_bounds;
-  logic        lead_in_valid;
-  logic        lead_in_ready;
-  logic        lead_out_valid;
-  logic        lead_out_ready;
-  lead_entry_t lead_head;
-  lead_req_t   lead_out;
-  logic        lead_accept;
-
-  // Only the bound compares sit between the core port and the queue and
-  // skew line registers. The range enables and the OR across the ranges are
-  // applied behind them, to keep the path from core_dreq_i short.
-  always_comb begin
-    for (int range = 0; range < NUM_DEV_RANGES; range++) begin
-      lead_bounds.above_base[range]  = core_dreq_i[LEAD].addr >= cfg_i.dev_base[range];
-      lead_bounds.below_limit[range] = core_dreq_i[LEAD].addr <= cfg_i.dev_limit[range];
-    end
-  end
+  logic      lead_in_valid;
+  logic      lead_in_ready;
+  logic      lead_out_valid;
+  logic      lead_out_ready;
+  kun_dreq_t lead_head;
+  lead_req_t lead_out;
+  logic      lead_accept;
 
   // From the cycle after detection no new leading request is taken, and a
   // taken one stays in the queue until the flush drops it.
@@ -148,7 +121,7 @@ module kun_ingress
   // A two-entry queue rather than a register slice, so that a rollback can
   // drop a request that was accepted but not yet routed.
   kun_fifo #(
-      .WIDTH($bits(lead_entry_t)),
+      .WIDTH($bits(kun_dreq_t)),
       .DEPTH(2)
   ) u_lead_queue (
       .clk_i       (clk_check_i),
@@ -156,7 +129,7 @@ module kun_ingress
       .flush_i     (flush_i || split),
       .push_valid_i(lead_in_valid),
       .push_ready_o(lead_in_ready),
-      .push_data_i ({lead_bounds, core_dreq_i[LEAD]}),
+      .push_data_i (core_dreq_i[LEAD]),
       .pop_valid_o (lead_out_valid),
       .pop_ready_i (lead_out_ready),
       .pop_data_o  (lead_head),
@@ -165,8 +138,18 @@ module kun_ingress
       .full_o      ()
   );
 
-  assign lead_out.device = in_device(cfg_i.dev_enable, lead_head.bounds);
-  assign lead_out.req    = lead_head.req;
+  // Device range of the queue head. A request leaves the queue no earlier
+  // than the cycle after it is taken, so the range check runs on the queue
+  // register and the core port drives the queue with no logic on its data.
+  kun_bus_dev_match u_head_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_head.addr),
+      .hit_o   (lead_out.device)
+  );
+
+  assign lead_out.req = lead_head;
 
   // A store held by the policy's threshold hold stays at the queue head, so
   // the queue fills and the ready falls as it does for a full store buffer.
@@ -297,11 +280,10 @@ module kun_ingress
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic        dreq_valid;
-    dev_bounds_t dreq_bounds;
-    kun_dreq_t   dreq;
-    logic        freq_valid;
-    kun_freq_t   freq;
+    logic      dreq_valid;
+    kun_dreq_t dreq;
+    logic      freq_valid;
+    kun_freq_t freq;
   } lead_seen_t;
 
   lead_seen_t lead_seen;
@@ -313,7 +295,6 @@ module kun_ingress
   assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && lead_fetch_ready;
   assign lead_seen = '{
           dreq_valid: lead_accept,
-          dreq_bounds: lead_bounds,
           dreq: core_dreq_i[LEAD],
           freq_valid: lead_fetch_accept,
           freq: core_freq_i[LEAD]
@@ -344,13 +325,22 @@ module kun_ingress
 
   assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid && !rollback_i;
   assign cmp_lead_dreq_o        = lead_delayed.dreq;
-  assign cmp_lead_dreq_device_o = in_device(cfg_i.dev_enable, lead_delayed.dreq_bounds);
   assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid && !rollback_i;
   assign cmp_lead_freq_o        = lead_delayed.freq;
   assign cmp_trail_dreq_valid_o = trail_dreq_accept && trail_compared;
   assign cmp_trail_dreq_o       = core_dreq_i[TRAIL];
   assign cmp_trail_freq_valid_o = trail_fetch_accept && trail_compared;
   assign cmp_trail_freq_o       = core_freq_i[TRAIL];
+
+  // Device range of the request leaving the line, checked there for the same
+  // reason as at the queue head
+  kun_bus_dev_match u_delayed_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_delayed.dreq.addr),
+      .hit_o   (cmp_lead_dreq_device_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Retirement records
