@@ -428,6 +428,9 @@ Kununurra-DCLS Physical Design document.
      - Registered 95-to-1 read ahead of the undo write
    * - Device-range compare on the record path
      - One stage ahead of the policy
+   * - Device-range compare of a leading data request
+     - On the request queue head and on the request delay line's output,
+       never between the core port and a register
    * - Device-range compare of a lockstep fetch
      - Request registered, then the range compares registered, then the
        refusal ahead of the AR slice

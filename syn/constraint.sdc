@@ -16,6 +16,14 @@ set out_delay_min    -20
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# Ingress and io run their lockstep registers on the gated checking clock.
+# Synthesized alone, such a unit takes that clock on its own port, which is
+# given the same period so its registers are timed.
+set check_clock [get_ports -quiet clk_check_i]
+if {[llength $check_clock]} {
+  create_clock -name clk_check -period $clk_period $check_clock
+}
+
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------

@@ -256,6 +256,7 @@ module kun_ingress
       .flush_i(split || trail_ack_rise),
       .skew_i (skew_i),
       .data_i (lead_inputs),
+      .first_o(),
       .data_o (trail_inputs)
   );
 
@@ -272,6 +273,7 @@ module kun_ingress
       .flush_i(split),
       .skew_i (skew_i),
       .data_i (lead_irq_i),
+      .first_o(),
       .data_o (trail_irq)
   );
 
@@ -287,6 +289,10 @@ module kun_ingress
   } lead_seen_t;
 
   lead_seen_t lead_seen;
+  // Only the address of the first stage is read, for the device check
+  /* verilator lint_off UNUSEDSIGNAL */
+  lead_seen_t lead_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   lead_seen_t lead_delayed;
   logic       lead_fetch_accept;
   logic       trail_dreq_accept;
@@ -308,6 +314,7 @@ module kun_ingress
       .flush_i(flush_i || split),
       .skew_i (skew_i),
       .data_i (lead_seen),
+      .first_o(lead_first),
       .data_o (lead_delayed)
   );
 
@@ -332,15 +339,43 @@ module kun_ingress
   assign cmp_trail_freq_valid_o = trail_fetch_accept && trail_compared;
   assign cmp_trail_freq_o       = core_freq_i[TRAIL];
 
-  // Device range of the request leaving the line, checked there for the same
-  // reason as at the queue head
-  kun_bus_dev_match u_delayed_device (
+  // ---------------------------------------------------------------------------
+  // Device range of the delayed leading request
+  // ---------------------------------------------------------------------------
+
+  // The check runs on the line's first stage and its result follows the
+  // request down a line of its own, so neither the core port nor the tap
+  // multiplexer is in series with the bound compares.
+  logic                first_device;
+  logic [MAX_SKEW-2:0] device_line_q;
+
+  kun_bus_dev_match u_first_device (
       .enable_i(cfg_i.dev_enable),
       .base_i  (cfg_i.dev_base),
       .limit_i (cfg_i.dev_limit),
-      .addr_i  (lead_delayed.dreq.addr),
-      .hit_o   (cmp_lead_dreq_device_o)
+      .addr_i  (lead_first.dreq.addr),
+      .hit_o   (first_device)
   );
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_line_q <= '0;
+    end else if (flush_i || split) begin
+      device_line_q <= '0;
+    end else begin
+      device_line_q <= {device_line_q[MAX_SKEW-3:0], first_device};
+    end
+  end
+
+  // Bit k of the device line belongs to stage k + 1 of the request line
+  always_comb begin
+    cmp_lead_dreq_device_o = first_device;
+    for (int tap = 2; tap <= MAX_SKEW; tap++) begin
+      if (skew_i == SKEW_W'(tap)) begin
+        cmp_lead_dreq_device_o = device_line_q[tap-2];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Retirement records
@@ -480,6 +515,51 @@ module kun_ingress
               (rollback_i && rollback_taken) |-> core_halt_ack_i[LEAD], clk_i, rst_ni)
   `KUN_ASSERT(no_response_in_rollback, rollback_i |-> !rollback_answers, clk_i, rst_ni)
   `KUN_ASSERT(one_stall_cause, $onehot0(stall_o), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Checker: once the ranges have held for the length of the line, the device
+  // bit at the tap equals a check of the delayed address itself
+  typedef struct packed {
+    logic [NUM_DEV_RANGES-1:0]              enable;
+    logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] base;
+    logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] limit;
+  } dev_ranges_t;
+
+  dev_ranges_t              ranges;
+  dev_ranges_t              ranges_q;
+  logic        [SKEW_W-1:0] ranges_age_q;
+  logic                     delayed_device;
+  logic                     device_settled;
+
+  assign ranges = '{enable: cfg_i.dev_enable, base: cfg_i.dev_base, limit: cfg_i.dev_limit};
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ranges_q     <= '0;
+      ranges_age_q <= '0;
+    end else begin
+      ranges_q <= ranges;
+      if (ranges != ranges_q) begin
+        ranges_age_q <= '0;
+      end else if (ranges_age_q != SKEW_W'(MAX_SKEW)) begin
+        ranges_age_q <= ranges_age_q + SKEW_W'(1);
+      end
+    end
+  end
+
+  kun_bus_dev_match u_delayed_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_delayed.dreq.addr),
+      .hit_o   (delayed_device)
+  );
+
+  assign device_settled = lead_delayed.dreq_valid && (ranges_age_q == SKEW_W'(MAX_SKEW));
+
+  `KUN_ASSERT(device_line_matches_address,
+              device_settled |-> (cmp_lead_dreq_device_o == delayed_device), clk_check_i, rst_ni)
+`endif
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate
     `KUN_ASSERT(no_response_after_ack,

@@ -13,6 +13,7 @@ module kun_skew_line
     input  logic              flush_i,
     input  logic [SKEW_W-1:0] skew_i,
     input  logic [ WIDTH-1:0] data_i,
+    output logic [ WIDTH-1:0] first_o,
     output logic [ WIDTH-1:0] data_o
 );
 
@@ -31,6 +32,8 @@ module kun_skew_line
   end
 
   // Tap 0 holds data delayed by one cycle
+  assign first_o = stage_q[0];
+
   always_comb begin
     data_o = stage_q[0];
     for (int tap = 1; tap < MAX_SKEW; tap++) begin
