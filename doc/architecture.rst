@@ -429,8 +429,8 @@ Kununurra-DCLS Physical Design document.
    * - Device-range compare on the record path
      - One stage ahead of the policy
    * - Device-range compare of a leading data request
-     - On the request queue head and on the request delay line's output,
-       never between the core port and a register
+     - On the request queue head and on the first stage of the request
+       delay line, never between the core port and a register
    * - Device-range compare of a lockstep fetch
      - Request registered, then the range compares registered, then the
        refusal ahead of the AR slice

@@ -441,8 +441,8 @@ outcome.
        held more logic than one cycle allows.
      - Restructured. A lockstep fetch takes two more cycles and a forwarded
        load one more. The device-range check of the leading core's data
-       request runs on the ingress queue head and on the request delay line's
-       output, with no added cycle.
+       request runs on the ingress queue head and on the first stage of the
+       request delay line, with no added cycle.
      - Unit tests of each unit, unchanged in behaviour at the ports
 
 The new top-level error, cover and random tests found three more faults,

@@ -1351,6 +1351,46 @@ would otherwise differ silently from the program. In split mode a write error
 is logged and interrupts only. There ERR_ADDR holds the AWADDR, the epoch
 and field of ERR_INFO are 0, and ERR_COUNT counts the error like any other.
 
+6.5 Request Latency
+-------------------
+
+A request that finds nothing ahead of it reaches AR a fixed number of cycles
+after its handshake at the core port, as given in the table. The count runs
+from the cycle in which valid and ready are both high at the port to the AR
+handshake, with ARREADY high. A drain point counts from an idle io unit, with
+every older epoch verified and no older store waiting. A full queue, an older
+access, a wait of section 5.6 or a low ARREADY adds to these figures. They are
+the same for every skew, because the trailing copy's comparison ends before
+the other waits of a drain point. The leading core's requests enter the
+request queue as presented and take their device-range check in the queue, so
+no cycle of the table is spent on the check.
+
+.. list-table:: Port to AR handshake, leading core or split mode
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Path
+     - Cycles
+     - Through
+   * - Split mode, load (normal or device range)
+     - 3
+     - Bus request queue and issue stage
+   * - Split mode, fetch
+     - 1
+     - AR register slice
+   * - Lockstep, normal load
+     - 8
+     - Ingress queue, store-buffer lookup, read issue
+   * - Lockstep, device load or LR
+     - 18
+     - Ingress queue, io drain point, atomic engine
+   * - Lockstep, AMO
+     - 17
+     - Ingress queue, io drain point, atomic engine
+   * - Lockstep, fetch
+     - 3
+     - Request register, range check register, AR slice
+
 7 APB4 Registers
 ================
 

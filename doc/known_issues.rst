@@ -64,11 +64,15 @@ expect, or from a review finding that is still open.
        in the detection cycle, one cycle after the halt decision. The access
        depends on verified state only, is waited for by the quiesce and is
        kept for replay.
-   * - Device-range check on the leading core's data request
-     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
-       and the ingress queue and skew-line registers, behind the core port's
-       input delay. The last whole-design synthesis shows these paths with
-       positive slack (+21.9 ps and up).
+   * - Halt acknowledge into the sequencer's timers
+     - ``core<N>_halt_ack_i`` reaches the rollback sequencer's acknowledge
+       timers (``wait_q``) through the sequence's next-state logic, 20 levels
+       of logic behind the core port's input delay. It is the one deep cone
+       left from a core port. Every other core input reaches a register
+       within 12 levels of generic gates. The last whole-design synthesis
+       shows the path with +405.8 ps of slack. Registering the acknowledges
+       would move each halt wait of the interface, section 10, by a cycle,
+       so the path is kept until the sequencer is next changed.
    * - Sizes as package constants
      - The store-buffer depth, the shadow's CSR list and the outstanding
        limits are package constants, not parameters of the top level, so

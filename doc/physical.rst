@@ -61,10 +61,10 @@ The clock and every port but the clock are constrained as in the table.
      - Ports
    * - Clock period (575 MHz)
      - 1739 ps
-     - ``clk_i``
+     - ``clk_i``, and ``clk_check_i`` of a unit run that has it
    * - Input delay, maximum and minimum
      - 520 ps, 50 ps
-     - Every input but ``clk_i``
+     - Every input but the clocks
    * - Output delay, maximum and minimum
      - 520 ps, -20 ps
      - Every output
@@ -120,6 +120,10 @@ signature count (+48.2 ps).
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split.
+Ingress and io keep their lockstep registers on the checking clock, which
+reaches a unit run as the port ``clk_check_i``. Only the ``kun_ingress`` row
+was synthesized with that port clocked, and the ``kun_io`` row leaves its
+checking-clock registers untimed.
 
 .. list-table:: Units, ``make synth UNIT=<module>``
    :header-rows: 1
@@ -144,8 +148,8 @@ table gives the cell counts, which decide how the layout is split.
      - 47,561
      - +516.7 ps
    * - ``kun_ingress``
-     - 23,901
-     - +366.4 ps
+     - 25,598
+     - +47.1 ps
    * - ``kun_control``
      - 13,096
      - +552.5 ps
@@ -235,6 +239,53 @@ runs from the checkpoint slot head through 25 levels to the store-buffer valid
 bits, and the next ones from the same head reach the policy counters
 (24 levels, +412.9 ps) and the shadow PC (24 levels, +458.4 ps). The
 store-buffer youngest select (19 levels) is the worst path inside one unit.
+
+The two ingress paths of the table ran through the device-range compares of
+the leading core's data request. Those compares now run on the request queue
+head and on the first stage of the request delay line, so the core port
+drives the registers directly. The table gives the worst path from each group
+of core ports to a register of ``kun_ingress`` synthesized alone, with the
+520 ps input delay. In the same unit run before the move, ``core_dreq_i``
+reached the request delay line through 13 levels with +658.3 ps.
+
+.. list-table:: Core-port paths of ``make synth UNIT=kun_ingress``
+   :header-rows: 1
+   :widths: 22 40 14 24
+
+   * - Start point
+     - End point
+     - Depth
+     - Slack
+   * - ``core_dreq_i``
+     - ``u_lead_queue.mem_q``
+     - 3
+     - +1141.5 ps
+   * - ``core_dreq_valid_i``
+     - ``u_lead_queue.mem_q``
+     - 7
+     - +875.4 ps
+   * - ``core_halt_ack_i``
+     - ``u_trail_inputs.stage_q``
+     - 5
+     - +971.4 ps
+   * - ``core_freq_valid_i``
+     - ``u_lead_requests.stage_q``
+     - 1
+     - +1146.4 ps
+   * - ``core_freq_i``
+     - ``u_lead_requests.stage_q``
+     - 1
+     - +1154.0 ps
+   * - ``core_retire_i``
+     - ``u_lead_format.capture_q``
+     - 1
+     - +1161.7 ps
+
+The worst path of the unit run (+47.1 ps) runs from ``cfg_i``, which carries
+the device-range registers, through the bound compares of the delay line's
+first stage to ``cmp_lead_dreq_device_o``. Both of its ends carry a port delay in
+the unit run, and in the whole design it runs from the control unit's
+registers to the compare unit's input register.
 
 5 Layout
 ========

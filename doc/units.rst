@@ -74,9 +74,10 @@ policy. The leading core's data requests pass through a two-entry queue rather
 than a register slice, so that a rollback can drop a request that was accepted
 but not yet routed. A request is written to the queue and to the request delay
 line as the core presents it. Its device-range check runs on the queue head,
-where it decides the route, and again on the delay line's output toward the
-compare unit, so no bound compare lies between a core port and a register and
-no cycle is added. The delay lines
+where it decides the route, and on the first stage of the delay line, whose
+result follows the request in a one-bit line to the compare unit. No bound
+compare lies between a core port and a register, and no cycle is added. The
+delay lines
 (``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
 ready toward the cores is qualified by a flop that is clear in reset and in
 the first cycle after it. A halt without drain stops every response toward
