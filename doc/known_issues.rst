@@ -68,11 +68,14 @@ expect, or from a review finding that is still open.
      - ``core<N>_halt_ack_i`` reaches the rollback sequencer's acknowledge
        timers (``wait_q``) through the sequence's next-state logic, 20 levels
        of logic behind the core port's input delay. It is the one deep cone
-       left from a core port. Every other core input reaches a register
-       within 12 levels of generic gates. The last whole-design synthesis
+       left from a core port. Counted in generic gates, unit by unit with
+       Yosys and added across unit boundaries, every other core input
+       reaches a register within about 12 levels, the deepest being the halt
+       acknowledge into the stall counters. The last whole-design synthesis
        shows the path with +405.8 ps of slack. Registering the acknowledges
-       would move each halt wait of the interface, section 10, by a cycle,
-       so the path is kept until the sequencer is next changed.
+       would delay each halt wait of the interface, section 10, or for the
+       timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
+       the path is left as it is.
    * - Sizes as package constants
      - The store-buffer depth, the shadow's CSR list and the outstanding
        limits are package constants, not parameters of the top level, so

@@ -383,6 +383,12 @@ feature.
        fault, with the stall and undo-bank figures of section 5
      - Exists. store_loop misses the stall target and is an expected
        failure at both skews (Known Issues, section 2).
+   * - Request latency
+     - SplitLatency and LockLatency: the device and atomics programs in split
+       mode and modes 1 and 2 with ARREADY never stalled, each run's
+       shortest port-to-AR count of every request kind against the
+       interface, section 6.5
+     - Exists
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
