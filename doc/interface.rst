@@ -1375,6 +1375,9 @@ no cycle of the table is spent on the check.
    * - Split mode, load (normal or device range)
      - 3
      - Bus request queue and issue stage
+   * - Split mode, AMO or LR
+     - 5
+     - Bus request queue, issue stage, atomic engine
    * - Split mode, fetch
      - 1
      - AR register slice

@@ -19,7 +19,7 @@ from cocotb_lockstep import env_int
 # Shortest cycles from the port handshake to the AR handshake (interface,
 # Request Latency), by mode and request kind
 EXPECTED = {
-    "split": {"load": 3, "device load": 3, "fetch": 1},
+    "split": {"load": 3, "device load": 3, "lr": 5, "amo": 5, "fetch": 1},
     "lockstep": {"load": 8, "device load": 18, "lr": 18, "amo": 17, "fetch": 3},
 }
 
