@@ -388,7 +388,7 @@ feature.
        mode and modes 1 and 2 with ARREADY never stalled, each run's
        shortest port-to-AR count of every request kind against the
        interface, section 6.5
-     - Exists
+     - Exists, passes
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
