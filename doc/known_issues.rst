@@ -70,6 +70,22 @@ expect, or from a review finding that is still open.
        ``kun_rec_t`` do not follow the parameter. The smallest store buffer
        is 32 entries, because an epoch of St + 16 stores must fit it and St
        is at least 1.
+   * - Halt acknowledge into the sequencer's timers
+     - ``core<N>_halt_ack_i`` reaches the rollback sequencer's acknowledge
+       timers (``wait_q``) through the sequence's next-state logic, 20 levels
+       of logic behind the core port's input delay. It is the one deep cone
+       left from a core port. Counted in generic gates, unit by unit with
+       Yosys and added across unit boundaries, every other core input
+       reaches a register within about 12 levels, the deepest being the halt
+       acknowledge into the stall counters. The last whole-design synthesis
+       shows the path with +405.8 ps of slack. Registering the acknowledges
+       would delay each halt wait of the interface, section 10, or for the
+       timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
+       the path is left as it is.
+   * - Sizes as package constants
+     - The store-buffer depth, the shadow's CSR list and the outstanding
+       limits are package constants, not parameters of the top level, so
+       there is no reduced-size build for layout.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,

@@ -100,32 +100,16 @@ module kun_ingress
   assign lockstep = !split;
 
   // ---------------------------------------------------------------------------
-  // Leading data requests: slice, classify, route
+  // Leading data requests: queue, classify, route
   // ---------------------------------------------------------------------------
 
-  function automatic logic in_device(input logic [NUM_DEV_RANGES-1:0] enable,
-                                     input dev_bounds_t bounds);
-    return |(enable & bounds.above_base & bounds.below_limit);
-  endfunction
-
-  dev_bounds_t lead_bounds;
-  logic        lead_in_valid;
-  logic        lead_in_ready;
-  logic        lead_out_valid;
-  logic        lead_out_ready;
-  lead_entry_t lead_head;
-  lead_req_t   lead_out;
-  logic        lead_accept;
-
-  // Only the bound compares sit between the core port and the queue and
-  // skew line registers. The range enables and the OR across the ranges are
-  // applied behind them, to keep the path from core_dreq_i short.
-  always_comb begin
-    for (int range = 0; range < NUM_DEV_RANGES; range++) begin
-      lead_bounds.above_base[range]  = core_dreq_i[LEAD].addr >= cfg_i.dev_base[range];
-      lead_bounds.below_limit[range] = core_dreq_i[LEAD].addr <= cfg_i.dev_limit[range];
-    end
-  end
+  logic      lead_in_valid;
+  logic      lead_in_ready;
+  logic      lead_out_valid;
+  logic      lead_out_ready;
+  kun_dreq_t lead_head;
+  lead_req_t lead_out;
+  logic      lead_accept;
 
   // From the cycle after detection no new leading request is taken, and a
   // taken one stays in the queue until the flush drops it.
@@ -135,7 +119,7 @@ module kun_ingress
   // A two-entry queue rather than a register slice, so that a rollback can
   // drop a request that was accepted but not yet routed.
   kun_fifo #(
-      .WIDTH($bits(lead_entry_t)),
+      .WIDTH($bits(kun_dreq_t)),
       .DEPTH(2)
   ) u_lead_queue (
       .clk_i       (clk_check_i),
@@ -143,7 +127,7 @@ module kun_ingress
       .flush_i     (flush_i || split),
       .push_valid_i(lead_in_valid),
       .push_ready_o(lead_in_ready),
-      .push_data_i ({lead_bounds, core_dreq_i[LEAD]}),
+      .push_data_i (core_dreq_i[LEAD]),
       .pop_valid_o (lead_out_valid),
       .pop_ready_i (lead_out_ready),
       .pop_data_o  (lead_head),
@@ -152,8 +136,18 @@ module kun_ingress
       .full_o      ()
   );
 
-  assign lead_out.device = in_device(cfg_i.dev_enable, lead_head.bounds);
-  assign lead_out.req    = lead_head.req;
+  // Device range of the queue head. A request leaves the queue no earlier
+  // than the cycle after it is taken, so the range check runs on the queue
+  // register and the core port drives the queue with no logic on its data.
+  kun_bus_dev_match u_head_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_head.addr),
+      .hit_o   (lead_out.device)
+  );
+
+  assign lead_out.req = lead_head;
 
   // A store held by the policy's threshold hold stays at the queue head, so
   // the queue fills and the ready falls as it does for a full store buffer.
@@ -253,6 +247,7 @@ module kun_ingress
       .flush_i(split || trail_ack_rise),
       .skew_i (skew_i),
       .data_i (lead_inputs),
+      .first_o(),
       .data_o (trail_inputs)
   );
 
@@ -269,6 +264,7 @@ module kun_ingress
       .flush_i(split),
       .skew_i (skew_i),
       .data_i (lead_irq_i),
+      .first_o(),
       .data_o (trail_irq)
   );
 
@@ -277,6 +273,10 @@ module kun_ingress
   // ---------------------------------------------------------------------------
 
   lead_seen_t lead_seen;
+  // Only the address of the first stage is read, for the device check
+  /* verilator lint_off UNUSEDSIGNAL */
+  lead_seen_t lead_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   lead_seen_t lead_delayed;
   logic       lead_fetch_accept;
   logic       trail_dreq_accept;
@@ -285,7 +285,6 @@ module kun_ingress
   assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && lead_fetch_ready;
   assign lead_seen = '{
           dreq_valid: lead_accept,
-          dreq_bounds: lead_bounds,
           dreq: core_dreq_i[LEAD],
           freq_valid: lead_fetch_accept,
           freq: core_freq_i[LEAD]
@@ -299,6 +298,7 @@ module kun_ingress
       .flush_i(flush_i || split),
       .skew_i (skew_i),
       .data_i (lead_seen),
+      .first_o(lead_first),
       .data_o (lead_delayed)
   );
 
@@ -316,13 +316,50 @@ module kun_ingress
 
   assign cmp_lead_dreq_valid_o  = lead_delayed.dreq_valid && !rollback_i;
   assign cmp_lead_dreq_o        = lead_delayed.dreq;
-  assign cmp_lead_dreq_device_o = in_device(cfg_i.dev_enable, lead_delayed.dreq_bounds);
   assign cmp_lead_freq_valid_o  = lead_delayed.freq_valid && !rollback_i;
   assign cmp_lead_freq_o        = lead_delayed.freq;
   assign cmp_trail_dreq_valid_o = trail_dreq_accept && trail_compared;
   assign cmp_trail_dreq_o       = core_dreq_i[TRAIL];
   assign cmp_trail_freq_valid_o = trail_fetch_accept && trail_compared;
   assign cmp_trail_freq_o       = core_freq_i[TRAIL];
+
+  // ---------------------------------------------------------------------------
+  // Device range of the delayed leading request
+  // ---------------------------------------------------------------------------
+
+  // The check runs on the line's first stage and its result follows the
+  // request down a line of its own, so neither the core port nor the tap
+  // multiplexer is in series with the bound compares.
+  logic                first_device;
+  logic [MAX_SKEW-2:0] device_line_q;
+
+  kun_bus_dev_match u_first_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_first.dreq.addr),
+      .hit_o   (first_device)
+  );
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_line_q <= '0;
+    end else if (flush_i || split) begin
+      device_line_q <= '0;
+    end else begin
+      device_line_q <= {device_line_q[MAX_SKEW-3:0], first_device};
+    end
+  end
+
+  // Bit k of the device line belongs to stage k + 1 of the request line
+  always_comb begin
+    cmp_lead_dreq_device_o = first_device;
+    for (int tap = 2; tap <= MAX_SKEW; tap++) begin
+      if (skew_i == SKEW_W'(tap)) begin
+        cmp_lead_dreq_device_o = device_line_q[tap-2];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Retirement records
@@ -466,6 +503,51 @@ module kun_ingress
               (rollback_i && rollback_taken) |-> core_halt_ack_i[LEAD], clk_i, rst_ni)
   `KUN_ASSERT(no_response_in_rollback, rollback_i |-> !rollback_answers, clk_i, rst_ni)
   `KUN_ASSERT(one_stall_cause, $onehot0(stall_o), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Checker: once the ranges have held for the length of the line, the device
+  // bit at the tap equals a check of the delayed address itself
+  typedef struct packed {
+    logic [NUM_DEV_RANGES-1:0]              enable;
+    logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] base;
+    logic [NUM_DEV_RANGES-1:0][PADDR_W-1:0] limit;
+  } dev_ranges_t;
+
+  dev_ranges_t              ranges;
+  dev_ranges_t              ranges_q;
+  logic        [SKEW_W-1:0] ranges_age_q;
+  logic                     delayed_device;
+  logic                     device_settled;
+
+  assign ranges = '{enable: cfg_i.dev_enable, base: cfg_i.dev_base, limit: cfg_i.dev_limit};
+
+  always_ff @(posedge clk_check_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ranges_q     <= '0;
+      ranges_age_q <= '0;
+    end else begin
+      ranges_q <= ranges;
+      if (ranges != ranges_q) begin
+        ranges_age_q <= '0;
+      end else if (ranges_age_q != SKEW_W'(MAX_SKEW)) begin
+        ranges_age_q <= ranges_age_q + SKEW_W'(1);
+      end
+    end
+  end
+
+  kun_bus_dev_match u_delayed_device (
+      .enable_i(cfg_i.dev_enable),
+      .base_i  (cfg_i.dev_base),
+      .limit_i (cfg_i.dev_limit),
+      .addr_i  (lead_delayed.dreq.addr),
+      .hit_o   (delayed_device)
+  );
+
+  assign device_settled = lead_delayed.dreq_valid && (ranges_age_q == SKEW_W'(MAX_SKEW));
+
+  `KUN_ASSERT(device_line_matches_address,
+              device_settled |-> (cmp_lead_dreq_device_o == delayed_device), clk_check_i, rst_ni)
+`endif
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate
     `KUN_ASSERT(no_response_after_ack,
