@@ -103,6 +103,7 @@ module kun_checkpoint
 
   slot_t                                        next_slot;
   slot_t                                        after_slot;
+  slot_t                                        third_slot;
   logic                                         allocate;
   logic                                         commit;
   logic                                         restore_done;
@@ -116,6 +117,7 @@ module kun_checkpoint
   // Before lockstep entry the next slot to open is slot 0
   assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
   assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
+  assign third_slot = (after_slot == LAST_SLOT) ? '0 : after_slot + 1'b1;
   assign head_succ  = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
 
   always_comb begin
@@ -128,6 +130,7 @@ module kun_checkpoint
     next_vec[next_slot] = free_vec[next_slot];
     ahead_vec = '0;
     ahead_vec[after_slot] = free_vec[next_slot] & free_vec[after_slot];
+    ahead_vec[third_slot] = free_vec[next_slot] & free_vec[after_slot] & free_vec[third_slot];
   end
 
   // ---------------------------------------------------------------------------
@@ -392,10 +395,10 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode. The banks of the next two free slots
-  // are held in retention, so two boundaries can follow in consecutive
-  // cycles. While a switch to rollback mode is requested only those two are
-  // raised.
+  // Banks are powered in rollback mode. The banks of the next three free
+  // slots are held in retention, so three boundaries can follow in
+  // consecutive cycles, as a device store right after another needs. While a
+  // switch to rollback mode is requested only those three are raised.
 
   logic                                                     prewarm;
   logic                                                     wake_all_q;
@@ -585,8 +588,8 @@ module kun_checkpoint
 
   `KUN_ASSERT(no_verify_while_frozen, freeze_i |-> !verified_o.valid, clk_i, rst_ni)
 
-  `KUN_ASSERT(at_most_two_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake) <= 2),
-              clk_i, rst_ni)
+  `KUN_ASSERT(at_most_three_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake)
+              <= 3), clk_i, rst_ni)
 
   `KUN_ASSERT(slot_opened_in_retention,
               (allocate && (powered || to_rollback)) |-> bank_awake[next_slot], clk_i, rst_ni)

@@ -20,6 +20,7 @@ NUM_SLOTS = 8
 NUM_SHADOW = 95
 MODE_SPLIT, MODE_DETECT, MODE_ROLLBACK = 0, 1, 2
 PWR_OFF, PWR_RETENTION, PWR_ACTIVE = 0, 1, 2
+BANKS_AHEAD = 3
 ERR_UNDO_ECC, ERR_SHADOW_ECC = 8, 9
 FREE, OPEN, CLOSED = "free", "open", "closed"
 DEST_CSR = 3
@@ -117,14 +118,13 @@ class CheckpointModel:
         return (self.open + 1) % NUM_SLOTS if self.running else 0
 
     def ahead_slots(self):
-        """The next two slots to open, while they are free."""
-        first = self.next_slot()
-        second = (first + 1) % NUM_SLOTS
+        """The next three slots to open, while they are free."""
         slots = []
-        if self.slots[first].state == FREE:
-            slots.append(first)
-            if self.slots[second].state == FREE:
-                slots.append(second)
+        for step in range(BANKS_AHEAD):
+            slot = (self.next_slot() + step) % NUM_SLOTS
+            if self.slots[slot].state != FREE:
+                break
+            slots.append(slot)
         return slots
 
     def has_room(self):

@@ -158,7 +158,7 @@ class Bench:
         slot = model.slots[index]
         ahead = model.ahead_slots()
         if self.mode != MODE_ROLLBACK:
-            # A requested switch to rollback mode raises only the next two banks
+            # A requested switch to rollback mode raises only the next three banks
             prewarm = self.mode == MODE_DETECT and self.mode_req == MODE_ROLLBACK
             if prewarm and index in ahead:
                 return PWR_ACTIVE if warn and index == ahead[0] else PWR_RETENTION
@@ -675,7 +675,7 @@ async def power_over_a_run(dut):
 
 @cocotb.test()
 async def switch_to_rollback(dut):
-    """A requested switch raises the next two banks and takes effect at the
+    """A requested switch raises the next three banks and takes effect at the
     first boundary whose slot's bank is out of the off state. The target is
     logged once every older slot has committed, and a rollback restores it."""
     rng = random.Random(33)
@@ -751,9 +751,9 @@ async def mirrors_across_rollbacks(dut):
 @cocotb.parametrize(mode=[MODE_ROLLBACK, MODE_DETECT])
 async def back_to_back_boundaries(dut, mode):
     """A boundary in every cycle the checkpoint allows. In rollback mode the
-    banks of the next two slots are in retention, so two boundaries follow
-    in consecutive cycles and a third waits for its bank to leave the off
-    state. Detection-only mode is limited by free slots only."""
+    banks of the next three slots are in retention, so three boundaries
+    follow in consecutive cycles and a fourth waits for its bank to leave
+    the off state. Detection-only mode is limited by free slots only."""
     rng = random.Random(36)
     bench = Bench(dut, rng, mode=mode)
     await bench.start()
@@ -775,9 +775,9 @@ async def back_to_back_boundaries(dut, mode):
     longest = max(length for length, _ in runs)
     dut._log.info("mode %d: %d boundaries, runs %s", mode, len(cycles), runs[:12])
     if mode == MODE_ROLLBACK:
-        assert longest == 2, runs
-        # After two in a row, the bank of the third slot wakes from off
-        assert all(gap == 9 for length, gap in runs if length == 2), runs
+        assert longest == 3, runs
+        # After three in a row, the bank of the fourth slot wakes from off
+        assert all(gap == 8 for length, gap in runs if length == 3), runs
     else:
         assert longest > 2, runs
     assert len(bench.verified) > 50

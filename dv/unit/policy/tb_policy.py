@@ -113,12 +113,13 @@ def lanes_of(group):
 # -----------------------------------------------------------------------------
 
 WAKE_OFF = 8
+BANKS_AHEAD = 3
 
 
 class SlotReady:
     """slot_ready as the checkpoint unit drives it: a boundary on boundary_o
     takes the next slot, so readiness is that of the slot after it. With
-    banks, the banks of the next two free slots are woken from off, which
+    banks, the banks of the next three free slots are woken from off, which
     takes WAKE_OFF cycles, and a slot opens only with its bank awake. Slots
     are freed at once, so only cb_used limits the count."""
 
@@ -133,7 +134,7 @@ class SlotReady:
         ready = used + int(on_output) < 8 and (not self.banks or awake.get(slot, False))
         if on_output:
             self.next = (self.next + 1) % 8
-        ahead = (self.next, (self.next + 1) % 8)
+        ahead = [(self.next + step) % 8 for step in range(BANKS_AHEAD)]
         self.wake_start = {slot: self.wake_start.get(slot, cycle + 1) for slot in ahead}
         return int(ready)
 
@@ -367,8 +368,8 @@ async def lane_split_boundary(dut):
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
     steps = [b - a for a, b in zip(cycles, cycles[1:])]
     assert steps.count(1) >= 3 and steps[-2:] == [2, 2], cycles
-    # In rollback mode the next two banks are awake: two boundaries follow in
-    # consecutive cycles, and the third waits for its bank to wake from off
+    # In rollback mode the next three banks are awake: three boundaries follow
+    # in consecutive cycles, and the fourth waits for its bank to wake from off
     bench.cfg.update(mode_req=MODE_ROLLBACK)
     bench.slot_ready = SlotReady(banks=True)
     await bench.idle(WAKE_OFF + 2, slot_ready=None)
@@ -379,7 +380,7 @@ async def lane_split_boundary(dut):
     await bench.finish()
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
     steps = [b - a for a, b in zip(cycles, cycles[1:])]
-    assert steps[:5] == [1, WAKE_OFF + 1, 1, WAKE_OFF + 1, 1], cycles
+    assert steps[:5] == [1, 1, WAKE_OFF, 1, 1], cycles
 
 
 @cocotb.test()
@@ -582,14 +583,11 @@ async def adjacent_device_stores_rollback(dut):
     assert not missing, missing
 
 
-# Expected to fail, as listed in the Known Issues, section 2. Two device
-# stores retired in consecutive cycles after another instruction need
-# boundaries in three consecutive cycles, and the third slot's bank is still
-# waking from off.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def adjacent_device_stores_rollback_banks(dut):
-    """Rollback mode with the checkpoint's readiness, two banks awake ahead:
-    two device stores in a row are each bracketed."""
+    """Rollback mode with the checkpoint's readiness, three banks awake
+    ahead: two device stores in a row are each bracketed, which needs
+    boundaries in three consecutive cycles for I, D, D."""
     missing = await device_pairs(dut, MODE_ROLLBACK, banks=True)
     assert not missing, missing
 
