@@ -223,14 +223,17 @@ module kun_bus_write
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_addr_t))
   ) u_aw_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_in_valid),
-      .in_ready_o (aw_in_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_valid_o),
-      .out_ready_i(aw_ready_i),
-      .out_data_o (aw_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (aw_in_valid),
+      .in_ready_o  (aw_in_ready),
+      .in_data_i   (aw_in),
+      .out_valid_o (aw_valid_o),
+      .out_ready_i (aw_ready_i),
+      .out_data_o  (aw_o),
+      .drop_i      (1'b0),
+      .skid_valid_o(),
+      .skid_data_o ()
   );
 
   // ---------------------------------------------------------------------------
@@ -270,14 +273,17 @@ module kun_bus_write
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_wdata_t))
   ) u_w_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_in_valid),
-      .in_ready_o (w_in_ready),
-      .in_data_i  (w_in),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_data_o (w_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (w_in_valid),
+      .in_ready_o  (w_in_ready),
+      .in_data_i   (w_in),
+      .out_valid_o (w_valid_o),
+      .out_ready_i (w_ready_i),
+      .out_data_o  (w_o),
+      .drop_i      (1'b0),
+      .skid_valid_o(),
+      .skid_data_o ()
   );
 
   // ---------------------------------------------------------------------------
@@ -291,14 +297,17 @@ module kun_bus_write
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_bbeat_t))
   ) u_b_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (b_valid_i),
-      .in_ready_o (b_ready_o),
-      .in_data_i  (b_i),
-      .out_valid_o(b_out_valid),
-      .out_ready_i(b_out_ready),
-      .out_data_o (b_out)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (b_valid_i),
+      .in_ready_o  (b_ready_o),
+      .in_data_i   (b_i),
+      .out_valid_o (b_out_valid),
+      .out_ready_i (b_out_ready),
+      .out_data_o  (b_out),
+      .drop_i      (1'b0),
+      .skid_valid_o(),
+      .skid_data_o ()
   );
 
   // A plain response waits while an earlier error is still unreported

@@ -40,6 +40,7 @@ def idle(dut):
     dut.in_valid_i.value = 0
     dut.in_data_i.value = 0
     dut.out_ready_i.value = 0
+    dut.drop_i.value = 0
 
 
 async def drive(dut, model, rng, phases, stats, reset_at=None):
@@ -160,3 +161,45 @@ async def data_zero_in_reset(dut):
     assert int(dut.out_data_o.value) == 0
     idle(dut)
     dut.rst_ni.value = 1
+
+
+async def fill(dut, first, second):
+    """Two transfers with the output held: the first on the output, the
+    second in the skid entry."""
+    dut.out_ready_i.value = 0
+    for data in (first, second):
+        dut.in_valid_i.value = 1
+        dut.in_data_i.value = data
+        await FallingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
+    assert int(dut.out_valid_o.value) and int(dut.out_data_o.value) == first
+    assert int(dut.skid_valid_o.value) and int(dut.skid_data_o.value) == second
+    assert not int(dut.in_ready_o.value)
+
+
+@cocotb.test()
+async def drop_skid_entry(dut):
+    """drop_i removes the skid entry, which was never presented, and keeps
+    the output entry until it is taken, with the output held or taken in
+    the drop cycle."""
+    idle(dut)
+    await clocking.start(dut)
+    await FallingEdge(dut.clk_i)
+    for taken in (False, True):
+        await fill(dut, 0x1111, 0x2222)
+        dut.drop_i.value = 1
+        dut.out_ready_i.value = int(taken)
+        await FallingEdge(dut.clk_i)
+        dut.drop_i.value = 0
+        dut.out_ready_i.value = 0
+        assert not int(dut.skid_valid_o.value), "skid entry kept after the drop"
+        if not taken:
+            assert int(dut.out_valid_o.value) and int(dut.out_data_o.value) == 0x1111, \
+                "output entry lost with the drop"
+            await FallingEdge(dut.clk_i)
+            assert int(dut.out_valid_o.value), "output entry withdrawn"
+            dut.out_ready_i.value = 1
+            await FallingEdge(dut.clk_i)
+            dut.out_ready_i.value = 0
+        assert not int(dut.out_valid_o.value), "dropped entry presented"
+        assert int(dut.in_ready_o.value), "input not ready after the drop"
