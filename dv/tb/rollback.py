@@ -201,10 +201,12 @@ class RollbackMonitor:
             valid = self._value(f"{master}_axi_arvalid_o")
             ready = self._value(f"{master}_axi_arready_i")
             ident = self._value("m0d_axi_arid_o") if master == "m0d" else 0
+            # No read may reach AR after detection, normal loads included
+            # (Lockstep, Rollback). An atomic already on the bus at the halt
+            # may still issue its next read.
             if valid and not self._arvalid[master] and current is not None \
                     and self.cycle > current.halt_cycle:
-                normal_load = master == "m0d" and not ident & ATOMIC_ID
-                if not normal_load and not (ident == ATOMIC_ID and current.atomic_open):
+                if not (ident == ATOMIC_ID and current.atomic_open):
                     current.breaches.append(f"cycle {self.cycle}: new {master} read (ARID "
                                             f"{ident:#06b}) while the cores are halted for a "
                                             f"rollback (halt_req rose at cycle {current.halt_cycle})")

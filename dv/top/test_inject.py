@@ -42,13 +42,15 @@ FETCH_AFTER_HALT = ("a new read appears on m0f within a few cycles after core 0'
 # Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
 # seed, injections of the run, fault number, and the reason when it fails
 # (Known Issues, section 2). The first rolls back to the lockstep-entry epoch
-# with the program's first stores in the buffer.
-CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, FETCH_AFTER_HALT)]
+# with the program's first stores in the buffer. The second raises a fetch
+# valid on core 0 just before detection, whose line must not reach AR after
+# the halt.
+CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, None)]
 
 # Runs of the campaigns that fail on a design failure
 KNOWN = {run: FETCH_AFTER_HALT for run in (
-    ("fences", 3, 502), ("csr", 1, 5012), ("fp", 3, 5030), ("fp", 4, 5031),
-    ("muldiv", 4, 5043), ("stores", 4, 5059))}
+    ("csr", 1, 5012), ("fp", 3, 5030), ("fp", 4, 5031), ("muldiv", 4, 5043),
+    ("stores", 4, 5059))}
 
 
 def jobs(runs, base):

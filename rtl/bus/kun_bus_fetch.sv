@@ -11,6 +11,7 @@ module kun_bus_fetch
     input  logic                                        rst_ni,
     input  logic                                        enable_i,
     input  logic                                        check_i,
+    input  logic                                        stop_i,
     input  logic      [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic      [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic      [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -63,6 +64,8 @@ module kun_bus_fetch
   logic                                   slice_valid;
   kun_bus_fetch_ar_t                      slice_data;
   kun_bus_fetch_ar_t                      ar_out;
+  logic                                   skid_valid;
+  logic              [     OUT_CNT_W-1:0] dropped;
   logic                                   last_fire;
   logic              [     OUT_CNT_W-1:0] count_q;
   logic                                   refuse_fire;
@@ -91,12 +94,19 @@ module kun_bus_fetch
   // free, which the ready requires too, so the ready comes from flops alone and
   // the registers never overflow. The mode changes only with no fetch in
   // flight, so the two paths never hold lines at once.
+  //
+  // While stop_i is set in lockstep, every line not yet presented on AR is
+  // dropped: the one taken in this cycle, both registers and the slice's
+  // skid entry. A line already presented stays until it is accepted.
   assign fetch_ready_o = enable_i && slice_ready && (count_q != CNT_MAX) && !gen_active_q;
   assign take          = fetch_valid_i && fetch_ready_o;
   assign advance       = slice_ready && !gen_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      reg_valid_q   <= 1'b0;
+      check_valid_q <= 1'b0;
+    end else if (stop_i) begin
       reg_valid_q   <= 1'b0;
       check_valid_q <= 1'b0;
     end else if (advance) begin
@@ -124,7 +134,7 @@ module kun_bus_fetch
   end
 
   assign check_device   = |check_range_q;
-  assign check_move     = advance && check_valid_q;
+  assign check_move     = advance && check_valid_q && !stop_i;
   assign refuse_fire    = check_move && check_device;
   assign refused_o      = refuse_fire;
   assign refused_addr_o = check_q.addr;
@@ -142,14 +152,17 @@ module kun_bus_fetch
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_fetch_ar_t))
   ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (slice_valid),
-      .in_ready_o (slice_ready),
-      .in_data_i  (slice_data),
-      .out_valid_o(axi_arvalid_o),
-      .out_ready_i(axi_arready_i),
-      .out_data_o (ar_out)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (slice_valid),
+      .in_ready_o  (slice_ready),
+      .in_data_i   (slice_data),
+      .out_valid_o (axi_arvalid_o),
+      .out_ready_i (axi_arready_i),
+      .out_data_o  (ar_out),
+      .drop_i      (stop_i),
+      .skid_valid_o(skid_valid),
+      .skid_data_o ()
   );
 
   // One 64-byte line per request, marked as an instruction access. The fixed
@@ -245,8 +258,11 @@ module kun_bus_fetch
   // A generated beat never falls in a cycle with an AXI beat.
   assign gen_last = gen_step && (gen_beat_q == BEAT_CNT_W'(FETCH_BEATS - 1));
 
+  assign dropped = stop_i ? OUT_CNT_W'(reg_valid_q) + OUT_CNT_W'(check_valid_q) +
+      OUT_CNT_W'(skid_valid) : '0;
+
   always_comb begin
-    count_d = count_q + OUT_CNT_W'(take) - OUT_CNT_W'(last_fire || gen_last);
+    count_d = count_q + OUT_CNT_W'(take && !stop_i) - OUT_CNT_W'(last_fire || gen_last) - dropped;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,6 +290,12 @@ module kun_bus_fetch
               (fetch_rsp_o.data == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(registers_counted, (reg_valid_q || check_valid_q) |-> (count_q != '0), clk_i, rst_ni)
+
+  `KUN_ASSERT(stop_only_in_lockstep, stop_i |-> check_i, clk_i, rst_ni)
+
+  `KUN_COVER(line_dropped_from_skid, stop_i && skid_valid, clk_i, rst_ni)
+
+  `KUN_COVER(line_dropped_from_register, stop_i && (reg_valid_q || check_valid_q), clk_i, rst_ni)
 
   `KUN_ASSERT(split_path_empty, !check_i |-> !(reg_valid_q || check_valid_q), clk_i, rst_ni)
 

@@ -11,6 +11,7 @@ module kun_bus_read
     input  logic                            rst_ni,
     input  logic                            split_i,
     input  logic                            lock_i,
+    input  logic                            stop_i,
     // Split-mode loads and fences
     input  logic                            sp_ld_valid_i,
     output logic                            sp_ld_ready_o,
@@ -81,6 +82,12 @@ module kun_bus_read
   logic                                             r_out_ready;
   kun_bus_rbeat_t                                   r_out;
   logic                                             r_load;
+  logic                                             ar_skid_valid;
+  // Only the skid entry's identifier is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  kun_bus_addr_t                                    ar_skid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                             skid_drop;
 
   // Responses
   logic                                             drsp_valid_q;
@@ -100,7 +107,7 @@ module kun_bus_read
       load_req    = sp_ld_i;
       load_device = sp_ld_device_i;
     end else begin
-      load_valid  = lock_i && ld_valid_i;
+      load_valid  = lock_i && ld_valid_i && !stop_i;
       load_req    = ld_req_i;
       load_device = 1'b0;
     end
@@ -113,7 +120,7 @@ module kun_bus_read
   assign load_ready    = ar_in_ready && !at_ar_valid_i && load_room;
   assign load_fire     = load_valid && load_ready;
   assign sp_ld_ready_o = split_i && load_ready;
-  assign ld_ready_o    = lock_i && load_ready;
+  assign ld_ready_o    = lock_i && load_ready && !stop_i;
 
   // Valid is only raised while the slice is ready, so a request is never
   // withdrawn from the slice input.
@@ -141,17 +148,25 @@ module kun_bus_read
     end
   end
 
+  // A lockstep load still in the skid entry when the reads stop was never
+  // presented, so it is dropped and answered with an error that no core
+  // sees. An atomic read in the skid entry goes out as usual.
+  assign skid_drop = stop_i && ar_skid_valid && !ar_skid.id[AXI_ID_W-1];
+
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_addr_t))
   ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_in_valid),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(ar_valid_o),
-      .out_ready_i(ar_ready_i),
-      .out_data_o (ar_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (ar_in_valid),
+      .in_ready_o  (ar_in_ready),
+      .in_data_i   (ar_in),
+      .out_valid_o (ar_valid_o),
+      .out_ready_i (ar_ready_i),
+      .out_data_o  (ar_o),
+      .drop_i      (skid_drop),
+      .skid_valid_o(ar_skid_valid),
+      .skid_data_o (ar_skid)
   );
 
   // ---------------------------------------------------------------------------
@@ -161,14 +176,17 @@ module kun_bus_read
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_rbeat_t))
   ) u_r_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (r_valid_i),
-      .in_ready_o (r_ready_o),
-      .in_data_i  (r_i),
-      .out_valid_o(r_out_valid),
-      .out_ready_i(r_out_ready),
-      .out_data_o (r_out)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (r_valid_i),
+      .in_ready_o  (r_ready_o),
+      .in_data_i   (r_i),
+      .out_valid_o (r_out_valid),
+      .out_ready_i (r_out_ready),
+      .out_data_o  (r_out),
+      .drop_i      (1'b0),
+      .skid_valid_o(),
+      .skid_data_o ()
   );
 
   // Atomic and fence responses go out first on the split response port, and
@@ -177,7 +195,8 @@ module kun_bus_read
   assign at_r_data_o  = r_out.data;
   assign at_r_resp_o  = r_out.resp;
   assign r_load       = r_out_valid && !r_out.id[AXI_ID_W-1];
-  assign r_out_ready  = r_out.id[AXI_ID_W-1] || !(split_i && (at_rsp_i.valid || sp_fence_valid_i));
+  assign r_out_ready  = r_out.id[AXI_ID_W-1] ||
+      !((split_i && (at_rsp_i.valid || sp_fence_valid_i)) || skid_drop);
   assign load_done    = r_load && r_out_ready;
 
   always_ff @(posedge clk_i) begin
@@ -199,6 +218,9 @@ module kun_bus_read
     load_pending_d = load_pending_q;
     if (load_done) begin
       load_pending_d[r_out.id[DATA_ID_W-1:0]] = 1'b0;
+    end
+    if (skid_drop) begin
+      load_pending_d[ar_skid.id[DATA_ID_W-1:0]] = 1'b0;
     end
     if (load_fire) begin
       load_pending_d[load_req.id] = 1'b1;
@@ -229,12 +251,8 @@ module kun_bus_read
   assign load_value = r_out.resp[1] ? '0 : load_data;
 
   always_comb begin
-    load_count_d = load_count_q;
-    if (load_fire && !load_done) begin
-      load_count_d = load_count_q + 1'b1;
-    end else if (!load_fire && load_done) begin
-      load_count_d = load_count_q - 1'b1;
-    end
+    load_count_d = load_count_q + LOAD_CNT_W'(load_fire) - LOAD_CNT_W'(load_done) -
+        LOAD_CNT_W'(skid_drop);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -271,6 +289,9 @@ module kun_bus_read
         data: load_value,
         err: r_out.resp[1]
     };
+    if (skid_drop) begin
+      ld_rsp_d = '{valid: 1'b1, id: ar_skid.id[DATA_ID_W-1:0], data: '0, err: 1'b1};
+    end
   end
 
   // The response data is reset, because it reaches the core's port
@@ -313,6 +334,12 @@ module kun_bus_read
   `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp_i.valid,
                                              sp_fence_valid_i && sp_fence_ready_o,
                                              split_i && load_done}), clk_i, rst_ni)
+
+  `KUN_ASSERT(drop_only_in_lockstep, skid_drop |-> lock_i, clk_i, rst_ni)
+
+  `KUN_ASSERT(no_load_beat_with_drop, skid_drop |-> !load_done, clk_i, rst_ni)
+
+  `KUN_COVER(load_dropped_from_skid, skid_drop, clk_i, rst_ni)
 
   `KUN_COVER(load_waits_for_atomic_response, r_load && split_i && at_rsp_i.valid, clk_i, rst_ni)
 

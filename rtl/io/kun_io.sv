@@ -31,6 +31,7 @@ module kun_io
     output kun_chk_req_t                    chk_req_o,
     input  kun_chk_rsp_t                    chk_rsp_i,
     input  logic                            quiesce_i,
+    input  logic                            read_stop_i,
     input  logic                            squash_i,
     input  logic                            resumed_i,
     output logic                            idle_o,
@@ -386,8 +387,10 @@ module kun_io
   end
 
   // An access not yet taken by the bus is withdrawn by a quiesce, because
-  // its write or read has not started.
-  assign chk_valid_o = (state_q == IO_ISSUE) && !stop;
+  // its write or read has not started. The read stop withholds it already in
+  // the detection cycle, the cycle before the quiesce, so that no device or
+  // atomic read starts after detection.
+  assign chk_valid_o = (state_q == IO_ISSUE) && !stop && !read_stop_i;
 
   // ---------------------------------------------------------------------------
   // Interrupt delivery to the leading core

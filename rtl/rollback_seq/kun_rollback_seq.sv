@@ -40,6 +40,7 @@ module kun_rollback_seq
     output logic                                 policy_stop_o,
     output logic                                 resumed_o,
     output logic                                 rollback_o,
+    output logic                                 read_stop_o,
     output logic                                 rollback_start_o,
     output logic                                 wake_all_o,
     output logic                                 count_load_o,
@@ -60,11 +61,10 @@ module kun_rollback_seq
   localparam int unsigned RETRY_W = 8;
 
   // A leading-core record sets its dirty bit in the checkpoint unit seven
-  // cycles after it is retired, and a load taken in the detection cycle
-  // reaches the bus from the store buffer's lookup within eight. The
-  // quiesce therefore ends no earlier than RECORD_DRAIN cycles after the
-  // last retirement and QUIESCE_MIN cycles after it began, so the restore
-  // sees every saved entry and every read.
+  // cycles after it is retired, so the quiesce ends no earlier than
+  // RECORD_DRAIN cycles after the last retirement. Reads no longer need the
+  // QUIESCE_MIN floor, because a read not on AR at detection is dropped, but
+  // the floor is kept so that the recovery timing stays as budgeted.
   localparam int unsigned RECORD_DRAIN = 6;
   localparam int unsigned QUIESCE_MIN = 10;
   localparam int unsigned DRAIN_W = $clog2(RECORD_DRAIN + 1);
@@ -742,6 +742,12 @@ module kun_rollback_seq
   assign wake_all_o = (state_q == SEQ_RB_QUIESCE);
   assign resumed_o = resumed_q;
   assign rollback_o = rolling_back;
+
+  // Leading-core reads not yet on AR are dropped from the detection cycle,
+  // decoded here without a register, to the resume. A mismatch that
+  // escalates instead stops them for that cycle only, which is harmless
+  // because the cores stay halted.
+  assign read_stop_o = rolling_back || (mismatch && can_roll_back && !escalate_q);
   assign rollback_start_o = rollback_start_q;
 
   // ---------------------------------------------------------------------------
@@ -782,6 +788,7 @@ module kun_rollback_seq
   `KUN_ASSERT(resume_after_restore, (resumed_q && !escalate_q) |-> ($past
                                     (done_seen_q && inv_given_q && &inv_seen_q) && !halt_q[LEAD]),
               clk_i, rst_ni)
+  `KUN_ASSERT(reads_stop_with_halt, (rolling_back && !escalate_q) |-> read_stop_o, clk_i, rst_ni)
   `KUN_ASSERT(one_rollback_in_flight, rollback_start_q |-> !$past(rolling_back), clk_i, rst_ni)
   logic quiesced;
 

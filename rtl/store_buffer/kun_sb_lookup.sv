@@ -15,6 +15,7 @@ module kun_sb_lookup
     input  logic                                                                    rst_ni,
     input  logic                                                                    enable_i,
     input  logic                                                                    flush_i,
+    input  logic                                                                    stop_i,
     input  logic                                                                    ld_valid_i,
     output logic                                                                    ld_ready_o,
     // A forwarded load needs its identifier, address and size only.
@@ -100,8 +101,13 @@ module kun_sb_lookup
     rsp_pick = done & ~(below << 1);
   end
 
+  // From the detection of a rollback the loads behave as on a flush, except
+  // that a finished load may still answer. Its response reaches no core.
+  logic kill;
+
+  assign kill       = flush_i || stop_i;
   assign ld_ready_o = enable_i && (|free);
-  assign accept     = ld_valid_i && ld_ready_o && !flush_i;
+  assign accept     = ld_valid_i && ld_ready_o && !kill;
 
   // ---------------------------------------------------------------------------
   // Stage 0: probe encode
@@ -261,7 +267,7 @@ module kun_sb_lookup
   kun_ld_req_t  bus_req_q;
   logic         issue_drop;
 
-  assign issue_push = fwd_valid && !covered && !discard_q[fwd_slot] && !flush_i;
+  assign issue_push = fwd_valid && !covered && !discard_q[fwd_slot] && !kill;
 
   // Every slot holds at most one place in the queue, so it never fills.
   kun_fifo #(
@@ -284,10 +290,16 @@ module kun_sb_lookup
 
   assign out_load   = !bus_valid_q || bus_ld_ready_i;
   assign issue_pop  = issue_valid && out_load;
-  assign issue_drop = discard_q[issue_slot] || flush_i;
+  assign issue_drop = discard_q[issue_slot] || kill;
+
+  // A read offered to the bus but not taken is withdrawn when the reads
+  // stop, because it has not reached AR.
+  logic bus_withdraw;
+
+  assign bus_withdraw = bus_valid_q && stop_i;
 
   always_comb begin
-    bus_valid_d = bus_valid_q && !bus_ld_ready_i;
+    bus_valid_d = bus_valid_q && !bus_ld_ready_i && !stop_i;
     if (issue_pop) begin
       bus_valid_d = !issue_drop;
     end
@@ -307,7 +319,7 @@ module kun_sb_lookup
     end
   end
 
-  assign bus_ld_valid_o = bus_valid_q;
+  assign bus_ld_valid_o = bus_valid_q && !stop_i;
   assign bus_ld_req_o   = bus_req_q;
 
   // ---------------------------------------------------------------------------
@@ -395,7 +407,7 @@ module kun_sb_lookup
 
     if (fwd_valid) begin
       err_d[fwd_slot] = fwd_unc || (|lane_bad);
-      if (discard_q[fwd_slot] || flush_i) begin
+      if (discard_q[fwd_slot] || kill) begin
         state_d[fwd_slot] = LOAD_IDLE;
       end else if (covered) begin
         state_d[fwd_slot] = LOAD_DONE;
@@ -404,13 +416,17 @@ module kun_sb_lookup
       end
     end
 
+    if (bus_withdraw) begin
+      state_d[bus_req_q.id] = LOAD_IDLE;
+    end
+
     if (issue_pop) begin
       state_d[issue_slot] = issue_drop ? LOAD_IDLE : LOAD_READ;
     end
 
     if (bus_ld_rsp_i.valid) begin
       err_d[rd_slot]   = err_q[rd_slot] || bus_ld_rsp_i.err;
-      state_d[rd_slot] = (discard_q[rd_slot] || flush_i) ? LOAD_IDLE : LOAD_DONE;
+      state_d[rd_slot] = (discard_q[rd_slot] || kill) ? LOAD_IDLE : LOAD_DONE;
     end
 
     for (int s = 0; s < NUM_SLOT; s++) begin
@@ -424,6 +440,12 @@ module kun_sb_lookup
         if (state_q[s] == LOAD_DONE) begin
           state_d[s] = LOAD_IDLE;
         end else if (state_q[s] != LOAD_IDLE) begin
+          discard_d[s] = 1'b1;
+        end
+      end
+    end else if (stop_i) begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if ((state_q[s] != LOAD_IDLE) && (state_q[s] != LOAD_DONE)) begin
           discard_d[s] = 1'b1;
         end
       end
@@ -468,8 +490,13 @@ module kun_sb_lookup
   `KUN_ASSERT(read_rsp_expected, bus_ld_rsp_i.valid |-> (state_q[rd_slot] == LOAD_READ), clk_i,
               rst_ni)
 
-  `KUN_ASSERT(bus_req_stable, (bus_ld_valid_o && !bus_ld_ready_i) |=> (bus_ld_valid_o && $stable
-                              (bus_ld_req_o)), clk_i, rst_ni)
+  `KUN_ASSERT(bus_req_stable,
+              (bus_ld_valid_o && !bus_ld_ready_i) |=> (stop_i || (bus_ld_valid_o && $stable
+              (bus_ld_req_o))), clk_i, rst_ni)
+
+  `KUN_ASSERT(no_read_while_stopped, stop_i |-> !bus_ld_valid_o, clk_i, rst_ni)
+
+  `KUN_COVER(read_withdrawn, bus_withdraw, clk_i, rst_ni)
 
   `KUN_ASSERT(lookup_slot_owned, s1_valid_q |-> (state_q[s1_slot_q] == LOAD_LOOKUP), clk_i, rst_ni)
 

@@ -369,6 +369,7 @@ module kun_dcls_top
   logic                                                   policy_stop;
   logic                                                   resumed;
   logic                                                   rollback;
+  logic                                                   read_stop;
   logic                                                   rollback_start;
   logic                                                   mode_switch;
   logic                                                   lead_run;
@@ -481,6 +482,7 @@ module kun_dcls_top
       .policy_stop_o   (policy_stop),
       .resumed_o       (resumed),
       .rollback_o      (rollback),
+      .read_stop_o     (read_stop),
       .rollback_start_o(rollback_start),
       .wake_all_o      (wake_all),
       .count_load_o    (count_load),
@@ -735,6 +737,7 @@ module kun_dcls_top
       .verified_i      (verified),
       .squash_i        (squash),
       .flush_i         (flush),
+      .read_stop_i     (read_stop),
       .count_load_i    (count_load),
       .target_i        (target),
       .wait_i          (sb_wait),
@@ -776,6 +779,7 @@ module kun_dcls_top
       .chk_req_o       (chk_req),
       .chk_rsp_i       (chk_rsp),
       .quiesce_i       (quiesce),
+      .read_stop_i     (read_stop),
       .squash_i        (squash),
       .resumed_i       (resumed),
       .idle_o          (io_idle),
@@ -796,6 +800,7 @@ module kun_dcls_top
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .mode_i           (mode),
+      .read_stop_i      (read_stop),
       .fetch_valid_i    (fetch_valid),
       .fetch_ready_o    (fetch_ready),
       .fetch_req_i      (fetch_req),

@@ -117,7 +117,8 @@ class BusEnv:
         self.dreq_valid = VecInput(dut.dreq_valid_i, 1)
         self.dreq = VecInput(dut.dreq_i, DREQ.width)
         for name in ("ld_valid_i", "ld_req_i", "wr_burst_valid_i", "wr_burst_i",
-                     "wr_beat_valid_i", "wr_beat_i", "chk_valid_i", "chk_req_i"):
+                     "wr_beat_valid_i", "wr_beat_i", "chk_valid_i", "chk_req_i",
+                     "read_stop_i"):
             getattr(dut, name).value = 0
         self.slaves = {}
         if slaves:

@@ -13,8 +13,8 @@ from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
                      random_access)
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
-                       DOP_SC, DOP_STORE, FREQ, MODE_DETECT, MODE_ROLLBACK, MODE_SPLIT,
-                       RESP_DECERR, RESP_SLVERR)
+                       DOP_SC, DOP_STORE, FREQ, LD_REQ, LD_RSP, MODE_DETECT, MODE_ROLLBACK,
+                       MODE_SPLIT, RESP_DECERR, RESP_SLVERR)
 
 # -----------------------------------------------------------------------------
 # Address map of the tests
@@ -887,4 +887,96 @@ async def payloads_zero_in_reset(dut):
         found = nonzero_in_reset(dut)
         env.check(not found, f"reset cycle {cycle}: {found}")
     dut.rst_ni.value = 1
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Reads stopped for a rollback
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def read_stop_drops_unissued_reads(dut):
+    """With AR held low, set 0 takes fetches and loads until its registers
+    and AR slices are full. From the first cycle of read_stop_i the read
+    already presented on each AR completes, and every other one is dropped:
+    no further AR, no beat for a dropped line and an error response with
+    zero data for a dropped load. Both masters then go idle, and reads flow
+    again once read_stop_i falls."""
+    env = BusEnv(dut, seed=101)
+    dut.mode_i.value = MODE_ROLLBACK
+    env.set_backpressure(0.0, 0.0)
+    await env.start()
+    await RisingEdge(dut.clk_i)
+    fetch_log = env.slaves["m0f_axi"].ar_log
+    load_log = env.slaves["m0d_axi"].ar_log
+    fetches = [{"id": n, "addr": FETCH_BASE[0] + 64 * n} for n in range(4)]
+    loads = [{"id": n, "addr": LOCK_LOAD_BASE + 8 * n, "size": 3} for n in range(3)]
+    taken_fetches, taken_loads = [], []
+    beats, responses = [], []
+    stopping = False
+
+    async def cycle():
+        await RisingEdge(dut.clk_i)
+        if fetches and int(dut.fetch_valid_i.value) & 1 and int(dut.fetch_ready_o.value) & 1:
+            taken_fetches.append(fetches.pop(0))
+        if loads and int(dut.ld_valid_i.value) and int(dut.ld_ready_o.value):
+            taken_loads.append(loads.pop(0))
+        rsp = FRSP.unpack(int(dut.fetch_rsp_o.value) & ((1 << FRSP.width) - 1))
+        if rsp["valid"]:
+            beats.append(rsp)
+        rsp = LD_RSP.unpack(dut.ld_rsp_o.value)
+        if rsp["valid"]:
+            responses.append(rsp)
+        offer = not stopping
+        env.fetch_valid.set(0, int(offer and bool(fetches)))
+        if fetches:
+            env.fetch_req.set(0, FREQ.pack(**fetches[0]))
+        dut.ld_valid_i.value = int(offer and bool(loads))
+        if loads:
+            dut.ld_req_i.value = LD_REQ.pack(**loads[0])
+
+    # Fill set 0 with AR held low
+    for _ in range(16):
+        await cycle()
+    env.check(int(dut.m0f_axi_arvalid.value) and int(dut.m0d_axi_arvalid.value),
+              "no read presented before the stop")
+    env.check(len(taken_fetches) >= 3 and len(taken_loads) == 2,
+              f"{len(taken_fetches)} fetches and {len(taken_loads)} loads taken, expected at "
+              f"least 3 and exactly 2")
+
+    # Stop, then let AR go
+    stopping = True
+    dut.read_stop_i.value = 1
+    await cycle()
+    env.set_backpressure(1.0, 0.0)
+    for _ in range(60):
+        await cycle()
+    env.check(int(dut.rd_idle_o.value) & 1, "set 0 reads not idle while stopped")
+    env.check([rec["id"] for rec in fetch_log] == [0], f"fetch ARs {fetch_log}")
+    env.check([rec["id"] for rec in load_log] == [0], f"load ARs {load_log}")
+    env.check(len(beats) == 8 and all(beat["id"] == 0 and not beat["err"] for beat in beats),
+              f"fetch beats {beats}")
+    by_id = {rsp["id"]: rsp for rsp in responses}
+    env.check(len(responses) == 2 and set(by_id) == {0, 1}, f"load responses {responses}")
+    if 1 in by_id:
+        env.check(by_id[1]["err"] == 1 and by_id[1]["data"] == 0,
+                  f"dropped load answered {by_id[1]}")
+    if 0 in by_id:
+        env.check(by_id[0]["err"] == 0 and by_id[0]["data"] == env.ref.read(LOCK_LOAD_BASE, 8),
+                  f"presented load answered {by_id[0]}")
+
+    # Released
+    dut.read_stop_i.value = 0
+    stopping = False
+    fetches[:] = [{"id": 1, "addr": FETCH_BASE[0] + 0x400}]
+    loads[:] = [{"id": 5, "addr": LOCK_LOAD_BASE + 0x40, "size": 3}]
+    beats.clear()
+    responses.clear()
+    for _ in range(60):
+        await cycle()
+    env.check(len(fetch_log) == 2 and len(load_log) == 2, "reads after the release")
+    env.check(len(beats) == 8 and all(beat["id"] == 1 for beat in beats),
+              f"fetch beats after the release {beats}")
+    env.check([rsp["id"] for rsp in responses] == [5] and not responses[0]["err"],
+              f"load responses after the release {responses}")
     finish(env)

@@ -57,7 +57,7 @@ OUTPUTS = ["req_ready_o", "rsp_o", "close_req_o", "close_after_o", "sb_wait_o", 
 INPUTS = ["cfg_i", "mode_i", "req_valid_i", "req_i", "req_device_i", "rsp_ready_i", "rec_i",
           "close_ack_i", "all_verified_i", "verified_i", "sb_wait_clear_i", "drain_ok_i",
           "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "irq_sync_i",
-          "bus_err_irq_i"]
+          "bus_err_irq_i", "read_stop_i"]
 
 # -----------------------------------------------------------------------------
 # Requests
@@ -756,6 +756,57 @@ async def rollback_at_every_state(dut):
         await bench.verify()
         bench.hold_from = bench.hold_until = None
         await bench.idle(2)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def no_issue_from_detection(dut):
+    """An access waiting for the bus in the detection cycle, the cycle
+    before the quiesce, is not issued even with the bus ready, so no
+    device or atomic read starts after detection. It is dropped by the
+    quiesce and issued once when it is re-executed."""
+    bench = Bench(dut, SEED + 19, MODE_ROLLBACK)
+    await bench.start()
+    await bench.idle(4)
+
+    async def settle():
+        bench.accesses.clear()
+        await bench.idle(2)
+        await bench.verify()
+        bench.hold_from = bench.hold_until = None
+        await bench.idle(2)
+
+    async def detect_then_rollback(point):
+        detect = len(bench.history)
+        s = await bench.quiet(read_stop_i=1, chk_ready_i=1)
+        if s["chk_valid_o"] or any(t == detect for t, _ in bench.accesses):
+            bench.error(f"{point.req}: access issued in the detection cycle")
+        await bench.rollback(point)
+        bench.inputs["read_stop_i"] = 0
+
+    for op in (DOP_LOAD, DOP_AMO, DOP_LR, DOP_SC):
+        # The bus ready is random, so a point is tried until it waits in the
+        # issue state with the ready low
+        for _ in range(20):
+            req = make_req(bench.rng, op)
+            point = Point(req, wrote=1)
+            caught = await bench.run([point], on_rollback=detect_then_rollback,
+                                     rollback_when=lambda a, s: s["state"] == IO_ISSUE
+                                     and not s["chk_ready_i"])
+            if caught is not None:
+                break
+            await settle()
+        name = f"{req}"
+        if caught is None:
+            bench.error(f"{name}: issue state never reached with the bus ready low")
+            continue
+        if point.chk_done is not None or bench.accesses_to(req):
+            bench.error(f"{name}: access reached the bus before the rollback")
+        again = await replay_again(bench, req)
+        if again.chk_done is None or bench.accesses_to(req) != 1:
+            bench.error(f"{name}: {bench.accesses_to(req)} bus accesses after re-execution, "
+                        f"expected 1")
+        await settle()
     bench.finish()
 
 

@@ -39,10 +39,10 @@ CFG_TIMEOUT = 400
 OUTPUTS = ["mode_o", "skew_o", "mode_busy_o", "core_restore_o", "restore_start_o",
            "shadow_init_o", "freeze_o", "squash_o", "flush_o", "quiesce_o", "policy_stop_o",
            "resumed_o", "rollback_o", "rollback_start_o", "wake_all_o", "count_load_o",
-           "epoch_entry_o", "close_req_o", "escalate_o", "err_o"]
+           "epoch_entry_o", "close_req_o", "escalate_o", "err_o", "read_stop_o"]
 RESET_LOW = ["restore_start_o", "shadow_init_o", "squash_o", "resumed_o", "count_load_o",
              "epoch_entry_o", "close_req_o", "escalate_o", "freeze_o", "flush_o", "quiesce_o",
-             "rollback_o", "rollback_start_o", "wake_all_o"]
+             "rollback_o", "rollback_start_o", "wake_all_o", "read_stop_o"]
 
 # -----------------------------------------------------------------------------
 # Bench

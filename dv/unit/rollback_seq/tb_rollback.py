@@ -165,7 +165,10 @@ def check_rollback(bench, detect, end, skew, what, bus_waits=0):
     held(bench, history, lead, resume, "rollback_o", what)
     held(bench, history, lead, resume, "policy_stop_o", what)
     held(bench, history, detect + 2, resume, "freeze_o", what)
-    for name in ("rollback_o", "policy_stop_o", "freeze_o"):
+    # Set 0 reads stop in the detection cycle itself, so that none taken
+    # before the halt reaches AR after it
+    held(bench, history, detect, resume, "read_stop_o", what)
+    for name in ("rollback_o", "policy_stop_o", "freeze_o", "read_stop_o"):
         if history[resume][name]:
             bench.error(f"{what}: {name} still high in the resume cycle {resume}")
 
