@@ -103,7 +103,6 @@ module kun_checkpoint
 
   slot_t                                        next_slot;
   slot_t                                        after_slot;
-  slot_t                                        third_slot;
   logic                                         allocate;
   logic                                         commit;
   logic                                         restore_done;
@@ -117,7 +116,6 @@ module kun_checkpoint
   // Before lockstep entry the next slot to open is slot 0
   assign next_slot  = !running_q ? '0 : (open_q == LAST_SLOT) ? '0 : open_q + 1'b1;
   assign after_slot = (next_slot == LAST_SLOT) ? '0 : next_slot + 1'b1;
-  assign third_slot = (after_slot == LAST_SLOT) ? '0 : after_slot + 1'b1;
   assign head_succ  = (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
 
   always_comb begin
@@ -128,9 +126,7 @@ module kun_checkpoint
     end
     next_vec = '0;
     next_vec[next_slot] = free_vec[next_slot];
-    ahead_vec = '0;
-    ahead_vec[after_slot] = free_vec[next_slot] & free_vec[after_slot];
-    ahead_vec[third_slot] = free_vec[next_slot] & free_vec[after_slot] & free_vec[third_slot];
+    ahead_vec = free_vec;
   end
 
   // ---------------------------------------------------------------------------
@@ -395,10 +391,12 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode. The banks of the next three free
-  // slots are held in retention, so three boundaries can follow in
-  // consecutive cycles, as a device store right after another needs. While a
-  // switch to rollback mode is requested only those three are raised.
+  // Banks are powered in rollback mode. The bank of every free slot is held
+  // in retention, so boundaries can follow in consecutive cycles while slots
+  // are free, as a run of device stores needs. A bank takes longer to leave
+  // the off state than a record takes to reach the policy, so no smaller set
+  // of banks brackets every run. While a switch to rollback mode is requested
+  // every free bank is raised.
 
   logic                                                     prewarm;
   logic                                                     wake_all_q;
@@ -588,8 +586,8 @@ module kun_checkpoint
 
   `KUN_ASSERT(no_verify_while_frozen, freeze_i |-> !verified_o.valid, clk_i, rst_ni)
 
-  `KUN_ASSERT(at_most_three_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake)
-              <= 3), clk_i, rst_ni)
+  `KUN_ASSERT(no_bank_off_in_rollback, (powered && $past(powered)) |-> ((~bank_awake & $past
+                                       (bank_awake)) == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(slot_opened_in_retention,
               (allocate && (powered || to_rollback)) |-> bank_awake[next_slot], clk_i, rst_ni)

@@ -20,7 +20,6 @@ NUM_SLOTS = 8
 NUM_SHADOW = 95
 MODE_SPLIT, MODE_DETECT, MODE_ROLLBACK = 0, 1, 2
 PWR_OFF, PWR_RETENTION, PWR_ACTIVE = 0, 1, 2
-BANKS_AHEAD = 3
 ERR_UNDO_ECC, ERR_SHADOW_ECC = 8, 9
 FREE, OPEN, CLOSED = "free", "open", "closed"
 DEST_CSR = 3
@@ -117,15 +116,10 @@ class CheckpointModel:
     def next_slot(self):
         return (self.open + 1) % NUM_SLOTS if self.running else 0
 
-    def ahead_slots(self):
-        """The next three slots to open, while they are free."""
-        slots = []
-        for step in range(BANKS_AHEAD):
-            slot = (self.next_slot() + step) % NUM_SLOTS
-            if self.slots[slot].state != FREE:
-                break
-            slots.append(slot)
-        return slots
+    def free_slots(self):
+        """Every free slot, in the order they open."""
+        order = ((self.next_slot() + step) % NUM_SLOTS for step in range(NUM_SLOTS))
+        return [slot for slot in order if self.slots[slot].state == FREE]
 
     def has_room(self):
         return self.running and self.used < NUM_SLOTS

@@ -156,19 +156,20 @@ class Bench:
     def desired_power(self, index, warn):
         model = self.model
         slot = model.slots[index]
-        ahead = model.ahead_slots()
+        free = model.free_slots()
+        warned = warn and index == model.next_slot()
         if self.mode != MODE_ROLLBACK:
-            # A requested switch to rollback mode raises only the next three banks
+            # A requested switch to rollback mode raises every free bank
             prewarm = self.mode == MODE_DETECT and self.mode_req == MODE_ROLLBACK
-            if prewarm and index in ahead:
-                return PWR_ACTIVE if warn and index == ahead[0] else PWR_RETENTION
+            if prewarm and index in free:
+                return PWR_ACTIVE if warned else PWR_RETENTION
             return PWR_OFF
         if slot.state == OPEN:
             return PWR_ACTIVE
         if slot.state == CLOSED:
             return PWR_ACTIVE if self.wake_all else PWR_RETENTION
-        if index in ahead:
-            return PWR_ACTIVE if warn and index == ahead[0] else PWR_RETENTION
+        if index in free:
+            return PWR_ACTIVE if warned else PWR_RETENTION
         return PWR_OFF
 
     def check(self, inputs, out):
@@ -675,7 +676,7 @@ async def power_over_a_run(dut):
 
 @cocotb.test()
 async def switch_to_rollback(dut):
-    """A requested switch raises the next three banks and takes effect at the
+    """A requested switch raises every free bank and takes effect at the
     first boundary whose slot's bank is out of the off state. The target is
     logged once every older slot has committed, and a rollback restores it."""
     rng = random.Random(33)
@@ -751,9 +752,9 @@ async def mirrors_across_rollbacks(dut):
 @cocotb.parametrize(mode=[MODE_ROLLBACK, MODE_DETECT])
 async def back_to_back_boundaries(dut, mode):
     """A boundary in every cycle the checkpoint allows. In rollback mode the
-    banks of the next three slots are in retention, so three boundaries
-    follow in consecutive cycles and a fourth waits for its bank to leave
-    the off state. Detection-only mode is limited by free slots only."""
+    bank of every free slot is in retention, so as in detection-only mode
+    boundaries follow in consecutive cycles while slots are free and no
+    boundary waits for a bank to leave the off state."""
     rng = random.Random(36)
     bench = Bench(dut, rng, mode=mode)
     await bench.start()
@@ -774,12 +775,10 @@ async def back_to_back_boundaries(dut, mode):
             length = 1
     longest = max(length for length, _ in runs)
     dut._log.info("mode %d: %d boundaries, runs %s", mode, len(cycles), runs[:12])
+    assert longest > 3, runs
+    out = await bench.tick(traffic)
     if mode == MODE_ROLLBACK:
-        assert longest == 3, runs
-        # After three in a row, the bank of the fourth slot wakes from off
-        assert all(gap == 8 for length, gap in runs if length == 3), runs
-    else:
-        assert longest > 2, runs
+        assert PWR_OFF not in out["pwr"], out["pwr"]
     assert len(bench.verified) > 50
 
 

@@ -113,15 +113,14 @@ def lanes_of(group):
 # -----------------------------------------------------------------------------
 
 WAKE_OFF = 8
-BANKS_AHEAD = 3
 
 
 class SlotReady:
     """slot_ready as the checkpoint unit drives it: a boundary on boundary_o
     takes the next slot, so readiness is that of the slot after it. With
-    banks, the banks of the next three free slots are woken from off, which
-    takes WAKE_OFF cycles, and a slot opens only with its bank awake. Slots
-    are freed at once, so only cb_used limits the count."""
+    banks, the bank of every free slot is woken from off when the bench
+    starts, which takes WAKE_OFF cycles, and a slot opens only with its bank
+    awake. Slots are freed at once, so only cb_used limits the count."""
 
     def __init__(self, banks):
         self.banks = banks
@@ -134,8 +133,7 @@ class SlotReady:
         ready = used + int(on_output) < 8 and (not self.banks or awake.get(slot, False))
         if on_output:
             self.next = (self.next + 1) % 8
-        ahead = [(self.next + step) % 8 for step in range(BANKS_AHEAD)]
-        self.wake_start = {slot: self.wake_start.get(slot, cycle + 1) for slot in ahead}
+        self.wake_start = {slot: self.wake_start.get(slot, cycle + 1) for slot in range(8)}
         return int(ready)
 
 
@@ -368,8 +366,8 @@ async def lane_split_boundary(dut):
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
     steps = [b - a for a, b in zip(cycles, cycles[1:])]
     assert steps.count(1) >= 3 and steps[-2:] == [2, 2], cycles
-    # In rollback mode the next three banks are awake: three boundaries follow
-    # in consecutive cycles, and the fourth waits for its bank to wake from off
+    # In rollback mode every free bank is awake once it has left the off
+    # state, so boundaries follow in consecutive cycles as in detection only
     bench.cfg.update(mode_req=MODE_ROLLBACK)
     bench.slot_ready = SlotReady(banks=True)
     await bench.idle(WAKE_OFF + 2, slot_ready=None)
@@ -380,7 +378,7 @@ async def lane_split_boundary(dut):
     await bench.finish()
     cycles = [b["cycle"] for b in bench.boundaries[first:]]
     steps = [b - a for a, b in zip(cycles, cycles[1:])]
-    assert steps[:5] == [1, 1, WAKE_OFF, 1, 1], cycles
+    assert steps[:5] == [1] * 5, cycles
 
 
 @cocotb.test()
@@ -532,11 +530,11 @@ async def device_store_bracketing(dut):
 
 
 async def device_pairs(dut, mode, banks=False):
-    """Two device stores in a row, in consecutive cycles and in one cycle.
-    Returns the boundary counts that the interface rules call for and the
-    policy did not place: right before and right after each store, except
-    that the boundary between two stores of one cycle is deferred to the end
-    of the second one."""
+    """Device stores in a row, in consecutive cycles and in one cycle, and a
+    run of four. Returns the boundary counts that the interface rules call
+    for and the policy did not place: right before and right after each
+    store, except that the boundary between two stores of one cycle is
+    deferred to the end of the second one."""
     bench = await make_bench(dut, **dict(QUIET, mode_req=mode))
     ready = {}
     if banks:
@@ -546,20 +544,20 @@ async def device_pairs(dut, mode, banks=False):
     needed = []
     count = 0
     # Records per cycle: D a device store, I any other instruction
-    for layout in (["ID", "D"], ["I", "D", "D"], ["I", "D", "D", "I"], ["I", "DD", "I"]):
+    for layout in (["ID", "D"], ["I", "D", "D"], ["I", "D", "D", "I"], ["I", "DD", "I"],
+                   ["I", "D", "D", "D", "D", "I"]):
         await bench.idle(4 + WAKE_OFF, mode=mode, **ready)
-        stores = []
         for cycle in layout:
             group = []
+            stores = []
             for kind in cycle:
                 group += prog.insn(store=kind == "D", device=kind == "D")
                 count += 1
                 if kind == "D":
                     stores.append(count)
+            if stores:
+                needed += [stores[0] - 1, stores[-1]]
             await bench.cycle_in(bench.inputs(rec=lanes_of(group), mode=mode, **ready))
-        first, second = stores
-        one_cycle = "DD" in layout
-        needed += [first - 1, second] + ([] if one_cycle else [first])
         await bench.idle(4, mode=mode, **ready)
     await bench.finish()
     counts = counts_of(bench)
@@ -585,9 +583,9 @@ async def adjacent_device_stores_rollback(dut):
 
 @cocotb.test()
 async def adjacent_device_stores_rollback_banks(dut):
-    """Rollback mode with the checkpoint's readiness, three banks awake
-    ahead: two device stores in a row are each bracketed, which needs
-    boundaries in three consecutive cycles for I, D, D."""
+    """Rollback mode with the checkpoint's readiness, every free bank awake:
+    two device stores in a row are each bracketed, which needs boundaries in
+    three consecutive cycles for I, D, D."""
     missing = await device_pairs(dut, MODE_ROLLBACK, banks=True)
     assert not missing, missing
 
