@@ -217,6 +217,7 @@ class Bench:
         dut.verified_i.value = 0
         dut.squash_i.value = 0
         dut.flush_i.value = 0
+        dut.read_stop_i.value = 0
         dut.count_load_i.value = 0
         dut.target_i.value = 0
         dut.wait_i.value = 0

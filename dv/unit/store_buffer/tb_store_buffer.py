@@ -4,8 +4,10 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
-from sb_bench import ERR_SB_ECC, SBW_ALL, SBW_DEVICE, SBW_NONE, SBW_WORD, Bench
+from sb_bench import (DOP_LOAD, DREQ, ERR_SB_ECC, LD_REQ, SBW_ALL, SBW_DEVICE, SBW_NONE,
+                      SBW_WORD, Bench, pack, unpack)
 from sb_model import BLOCK, EPOCH_MOD, MAX_LIVE_EPOCHS, SIZE_BYTES
 
 NORMAL_BASE = 0x10_0000_0000
@@ -863,3 +865,59 @@ async def uncorrectable_store_not_written(dut):
     assert len(ecc) == 2 and ecc[1]["addr"] == addrs[2], ecc
     bench.ecc_loads = {rep["addr"] for rep in ecc}
     bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Reads stopped for a rollback
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def read_stop_withdraws_loads(dut):
+    """Loads that miss the buffer wait for the bus with its ready low. From
+    the first cycle of read_stop_i no read is offered, including the one
+    already offered, and every slot is freed without a read. Loads taken
+    after read_stop_i falls are read as usual."""
+    bench = Bench(dut, 91)
+    await bench.start()
+    dut.ld_valid_i.value = 0
+    dut.bus_ld_ready_i.value = 0
+
+    async def present(load_id, addr):
+        dut.ld_valid_i.value = 1
+        dut.ld_req_i.value = pack(DREQ, {"op": DOP_LOAD, "id": load_id, "addr": addr,
+                                         "size": 3})
+        await FallingEdge(dut.clk_i)
+        dut.ld_valid_i.value = 0
+
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+    for load_id in range(4):
+        assert int(dut.ld_ready_o.value), "load slot not ready"
+        await present(load_id, NORMAL_BASE + 0x100 * load_id)
+    for _ in range(12):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.bus_ld_valid_o.value), "no read offered before the stop"
+
+    dut.read_stop_i.value = 1
+    dut.bus_ld_ready_i.value = 1
+    for cycle in range(12):
+        await ReadOnly()
+        assert not int(dut.bus_ld_valid_o.value), f"read offered {cycle} cycles into the stop"
+        await FallingEdge(dut.clk_i)
+    dut.read_stop_i.value = 0
+    for cycle in range(12):
+        await ReadOnly()
+        assert not int(dut.bus_ld_valid_o.value), f"dropped load read {cycle} cycles after"
+        await FallingEdge(dut.clk_i)
+
+    # Every slot is free again, and a new load is read
+    await present(5, NORMAL_BASE + 0x800)
+    offered = None
+    for cycle in range(12):
+        await ReadOnly()
+        if int(dut.bus_ld_valid_o.value):
+            offered = unpack(LD_REQ, int(dut.bus_ld_req_o.value))
+            break
+        await FallingEdge(dut.clk_i)
+    assert offered is not None and offered["addr"] == NORMAL_BASE + 0x800, offered
