@@ -95,9 +95,9 @@ each unit and its job.
 The shared pieces are the package ``kun_pkg`` (records, requests, epoch
 identifiers, enums and the build-time CSR list), the SEC-DED codes (72,64) for
 shadow and undo words, (13,8) for store-buffer bytes and (44,37) for
-store-buffer addresses, a FIFO, an AXI register slice, and the wrappers
-``kun_sram`` (one-port RAM with active, retention and off states),
-``kun_clock_gate``, ``kun_sync`` and ``kun_reset_sync``.
+store-buffer addresses, a FIFO, an AXI register slice whose skid entry can be
+dropped, and the wrappers ``kun_sram`` (one-port RAM with active, retention
+and off states), ``kun_clock_gate``, ``kun_sync`` and ``kun_reset_sync``.
 
 3 Data Flow by Mode
 ===================
@@ -259,9 +259,13 @@ word per cycle, so the one-port RAMs never conflict. A scrubber corrects one
 entry per cycle through an idle write port and marks an entry it cannot correct
 as poisoned.
 
-Undo banks are active while their slot is open, in retention while it is closed
-and unverified, and off when free. The banks of the next two free slots are
-kept in retention, so two boundaries can follow in consecutive cycles. The
+In rollback mode an undo bank is active while its slot is open and in
+retention while the slot is closed and unverified or free. Outside rollback
+mode every bank is off, except that a requested switch to rollback mode
+raises the free banks to retention. Free banks are kept in retention, so boundaries can
+follow in consecutive cycles while slots are free, as a run of device stores
+needs. A bank takes 8 cycles to leave the off state, longer than the warning
+a device store gives, so no smaller set of banks could bracket every run. The
 policy raises a wake warning when a boundary is near, which makes the next
 bank active, and undo writes that arrive while a bank is still waking wait in
 a queue sized for the wake latency. A slot whose bank has not reached
@@ -273,7 +277,7 @@ recovery.
 
 The banks must be out of the active state for at least 70% of bank-cycles in
 error-free rollback mode. Retention counts as out of the active state, so the
-second bank held in retention costs leakage but nothing against this budget.
+free banks held in retention cost leakage but nothing against this budget.
 Over an epoch of L cycles the active bank-cycles are those given in the
 table.
 

@@ -852,10 +852,9 @@ boundaries keep the epochs of the stores presented during the halt within St.
 A change between modes 1 and 2 needs no halt and takes effect at a boundary.
 A change from mode 1 to mode 2 takes effect at the first boundary whose new
 checkpoint slot's undo bank has reached retention. While the change is
-pending, the banks of the next two free slots are raised from off to
-retention, which takes 8 cycles. A change from mode 2 to mode 1 takes effect
-at the next boundary. The new mode holds for the epoch that the boundary
-opens. Until then STATUS[1:0] shows the old mode and STATUS.MODE_BUSY stays
+pending, the bank of every free slot is raised from off to retention, which
+takes 8 cycles. A change from mode 2 to mode 1 takes effect at the next
+boundary. The new mode holds for the epoch that the boundary opens. Until then STATUS[1:0] shows the old mode and STATUS.MODE_BUSY stays
 set. SKEW changes take effect only at lockstep entry.
 
 An epoch opened in mode 1 keeps no undo log. A mismatch rolls back only when
@@ -943,7 +942,7 @@ the off state (section 5.9). The epoch then holds at most St stores.
 A boundary that finds no slot ready is placed at the first instruction end
 at which one is, and the stores that the core retires meanwhile join the open
 epoch. This happens when all eight slots are occupied, and in rollback mode
-for a boundary due less than 10 cycles after the boundary two before it.
+in the first 8 cycles after a change from mode 1 (section 5.9).
 While the hold is on, the store buffer has taken St stores of the epoch, the
 request queue holds two more and the core holds at most 14 retired stores that
 have not transferred (section 3.4), so no further store can retire. An epoch
@@ -1029,9 +1028,13 @@ In mode 2 a mismatch starts a rollback. Verification and commit stop with the
 timing of an escalation (section 5.7), so an epoch whose CRC pair and last
 store were compared equal no later than the detection cycle can still verify.
 The target is the oldest epoch not verified once verification has stopped,
-and every younger epoch is rolled back with it. The sequence seen at the ports
-is given in section 10. A mismatch reported while a rollback is in progress
-joins that rollback, and no second rollback is started for it. A mismatch
+and every younger epoch is rolled back with it. No fetch, normal load,
+device load or atomic of the leading core is started on AXI after the
+detection cycle, so every AR presented for the first time after it belongs
+to an atomic that the block had taken before detection. Verified stores keep
+draining. The sequence seen at the ports is given in section 10. A mismatch
+reported while a rollback is in progress joins that rollback, and no second
+rollback is started for it. A mismatch
 during a lockstep exit in mode 2 also starts a rollback, and the exit starts
 again from its draining halt after the resume.
 
@@ -1079,9 +1082,11 @@ as built.
   follow another in the next cycle in both lockstep modes while a further slot
   is free.
 * In rollback mode a slot is ready only when its undo bank is out of the off
-  state. The banks of the next two free slots are held in retention, and a
-  bank takes 8 cycles to leave the off state, so a boundary appears on the
-  policy's output no earlier than 10 cycles after the boundary two before it.
+  state. The bank of every free slot is held in retention, so boundaries
+  follow in consecutive cycles while slots are free, as in detection-only
+  mode. A bank takes 8 cycles to leave the off state, so in the first 8
+  cycles after a change from mode 1 a boundary can wait for the bank of a
+  slot that was opened in mode 1.
 * No boundary is placed in the first two cycles after reset or in a cycle in
   which the retirement count is loaded.
 * Configuration is sampled one cycle before a decision. The distance D and the
@@ -1100,14 +1105,6 @@ as built.
 * A drain point's close request is served only after the request has been
   held for 4 cycles, so every record older than the drain point has reached
   the policy.
-
-In rollback mode a device store is bracketed only when both of its
-boundaries find a slot ready, which the 10-cycle rule above can refuse when
-device stores or other triggers are close together. Two device stores retired
-in consecutive cycles, each alone in its cycle and after another instruction
-of the same epoch, need boundaries in three consecutive cycles, and the one
-after the second store is then placed at a later instruction end. This is a
-limitation of the design as built.
 
 Register values that the policy cannot use are treated as given in the table.
 
@@ -2108,6 +2105,16 @@ given in the table.
        withdraw at the halt is never handed over at the resume.
    * - Normal load or fetch outstanding at the halt
      - The AXI read completes and its response is dropped.
+   * - Normal load or fetch taken before detection and not yet presented on
+       AR
+     - Dropped from the detection cycle without an AXI read, and never
+       answered to a core. No AR of the leading core's fetch or normal
+       load is presented for the first time after the detection cycle.
+   * - Normal load or fetch presented on AR but not accepted in the
+       detection cycle
+     - ARVALID stays high until the AR is accepted, as AXI requires. The
+       read counts as issued before detection, completes, and its response
+       is dropped.
    * - Response already in the delay line toward the trailing core at
        detection
      - Dropped. Neither core receives a response from the cycle after
@@ -2116,7 +2123,7 @@ given in the table.
      - Not compared. Request comparison pauses from the cycle after
        detection to the leading core's resume, because the trailing core no
        longer receives the responses the leading core had.
-   * - Device load issued before the halt
+   * - Device load issued before detection
      - The block waits for its response, keeps the result in the replay
        buffer and returns it when the load is re-executed, without a second
        AXI access. CNT_REPLAY counts the reuse.
@@ -2212,16 +2219,18 @@ detection, the cycle in which the mismatch is registered.
    still queued included, and no response is delivered to either core.
    ``dreq_ready_o`` and ``freq_ready_o`` of the leading core are low until
    its ``halt_ack_i``, and from then on a request it still presents is
-   taken and discarded. A read of a normal load taken before the halt can
-   still be issued, and step 2 waits for it.
+   taken and discarded. From the detection cycle a fetch or normal load
+   whose AR has not been presented is dropped, and a device load or atomic
+   not yet taken by the bus is not issued. An AR already presented
+   completes (section 9.2).
 2. The block waits for both ``halt_ack_i``, for every outstanding AXI read of
    set 0 and for an issued device load or atomic. Verified stores keep
    draining. The wait also lasts at least 10 cycles and ends no earlier than
    7 cycles after the leading core's last retirement record, so that every
-   record and every read taken before the halt is accounted for. In the
-   next cycle the unverified stores are dropped from the tail of the store
-   buffer and the restore starts, at least 12 cycles after detection and 8
-   cycles after the last retirement record.
+   record taken before the halt is accounted for. In the next cycle the
+   unverified stores are dropped from the tail of the store buffer and the
+   restore starts, at least 12 cycles after detection and 8 cycles after the
+   last retirement record.
 3. Every shadow entry is written to both cores in parallel, two per cycle,
    with ``dest`` and ``idx`` as in section 3.6: 31 integer, 32 FP and 32 CSR
    writes, each with its value at the target boundary. A pair whose saved

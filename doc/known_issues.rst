@@ -27,29 +27,11 @@ expect, or from a review finding that is still open.
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
        epoch. It waits when all eight slots are occupied, and in rollback mode
-       when it falls less than 10 cycles after the boundary two before it,
-       while the bank of its slot leaves the off state. Because a core holds
+       in the first 8 cycles after a change from mode 1, while the bank of a
+       slot opened in mode 1 leaves the off state. Because a core holds
        at most 14 retired stores that have not transferred (interface, Data
        Port), such an epoch still holds at most STORE_THRESH + 16 stores and
        fits the buffer of 64. The interface, section 5.4, states this bound.
-   * - Device stores close together in rollback mode
-     - The banks of the next two free slots are held in retention, so two
-       boundaries can follow in consecutive cycles, but a third waits for its
-       slot's bank to leave the off state, which takes 8 cycles. Two device
-       stores retired in consecutive cycles, each alone in its cycle and after
-       another instruction of the same epoch, need boundaries in three
-       consecutive cycles, and the boundary after the second store is then
-       placed late. Bracketing such a pair would need the banks of the next
-       three free slots in retention. The stores are still gated and written
-       once, only later. In both modes two device stores retired in one cycle
-       share the boundary after the second one, as the interface allows.
-   * - Reads of requests taken before a rollback
-     - A normal load or a fetch taken in the cycles before detection can still
-       be in the store buffer's lookup or the fetch master when the halt
-       rises, and its AXI read is issued after ``halt_req``. The quiesce waits
-       for it by lasting at least 10 cycles and by the bus idle flags, and its
-       response is dropped, so no core sees it. The injection campaign shows
-       it once as a fetch (``fences``, seed 502, skew 3).
    * - Stores still written after an escalation
      - The interface specification, section 5.7, says that a store is still
        written when its epoch and every older one met the verify condition
@@ -59,11 +41,6 @@ expect, or from a review finding that is still open.
        older one, the youngest of them do not verify and their stores are
        dropped. No unverified store is written. Found by reading the RTL and
        not tested.
-   * - Device access issued in the cycle after detection
-     - The io unit can issue a device load or atomic that met its conditions
-       in the detection cycle, one cycle after the halt decision. The access
-       depends on verified state only, is waited for by the quiesce and is
-       kept for replay.
    * - Device-range check on the leading core's data request
      - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
        and the ingress queue and skew-line registers, behind the core port's
@@ -94,11 +71,6 @@ runs in CI without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
-     - Device stores close together in rollback mode (section 1). The bench
-       gives the checkpoint unit's readiness with two banks in retention, and
-       the boundary after the second store of the pair ``I, D, D`` is placed
-       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
      - The stall target is missed. store_loop presents about one store every
        two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
@@ -288,6 +260,12 @@ reach.
      - As for ``rollback.epochs.4@2``.
    * - ``rollback.epochs.8@2``
      - As for ``rollback.epochs.4@2``.
+   * - ``bank.at_detection.off@2``
+     - In rollback mode the bank of every free slot is held in retention, so
+       a bank is off in mode 2 only in the first 8 cycles after a change
+       from mode 1, and a rollback's halt would have to fall there. Listed
+       from reasoning, because the runs that reach the mode 2 bank points
+       were not repeated after the banks changed.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

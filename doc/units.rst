@@ -298,11 +298,11 @@ entries two per cycle.
 The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
 source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in
 ``kun_ckpt_mirror``. Undo writes are registered ahead of the RAMs, so the
-address never waits on the bank-state lookup. In rollback mode the banks of
-the next two free slots are held in retention. In detection-only mode every
-bank stays off, and undo writes for a slot opened in that mode are dropped.
-While a switch to rollback mode is requested the next two banks are raised to
-retention.
+address never waits on the bank-state lookup. In rollback mode the bank of
+every free slot is held in retention, so no boundary waits for a bank while a
+slot is free. In detection-only mode every bank stays off, and undo writes for
+a slot opened in that mode are dropped. While a switch to rollback mode is
+requested the bank of every free slot is raised to retention.
 
 ``slot_ready_o`` tells the policy whether a boundary decided in this cycle
 finds a slot. A boundary on ``boundary_i`` takes the next slot in this cycle,
@@ -362,7 +362,7 @@ drain point when the older stores it must follow have drained.
      - ``wait_i``, ``wait_clear_o``
      - io
    * - Rollback
-     - ``squash_i``, ``flush_i``, ``count_load_i``
+     - ``squash_i``, ``flush_i``, ``count_load_i``, ``read_stop_i``
      - sequencer
    * - Status
      - ``used_o``, ``taken_seq_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
@@ -407,6 +407,10 @@ buffer's part of a rollback.
   after it.
 * ``flush_i`` discards every load in the lookup and its bus read, whose
   response is dropped when it arrives.
+* ``read_stop_i`` (from the sequencer, from the detection cycle to the
+  resume) discards the loads in the lookup as the flush does, except that a
+  finished load still answers, and withdraws a read offered to the bus and
+  not yet taken. No load is offered to the bus while it is set.
 
 7 Policy
 ========
@@ -490,8 +494,8 @@ access is pending after a rollback.
      - ``chk_*``, ``chk_rsp_i``
      - bus
    * - Rollback
-     - ``quiesce_i``, ``squash_i``, ``resumed_i``, ``idle_o``,
-       ``replay_pending_o``
+     - ``quiesce_i``, ``read_stop_i``, ``squash_i``, ``resumed_i``,
+       ``idle_o``, ``replay_pending_o``
      - sequencer
    * - Interrupts
      - ``irq_sync_i``, ``bus_err_irq_i``, ``lead_irq_o``
@@ -535,7 +539,9 @@ before the entry's epoch verifies makes the entry pending again.
 
 From the first cycle of ``quiesce_i`` (or of ``squash_i`` without a quiesce,
 as on an escalation) until ``resumed_i``, the unit takes no request, gives no
-response, issues no access and gives no ``close_after_o``. The drain point in
+response, issues no access and gives no ``close_after_o``. ``read_stop_i``
+withholds ``chk_valid_o`` from the detection cycle, one cycle before the
+quiesce, so no access starts on the bus after detection. The drain point in
 progress is handled by its state, as given in the table. A dropped point is
 presented again by the re-executed instruction, and its compare verdict is
 cleared with it.
@@ -611,8 +617,8 @@ skew and enforces ACK_TIMEOUT.
    * - Controls
      - ``freeze_o``, ``squash_o``, ``flush_o``, ``quiesce_o``,
        ``policy_stop_o``, ``resumed_o``, ``wake_all_o``, ``rollback_o``,
-       ``rollback_start_o``
-     - checking units, ingress, control
+       ``rollback_start_o``, ``read_stop_o``
+     - checking units, ingress, store buffer, bus, io, control
    * - Errors
      - ``err_i``, ``escalate_o``, ``err_o``
      - every unit, control
@@ -622,7 +628,12 @@ first, then the close of the last epoch), rollback and escalation. The error
 classes are decoded from the registered error reports in the detection cycle,
 and the halt is registered from that decode alone. The retry and target
 checks only choose the next state, so the halt rises in the cycle after
-detection whatever they decide.
+detection whatever they decide. ``read_stop_o`` is the only output with a
+combinational path from an input. It follows the error decode in the
+detection cycle of a mode 2 mismatch and stays set through the rollback
+states, so the store buffer's lookup and set 0 drop every read not yet
+presented on AR and io issues no access. A mismatch that then escalates
+raises it for the detection cycle alone.
 
 A rollback takes three states. The quiesce state holds ``quiesce_o``,
 ``wake_all_o`` and ``rollback_o`` and waits for both halt acknowledges, set 0
@@ -688,6 +699,9 @@ the atomic engine's states are declared in ``kun_bus_pkg``.
    * - Status and error
      - ``rd_idle_o``, ``wr_idle_o``, ``err_o``
      - sequencer, control
+   * - Read stop
+     - ``read_stop_i``
+     - sequencer
    * - AXI
      - ``m0f_axi_*``, ``m0d_axi_*``, ``m1f_axi_*``, ``m1d_axi_*``
      - top-level AXI ports
@@ -695,7 +709,17 @@ the atomic engine's states are declared in ``kun_bus_pkg``.
 The mode is registered inside the unit. In lockstep a fetch request is
 registered, then the compares against the device ranges are registered, and
 only then is the line issued or refused, so its AR leaves three cycles after
-the request is taken at the earliest, against one cycle in split mode. The
+the request is taken at the earliest, against one cycle in split mode.
+
+While ``read_stop_i`` is set, set 0 presents no new read of a fetch or a
+lockstep load. The fetch master drops the line taken in that cycle, the
+lines in its two registers and the one in the skid entry of its AR slice.
+The read half takes no load from the store buffer, and drops a load waiting
+in the skid entry of its AR slice, answering it on ``ld_rsp_o`` with an
+error and zero data, which reaches no core. An AR already presented stays
+valid until it is accepted, and an atomic read in the skid entry is issued
+as usual. The outstanding counts and idle flags leave out every dropped
+read. The
 atomic engine splits its add and compare into 32-bit
 halves over two cycles. State is the outstanding tables
 per direction (16 each), the atomic engine and the local reservation.

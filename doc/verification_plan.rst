@@ -1436,7 +1436,9 @@ table.
        Every other program stays at or below 0.83% (memcpy at skew 4), and
        most show no stall cycle. 32 runs.
    * - Undo banks out of the active state
-     - Met, at least 85.0% of bank-cycles (csr at skew 1), 32 runs
+     - Met, at least 84.98% of bank-cycles (csr at skew 1). The csr and
+       stores runs at skew 1 were repeated after every free bank was held in
+       retention, and the other 30 runs were measured before it.
    * - Gating in split mode
      - Met, every cycle gated in each of the 10 SplitPrograms runs
    * - Single transient injections
