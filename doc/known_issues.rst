@@ -77,14 +77,6 @@ runs in CI without failing it. The table names each one.
        10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
        shows the same share, so the cause is the drain rate of short bursts
        and not the rollback logic. Not yet worked on.
-   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
-       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
-       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
-       and ``test_inject_case`` fences-skew3-s502-fault7
-     - The read issued after ``halt_req`` of section 1. The test holds the
-       block to no new AXI read after the halt, which the design does not
-       meet for requests taken before detection. Every injection of these
-       runs recovers.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -113,7 +105,11 @@ been run or not been met, and what the tests cannot observe.
        policy's record output into the 64-bit counters of the checkpoint's
        counter mirrors. The mirrors were then restructured so that no counter
        adds in the cycle that decides its increment. The whole design has not
-       been synthesized again since.
+       been synthesized again since. The sequencer's ``read_stop_o``, decoded
+       from the registered error reports without a further register, has
+       since been added and feeds the fetch master and read half of set 0,
+       the store buffer's lookup and the io issue, and these paths have not
+       been timed.
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore

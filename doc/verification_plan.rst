@@ -376,8 +376,7 @@ feature.
      - InjectCampaign: single transient faults in mode 2 on records, data
        and fetch requests, shadow entries, store-buffer code words and undo
        words, each classified against Spike (section 2.11)
-     - Exists. One run and one case fail on a fetch read after the halt
-       and are expected failures (Known Issues, section 2).
+     - Exists, passes
    * - Error-free rollback mode
      - RollbackTargets: every program at skews 1 and 4 in mode 2 with no
        fault, with the stall and undo-bank figures of section 5

@@ -35,10 +35,6 @@ CAMPAIGN = [(name, skew, count) for name, count in PROGRAMS.items() for skew in 
 COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, "atomics": 4,
         "cover": 3, "muldiv": 3, "traps": 3}
 
-FETCH_AFTER_HALT = ("a new read appears on m0f within a few cycles after core 0's halt_req "
-                    "rises for a rollback, which the rollback sequence forbids (fences, seed "
-                    "502, skew 3, fault 7, a fetch valid raised on core 0)")
-
 # Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
 # seed, injections of the run, fault number, and the reason when it fails
 # (Known Issues, section 2). The first rolls back to the lockstep-entry epoch
@@ -47,10 +43,8 @@ FETCH_AFTER_HALT = ("a new read appears on m0f within a few cycles after core 0'
 # the halt.
 CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, None)]
 
-# Runs of the campaigns that fail on a design failure
-KNOWN = {run: FETCH_AFTER_HALT for run in (
-    ("csr", 1, 5012), ("fp", 3, 5030), ("fp", 4, 5031), ("muldiv", 4, 5043),
-    ("stores", 4, 5059))}
+# Runs of the campaigns that fail on a design failure, with the reason
+KNOWN = {}
 
 
 def jobs(runs, base):
