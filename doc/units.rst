@@ -16,7 +16,37 @@ so their split-mode paths run while the checking clock is stopped. Port groups
 are given by name, and the clock, reset and mode are left out of the tables.
 Types are the package's. The shadow, checkpoint and store buffer each report
 a corrected single-bit error on ``ecc_corrected_o``, which control counts in
-CNT_ECC.
+CNT_ECC. A unit's state enums and records are declared in its own package
+(``kun_<unit>_pkg``, with ``kun_sb_pkg`` for the store buffer and
+``kun_ckpt_pkg`` for the checkpoint), except those that a unit parameter
+sizes.
+
+The top level passes its size parameters (Interface, section 1.1) to the
+units in the table below. Each defaults to the package constant named with
+it, so a unit built alone has the specified sizes. Widths derived from a
+parameter (pointers, counts) are local parameters of the unit. The shadow
+index keeps the package's 7 bits, because it is a field of ``kun_rec_t``,
+and the store-buffer fill count on ``used_o`` keeps the 7 bits of the
+UTIL_MARKS field it is compared with.
+
+.. list-table:: Unit size parameters
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Parameter
+     - Units
+     - Default
+   * - ``SB_ENTRIES``
+     - control (STORE_THRESH and UTIL_MARKS limits and resets), store
+       buffer as ``DEPTH``
+     - ``SB_DEPTH`` (64)
+   * - ``SHADOW_CSRS``
+     - ingress, shadow, checkpoint, rollback sequencer
+     - ``NUM_CSR`` (32)
+   * - ``AXI_OUTSTANDING``
+     - bus (fetch and write masters, write table), store buffer (drain
+       queues of bursts in flight)
+     - ``AXI_MAX_OUTSTAND`` (16)
 
 1 Ingress
 =========
@@ -294,6 +324,12 @@ entries two per cycle.
    * - Error
      - ``err_o``, ``ecc_corrected_o``
      - control, sequencer
+
+An epoch never verifies in the cycle after the boundary that closes it,
+because the store buffer retags a late boundary's stores in that cycle. Both
+units assert this contract. ``freeze_i`` rises two cycles after detection,
+so the last epoch can verify in the cycle after detection, and ``target_o``
+is taken in the first frozen cycle.
 
 The banks, wake queues and power requests are in ``kun_ckpt_banks``, the
 source selection and walk in ``kun_ckpt_restore`` and the counter mirrors in

@@ -5,7 +5,10 @@
 
 module kun_ingress
   import kun_pkg::*;
-(
+  import kun_ingress_pkg::*;
+#(
+    parameter int unsigned SHADOW_CSRS = NUM_CSR
+) (
     input  logic                                               clk_i,
     input  logic                                               clk_check_i,
     input  logic                                               rst_ni,
@@ -99,22 +102,6 @@ module kun_ingress
   // ---------------------------------------------------------------------------
   // Leading data requests: slice, classify, route
   // ---------------------------------------------------------------------------
-
-  typedef struct packed {
-    logic      device;
-    kun_dreq_t req;
-  } lead_req_t;
-
-  // A request address against the bounds of every device range
-  typedef struct packed {
-    logic [NUM_DEV_RANGES-1:0] above_base;
-    logic [NUM_DEV_RANGES-1:0] below_limit;
-  } dev_bounds_t;
-
-  typedef struct packed {
-    dev_bounds_t bounds;
-    kun_dreq_t   req;
-  } lead_entry_t;
 
   function automatic logic in_device(input logic [NUM_DEV_RANGES-1:0] enable,
                                      input dev_bounds_t bounds);
@@ -214,13 +201,6 @@ module kun_ingress
   // Skew lines toward the trailing core
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic      dreq_ready;
-    kun_drsp_t drsp;
-    logic      freq_ready;
-    kun_frsp_t frsp;
-  } trail_in_t;
-
   trail_in_t lead_inputs;
   trail_in_t trail_inputs;
 
@@ -296,14 +276,6 @@ module kun_ingress
   // Requests toward the comparator
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic        dreq_valid;
-    dev_bounds_t dreq_bounds;
-    kun_dreq_t   dreq;
-    logic        freq_valid;
-    kun_freq_t   freq;
-  } lead_seen_t;
-
   lead_seen_t lead_seen;
   lead_seen_t lead_delayed;
   logic       lead_fetch_accept;
@@ -356,7 +328,9 @@ module kun_ingress
   // Retirement records
   // ---------------------------------------------------------------------------
 
-  kun_ingress_format u_lead_format (
+  kun_ingress_format #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_lead_format (
       .clk_i   (clk_check_i),
       .rst_ni  (rst_ni),
       .enable_i(lockstep),
@@ -365,7 +339,9 @@ module kun_ingress
       .rec_o   (lead_rec_o)
   );
 
-  kun_ingress_format u_trail_format (
+  kun_ingress_format #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_trail_format (
       .clk_i   (clk_check_i),
       .rst_ni  (rst_ni),
       .enable_i(lockstep),
