@@ -276,9 +276,11 @@ reach.
    * - ``bank.at_detection.off@2``
      - In rollback mode the bank of every free slot is held in retention, so
        a bank is off in mode 2 only in the first 8 cycles after a change
-       from mode 1, and a rollback's halt would have to fall there. Listed
-       from reasoning, because the runs that reach the mode 2 bank points
-       were not repeated after the banks changed.
+       from mode 1, and a rollback's halt would have to fall there. Not
+       reached in the runs of ``dv/top/test_policy.py``,
+       ``dv/top/test_rollback.py`` and ``dv/top/test_rollback_corners.py``
+       made after the banks changed. The runs of ``dv/top/test_ecc.py`` and
+       ``dv/top/test_cover.py`` were not repeated.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after
