@@ -27,34 +27,11 @@ expect, or from a review finding that is still open.
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
        epoch. It waits when all eight slots are occupied, and in rollback mode
-       when it falls less than 10 cycles after the boundary two before it,
-       while the bank of its slot leaves the off state. Because a core holds
+       in the first 8 cycles after a change from mode 1, while the bank of a
+       slot opened in mode 1 leaves the off state. Because a core holds
        at most 14 retired stores that have not transferred (interface, Data
        Port), such an epoch still holds at most STORE_THRESH + 16 stores and
        fits the buffer of 64. The interface, section 5.4, states this bound.
-   * - Device stores close together in rollback mode
-     - The banks of the next two free slots are held in retention, so two
-       boundaries can follow in consecutive cycles, but a third waits for its
-       slot's bank to leave the off state, which takes 8 cycles. Two device
-       stores retired in consecutive cycles, each alone in its cycle and after
-       another instruction of the same epoch, need boundaries in three
-       consecutive cycles, and the boundary after the second store is then
-       placed late. Bracketing such a pair would need the banks of the next
-       three free slots in retention. The stores are still gated and written
-       once, only later. In both modes two device stores retired in one cycle
-       share the boundary after the second one, as the interface allows.
-   * - Reads of requests taken before a rollback
-     - A normal load or a fetch taken in the cycles before detection can still
-       be in the store buffer's lookup or the fetch master when the halt
-       rises, and its AXI read is issued after ``halt_req``. The quiesce waits
-       for it by lasting at least 10 cycles and by the bus idle flags, and its
-       response is dropped, so no core sees it. The injection campaign shows
-       it once as a fetch (``fences``, seed 502, skew 3).
-   * - Device access issued in the cycle after detection
-     - The io unit can issue a device load or atomic that met its conditions
-       in the detection cycle, one cycle after the halt decision. The access
-       depends on verified state only, is waited for by the quiesce and is
-       kept for replay.
    * - Device-range check on the leading core's data request
      - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
        and the ingress queue and skew-line registers, behind the core port's
@@ -117,11 +94,6 @@ runs in CI without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
-     - Device stores close together in rollback mode (section 1). The bench
-       gives the checkpoint unit's readiness with two banks in retention, and
-       the boundary after the second store of the pair ``I, D, D`` is placed
-       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
      - The stall target is missed and cannot be met by this program with the
        testbench memory of the target runs. CNT_STALL0 (SB_FULL) reaches
@@ -154,6 +126,11 @@ runs in CI without failing it. The table names each one.
        block to no new AXI read after the halt, which the design does not
        meet for requests taken before detection. Every injection of these
        runs recovers.
+     - The stall target is missed. store_loop presents about one store every
+       two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
+       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
+       shows the same share, so the cause is the drain rate of short bursts
+       and not the rollback logic. Not yet worked on.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -182,7 +159,11 @@ been run or not been met, and what the tests cannot observe.
        policy's record output into the 64-bit counters of the checkpoint's
        counter mirrors. The mirrors were then restructured so that no counter
        adds in the cycle that decides its increment. The whole design has not
-       been synthesized again since.
+       been synthesized again since. The sequencer's ``read_stop_o``, decoded
+       from the registered error reports without a further register, has
+       since been added and feeds the fetch master and read half of set 0,
+       the store buffer's lookup and the io issue, and these paths have not
+       been timed.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -353,6 +334,14 @@ reach.
      - As for ``rollback.epochs.4@2``.
    * - ``rollback.epochs.8@2``
      - As for ``rollback.epochs.4@2``.
+   * - ``bank.at_detection.off@2``
+     - In rollback mode the bank of every free slot is held in retention, so
+       a bank is off in mode 2 only in the first 8 cycles after a change
+       from mode 1, and a rollback's halt would have to fall there. Not
+       reached in the runs of ``dv/top/test_policy.py``,
+       ``dv/top/test_rollback.py`` and ``dv/top/test_rollback_corners.py``
+       made after the banks changed. The runs of ``dv/top/test_ecc.py`` and
+       ``dv/top/test_cover.py`` were not repeated.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

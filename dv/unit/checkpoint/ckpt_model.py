@@ -116,16 +116,10 @@ class CheckpointModel:
     def next_slot(self):
         return (self.open + 1) % NUM_SLOTS if self.running else 0
 
-    def ahead_slots(self):
-        """The next two slots to open, while they are free."""
-        first = self.next_slot()
-        second = (first + 1) % NUM_SLOTS
-        slots = []
-        if self.slots[first].state == FREE:
-            slots.append(first)
-            if self.slots[second].state == FREE:
-                slots.append(second)
-        return slots
+    def free_slots(self):
+        """Every free slot, in the order they open."""
+        order = ((self.next_slot() + step) % NUM_SLOTS for step in range(NUM_SLOTS))
+        return [slot for slot in order if self.slots[slot].state == FREE]
 
     def has_room(self):
         return self.running and self.used < NUM_SLOTS
