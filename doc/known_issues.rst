@@ -32,11 +32,6 @@ expect, or from a review finding that is still open.
        at most 14 retired stores that have not transferred (interface, Data
        Port), such an epoch still holds at most STORE_THRESH + 16 stores and
        fits the buffer of 64. The interface, section 5.4, states this bound.
-   * - Device-range check on the leading core's data request
-     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
-       and the ingress queue and skew-line registers, behind the core port's
-       input delay. The last whole-design synthesis shows these paths with
-       positive slack (+21.9 ps and up).
    * - Reduced sizes
      - ``SB_ENTRIES``, ``SHADOW_CSRS`` and ``AXI_OUTSTANDING`` of the top
        level scale the store buffer, the shadow list and the write and fetch
@@ -59,10 +54,6 @@ expect, or from a review finding that is still open.
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
-   * - Sizes as package constants
-     - The store-buffer depth, the shadow's CSR list and the outstanding
-       limits are package constants, not parameters of the top level, so
-       there is no reduced-size build for layout.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
@@ -118,19 +109,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
-       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
-       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
-       and ``test_inject_case`` fences-skew3-s502-fault7
-     - The read issued after ``halt_req`` of section 1. The test holds the
-       block to no new AXI read after the halt, which the design does not
-       meet for requests taken before detection. Every injection of these
-       runs recovers.
-     - The stall target is missed. store_loop presents about one store every
-       two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
-       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
-       shows the same share, so the cause is the drain rate of short bursts
-       and not the rollback logic. Not yet worked on.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
