@@ -138,6 +138,31 @@ runs in CI without failing it. The table names each one.
        block to no new AXI read after the halt, which the design does not
        meet for requests taken before detection. Every injection of these
        runs recovers.
+   * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
+       ``retry_clear_after_detection``
+     - An epoch opened after the forced post-rollback epoch that verifies in
+       the detection cycle or in the cycle after it does not clear the retry
+       counter (interface, section 5.8). The new rollback then counts on from
+       the old value, so one rollback fewer is made before ERR_RETRY_LIMIT.
+       Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
+     - The sequencer judges whether the target was opened in mode 2 in the
+       detection cycle, but the target is taken two cycles later (interface,
+       section 5.8). When the last epoch opened in mode 1 verifies in that
+       time, the mismatch escalates instead of rolling back. Marked
+       ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``halt_timeout_with_held_request``
+     - A leading core that keeps a data request presented and never
+       acknowledges the rollback halt is never timed out. Section 10 holds
+       its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
+       not count a cycle with the request held, so the quiesce waits for
+       ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_switch``
+     - A mismatch detected in the cycle of the boundary at which mode 1
+       takes effect starts a rollback, and the sequencer's mode changes to
+       1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
+       the simulation. Interface, section 4.6, escalates such a mismatch.
+       Marked ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

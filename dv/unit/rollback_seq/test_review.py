@@ -1,0 +1,63 @@
+# =============================================================================
+# test_review.py
+# Build and run the sequencer review tests
+# =============================================================================
+
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD = REPO / "build" / "rollback_seq_review"
+SEED = 9191
+UNIT_SOURCES = ["rtl/pkg/kun_rollback_seq_pkg.sv", "rtl/rollback_seq/kun_rollback_seq.sv"]
+
+
+def library_sources():
+    lines = (REPO / "rtl/lib/kun_lib.f").read_text().splitlines()
+    return [REPO / line.strip() for line in lines
+            if line.strip() and not line.strip().startswith(("//", "#", "+"))]
+
+
+def build(build_dir):
+    runner = get_runner("verilator")
+    runner.build(
+        sources=library_sources() + [REPO / name for name in UNIT_SOURCES],
+        includes=[REPO / "rtl/lib"],
+        hdl_toplevel="kun_rollback_seq",
+        build_args=["--assert", "-Wno-fatal"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    return runner
+
+
+def run(module):
+    # Each module builds in its own folder, so the two can run in parallel
+    build_dir = BUILD / module
+    results = build(build_dir).test(
+        test_module=[module],
+        hdl_toplevel="kun_rollback_seq",
+        test_dir=Path(__file__).parent,
+        build_dir=build_dir,
+        seed=SEED,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    return get_results(Path(results))
+
+
+def test_rollback_seq_review():
+    tests, failed = run("tb_review")
+    assert tests > 0
+    assert failed == 0, f"{failed} of {tests} rollback_seq review tests failed"
+
+
+# The sequencer's own rollback_only_in_mode_2 assertion fires in this case,
+# and Verilator may stop the simulation there, so the case runs alone.
+@pytest.mark.xfail(strict=False, reason="a mismatch in the cycle of the switch to mode 1 "
+                   "starts a rollback and the mode changes to 1 during it")
+def test_rollback_seq_review_switch():
+    tests, failed = run("tb_review_switch")
+    assert tests > 0
+    assert failed == 0, f"{failed} of {tests} rollback_seq switch review tests failed"
