@@ -157,6 +157,13 @@ runs in CI without failing it. The table names each one.
        its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
        not count a cycle with the request held, so the quiesce waits for
        ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
+       ``exit_pc_load_in_rollback``
+     - An error report in the cycle that ends the exit's drain wait does not
+       clear the exit's ``pc_load``. After an escalation the cores still get
+       it (interface, sections 3.6 and 8), and in a rollback they get it in
+       the cycle after detection, ahead of the target's ``pc_load``
+       (interface, section 10). Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_switch``
      - A mismatch detected in the cycle of the boundary at which mode 1
        takes effect starts a rollback, and the sequencer's mode changes to

@@ -10,8 +10,15 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from seq_bench import SEED, cycles_where, first  # noqa: E402
-from seq_model import ERR_ACK_TIMEOUT, ERR_CRC, MODE_ROLLBACK, make_cfg  # noqa: E402
+from seq_bench import SEED, cycles_where, first, halt  # noqa: E402
+from seq_model import (  # noqa: E402
+    ERR_ACK_TIMEOUT,
+    ERR_CRC,
+    ERR_SB_ECC,
+    MODE_ROLLBACK,
+    MODE_SPLIT,
+    make_cfg,
+)
 from tb_rollback import (  # noqa: E402
     TARGET_EPOCH,
     expect_retry_escalation,
@@ -159,3 +166,56 @@ async def halt_timeout_without_request(dut):
         bench.error(f"causes {causes}, expected ERR_ACK_TIMEOUT")
     bench.finish()
 
+
+
+async def exit_drain_end(bench, cause):
+    """Runs a lockstep exit to its drain wait and ends the wait in the cycle
+    of an error report. Returns the error cycle."""
+    bench.sb_empty = 0
+    bench.cfg = make_cfg(MODE_SPLIT, 2, CFG_TIMEOUT)
+    await bench.wait_for("exit close", lambda s: s["close_req_o"], 60)
+    await bench.wait_for("exit drain", lambda s: not s["close_req_o"], 60)
+    await bench.run(3)
+    bench.sb_empty = 1
+    return await mismatch(bench, cause)
+
+
+def pc_loads(bench, begin, end):
+    return [(t, hex(bench.history[t]["restore"][0]["pc"])) for t in range(begin, end)
+            if bench.history[t]["restore"][0]["pc_load"]]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+async def exit_pc_load_after_escalation(dut):
+    """Expected to fail. A fatal error in the cycle that ends the exit's
+    drain wait escalates. Interface 3.6 and 8: the escalation holds the cores
+    halted and neither restores nor resumes them. The exit's pc_load strobe
+    is not cleared by the escalation and reaches the cores in the next
+    cycle."""
+    bench = await lockstep_bench(dut, SEED + 906, 2)
+    fatal = await exit_drain_end(bench, ERR_SB_ECC)
+    await bench.run(20)
+    history = bench.history
+    escalate = first(history, fatal, bench.now, lambda s: s["escalate_o"])
+    if escalate is None:
+        bench.error("no escalation")
+    else:
+        loads = pc_loads(bench, escalate, bench.now)
+        if loads:
+            bench.error(f"pc_load at {loads} after the escalation at {escalate}")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+async def exit_pc_load_in_rollback(dut):
+    """Expected to fail. A mismatch in the cycle that ends the exit's drain
+    wait starts a rollback. Interface 10 gives one pc_load, with the
+    target's start PC after the last restore write. The exit's pc_load with
+    the split PCs also reaches the cores, in the cycle after detection."""
+    bench = await lockstep_bench(dut, SEED + 907, 2)
+    detect = await exit_drain_end(bench, ERR_CRC)
+    resume = await bench.wait_for("resume", lambda s: not halt(s, 0), 400)
+    loads = pc_loads(bench, detect, resume if resume is not None else bench.now)
+    if len(loads) != 1:
+        bench.error(f"pc_load at {loads} during the rollback, expected one")
+    bench.finish()
