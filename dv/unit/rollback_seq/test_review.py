@@ -53,11 +53,21 @@ def test_rollback_seq_review():
     assert failed == 0, f"{failed} of {tests} rollback_seq review tests failed"
 
 
-# The sequencer's own rollback_only_in_mode_2 assertion fires in this case,
-# and Verilator may stop the simulation there, so the case runs alone.
-@pytest.mark.xfail(strict=False, reason="a mismatch in the cycle of the switch to mode 1 "
-                   "starts a rollback and the mode changes to 1 during it")
-def test_rollback_seq_review_switch():
-    tests, failed = run("tb_review_switch")
+# In these cases one of the sequencer's own assertions fires, and Verilator
+# stops the simulation there, so each case runs alone.
+ASSERTION_CASES = {
+    "tb_review_switch": "a mismatch in the cycle of the switch to mode 1 starts a rollback "
+                        "and the mode changes to 1 during it (rollback_only_in_mode_2)",
+    "tb_review_exit": "an exit started at a rollback resume passes its halt wait on the "
+                      "trailing core's stale acknowledge (pc_load_only_when_halted)",
+}
+
+
+@pytest.mark.parametrize("module", [
+    pytest.param(module, marks=pytest.mark.xfail(strict=False, reason=reason))
+    for module, reason in ASSERTION_CASES.items()
+])
+def test_rollback_seq_review_assertion(module):
+    tests, failed = run(module)
     assert tests > 0
-    assert failed == 0, f"{failed} of {tests} rollback_seq switch review tests failed"
+    assert failed == 0, f"{failed} of {tests} {module} tests failed"
