@@ -109,6 +109,57 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
+   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
+       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
+       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
+       and ``test_inject_case`` fences-skew3-s502-fault7
+     - The read issued after ``halt_req`` of section 1. The test holds the
+       block to no new AXI read after the halt, which the design does not
+       meet for requests taken before detection. Every injection of these
+       runs recovers.
+   * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
+       ``retry_clear_after_detection``
+     - An epoch opened after the forced post-rollback epoch that verifies in
+       the detection cycle or in the cycle after it does not clear the retry
+       counter (interface, section 5.8). The new rollback then counts on from
+       the old value, so one rollback fewer is made before ERR_RETRY_LIMIT.
+       Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
+     - The sequencer judges whether the target was opened in mode 2 in the
+       detection cycle, but the target is taken two cycles later (interface,
+       section 5.8). When the last epoch opened in mode 1 verifies in that
+       time, the mismatch escalates instead of rolling back. Marked
+       ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``halt_timeout_with_held_request``
+     - A leading core that keeps a data request presented and never
+       acknowledges the rollback halt is never timed out. Section 10 holds
+       its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
+       not count a cycle with the request held, so the quiesce waits for
+       ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
+       ``exit_pc_load_in_rollback``
+     - An error report in the cycle that ends the exit's drain wait does not
+       clear the exit's ``pc_load``. After an escalation the cores still get
+       it (interface, sections 3.6 and 8), and in a rollback they get it in
+       the cycle after detection, ahead of the target's ``pc_load``
+       (interface, section 10). Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
+       with ``tb_review_switch``
+     - A mismatch detected in the cycle of the boundary at which mode 1
+       takes effect starts a rollback, and the sequencer's mode changes to
+       1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
+       the simulation. Interface, section 4.6, escalates such a mismatch.
+       Marked ``xfail`` (strict=False) in pytest.
+   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
+       with ``tb_review_exit``
+     - A MODE write to split during a rollback starts the exit's draining
+       halt in the cycle after the resume. The trailing core's acknowledge of
+       the rollback halt is still high for SKEW cycles, so a leading core that
+       acknowledges the draining halt within that time lets the exit pass its
+       halt wait, and ``pc_load`` is later given without the trailing
+       core's acknowledge (interface, sections 3.6 and 9.4). The
+       ``pc_load_only_when_halted`` assertion stops the simulation. Marked
+       ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
