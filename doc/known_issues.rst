@@ -109,14 +109,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
-       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
-       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
-       and ``test_inject_case`` fences-skew3-s502-fault7
-     - The read issued after ``halt_req`` of section 1. The test holds the
-       block to no new AXI read after the halt, which the design does not
-       meet for requests taken before detection. Every injection of these
-       runs recovers.
    * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
        ``retry_clear_after_detection``
      - An epoch opened after the forced post-rollback epoch that verifies in
