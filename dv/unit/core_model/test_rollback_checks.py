@@ -134,9 +134,8 @@ def _events(cycle, pc):
 
 def test_monitor_latency():
     """Detection is the cycle before halt_req, and the 20 cycles after the
-    halt in which the fetch read is owed are not counted. A normal load's
-    read may still be issued after the halt."""
-    monitor = run_script(rollback_script(new_read=20, read_id=2), 60)
+    halt in which the fetch read is owed are not counted."""
+    monitor = run_script(rollback_script(), 60)
     assert monitor.errors_after() == [], monitor.errors_after()
     rollback = monitor.rollbacks[0]
     assert (rollback.halt_cycle, rollback.trail_halt_cycle) == (10, 12)
@@ -150,6 +149,8 @@ def test_monitor_errors():
     monitor = run_script(rollback_script(trail_pc=0x8000_0200), 60)
     assert any("restore traffic event" in error for error in monitor.errors_after())
     monitor = run_script(rollback_script(new_read=20), 60)
+    assert any("new m0d read" in error for error in monitor.errors_after())
+    monitor = run_script(rollback_script(new_read=20, read_id=2), 60)
     assert any("new m0d read" in error for error in monitor.errors_after())
     monitor = run_script(rollback_script(trail_halt=11), 60)
     assert any("core1 halt_req rose 1 cycles" in error for error in monitor.errors)
