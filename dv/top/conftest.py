@@ -3,8 +3,10 @@
 # One top-level build and parallel simulation runs
 # =============================================================================
 
+import resource
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -19,14 +21,45 @@ for path in (str(REPO), str(HERE)):
 import top_build  # noqa: E402
 
 
+FULL_ONLY_FILE = top_build.BUILD_DIR / "full_only.txt"
+
+
 def pytest_configure(config):
     config.addinivalue_line("markers", "sim(job): cocotb job run on the top level")
     config.addinivalue_line("markers", "merge_last: runs after every other test")
+    config.addinivalue_line("markers", "full(reason): runs in make test-top only, not in the "
+                                       "per-landing set (make test-top-landing)")
+    config.full_only = []
 
 
 def pytest_collection_modifyitems(items):
     """The cover merge waits for every run, so it is placed last."""
     items.sort(key=lambda item: item.get_closest_marker("merge_last") is not None)
+
+
+def pytest_deselected(items):
+    """Keeps the tests that the per-landing selection leaves to make test-top."""
+    for item in items:
+        marker = item.get_closest_marker("full")
+        if marker is not None:
+            item.config.full_only.append((item.nodeid, marker.args[0] if marker.args else ""))
+
+
+def pytest_terminal_summary(terminalreporter, config):
+    """Lists every test left to make test-top, by reason, and writes them to
+    build/top/full_only.txt, so that none is dropped unseen."""
+    if not config.full_only:
+        return
+    reasons = {}
+    for nodeid, reason in config.full_only:
+        reasons.setdefault(reason, []).append(nodeid)
+    lines = [f"{len(config.full_only)} tests run in make test-top only:"]
+    for reason, nodeids in reasons.items():
+        lines.append(f"  {len(nodeids):3d}  {reason}")
+    terminalreporter.write_line("\n".join(lines))
+    top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    FULL_ONLY_FILE.write_text("".join(f"{nodeid}\t{reason}\n"
+                                      for nodeid, reason in config.full_only))
 
 
 class SimPool:
@@ -38,13 +71,18 @@ class SimPool:
         self.lock = threading.Lock()
         self.build_error = None
         self.executor = ThreadPoolExecutor(max_workers=top_build.workers())
+        self.build_time = (0.0, 0.0)
         log = top_build.BUILD_DIR / "build.log"
         top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
+        start, before = time.monotonic(), resource.getrusage(resource.RUSAGE_CHILDREN)
         try:
             top_build.build(log_file=log)
         except Exception as error:
             self.build_error = f"top-level build failed: {error}\n{top_build.tail(log)}"
             return
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        self.build_time = (time.monotonic() - start,
+                           after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime)
         # Longest runs start first so that they do not set the end time
         for job in sorted(jobs, key=lambda job: -job.cost):
             self.submit(job)
@@ -62,6 +100,28 @@ class SimPool:
 
     def close(self):
         self.executor.shutdown(wait=True, cancel_futures=True)
+        self.write_timing()
+
+    def write_timing(self):
+        """Simulated cycles, wall and CPU time of every finished job, longest first."""
+        results = [future.result() for future in self.futures.values()
+                   if future.done() and not future.cancelled() and future.exception() is None]
+        if not results:
+            return
+        results.sort(key=lambda result: -result.cpu)
+        rows = [("Job", "Cost", "Cycles", "Wall (s)", "CPU (s)", "Passed")]
+        rows += [(result.job.name, result.job.cost,
+                  round(result.sim_ns / top_build.CLOCK_PERIOD_NS), f"{result.wall:.1f}",
+                  f"{result.cpu:.1f}", "yes" if result.passed else "no")
+                 for result in results]
+        widths = [max(len(str(row[column])) for row in rows) for column in range(len(rows[0]))]
+        lines = ["  ".join(str(value).ljust(width) for value, width in zip(row, widths))
+                 for row in rows]
+        lines.append(f"{len(results)} jobs, {sum(r.cpu for r in results):.0f} s of CPU, "
+                     f"{sum(r.wall for r in results):.0f} s of wall time summed over the jobs")
+        lines.append(f"top-level build {self.build_time[0]:.0f} s of wall time, "
+                     f"{self.build_time[1]:.0f} s of CPU")
+        (top_build.BUILD_DIR / "timing.txt").write_text("\n".join(lines) + "\n")
 
 
 @pytest.fixture(scope="session")

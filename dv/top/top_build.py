@@ -3,8 +3,11 @@
 # Verilator build and simulation runs of the top level
 # =============================================================================
 
+import json
 import os
 import shlex
+import subprocess
+import time
 import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -20,6 +23,10 @@ BUILD_DIR = REPO / "build" / "top"
 SIM_DIR = BUILD_DIR / "sim"
 RUN_DIR = BUILD_DIR / "runs"
 WHOLE_LIST = REPO / "rtl" / "kun_dcls.f"
+TIMING_FILE = "timing.json"
+# The make target that started the session, named in the printed figures
+TARGET = os.environ.get("KUN_TARGET", "pytest")
+CLOCK_PERIOD_NS = 1.74
 
 # Verilator settings: assertions on, X and uninitialized state randomized at
 # run time from the seed. The C++ keeps Verilator's default -Os, because -O2
@@ -136,9 +143,59 @@ class Result:
     passed: bool
     message: str
     log: Path
+    wall: float = 0.0
+    cpu: float = 0.0
+    sim_ns: float = 0.0
+
+
+class _TimedRunner:
+    """Adds the CPU time of the simulator processes, taken from wait4, to
+    a cocotb runner. Sharing getrusage among the pool's threads would mix
+    the jobs."""
+
+    def __init__(self):
+        self.runner = get_runner("verilator")
+        self.cpu = 0.0
+        self.runner._execute_cmds = self._execute_cmds
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        for cmd in cmds:
+            stderr = None if stdout is None else subprocess.STDOUT
+            process = subprocess.Popen(cmd, cwd=cwd, env=self.runner.env, stdout=stdout,
+                                       stderr=stderr)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            self.cpu += usage.ru_utime + usage.ru_stime
+            if process.returncode != 0:
+                raise RuntimeError(f"Command failed with return code: {process.returncode}")
 
 
 def run(job):
+    """Runs one job and writes its wall, CPU and simulated time to its folder."""
+    start = time.monotonic()
+    timed = _TimedRunner()
+    result = _run(job, timed.runner)
+    result.wall = time.monotonic() - start
+    result.cpu = timed.cpu
+    result.sim_ns = _sim_time(RUN_DIR / job.name / "results.xml")
+    record = {"job": job.name, "cost": job.cost, "passed": result.passed,
+              "wall_s": round(result.wall, 2), "cpu_s": round(result.cpu, 2),
+              "sim_ns": round(result.sim_ns, 2),
+              "cycles": round(result.sim_ns / CLOCK_PERIOD_NS)}
+    (RUN_DIR / job.name / TIMING_FILE).write_text(json.dumps(record) + "\n")
+    return result
+
+
+def _sim_time(results):
+    try:
+        tree = ElementTree.parse(results)
+    except (OSError, ElementTree.ParseError):
+        return 0.0
+    return sum(float(node.get("value", 0)) for node in tree.iter("property")
+               if node.get("name") == "sim_time_duration")
+
+
+def _run(job, runner):
     """Runs one cocotb test on the built model and reads its result file."""
     directory = RUN_DIR / job.name
     directory.mkdir(parents=True, exist_ok=True)
@@ -149,7 +206,6 @@ def run(job):
             stale.unlink()
     env = {key: str(value) for key, value in job.env.items()}
     env["KUN_RUN_DIR"] = str(directory)
-    runner = get_runner("verilator")
     try:
         runner.test(
             test_module=job.module,
@@ -197,4 +253,12 @@ def tail(path, lines=40):
 
 
 def workers():
-    return max(1, min(8, os.cpu_count() or 1))
+    """KUN_TOP_JOBS simulations at once, or one per core up to eight."""
+    requested = int(os.environ.get("KUN_TOP_JOBS", "0"))
+    return requested if requested > 0 else max(1, min(8, os.cpu_count() or 1))
+
+
+if __name__ == "__main__":
+    # make top-build: the model alone, ahead of the simulation runs
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    build(log_file=BUILD_DIR / "build.log")
