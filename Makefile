@@ -18,20 +18,23 @@ VLT_WAIVER := rtl/lint_waivers.vlt
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top test-rollback model formal mutants mutants-list synth pnr clean
+.PHONY: ci lint elab test test-unit test-top-landing top-build mutants
+.PHONY: test-top test-targets test-random test-lockstep test-rollback inject
+.PHONY: model formal mutants-list synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
 # -----------------------------------------------------------------------------
 
 # Two stages of concurrent targets, each target's output held until it ends.
-# Lint and elaboration run on one core each beside the mutant pool, and the
-# unit tests fill the cores that the long top-level program runs leave idle.
-# The top-level build stays out of the first stage because a mutant that
-# overruns its wall-clock limit fails the run.
+# Lint, elaboration and the top-level build run beside the mutant pool, and
+# the unit tests fill the cores that the long top-level runs leave idle.
+# A mutant that overruns its wall-clock limit fails the run, so the limit
+# (30 minutes) stays about three times the longest mutant run on a loaded
+# machine.
 ci:
-	$(MAKE) --no-print-directory -j -Otarget lint elab mutants
-	$(MAKE) --no-print-directory -j -Otarget test-unit test-top
+	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
+	$(MAKE) --no-print-directory -j -Otarget test-unit test-top-landing
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
@@ -43,13 +46,18 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-test: test-unit test-top
+test: test-unit test-top-landing
 
 test-unit:
 	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv/unit
 
-test-top:
-	$(PYTHON) -m pytest -q dv/top
+# Top-level tests marked full (the long sweeps and the cover-point merge) are
+# left out and listed at the end of the run and in build/top/full_only.txt.
+test-top-landing:
+	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q -m "not full" dv/top
+
+top-build:
+	$(PYTHON) dv/top/top_build.py
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(JOBS)
@@ -58,12 +66,35 @@ mutants:
 # Outside the per-landing run
 # -----------------------------------------------------------------------------
 
-model:
-	$(MAKE) -C dv/model
+# Every top-level test, the sweeps and the cover-point merge among them
+test-top:
+	KUN_TARGET="make test-top" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q dv/top
+
+# Every team program at skews 1 and 4 in error-free mode 2, and the gating runs
+test-targets:
+	KUN_TARGET="make test-targets" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q dv/top/test_targets.py
+
+# Every fixed seed of the random programs. RANDOM_SEEDS=n adds n more.
+RANDOM_SEEDS ?= 0
+test-random:
+	KUN_TARGET="make test-random" KUN_TOP_JOBS=$(JOBS) KUN_RANDOM_SEEDS=$(RANDOM_SEEDS) \
+	  $(PYTHON) -m pytest -q dv/top/test_random.py
+
+# Every program at every skew in mode 1
+test-lockstep:
+	KUN_TARGET="make test-lockstep" KUN_TOP_JOBS=$(JOBS) KUN_LOCK_ALL=1 \
+	  $(PYTHON) -m pytest -q dv/top/test_lockstep.py
 
 # Every directed mode 2 mismatch at every skew, about 80 top-level runs
 test-rollback:
-	KUN_ROLLBACK_ALL=1 $(PYTHON) -m pytest -q dv/top/test_rollback.py
+	KUN_TARGET="make test-rollback" KUN_TOP_JOBS=$(JOBS) KUN_ROLLBACK_ALL=1 \
+	  $(PYTHON) -m pytest -q dv/top/test_rollback.py
+
+# Single transient faults in mode 2 on every program at skews 1 to 4. The
+# per-landing set runs a subset of 48 of them.
+inject:
+	KUN_TARGET="make inject" KUN_TOP_JOBS=$(JOBS) KUN_INJECT_FULL=1 \
+	  $(PYTHON) -m pytest -q dv/top/test_inject.py
 
 # Each sby run fails on a counterexample, an unreached cover or an undecided
 # proof. The cover runs show that the environment of each proof reaches the
@@ -96,12 +127,6 @@ pnr:
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list
-
-# Single transient faults in mode 2 on every program at skews 1 to 4. The
-# top-level tests run a subset of 48 of them.
-.PHONY: inject
-inject:
-	KUN_INJECT_FULL=1 $(PYTHON) -m pytest -q dv/top/test_inject.py
 
 clean:
 	rm -rf $(BUILD)

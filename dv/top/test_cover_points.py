@@ -99,11 +99,16 @@ def check(sim_pool, capsys, required, modes, output):
         pytest.fail("\n".join(problems), pytrace=False)
 
 
+MERGE = "cover-point merge, needs every run of the full set"
+
+
+@pytest.mark.full(MERGE)
 @pytest.mark.merge_last
 def test_cover_points(sim_pool, capsys):
     check(sim_pool, capsys, REQUIRED, "modes 0 and 1", TABLE_FILE)
 
 
+@pytest.mark.full(MERGE)
 @pytest.mark.merge_last
 def test_cover_points_rollback(sim_pool, capsys):
     check(sim_pool, capsys, REQUIRED_ROLLBACK, "mode 2", ROLLBACK_TABLE_FILE)

@@ -19,7 +19,7 @@ RECOVERED_LIMIT = 0.99
 CAMPAIGN_SIZE = 1000
 SUMMARY_FILE = top_build.BUILD_DIR / "inject.txt"
 FULL = os.environ.get("KUN_INJECT_FULL") == "1"
-TARGET = "make inject" if FULL else "make test"
+TARGET = "make inject" if FULL else top_build.TARGET
 
 # Per-landing subset: short programs, one per skew, 48 injections
 SUBSET = [("fp", 1, 13), ("stores", 2, 12), ("fences", 3, 11), ("csr", 4, 12)]

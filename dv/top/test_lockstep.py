@@ -52,13 +52,24 @@ JOBS += [
 ]
 
 
+# Left to make test-top: about 73,000 cycles, the longest directed run
+FULL_ONLY = {"BracketedDeviceStore": "long directed run, BracketedDeviceStore, 73,000 cycles"}
+
+
+def marks_of(job):
+    marks = [pytest.mark.sim(job)]
+    if job.testcase in FULL_ONLY:
+        marks.append(pytest.mark.full(FULL_ONLY[job.testcase]))
+    return marks
+
+
 def job_id(job):
     extra = "-".join(str(value) for key, value in sorted(job.env.items()) if key != "KUN_SKEW")
     name = f"{job.testcase}-{extra}" if extra else job.testcase
     return f"{name}-skew{job.env['KUN_SKEW']}-s{job.seed}"
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
+@pytest.mark.parametrize("job", [pytest.param(job, marks=marks_of(job), id=job_id(job))
                                  for job in JOBS])
 def test_lockstep(sim, job):
     sim(job)

@@ -41,6 +41,13 @@ JOBS += [
 ]
 
 
+# Runs of the lock program, left to make test-top. Each runs 98,000 to
+# 117,000 cycles, longer than the rest of a per-landing run.
+LONG = "lock program in split mode, about 100,000 cycles a run"
+FULL_ONLY = {job.name: LONG for job in JOBS
+             if "lock" in (job.env["KUN_PROG0"], job.env["KUN_PROG1"])}
+
+
 def job_id(job):
     env = job.env
     extra = "".join(f"-{key[4:].lower()}{value}" for key, value in sorted(env.items())
@@ -48,7 +55,15 @@ def job_id(job):
     return f"{job.testcase}-{env['KUN_PROG0']}-{env['KUN_PROG1']}{extra}-s{job.seed}"
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
+def marks_of(job):
+    """The sim marker, and the full marker of a run left to make test-top."""
+    marks = [pytest.mark.sim(job)]
+    if job.name in FULL_ONLY:
+        marks.append(pytest.mark.full(FULL_ONLY[job.name]))
+    return marks
+
+
+@pytest.mark.parametrize("job", [pytest.param(job, marks=marks_of(job), id=job_id(job))
                                  for job in JOBS])
 def test_programs(sim, job):
     sim(job)

@@ -37,6 +37,14 @@ STUCK_STORE = ("after a run that fills the store buffer its last store is never 
                "AMO behind it hangs")
 KNOWN = {}
 
+# The per-landing set runs the first two split pairs, seeds 21 to 24 (one
+# per skew), the seed cut to its first store run and one short-run seed.
+# The other fixed seeds and the added ones run in make test-random and
+# make test-top.
+LANDING = {"split-1-2", "split-3-4", "lock-21-skew1", "lock-22-skew2", "lock-23-skew3",
+           "lock-24-skew4", "lock-2-skew1-groups0", "lock-31-skew1-run_limit50"}
+SWEEP_REASON = "random seed sweep"
+
 
 def split_job(first, second):
     return Job(MODULE, "RandomSplit", seed=first, cost=COST,
@@ -68,6 +76,8 @@ def params():
         marks = [pytest.mark.sim(job)]
         if job_id(job) in KNOWN:
             marks.append(pytest.mark.xfail(strict=False, reason=KNOWN[job_id(job)]))
+        if job_id(job) not in LANDING:
+            marks.append(pytest.mark.full(SWEEP_REASON))
         result.append(pytest.param(job, marks=marks, id=job_id(job)))
     return result
 

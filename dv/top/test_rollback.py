@@ -103,7 +103,7 @@ def _row(label, entry):
     else:
         skew_text = f"skew {skews[0]}"
     runs = f"{entry['runs']} run{'s' if entry['runs'] > 1 else ''}"
-    target = "`make test-rollback`" if SWEEP else "`make test-top`, `test_rollback.py`"
+    target = "`make test-rollback`" if SWEEP else f"`{top_build.TARGET}`, `test_rollback.py`"
     return (f"| {label} | 200 cycles | worst {max(latencies)}, mean "
             f"{sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} rollbacks in "
             f"{runs}, {skew_text}, memory latency 40 | {target} |")
@@ -114,7 +114,8 @@ def test_recovery_summary(sim_pool):
     writes the README rows to build/top/recovery.txt and prints them.
     Fails when no rollback was measured or one took over 200 cycles."""
     records = []
-    for job in JOBS:
+    selected = {job.name for job in sim_pool.jobs}
+    for job in [job for job in JOBS if job.name in selected]:
         sim_pool.result(job)
         path = top_build.RUN_DIR / job.name / "rollback.json"
         if path.exists():

@@ -11,6 +11,7 @@ import pytest
 import top_build
 from cocotb_targets import BANK_OUT_LIMIT, STALL_CAUSES, STALL_LIMIT, TARGETS_FILE
 from test_programs import JOBS as PROGRAM_JOBS
+from test_programs import marks_of as program_marks
 from top_build import Job
 
 MODULE = "cocotb_targets"
@@ -30,6 +31,12 @@ SB_FULL = ("store_loop presents about one store every two cycles, the store buff
            "CNT_STALL0 (SB_FULL) reaches 10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, "
            "above the 3% target; mode 1 shows the same share")
 KNOWN = {("store_loop", 1): SB_FULL, ("store_loop", 4): SB_FULL}
+
+# The three longest programs, 34,000 to 93,000 cycles a run, are left to
+# make test-targets and make test-top. The per-landing set keeps the other
+# 13 at both skews, store_loop among them, so it still measures each target.
+LONG = {"alu_branch", "lock", "memcpy"}
+FULL_ONLY = "target sweep: alu_branch, lock and memcpy, 34,000 to 93,000 cycles a run"
 
 JOBS = [Job(MODULE, "RollbackTargets", seed=200 + 2 * number + (skew == SKEWS[1]),
             cost=COST.get(name, 1), env={"KUN_PROG": name, "KUN_SKEW": skew})
@@ -72,6 +79,8 @@ def params():
         reason = KNOWN.get((job.env["KUN_PROG"], job.env["KUN_SKEW"]))
         if reason:
             marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        if job.env["KUN_PROG"] in LONG:
+            marks.append(pytest.mark.full(FULL_ONLY))
         result.append(pytest.param(job, marks=marks, id=job_id(job)))
     return result
 
@@ -81,7 +90,7 @@ def test_rollback_targets(sim, job):
     sim(job)
 
 
-@pytest.mark.parametrize("job", [pytest.param(job, marks=pytest.mark.sim(job), id=job_id(job))
+@pytest.mark.parametrize("job", [pytest.param(job, marks=program_marks(job), id=job_id(job))
                                  for job in GATING_JOBS])
 def test_split_gating(sim_pool, job):
     """Only the gating figure is judged here. The rest of the run is
@@ -126,17 +135,17 @@ def test_target_summary(sim_pool, capsys):
         cycles = sum(item[2]["cycles"] for item in stall)
         shares = ", ".join(f"{name} {100 * count / cycles:.2f}%"
                            for name, count in zip(STALL_CAUSES, causes))
-        lines.append(f"TARGET stall, make test-top: causes 0 to 5 at most {100 * worst[0]:.2f}% "
-                     f"of CNT_CYCLES ({worst[1]}), limit {100 * STALL_LIMIT:.0f}%, "
+        lines.append(f"TARGET stall, {top_build.TARGET}: causes 0 to 5 at most "
+                     f"{100 * worst[0]:.2f}% of CNT_CYCLES ({worst[1]}), limit {100 * STALL_LIMIT:.0f}%, "
                      f"{len(stall)} error-free mode 2 runs; all runs by cause {shares}")
     if banks:
         lowest = min(banks)
-        lines.append(f"TARGET undo banks, make test-top: out of the active state for at least "
+        lines.append(f"TARGET undo banks, {top_build.TARGET}: out of the active state for at least "
                      f"{100 * lowest[0]:.1f}% of bank-cycles ({lowest[1]}), limit "
                      f"{100 * BANK_OUT_LIMIT:.0f}%, {len(banks)} error-free mode 2 runs")
     if gating:
         lowest = min(gating)
-        lines.append(f"TARGET gating, make test-top: checking clock gated for at least "
+        lines.append(f"TARGET gating, {top_build.TARGET}: checking clock gated for at least "
                      f"{100 * lowest[0]:.2f}% of cycles in split mode ({lowest[1]}), limit "
                      f"{100 * GATING_LIMIT:.0f}%, {len(gating)} SplitPrograms runs")
     text = "\n".join(lines)
