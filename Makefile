@@ -57,7 +57,7 @@ test-top-landing:
 	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q -m "not full" dv/top
 
 top-build:
-	$(PYTHON) dv/top/top_build.py
+	KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m dv.top.top_build
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(JOBS)
