@@ -29,9 +29,9 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # Two stages of concurrent targets, each target's output held until it ends.
 # Lint, elaboration and the top-level build run beside the mutant pool, and
 # the unit tests fill the cores that the long top-level runs leave idle.
-# A mutant that overruns its wall-clock limit fails the run, so the limit
-# (30 minutes) stays about three times the longest mutant run on a loaded
-# machine.
+# A mutant that overruns its 30-minute wall-clock limit fails the run. An eqy
+# row, the longest kind, took 8 minutes on two cores of a loaded machine, and
+# the build adds about 4 CPU minutes to the stage.
 ci:
 	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
 	$(MAKE) --no-print-directory -j -Otarget test-unit test-top-landing

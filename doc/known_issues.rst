@@ -221,8 +221,15 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the ten-minute aim and the half-hour aim once the rollback tests
-       were added. The figure is in the verification plan.
+     - Above the ten-minute aim. The long sweeps now run outside CI, and
+       ``make ci`` on 8 cores is estimated at 17 to 19 minutes from the CPU
+       time of each part, 7.6 minutes of mutants, lint, elaboration and the
+       top-level build, then 9.3 minutes of unit and per-landing top-level
+       tests. It has not been measured, because the machine was too loaded
+       for a fair run. The whole set, with ``make test-top`` in place of the
+       per-landing set, is estimated at 24 minutes, within the half-hour
+       aim, against 26 minutes measured before the split. The figures are in
+       the verification plan, section 2.12.
 
 4 Cover Points Not Reached
 ==========================

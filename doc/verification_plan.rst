@@ -14,10 +14,12 @@ mode, detection-only lockstep and lockstep with rollback are built and tested
 at the top level, and the tests that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
-mutant run and every unit and top-level test. The Murphi models (``make
+mutant run, every unit test and the per-landing set of top-level tests. The
+long top-level sweeps and the cover-point merge run in ``make test-top`` and in
+their own targets outside CI (section 2.12). The Murphi models (``make
 model``) and the formal proof (``make formal``) run outside CI. The cover points
-of every mode are collected in every top-level run (section 3). Line and
-branch coverage is not yet measured.
+of every mode are collected in every top-level run and merged by ``make
+test-top`` (section 3). Line and branch coverage is not yet measured.
 
 1 Testbench
 ===========
@@ -215,8 +217,8 @@ one of them runs in CI. The table lists them.
 2.2 Top-Level Tests
 -------------------
 
-The top-level tests are in ``dv/top`` and run in CI. The table lists them by
-feature.
+The top-level tests are in ``dv/top``. Those not marked ``full`` run in CI, and
+section 2.12 lists the others. The table lists them by feature.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -242,18 +244,19 @@ feature.
    * - Split mode
      - SplitPrograms: every program in one pair, with variants for a slave
        without an exclusive monitor, heavy backpressure and refused exclusive
-       writes. WriteErrorLastStore and WriteErrorMidProgram.
+       writes. WriteErrorLastStore and WriteErrorMidProgram. The runs of the
+       lock program are left to ``make test-top``.
      - Exists
    * - Detection-only lockstep
      - LockProgram: eight programs at skews 1 to 4 with random interrupt
-       levels (every program at every skew with ``KUN_LOCK_ALL=1``).
+       levels (every program at every skew in ``make test-lockstep``).
        LockMismatch: 16 directed mismatches, one per request field, CRC and
        watchdog case, each raising the fault pair.
      - Exists
    * - Store path
      - StoreBufferRun (forwarding under backpressure, with at most 32 stores
-       buffered), BracketedDeviceStore, SlowDeviceStores (slow B responses
-       behind device stores, then a mismatch)
+       buffered), BracketedDeviceStore (``make test-top`` only), SlowDeviceStores
+       (slow B responses behind device stores, then a mismatch)
      - Exists
    * - Full store buffer
      - StoreBufferFull: the traps program in mode 1 with B responses 150
@@ -569,7 +572,10 @@ monitor, and an AMO between them takes over the monitor of ID 1000, so the SC
 may fail where Spike succeeds. An SC whose size differs from its LR fails in
 the block and succeeds in Spike.
 
-``KUN_RANDOM_SEEDS=n python3 -m pytest -q dv/top/test_random.py`` adds n
+``make test`` runs the split pairs 1-2 and 3-4, the lockstep seeds 21 to 24
+(one per skew), seed 2 cut to its first store run and the short-run seed 31.
+``make test-random`` runs every fixed seed, and ``make test-random
+RANDOM_SEEDS=n`` (``KUN_RANDOM_SEEDS`` in the tests) adds n
 lockstep seeds from ``KUN_RANDOM_BASE`` (1000 by default) on, the skew
 cycling through 1 to 4, and n split pairs from twice that base on.
 ``gen_random.py SEED`` writes one program, and ``build.py --random SEED``
@@ -603,7 +609,7 @@ starts lockstep with rollback from START, arms one-shot faults on the
 trailing core and runs the program to its end. The cases are listed in the
 table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
 to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
-one skew, 33 runs in all. ``make test-rollback`` runs every case at every skew,
+one skew, 33 runs in all, which ``make test-top`` runs as well. ``make test-rollback`` runs every case at every skew,
 80 runs, which all passed with a worst recovery time of 71 and a mean of 63.2
 cycles over 92 rollbacks.
 
@@ -1099,11 +1105,291 @@ must be recovered or masked. The two campaigns are given in the table.
        and its longest run (lock at skew 3) took 1,049 s. On 8 cores that
        comes to about 25 minutes, which has not been measured.
 
+2.12 Test Sets
+--------------
+
+The per-landing set, ``make test``, is every unit test and every top-level
+test not marked ``full``. A test is marked ``full`` when it belongs to a sweep
+whose fixed subset already runs in the set, when one run takes most of a
+per-landing run, or when it needs the whole set. A per-landing run prints the
+tests it leaves out, with their reasons, and writes them to
+``build/top/full_only.txt``, so every deselection is shown. Each target fails
+on any failing test. The targets and what they run are given in the table.
+
+.. list-table:: Test sets
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Target
+     - Runs
+     - Where
+   * - ``make test-unit``
+     - Every unit test in ``dv/unit``, 108 tests
+     - CI
+   * - ``make test-top-landing``
+     - Every top-level test not marked ``full``, 230 tests in 215 runs
+     - CI
+   * - ``make test-top``
+     - Every top-level test, 257 tests in 237 runs, and the cover-point merge
+     - Outside CI
+   * - ``make test-targets``
+     - RollbackTargets on every program at skews 1 and 4 and the 10 gating
+       runs of SplitPrograms, with the target summary
+     - Outside CI
+   * - ``make test-random``
+     - Every fixed random seed, 19 runs, and ``RANDOM_SEEDS`` added seeds
+     - Outside CI
+   * - ``make test-lockstep``
+     - ``test_lockstep.py`` with every program at every skew, 79 runs
+     - Outside CI
+   * - ``make test-rollback``
+     - ``test_rollback.py`` with every case at every skew, 80 runs
+     - Outside CI
+   * - ``make inject``
+     - The full injection campaign, 64 runs (section 2.11)
+     - Outside CI
+
+The tests that the per-landing set leaves out are given in the table. Each
+of them runs in ``make test-top`` as well as in the target named.
+
+.. list-table:: Top-level tests left out of the per-landing set
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Tests
+     - Reason
+     - Target
+   * - ``test_programs.py``: SplitPrograms device-lock, lock-atomics without
+       an exclusive monitor and lock-muldiv with refused exclusive writes,
+       ResetMidProgram memcpy-lock, and the three gating checks of
+       ``test_targets.py`` on the same runs
+     - The lock program runs 98,000 to 117,000 cycles in split mode
+     - ``make test-top``
+   * - ``test_targets.py``: alu_branch, lock and memcpy at skews 1 and 4
+     - Target sweep, 34,000 to 93,000 cycles a run
+     - ``make test-targets``
+   * - ``test_random.py``: split pairs 5-6, 7-8 and 9-10, lockstep seeds 25
+       to 29 and short-run seeds 32 to 34
+     - Random seed sweep
+     - ``make test-random``
+   * - ``test_lockstep.py``: BracketedDeviceStore
+     - 73,000 cycles, the longest directed run
+     - ``make test-lockstep``
+   * - ``test_cover_points.py``: both merges
+     - The merge needs every run of the full set
+     - ``make test-top``
+
+The per-landing set keeps a fixed part of each sweep. It runs the 13 other
+programs of the target sweep at skews 1 and 4, store_loop and csr among them,
+so the stall, undo-bank and gating targets are each measured on every
+per-landing run, and the recovery time is measured by the 33 rollback runs
+and the 48 faults of the injection subset. Skews 1 to 4 and modes 0, 1 and
+2 are each run. The lock program runs only outside it.
+
+Every top-level run writes its simulated cycles and its wall and CPU time to
+``timing.json`` in its run folder, and each session lists them, longest
+first, with the time of the top-level build, in ``build/top/timing.txt``. The
+CPU time of each file's runs in the two sets is given in the table. 38 runs,
+one to six from each file, were measured two at a time on a machine shared
+with other work. The others are estimated from the simulated cycles of
+earlier runs at 300 cycles per CPU second and 3 s of start-up, and the 31
+runs with no cycle count from the relative cost given in their test file.
+
+.. list-table:: Top-level CPU time by file
+   :header-rows: 1
+   :widths: 34 16 17 16 17
+
+   * - File
+     - Per-landing runs
+     - Per-landing CPU (s)
+     - Full runs
+     - Full CPU (s)
+   * - ``test_programs.py``
+     - 9
+     - 680
+     - 13
+     - 2,070
+   * - ``test_targets.py``
+     - 26
+     - 360
+     - 32
+     - 1,450
+   * - ``test_random.py``
+     - 8
+     - 340
+     - 19
+     - 830
+   * - ``test_lockstep.py``
+     - 30
+     - 450
+     - 31
+     - 700
+   * - ``test_rollback.py``
+     - 34
+     - 400
+     - 34
+     - 400
+   * - ``test_errors.py``
+     - 17
+     - 340
+     - 17
+     - 340
+   * - ``test_inject.py``
+     - 6
+     - 260
+     - 6
+     - 260
+   * - ``test_counterexamples.py``
+     - 16
+     - 230
+     - 16
+     - 230
+   * - ``test_rollback_corners.py``
+     - 17
+     - 180
+     - 17
+     - 180
+   * - ``test_ecc.py``
+     - 14
+     - 170
+     - 14
+     - 170
+   * - ``test_policy.py``
+     - 11
+     - 130
+     - 11
+     - 130
+   * - ``test_cover.py``
+     - 9
+     - 120
+     - 9
+     - 120
+   * - Other four files
+     - 18
+     - 120
+     - 18
+     - 120
+   * - Total
+     - 215
+     - 3,780
+     - 237
+     - 7,000
+
+The gating runs of ``test_targets.py`` are the SplitPrograms runs and are
+counted with ``test_programs.py``. The longest per-landing run is
+SlowWriteResponses on memcpy (147 s of CPU time, 37,570 cycles), and the
+longest of the full set is SplitPrograms lock-muldiv (about 390 s, 117,000
+cycles). The unit tests took 685 s of CPU time and 13 minutes of wall time in
+``make test-unit JOBS=2`` on the same machine. The wall time of each unit
+folder in that run is given in the table.
+
+.. list-table:: Unit test folders, wall time with two workers on a loaded machine
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Folder
+     - Tests
+     - Wall time (s)
+   * - ``store_buffer``
+     - 1
+     - 249
+   * - ``checkpoint``
+     - 2
+     - 242
+   * - ``core_model``
+     - 86
+     - 220
+   * - ``signature``
+     - 1
+     - 179
+   * - ``bus``
+     - 1
+     - 152
+   * - ``lib``
+     - 8
+     - 118
+   * - ``control``
+     - 3
+     - 89
+   * - ``ingress``
+     - 1
+     - 66
+   * - ``policy``
+     - 1
+     - 50
+   * - ``rollback_seq``
+     - 1
+     - 44
+   * - ``shadow``
+     - 1
+     - 32
+   * - ``compare``
+     - 1
+     - 31
+   * - ``io``
+     - 1
+     - 21
+
+The CPU time of each part of a per-landing ``make ci`` is given in the table,
+and the run's time on 8 cores is estimated from it, because the machine was
+too loaded for a fair run. The mutant row counts one run of its unit folder
+per simulated mutant, at the folder's wall time above scaled by the unit
+run's ratio of CPU to wall time, and three eqy proofs at the 522 s of CPU
+time that the policy row's proof took. Each stage is taken as its CPU time spread over the 8 cores,
+since no single run in it takes more than a third of the stage.
+
+.. list-table:: Estimated per-landing CI time on 8 cores
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - CPU (s)
+     - Stage
+     - Source
+   * - Lint
+     - 86
+     - 1
+     - Measured
+   * - Elaboration
+     - 136
+     - 1
+     - Measured
+   * - Top-level build
+     - 264
+     - 1
+     - Measured
+   * - Mutants, 29 simulated and 3 eqy rows
+     - 3,150
+     - 1
+     - Estimated
+   * - Unit tests
+     - 685
+     - 2
+     - Measured
+   * - Top-level tests, per-landing set
+     - 3,780
+     - 2
+     - Estimated
+   * - Total
+     - 8,100
+     -
+     -
+
+That gives about 7.6 minutes for the first stage and 9.3 for the second, 17
+minutes in all, against 26 minutes measured for the last run of the whole set.
+The same estimate for the whole set gives 24 minutes, so the model reads about
+a tenth low, and the per-landing run is likely to take 17 to 19 minutes.
+Without the mutants the first stage would last as long as elaboration, about
+2.5 minutes, and the run about 12 minutes. The three eqy rows take about
+1,500 s of the mutant stage, and the split-mode program runs, at 680 s, are the
+largest part of the per-landing top-level set.
+
 3 Cover Points
 ==============
 
 The cover points below must all be hit at the top level. Those of every mode
-are collected in every top-level run.
+are collected in every top-level run, and ``make test-top`` merges them. The
+merge needs the runs of the full set, so the per-landing set leaves it out.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -1154,8 +1440,8 @@ in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
 valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
-The last tests of ``dv/top``, in ``test_cover_points.py``, wait for every run
-of the session, merge the files of the passing runs, print the table of
+The last tests of ``make test-top``, in ``test_cover_points.py``, wait for
+every run of the session, merge the files of the passing runs, print the table of
 points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
 to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
 not counted. Each test fails for every point of its modes that no passing run
@@ -1210,7 +1496,8 @@ recorded is given in the table, and those of mode 2 in section 3.3.
 -------------------------
 
 The tests whose passing runs reach each point in modes 0 and 1 are given in the
-table, from one run of ``make test-top``.
+table, from one run of ``make test-top`` before the per-landing set was split
+from it.
 
 .. list-table:: Cover points in modes 0 and 1
    :header-rows: 1
@@ -1373,7 +1660,10 @@ The invariants and the checks that hold them are given in the table.
 The targets are the requirements' figures, measured on the team's programs
 with the testbench memory at 40 cycles of latency and 30% backpressure per
 channel. ``test_targets.py`` runs every program at skews 1 and 4 in mode 2
-with no fault (RollbackTargets). It clears the counters with CTRL.CNT_CLR
+with no fault (RollbackTargets) in ``make test-targets`` and ``make test-top``.
+The per-landing set leaves out alu_branch, lock and memcpy and runs the other
+13 programs at both skews, store_loop among them, so it measures every target
+on its own subset. It clears the counters with CTRL.CNT_CLR
 once STATUS shows the cores running and reads them in the cycle after both
 core models finish, so each figure covers one program's run. Each run fails
 on its own figure, and the last test prints one line per figure and writes
@@ -1579,4 +1869,5 @@ only checker state.
 Once every unit runs at the top level, ``make coverage`` must reach 90% of the
 RTL's lines and branches, every exclusion with a reason, and every cover point
 of section 3. Line and branch coverage is not yet measured. The cover points of
-modes 0 and 1 are merged and checked by ``make test-top`` (section 3.1).
+modes 0 and 1 are merged and checked by ``make test-top`` (section 3.1), and not
+by the per-landing set.

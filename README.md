@@ -64,22 +64,45 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Running
 
-The test command is `make ci`. It runs `lint`, `elab` and `mutants` side by
-side, then `test-unit` and `test-top` side by side, and prints each target's
-output when that target ends. `.ci/run` installs what the run needs (the
-RISC-V cross compiler and ccache from Debian and the Python packages of
-`dv/requirements.txt`) and then calls it. Every Verilator build compiles
-through ccache when it is installed, with the cache in `build/ccache`, so
-only the first builds of a run compile the Verilator runtime library.
+The test command is `make ci`. It runs `lint`, `elab`, `mutants` and
+`top-build` side by side, then `test-unit` and `test-top-landing` (together
+`make test`) side by side, and prints each target's output when that target
+ends. `.ci/run` installs what the run needs (the RISC-V cross compiler and
+ccache from Debian and the Python packages of `dv/requirements.txt`) and then
+calls it with `JOBS` set to the number of cores. Every Verilator build
+compiles through ccache when it is installed, with the cache in
+`build/ccache`, so only the first builds of a run compile the Verilator
+runtime library.
+
+`make test` is the per-landing set: every unit test and every top-level test
+not marked `full`. The tests marked `full` are the long sweeps, the lock
+program in split mode and the cover-point merge, and they run in
+`make test-top` and in the sweep targets below. A per-landing run lists them
+at its end and in `build/top/full_only.txt`, and section 2.12 of the
+verification plan gives each one with its reason. `JOBS` (4 by default) sets
+the simulations, unit test workers and mutants run at once. Every top-level
+run writes its simulated cycles, wall time and CPU time to `timing.json` in its
+run folder, and each session writes them, with the time of the top-level
+build, to `build/top/timing.txt`.
+
+The table lists the make targets.
 
 | Target | What it does |
 |---|---|
+| `make ci` | The per-landing run: lint, elaboration, mutants and `make test` |
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the macro build (`KUN_SRAM_MACRO`), waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
-| `make test` | Unit tests (`dv/unit`) and top-level tests (`dv/top`), cocotb on Verilator with assertions on and fixed seeds |
-| `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI |
-| `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
+| `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions on and fixed seeds |
+| `make test-unit` | Every unit test (`dv/unit`) |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 230 tests in 215 runs |
+| `make top-build` | The top-level Verilator model alone, built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
+| `make test-top` | Every top-level test, 257 tests in 237 runs, with the cover-point merge of every mode, outside CI |
+| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs |
+| `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
+| `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
+| `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
+| `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), all unbounded, with cover runs, outside CI |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
@@ -96,14 +119,14 @@ testbench memory answers after 40 cycles in every run below.
 
 | Figure | Target | Measured | Run |
 |---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 63.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4; worst 71, mean 63.2 over 92 rollbacks in the full sweep | `make test-top` (`test_rollback.py`), `make test-rollback` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 63.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4; worst 71, mean 63.2 over 92 rollbacks in the full sweep | `make test` (`test_rollback.py`), `make test-rollback` |
 | Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles; the `make test` subset of 48 gives 100.0% | `make inject` |
-| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4 | `make test-top` (`test_targets.py`) |
-| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-top` (`test_targets.py`) |
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-top` (`test_targets.py`, `SplitPrograms`) |
+| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4 | `make test-targets` |
+| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-targets` |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
 | Unit tests | | 108 pass | `make test-unit` |
 | Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: the mutant stage took 12 minutes and the test stage 49 minutes from a fresh clone with other simulations and a synthesis running on the same 8 cores | `make ci JOBS=8` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet, estimated and not measured: 17 to 19 minutes on 8 cores from the CPU time of each part (7.6 minutes for mutants, lint, elaboration and the top-level build, 9.3 minutes for the tests); the whole set with `make test-top` estimated at 24 minutes; before the split the whole set took 26 minutes on 8 cores, and 12 minutes of mutants and 49 of tests from a fresh clone on a loaded machine | `make ci JOBS=8` (estimate from `build/top/timing.txt` and the unit and mutant runs) |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason | `make mutants` |
 | Synthesized size, whole design | | 442,436 cells, 67,262 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet before the last counter-mirror restructuring: worst -524.2 ps, total -5,955 ps, every failing path in the checkpoint's counter mirrors; not measured again since | `make synth` |
