@@ -52,7 +52,7 @@ JOBS += [
 ]
 
 
-# Left to make test-top: about 73,000 cycles, the longest directed run
+# Left to make test-lockstep and make test-top: the longest directed run
 FULL_ONLY = {"BracketedDeviceStore": "long directed run, BracketedDeviceStore, 73,000 cycles"}
 
 

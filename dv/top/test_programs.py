@@ -42,7 +42,7 @@ JOBS += [
 
 
 # Runs of the lock program, left to make test-top. Each runs 98,000 to
-# 117,000 cycles, longer than the rest of a per-landing run.
+# 117,000 cycles, which is over half of the per-landing test stage.
 LONG = "lock program in split mode, about 100,000 cycles a run"
 FULL_ONLY = {job.name: LONG for job in JOBS
              if "lock" in (job.env["KUN_PROG0"], job.env["KUN_PROG1"])}

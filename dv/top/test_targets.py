@@ -136,8 +136,8 @@ def test_target_summary(sim_pool, capsys):
         shares = ", ".join(f"{name} {100 * count / cycles:.2f}%"
                            for name, count in zip(STALL_CAUSES, causes))
         lines.append(f"TARGET stall, {top_build.TARGET}: causes 0 to 5 at most "
-                     f"{100 * worst[0]:.2f}% of CNT_CYCLES ({worst[1]}), limit {100 * STALL_LIMIT:.0f}%, "
-                     f"{len(stall)} error-free mode 2 runs; all runs by cause {shares}")
+                     f"{100 * worst[0]:.2f}% of CNT_CYCLES ({worst[1]}), "
+                     f"limit {100 * STALL_LIMIT:.0f}%, {len(stall)} error-free mode 2 runs; all runs by cause {shares}")
     if banks:
         lowest = min(banks)
         lines.append(f"TARGET undo banks, {top_build.TARGET}: out of the active state for at least "
