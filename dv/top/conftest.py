@@ -40,6 +40,8 @@ def pytest_collection_modifyitems(items):
 def pytest_deselected(items):
     """Keeps the tests that the per-landing selection leaves to make test-top."""
     for item in items:
+        if "full" not in (item.config.option.markexpr or ""):
+            continue
         marker = item.get_closest_marker("full")
         if marker is not None:
             item.config.full_only.append((item.nodeid, marker.args[0] if marker.args else ""))
@@ -49,6 +51,7 @@ def pytest_terminal_summary(terminalreporter, config):
     """Lists every test left to make test-top, by reason, and writes them to
     build/top/full_only.txt, so that none is dropped unseen."""
     if not config.full_only:
+        FULL_ONLY_FILE.unlink(missing_ok=True)
         return
     reasons = {}
     for nodeid, reason in config.full_only:
