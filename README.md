@@ -98,7 +98,7 @@ The table lists the make targets.
 | `make top-build` | The top-level Verilator model alone, built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make test-top` | Every top-level test, 257 tests in 237 runs, with the cover-point merge of every mode, outside CI |
-| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs |
+| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews and 7 of the gating runs |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
