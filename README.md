@@ -90,12 +90,12 @@ The table lists the make targets.
 | Target | What it does |
 |---|---|
 | `make ci` | The per-landing run: lint, elaboration, mutants and `make test` |
-| `make lint` | Verilator `-Wall` and slang on the simulation build and on the macro build (`KUN_SRAM_MACRO`), waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys (slang front end) elaborates the whole design and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, on the macro build (`KUN_SRAM_MACRO`) and on the reduced sizes of `REDUCED`, waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions on and fixed seeds |
 | `make test-unit` | Every unit test (`dv/unit`) |
 | `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 230 tests in 215 runs |
-| `make top-build` | The top-level Verilator model alone, built beside the mutants in `make ci` |
+| `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make test-top` | Every top-level test, 257 tests in 237 runs, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews and 7 of the gating runs |
@@ -105,7 +105,7 @@ The table lists the make targets.
 | `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), all unbounded, with cover runs, outside CI |
-| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
