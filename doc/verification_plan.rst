@@ -1127,10 +1127,10 @@ on any failing test. The targets and what they run are given in the table.
      - Every unit test in ``dv/unit``, 108 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 230 tests in 215 runs
+     - Every top-level test not marked ``full``, 232 tests in 217 runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 257 tests in 237 runs, and the cover-point merge
+     - Every top-level test, 259 tests in 239 runs, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4 and the 10 gating
@@ -1189,10 +1189,10 @@ and the 48 faults of the injection subset. Skews 1 to 4 and modes 0, 1 and
 Every top-level run writes its simulated cycles and its wall and CPU time to
 ``timing.json`` in its run folder, and each session lists them, longest
 first, with the time of the top-level build, in ``build/top/timing.txt``. The
-CPU time of each file's runs in the two sets is given in the table. 38 runs,
+CPU time of each file's runs in the two sets is given in the table. 45 runs,
 one to six from each file, were measured two at a time on a machine shared
 with other work. The others are estimated from the simulated cycles of
-earlier runs at 300 cycles per CPU second and 3 s of start-up, and the 31
+earlier runs at 295 cycles per CPU second and 3 s of start-up, and the 29
 runs with no cycle count from the relative cost given in their test file.
 
 .. list-table:: Top-level CPU time by file
@@ -1206,29 +1206,29 @@ runs with no cycle count from the relative cost given in their test file.
      - Full CPU (s)
    * - ``test_programs.py``
      - 9
-     - 680
+     - 710
      - 13
-     - 2,070
+     - 2,120
    * - ``test_targets.py``
      - 26
      - 360
      - 32
-     - 1,450
+     - 1,480
    * - ``test_random.py``
      - 8
-     - 340
+     - 370
      - 19
-     - 830
+     - 890
    * - ``test_lockstep.py``
      - 30
-     - 450
+     - 480
      - 31
-     - 700
+     - 730
    * - ``test_rollback.py``
      - 34
-     - 400
+     - 410
      - 34
-     - 400
+     - 410
    * - ``test_errors.py``
      - 17
      - 340
@@ -1264,21 +1264,26 @@ runs with no cycle count from the relative cost given in their test file.
      - 120
      - 9
      - 120
+   * - ``test_reduced.py``
+     - 2
+     - 110
+     - 2
+     - 110
    * - Other four files
      - 18
      - 120
      - 18
      - 120
    * - Total
-     - 215
-     - 3,780
-     - 237
-     - 7,000
+     - 217
+     - 3,990
+     - 239
+     - 7,290
 
 The gating runs of ``test_targets.py`` are the SplitPrograms runs and are
 counted with ``test_programs.py``. The longest per-landing run is
 SlowWriteResponses on memcpy (147 s of CPU time, 37,570 cycles), and the
-longest of the full set is SplitPrograms lock-muldiv (about 390 s, 117,000
+longest of the full set is SplitPrograms lock-muldiv (about 400 s, 117,000
 cycles). The unit tests took 685 s of CPU time and 13 minutes of wall time in
 ``make test-unit JOBS=2`` on the same machine. The wall time of each unit
 folder in that run is given in the table.
