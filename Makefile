@@ -35,7 +35,7 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # the unit tests fill the cores that the long top-level runs leave idle.
 # A mutant that overruns its 30-minute wall-clock limit fails the run. An eqy
 # row, the longest kind, took 8 minutes on two cores of a loaded machine, and
-# the build adds about 4 CPU minutes to the stage.
+# the two top-level builds add about 8 CPU minutes to the stage.
 ci:
 	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
 	$(MAKE) --no-print-directory -j -Otarget test-unit test-top-landing

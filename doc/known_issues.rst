@@ -248,14 +248,15 @@ been run or not been met, and what the tests cannot observe.
        names of the house style.
    * - Per-landing CI time
      - Above the ten-minute aim. The long sweeps now run outside CI, and
-       ``make ci`` on 8 cores is estimated at 17 to 19 minutes from the CPU
-       time of each part, 7.6 minutes of mutants, lint, elaboration and the
-       top-level build, then 9.3 minutes of unit and per-landing top-level
-       tests. It has not been measured, because the machine was too loaded
-       for a fair run. The whole set, with ``make test-top`` in place of the
-       per-landing set, is estimated at 24 minutes, within the half-hour
-       aim, against 26 minutes measured before the split. The figures are in
-       the verification plan, section 2.12.
+       ``make ci`` on 8 cores is estimated at 18 to 20 minutes from the CPU
+       time of each part, about 8.4 minutes of mutants, lint, elaboration
+       and the top-level builds, then 9.7 minutes of unit and per-landing
+       top-level tests. It has not been measured, because the machine was
+       too loaded for a fair run. The whole set, with ``make test-top`` in
+       place of the per-landing set, is estimated at 25 to 27 minutes,
+       within the half-hour aim, against 26 minutes measured before the
+       split and before the reduced-size build. The figures are in the
+       verification plan, section 2.12.
 
 4 Cover Points Not Reached
 ==========================

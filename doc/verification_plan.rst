@@ -1351,16 +1351,16 @@ since no single run in it takes more than a third of the stage.
      - CPU (s)
      - Stage
      - Source
-   * - Lint
-     - 86
+   * - Lint of the default, macro and reduced builds
+     - 135
      - 1
      - Measured
-   * - Elaboration
-     - 136
+   * - Elaboration at the default and reduced sizes
+     - 256
      - 1
      - Measured
-   * - Top-level build
-     - 264
+   * - Top-level builds, default and reduced
+     - 468
      - 1
      - Measured
    * - Mutants, 29 simulated and 3 eqy rows
@@ -1372,21 +1372,25 @@ since no single run in it takes more than a third of the stage.
      - 2
      - Measured
    * - Top-level tests, per-landing set
-     - 3,780
+     - 3,990
      - 2
      - Estimated
    * - Total
-     - 8,100
+     - 8,680
      -
      -
 
-That gives about 7.6 minutes for the first stage and 9.3 for the second, 17
-minutes in all, against 26 minutes measured for the last run of the whole set.
-The same estimate for the whole set gives 24 minutes, so the model reads about
-a tenth low, and the per-landing run is likely to take 17 to 19 minutes.
+The default build was measured from an empty cache and the reduced one with
+the Verilator runtime library already cached, as it is in CI. That gives
+about 8.4 minutes for the first stage and 9.7 for the second, 18 minutes in
+all. The same estimate for the whole set as it stood before the split, with
+the lint, elaboration and build of that time, gives 24 minutes against the
+26 minutes measured, so the model reads about a tenth low, and the
+per-landing run is likely to take 18 to 20 minutes. The whole set with
+``make test-top`` in place of the per-landing set comes to 25 to 27 minutes.
 Without the mutants the first stage would last as long as elaboration, about
-2.5 minutes, and the run about 12 minutes. The three eqy rows take about
-1,500 s of the mutant stage, and the split-mode program runs, at 680 s, are the
+4 minutes, and the run about 14 minutes. The three eqy rows take about 1,500
+s of the mutant stage, and the split-mode program runs, at 710 s, are the
 largest part of the per-landing top-level set.
 
 3 Cover Points
