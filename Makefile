@@ -31,7 +31,7 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # -----------------------------------------------------------------------------
 
 # Two stages of concurrent targets, each target's output held until it ends.
-# Lint, elaboration and the top-level build run beside the mutant pool, and
+# Lint, elaboration and the top-level builds run beside the mutant pool, and
 # the unit tests fill the cores that the long top-level runs leave idle.
 # A mutant that overruns its 30-minute wall-clock limit fails the run. An eqy
 # row, the longest kind, took 8 minutes on two cores of a loaded machine, and
