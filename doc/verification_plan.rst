@@ -1110,9 +1110,9 @@ must be recovered or masked. The two campaigns are given in the table.
 
 The per-landing set, ``make test``, is every unit test and every top-level
 test not marked ``full``. A test is marked ``full`` when it belongs to a sweep
-whose fixed subset already runs in the set, when one run takes most of a
-per-landing run, or when it needs the whole set. A per-landing run prints the
-tests it leaves out, with their reasons, and writes them to
+whose fixed subset already runs in the set, when one run takes over a third
+of the per-landing test stage, or when it needs the whole set. A per-landing
+run prints the tests it leaves out, with their reasons, and writes them to
 ``build/top/full_only.txt``, so every deselection is shown. Each target fails
 on any failing test. The targets and what they run are given in the table.
 
@@ -1340,8 +1340,9 @@ and the run's time on 8 cores is estimated from it, because the machine was
 too loaded for a fair run. The mutant row counts one run of its unit folder
 per simulated mutant, at the folder's wall time above scaled by the unit
 run's ratio of CPU to wall time, and three eqy proofs at the 522 s of CPU
-time that the policy row's proof took. Each stage is taken as its CPU time spread over the 8 cores,
-since no single run in it takes more than a third of the stage.
+time that the policy row's proof took. Each stage is taken as its CPU time
+spread over the 8 cores, since no single run in it takes more than a third of
+the stage.
 
 .. list-table:: Estimated per-landing CI time on 8 cores
    :header-rows: 1
@@ -1450,8 +1451,8 @@ valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
 The last tests of ``make test-top``, in ``test_cover_points.py``, wait for
-every run of the session, merge the files of the passing runs, print the table of
-points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
+every run of the session, merge the files of the passing runs, print the table
+of points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
 to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
 not counted. Each test fails for every point of its modes that no passing run
 hit unless the Known Issues document, section 4, lists it with its reason, and
@@ -1672,9 +1673,9 @@ channel. ``test_targets.py`` runs every program at skews 1 and 4 in mode 2
 with no fault (RollbackTargets) in ``make test-targets`` and ``make test-top``.
 The per-landing set leaves out alu_branch, lock and memcpy and runs the other
 13 programs at both skews, store_loop among them, so it measures every target
-on its own subset. It clears the counters with CTRL.CNT_CLR
-once STATUS shows the cores running and reads them in the cycle after both
-core models finish, so each figure covers one program's run. Each run fails
+on its own subset. Each run clears the counters with CTRL.CNT_CLR once STATUS
+shows the cores running and reads them in the cycle after both core models
+finish, so each figure covers one program's run. Each run fails
 on its own figure, and the last test prints one line per figure and writes
 them to ``build/top/targets.txt``. The gating figure is the one that
 SplitPrograms measures, read from its runs. The 32 runs took 1,575 s of CPU
