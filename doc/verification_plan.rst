@@ -255,8 +255,9 @@ section 2.12 lists the others. The table lists them by feature.
      - Exists
    * - Store path
      - StoreBufferRun (forwarding under backpressure, with at most 32 stores
-       buffered), BracketedDeviceStore (``make test-top`` only), SlowDeviceStores
-       (slow B responses behind device stores, then a mismatch)
+       buffered), BracketedDeviceStore (outside the per-landing set),
+       SlowDeviceStores (slow B responses behind device stores, then a
+       mismatch)
      - Exists
    * - Full store buffer
      - StoreBufferFull: the traps program in mode 1 with B responses 150
@@ -609,9 +610,9 @@ starts lockstep with rollback from START, arms one-shot faults on the
 trailing core and runs the program to its end. The cases are listed in the
 table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
 to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
-one skew, 33 runs in all, which ``make test-top`` runs as well. ``make test-rollback`` runs every case at every skew,
-80 runs, which all passed with a worst recovery time of 71 and a mean of 63.2
-cycles over 92 rollbacks.
+one skew, 33 runs in all, which ``make test-top`` runs as well. ``make
+test-rollback`` runs every case at every skew, 80 runs, which all passed with a
+worst recovery time of 71 and a mean of 63.2 cycles over 92 rollbacks.
 
 .. list-table:: Directed mismatches in mode 2
    :header-rows: 1
