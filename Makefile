@@ -33,9 +33,10 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # Two stages of concurrent targets, each target's output held until it ends.
 # Lint, elaboration and the top-level builds run beside the mutant pool, and
 # the unit tests fill the cores that the long top-level runs leave idle.
-# A mutant that overruns its 30-minute wall-clock limit fails the run. An eqy
-# row, the longest kind, took 8 minutes on two cores of a loaded machine, and
-# the two top-level builds add about 8 CPU minutes to the stage.
+# A mutant that overruns its 30-minute wall-clock limit fails the run. In a
+# make ci JOBS=8 on a loaded machine the longest row, an eqy proof, took 13
+# minutes and the longest simulated row 10, with both top-level builds in the
+# stage.
 ci:
 	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
 	$(MAKE) --no-print-directory -j -Otarget test-unit test-top-landing

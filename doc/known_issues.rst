@@ -247,16 +247,16 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the ten-minute aim. The long sweeps now run outside CI, and
-       ``make ci`` on 8 cores is estimated at 18 to 20 minutes from the CPU
-       time of each part, about 8.4 minutes of mutants, lint, elaboration
-       and the top-level builds, then 9.7 minutes of unit and per-landing
-       top-level tests. It has not been measured, because the machine was
-       too loaded for a fair run. The whole set, with ``make test-top`` in
-       place of the per-landing set, is estimated at 25 to 27 minutes,
-       within the half-hour aim, against 26 minutes measured before the
-       split and before the reduced-size build. The figures are in the
-       verification plan, section 2.12.
+     - Above the ten-minute aim. The long sweeps now run outside CI. One
+       ``make ci JOBS=8`` from an empty build folder took 28.5 minutes and
+       8,657 s of CPU time on a machine shared with other simulations and a
+       synthesis, 15 minutes for mutants, lint, elaboration and the
+       top-level builds and 15.5 for the tests. On 8 free cores that CPU
+       time comes to an estimated 18 to 20 minutes, which has not been
+       measured. The whole set, with ``make test-top`` in place of the
+       per-landing set, is estimated at 25 to 27 minutes, within the
+       half-hour aim. The figures are in the verification plan, section
+       2.12.
 
 4 Cover Points Not Reached
 ==========================
