@@ -250,7 +250,7 @@ been run or not been met, and what the tests cannot observe.
      - Above the ten-minute aim. The long sweeps now run outside CI. One
        ``make ci JOBS=8`` from an empty build folder took 28.5 minutes and
        8,657 s of CPU time on a machine shared with other simulations and a
-       synthesis, 15 minutes for mutants, lint, elaboration and the
+       synthesis, 13 minutes for mutants, lint, elaboration and the
        top-level builds and 15.5 for the tests. On 8 free cores that CPU
        time comes to an estimated 18 to 20 minutes, which has not been
        measured. The whole set, with ``make test-top`` in place of the

@@ -1398,8 +1398,8 @@ largest part of the per-landing top-level set.
 One ``make ci JOBS=8`` was run from an empty build folder while other
 simulations and a synthesis ran on the same machine, with a one-minute load
 average of 12 to 29. It passed and took 28.5 minutes and 8,657 s of CPU time,
-within 1% of the estimate above. The first stage took 15 minutes, its longest
-mutant being the signature row's eqy proof at 13 minutes, and the second 15.5
+within 1% of the estimate above. The first stage took 13 minutes, about as
+long as its longest mutant, the signature row's eqy proof, and the second 15.5
 minutes, of which the unit tests took 3. The 217 top-level runs took 4,329 s
 of CPU time, 8% above the estimate of the table.
 

@@ -126,7 +126,7 @@ testbench memory answers after 40 cycles in every run below.
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
 | Unit tests | | 108 pass | `make test-unit` |
 | Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (15 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason | `make mutants` |
 | Synthesized size, whole design | | 442,436 cells, 67,262 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet before the last counter-mirror restructuring: worst -524.2 ps, total -5,955 ps, every failing path in the checkpoint's counter mirrors; not measured again since | `make synth` |
