@@ -27,39 +27,11 @@ expect, or from a review finding that is still open.
        retirement has no backpressure. A threshold boundary that cannot be
        placed when it is due lets the stores retired meanwhile join the
        epoch. It waits when all eight slots are occupied, and in rollback mode
-       when it falls less than 10 cycles after the boundary two before it,
-       while the bank of its slot leaves the off state. Because a core holds
+       in the first 8 cycles after a change from mode 1, while the bank of a
+       slot opened in mode 1 leaves the off state. Because a core holds
        at most 14 retired stores that have not transferred (interface, Data
        Port), such an epoch still holds at most STORE_THRESH + 16 stores and
        fits the buffer of 64. The interface, section 5.4, states this bound.
-   * - Device stores close together in rollback mode
-     - The banks of the next two free slots are held in retention, so two
-       boundaries can follow in consecutive cycles, but a third waits for its
-       slot's bank to leave the off state, which takes 8 cycles. Two device
-       stores retired in consecutive cycles, each alone in its cycle and after
-       another instruction of the same epoch, need boundaries in three
-       consecutive cycles, and the boundary after the second store is then
-       placed late. Bracketing such a pair would need the banks of the next
-       three free slots in retention. The stores are still gated and written
-       once, only later. In both modes two device stores retired in one cycle
-       share the boundary after the second one, as the interface allows.
-   * - Reads of requests taken before a rollback
-     - A normal load or a fetch taken in the cycles before detection can still
-       be in the store buffer's lookup or the fetch master when the halt
-       rises, and its AXI read is issued after ``halt_req``. The quiesce waits
-       for it by lasting at least 10 cycles and by the bus idle flags, and its
-       response is dropped, so no core sees it. The injection campaign shows
-       it once as a fetch (``fences``, seed 502, skew 3).
-   * - Device access issued in the cycle after detection
-     - The io unit can issue a device load or atomic that met its conditions
-       in the detection cycle, one cycle after the halt decision. The access
-       depends on verified state only, is waited for by the quiesce and is
-       kept for replay.
-   * - Device-range check on the leading core's data request
-     - The sixteen 40-bit bound compares still lie between ``core0_dreq_i``
-       and the ingress queue and skew-line registers, behind the core port's
-       input delay. The last whole-design synthesis shows these paths with
-       positive slack (+21.9 ps and up).
    * - Reduced sizes
      - ``SB_ENTRIES``, ``SHADOW_CSRS`` and ``AXI_OUTSTANDING`` of the top
        level scale the store buffer, the shadow list and the write and fetch
@@ -70,6 +42,18 @@ expect, or from a review finding that is still open.
        ``kun_rec_t`` do not follow the parameter. The smallest store buffer
        is 32 entries, because an epoch of St + 16 stores must fit it and St
        is at least 1.
+   * - Halt acknowledge into the sequencer's timers
+     - ``core<N>_halt_ack_i`` reaches the rollback sequencer's acknowledge
+       timers (``wait_q``) through the sequence's next-state logic, 20 levels
+       of logic behind the core port's input delay. It is the one deep cone
+       left from a core port. Counted in generic gates, unit by unit with
+       Yosys and added across unit boundaries, every other core input
+       reaches a register within about 12 levels, the deepest being the halt
+       acknowledge into the stall counters. The last whole-design synthesis
+       shows the path with +405.8 ps of slack. Registering the acknowledges
+       would delay each halt wait of the interface, section 10, or for the
+       timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
+       the path is left as it is.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
@@ -101,25 +85,73 @@ runs in CI without failing it. The table names each one.
 
    * - Test
      - Reason
-   * - ``dv/unit/policy`` ``adjacent_device_stores_rollback_banks``
-     - Device stores close together in rollback mode (section 1). The bench
-       gives the checkpoint unit's readiness with two banks in retention, and
-       the boundary after the second store of the pair ``I, D, D`` is placed
-       late. Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
-     - The stall target is missed. store_loop presents about one store every
-       two cycles, the store buffer fills and CNT_STALL0 (SB_FULL) reaches
-       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. Mode 1
-       shows the same share, so the cause is the drain rate of short bursts
-       and not the rollback logic. Not yet worked on.
-   * - ``dv/top/test_inject.py`` fences at skew 3, seed 502, and in
-       ``make inject`` the runs csr at skew 1 (seed 5012), fp at skews 3 and
-       4 (5030, 5031), muldiv at skew 4 (5043) and stores at skew 4 (5059),
-       and ``test_inject_case`` fences-skew3-s502-fault7
-     - The read issued after ``halt_req`` of section 1. The test holds the
-       block to no new AXI read after the halt, which the design does not
-       meet for requests taken before detection. Every injection of these
-       runs recovers.
+     - The stall target is missed and cannot be met by this program with the
+       testbench memory of the target runs. CNT_STALL0 (SB_FULL) reaches
+       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. The
+       limit is the W channel. Every store is written as exactly one W beat
+       (Interface, section 6.2), and the testbench memory raises WREADY in
+       70% of cycles, so at most 0.7 stores per cycle reach AXI on average.
+       At skew 1 the main loop presents its 2,304 stores in 3,512 cycles, of
+       which 1,143 are stalled, so the core needs 2,369 cycles for them
+       without stalls. At most 66 stores can wait without a write response
+       (Interface, section 5.4), so the loop cannot end before
+       (2,304 - 66) / 0.7 = 3,197 cycles and is stalled for at least 828.
+       The run counts 219 cycles of cause 6, so at least 609 cycles of
+       cause 0 remain, which is 7.3% of the 8,347 cycles the run would then
+       take. Skew 4 gives 7.2% by the same count. In the cycles in which
+       the store buffer refused a store, the W channel carried a beat or
+       waited on WREADY in 91% at skew 1 and 82% at skew 4, where more of
+       the buffer waits for verification. Mode 1 shows the same stall share. Cause 0
+       therefore counts the memory's W backpressure once the store buffer
+       has filled behind it. Keeping a burst open while its next store waits
+       for room in the drain's beat queue cut the write transactions from
+       1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
+       so it was not kept. Holding it open only while four or more older
+       beats were queued gave the same figures.
+   * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
+       ``retry_clear_after_detection``
+     - An epoch opened after the forced post-rollback epoch that verifies in
+       the detection cycle or in the cycle after it does not clear the retry
+       counter (interface, section 5.8). The new rollback then counts on from
+       the old value, so one rollback fewer is made before ERR_RETRY_LIMIT.
+       Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
+     - The sequencer judges whether the target was opened in mode 2 in the
+       detection cycle, but the target is taken two cycles later (interface,
+       section 5.8). When the last epoch opened in mode 1 verifies in that
+       time, the mismatch escalates instead of rolling back. Marked
+       ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``halt_timeout_with_held_request``
+     - A leading core that keeps a data request presented and never
+       acknowledges the rollback halt is never timed out. Section 10 holds
+       its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
+       not count a cycle with the request held, so the quiesce waits for
+       ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
+       ``exit_pc_load_in_rollback``
+     - An error report in the cycle that ends the exit's drain wait does not
+       clear the exit's ``pc_load``. After an escalation the cores still get
+       it (interface, sections 3.6 and 8), and in a rollback they get it in
+       the cycle after detection, ahead of the target's ``pc_load``
+       (interface, section 10). Marked ``expect_fail`` in cocotb.
+   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
+       with ``tb_review_switch``
+     - A mismatch detected in the cycle of the boundary at which mode 1
+       takes effect starts a rollback, and the sequencer's mode changes to
+       1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
+       the simulation. Interface, section 4.6, escalates such a mismatch.
+       Marked ``xfail`` (strict=False) in pytest.
+   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
+       with ``tb_review_exit``
+     - A MODE write to split during a rollback starts the exit's draining
+       halt in the cycle after the resume. The trailing core's acknowledge of
+       the rollback halt is still high for SKEW cycles, so a leading core that
+       acknowledges the draining halt within that time lets the exit pass its
+       halt wait, and ``pc_load`` is later given without the trailing
+       core's acknowledge (interface, sections 3.6 and 9.4). The
+       ``pc_load_only_when_halted`` assertion stops the simulation. Marked
+       ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -148,7 +180,11 @@ been run or not been met, and what the tests cannot observe.
        policy's record output into the 64-bit counters of the checkpoint's
        counter mirrors. The mirrors were then restructured so that no counter
        adds in the cycle that decides its increment. The whole design has not
-       been synthesized again since.
+       been synthesized again since. The sequencer's ``read_stop_o``, decoded
+       from the registered error reports without a further register, has
+       since been added and feeds the fetch master and read half of set 0,
+       the store buffer's lookup and the io issue, and these paths have not
+       been timed.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -164,9 +200,13 @@ been run or not been met, and what the tests cannot observe.
        and 4 store-buffer entries, leave the AXI channels and the restore
        data out, and assume at most four live epochs in the store-gate proof
        (verification plan, section 6).
-   * - Counterexamples RB-10 and RB-11 of the rollback model
-     - No top-level test yet. The model checking document gives the case
-       each one needs.
+   * - Response to the leading core between the two resumes (RB-10)
+     - Not reached at the ports. The invalidate clears the leading core's
+       I-cache, and its first fetch beat after a resume arrives 7 cycles
+       later with memory answering in one cycle, so nothing reaches it
+       before the trailing core resumes at skew 4 or less. The RB-10 tests
+       check the delay line with the load's data there when the exit's
+       draining halt rises instead.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
      - Not run. The whole design synthesizes to 442,436 cells, past the
        40,000 cells of one layout, and there is no reduced-size build.
@@ -205,7 +245,17 @@ been run or not been met, and what the tests cannot observe.
        Spike's state there. The policy tests check the restored count
        against the policy model where every older epoch has verified at
        detection. That it is the oldest unverified boundary in every case is
-       checked in the checkpoint unit test only.
+       checked in the checkpoint unit test only. At the top level RB-11
+       checks it for a bottom epoch that meets its verify condition around
+       detection, where the cycle of its last compare is not visible, so
+       the test checks one consistent cycle across a sweep.
+   * - Last verification after an escalation at the ports
+     - Not seen exactly. The escalation backlog sweeps bound each epoch's
+       verify cycle by the runs that did and did not write its stores, and
+       check the order and the rate of one epoch per cycle. Whether the last
+       epoch verifies in the cycle after detection, and not a fixed number
+       of cycles earlier or later, is not visible, because the compare and
+       verify cycles have no port.
    * - Boundaries between two rollbacks
      - Not seen at the ports. The policy tests see one boundary exactly per
        rollback, the end of the same epoch within 64 instructions, the epoch
@@ -313,6 +363,14 @@ reach.
      - As for ``rollback.epochs.4@2``.
    * - ``rollback.epochs.8@2``
      - As for ``rollback.epochs.4@2``.
+   * - ``bank.at_detection.off@2``
+     - In rollback mode the bank of every free slot is held in retention, so
+       a bank is off in mode 2 only in the first 8 cycles after a change
+       from mode 1, and a rollback's halt would have to fall there. Not
+       reached in the runs of ``dv/top/test_policy.py``,
+       ``dv/top/test_rollback.py`` and ``dv/top/test_rollback_corners.py``
+       made after the banks changed. The runs of ``dv/top/test_ecc.py`` and
+       ``dv/top/test_cover.py`` were not repeated.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

@@ -380,13 +380,18 @@ section 2.12 lists the others. The table lists them by feature.
      - InjectCampaign: single transient faults in mode 2 on records, data
        and fetch requests, shadow entries, store-buffer code words and undo
        words, each classified against Spike (section 2.11)
-     - Exists. One run and one case fail on a fetch read after the halt
-       and are expected failures (Known Issues, section 2).
+     - Exists, passes
    * - Error-free rollback mode
      - RollbackTargets: every program at skews 1 and 4 in mode 2 with no
        fault, with the stall and undo-bank figures of section 5
      - Exists. store_loop misses the stall target and is an expected
        failure at both skews (Known Issues, section 2).
+   * - Request latency
+     - SplitLatency and LockLatency: the device and atomics programs in split
+       mode and modes 1 and 2 with ARREADY never stalled, each run's
+       shortest port-to-AR count of every request kind against the
+       interface, section 6.5
+     - Exists, passes
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
@@ -449,8 +454,9 @@ Each counterexample of the Murphi models, listed in the Model Checking
 document, section 7, gets a directed RTL test with the stimulus and expected
 outcome given there, in ``dv/top/test_counterexamples.py``, with the
 expectations the interface supports where the two differ. RB-4 and SG-4 run
-as two cases each, one per part. Every case passes, and every rollback in them
-is held to the checks of section 2.8.
+as two cases each, one per part, RB-10 as five and RB-11 as one sweep of
+thirteen runs. Every case passes, and every rollback in them is held to the
+checks of section 2.8.
 
 .. list-table:: Counterexample tests
    :header-rows: 1
@@ -488,6 +494,16 @@ is held to the checks of section 2.8.
    * - RB-9
      - Rollback to an epoch that starts with a store, shortest restore walk
      - Passes
+   * - RB-10
+     - Rollback to an epoch that starts with a normal load, memory answering
+       in one cycle. A lockstep exit written during the rollback at skews 1
+       to 4 (RB-10-skew1 to RB-10-skew4), and at skew 4 one written in the
+       cycle in which the load's data reaches the leading core (RB-10-load)
+     - Passes
+   * - RB-11
+     - Fetch mismatch 3 to 15 cycles after the leading core completes an
+       epoch with stores, one run per cycle at skew 4
+     - Passes
    * - SG-1
      - Mismatch in the cycle of the bottom epoch's last store compare
      - Passes
@@ -507,6 +523,78 @@ is held to the checks of section 2.8.
        verified, with verified stores waiting in the buffer: exactly the
        stores older than the AMO written
      - Passes
+
+RB-10 uses the ``stores`` program with DIST_MIN 29 and DIST_MAX 58, so the
+policy model places a boundary ahead of a load from RAM at step 261, and a
+record fault on the trailing core in that epoch makes it the restore target.
+From the halt on, set 0 answers fetches and loads after one cycle without
+stalls. The case the model found cannot be formed at the ports. The leading
+core's I-cache is cleared by the invalidate, and its first fetch beat after
+the resume arrives 7 cycles later, so no response reaches it before the
+trailing core resumes, even at skew 4. With the exit written during the
+rollback, the draining halt reaches the leading core in the cycle after its
+resume, both cores stop at the load's count before issuing it, and the exit
+completes. RB-10-load writes MODE in the cycle in which the re-executed load's
+data reaches the leading core. The draining halt then reaches the leading core
+in the cycle in which the same data reaches the trailing core through the
+delay line, and both cores stop at step 263, two steps past the load. Every
+part checks that the responses between the two resumes (none in these runs)
+reach the trailing core SKEW cycles later, the restored count against the
+policy model, one stop count for both cores, the exit sequence and both sets
+against Spike after the split.
+
+RB-11 uses the ``stores`` program with DIST_MIN 24 and DIST_MAX 48 and takes
+the policy model's epoch E [288, 312), whose last store is 11 steps before its
+end, so its trailing CRC compare completes last. A spurious fetch of the
+trailing core is injected 3 to 15 cycles after the leading core completes E,
+one run per cycle, and the detection cycle is taken as the cycle before
+``halt_req`` rises. Each run must restore to the start of E or, when E
+verified by the cycle after detection, to the start of the epoch after it,
+must write no store at or past the restored count before the resume, and must
+write every store exactly once and in order. Across the sweep, E must be the
+target for every detection before one cycle and verified for every detection
+from it on, and both outcomes must occur. The cycle in which E verifies is not
+visible at the ports, so the sweep shows that the rule is applied at one
+cycle, not that this cycle is the one after detection. At skew 4 E verifies
+for detections 14 or more cycles after the leading core completed it.
+
+The rule of the interface, section 5.7, for the stores still written after
+an escalation is tested by ``test_escalation_backlog`` in the same file on
+the ``backlog`` program. Its burst of 72 stores fills the store buffer while
+every B response is held, a register-only gap then closes two epochs without
+stores, and three spaced stores close one epoch each before a dense tail
+stops retirement. The policy model, at DIST_MIN 16 with the marks out of
+reach, gives these as epochs 7 (the burst's last twelve stores), 8 and 9
+(the gap) and 10 to 12. Once the leading core has waited 40 cycles for its
+store queue, the B responses are released and the waiting stores are
+presented one per cycle, so epochs 10 to 12 meet their verify condition
+while they wait behind epochs 8 and 9. The test runs as two sweeps. In
+mode 1 a spurious fetch of the trailing core escalates 12 to 25 cycles after
+the release, one run per cycle. In mode 2 the held write that carries one of
+the stores 36 to 48 is answered SLVERR, which escalates at once. The store
+buffer merges these stores into bursts, so the mode 2 sweep reaches fewer
+detection cycles.
+
+Each run must write whole epochs of the model, in order and once, and the
+youngest epoch written must have been completed by the trailing core, and
+its last store presented by both cores, no later than the cycle after
+detection. Detection is taken as the cycle before ``halt_req`` rises, as for
+a rollback. The interface gives no separate timing for the escalation halt,
+and a halt that came later would only make the check more lenient. An epoch
+is written for a detection cycle exactly when it verified by the cycle
+after, so the runs that did and did not write an epoch bound its verify
+cycle. Across a sweep the stores written must not shrink as detection moves
+later, and two epochs k apart in the model's list must be able to verify at
+least k cycles apart within their bounds, because epochs verify in order and
+at most one per cycle. In the mode 1 sweep the trailing core presents the
+last store of epoch 7 18 cycles after the release and those of epochs 10, 11
+and 12 in the three cycles after it. Epoch 7 verifies 22 cycles after the
+release and epochs 10, 11 and 12 25, 26 and 27 cycles after it, so epochs 8
+and 9 verify in the two cycles between and epochs 10 to 12 each wait two
+cycles behind them. A design that wrote every epoch that had met the
+condition by detection would write epoch 10 for a detection two cycles
+earlier and fail the sweep. The mode 2 sweep shows the same cycles for
+epochs 7 and 12.
 
 2.5 Random Programs
 -------------------
@@ -1128,10 +1216,10 @@ on any failing test. The targets and what they run are given in the table.
      - Every unit test in ``dv/unit``, 108 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 232 tests in 217 runs
+     - Every top-level test not marked ``full``, 245 tests in 261 runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 259 tests in 239 runs, and the cover-point merge
+     - Every top-level test, 272 tests in 283 runs, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4 and the 10 gating
@@ -1401,7 +1489,9 @@ average of 12 to 29. It passed and took 28.5 minutes and 8,657 s of CPU time,
 within 1% of the estimate above. The first stage took 13 minutes, about as
 long as its longest mutant, the signature row's eqy proof, and the second 15.5
 minutes, of which the unit tests took 3. The 217 top-level runs took 4,329 s
-of CPU time, 8% above the estimate of the table.
+of CPU time, 8% above the estimate of the table. The tables and that run
+predate ``test_latency.py`` and the 44 runs added with it, which are part of
+the per-landing set and have not been timed.
 
 3 Cover Points
 ==============
@@ -1742,10 +1832,14 @@ table.
    * - Stall, error-free mode 2
      - Missed by store_loop, whose causes 0 to 5 reach 10.7% of CNT_CYCLES at
        skew 1 and 12.2% at skew 4, nearly all cause 0 (store buffer full).
-       Every other program stays at or below 0.83% (memcpy at skew 4), and
-       most show no stall cycle. 32 runs.
+       Its stores need more W beats than the testbench memory accepts, which
+       bounds it at about 7% (Known Issues, section 2). Every other program
+       stays at or below 0.83% (memcpy at skew 4), and most show no stall
+       cycle. 32 runs.
    * - Undo banks out of the active state
-     - Met, at least 85.0% of bank-cycles (csr at skew 1), 32 runs
+     - Met, at least 84.98% of bank-cycles (csr at skew 1). The csr and
+       stores runs at skew 1 were repeated after every free bank was held in
+       retention, and the other 30 runs were measured before it.
    * - Gating in split mode
      - Met, every cycle gated in each of the 10 SplitPrograms runs
    * - Single transient injections

@@ -3,8 +3,10 @@
 # Directed tests from the protocol model counterexamples
 # =============================================================================
 
+import json
 import os
 import re
+from pathlib import Path
 
 import cocotb
 import pyuvm
@@ -14,14 +16,15 @@ from cocotb_lockstep import (IDLE_CYCLES, LockstepTest, drop_abandoned_responses
                              env_int)
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
-from dv.tb.counterexamples import (RollbackWatch, StoreDepth, TransientFault, WriteHold,
-                                   kept_memory_errors)
+from dv.tb.counterexamples import (ResponseLog, RollbackWatch, StoreDepth, TransientFault,
+                                   WriteHold, kept_memory_errors)
 from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
 from dv.tb.lockstep import (ERR_REQ_FETCH, FLD_FETCH_VLD, RESTORE_DRAIN, RESTORE_HALT,
                             axi_store_beats, compare_stream, in_ranges, plain_stores)
 from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY,
                              RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE,
                              SetModel)
+from dv.tb.policy_ref import PolicyModel, PolicyRegs
 from dv.tb.rollback import RollbackMonitor
 
 DEVICE_RANGES = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
@@ -34,6 +37,17 @@ SLOW_LATENCY = 400
 HELD_LATENCY = 1_500
 RECOVERY_CYCLES = 200
 READY_LOW_CYCLES = 2_000
+FAST_LATENCY = 1
+
+# RB-11: steps between the last store of the epoch and its end, and the
+# result file of each run
+STORE_LEAD = 6
+RB11_FILE = "rb11.json"
+
+# Escalation backlog: cycles the leading core waits for its store queue
+# before the held B responses are released, and the result file
+HOLD_STALL = 40
+BACKLOG_FILE = "backlog.json"
 
 # A threshold boundary that waits lets the core's retired stores join the
 # open epoch: two in the request queue and 14 in the core (Store Gating)
@@ -689,6 +703,425 @@ class SquashFirst(CounterexampleTest):
         await self.start_lockstep()
         finished = await self.run_to_end()
         await self.rollback_checks(finished, target_limit=store)
+
+
+@counterexample
+class TrailLine(CounterexampleTest):
+    """RB-10. A CRC fault rolls back to an epoch that starts with a normal
+    load, and the set 0 memory then answers in FAST_LATENCY cycles without
+    stalls. A lockstep exit is requested during the rollback
+    (KUN_PART=rollback), or in the cycle in which the re-executed load's
+    data reaches the leading core, so that the draining halt meets the
+    data in the delay line toward the trailing core (KUN_PART=load).
+    Every response to the leading core between its resume and the trailing
+    core's must reach the trailing core SKEW cycles later, both cores must
+    stop for the exit at one retirement count, past the load when the
+    leading core completed it, and the exit must complete."""
+
+    program = "stores"
+    policy = {"DIST_MIN": 29, "DIST_MAX": 58, "STORE_THRESH": 48, "STORE_AGE": 400}
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "rollback")
+        return super().make_config()
+
+    def setup(self):
+        super().setup()
+        self.responses = ResponseLog(cocotb.top)
+        self.responses.start()
+        for core in self.env.cores:
+            drop_abandoned_responses(core.model)
+
+    def load_epoch(self):
+        """The model's first epoch from a third of the program on that
+        starts with a normal load to RAM."""
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        for epoch in model.closed():
+            step = self.trace.steps[epoch.start] if epoch.start < len(self.trace.steps) else None
+            if epoch.start < len(self.trace.steps) // 3 or step is None or step.trap is not None:
+                continue
+            access = step.access
+            if access is not None and access.op == kt.DOP_LOAD \
+                    and not in_ranges(access.addr, DEVICE_RANGES):
+                return epoch
+        return None
+
+    def fast_memory(self, fast):
+        for port in (self.env.sets[0].data, self.env.sets[0].fetch):
+            port.latency = FAST_LATENCY if fast else self.latency
+            port.stall = 0.0 if fast else self.stall
+
+    async def body(self):
+        self.setup()
+        log = self.responses
+        epoch = self.load_epoch()
+        if epoch is None:
+            self.errors.append("no epoch of the model starts with a normal load")
+            return
+        load = epoch.start
+        fault = min(load + 6, epoch.end - 1)
+        self.env.logger.info(f"model epoch [{epoch.start}, {epoch.end}) starts with the load of "
+                             f"step {load} at {self.trace.steps[load].access.addr:#x}, record "
+                             f"fault at step {fault}")
+        self.inject(self.trail).record_flip(fault)
+        await self.start_lockstep()
+        await self.env.apb.write_pc("SPLIT_PC1", self.env.cores[1].entry)
+        if not await self.until(lambda: self.fault.fired_cycle is not None, RUN_CYCLES,
+                                "the record fault"):
+            return
+        halts = len(self.watch.halts)
+        if not await self.until(lambda: len(self.watch.halts) > halts, EVENT_CYCLES,
+                                "the rollback halt"):
+            return
+        halt = self.watch.halts[-1]
+        halted_at = log.cycle
+        self.fast_memory(True)
+        self.mode_write = None
+        if self.part == "rollback":
+            self.mode_write = log.cycle
+            await self.write("MODE", 0)
+            if halt.resume_cycle is not None:
+                self.errors.append("MODE was written after the resume, not during the rollback")
+        if not await self.until(lambda: log.fall_after(0, halted_at) is not None, EVENT_CYCLES,
+                                "the resume after the rollback"):
+            return
+        lead_resume = log.fall_after(0, halted_at)
+        if self.part == "load":
+            if not await self.until(lambda: any(entry[1] == "data" for entry
+                                                in log.between(0, lead_resume, log.cycle + 1)),
+                                    EVENT_CYCLES, f"the data of the re-executed load of step "
+                                    f"{load} at the leading core"):
+                return
+            self.mode_write = log.cycle
+            await self.write("MODE", 0)
+        self.monitor.expect_exit()
+        if not await self.trailing_resumed():
+            return
+        self.exit_write = self.monitor.cycle
+        if not await self.wait_both_halted():
+            return
+        stopped = (self.lead.position, self.trail.position)
+        self.fast_memory(False)
+        self.window_checks(load, lead_resume, stopped)
+        restores = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+        if not restores or restores[0]["count"] != load:
+            self.errors.append(f"restored counts {[entry['count'] for entry in restores]}, the "
+                               f"model's epoch of the fault starts at {load}")
+        await self.split_phase()
+        if self.monitor.fault_values != {FAULT_HEALTHY}:
+            self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+        if await self.read("CNT_ROLLBACK") != 1:
+            self.errors.append("CNT_ROLLBACK is not 1 after one record fault")
+
+    def window_checks(self, load, lead_resume, stopped):
+        """Responses between the two resumes, and the stop counts."""
+        log = self.responses
+        trail_resume = log.fall_after(1, lead_resume)
+        window = log.between(0, lead_resume, trail_resume or log.cycle)
+        later = set(log.responses[1])
+        missing = [(cycle, kind) for cycle, kind, raw in window
+                   if (cycle + self.skew, kind, raw) not in later]
+        first = {kind: next((entry[0] for entry in log.responses[0]
+                             if entry[0] >= lead_resume and entry[1] == kind), None)
+                 for kind in ("fetch", "data")}
+        trail_data = next((entry[0] for entry in log.responses[1]
+                           if trail_resume is not None and entry[0] >= trail_resume
+                           and entry[1] == "data"), None)
+        drain = log.rise_after(0, lead_resume)
+        self.env.logger.info(
+            f"RB-10 {self.part} skew {self.skew}: leading core resumed at {lead_resume}, trailing "
+            f"at {trail_resume}, {len(window)} responses to the leading core between them, first "
+            f"fetch beat to it at {first['fetch']}, first data at {first['data']} (trailing core "
+            f"{trail_data}), MODE write at {self.mode_write}, exit halt at {drain}, cores stopped "
+            f"at steps {stopped}, load at step {load}")
+        if trail_resume is None or trail_resume - lead_resume != self.skew:
+            self.errors.append(f"trailing core resumed at {trail_resume}, the leading core at "
+                               f"{lead_resume}, SKEW is {self.skew}")
+        if missing:
+            self.errors.append(f"responses to the leading core at {missing[:4]} between the two "
+                               f"resumes did not reach the trailing core {self.skew} cycles later")
+        if stopped[0] != stopped[1]:
+            self.errors.append(f"cores stopped for the exit at steps {stopped}, expected one "
+                               f"retirement count")
+        if self.part == "load":
+            if stopped[0] <= load:
+                self.errors.append(f"the load's data reached the leading core at {first['data']} "
+                                   f"before the exit halt at {drain}, but it stopped at step "
+                                   f"{stopped[0]} without completing the load of step {load}")
+            if trail_data is None or first["data"] is None \
+                    or trail_data != first["data"] + self.skew:
+                self.errors.append(f"the load's data reached the leading core at {first['data']} "
+                                   f"and the trailing core at {trail_data}, SKEW is {self.skew}")
+
+
+@counterexample
+class VerifyAtDetection(CounterexampleTest):
+    """RB-11. A spurious fetch of the trailing core is injected KUN_OFFSET
+    cycles after the leading core completes the last instruction of the
+    model's epoch E, which holds stores and whose last store comes well
+    before its end, so that E's CRC compare is the last part of its verify
+    condition. The younger epoch is open. The restore must return to the
+    start of E when E had not verified, or else to the start of the next
+    epoch, and E's stores are then written exactly once. Each run writes
+    its detection cycle and restored count to RB11_FILE, and the sweep over
+    the offsets is checked by test_counterexamples.py."""
+
+    program = "stores"
+    latency = 10
+    policy = {"DIST_MIN": 24, "DIST_MAX": 48, "STORE_THRESH": 48, "STORE_AGE": 400}
+
+    def store_epoch(self):
+        """The model's first epoch from 40% of the program on with a store at
+        least STORE_LEAD steps before its end and a store in the epoch after
+        it, and the epoch after it."""
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        numbers = [store[0] for store in self.stores]
+        closed = model.closed()
+        for epoch, following in zip(closed, closed[1:]):
+            if epoch.start < len(self.trace.steps) * 2 // 5:
+                continue
+            own = [step for step in numbers if epoch.start <= step < epoch.end]
+            younger = [step for step in numbers if following.start <= step < following.end]
+            if own and younger and epoch.end - 1 - own[-1] >= STORE_LEAD:
+                return epoch, following
+        return None, None
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        self.responses = ResponseLog(dut)
+        self.responses.start()
+        offset = env_int("KUN_OFFSET", 6)
+        epoch, following = self.store_epoch()
+        if epoch is None:
+            self.errors.append("no epoch of the model fits RB-11")
+            return
+        self.completed = None
+        lead = self.lead
+        clock = self.responses
+
+        async def completion():
+            while lead.count < epoch.end:
+                await RisingEdge(dut.clk_i)
+            self.completed = clock.cycle
+        cocotb.start_soon(completion())
+        self.fault = TransientFault(self.trail, lambda: clock.cycle)
+        self.fault.spurious_fetch(lambda: self.completed is not None
+                                  and clock.cycle >= self.completed + offset)
+        own = [number for number, store in enumerate(self.stores)
+               if epoch.start <= store[0] < epoch.end]
+        self.env.logger.info(f"model epoch E [{epoch.start}, {epoch.end}) with stores {own}, "
+                             f"next [{following.start}, {following.end}), fetch fault {offset} "
+                             f"cycles after the leading core completes E")
+        await self.start_lockstep()
+        finished = await self.run_to_end()
+        # A spurious fetch is no step of the program, so the step it fired
+        # at does not bound the target. The rule below does.
+        self.fault.fired_position = None
+        await self.rollback_checks(finished)
+
+        # Restore target against the rule
+        restores = [entry["count"] for entry in lead.restores if entry["kind"] == "rollback"]
+        fired = self.fault.fired_cycle
+        rise = clock.rise_after(0, fired) if fired is not None else None
+        detection = rise - 1 if rise is not None else None
+        restored = restores[0] if restores else None
+        record = {"offset": offset, "completed": self.completed, "fired": fired,
+                  "detection": detection, "restored": restored, "start": epoch.start,
+                  "end": epoch.end, "stores": own,
+                  "verified": restored == epoch.end}
+        if self.completed is not None and detection is not None:
+            record["after"] = detection - self.completed
+        self.env.logger.info(f"RB-11 {record}")
+        folder = os.environ.get("KUN_RUN_DIR")
+        if folder:
+            Path(folder, RB11_FILE).write_text(json.dumps(record, indent=1) + "\n")
+        if len(restores) != 1:
+            self.errors.append(f"restored counts {restores}, expected one rollback")
+        elif restored not in (epoch.start, epoch.end):
+            self.errors.append(f"restored count {restored}: with E [{epoch.start}, {epoch.end}) the "
+                               f"bottom epoch at detection, the oldest unverified epoch starts at "
+                               f"{epoch.start} or, once E verified, at {epoch.end}")
+        # No store of the target or a younger epoch reaches AXI before the
+        # restore
+        younger = [number for number, store in enumerate(self.stores)
+                   if restored is not None and store[0] >= restored]
+        aw = self.monitor.store_aw_cycles()
+        rises = [cycle for cycle in self.monitor.halt_rises[0] if cycle > 1]
+        falls = [cycle for cycle in self.monitor.halt_falls[0] if rises and cycle > rises[-1]]
+        early = [(number, aw[number]) for number in younger
+                 if falls and number < len(aw) and aw[number] < falls[0]]
+        if early:
+            self.errors.append(f"stores {early[:4]} (number, AW cycle) of the restored count "
+                               f"{restored} on or after it reached AXI before the resume at "
+                               f"cycle {falls[0]}")
+        if fired is not None and self.completed is not None and fired < self.completed + offset:
+            self.errors.append(f"fault fired at {fired}, before the aimed cycle "
+                               f"{self.completed + offset}")
+
+
+# -----------------------------------------------------------------------------
+# Stores written after an escalation
+# -----------------------------------------------------------------------------
+
+
+@counterexample
+class EscalationBacklog(CounterexampleTest):
+    """Interface 5.7. Every B response of the backlog program's stores is
+    held, so its burst fills the store buffer and the request queue, and
+    the core keeps up to 14 retired stores. The register-only gap then
+    closes two epochs without stores, and the spaced stores one epoch each,
+    before the tail stops retirement. The hold is released once the core
+    has waited HOLD_STALL cycles for its store queue, and the waiting
+    stores are then presented one per cycle. The epochs of the spaced
+    stores meet their verify condition one cycle after another but wait
+    behind the two gap epochs.
+
+    KUN_PART=fetch escalates in mode 1 by a spurious fetch of the trailing
+    core KUN_OFFSET cycles after the release. KUN_PART=slverr escalates in
+    mode 2 by an SLVERR on the held write that carries store KUN_OFFSET.
+    Each run writes what it saw to BACKLOG_FILE, and test_counterexamples.py
+    checks the sweep."""
+
+    program = "backlog"
+    mode = 1
+    latency = 10
+
+    def make_config(self):
+        self.part = os.environ.get("KUN_PART", "fetch")
+        if self.part == "slverr":
+            self.mode = 2
+        return super().make_config()
+    policy = {"DIST_MIN": 16, "DIST_MAX": 32, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+              "STORE_THRESH": 48, "STORE_AGE": 2048}
+
+    def model_epochs(self):
+        regs = PolicyRegs.from_writes(self.policy)
+        model = PolicyModel(self.trace, regs, DEVICE_RANGES)
+        model.finish()
+        return model.closed()
+
+    async def trail_counts(self, log):
+        """The trailing core's retirement count at each change."""
+        trail = self.trail
+        self.counts = [(0, 0)]
+        while True:
+            await RisingEdge(cocotb.top.clk_i)
+            if trail.count != self.counts[-1][1]:
+                self.counts.append((log.cycle, trail.count))
+
+    def reached(self, count):
+        return next((cycle for cycle, value in self.counts if value >= count), None)
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        log = ResponseLog(dut)
+        log.start()
+        cocotb.start_soon(self.trail_counts(log))
+        offset = env_int("KUN_OFFSET", 0)
+        epochs = self.model_epochs()
+        hold = WriteHold(self.env.sets[0].data)
+        hold.hold(-1)
+        self.released = None
+        self.fault = TransientFault(self.trail, lambda: log.cycle)
+        if self.part == "fetch":
+            self.fault.spurious_fetch(lambda: self.released is not None
+                                      and log.cycle >= self.released + offset)
+        else:
+            self.env.sets[0].image.fail_next_write(self.stores[offset][1])
+        await self.start_lockstep()
+        lead = self.lead
+        if not await self.until(lambda: lead.stalls["store_queue"] > HOLD_STALL, RUN_CYCLES,
+                                "the leading core waiting for its store queue"):
+            hold.release()
+            return
+        self.released = log.cycle
+        hold.release()
+        if not await self.until(lambda: self.monitor.escalation.cycle is not None, EVENT_CYCLES,
+                                "the escalation", healthy=False):
+            return
+        await ClockCycles(dut.clk_i, 500)
+        await self.wait_idle()
+        await self.backlog_checks(log, epochs, offset)
+
+    async def backlog_checks(self, log, epochs, offset):
+        """The stores written form whole epochs of the model, in order and
+        once, and every written store's epoch and every older one met the
+        verify condition no later than the cycle after detection, as far as
+        the ports show it."""
+        beats = store_beats(self.env.sets[0].image.write_log)
+        if self.part == "fetch":
+            fired = self.fault.fired_cycle
+            cause = ERR_REQ_FETCH
+        else:
+            # The store buffer merges stores into bursts, and the whole burst
+            # that carries store KUN_OFFSET is answered SLVERR
+            failed = [number for number, beat in enumerate(beats) if beat[3] == RESP_SLVERR]
+            fired = self.released
+            cause = ERR_BUS_WRITE
+            if offset not in failed or failed != list(range(failed[0], failed[-1] + 1)):
+                self.errors.append(f"store writes {failed} answered SLVERR, expected one burst "
+                                   f"with store {offset}")
+        rise = log.rise_after(0, fired) if fired is not None else None
+        if rise is None:
+            self.errors.append("no escalation halt after the fault")
+            return
+        detection = rise - 1
+        last = detection + 1
+        info = await self.read("ERR_INFO")
+        if info & 0x8000_000F != ERR_INFO_VALID | cause:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected cause {cause}")
+        if await self.read("CNT_ROLLBACK"):
+            self.errors.append("CNT_ROLLBACK is not 0 after an escalation")
+        errors, written = compare_stream([store[1:] for store in self.stores],
+                                         [beat[:3] for beat in beats], "set 0 stores")
+        self.errors += errors
+
+        # Whole epochs
+        steps = [store[0] for store in self.stores]
+        ends = {}
+        for index, epoch in enumerate(epochs):
+            count = sum(1 for step in steps if step < epoch.end)
+            ends.setdefault(count, index)
+        youngest = ends.get(written)
+        if youngest is None:
+            self.errors.append(f"{written} stores written, which ends inside an epoch of the model "
+                               f"(whole epochs end after {sorted(ends)[:40]} stores)")
+
+        # Verify condition by the cycle after detection
+        late = []
+        presented, taken = ([cycle for cycle, op in log.taken[core] if op == kt.DOP_STORE]
+                            for core in (1, 0))
+        if youngest is not None and written:
+            epoch = epochs[youngest]
+            completed = self.reached(epoch.end)
+            trail_cycle = presented[written - 1] if len(presented) >= written else None
+            lead_cycle = taken[written - 1] if len(taken) >= written else None
+            for what, cycle in (("the trailing core completed", completed),
+                                ("the trailing core presented the last store of", trail_cycle),
+                                ("the leading core's port took the last store of", lead_cycle)):
+                if cycle is None or cycle > last:
+                    late.append(f"{what} epoch {youngest} [{epoch.start}, {epoch.end}) at "
+                                f"{cycle}, after cycle {last}")
+        self.errors += [f"{written} stores written, but {text}" for text in late]
+        record = {"offset": offset, "released": self.released, "fired": fired,
+                  "detection": detection, "written": written, "youngest": youngest,
+                  "store_of": [next((index for index, epoch in enumerate(epochs)
+                                     if epoch.start <= step < epoch.end), None)
+                               for step in steps],
+                  "presented": len([cycle for cycle in presented if cycle <= last]),
+                  "trail_stores": {number: cycle - self.released
+                                   for number, cycle in enumerate(presented)
+                                   if cycle >= self.released}}
+        self.env.logger.info(f"BACKLOG {record}")
+        folder = os.environ.get("KUN_RUN_DIR")
+        if folder:
+            Path(folder, BACKLOG_FILE).write_text(json.dumps(record, indent=1) + "\n")
 
 
 # -----------------------------------------------------------------------------

@@ -128,8 +128,7 @@ module kun_checkpoint
     end
     next_vec = '0;
     next_vec[next_slot] = free_vec[next_slot];
-    ahead_vec = '0;
-    ahead_vec[after_slot] = free_vec[next_slot] & free_vec[after_slot];
+    ahead_vec = free_vec;
   end
 
   // ---------------------------------------------------------------------------
@@ -394,10 +393,12 @@ module kun_checkpoint
   // Undo banks
   // ---------------------------------------------------------------------------
 
-  // Banks are powered in rollback mode. The banks of the next two free slots
-  // are held in retention, so two boundaries can follow in consecutive
-  // cycles. While a switch to rollback mode is requested only those two are
-  // raised.
+  // Banks are powered in rollback mode. The bank of every free slot is held
+  // in retention, so boundaries can follow in consecutive cycles while slots
+  // are free, as a run of device stores needs. A bank takes longer to leave
+  // the off state than a record takes to reach the policy, so no smaller set
+  // of banks brackets every run. While a switch to rollback mode is requested
+  // every free bank is raised.
 
   logic                                                     prewarm;
   logic                                                     wake_all_q;
@@ -588,8 +589,8 @@ module kun_checkpoint
 
   `KUN_ASSERT(no_verify_while_frozen, freeze_i |-> !verified_o.valid, clk_i, rst_ni)
 
-  `KUN_ASSERT(at_most_two_banks_ahead, ($countones(free_vec & $past(free_vec) & bank_awake) <= 2),
-              clk_i, rst_ni)
+  `KUN_ASSERT(no_bank_off_in_rollback, (powered && $past(powered)) |-> ((~bank_awake & $past
+                                       (bank_awake)) == '0), clk_i, rst_ni)
 
   `KUN_ASSERT(slot_opened_in_retention,
               (allocate && (powered || to_rollback)) |-> bank_awake[next_slot], clk_i, rst_ni)

@@ -1,6 +1,6 @@
 // =============================================================================
 // kun_ingress_pkg.sv
-// Ingress request, bounds and skew-line records
+// Ingress request and skew-line records
 // =============================================================================
 
 package kun_ingress_pkg;
@@ -15,17 +15,6 @@ package kun_ingress_pkg;
     logic      device;
     kun_dreq_t req;
   } lead_req_t;
-
-  // A request address against the bounds of every device range
-  typedef struct packed {
-    logic [NUM_DEV_RANGES-1:0] above_base;
-    logic [NUM_DEV_RANGES-1:0] below_limit;
-  } dev_bounds_t;
-
-  typedef struct packed {
-    dev_bounds_t bounds;
-    kun_dreq_t   req;
-  } lead_entry_t;
 
   // ---------------------------------------------------------------------------
   // Skew lines toward the trailing core
@@ -43,11 +32,10 @@ package kun_ingress_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic        dreq_valid;
-    dev_bounds_t dreq_bounds;
-    kun_dreq_t   dreq;
-    logic        freq_valid;
-    kun_freq_t   freq;
+    logic      dreq_valid;
+    kun_dreq_t dreq;
+    logic      freq_valid;
+    kun_freq_t freq;
   } lead_seen_t;
 
 endpackage

@@ -94,10 +94,10 @@ The table lists the make targets.
 | `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions on and fixed seeds |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 232 tests in 217 runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 245 tests in 261 runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 259 tests in 239 runs, with the cover-point merge of every mode, outside CI |
+| `make test-top` | Every top-level test, 272 tests in 283 runs, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews and 7 of the gating runs |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
@@ -121,7 +121,7 @@ testbench memory answers after 40 cycles in every run below.
 |---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 63.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4; worst 71, mean 63.2 over 92 rollbacks in the full sweep | `make test` (`test_rollback.py`), `make test-rollback` |
 | Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles; the `make test` subset of 48 gives 100.0% | `make inject` |
-| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4 | `make test-targets` |
+| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4. store_loop cannot reach 3% with this testbench memory, because each store is one W beat and WREADY is high in 70% of cycles, which leaves at least about 7% | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-targets` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
 | Unit tests | | 108 pass | `make test-unit` |
