@@ -297,8 +297,16 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the ten-minute aim and the half-hour aim once the rollback tests
-       were added. The figure is in the verification plan.
+     - Above the ten-minute aim. The long sweeps now run outside CI. One
+       ``make ci JOBS=8`` from an empty build folder took 28.5 minutes and
+       8,657 s of CPU time on a machine shared with other simulations and a
+       synthesis, 13 minutes for mutants, lint, elaboration and the
+       top-level builds and 15.5 for the tests. On 8 free cores that CPU
+       time comes to an estimated 18 to 20 minutes, which has not been
+       measured. The whole set, with ``make test-top`` in place of the
+       per-landing set, is estimated at 25 to 27 minutes, within the
+       half-hour aim. The figures are in the verification plan, section
+       2.12.
 
 4 Cover Points Not Reached
 ==========================
