@@ -139,9 +139,11 @@ module kun_ckpt_mirror
 
   // The target's mcycle offset and the free-running count are added in two
   // halves over two cycles. The walk sends its first write no earlier than
-  // the fourth cycle after the start.
+  // the fourth cycle after the start. A slot keeps instret as a base and a
+  // step, which are added only on the way to the walk.
 
   logic [SLOTS-1:0][XLEN-1:0] slot_instret_q;
+  logic [SLOTS-1:0][     1:0] slot_instret_step_q;
   logic [SLOTS-1:0][XLEN-1:0] slot_offset_q;
 
   logic                       restore_q;
@@ -149,6 +151,7 @@ module kun_ckpt_mirror
   logic [ HALF-1:0]           restore_offset_high_q;
   logic [ HALF-1:0]           restore_free_high_q;
   logic [ XLEN-1:0]           restore_instret_q;
+  logic [      1:0]           restore_instret_step_q;
   logic [ HALF-1:0]           restore_high;
   logic [ XLEN-1:0]           sent_q;
   logic                       sent_step_q;
@@ -157,14 +160,15 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restore_q             <= '0;
-      restore_low_q         <= '0;
-      restore_offset_high_q <= '0;
-      restore_free_high_q   <= '0;
-      restore_instret_q     <= '0;
-      instret_o             <= '0;
-      sent_q                <= '0;
-      sent_step_q           <= 1'b0;
+      restore_q              <= '0;
+      restore_low_q          <= '0;
+      restore_offset_high_q  <= '0;
+      restore_free_high_q    <= '0;
+      restore_instret_q      <= '0;
+      restore_instret_step_q <= '0;
+      instret_o              <= '0;
+      sent_q                 <= '0;
+      sent_step_q            <= 1'b0;
     end else begin
       restore_q <= restore_i;
       if (restore_i) begin
@@ -172,9 +176,10 @@ module kun_ckpt_mirror
         restore_offset_high_q <= slot_offset_q[target_i][XLEN-1:HALF];
         restore_free_high_q <= free_count[XLEN-1:HALF];
         restore_instret_q <= slot_instret_q[target_i];
+        restore_instret_step_q <= slot_instret_step_q[target_i];
       end
       if (restore_q) begin
-        instret_o   <= restore_instret_q;
+        instret_o   <= restore_instret_q + XLEN'(restore_instret_step_q);
         sent_q      <= {restore_high, restore_low_q[HALF-1:0]};
         sent_step_q <= 1'b0;
       end else begin
@@ -198,7 +203,7 @@ module kun_ckpt_mirror
     mcycle_step_d  = (load_mcycle == '0) && lead_run_i;
     if (restore_q) begin
       instret_d      = restore_instret_q;
-      instret_step_d = '0;
+      instret_step_d = restore_instret_step_q;
     end
     if (mcycle_sent_i) begin
       mcycle_d      = mcycle_sent_value_i;
@@ -260,6 +265,7 @@ module kun_ckpt_mirror
       save_mcycle_high_q  <= '0;
       save_free_high_q    <= '0;
       slot_instret_q      <= '0;
+      slot_instret_step_q <= '0;
       slot_offset_q       <= '0;
     end else begin
       save_q <= save_i && !entry_i;
@@ -274,10 +280,12 @@ module kun_ckpt_mirror
 
       if (entry_i) begin
         slot_instret_q[0] <= '0;
-        slot_offset_q[0]  <= '0;
+        slot_instret_step_q[0] <= '0;
+        slot_offset_q[0] <= '0;
       end else if (save_q) begin
-        slot_instret_q[save_slot_q] <= save_instret_q + XLEN'(save_instret_step_q);
-        slot_offset_q[save_slot_q]  <= {save_high, save_low_q[HALF-1:0]};
+        slot_instret_q[save_slot_q] <= save_instret_q;
+        slot_instret_step_q[save_slot_q] <= save_instret_step_q;
+        slot_offset_q[save_slot_q] <= {save_high, save_low_q[HALF-1:0]};
       end
     end
   end
@@ -302,9 +310,17 @@ module kun_ckpt_mirror
   assign check_restore = slot_offset_q[target_i] + free_count;
   assign check_instret = instret_at_boundary + XLEN'(instret_boundary_step);
 
+  logic [SLOTS-1:0][XLEN-1:0] saved_instret;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      saved_instret[slot] = slot_instret_q[slot] + XLEN'(slot_instret_step_q[slot]);
+    end
+  end
+
   // Every boundary leaves both mirrors in its slot
   `KUN_ASSERT(mirrors_saved_at_boundary,
-              ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((slot_instret_q[$past
+              ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((saved_instret[$past
               (check_slot, 2)] == $past(check_instret, 2)) && (slot_offset_q[$past
               (check_slot, 2)] == $past(check_offset, 2))), clk_i, rst_ni)
 
