@@ -27,13 +27,6 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export SYNTH_SLANG_ARGS     = --unroll-limit=1000000
 
-# ABC maps for 90 percent of the clock period. It sees neither the flop setup
-# time nor the port delays, and on 64-bit carry chains its delays came out up
-# to 8 percent below those of the timing run, which left such chains failing
-# after ABC had traded their speed for area.
-export ABC_CLOCK_PERIOD_IN_PS := $(shell awk '/^set clk_period/ {printf "%d", $$3 * 0.9}' \
-                                 $(ROOT)/syn/constraint.sdc)
-
 # -----------------------------------------------------------------------------
 # Undo-bank macros and corners
 # -----------------------------------------------------------------------------
