@@ -82,6 +82,8 @@ module kun_ckpt_mirror
   logic [XLEN-1:0] mcycle_count;
   logic [XLEN-1:0] free_q;
   logic            free_run_q;
+  logic            free_low_ones_q;
+  logic            free_carry;
   logic [XLEN-1:0] free_count;
 
   logic [XLEN-1:0] instret_lane0;
@@ -100,8 +102,15 @@ module kun_ckpt_mirror
   // register lags by its step, and the _count signals hold the counts of the
   // current cycle. The free count's step is free_run_q itself.
   assign instret_count = instret_q + XLEN'(instret_step_q);
-  assign mcycle_count  = mcycle_q + XLEN'(mcycle_step_q);
-  assign free_count    = free_q + XLEN'(free_run_q);
+  assign mcycle_count = mcycle_q + XLEN'(mcycle_step_q);
+
+  // The free count's high half takes its carry from a registered flag of an
+  // all-ones low half, so no carry chain spans the whole count. Mapped as one
+  // 64-bit increment, the chain came out as a ripple that missed setup.
+  assign free_carry = free_run_q && free_low_ones_q;
+  assign free_count = {
+    free_q[XLEN-1:HALF] + HALF'(free_carry), free_q[HALF-1:0] + HALF'(free_run_q)
+  };
 
   // A lane's instret is a base and the retirements still to add to it
   always_comb begin
@@ -219,21 +228,23 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      instret_q      <= '0;
-      instret_step_q <= '0;
-      mcycle_q       <= '0;
-      mcycle_step_q  <= 1'b0;
-      free_q         <= '0;
-      free_run_q     <= 1'b0;
-      skip_q         <= 1'b0;
+      instret_q       <= '0;
+      instret_step_q  <= '0;
+      mcycle_q        <= '0;
+      mcycle_step_q   <= 1'b0;
+      free_q          <= '0;
+      free_run_q      <= 1'b0;
+      free_low_ones_q <= 1'b0;
+      skip_q          <= 1'b0;
     end else begin
-      instret_q      <= instret_d;
-      instret_step_q <= instret_step_d;
-      mcycle_q       <= mcycle_d;
-      mcycle_step_q  <= mcycle_step_d;
-      free_q         <= entry_i ? '0 : free_count;
-      free_run_q     <= !entry_i && (free_run_q || lead_run_i);
-      skip_q         <= !entry_i && !restore_q && skip_d;
+      instret_q       <= instret_d;
+      instret_step_q  <= instret_step_d;
+      mcycle_q        <= mcycle_d;
+      mcycle_step_q   <= mcycle_step_d;
+      free_q          <= entry_i ? '0 : free_count;
+      free_run_q      <= !entry_i && (free_run_q || lead_run_i);
+      free_low_ones_q <= !entry_i && (&free_count[HALF-1:0]);
+      skip_q          <= !entry_i && !restore_q && skip_d;
     end
   end
 
@@ -298,6 +309,8 @@ module kun_ckpt_mirror
 
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
 
+  `KUN_ASSERT(free_low_ones_exact, free_low_ones_q == (&free_q[HALF-1:0]), clk_i, rst_ni)
+
 `ifndef SYNTHESIS
   // Checker copies of the whole sums
   logic [SLOT_IDX_W-1:0] check_slot;
@@ -319,10 +332,10 @@ module kun_ckpt_mirror
   end
 
   // Every boundary leaves both mirrors in its slot
-  `KUN_ASSERT(mirrors_saved_at_boundary,
-              ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((saved_instret[$past
-              (check_slot, 2)] == $past(check_instret, 2)) && (slot_offset_q[$past
-              (check_slot, 2)] == $past(check_offset, 2))), clk_i, rst_ni)
+  `KUN_ASSERT(mirrors_saved_at_boundary, ($past(save_i && !entry_i, 2) && !$past(entry_i)
+                                         ) |-> ((saved_instret[$past(check_slot, 2)] == $past
+                                         (check_instret, 2)) && (slot_offset_q[$past(check_slot, 2)
+                                         ] == $past(check_offset, 2))), clk_i, rst_ni)
 
   `KUN_ASSERT(restore_sum_whole, $past(restore_i, 2) |-> (mcycle_o == $past(check_restore, 2)),
               clk_i, rst_ni)
