@@ -191,10 +191,15 @@ module kun_sig_engine
     return (a ^ b ^ k) == carry_in;
   endfunction
 
+  localparam int unsigned COUNT_HALF = RET_CNT_W / 2;
+
   logic       [RET_CNT_W-1:0] count_q;
   logic       [RET_CNT_W-1:0] count_plus1;
   logic       [RET_CNT_W-1:0] count_plus2;
   logic       [RET_CNT_W-1:0] count_after1;
+  logic       [          1:0] count_step;
+  logic                       count_carry;
+  logic                       count_low_ones_q;
   kun_epoch_t                 open_epoch_q;
   close_e                     close_pos;
   logic                       last0;
@@ -203,25 +208,25 @@ module kun_sig_engine
   logic                       at_count_plus1;
   logic                       at_count_plus2;
 
-  assign last0       = lanes[0].valid && lanes[0].last;
-  assign last1       = lanes[1].valid && lanes[1].last;
+  assign last0 = lanes[0].valid && lanes[0].last;
+  assign last1 = lanes[1].valid && lanes[1].last;
   assign count_plus1 = count_q + RET_CNT_W'(1);
   assign count_plus2 = count_q + RET_CNT_W'(2);
 
-  always_comb begin
-    unique case ({
-      last0, last1
-    })
-      2'b00:        count_after1 = count_q;
-      2'b01, 2'b10: count_after1 = count_plus1;
-      default:      count_after1 = count_plus2;
-    endcase
-  end
+  // The high half takes its carry from a registered flag of bits [31:1] of
+  // the low half all set, so no carry chain spans the whole count. Mapped as
+  // one 64-bit adder, the chain came out as a ripple that missed setup.
+  assign count_step = 2'(last0) + 2'(last1);
+  assign count_carry = count_low_ones_q && (count_step[1] || (count_step[0] && count_q[0]));
+  assign count_after1 = {
+    count_q[RET_CNT_W-1:COUNT_HALF] + COUNT_HALF'(count_carry),
+    count_q[COUNT_HALF-1:0] + COUNT_HALF'(count_step)
+  };
 
   // The close position compares the boundary with the count and the two
   // counts after it straight from count_q, so no adder lies on the path into
   // the boundary queue's pointers.
-  assign at_count       = count_q == bnd_head.count;
+  assign at_count = count_q == bnd_head.count;
   assign at_count_plus1 = sum_equals(count_q, RET_CNT_W'(1), bnd_head.count);
   assign at_count_plus2 = sum_equals(count_q, RET_CNT_W'(2), bnd_head.count);
 
@@ -291,28 +296,31 @@ module kun_sig_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q      <= '0;
-      open_epoch_q <= '0;
-      valid0_q     <= 1'b0;
-      valid1_q     <= 1'b0;
-      close_pos_q  <= CLOSE_NONE;
-      fold_epoch_q <= '0;
+      count_q          <= '0;
+      count_low_ones_q <= 1'b0;
+      open_epoch_q     <= '0;
+      valid0_q         <= 1'b0;
+      valid1_q         <= 1'b0;
+      close_pos_q      <= CLOSE_NONE;
+      fold_epoch_q     <= '0;
     end else if (count_load_i) begin
-      count_q      <= target_i.count;
-      open_epoch_q <= target_i.epoch;
-      valid0_q     <= 1'b0;
-      valid1_q     <= 1'b0;
-      close_pos_q  <= CLOSE_NONE;
+      count_q          <= target_i.count;
+      count_low_ones_q <= &target_i.count[COUNT_HALF-1:1];
+      open_epoch_q     <= target_i.epoch;
+      valid0_q         <= 1'b0;
+      valid1_q         <= 1'b0;
+      close_pos_q      <= CLOSE_NONE;
     end else if (flush_i) begin
       valid0_q    <= 1'b0;
       valid1_q    <= 1'b0;
       close_pos_q <= CLOSE_NONE;
     end else begin
-      count_q      <= count_after1;
-      valid0_q     <= lanes[0].valid;
-      valid1_q     <= lanes[1].valid;
-      close_pos_q  <= close_pos;
-      fold_epoch_q <= open_epoch_q;
+      count_q          <= count_after1;
+      count_low_ones_q <= &count_after1[COUNT_HALF-1:1];
+      valid0_q         <= lanes[0].valid;
+      valid1_q         <= lanes[1].valid;
+      close_pos_q      <= close_pos;
+      fold_epoch_q     <= open_epoch_q;
       if (bnd_pop) begin
         open_epoch_q <= bnd_head.epoch;
       end
@@ -405,6 +413,8 @@ module kun_sig_engine
 
   `KUN_ASSERT(boundary_queue_never_full, boundary_i.valid |-> bnd_push_ready, clk_i, rst_ni)
   `KUN_ASSERT(lane1_follows_lane0, lanes[1].valid |-> lanes[0].valid, clk_i, rst_ni)
+  `KUN_ASSERT(count_low_ones_exact, count_low_ones_q == (&count_q[COUNT_HALF-1:1]), clk_i, rst_ni)
+  `KUN_ASSERT(count_step_whole, count_after1 == count_q + RET_CNT_W'(count_step), clk_i, rst_ni)
   `KUN_ASSERT(
       close_compare_exact,
       (at_count_plus1 == (count_plus1 == bnd_head.count)) && (at_count_plus2 == (count_plus2 == bnd_head.count)),
