@@ -75,6 +75,7 @@ formal:
 	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_cover cover
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate gate
 	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_cover cover
+	sby -f dv/formal/split_carry.sby -d $(BUILD)/formal/split_carry
 
 # The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
 # module that synth and pnr take, the whole design by default.

@@ -1507,6 +1507,14 @@ constants. Every other constant is the product's.
        pending epoch start, and a verification in a retag cycle
      - smtbmc with yices, depth 16
      - Reached within 11 steps
+   * - Split carry
+     - The free-running count of the counter mirrors and the retirement
+       count of each signature engine carry into their high halves from a
+       registered flag, and each flag equals its low-half bits in every
+       state. The split sums equal the whole 64-bit sums. Simulation never
+       reaches a low-half wrap, which takes 2^32 cycles.
+     - smtbmc with bitwuzla, k-induction of length 2
+     - Proved, 5 s
 
 The times are wall-clock times on the shared 8-core machine under load. The
 whole of ``make formal`` took 12.5 minutes.
