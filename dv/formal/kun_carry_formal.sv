@@ -86,6 +86,8 @@ module kun_carry_formal
     if (rst_ni) begin
       free_flag : assert (u_mirror.free_low_ones_q == (&u_mirror.free_q[HALF-1:0]));
       free_whole : assert (u_mirror.free_count == u_mirror.free_q + XLEN'(u_mirror.free_run_q));
+      sent_flag : assert (u_mirror.sent_low_ones_q == (&u_mirror.sent_q[HALF-1:0]));
+      sent_whole : assert (u_mirror.mcycle_o == u_mirror.sent_q + XLEN'(u_mirror.sent_step_q));
       count_flag : assert (u_engine.count_low_ones_q == (&u_engine.count_q[COUNT_HALF-1:1]));
       count_whole :
       assert (u_engine.count_after1 == u_engine.count_q + RET_CNT_W'(u_engine.count_step));

@@ -164,6 +164,7 @@ module kun_ckpt_mirror
   logic [ HALF-1:0]           restore_high;
   logic [ XLEN-1:0]           sent_q;
   logic                       sent_step_q;
+  logic                       sent_low_ones_q;
 
   assign restore_high = restore_offset_high_q + restore_free_high_q + HALF'(restore_low_q[HALF]);
 
@@ -178,6 +179,7 @@ module kun_ckpt_mirror
       instret_o              <= '0;
       sent_q                 <= '0;
       sent_step_q            <= 1'b0;
+      sent_low_ones_q        <= 1'b0;
     end else begin
       restore_q <= restore_i;
       if (restore_i) begin
@@ -188,18 +190,24 @@ module kun_ckpt_mirror
         restore_instret_step_q <= slot_instret_step_q[target_i];
       end
       if (restore_q) begin
-        instret_o   <= restore_instret_q + XLEN'(restore_instret_step_q);
-        sent_q      <= {restore_high, restore_low_q[HALF-1:0]};
-        sent_step_q <= 1'b0;
+        instret_o       <= restore_instret_q + XLEN'(restore_instret_step_q);
+        sent_q          <= {restore_high, restore_low_q[HALF-1:0]};
+        sent_step_q     <= 1'b0;
+        sent_low_ones_q <= &restore_low_q[HALF-1:0];
       end else begin
-        sent_q      <= mcycle_o;
-        sent_step_q <= free_run_q || lead_run_i;
+        sent_q          <= mcycle_o;
+        sent_step_q     <= free_run_q || lead_run_i;
+        sent_low_ones_q <= &mcycle_o[HALF-1:0];
       end
     end
   end
 
-  // The value sent lags by its step like the counts
-  assign mcycle_o = sent_q + XLEN'(sent_step_q);
+  // The value sent lags by its step like the counts, and its high half takes
+  // the carry from a registered flag as the free count does
+  assign mcycle_o = {
+    sent_q[XLEN-1:HALF] + HALF'(sent_step_q && sent_low_ones_q),
+    sent_q[HALF-1:0] + HALF'(sent_step_q)
+  };
 
   // The instret mirror takes the restored value in the cycle it is ready, with
   // the cores halted. The mcycle value sent keeps counting until the walk
@@ -310,6 +318,7 @@ module kun_ckpt_mirror
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
 
   `KUN_ASSERT(free_low_ones_exact, free_low_ones_q == (&free_q[HALF-1:0]), clk_i, rst_ni)
+  `KUN_ASSERT(sent_low_ones_exact, sent_low_ones_q == (&sent_q[HALF-1:0]), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Checker copies of the whole sums
