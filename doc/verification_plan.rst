@@ -1508,9 +1508,9 @@ constants. Every other constant is the product's.
      - smtbmc with yices, depth 16
      - Reached within 11 steps
    * - Split carry
-     - The free-running count of the counter mirrors and the retirement
-       count of each signature engine carry into their high halves from a
-       registered flag, and each flag equals its low-half bits in every
+     - The free-running count and the mcycle value sent to the restore walk
+       in the counter mirrors, and the retirement count of each signature
+       engine, carry into their high halves from a registered flag, and each flag equals its low-half bits in every
        state. The split sums equal the whole 64-bit sums. Simulation never
        reaches a low-half wrap, which takes 2^32 cycles.
      - smtbmc with bitwuzla, k-induction of length 2
