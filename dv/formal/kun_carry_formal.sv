@@ -88,9 +88,24 @@ module kun_carry_formal
       free_whole : assert (u_mirror.free_count == u_mirror.free_q + XLEN'(u_mirror.free_run_q));
       sent_flag : assert (u_mirror.sent_low_ones_q == (&u_mirror.sent_q[HALF-1:0]));
       sent_whole : assert (u_mirror.mcycle_o == u_mirror.sent_q + XLEN'(u_mirror.sent_step_q));
+      restore_flag :
+      assert (u_mirror.restore_instret_ones_q == (&u_mirror.restore_instret_q[HALF-1:1]));
+      restore_step : assert (u_mirror.restore_instret_step_q <= 2'd2);
+      restore_whole :
+      assert (u_mirror.restore_instret ==
+          u_mirror.restore_instret_q + XLEN'(u_mirror.restore_instret_step_q));
+      save_step : assert (u_mirror.save_instret_step_q <= 2'd2);
       count_flag : assert (u_engine.count_low_ones_q == (&u_engine.count_q[COUNT_HALF-1:1]));
       count_whole :
       assert (u_engine.count_after1 == u_engine.count_q + RET_CNT_W'(u_engine.count_step));
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    always_comb begin
+      if (rst_ni) begin
+        slot_step : assert (u_mirror.slot_instret_step_q[slot] <= 2'd2);
+      end
     end
   end
 

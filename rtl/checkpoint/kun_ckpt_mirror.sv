@@ -161,12 +161,24 @@ module kun_ckpt_mirror
   logic [ HALF-1:0]           restore_free_high_q;
   logic [ XLEN-1:0]           restore_instret_q;
   logic [      1:0]           restore_instret_step_q;
+  logic                       restore_instret_ones_q;
+  logic                       restore_instret_carry;
+  logic [ XLEN-1:0]           restore_instret;
   logic [ HALF-1:0]           restore_high;
   logic [ XLEN-1:0]           sent_q;
   logic                       sent_step_q;
   logic                       sent_low_ones_q;
 
   assign restore_high = restore_offset_high_q + restore_free_high_q + HALF'(restore_low_q[HALF]);
+
+  // The instret base and step are added in halves, the carry taken from a
+  // flag of bits [31:1] of the base all set. A step never exceeds 2.
+  assign restore_instret_carry = restore_instret_ones_q &&
+      (restore_instret_step_q[1] || (restore_instret_step_q[0] && restore_instret_q[0]));
+  assign restore_instret = {
+    restore_instret_q[XLEN-1:HALF] + HALF'(restore_instret_carry),
+    restore_instret_q[HALF-1:0] + HALF'(restore_instret_step_q)
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +188,7 @@ module kun_ckpt_mirror
       restore_free_high_q    <= '0;
       restore_instret_q      <= '0;
       restore_instret_step_q <= '0;
+      restore_instret_ones_q <= 1'b0;
       instret_o              <= '0;
       sent_q                 <= '0;
       sent_step_q            <= 1'b0;
@@ -188,9 +201,10 @@ module kun_ckpt_mirror
         restore_free_high_q <= free_count[XLEN-1:HALF];
         restore_instret_q <= slot_instret_q[target_i];
         restore_instret_step_q <= slot_instret_step_q[target_i];
+        restore_instret_ones_q <= &slot_instret_q[target_i][HALF-1:1];
       end
       if (restore_q) begin
-        instret_o       <= restore_instret_q + XLEN'(restore_instret_step_q);
+        instret_o       <= restore_instret;
         sent_q          <= {restore_high, restore_low_q[HALF-1:0]};
         sent_step_q     <= 1'b0;
         sent_low_ones_q <= &restore_low_q[HALF-1:0];
@@ -318,6 +332,9 @@ module kun_ckpt_mirror
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
 
   `KUN_ASSERT(free_low_ones_exact, free_low_ones_q == (&free_q[HALF-1:0]), clk_i, rst_ni)
+  `KUN_ASSERT(restore_instret_ones_exact, restore_instret_ones_q == (&restore_instret_q[HALF-1:1]),
+              clk_i, rst_ni)
+  `KUN_ASSERT(restore_instret_step_max, restore_instret_step_q <= 2'd2, clk_i, rst_ni)
   `KUN_ASSERT(sent_low_ones_exact, sent_low_ones_q == (&sent_q[HALF-1:0]), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
