@@ -1508,11 +1508,13 @@ constants. Every other constant is the product's.
      - smtbmc with yices, depth 16
      - Reached within 11 steps
    * - Split carry
-     - The free-running count and the mcycle value sent to the restore walk
-       in the counter mirrors, and the retirement count of each signature
-       engine, carry into their high halves from a registered flag, and each flag equals its low-half bits in every
+     - The free-running count, the mcycle value sent to the restore walk
+       and the restored instret in the counter mirrors, and the retirement
+       count of each signature engine, carry into their high halves from a
+       registered flag, and each flag equals its low-half bits in every
        state. The split sums equal the whole 64-bit sums. Simulation never
-       reaches a low-half wrap, which takes 2^32 cycles.
+       reaches a low-half wrap, which takes 2^32 cycles. The instret steps
+       saved per slot never exceed 2.
      - smtbmc with bitwuzla, k-induction of length 2
      - Proved, 5 s
 
