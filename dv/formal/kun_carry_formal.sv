@@ -86,6 +86,9 @@ module kun_carry_formal
     if (rst_ni) begin
       free_flag : assert (u_mirror.free_low_ones_q == (&u_mirror.free_q[HALF-1:0]));
       free_whole : assert (u_mirror.free_count == u_mirror.free_q + XLEN'(u_mirror.free_run_q));
+      mcycle_flag : assert (u_mirror.mcycle_low_ones_q == (&u_mirror.mcycle_q[HALF-1:0]));
+      mcycle_whole :
+      assert (u_mirror.mcycle_count == u_mirror.mcycle_q + XLEN'(u_mirror.mcycle_step_q));
       sent_flag : assert (u_mirror.sent_low_ones_q == (&u_mirror.sent_q[HALF-1:0]));
       sent_whole : assert (u_mirror.mcycle_o == u_mirror.sent_q + XLEN'(u_mirror.sent_step_q));
       restore_flag :
