@@ -1508,8 +1508,8 @@ constants. Every other constant is the product's.
      - smtbmc with yices, depth 16
      - Reached within 11 steps
    * - Split carry
-     - The free-running count, the mcycle value sent to the restore walk
-       and the restored instret in the counter mirrors, and the retirement
+     - The mcycle mirror, the free-running count, the mcycle value sent to
+       the restore walk and the restored instret in the counter mirrors, and the retirement
        count of each signature engine, carry into their high halves from a
        registered flag, and each flag equals its low-half bits in every
        state. The split sums equal the whole 64-bit sums. Simulation never
