@@ -136,12 +136,13 @@ been run or not been met, and what the tests cannot observe.
      - Not measured. The cover points of every mode are collected in every
        top-level run, and those not reached are listed in section 4.
    * - Setup timing at 575 MHz of the whole design
-     - Unmet in the last run of ``make synth``: worst slack -524.2 ps, total
-       -5,955 ps. Every failing path ran from ``core0_halt_ack_i`` or the
-       policy's record output into the 64-bit counters of the checkpoint's
-       counter mirrors. The mirrors were then restructured so that no counter
-       adds in the cycle that decides its increment. The whole design has not
-       been synthesized again since.
+     - Unmet in the last run of ``make synth``: worst slack -8.5 ps,
+       total -11.1 ps, 3 endpoints, every one in the 64-bit mcycle
+       mirror of the checkpoint's counter mirrors (physical design, section
+       3). The runs before it failed in the other counts of the mirrors and
+       in the signature retirement counts, which now carry into their high
+       halves from a registered flag. The timing is taken before placement,
+       and the whole design has not been laid out.
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore
@@ -151,7 +152,7 @@ been run or not been met, and what the tests cannot observe.
      - No top-level test yet. The model checking document gives the case
        each one needs.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
-     - Not run. The whole design synthesizes to 442,436 cells, past the
+     - Not run. The whole design synthesizes to 444,820 cells, past the
        40,000 cells of one layout, and there is no reduced-size build.
    * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
        corner

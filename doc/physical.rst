@@ -83,11 +83,9 @@ false path leaves its recovery and removal to the whole-design layout.
 3 Synthesis
 ===========
 
-The whole design was synthesized and timed by ``make synth`` once the
-rollback sequence drove the restore, so the undo banks and the restore logic
-are kept. The timing is taken before placement, with ideal clocks and without
-wire parasitics, so it bounds the logic delay only. The table gives the
-results.
+The whole design was synthesized and timed by ``make synth``. The timing is
+taken before placement, with ideal clocks and without wire parasitics, so it
+bounds the logic delay only. The table gives the results of the last run.
 
 .. list-table:: Whole design, ``make synth``
    :header-rows: 1
@@ -95,31 +93,45 @@ results.
 
    * - Figure
      - Value
-   * - Standard cells
-     - 442,436
+   * - Standard cells and macros
+     - 444,820
    * - Design area, macros included
-     - 67,262 um^2
+     - 67,507 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
    * - Worst negative slack at the slow corner (setup)
-     - -524.2 ps
+     - -8.5 ps
    * - Total negative slack at the slow corner (setup)
-     - -5,955 ps
+     - -11.1 ps
+   * - Failing endpoints
+     - 3
 
-Every failing path ended in the 64-bit counters of the checkpoint's counter
-mirrors, starting at ``core0_halt_ack_i`` (the leading core's run flag, which
-decided the increment of the free-running count in the same cycle) or at the
-policy's record output (the instret increments of a record pair). The mirrors
-were then restructured so that each increment is registered as a step and
-added in the next cycle, and the checkpoint unit alone met the clock with a
-worst slack of +153.7 ps (``make synth UNIT=kun_checkpoint``). The whole
-design has not been synthesized again since that change. The worst paths
-outside the mirrors had positive slack: the device-range compares from
-``core0_dreq_i`` into the ingress registers (+21.9 ps) and the trailing
-signature count (+48.2 ps).
+Earlier runs failed in the 64-bit counts that add a registered step of at
+most 2 every cycle: the counts of the checkpoint's counter mirrors (worst
+-524.2 ps, then -90.4 ps once each increment was registered as a step) and
+the retirement count of the leading signature engine. ABC mapped each such
+increment as a ripple of OR gates about 20 cells deep, because its speed
+script recovers area on every cone up to the depth of the deepest one, and
+its delay model put the ripple within the period. Rewriting the adder in RTL
+does not survive that mapping, so each count now carries into its high half
+from a registered flag that is set when the low half is all ones (bits [31:1]
+where the step can be 2). No carry chain spans more than 32 bits, and the
+counts and the cycle timing at every port are unchanged. The flags are proved
+equal to the whole sums for every state by ``make formal`` (verification plan,
+section 6). A shorter period given to ABC (``ABC_CLOCK_PERIOD_IN_PS``) changed
+no cell, as the speed script sets no delay target, so the period is left at
+the clock's.
+
+The last run was made before the mcycle mirror was split in the same way,
+and its 3 failing endpoints are all in that mirror, from ``mcycle_q[0]``
+into the high bits of ``mcycle_q`` and ``save_mcycle_high_q`` (-8.5 ps
+worst). The split of the mcycle mirror is in the RTL and its proof passes,
+but the whole design has not been synthesized again since.
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
-table gives the cell counts, which decide how the layout is split.
+table gives the cell counts, which decide how the layout is split. The
+checkpoint and signature rows are from the current RTL,
+the others from older RTL.
 
 .. list-table:: Units, ``make synth UNIT=<module>``
    :header-rows: 1
@@ -135,14 +147,14 @@ table gives the cell counts, which decide how the layout is split.
      - 109,440
      - +481.9 ps
    * - ``kun_checkpoint``
-     - 52,356, of which 32 are macros
-     - +497.3 ps
+     - 64,882, of which 32 are macros
+     - +171.2 ps
    * - ``kun_bus``
      - 48,587
      - +465.2 ps
    * - ``kun_signature``
-     - 47,561
-     - +516.7 ps
+     - 47,801
+     - +381.4 ps
    * - ``kun_ingress``
      - 23,901
      - +366.4 ps
@@ -165,9 +177,9 @@ table gives the cell counts, which decide how the layout is split.
 4 Worst Paths
 =============
 
-The table lists the ten worst paths of the whole design from ``make synth``,
-one per start point and end instance, grouped by the unit they end in. Depth
-counts the cells between the start and end points.
+The table lists the ten worst paths of the last whole-design run of
+``make synth``, one per start point and end instance. Depth counts the cells
+between the start and end points.
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -178,63 +190,60 @@ counts the cells between the start and end points.
      - End point
      - Depth
      - Slack
-   * - control
-     - ``s_apb_pstrb_i[0]``
-     - ``u_control.cfg_o[722]``
-     - 23
-     - +206.8 ps
-   * - bus
-     - ``core0_freq_i[1]``
-     - ``u_bus.err_o[0]``
-     - 22
-     - +232.3 ps
-   * - bus
-     - ``core0_freq_i[1]``
-     - ``u_bus.u_fetch0.gen_id_q[0]``
-     - 21
-     - +252.3 ps
-   * - bus
-     - ``core0_freq_i[1]``
-     - ``u_bus.u_fetch0.u_ar_slice.out_data_o[33]``
-     - 21
-     - +257.5 ps
-   * - bus
-     - ``core0_freq_i[1]``
-     - ``u_bus.u_data1.err_pending_q``
-     - 21
-     - +275.4 ps
-   * - ingress
-     - ``core0_dreq_i[146]``
-     - ``u_ingress.u_lead_requests.stage_q[233]``
-     - 20
-     - +313.2 ps
-   * - ingress
-     - ``core0_dreq_i[146]``
-     - ``u_ingress.u_lead_queue.mem_q[381]``
-     - 20
-     - +314.5 ps
-   * - store buffer
-     - ``u_checkpoint.head_q[1]``
-     - ``u_store_buffer.valid_q[9]``
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_q[0]``
+     - ``u_checkpoint.u_mirror.mcycle_q[61]``
      - 25
-     - +383.3 ps
+     - -8.5 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_q[0]``
+     - ``u_checkpoint.u_mirror.save_mcycle_high_q[31]``
+     - 24
+     - -1.0 ps
+   * - ingress
+     - ``core0_dreq_i[145]``
+     - ``u_ingress.u_lead_requests.stage_q[243]``
+     - 23
+     - +164.2 ps
+   * - ingress
+     - ``core0_dreq_i[145]``
+     - ``u_ingress.u_lead_queue.mem_q[200]``
+     - 23
+     - +165.0 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.instret_step_q[0]``
+     - ``u_checkpoint.u_mirror.instret_q[62]``
+     - 22
+     - +203.4 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.instret_step_q[0]``
+     - ``u_checkpoint.u_mirror.save_instret_q[62]``
+     - 21
+     - +235.1 ps
    * - store buffer
-     - ``u_store_buffer.u_lookup.s2_unc_q[2]``
-     - ``u_store_buffer.u_lookup.s3_unc_first_q[63]``
-     - 19
-     - +391.1 ps
+     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[3]``
+     - ``u_store_buffer.u_lookup.u_forward.s3_unc_first_q[63]``
+     - 22
+     - +241.4 ps
    * - rollback sequencer
      - ``core0_halt_ack_i``
-     - ``u_rollback_seq.wait_q[14]``
-     - 20
-     - +405.8 ps
+     - ``u_rollback_seq.wait_q[17]``
+     - 23
+     - +250.3 ps
+   * - store buffer
+     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[3]``
+     - ``u_store_buffer.u_lookup.u_forward.s3_unc_q``
+     - 21
+     - +257.7 ps
+   * - policy
+     - ``u_rollback_seq.count_load_o``
+     - ``u_policy.u_count.count_o[191]``
+     - 25
+     - +304.1 ps
 
-The seven worst paths start at input ports, so they carry the 520 ps input
-delay and have 1.2 ns for 20 to 23 levels of logic. The deepest register path
-runs from the checkpoint slot head through 25 levels to the store-buffer valid
-bits, and the next ones from the same head reach the policy counters
-(24 levels, +412.9 ps) and the shadow PC (24 levels, +458.4 ps). The
-store-buffer youngest select (19 levels) is the worst path inside one unit.
+The paths that start at input ports carry the 520 ps input delay. The
+remaining 64-bit counts of the counter mirrors, whose increments enter in the
+cycle after they are decided, still lie among the deepest register paths.
 
 5 Layout
 ========
