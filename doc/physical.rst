@@ -130,8 +130,8 @@ but the whole design has not been synthesized again since.
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split. The
-checkpoint and signature rows are from the current RTL,
-the others from older RTL.
+checkpoint and signature rows are from the current RTL, the others from older
+RTL.
 
 .. list-table:: Units, ``make synth UNIT=<module>``
    :header-rows: 1
