@@ -136,13 +136,16 @@ been run or not been met, and what the tests cannot observe.
      - Not measured. The cover points of every mode are collected in every
        top-level run, and those not reached are listed in section 4.
    * - Setup timing at 575 MHz of the whole design
-     - Unmet in the last run of ``make synth``: worst slack -8.5 ps,
-       total -11.1 ps, 3 endpoints, every one in the 64-bit mcycle
-       mirror of the checkpoint's counter mirrors (physical design, section
-       3). The runs before it failed in the other counts of the mirrors and
-       in the signature retirement counts, which now carry into their high
-       halves from a registered flag. The timing is taken before placement,
-       and the whole design has not been laid out.
+     - Unmet in the last run of ``make synth``, on the current RTL: worst
+       slack -60.5 ps, total -120.7 ps, 3 endpoints, all in the
+       store buffer's forwarding stage, where ABC mapped the 64-entry
+       lowest-set-bit pick of ``s2_unc_q`` as an OR ripple. That logic is
+       unchanged and had +241.4 ps in the run before, which failed only in
+       the mcycle mirror (-8.5 ps). The counter mirrors and the signature
+       retirement counts now carry into their high halves from a registered
+       flag and pass. A two-level pick has not been built. The timing is
+       taken before placement, and the whole design has not been laid out
+       (physical design, section 3).
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore

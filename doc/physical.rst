@@ -94,15 +94,15 @@ bounds the logic delay only. The table gives the results of the last run.
    * - Figure
      - Value
    * - Standard cells and macros
-     - 444,820
+     - 443,284
    * - Design area, macros included
-     - 67,507 um^2
+     - 67,394 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
    * - Worst negative slack at the slow corner (setup)
-     - -8.5 ps
+     - -60.5 ps
    * - Total negative slack at the slow corner (setup)
-     - -11.1 ps
+     - -120.7 ps
    * - Failing endpoints
      - 3
 
@@ -122,11 +122,17 @@ section 6). A shorter period given to ABC (``ABC_CLOCK_PERIOD_IN_PS``) changed
 no cell, as the speed script sets no delay target, so the period is left at
 the clock's.
 
-The last run was made before the mcycle mirror was split in the same way,
-and its 3 failing endpoints are all in that mirror, from ``mcycle_q[0]``
-into the high bits of ``mcycle_q`` and ``save_mcycle_high_q`` (-8.5 ps
-worst). The split of the mcycle mirror is in the RTL and its proof passes,
-but the whole design has not been synthesized again since.
+The last run, on the current RTL, fails at 3 endpoints, all in the
+forwarding stage of the store buffer. The lowest set bit of the 64-entry
+uncorrectable vector (``s2_unc_q``) is picked in one cycle by a prefix OR,
+which ABC mapped as a ripple of about 25 OR gates into ``s3_unc_first_q[63]``
+(-60.5 ps) and ``s3_unc_q`` (-34.4 ps). That logic was not changed, and in
+the run before it had +241.4 ps, so the failure comes from the same mapping
+and moves with the rest of the netlist. The run before, with
+the mcycle mirror not yet split, failed only in that mirror (-8.5 ps, total
+-11.1 ps, two endpoints), which now has +288.1 ps. A pick split in two levels
+of 8 with registered group flags would bound the chain as for the counts, but
+it has not been built or run.
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split. The
@@ -190,56 +196,56 @@ between the start and end points.
      - End point
      - Depth
      - Slack
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_q[0]``
-     - ``u_checkpoint.u_mirror.mcycle_q[61]``
+   * - store buffer
+     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[1]``
+     - ``u_store_buffer.u_lookup.u_forward.s3_unc_first_q[63]``
      - 25
-     - -8.5 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_q[0]``
-     - ``u_checkpoint.u_mirror.save_mcycle_high_q[31]``
+     - -60.5 ps
+   * - store buffer
+     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[1]``
+     - ``u_store_buffer.u_lookup.u_forward.s3_unc_q``
      - 24
-     - -1.0 ps
+     - -34.4 ps
    * - ingress
-     - ``core0_dreq_i[145]``
-     - ``u_ingress.u_lead_requests.stage_q[243]``
-     - 23
-     - +164.2 ps
+     - ``core0_dreq_i[144]``
+     - ``u_ingress.u_lead_requests.stage_q[247]``
+     - 27
+     - +51.6 ps
    * - ingress
-     - ``core0_dreq_i[145]``
-     - ``u_ingress.u_lead_queue.mem_q[200]``
-     - 23
-     - +165.0 ps
+     - ``core0_dreq_i[144]``
+     - ``u_ingress.u_lead_queue.mem_q[205]``
+     - 26
+     - +56.9 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.instret_step_q[0]``
      - ``u_checkpoint.u_mirror.instret_q[62]``
-     - 22
-     - +203.4 ps
+     - 26
+     - +77.7 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.instret_step_q[0]``
-     - ``u_checkpoint.u_mirror.save_instret_q[62]``
-     - 21
-     - +235.1 ps
-   * - store buffer
-     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[3]``
-     - ``u_store_buffer.u_lookup.u_forward.s3_unc_first_q[63]``
-     - 22
-     - +241.4 ps
-   * - rollback sequencer
-     - ``core0_halt_ack_i``
-     - ``u_rollback_seq.wait_q[17]``
-     - 23
-     - +250.3 ps
-   * - store buffer
-     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[3]``
-     - ``u_store_buffer.u_lookup.u_forward.s3_unc_q``
-     - 21
-     - +257.7 ps
+     - ``u_checkpoint.u_mirror.save_instret_q[63]``
+     - 26
+     - +119.2 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.free_run_q``
+     - ``u_checkpoint.u_mirror.save_low_q[31]``
+     - 27
+     - +174.8 ps
    * - policy
      - ``u_rollback_seq.count_load_o``
      - ``u_policy.u_count.count_o[191]``
-     - 25
-     - +304.1 ps
+     - 27
+     - +210.5 ps
+   * - policy
+     - ``u_control.u_regs.cfg_o[707]``
+     - ``u_policy.store_hold_o``
+     - 30
+     - +250.0 ps
+   * - rollback sequencer
+     - ``core0_halt_ack_i``
+     - ``u_rollback_seq.wait_q[20]``
+     - 23
+     - +268.9 ps
 
 The paths that start at input ports carry the 520 ps input delay. The
 remaining 64-bit counts of the counter mirrors, whose increments enter in the
