@@ -195,6 +195,16 @@ been run or not been met, and what the tests cannot observe.
        simulated, because the lockstep entry and restore checks of the
        testbench expect the full CSR list. No reduced design has been
        synthesized.
+     - Unmet in the last run of ``make synth``, on the current RTL: worst
+       slack -60.5 ps, total -120.7 ps, 3 endpoints, all in the
+       store buffer's forwarding stage, where ABC mapped the 64-entry
+       lowest-set-bit pick of ``s2_unc_q`` as an OR ripple. That logic is
+       unchanged and had +241.4 ps in the run before, which failed only in
+       the mcycle mirror (-8.5 ps). The counter mirrors and the signature
+       retirement counts now carry into their high halves from a registered
+       flag and pass. A two-level pick has not been built. The timing is
+       taken before placement, and the whole design has not been laid out
+       (physical design, section 3).
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore
@@ -208,7 +218,7 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
-     - Not run. The whole design synthesizes to 442,436 cells, past the
+     - Not run. The whole design synthesizes to 444,820 cells, past the
        40,000 cells of one layout, and there is no reduced-size build.
    * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
        corner

@@ -79,9 +79,12 @@ module kun_ckpt_mirror
   logic [XLEN-1:0] mcycle_d;
   logic            mcycle_step_q;
   logic            mcycle_step_d;
+  logic            mcycle_low_ones_q;
   logic [XLEN-1:0] mcycle_count;
   logic [XLEN-1:0] free_q;
   logic            free_run_q;
+  logic            free_low_ones_q;
+  logic            free_carry;
   logic [XLEN-1:0] free_count;
 
   logic [XLEN-1:0] instret_lane0;
@@ -100,8 +103,19 @@ module kun_ckpt_mirror
   // register lags by its step, and the _count signals hold the counts of the
   // current cycle. The free count's step is free_run_q itself.
   assign instret_count = instret_q + XLEN'(instret_step_q);
-  assign mcycle_count  = mcycle_q + XLEN'(mcycle_step_q);
-  assign free_count    = free_q + XLEN'(free_run_q);
+
+  // The mcycle and free counts take the carry into their high halves from a
+  // registered flag of an all-ones low half, so no carry chain spans a whole
+  // count. Mapped as one 64-bit increment, each chain came out as a ripple
+  // that missed setup.
+  assign mcycle_count = {
+    mcycle_q[XLEN-1:HALF] + HALF'(mcycle_step_q && mcycle_low_ones_q),
+    mcycle_q[HALF-1:0] + HALF'(mcycle_step_q)
+  };
+  assign free_carry = free_run_q && free_low_ones_q;
+  assign free_count = {
+    free_q[XLEN-1:HALF] + HALF'(free_carry), free_q[HALF-1:0] + HALF'(free_run_q)
+  };
 
   // A lane's instret is a base and the retirements still to add to it
   always_comb begin
@@ -139,9 +153,11 @@ module kun_ckpt_mirror
 
   // The target's mcycle offset and the free-running count are added in two
   // halves over two cycles. The walk sends its first write no earlier than
-  // the fourth cycle after the start.
+  // the fourth cycle after the start. A slot keeps instret as a base and a
+  // step, which are added only on the way to the walk.
 
   logic [SLOTS-1:0][XLEN-1:0] slot_instret_q;
+  logic [SLOTS-1:0][     1:0] slot_instret_step_q;
   logic [SLOTS-1:0][XLEN-1:0] slot_offset_q;
 
   logic                       restore_q;
@@ -149,22 +165,39 @@ module kun_ckpt_mirror
   logic [ HALF-1:0]           restore_offset_high_q;
   logic [ HALF-1:0]           restore_free_high_q;
   logic [ XLEN-1:0]           restore_instret_q;
+  logic [      1:0]           restore_instret_step_q;
+  logic                       restore_instret_ones_q;
+  logic                       restore_instret_carry;
+  logic [ XLEN-1:0]           restore_instret;
   logic [ HALF-1:0]           restore_high;
   logic [ XLEN-1:0]           sent_q;
   logic                       sent_step_q;
+  logic                       sent_low_ones_q;
 
   assign restore_high = restore_offset_high_q + restore_free_high_q + HALF'(restore_low_q[HALF]);
 
+  // The instret base and step are added in halves, the carry taken from a
+  // flag of bits [31:1] of the base all set. A step never exceeds 2.
+  assign restore_instret_carry = restore_instret_ones_q &&
+      (restore_instret_step_q[1] || (restore_instret_step_q[0] && restore_instret_q[0]));
+  assign restore_instret = {
+    restore_instret_q[XLEN-1:HALF] + HALF'(restore_instret_carry),
+    restore_instret_q[HALF-1:0] + HALF'(restore_instret_step_q)
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restore_q             <= '0;
-      restore_low_q         <= '0;
-      restore_offset_high_q <= '0;
-      restore_free_high_q   <= '0;
-      restore_instret_q     <= '0;
-      instret_o             <= '0;
-      sent_q                <= '0;
-      sent_step_q           <= 1'b0;
+      restore_q              <= '0;
+      restore_low_q          <= '0;
+      restore_offset_high_q  <= '0;
+      restore_free_high_q    <= '0;
+      restore_instret_q      <= '0;
+      restore_instret_step_q <= '0;
+      restore_instret_ones_q <= 1'b0;
+      instret_o              <= '0;
+      sent_q                 <= '0;
+      sent_step_q            <= 1'b0;
+      sent_low_ones_q        <= 1'b0;
     end else begin
       restore_q <= restore_i;
       if (restore_i) begin
@@ -172,20 +205,28 @@ module kun_ckpt_mirror
         restore_offset_high_q <= slot_offset_q[target_i][XLEN-1:HALF];
         restore_free_high_q <= free_count[XLEN-1:HALF];
         restore_instret_q <= slot_instret_q[target_i];
+        restore_instret_step_q <= slot_instret_step_q[target_i];
+        restore_instret_ones_q <= &slot_instret_q[target_i][HALF-1:1];
       end
       if (restore_q) begin
-        instret_o   <= restore_instret_q;
-        sent_q      <= {restore_high, restore_low_q[HALF-1:0]};
-        sent_step_q <= 1'b0;
+        instret_o       <= restore_instret;
+        sent_q          <= {restore_high, restore_low_q[HALF-1:0]};
+        sent_step_q     <= 1'b0;
+        sent_low_ones_q <= &restore_low_q[HALF-1:0];
       end else begin
-        sent_q      <= mcycle_o;
-        sent_step_q <= free_run_q || lead_run_i;
+        sent_q          <= mcycle_o;
+        sent_step_q     <= free_run_q || lead_run_i;
+        sent_low_ones_q <= &mcycle_o[HALF-1:0];
       end
     end
   end
 
-  // The value sent lags by its step like the counts
-  assign mcycle_o = sent_q + XLEN'(sent_step_q);
+  // The value sent lags by its step like the counts, and its high half takes
+  // the carry from a registered flag as the free count does
+  assign mcycle_o = {
+    sent_q[XLEN-1:HALF] + HALF'(sent_step_q && sent_low_ones_q),
+    sent_q[HALF-1:0] + HALF'(sent_step_q)
+  };
 
   // The instret mirror takes the restored value in the cycle it is ready, with
   // the cores halted. The mcycle value sent keeps counting until the walk
@@ -198,7 +239,7 @@ module kun_ckpt_mirror
     mcycle_step_d  = (load_mcycle == '0) && lead_run_i;
     if (restore_q) begin
       instret_d      = restore_instret_q;
-      instret_step_d = '0;
+      instret_step_d = restore_instret_step_q;
     end
     if (mcycle_sent_i) begin
       mcycle_d      = mcycle_sent_value_i;
@@ -214,21 +255,25 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      instret_q      <= '0;
-      instret_step_q <= '0;
-      mcycle_q       <= '0;
-      mcycle_step_q  <= 1'b0;
-      free_q         <= '0;
-      free_run_q     <= 1'b0;
-      skip_q         <= 1'b0;
+      instret_q         <= '0;
+      instret_step_q    <= '0;
+      mcycle_q          <= '0;
+      mcycle_step_q     <= 1'b0;
+      mcycle_low_ones_q <= 1'b0;
+      free_q            <= '0;
+      free_run_q        <= 1'b0;
+      free_low_ones_q   <= 1'b0;
+      skip_q            <= 1'b0;
     end else begin
-      instret_q      <= instret_d;
-      instret_step_q <= instret_step_d;
-      mcycle_q       <= mcycle_d;
-      mcycle_step_q  <= mcycle_step_d;
-      free_q         <= entry_i ? '0 : free_count;
-      free_run_q     <= !entry_i && (free_run_q || lead_run_i);
-      skip_q         <= !entry_i && !restore_q && skip_d;
+      instret_q         <= instret_d;
+      instret_step_q    <= instret_step_d;
+      mcycle_q          <= mcycle_d;
+      mcycle_step_q     <= mcycle_step_d;
+      mcycle_low_ones_q <= &mcycle_d[HALF-1:0];
+      free_q            <= entry_i ? '0 : free_count;
+      free_run_q        <= !entry_i && (free_run_q || lead_run_i);
+      free_low_ones_q   <= !entry_i && (&free_count[HALF-1:0]);
+      skip_q            <= !entry_i && !restore_q && skip_d;
     end
   end
 
@@ -260,6 +305,7 @@ module kun_ckpt_mirror
       save_mcycle_high_q  <= '0;
       save_free_high_q    <= '0;
       slot_instret_q      <= '0;
+      slot_instret_step_q <= '0;
       slot_offset_q       <= '0;
     end else begin
       save_q <= save_i && !entry_i;
@@ -274,10 +320,12 @@ module kun_ckpt_mirror
 
       if (entry_i) begin
         slot_instret_q[0] <= '0;
-        slot_offset_q[0]  <= '0;
+        slot_instret_step_q[0] <= '0;
+        slot_offset_q[0] <= '0;
       end else if (save_q) begin
-        slot_instret_q[save_slot_q] <= save_instret_q + XLEN'(save_instret_step_q);
-        slot_offset_q[save_slot_q]  <= {save_high, save_low_q[HALF-1:0]};
+        slot_instret_q[save_slot_q] <= save_instret_q;
+        slot_instret_step_q[save_slot_q] <= save_instret_step_q;
+        slot_offset_q[save_slot_q] <= {save_high, save_low_q[HALF-1:0]};
       end
     end
   end
@@ -289,6 +337,13 @@ module kun_ckpt_mirror
   `KUN_ASSERT_INIT(halves_even, (XLEN % 2) == 0)
 
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
+
+  `KUN_ASSERT(mcycle_low_ones_exact, mcycle_low_ones_q == (&mcycle_q[HALF-1:0]), clk_i, rst_ni)
+  `KUN_ASSERT(free_low_ones_exact, free_low_ones_q == (&free_q[HALF-1:0]), clk_i, rst_ni)
+  `KUN_ASSERT(restore_instret_ones_exact, restore_instret_ones_q == (&restore_instret_q[HALF-1:1]),
+              clk_i, rst_ni)
+  `KUN_ASSERT(restore_instret_step_max, restore_instret_step_q <= 2'd2, clk_i, rst_ni)
+  `KUN_ASSERT(sent_low_ones_exact, sent_low_ones_q == (&sent_q[HALF-1:0]), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Checker copies of the whole sums
@@ -302,11 +357,19 @@ module kun_ckpt_mirror
   assign check_restore = slot_offset_q[target_i] + free_count;
   assign check_instret = instret_at_boundary + XLEN'(instret_boundary_step);
 
+  logic [SLOTS-1:0][XLEN-1:0] saved_instret;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      saved_instret[slot] = slot_instret_q[slot] + XLEN'(slot_instret_step_q[slot]);
+    end
+  end
+
   // Every boundary leaves both mirrors in its slot
-  `KUN_ASSERT(mirrors_saved_at_boundary,
-              ($past(save_i && !entry_i, 2) && !$past(entry_i)) |-> ((slot_instret_q[$past
-              (check_slot, 2)] == $past(check_instret, 2)) && (slot_offset_q[$past
-              (check_slot, 2)] == $past(check_offset, 2))), clk_i, rst_ni)
+  `KUN_ASSERT(mirrors_saved_at_boundary, ($past(save_i && !entry_i, 2) && !$past(entry_i)
+                                         ) |-> ((saved_instret[$past(check_slot, 2)] == $past
+                                         (check_instret, 2)) && (slot_offset_q[$past(check_slot, 2)
+                                         ] == $past(check_offset, 2))), clk_i, rst_ni)
 
   `KUN_ASSERT(restore_sum_whole, $past(restore_i, 2) |-> (mcycle_o == $past(check_restore, 2)),
               clk_i, rst_ni)

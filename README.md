@@ -104,7 +104,7 @@ The table lists the make targets.
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
 | `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
-| `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), all unbounded, with cover runs, outside CI |
+| `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, outside CI |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
@@ -128,8 +128,8 @@ testbench memory answers after 40 cycles in every run below.
 | Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason | `make mutants` |
-| Synthesized size, whole design | | 442,436 cells, 67,262 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
-| Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet before the last counter-mirror restructuring: worst -524.2 ps, total -5,955 ps, every failing path in the checkpoint's counter mirrors; not measured again since | `make synth` |
+| Synthesized size, whole design | | 443,284 cells, 67,394 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
+| Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet: worst -60.5 ps, total -120.7 ps over 3 endpoints, all in the store buffer's forwarding pick (`s3_unc_first_q`, `s3_unc_q`); the run before gave -8.5 ps, total -11.1 ps, in the mcycle mirror, since split (doc/physical.rst, section 3) | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |
 | Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells, on older RTL | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
 | Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit, on older RTL | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
