@@ -175,16 +175,20 @@ been run or not been met, and what the tests cannot observe.
      - Not measured. The cover points of every mode are collected in every
        top-level run, and those not reached are listed in section 4.
    * - Setup timing at 575 MHz of the whole design
-     - Unmet in the last run of ``make synth``: worst slack -524.2 ps, total
-       -5,955 ps. Every failing path ran from ``core0_halt_ack_i`` or the
-       policy's record output into the 64-bit counters of the checkpoint's
-       counter mirrors. The mirrors were then restructured so that no counter
-       adds in the cycle that decides its increment. The whole design has not
-       been synthesized again since. The sequencer's ``read_stop_o``, decoded
-       from the registered error reports without a further register, has
-       since been added and feeds the fetch master and read half of set 0,
-       the store buffer's lookup and the io issue, and these paths have not
-       been timed.
+     - Unmet in the last run of ``make synth``, on the current RTL: worst
+       slack -60.5 ps, total -120.7 ps, 3 endpoints, all in the
+       store buffer's forwarding stage, where ABC mapped the 64-entry
+       lowest-set-bit pick of ``s2_unc_q`` as an OR ripple. That logic is
+       unchanged and had +241.4 ps in the run before, which failed only in
+       the mcycle mirror (-8.5 ps). The counter mirrors and the signature
+       retirement counts now carry into their high halves from a registered
+       flag and pass. A two-level pick has not been built. The timing is
+       taken before placement, and the whole design has not been laid out
+       (physical design, section 3). The sequencer's ``read_stop_o`` was
+       added after that run. It is decoded from the registered error reports
+       without a further register and feeds the fetch master, the read half
+       of set 0, the store buffer's lookup and the io issue, and these paths
+       have not been timed.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -195,16 +199,6 @@ been run or not been met, and what the tests cannot observe.
        simulated, because the lockstep entry and restore checks of the
        testbench expect the full CSR list. No reduced design has been
        synthesized.
-     - Unmet in the last run of ``make synth``, on the current RTL: worst
-       slack -60.5 ps, total -120.7 ps, 3 endpoints, all in the
-       store buffer's forwarding stage, where ABC mapped the 64-entry
-       lowest-set-bit pick of ``s2_unc_q`` as an OR ripple. That logic is
-       unchanged and had +241.4 ps in the run before, which failed only in
-       the mcycle mirror (-8.5 ps). The counter mirrors and the signature
-       retirement counts now carry into their high halves from a registered
-       flag and pass. A two-level pick has not been built. The timing is
-       taken before placement, and the whole design has not been laid out
-       (physical design, section 3).
    * - Formal in CI
      - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
        and 4 store-buffer entries, leave the AXI channels and the restore
@@ -218,8 +212,9 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
-     - Not run. The whole design synthesizes to 444,820 cells, past the
-       40,000 cells of one layout, and there is no reduced-size build.
+     - Not run. The whole design synthesizes to 443,284 cells, past the
+       40,000 cells of one layout. The reduced sizes of the interface,
+       section 1.1, have not been synthesized or laid out.
    * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
        corner
      - Unmet on older RTL. The layout stopped in clock-tree synthesis with a
