@@ -122,12 +122,6 @@ runs in CI without failing it. The table names each one.
        section 5.8). When the last epoch opened in mode 1 verifies in that
        time, the mismatch escalates instead of rolling back. Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``halt_timeout_with_held_request``
-     - A leading core that keeps a data request presented and never
-       acknowledges the rollback halt is never timed out. Section 10 holds
-       its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
-       not count a cycle with the request held, so the quiesce waits for
-       ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
        ``exit_pc_load_in_rollback``
      - An error report in the cycle that ends the exit's drain wait does not

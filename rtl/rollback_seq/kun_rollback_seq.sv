@@ -449,13 +449,16 @@ module kun_rollback_seq
       end
     end
 
-    // Waits for an acknowledge do not count while the bus is busy or while
-    // the core's own data request is held by ready low
+    // Waits for an acknowledge do not count while the bus is busy, nor while
+    // a draining halt holds the core's own data request by ready low. A halt
+    // without drain holds the request itself until the acknowledge, so there
+    // the held cycles count.
     for (int core = 0; core < NUM_CORES; core++) begin
       wait_d[core] = wait_q[core];
       if (!waiting_ack[core] || (state_d != state_q)) begin
         wait_d[core] = '0;
-      end else if (bus_idle && !core_held_i[core] && (wait_q[core] != cfg_i.ack_timeout)) begin
+      end else if (bus_idle && !(core_held_i[core] && core_restore_o[core].halt_drain) &&
+                   (wait_q[core] != cfg_i.ack_timeout)) begin
         wait_d[core] = wait_q[core] + 1'b1;
       end
     end

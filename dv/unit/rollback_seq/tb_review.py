@@ -125,13 +125,13 @@ async def target_logged_at_freeze(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def halt_timeout_with_held_request(dut):
-    """Expected to fail. Interface 5.8 and 9.2 escalate with cause 11 when a
-    halt acknowledge is missing during a rollback. The leading core here
-    keeps a data request presented and never acknowledges. Section 10 holds
-    its dreq_ready_o low until the acknowledge, and section 3.6 does not
-    count a cycle with the request held, so the timer never runs."""
+    """Interface 5.8 and 9.2 escalate with cause 11 when a halt acknowledge
+    is missing during a rollback. The leading core here keeps a data request
+    presented and never acknowledges. Section 10 holds its dreq_ready_o low
+    until the acknowledge, and section 3.6 counts such a cycle because the
+    halt is not draining."""
     timeout = 20
     bench = await lockstep_bench(dut, SEED + 904, 2)
     bench.cfg = make_cfg(MODE_ROLLBACK, 2, timeout)
