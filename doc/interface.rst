@@ -719,7 +719,11 @@ The restore port follows the rules below.
   leading core and must still receive what the leading core received after
   its own resume.
 * ``halt_ack_i`` is a level, high while the core is halted, and falls within
-  one cycle after ``halt_req`` falls.
+  one cycle after ``halt_req`` falls. The block takes it as the acknowledge
+  of a halt only from the second cycle of that core's ``halt_req``, so an
+  acknowledge left high from a previous halt does not count for a halt that
+  rises again just after the release (a mode change written during a
+  rollback or the lockstep entry).
 * Register writes, ``pc_load`` and ``inv_req`` are given only while
   ``halt_req`` and ``halt_ack_i`` are both high. Up to two register writes are
   given per cycle. Both lanes never write the same register in one cycle.

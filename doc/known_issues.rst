@@ -136,16 +136,6 @@ runs in CI without failing it. The table names each one.
        1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
        the simulation. Interface, section 4.6, escalates such a mismatch.
        Marked ``xfail`` (strict=False) in pytest.
-   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
-       with ``tb_review_exit``
-     - A MODE write to split during a rollback starts the exit's draining
-       halt in the cycle after the resume. The trailing core's acknowledge of
-       the rollback halt is still high for SKEW cycles, so a leading core that
-       acknowledges the draining halt within that time lets the exit pass its
-       halt wait, and ``pc_load`` is later given without the trailing
-       core's acknowledge (interface, sections 3.6 and 9.4). The
-       ``pc_load_only_when_halted`` assertion stops the simulation. Marked
-       ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

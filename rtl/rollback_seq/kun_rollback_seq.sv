@@ -175,16 +175,29 @@ module kun_rollback_seq
 
   // Each core's timer starts at the halt_req that the core itself sees, which
   // for the trailing core in lockstep is SKEW cycles after the leading one.
+  // An acknowledge counts only once the core's own halt_req of the current
+  // halt has been high for a cycle. A halt that rises right after a resume
+  // would otherwise pass on the acknowledge of the previous halt, which the
+  // trailing core holds until its own release SKEW cycles later.
   logic                 bus_idle;
   logic                 halt_wait;
   logic                 inv_wait;
+  logic [NUM_CORES-1:0] port_halt;
+  logic [NUM_CORES-1:0] port_halt_q;
+  logic [NUM_CORES-1:0] halt_acked;
   logic [NUM_CORES-1:0] ack_expired;
 
   assign bus_idle = &bus_rd_idle_i && &bus_wr_idle_i;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      waiting_ack[core] = (halt_wait && core_restore_o[core].halt_req && !core_halt_ack_i[core]) ||
+      port_halt[core] = core_restore_o[core].halt_req;
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      waiting_ack[core] = (halt_wait && port_halt[core] && !halt_acked[core]) ||
                           (inv_wait && !inv_seen_q[core]);
       ack_expired[core] = waiting_ack[core] && (wait_q[core] == cfg_i.ack_timeout);
     end
@@ -242,7 +255,7 @@ module kun_rollback_seq
       // Split start and split running
       SEQ_SPLIT_ACK: begin
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           pc_split_d = 1'b1;
           state_d    = SEQ_SPLIT_LOAD;
         end
@@ -267,7 +280,7 @@ module kun_rollback_seq
       SEQ_ENTRY_HALT: begin
         halt_d    = '1;
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           state_d = SEQ_ENTRY_DRAIN;
         end
       end
@@ -326,7 +339,7 @@ module kun_rollback_seq
       // instruction they completed.
       SEQ_EXIT_HALT: begin
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           state_d = SEQ_EXIT_CLOSE;
         end
       end
@@ -359,7 +372,7 @@ module kun_rollback_seq
         if (settle_q != SETTLE_W'(QUIESCE_MIN)) begin
           settle_d = settle_q + SETTLE_W'(1);
         end
-        if (&core_halt_ack_i && bus_rd_idle_i[LEAD] && io_idle_i &&
+        if (&halt_acked && bus_rd_idle_i[LEAD] && io_idle_i &&
             (settle_q == SETTLE_W'(QUIESCE_MIN)) && (retire_gap_q == DRAIN_W'(RECORD_DRAIN))) begin
           squash_d        = 1'b1;
           restore_start_d = 1'b1;
@@ -638,6 +651,35 @@ module kun_rollback_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Halt acknowledges
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_halt_q <= '1;
+    end else begin
+      port_halt_q <= port_halt;
+    end
+  end
+
+  // In lockstep the trailing core's halt_req belongs to the leading core's
+  // current halt only once that halt has been high for SKEW + 1 cycles.
+  logic [ MAX_SKEW-1:0] halt_span;
+  logic [NUM_CORES-1:0] halt_current;
+
+  always_comb begin
+    for (int tap = 0; tap < MAX_SKEW; tap++) begin
+      halt_span[tap] = halt_line_q[tap] || ($clog2(MAX_SKEW)'(tap) > skew_tap);
+    end
+    halt_current = port_halt & port_halt_q;
+    if (mode_q != MODE_SPLIT) begin
+      halt_current[TRAIL] = halt_current[TRAIL] && halt_q[LEAD] && &halt_span;
+    end
+  end
+
+  assign halt_acked = core_halt_ack_i & halt_current;
+
+  // ---------------------------------------------------------------------------
   // Restore ports
   // ---------------------------------------------------------------------------
 
@@ -740,15 +782,8 @@ module kun_rollback_seq
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic [NUM_CORES-1:0] port_halt;
-  logic                 port_load;
-  logic                 port_write;
-
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      port_halt[core] = core_restore_o[core].halt_req;
-    end
-  end
+  logic port_load;
+  logic port_write;
 
   assign port_load = pc_split_q || pc_lock_q || pc_exit_q || pc_restore_q;
   assign port_write = core_restore_o[LEAD].wr[0].valid || core_restore_o[LEAD].wr[1].valid || inv_q;
@@ -778,7 +813,7 @@ module kun_rollback_seq
   `KUN_ASSERT(one_rollback_in_flight, rollback_start_q |-> !$past(rolling_back), clk_i, rst_ni)
   logic quiesced;
 
-  assign quiesced = (state_q == SEQ_RB_QUIESCE) && &core_halt_ack_i && bus_rd_idle_i[LEAD] &&
+  assign quiesced = (state_q == SEQ_RB_QUIESCE) && &halt_acked && bus_rd_idle_i[LEAD] &&
                     io_idle_i && (retire_gap_q == DRAIN_W'(RECORD_DRAIN));
 
   `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)

@@ -17,15 +17,15 @@ from tb_rollback import lockstep_bench, mismatch  # noqa: E402
 CFG_TIMEOUT = 400
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_after_rollback_stale_ack(dut):
-    """Expected to fail. A MODE write to split during a rollback starts the
-    exit's draining halt in the cycle after the resume. The trailing core is
-    released SKEW cycles after the leading one, and its acknowledge of the
-    rollback halt is still high when a fast leading core acknowledges the
-    draining halt, so the exit passes its halt wait. Interface 3.6 gives
-    pc_load only while both halt_req and halt_ack_i are high, and 9.4 has the
-    trailing core present its stores before the switch."""
+    """A MODE write to split during a rollback starts the exit's draining
+    halt in the cycle after the resume. The trailing core is released SKEW
+    cycles after the leading one, and its acknowledge of the rollback halt is
+    still high when a fast leading core acknowledges the draining halt. The
+    exit must not pass its halt wait on it. Interface 3.6 gives pc_load only
+    while both halt_req and halt_ack_i are high, and 9.4 has the trailing
+    core present its stores before the switch."""
     skew = 4
     bench = await lockstep_bench(dut, SEED + 921, skew)
     bench.cores[0].halt_delay = (2, 2)

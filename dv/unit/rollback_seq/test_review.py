@@ -58,15 +58,13 @@ def test_rollback_seq_review():
 ASSERTION_CASES = {
     "tb_review_switch": "a mismatch in the cycle of the switch to mode 1 starts a rollback "
                         "and the mode changes to 1 during it (rollback_only_in_mode_2)",
-    "tb_review_exit": "an exit started at a rollback resume passes its halt wait on the "
-                      "trailing core's stale acknowledge (pc_load_only_when_halted)",
 }
 
 
 @pytest.mark.parametrize("module", [
     pytest.param(module, marks=pytest.mark.xfail(strict=False, reason=reason))
     for module, reason in ASSERTION_CASES.items()
-])
+] + ["tb_review_exit"])
 def test_rollback_seq_review_assertion(module):
     tests, failed = run(module)
     assert tests > 0
