@@ -912,7 +912,8 @@ An epoch opened in mode 1 keeps no undo log. A mismatch rolls back only when
 the oldest unverified epoch and every younger one were opened in mode 2.
 Otherwise it escalates as in mode 1, with its own cause in ERR_INFO. From the
 boundary at which mode 1 takes effect every mismatch therefore escalates,
-including one found in an epoch that was opened in mode 2, and after a change
+including one found in an epoch that was opened in mode 2 and one detected in
+the cycle in which that boundary is placed, and after a change
 to mode 2 a mismatch escalates until every epoch opened in mode 1 has
 verified.
 

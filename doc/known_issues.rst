@@ -129,13 +129,6 @@ runs in CI without failing it. The table names each one.
        it (interface, sections 3.6 and 8), and in a rollback they get it in
        the cycle after detection, ahead of the target's ``pc_load``
        (interface, section 10). Marked ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
-       with ``tb_review_switch``
-     - A mismatch detected in the cycle of the boundary at which mode 1
-       takes effect starts a rollback, and the sequencer's mode changes to
-       1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
-       the simulation. Interface, section 4.6, escalates such a mismatch.
-       Marked ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

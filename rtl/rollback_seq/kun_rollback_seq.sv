@@ -145,8 +145,14 @@ module kun_rollback_seq
 
   // In mode 2 a mismatch starts a rollback from lockstep operation and from
   // every step of the exit, and joins one in progress. Every other mismatch
-  // in a lockstep mode escalates, and fatal errors escalate at once.
-  assign can_roll_back = (mode_q == MODE_ROLLBACK) &&
+  // in a lockstep mode escalates, and fatal errors escalate at once. A
+  // mismatch in the cycle of the boundary at which mode 1 takes effect
+  // escalates too, because the rollback would run in mode 1.
+  logic switch_to_detect;
+
+  assign switch_to_detect = (state_q == SEQ_RUN_LOCK) && (cfg_i.mode_req == MODE_DETECT) &&
+                            mode_switch_i;
+  assign can_roll_back = (mode_q == MODE_ROLLBACK) && !switch_to_detect &&
                          ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
                           (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
   assign retry_spent = (retry_q >= cfg_i.retry_limit);

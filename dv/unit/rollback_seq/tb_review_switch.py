@@ -17,14 +17,12 @@ from tb_rollback import lockstep_bench, mismatch  # noqa: E402
 CFG_TIMEOUT = 400
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def mismatch_at_switch_to_detect(dut):
-    """Expected to fail. The boundary at which mode 1 takes effect meets a
-    mismatch in the same cycle. Interface 4.6 escalates every mismatch from
-    that boundary on, and a rollback, if one starts, must run in mode 2
-    (the checkpoint unit logs no undo word and keeps every bank off in
-    mode 1). The sequencer starts a rollback and changes its mode to 1 in
-    the next cycle."""
+    """The boundary at which mode 1 takes effect meets a mismatch in the same
+    cycle. Interface 4.6 escalates every mismatch from that boundary on, and
+    a rollback, if one starts, must run in mode 2 (the checkpoint unit logs
+    no undo word and keeps every bank off in mode 1)."""
     skew = 2
     bench = await lockstep_bench(dut, SEED + 920, skew)
     bench.cfg = make_cfg(MODE_DETECT, skew, CFG_TIMEOUT)

@@ -53,18 +53,9 @@ def test_rollback_seq_review():
     assert failed == 0, f"{failed} of {tests} rollback_seq review tests failed"
 
 
-# In these cases one of the sequencer's own assertions fires, and Verilator
-# stops the simulation there, so each case runs alone.
-ASSERTION_CASES = {
-    "tb_review_switch": "a mismatch in the cycle of the switch to mode 1 starts a rollback "
-                        "and the mode changes to 1 during it (rollback_only_in_mode_2)",
-}
-
-
-@pytest.mark.parametrize("module", [
-    pytest.param(module, marks=pytest.mark.xfail(strict=False, reason=reason))
-    for module, reason in ASSERTION_CASES.items()
-] + ["tb_review_exit"])
+# In these cases one of the sequencer's own assertions would fire, and
+# Verilator stops the simulation there, so each case runs alone.
+@pytest.mark.parametrize("module", ["tb_review_switch", "tb_review_exit"])
 def test_rollback_seq_review_assertion(module):
     tests, failed = run(module)
     assert tests > 0
