@@ -122,13 +122,6 @@ runs in CI without failing it. The table names each one.
        section 5.8). When the last epoch opened in mode 1 verifies in that
        time, the mismatch escalates instead of rolling back. Marked
        ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
-       ``exit_pc_load_in_rollback``
-     - An error report in the cycle that ends the exit's drain wait does not
-       clear the exit's ``pc_load``. After an escalation the cores still get
-       it (interface, sections 3.6 and 8), and in a rollback they get it in
-       the cycle after detection, ahead of the target's ``pc_load``
-       (interface, section 10). Marked ``expect_fail`` in cocotb.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

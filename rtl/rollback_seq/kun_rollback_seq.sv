@@ -434,8 +434,12 @@ module kun_rollback_seq
     // checks, which only choose between rollback and escalation.
     if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
         !escalate_q) begin
-      halt_d  = '1;
-      drain_d = 1'b0;
+      halt_d       = '1;
+      drain_d      = 1'b0;
+      pc_split_d   = 1'b0;
+      pc_lock_d    = 1'b0;
+      pc_exit_d    = 1'b0;
+      pc_restore_d = 1'b0;
       if (retry_spent) begin
         retry_err_d = 1'b1;
       end else if (target_i.logged) begin
@@ -458,9 +462,12 @@ module kun_rollback_seq
       timeout_d       = |ack_expired;
       state_d         = SEQ_ESCALATED;
 
-      // A rollback in progress ends here
+      // A rollback or mode change in progress ends here
       restore_start_d = 1'b0;
       resumed_d       = 1'b0;
+      pc_split_d      = 1'b0;
+      pc_lock_d       = 1'b0;
+      pc_exit_d       = 1'b0;
       pc_restore_d    = 1'b0;
       inv_d           = 1'b0;
       if (rolling_back) begin

@@ -185,13 +185,11 @@ def pc_loads(bench, begin, end):
             if bench.history[t]["restore"][0]["pc_load"]]
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_pc_load_after_escalation(dut):
-    """Expected to fail. A fatal error in the cycle that ends the exit's
-    drain wait escalates. Interface 3.6 and 8: the escalation holds the cores
-    halted and neither restores nor resumes them. The exit's pc_load strobe
-    is not cleared by the escalation and reaches the cores in the next
-    cycle."""
+    """A fatal error in the cycle that ends the exit's drain wait escalates.
+    Interface 3.6 and 8: the escalation holds the cores halted and neither
+    restores nor resumes them, so the exit's pc_load must not reach them."""
     bench = await lockstep_bench(dut, SEED + 906, 2)
     fatal = await exit_drain_end(bench, ERR_SB_ECC)
     await bench.run(20)
@@ -206,12 +204,11 @@ async def exit_pc_load_after_escalation(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_pc_load_in_rollback(dut):
-    """Expected to fail. A mismatch in the cycle that ends the exit's drain
-    wait starts a rollback. Interface 10 gives one pc_load, with the
-    target's start PC after the last restore write. The exit's pc_load with
-    the split PCs also reaches the cores, in the cycle after detection."""
+    """A mismatch in the cycle that ends the exit's drain wait starts a
+    rollback. Interface 10 gives one pc_load, with the target's start PC
+    after the last restore write, and no exit pc_load with the split PCs."""
     bench = await lockstep_bench(dut, SEED + 907, 2)
     detect = await exit_drain_end(bench, ERR_CRC)
     resume = await bench.wait_for("resume", lambda s: not halt(s, 0), 400)
