@@ -1100,9 +1100,13 @@ again from its draining halt after the resume.
 Each rollback increments a retry counter. The counter is cleared when an epoch
 that was opened after the forced post-rollback epoch verifies, which is the
 second epoch verified after the resume and the first sign of progress past the
-restore point. Lockstep entry also clears it. A mismatch found while the
-counter equals or exceeds RETRY_LIMIT escalates instead of starting a
-rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
+restore point. Such a verify in the detection cycle or the cycle after it
+still clears the count of the earlier rollbacks, and the counter then stands
+at 1 for the new rollback. Lockstep entry also clears it. A mismatch found
+while the counter equals or exceeds RETRY_LIMIT escalates instead of starting
+a rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
+counter is compared as it stands in the detection cycle, before a clear by a
+verify in that cycle. Such
 a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
 of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
 cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.

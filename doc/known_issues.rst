@@ -109,13 +109,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
-       ``retry_clear_after_detection``
-     - An epoch opened after the forced post-rollback epoch that verifies in
-       the detection cycle or in the cycle after it does not clear the retry
-       counter (interface, section 5.8). The new rollback then counts on from
-       the old value, so one rollback fewer is made before ERR_RETRY_LIMIT.
-       Marked ``expect_fail`` in cocotb.
    * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
      - The sequencer judges whether the target was opened in mode 2 in the
        detection cycle, but the target is taken two cycles later (interface,

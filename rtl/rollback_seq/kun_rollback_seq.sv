@@ -110,6 +110,7 @@ module kun_rollback_seq
   logic       [  RETRY_W-1:0]                    retry_q;
   logic       [          1:0]                    progress_d;
   logic       [          1:0]                    progress_q;
+  logic                                          rollback_start_q;
 
   // One-cycle strobes
   logic                                          pc_split_d;
@@ -156,6 +157,14 @@ module kun_rollback_seq
                          ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
                           (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
   assign retry_spent = (retry_q >= cfg_i.retry_limit);
+
+  // Progress past the restore point
+  logic progress_count;
+  logic progress_clear;
+
+  assign progress_count = verified_i.valid && (!rolling_back || rollback_start_q) &&
+                          (progress_q != 2'd2);
+  assign progress_clear = progress_count && (progress_q == 2'd1);
 
   always_comb begin
     mismatch       = 1'b0;
@@ -422,12 +431,17 @@ module kun_rollback_seq
     endcase
 
     // Retry counter, cleared once an epoch opened after the forced
-    // post-rollback epoch verifies, which is the second verify after it
-    if (verified_i.valid && !rolling_back && (progress_q != 2'd2)) begin
+    // post-rollback epoch verifies, which is the second verify after it.
+    // Verifies count up to the cycle after detection. One in that cycle
+    // clears the count made before the new rollback, which then stands at 1.
+    if (progress_clear) begin
+      retry_d = rollback_start_q ? RETRY_W'(1) : '0;
+    end
+    if (progress_count) begin
       progress_d = progress_q + 2'd1;
-      if (progress_q == 2'd1) begin
-        retry_d = '0;
-      end
+    end
+    if (rollback_start_q) begin
+      progress_d = '0;
     end
 
     // Detection in mode 2. The halt does not wait for the retry and target
@@ -444,8 +458,7 @@ module kun_rollback_seq
         retry_err_d = 1'b1;
       end else if (target_i.logged) begin
         rollback_start_d = 1'b1;
-        retry_d          = retry_q + RETRY_W'(1);
-        progress_d       = '0;
+        retry_d          = (progress_clear ? '0 : retry_q) + RETRY_W'(1);
         settle_d         = '0;
         state_d          = SEQ_RB_QUIESCE;
       end
@@ -503,7 +516,6 @@ module kun_rollback_seq
   logic     epoch_entry_q;
   logic     count_load_q;
   logic     squash_q;
-  logic     rollback_start_q;
   logic     restore_start_q;
   logic     rb_squash_q;
   logic     resumed_q;
@@ -833,8 +845,10 @@ module kun_rollback_seq
   `KUN_ASSERT(restore_while_frozen,
               (restore_start_q || (count_load_q && rolling_back)) |-> freeze_o, clk_i, rst_ni)
   `KUN_ASSERT(retry_below_limit, rollback_start_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
-  `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
-                           (retry_q) + RETRY_W'(1)) && rollback_start_q)), clk_i, rst_ni)
+  `KUN_ASSERT(retry_steps,
+              (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past(retry_q)
+              + RETRY_W'(1)) && rollback_start_q) || ((retry_q == RETRY_W'(1)) && $past
+              (rollback_start_q))), clk_i, rst_ni)
   `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
 
   `KUN_COVER(rollback_joined, rolling_back && mismatch, clk_i, rst_ni)

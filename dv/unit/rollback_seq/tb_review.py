@@ -85,18 +85,17 @@ async def progress_at_detection(dut, seed, offset):
     bench.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def retry_clear_in_detection_cycle(dut):
-    """Expected to fail: the detection overrides the counter clear of a verify
-    in the same cycle, so the counter keeps its old count plus one."""
+    """The counter clear of a verify in the detection cycle is kept, and the
+    new rollback counts from zero."""
     await progress_at_detection(dut, SEED + 900, offset=0)
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def retry_clear_after_detection(dut):
-    """Expected to fail: a verify in the cycle after detection is not counted
-    as progress, because the progress count stops once the rollback state is
-    entered."""
+    """A verify in the cycle after detection, the last cycle in which epochs
+    verify, still counts as progress."""
     await progress_at_detection(dut, SEED + 901, offset=1)
 
 
