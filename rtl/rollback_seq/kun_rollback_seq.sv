@@ -851,6 +851,50 @@ module kun_rollback_seq
               (rollback_start_q))), clk_i, rst_ni)
   `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
 
+  // Trailing halt and acknowledges
+  localparam int unsigned AGE_W = $clog2(MAX_SKEW + 2);
+
+  logic [NUM_CORES-1:0] port_drain;
+  logic [    AGE_W-1:0] lead_halt_age_q;
+  logic                 halt_wait_passed;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      port_drain[core] = core_restore_o[core].halt_drain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_halt_age_q <= '0;
+    end else if (!halt_q[LEAD]) begin
+      lead_halt_age_q <= '0;
+    end else if (lead_halt_age_q != AGE_W'(MAX_SKEW + 1)) begin
+      lead_halt_age_q <= lead_halt_age_q + AGE_W'(1);
+    end
+  end
+
+  assign halt_wait_passed = ((state_q == SEQ_SPLIT_ACK) && (state_d == SEQ_SPLIT_LOAD)) ||
+      ((state_q == SEQ_ENTRY_HALT) && (state_d == SEQ_ENTRY_DRAIN)) ||
+      ((state_q == SEQ_EXIT_HALT) && (state_d == SEQ_EXIT_CLOSE)) ||
+      ((state_q == SEQ_RB_QUIESCE) && (state_d == SEQ_RB_LOAD));
+
+  for (genvar delay = 1; delay <= MAX_SKEW; delay++) begin : g_trail_delay
+    `KUN_ASSERT(
+        trail_halt_follows_lead,
+        (((mode_q != MODE_SPLIT) && (skew_q == SKEW_W'(delay))) |-> ((port_halt[TRAIL] == $past(
+        port_halt[LEAD], delay)) && (port_drain[TRAIL] == $past(port_drain[LEAD], delay)))), clk_i,
+        rst_ni)
+  end
+
+  `KUN_ASSERT(ack_after_own_halt,
+              halt_wait_passed |-> &(core_halt_ack_i & port_halt & port_halt_q), clk_i, rst_ni)
+  `KUN_ASSERT(trail_ack_after_lead_halt,
+              (halt_wait_passed && (mode_q != MODE_SPLIT)) |-> (lead_halt_age_q > AGE_W'(skew_q)),
+              clk_i, rst_ni)
+  `KUN_ASSERT(no_port_action_when_escalated, escalate_q |-> !(port_load || port_write), clk_i,
+              rst_ni)
+
   `KUN_COVER(rollback_joined, rolling_back && mismatch, clk_i, rst_ni)
   `KUN_COVER(retry_limit_reached, retry_err_d, clk_i, rst_ni)
   `KUN_COVER(escalation_in_rollback, rolling_back && escalate_d, clk_i, rst_ni)
