@@ -2262,7 +2262,7 @@ given in the table.
        (section 3.6)
    * - Uncorrectable ECC error in an undo word or shadow entry during the
        restore
-     - Escalation
+     - Escalation. The word is written to neither core.
    * - Mismatch while undo banks are waking from retention
      - The restore waits for the wake, which is overlapped with the source
        selection. No undo word is lost.

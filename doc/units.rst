@@ -367,7 +367,9 @@ first write of the walk, and replace the decoded words of entries 64
 (minstret) and 65 (mcycle), whose check bits are then ignored. The compared store
 count is checked against each closed slot's end in two 16-bit halves,
 registered ahead of the commit. Source selection takes two cycles and the walk
-runs through the (72,64) decoder in a pipeline of up to four stages. State is
+runs through the (72,64) decoder in a pipeline of up to four stages. A word
+with an uncorrectable error is reported on ``err_o`` in the cycle its write
+would have gone out, and that write is dropped. State is
 the slot array, the bank power state machines, the wake queues, the walk
 pointer, the two mirrors with the free-running count and each slot's copy
 of them.

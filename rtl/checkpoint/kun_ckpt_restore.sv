@@ -265,8 +265,9 @@ module kun_ckpt_restore
       corrected_q <= 1'b0;
     end else begin
       corrected_q <= |(single_err & checked);
+      // An uncorrectable word is reported and never written to a core
       for (int port = 0; port < NUM_LANES; port++) begin
-        rest_wr_q[port].valid <= word_q[port].valid;
+        rest_wr_q[port].valid <= word_q[port].valid && !(checked[port] && double_err[port]);
         rest_wr_q[port].idx   <= word_q[port].idx;
         if (word_q[port].idx == MINSTRET_ENTRY) begin
           rest_wr_q[port].data <= instret_i;

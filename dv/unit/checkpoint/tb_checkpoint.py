@@ -510,12 +510,17 @@ async def rollback(bench, traffic, wait=0, poke=None):
         assert bench.n - start < 200, "restore did not finish"
     took = bench.restore_done_at - start
 
-    # Every entry exactly once with its value at the target boundary
+    # Every entry exactly once with its value at the target boundary, except
+    # that an uncorrectable word is reported and never written to a core
     written = {}
     for _, idx, data in bench.rest_writes:
         assert idx not in written, f"entry {idx} written twice"
         written[idx] = data
-    assert sorted(written) == list(range(NUM_SHADOW)), "entries missing from the walk"
+    bad_idx = {idx for _, idx in bad}
+    assert not bad_idx & set(written), \
+        f"uncorrectable entries {sorted(bad_idx & set(written))} written"
+    assert sorted(written) == sorted(set(range(NUM_SHADOW)) - bad_idx), \
+        "entries missing from the walk"
     # mcycle is the target's offset plus the free-running count when it is
     # sent, taken up to MCYCLE_SEND_LAG cycles ahead of the write
     free_at_send, sent = bench.mcycle_sent
@@ -523,7 +528,6 @@ async def rollback(bench, traffic, wait=0, poke=None):
     assert 0 <= (current - sent) & MASK64 <= MCYCLE_SEND_LAG, \
         f"mcycle restored {sent:#x}, current value at the write {current:#x}"
     expected[MCYCLE_ENTRY] = sent
-    bad_idx = {idx for _, idx in bad}
     for idx in range(NUM_SHADOW):
         if idx not in bad_idx:
             assert written[idx] == expected[idx], \
