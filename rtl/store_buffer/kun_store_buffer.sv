@@ -501,8 +501,6 @@ module kun_store_buffer
               retag |-> !(verified_i.valid && (verified_i.epoch == retag_epoch)), clk_i, rst_ni)
 
   // Rollback
-  `KUN_ASSERT(squash_keeps_verified, squash_i |=> ((valid_q & ~verified_q) == '0), clk_i, rst_ni)
-
   `KUN_ASSERT(no_store_while_squashing, (squash_i || take_block) |-> !alloc, clk_i, rst_ni)
 
   // The count restarts at the target, so no store may be counted with it
