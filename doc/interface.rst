@@ -1111,6 +1111,9 @@ a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
 of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
 cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
+This is decided when the target is taken, two cycles after detection, so the
+cores are then already halted without drain and the escalation follows in
+the next cycle.
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt
 acknowledges and both invalidate acknowledges. An error that escalates
@@ -1126,8 +1129,11 @@ From detection to the first fetch request of the leading core at the restored
 PC takes at most 200 cycles, not counting cycles spent waiting for outstanding
 AXI responses. The planned sequence is given in section 10.
 
-CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises. A
-mismatch that escalates or joins a rollback is not counted there.
+CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises.
+When the oldest unverified epoch at detection was opened in mode 1, the count
+waits for the target and is made three cycles after detection if the target
+was opened in mode 2. A mismatch that escalates or joins a rollback is not
+counted there.
 
 5.9 Boundary Placement
 ----------------------

@@ -109,12 +109,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
-     - The sequencer judges whether the target was opened in mode 2 in the
-       detection cycle, but the target is taken two cycles later (interface,
-       section 5.8). When the last epoch opened in mode 1 verifies in that
-       time, the mismatch escalates instead of rolling back. Marked
-       ``expect_fail`` in cocotb.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

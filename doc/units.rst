@@ -669,10 +669,14 @@ skew and enforces ACK_TIMEOUT.
 The sequencer runs start-up, lockstep entry, lockstep exit (draining halt
 first, then the close of the last epoch), rollback and escalation. The error
 classes are decoded from the registered error reports in the detection cycle,
-and the halt is registered from that decode alone. The retry and target
-checks only choose the next state, so the halt rises in the cycle after
-detection whatever they decide. ``read_stop_o`` is the only output with a
-combinational path from an input. It follows the error decode in the
+and the halt is registered from that decode alone. The retry check only
+chooses the next state, so the halt rises in the cycle after detection
+whatever it decides. The target check is made in the quiesce, two cycles
+after detection when the target is taken, and a target opened in mode 1
+escalates there. ``rollback_start_o`` pulses with the halt, or in the cycle
+after that check when the oldest epoch at detection was opened in mode 1.
+``read_stop_o`` is the only output with a combinational path from an input.
+It follows the error decode in the
 detection cycle of a mode 2 mismatch and stays set through the rollback
 states, so the store buffer's lookup and set 0 drop every read not yet
 presented on AR and io issues no access. A mismatch that then escalates

@@ -110,6 +110,9 @@ module kun_rollback_seq
   logic       [  RETRY_W-1:0]                    retry_q;
   logic       [          1:0]                    progress_d;
   logic       [          1:0]                    progress_q;
+  logic                                          detect_q;
+  logic                                          target_check_q;
+  logic       [          1:0]                    late_count_q;
   logic                                          rollback_start_q;
 
   // One-cycle strobes
@@ -124,6 +127,7 @@ module kun_rollback_seq
   logic                                          squash_d;
   logic                                          timeout_d;
   logic                                          retry_err_d;
+  logic                                          detect_d;
   logic                                          rollback_start_d;
   logic                                          restore_start_d;
   logic                                          resumed_d;
@@ -139,6 +143,7 @@ module kun_rollback_seq
   logic                                          rolling_back;
   logic                                          can_roll_back;
   logic                                          retry_spent;
+  logic                                          target_mode_1;
 
   assign lockstep = (mode_q != MODE_SPLIT);
   assign rolling_back = (state_q == SEQ_RB_QUIESCE) || (state_q == SEQ_RB_LOAD) ||
@@ -162,8 +167,7 @@ module kun_rollback_seq
   logic progress_count;
   logic progress_clear;
 
-  assign progress_count = verified_i.valid && (!rolling_back || rollback_start_q) &&
-                          (progress_q != 2'd2);
+  assign progress_count = verified_i.valid && (!rolling_back || detect_q) && (progress_q != 2'd2);
   assign progress_clear = progress_count && (progress_q == 2'd1);
 
   always_comb begin
@@ -247,6 +251,7 @@ module kun_rollback_seq
     squash_d         = 1'b0;
     timeout_d        = 1'b0;
     retry_err_d      = 1'b0;
+    detect_d         = 1'b0;
     rollback_start_d = 1'b0;
     restore_start_d  = 1'b0;
     resumed_d        = 1'b0;
@@ -435,17 +440,17 @@ module kun_rollback_seq
     // Verifies count up to the cycle after detection. One in that cycle
     // clears the count made before the new rollback, which then stands at 1.
     if (progress_clear) begin
-      retry_d = rollback_start_q ? RETRY_W'(1) : '0;
+      retry_d = detect_q ? RETRY_W'(1) : '0;
     end
     if (progress_count) begin
       progress_d = progress_q + 2'd1;
     end
-    if (rollback_start_q) begin
+    if (detect_q) begin
       progress_d = '0;
     end
 
-    // Detection in mode 2. The halt does not wait for the retry and target
-    // checks, which only choose between rollback and escalation.
+    // Detection in mode 2. The halt does not wait for the retry check, which
+    // only chooses between rollback and escalation.
     if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
         !escalate_q) begin
       halt_d       = '1;
@@ -456,18 +461,23 @@ module kun_rollback_seq
       pc_restore_d = 1'b0;
       if (retry_spent) begin
         retry_err_d = 1'b1;
-      end else if (target_i.logged) begin
-        rollback_start_d = 1'b1;
-        retry_d          = (progress_clear ? '0 : retry_q) + RETRY_W'(1);
-        settle_d         = '0;
-        state_d          = SEQ_RB_QUIESCE;
+      end else begin
+        detect_d = 1'b1;
+        retry_d  = (progress_clear ? '0 : retry_q) + RETRY_W'(1);
+        settle_d = '0;
+        state_d  = SEQ_RB_QUIESCE;
       end
     end
 
+    // The target is taken two cycles after detection, once verification has
+    // stopped. One opened in mode 1 keeps no undo log, so the rollback turns
+    // into an escalation there.
+    target_mode_1 = target_check_q && !target_i.logged;
+
     // Escalation overrides every state
     if ((fatal_any || (fatal_lockstep && lockstep) ||
-         (mismatch && lockstep && !rollback_start_d && !rolling_back) || |ack_expired) &&
-        !escalate_q) begin
+         (mismatch && lockstep && !detect_d && !rolling_back) || target_mode_1 ||
+         |ack_expired) && !escalate_q) begin
       escalate_d      = 1'b1;
       squash_d        = 1'b1;
       halt_d          = '1;
@@ -487,6 +497,12 @@ module kun_rollback_seq
         count_load_d = 1'b0;
       end
     end
+
+    // An epoch opened in mode 1 can only leave the live set before the target
+    // is taken, so a rollback whose oldest epoch at detection was logged is
+    // counted at once. Any other is counted once its target is known.
+    rollback_start_d = (detect_d && target_i.logged) ||
+                       (late_count_q[1] && target_i.logged && !escalate_d);
 
     // Waits for an acknowledge do not count while the bus is busy, nor while
     // a draining halt holds the core's own data request by ready low. A halt
@@ -546,6 +562,9 @@ module kun_rollback_seq
       epoch_entry_q    <= 1'b0;
       count_load_q     <= 1'b0;
       squash_q         <= 1'b0;
+      detect_q         <= 1'b0;
+      target_check_q   <= 1'b0;
+      late_count_q     <= '0;
       rollback_start_q <= 1'b0;
       restore_start_q  <= 1'b0;
       rb_squash_q      <= 1'b0;
@@ -575,6 +594,9 @@ module kun_rollback_seq
       epoch_entry_q    <= epoch_entry_d;
       count_load_q     <= count_load_d;
       squash_q         <= squash_d && escalate_d;
+      detect_q         <= detect_d;
+      target_check_q   <= detect_q;
+      late_count_q     <= {late_count_q[0], detect_d && !target_i.logged};
       rollback_start_q <= rollback_start_d;
       restore_start_q  <= restore_start_d;
       rb_squash_q      <= squash_d && !escalate_d;
@@ -829,13 +851,12 @@ module kun_rollback_seq
 
   // Rollback
   `KUN_ASSERT(rollback_halt_held, rolling_back |-> (halt_q[LEAD] && !drain_q), clk_i, rst_ni)
-  `KUN_ASSERT(rollback_halt_within_two, rollback_start_q |-> core_restore_o[LEAD].halt_req, clk_i,
-              rst_ni)
+  `KUN_ASSERT(rollback_halt_within_two, detect_q |-> core_restore_o[LEAD].halt_req, clk_i, rst_ni)
   `KUN_ASSERT(resume_after_restore, (resumed_q && !escalate_q) |-> ($past
                                     (done_seen_q && inv_given_q && &inv_seen_q) && !halt_q[LEAD]),
               clk_i, rst_ni)
   `KUN_ASSERT(reads_stop_with_halt, (rolling_back && !escalate_q) |-> read_stop_o, clk_i, rst_ni)
-  `KUN_ASSERT(one_rollback_in_flight, rollback_start_q |-> !$past(rolling_back), clk_i, rst_ni)
+  `KUN_ASSERT(one_rollback_in_flight, detect_q |-> !$past(rolling_back), clk_i, rst_ni)
   logic quiesced;
 
   assign quiesced = (state_q == SEQ_RB_QUIESCE) && &halt_acked && bus_rd_idle_i[LEAD] &&
@@ -844,12 +865,14 @@ module kun_rollback_seq
   `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)
   `KUN_ASSERT(restore_while_frozen,
               (restore_start_q || (count_load_q && rolling_back)) |-> freeze_o, clk_i, rst_ni)
-  `KUN_ASSERT(retry_below_limit, rollback_start_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
-  `KUN_ASSERT(retry_steps,
-              (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past(retry_q)
-              + RETRY_W'(1)) && rollback_start_q) || ((retry_q == RETRY_W'(1)) && $past
-              (rollback_start_q))), clk_i, rst_ni)
+  `KUN_ASSERT(retry_below_limit, detect_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
+  `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
+                           (retry_q)
+                           + RETRY_W'(1)) && detect_q) || ((retry_q == RETRY_W'(1)) && $past
+                           (detect_q))), clk_i, rst_ni)
   `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
+  `KUN_ASSERT(rollback_counted_once_logged, rollback_start_q |-> (rolling_back && (detect_q || $past
+                                            (target_check_q && target_i.logged))), clk_i, rst_ni)
 
   // Trailing halt and acknowledges
   localparam int unsigned AGE_W = $clog2(MAX_SKEW + 2);

@@ -106,13 +106,12 @@ async def retry_clear_before_detection(dut):
     await progress_at_detection(dut, SEED + 902, offset=-1)
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def target_logged_at_freeze(dut):
-    """Expected to fail. Interface 5.8 takes the target two cycles after
-    detection. Here the last epoch opened in mode 1 verifies in the detection
-    cycle, so the target is an epoch opened in mode 2 and the mismatch must
-    start a rollback. The sequencer judges the target at detection and
-    escalates."""
+    """Interface 5.8 takes the target two cycles after detection. Here the
+    last epoch opened in mode 1 verifies in the detection cycle, so the
+    target is an epoch opened in mode 2 and the mismatch must start a
+    rollback."""
     bench = await lockstep_bench(dut, SEED + 903, 2)
     bench.target["logged"] = 0
     bench.verified = {"valid": 1, "epoch": TARGET_EPOCH}

@@ -448,7 +448,10 @@ async def retry_counter(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def unlogged_target_escalates(dut):
-    """A mismatch whose target epoch was opened in mode 1 escalates."""
+    """A mismatch whose target epoch was opened in mode 1 escalates. The
+    target is taken two cycles after detection (interface, section 5.8), so
+    the quiesce may have begun by then, but it ends at the escalation and no
+    rollback is counted."""
     bench = await lockstep_bench(dut, SEED + 500, 2)
     bench.target["logged"] = 0
     detect = await mismatch(bench, ERR_REQ_DATA)
@@ -457,9 +460,13 @@ async def unlogged_target_escalates(dut):
     escalate = first(history, detect, bench.now, lambda s: s["escalate_o"])
     if escalate is None or escalate > detect + 3:
         bench.error(f"unlogged target: escalate_o at {escalate}")
-    for name in ("rollback_start_o", "restore_start_o", "quiesce_o", "wake_all_o", "resumed_o"):
+    for name in ("rollback_start_o", "restore_start_o", "resumed_o"):
         if cycles_where(history, detect, bench.now, lambda s, n=name: s[n]):
             bench.error(f"unlogged target: {name} seen")
+    if escalate is not None:
+        for name in ("quiesce_o", "wake_all_o"):
+            if cycles_where(history, escalate, bench.now, lambda s, n=name: s[n]):
+                bench.error(f"unlogged target: {name} seen after the escalation")
     bench.finish()
 
 
