@@ -54,6 +54,19 @@ expect, or from a review finding that is still open.
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
+   * - Acknowledge timer of a halt that rises just after a release
+     - A halt acknowledge counts only from the second cycle of the core's
+       own ``halt_req`` of that halt (interface, section 3.6). When a MODE
+       write raises the exit's halt within SKEW cycles of a release, the
+       trailing core's timer already runs while its ``halt_req`` of the
+       previous halt is still high. The timer can therefore expire up to
+       SKEW + 1 counted cycles before the limit. No test reaches this.
+   * - Epoch of the sequencer's cause 12 report
+     - The sequencer's second report of a retry-limit escalation, in the
+       cycle after detection, carries the epoch of the oldest unverified
+       epoch at detection, not the target taken two cycles later. The
+       first-error log takes the mismatch's own epoch (interface, section
+       5.8) and is not affected.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
