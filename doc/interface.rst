@@ -719,7 +719,11 @@ The restore port follows the rules below.
   leading core and must still receive what the leading core received after
   its own resume.
 * ``halt_ack_i`` is a level, high while the core is halted, and falls within
-  one cycle after ``halt_req`` falls.
+  one cycle after ``halt_req`` falls. The block takes it as the acknowledge
+  of a halt only from the second cycle of that core's ``halt_req``, so an
+  acknowledge left high from a previous halt does not count for a halt that
+  rises again just after the release (a mode change written during a
+  rollback or the lockstep entry).
 * Register writes, ``pc_load`` and ``inv_req`` are given only while
   ``halt_req`` and ``halt_ack_i`` are both high. Up to two register writes are
   given per cycle. Both lanes never write the same register in one cycle.
@@ -741,9 +745,11 @@ The restore port follows the rules below.
 The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
 that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
 In lockstep the trailing core's time therefore starts SKEW cycles after the
-leading core's. Cycles in which an AXI transaction of the block is outstanding,
-or in which that core's data request is held by ``dreq_ready_o`` low, are not
-counted. ACK_TIMEOUT must be set above
+leading core's. Cycles in which an AXI transaction of the block is outstanding
+are not counted, nor cycles of a draining halt in which that core's data
+request is held by ``dreq_ready_o`` low. During a halt with ``halt_drain``
+clear the held cycles are counted, because that halt itself holds the request
+until the acknowledge (section 10). ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core
 that never answers reaches it. Expiry escalates (section 8), and the
 escalation neither restores nor resumes the cores.
@@ -906,7 +912,8 @@ An epoch opened in mode 1 keeps no undo log. A mismatch rolls back only when
 the oldest unverified epoch and every younger one were opened in mode 2.
 Otherwise it escalates as in mode 1, with its own cause in ERR_INFO. From the
 boundary at which mode 1 takes effect every mismatch therefore escalates,
-including one found in an epoch that was opened in mode 2, and after a change
+including one found in an epoch that was opened in mode 2 and one detected in
+the cycle in which that boundary is placed, and after a change
 to mode 2 a mismatch escalates until every epoch opened in mode 1 has
 verified.
 
@@ -1093,13 +1100,20 @@ again from its draining halt after the resume.
 Each rollback increments a retry counter. The counter is cleared when an epoch
 that was opened after the forced post-rollback epoch verifies, which is the
 second epoch verified after the resume and the first sign of progress past the
-restore point. Lockstep entry also clears it. A mismatch found while the
-counter equals or exceeds RETRY_LIMIT escalates instead of starting a
-rollback, so at most RETRY_LIMIT rollbacks are made without progress. Such
+restore point. Such a verify in the detection cycle or the cycle after it
+still clears the count of the earlier rollbacks, and the counter then stands
+at 1 for the new rollback. Lockstep entry also clears it. A mismatch found
+while the counter equals or exceeds RETRY_LIMIT escalates instead of starting
+a rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
+counter is compared as it stands in the detection cycle, before a clear by a
+verify in that cycle. Such
 a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
 of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
 cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
+This is decided when the target is taken, two cycles after detection, so the
+cores are then already halted without drain and the escalation follows in
+the next cycle.
 
 During a rollback the acknowledge limit of section 3.6 applies to both halt
 acknowledges and both invalidate acknowledges. An error that escalates
@@ -1115,8 +1129,11 @@ From detection to the first fetch request of the leading core at the restored
 PC takes at most 200 cycles, not counting cycles spent waiting for outstanding
 AXI responses. The planned sequence is given in section 10.
 
-CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises. A
-mismatch that escalates or joins a rollback is not counted there.
+CNT_ROLLBACK counts one per rollback, in the cycle in which its halt rises.
+When the oldest unverified epoch at detection was opened in mode 1, the count
+waits for the target and is made three cycles after detection if the target
+was opened in mode 2. A mismatch that escalates or joins a rollback is not
+counted there.
 
 5.9 Boundary Placement
 ----------------------
@@ -2251,7 +2268,7 @@ given in the table.
        (section 3.6)
    * - Uncorrectable ECC error in an undo word or shadow entry during the
        restore
-     - Escalation
+     - Escalation. The word is written to neither core.
    * - Mismatch while undo banks are waking from retention
      - The restore waits for the wake, which is overlapped with the source
        selection. No undo word is lost.

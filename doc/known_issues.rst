@@ -54,6 +54,19 @@ expect, or from a review finding that is still open.
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
+   * - Acknowledge timer of a halt that rises just after a release
+     - A halt acknowledge counts only from the second cycle of the core's
+       own ``halt_req`` of that halt (interface, section 3.6). When a MODE
+       write raises the exit's halt within SKEW cycles of a release, the
+       trailing core's timer already runs while its ``halt_req`` of the
+       previous halt is still high. The timer can therefore expire up to
+       SKEW + 1 counted cycles before the limit. No test reaches this.
+   * - Epoch of the sequencer's cause 12 report
+     - The sequencer's second report of a retry-limit escalation, in the
+       cycle after detection, carries the epoch of the oldest unverified
+       epoch at detection, not the target taken two cycles later. The
+       first-error log takes the mismatch's own epoch (interface, section
+       5.8) and is not affected.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
@@ -109,49 +122,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` ``retry_clear_in_detection_cycle`` and
-       ``retry_clear_after_detection``
-     - An epoch opened after the forced post-rollback epoch that verifies in
-       the detection cycle or in the cycle after it does not clear the retry
-       counter (interface, section 5.8). The new rollback then counts on from
-       the old value, so one rollback fewer is made before ERR_RETRY_LIMIT.
-       Marked ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``target_logged_at_freeze``
-     - The sequencer judges whether the target was opened in mode 2 in the
-       detection cycle, but the target is taken two cycles later (interface,
-       section 5.8). When the last epoch opened in mode 1 verifies in that
-       time, the mismatch escalates instead of rolling back. Marked
-       ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``halt_timeout_with_held_request``
-     - A leading core that keeps a data request presented and never
-       acknowledges the rollback halt is never timed out. Section 10 holds
-       its ``dreq_ready_o`` low until the acknowledge, and section 3.6 does
-       not count a cycle with the request held, so the quiesce waits for
-       ever and no escalation is raised. Marked ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``exit_pc_load_after_escalation`` and
-       ``exit_pc_load_in_rollback``
-     - An error report in the cycle that ends the exit's drain wait does not
-       clear the exit's ``pc_load``. After an escalation the cores still get
-       it (interface, sections 3.6 and 8), and in a rollback they get it in
-       the cycle after detection, ahead of the target's ``pc_load``
-       (interface, section 10). Marked ``expect_fail`` in cocotb.
-   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
-       with ``tb_review_switch``
-     - A mismatch detected in the cycle of the boundary at which mode 1
-       takes effect starts a rollback, and the sequencer's mode changes to
-       1 in the next cycle. Its ``rollback_only_in_mode_2`` assertion stops
-       the simulation. Interface, section 4.6, escalates such a mismatch.
-       Marked ``xfail`` (strict=False) in pytest.
-   * - ``dv/unit/rollback_seq`` ``test_rollback_seq_review_assertion``
-       with ``tb_review_exit``
-     - A MODE write to split during a rollback starts the exit's draining
-       halt in the cycle after the resume. The trailing core's acknowledge of
-       the rollback halt is still high for SKEW cycles, so a leading core that
-       acknowledges the draining halt within that time lets the exit pass its
-       halt wait, and ``pc_load`` is later given without the trailing
-       core's acknowledge (interface, sections 3.6 and 9.4). The
-       ``pc_load_only_when_halted`` assertion stops the simulation. Marked
-       ``xfail`` (strict=False) in pytest.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

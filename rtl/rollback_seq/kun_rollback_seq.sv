@@ -110,6 +110,10 @@ module kun_rollback_seq
   logic       [  RETRY_W-1:0]                    retry_q;
   logic       [          1:0]                    progress_d;
   logic       [          1:0]                    progress_q;
+  logic                                          detect_q;
+  logic                                          target_check_q;
+  logic       [          1:0]                    late_count_q;
+  logic                                          rollback_start_q;
 
   // One-cycle strobes
   logic                                          pc_split_d;
@@ -123,6 +127,7 @@ module kun_rollback_seq
   logic                                          squash_d;
   logic                                          timeout_d;
   logic                                          retry_err_d;
+  logic                                          detect_d;
   logic                                          rollback_start_d;
   logic                                          restore_start_d;
   logic                                          resumed_d;
@@ -138,6 +143,7 @@ module kun_rollback_seq
   logic                                          rolling_back;
   logic                                          can_roll_back;
   logic                                          retry_spent;
+  logic                                          target_mode_1;
 
   assign lockstep = (mode_q != MODE_SPLIT);
   assign rolling_back = (state_q == SEQ_RB_QUIESCE) || (state_q == SEQ_RB_LOAD) ||
@@ -145,11 +151,24 @@ module kun_rollback_seq
 
   // In mode 2 a mismatch starts a rollback from lockstep operation and from
   // every step of the exit, and joins one in progress. Every other mismatch
-  // in a lockstep mode escalates, and fatal errors escalate at once.
-  assign can_roll_back = (mode_q == MODE_ROLLBACK) &&
+  // in a lockstep mode escalates, and fatal errors escalate at once. A
+  // mismatch in the cycle of the boundary at which mode 1 takes effect
+  // escalates too, because the rollback would run in mode 1.
+  logic switch_to_detect;
+
+  assign switch_to_detect = (state_q == SEQ_RUN_LOCK) && (cfg_i.mode_req == MODE_DETECT) &&
+                            mode_switch_i;
+  assign can_roll_back = (mode_q == MODE_ROLLBACK) && !switch_to_detect &&
                          ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
                           (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
   assign retry_spent = (retry_q >= cfg_i.retry_limit);
+
+  // Progress past the restore point
+  logic progress_count;
+  logic progress_clear;
+
+  assign progress_count = verified_i.valid && (!rolling_back || detect_q) && (progress_q != 2'd2);
+  assign progress_clear = progress_count && (progress_q == 2'd1);
 
   always_comb begin
     mismatch       = 1'b0;
@@ -175,16 +194,29 @@ module kun_rollback_seq
 
   // Each core's timer starts at the halt_req that the core itself sees, which
   // for the trailing core in lockstep is SKEW cycles after the leading one.
+  // An acknowledge counts only once the core's own halt_req of the current
+  // halt has been high for a cycle. A halt that rises right after a resume
+  // would otherwise pass on the acknowledge of the previous halt, which the
+  // trailing core holds until its own release SKEW cycles later.
   logic                 bus_idle;
   logic                 halt_wait;
   logic                 inv_wait;
+  logic [NUM_CORES-1:0] port_halt;
+  logic [NUM_CORES-1:0] port_halt_q;
+  logic [NUM_CORES-1:0] halt_acked;
   logic [NUM_CORES-1:0] ack_expired;
 
   assign bus_idle = &bus_rd_idle_i && &bus_wr_idle_i;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      waiting_ack[core] = (halt_wait && core_restore_o[core].halt_req && !core_halt_ack_i[core]) ||
+      port_halt[core] = core_restore_o[core].halt_req;
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      waiting_ack[core] = (halt_wait && port_halt[core] && !halt_acked[core]) ||
                           (inv_wait && !inv_seen_q[core]);
       ack_expired[core] = waiting_ack[core] && (wait_q[core] == cfg_i.ack_timeout);
     end
@@ -219,6 +251,7 @@ module kun_rollback_seq
     squash_d         = 1'b0;
     timeout_d        = 1'b0;
     retry_err_d      = 1'b0;
+    detect_d         = 1'b0;
     rollback_start_d = 1'b0;
     restore_start_d  = 1'b0;
     resumed_d        = 1'b0;
@@ -242,7 +275,7 @@ module kun_rollback_seq
       // Split start and split running
       SEQ_SPLIT_ACK: begin
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           pc_split_d = 1'b1;
           state_d    = SEQ_SPLIT_LOAD;
         end
@@ -267,7 +300,7 @@ module kun_rollback_seq
       SEQ_ENTRY_HALT: begin
         halt_d    = '1;
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           state_d = SEQ_ENTRY_DRAIN;
         end
       end
@@ -326,7 +359,7 @@ module kun_rollback_seq
       // instruction they completed.
       SEQ_EXIT_HALT: begin
         halt_wait = 1'b1;
-        if (&core_halt_ack_i) begin
+        if (&halt_acked) begin
           state_d = SEQ_EXIT_CLOSE;
         end
       end
@@ -359,7 +392,7 @@ module kun_rollback_seq
         if (settle_q != SETTLE_W'(QUIESCE_MIN)) begin
           settle_d = settle_q + SETTLE_W'(1);
         end
-        if (&core_halt_ack_i && bus_rd_idle_i[LEAD] && io_idle_i &&
+        if (&halt_acked && bus_rd_idle_i[LEAD] && io_idle_i &&
             (settle_q == SETTLE_W'(QUIESCE_MIN)) && (retire_gap_q == DRAIN_W'(RECORD_DRAIN))) begin
           squash_d        = 1'b1;
           restore_start_d = 1'b1;
@@ -403,35 +436,48 @@ module kun_rollback_seq
     endcase
 
     // Retry counter, cleared once an epoch opened after the forced
-    // post-rollback epoch verifies, which is the second verify after it
-    if (verified_i.valid && !rolling_back && (progress_q != 2'd2)) begin
+    // post-rollback epoch verifies, which is the second verify after it.
+    // Verifies count up to the cycle after detection. One in that cycle
+    // clears the count made before the new rollback, which then stands at 1.
+    if (progress_clear) begin
+      retry_d = detect_q ? RETRY_W'(1) : '0;
+    end
+    if (progress_count) begin
       progress_d = progress_q + 2'd1;
-      if (progress_q == 2'd1) begin
-        retry_d = '0;
+    end
+    if (detect_q) begin
+      progress_d = '0;
+    end
+
+    // Detection in mode 2. The halt does not wait for the retry check, which
+    // only chooses between rollback and escalation.
+    if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
+        !escalate_q) begin
+      halt_d       = '1;
+      drain_d      = 1'b0;
+      pc_split_d   = 1'b0;
+      pc_lock_d    = 1'b0;
+      pc_exit_d    = 1'b0;
+      pc_restore_d = 1'b0;
+      if (retry_spent) begin
+        retry_err_d = 1'b1;
+      end else begin
+        detect_d = 1'b1;
+        retry_d  = (progress_clear ? '0 : retry_q) + RETRY_W'(1);
+        settle_d = '0;
+        state_d  = SEQ_RB_QUIESCE;
       end
     end
 
-    // Detection in mode 2. The halt does not wait for the retry and target
-    // checks, which only choose between rollback and escalation.
-    if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
-        !escalate_q) begin
-      halt_d  = '1;
-      drain_d = 1'b0;
-      if (retry_spent) begin
-        retry_err_d = 1'b1;
-      end else if (target_i.logged) begin
-        rollback_start_d = 1'b1;
-        retry_d          = retry_q + RETRY_W'(1);
-        progress_d       = '0;
-        settle_d         = '0;
-        state_d          = SEQ_RB_QUIESCE;
-      end
-    end
+    // The target is taken two cycles after detection, once verification has
+    // stopped. One opened in mode 1 keeps no undo log, so the rollback turns
+    // into an escalation there.
+    target_mode_1 = target_check_q && !target_i.logged;
 
     // Escalation overrides every state
     if ((fatal_any || (fatal_lockstep && lockstep) ||
-         (mismatch && lockstep && !rollback_start_d && !rolling_back) || |ack_expired) &&
-        !escalate_q) begin
+         (mismatch && lockstep && !detect_d && !rolling_back) || target_mode_1 ||
+         |ack_expired) && !escalate_q) begin
       escalate_d      = 1'b1;
       squash_d        = 1'b1;
       halt_d          = '1;
@@ -439,9 +485,12 @@ module kun_rollback_seq
       timeout_d       = |ack_expired;
       state_d         = SEQ_ESCALATED;
 
-      // A rollback in progress ends here
+      // A rollback or mode change in progress ends here
       restore_start_d = 1'b0;
       resumed_d       = 1'b0;
+      pc_split_d      = 1'b0;
+      pc_lock_d       = 1'b0;
+      pc_exit_d       = 1'b0;
       pc_restore_d    = 1'b0;
       inv_d           = 1'b0;
       if (rolling_back) begin
@@ -449,13 +498,22 @@ module kun_rollback_seq
       end
     end
 
-    // Waits for an acknowledge do not count while the bus is busy or while
-    // the core's own data request is held by ready low
+    // An epoch opened in mode 1 can only leave the live set before the target
+    // is taken, so a rollback whose oldest epoch at detection was logged is
+    // counted at once. Any other is counted once its target is known.
+    rollback_start_d = (detect_d && target_i.logged) ||
+                       (late_count_q[1] && target_i.logged && !escalate_d);
+
+    // Waits for an acknowledge do not count while the bus is busy, nor while
+    // a draining halt holds the core's own data request by ready low. A halt
+    // without drain holds the request itself until the acknowledge, so there
+    // the held cycles count.
     for (int core = 0; core < NUM_CORES; core++) begin
       wait_d[core] = wait_q[core];
       if (!waiting_ack[core] || (state_d != state_q)) begin
         wait_d[core] = '0;
-      end else if (bus_idle && !core_held_i[core] && (wait_q[core] != cfg_i.ack_timeout)) begin
+      end else if (bus_idle && !(core_held_i[core] && core_restore_o[core].halt_drain) &&
+                   (wait_q[core] != cfg_i.ack_timeout)) begin
         wait_d[core] = wait_q[core] + 1'b1;
       end
     end
@@ -474,7 +532,6 @@ module kun_rollback_seq
   logic     epoch_entry_q;
   logic     count_load_q;
   logic     squash_q;
-  logic     rollback_start_q;
   logic     restore_start_q;
   logic     rb_squash_q;
   logic     resumed_q;
@@ -505,6 +562,9 @@ module kun_rollback_seq
       epoch_entry_q    <= 1'b0;
       count_load_q     <= 1'b0;
       squash_q         <= 1'b0;
+      detect_q         <= 1'b0;
+      target_check_q   <= 1'b0;
+      late_count_q     <= '0;
       rollback_start_q <= 1'b0;
       restore_start_q  <= 1'b0;
       rb_squash_q      <= 1'b0;
@@ -534,6 +594,9 @@ module kun_rollback_seq
       epoch_entry_q    <= epoch_entry_d;
       count_load_q     <= count_load_d;
       squash_q         <= squash_d && escalate_d;
+      detect_q         <= detect_d;
+      target_check_q   <= detect_q;
+      late_count_q     <= {late_count_q[0], detect_d && !target_i.logged};
       rollback_start_q <= rollback_start_d;
       restore_start_q  <= restore_start_d;
       rb_squash_q      <= squash_d && !escalate_d;
@@ -633,6 +696,35 @@ module kun_rollback_seq
       trail_drain = drain_line_q[skew_tap];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Halt acknowledges
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_halt_q <= '1;
+    end else begin
+      port_halt_q <= port_halt;
+    end
+  end
+
+  // In lockstep the trailing core's halt_req belongs to the leading core's
+  // current halt only once that halt has been high for SKEW + 1 cycles.
+  logic [ MAX_SKEW-1:0] halt_span;
+  logic [NUM_CORES-1:0] halt_current;
+
+  always_comb begin
+    for (int tap = 0; tap < MAX_SKEW; tap++) begin
+      halt_span[tap] = halt_line_q[tap] || ($clog2(MAX_SKEW)'(tap) > skew_tap);
+    end
+    halt_current = port_halt & port_halt_q;
+    if (mode_q != MODE_SPLIT) begin
+      halt_current[TRAIL] = halt_current[TRAIL] && halt_q[LEAD] && &halt_span;
+    end
+  end
+
+  assign halt_acked = core_halt_ack_i & halt_current;
 
   // ---------------------------------------------------------------------------
   // Restore ports
@@ -737,15 +829,8 @@ module kun_rollback_seq
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic [NUM_CORES-1:0] port_halt;
-  logic                 port_load;
-  logic                 port_write;
-
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      port_halt[core] = core_restore_o[core].halt_req;
-    end
-  end
+  logic port_load;
+  logic port_write;
 
   assign port_load = pc_split_q || pc_lock_q || pc_exit_q || pc_restore_q;
   assign port_write = core_restore_o[LEAD].wr[0].valid || core_restore_o[LEAD].wr[1].valid || inv_q;
@@ -766,25 +851,72 @@ module kun_rollback_seq
 
   // Rollback
   `KUN_ASSERT(rollback_halt_held, rolling_back |-> (halt_q[LEAD] && !drain_q), clk_i, rst_ni)
-  `KUN_ASSERT(rollback_halt_within_two, rollback_start_q |-> core_restore_o[LEAD].halt_req, clk_i,
-              rst_ni)
+  `KUN_ASSERT(rollback_halt_within_two, detect_q |-> core_restore_o[LEAD].halt_req, clk_i, rst_ni)
   `KUN_ASSERT(resume_after_restore, (resumed_q && !escalate_q) |-> ($past
                                     (done_seen_q && inv_given_q && &inv_seen_q) && !halt_q[LEAD]),
               clk_i, rst_ni)
   `KUN_ASSERT(reads_stop_with_halt, (rolling_back && !escalate_q) |-> read_stop_o, clk_i, rst_ni)
-  `KUN_ASSERT(one_rollback_in_flight, rollback_start_q |-> !$past(rolling_back), clk_i, rst_ni)
+  `KUN_ASSERT(one_rollback_in_flight, detect_q |-> !$past(rolling_back), clk_i, rst_ni)
   logic quiesced;
 
-  assign quiesced = (state_q == SEQ_RB_QUIESCE) && &core_halt_ack_i && bus_rd_idle_i[LEAD] &&
+  assign quiesced = (state_q == SEQ_RB_QUIESCE) && &halt_acked && bus_rd_idle_i[LEAD] &&
                     io_idle_i && (retire_gap_q == DRAIN_W'(RECORD_DRAIN));
 
   `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)
   `KUN_ASSERT(restore_while_frozen,
               (restore_start_q || (count_load_q && rolling_back)) |-> freeze_o, clk_i, rst_ni)
-  `KUN_ASSERT(retry_below_limit, rollback_start_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
+  `KUN_ASSERT(retry_below_limit, detect_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
   `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
-                           (retry_q) + RETRY_W'(1)) && rollback_start_q)), clk_i, rst_ni)
+                           (retry_q)
+                           + RETRY_W'(1)) && detect_q) || ((retry_q == RETRY_W'(1)) && $past
+                           (detect_q))), clk_i, rst_ni)
   `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
+  `KUN_ASSERT(rollback_counted_once_logged, rollback_start_q |-> (rolling_back && (detect_q || $past
+                                            (target_check_q && target_i.logged))), clk_i, rst_ni)
+
+  // Trailing halt and acknowledges
+  localparam int unsigned AGE_W = $clog2(MAX_SKEW + 2);
+
+  logic [NUM_CORES-1:0] port_drain;
+  logic [    AGE_W-1:0] lead_halt_age_q;
+  logic                 halt_wait_passed;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      port_drain[core] = core_restore_o[core].halt_drain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_halt_age_q <= '0;
+    end else if (!halt_q[LEAD]) begin
+      lead_halt_age_q <= '0;
+    end else if (lead_halt_age_q != AGE_W'(MAX_SKEW + 1)) begin
+      lead_halt_age_q <= lead_halt_age_q + AGE_W'(1);
+    end
+  end
+
+  assign halt_wait_passed = ((state_q == SEQ_SPLIT_ACK) && (state_d == SEQ_SPLIT_LOAD)) ||
+      ((state_q == SEQ_ENTRY_HALT) && (state_d == SEQ_ENTRY_DRAIN)) ||
+      ((state_q == SEQ_EXIT_HALT) && (state_d == SEQ_EXIT_CLOSE)) ||
+      ((state_q == SEQ_RB_QUIESCE) && (state_d == SEQ_RB_LOAD));
+
+  for (genvar delay = 1; delay <= MAX_SKEW; delay++) begin : g_trail_delay
+    `KUN_ASSERT(
+        trail_halt_follows_lead,
+        (((mode_q != MODE_SPLIT) && (skew_q == SKEW_W'(delay))) |-> ((port_halt[TRAIL] == $past(
+        port_halt[LEAD], delay)) && (port_drain[TRAIL] == $past(port_drain[LEAD], delay)))), clk_i,
+        rst_ni)
+  end
+
+  `KUN_ASSERT(ack_after_own_halt,
+              halt_wait_passed |-> &(core_halt_ack_i & port_halt & port_halt_q), clk_i, rst_ni)
+  `KUN_ASSERT(trail_ack_after_lead_halt,
+              (halt_wait_passed && (mode_q != MODE_SPLIT)) |-> (lead_halt_age_q > AGE_W'(skew_q)),
+              clk_i, rst_ni)
+  `KUN_ASSERT(no_port_action_when_escalated, escalate_q |-> !(port_load || port_write), clk_i,
+              rst_ni)
 
   `KUN_COVER(rollback_joined, rolling_back && mismatch, clk_i, rst_ni)
   `KUN_COVER(retry_limit_reached, retry_err_d, clk_i, rst_ni)

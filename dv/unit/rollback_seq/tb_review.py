@@ -85,18 +85,17 @@ async def progress_at_detection(dut, seed, offset):
     bench.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def retry_clear_in_detection_cycle(dut):
-    """Expected to fail: the detection overrides the counter clear of a verify
-    in the same cycle, so the counter keeps its old count plus one."""
+    """The counter clear of a verify in the detection cycle is kept, and the
+    new rollback counts from zero."""
     await progress_at_detection(dut, SEED + 900, offset=0)
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def retry_clear_after_detection(dut):
-    """Expected to fail: a verify in the cycle after detection is not counted
-    as progress, because the progress count stops once the rollback state is
-    entered."""
+    """A verify in the cycle after detection, the last cycle in which epochs
+    verify, still counts as progress."""
     await progress_at_detection(dut, SEED + 901, offset=1)
 
 
@@ -107,13 +106,12 @@ async def retry_clear_before_detection(dut):
     await progress_at_detection(dut, SEED + 902, offset=-1)
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def target_logged_at_freeze(dut):
-    """Expected to fail. Interface 5.8 takes the target two cycles after
-    detection. Here the last epoch opened in mode 1 verifies in the detection
-    cycle, so the target is an epoch opened in mode 2 and the mismatch must
-    start a rollback. The sequencer judges the target at detection and
-    escalates."""
+    """Interface 5.8 takes the target two cycles after detection. Here the
+    last epoch opened in mode 1 verifies in the detection cycle, so the
+    target is an epoch opened in mode 2 and the mismatch must start a
+    rollback."""
     bench = await lockstep_bench(dut, SEED + 903, 2)
     bench.target["logged"] = 0
     bench.verified = {"valid": 1, "epoch": TARGET_EPOCH}
@@ -125,13 +123,13 @@ async def target_logged_at_freeze(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def halt_timeout_with_held_request(dut):
-    """Expected to fail. Interface 5.8 and 9.2 escalate with cause 11 when a
-    halt acknowledge is missing during a rollback. The leading core here
-    keeps a data request presented and never acknowledges. Section 10 holds
-    its dreq_ready_o low until the acknowledge, and section 3.6 does not
-    count a cycle with the request held, so the timer never runs."""
+    """Interface 5.8 and 9.2 escalate with cause 11 when a halt acknowledge
+    is missing during a rollback. The leading core here keeps a data request
+    presented and never acknowledges. Section 10 holds its dreq_ready_o low
+    until the acknowledge, and section 3.6 counts such a cycle because the
+    halt is not draining."""
     timeout = 20
     bench = await lockstep_bench(dut, SEED + 904, 2)
     bench.cfg = make_cfg(MODE_ROLLBACK, 2, timeout)
@@ -185,13 +183,11 @@ def pc_loads(bench, begin, end):
             if bench.history[t]["restore"][0]["pc_load"]]
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_pc_load_after_escalation(dut):
-    """Expected to fail. A fatal error in the cycle that ends the exit's
-    drain wait escalates. Interface 3.6 and 8: the escalation holds the cores
-    halted and neither restores nor resumes them. The exit's pc_load strobe
-    is not cleared by the escalation and reaches the cores in the next
-    cycle."""
+    """A fatal error in the cycle that ends the exit's drain wait escalates.
+    Interface 3.6 and 8: the escalation holds the cores halted and neither
+    restores nor resumes them, so the exit's pc_load must not reach them."""
     bench = await lockstep_bench(dut, SEED + 906, 2)
     fatal = await exit_drain_end(bench, ERR_SB_ECC)
     await bench.run(20)
@@ -206,12 +202,11 @@ async def exit_pc_load_after_escalation(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_pc_load_in_rollback(dut):
-    """Expected to fail. A mismatch in the cycle that ends the exit's drain
-    wait starts a rollback. Interface 10 gives one pc_load, with the
-    target's start PC after the last restore write. The exit's pc_load with
-    the split PCs also reaches the cores, in the cycle after detection."""
+    """A mismatch in the cycle that ends the exit's drain wait starts a
+    rollback. Interface 10 gives one pc_load, with the target's start PC
+    after the last restore write, and no exit pc_load with the split PCs."""
     bench = await lockstep_bench(dut, SEED + 907, 2)
     detect = await exit_drain_end(bench, ERR_CRC)
     resume = await bench.wait_for("resume", lambda s: not halt(s, 0), 400)
