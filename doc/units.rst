@@ -416,8 +416,11 @@ pick stages in ``kun_sb_forward``), ``kun_sb_drain`` (burst drain) and
 its epoch's boundary is retagged when the boundary arrives. The load lookup
 has a probe-encode stage and then four stages (address compare with voted
 strobes, youngest candidate per group of eight entries with the lane read,
-youngest group, byte decode). The drain reads and
-decodes an entry in two stages before the burst build. An entry is freed only
+youngest group, byte decode). The lowest entry whose address code is
+uncorrectable, whose epoch the address error carries, is picked in the same
+two levels, the lowest entry of each group in the second stage and the lowest
+flagged group in the third. The drain reads and decodes an entry in two stages
+before the burst build. An entry is freed only
 by the B response of an outstanding burst, except a store with an uncorrectable
 address or written byte, which forms a header of its own marked for drop and is
 freed without a write once no burst is outstanding. State is the 64-entry array

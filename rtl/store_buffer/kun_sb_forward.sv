@@ -64,11 +64,11 @@ module kun_sb_forward
     return (|(members & below)) ? highest(members & below) : highest(members);
   endfunction
 
-  // Lowest set bit of a vector, one-hot, through a log-depth prefix OR
-  function automatic vec_t lowest(input vec_t x);
-    vec_t below;
+  // Lowest set bit, one-hot, through a log-depth prefix OR
+  function automatic pick_t lowest(input pick_t x);
+    pick_t below;
     below = x;
-    for (int s = 1; s < DEPTH; s = s * 2) begin
+    for (int s = 1; s < PICK_W; s = s * 2) begin
       below = below | (below << s);
     end
     return x & ~(below << 1);
@@ -150,22 +150,25 @@ module kun_sb_forward
   // then picks among the groups by the same rule, because a group with a
   // candidate below the position is younger than every group without one.
 
-  logic         [LANES-1:0][GROUPS-1:0]                     group_any;
-  logic         [LANES-1:0][GROUPS-1:0]                     group_young;
-  logic         [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] group_code;
-  kun_epoch_t   [LANES-1:0][GROUPS-1:0]                     group_epoch;
-  vec_t                                                     unc_first;
-  vec_t                                                     s3_unc_first_q;
-  kun_epoch_t                                               unc_epoch;
-  logic                                                     s3_valid_q;
-  kun_sb_slot_t                                             s3_slot_q;
-  logic         [LANES-1:0]                                 s3_mask_q;
-  logic         [LANES-1:0][GROUPS-1:0]                     s3_any_q;
-  logic         [LANES-1:0][GROUPS-1:0]                     s3_young_q;
-  logic         [LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] s3_code_q;
-  kun_epoch_t   [LANES-1:0][GROUPS-1:0]                     s3_epoch_q;
-  logic                                                     s3_unc_q;
-  logic                                                     fixed_strobe;
+  logic         [ LANES-1:0][GROUPS-1:0]                     group_any;
+  logic         [ LANES-1:0][GROUPS-1:0]                     group_young;
+  logic         [ LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] group_code;
+  kun_epoch_t   [ LANES-1:0][GROUPS-1:0]                     group_epoch;
+  logic         [GROUPS-1:0]                                 unc_any;
+  vec_t                                                      unc_member;
+  logic         [GROUPS-1:0]                                 s3_unc_any_q;
+  vec_t                                                      s3_unc_member_q;
+  logic         [GROUPS-1:0]                                 unc_group;
+  kun_epoch_t                                                unc_epoch;
+  logic                                                      s3_valid_q;
+  kun_sb_slot_t                                              s3_slot_q;
+  logic         [ LANES-1:0]                                 s3_mask_q;
+  logic         [ LANES-1:0][GROUPS-1:0]                     s3_any_q;
+  logic         [ LANES-1:0][GROUPS-1:0]                     s3_young_q;
+  logic         [ LANES-1:0][GROUPS-1:0][SB_LANE_CODE_W-1:0] s3_code_q;
+  kun_epoch_t   [ LANES-1:0][GROUPS-1:0]                     s3_epoch_q;
+  logic                                                      s3_unc;
+  logic                                                      fixed_strobe;
 
   always_comb begin
     for (int b = 0; b < LANES; b++) begin
@@ -188,7 +191,21 @@ module kun_sb_forward
     end
   end
 
-  assign unc_first    = lowest(s2_unc_q);
+  // The first entry with an uncorrectable address is picked in two levels.
+  // This stage keeps the lowest entry of every group and a flag per group,
+  // and stage 3 picks the lowest flagged group. A single 64-entry pick was
+  // mapped as a ripple too long for one cycle.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      pick_t members;
+      pick_t pick;
+      members                    = pick_t'(s2_unc_q[g*GROUP+:GROUP]);
+      pick                       = lowest(members);
+      unc_any[g]                 = |members;
+      unc_member[g*GROUP+:GROUP] = pick[GROUP-1:0];
+    end
+  end
+
   assign fixed_strobe = s2_valid_q && (|s2_fixed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,14 +217,14 @@ module kun_sb_forward
   end
 
   always_ff @(posedge clk_i) begin
-    s3_slot_q      <= s2_slot_q;
-    s3_mask_q      <= s2_mask_q;
-    s3_any_q       <= group_any;
-    s3_young_q     <= group_young;
-    s3_code_q      <= group_code;
-    s3_epoch_q     <= group_epoch;
-    s3_unc_q       <= |s2_unc_q;
-    s3_unc_first_q <= unc_first;
+    s3_slot_q       <= s2_slot_q;
+    s3_mask_q       <= s2_mask_q;
+    s3_any_q        <= group_any;
+    s3_young_q      <= group_young;
+    s3_code_q       <= group_code;
+    s3_epoch_q      <= group_epoch;
+    s3_unc_any_q    <= unc_any;
+    s3_unc_member_q <= unc_member;
   end
 
   // ---------------------------------------------------------------------------
@@ -272,10 +289,18 @@ module kun_sb_forward
   end
 
   // The epoch of an uncorrectable address is picked here, off the select path
+  assign s3_unc    = |s3_unc_any_q;
+  assign unc_group = GROUPS'(lowest(pick_t'(s3_unc_any_q)));
+
   always_comb begin
     unc_epoch = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      unc_epoch |= s3_unc_first_q[i] ? entry_epoch_i[i] : '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      kun_epoch_t member_epoch;
+      member_epoch = '0;
+      for (int k = 0; k < GROUP; k++) begin
+        member_epoch |= s3_unc_member_q[g*GROUP+k] ? entry_epoch_i[g*GROUP+k] : '0;
+      end
+      unc_epoch |= unc_group[g] ? member_epoch : '0;
     end
   end
 
@@ -286,7 +311,7 @@ module kun_sb_forward
     end else begin
       s4_valid_q <= s3_valid_q;
       addr_err_q <= '{
-          valid: s3_valid_q && s3_unc_q,
+          valid: s3_valid_q && s3_unc,
           cause: ERR_SB_ECC,
           field: FLD_NONE,
           epoch: unc_epoch,
@@ -303,7 +328,7 @@ module kun_sb_forward
     s4_double_q <= pick_double;
     s4_epoch_q  <= pick_epoch;
     s4_cover_q  <= held;
-    s4_unc_q    <= s3_unc_q;
+    s4_unc_q    <= s3_unc;
   end
 
   // ---------------------------------------------------------------------------
