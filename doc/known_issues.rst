@@ -182,7 +182,9 @@ been run or not been met, and what the tests cannot observe.
        unchanged and had +241.4 ps in the run before, which failed only in
        the mcycle mirror (-8.5 ps). The counter mirrors and the signature
        retirement counts now carry into their high halves from a registered
-       flag and pass. A two-level pick has not been built. The timing is
+       flag and pass. The pick is now split in two levels of 8 across a
+       register, and the whole design has not been synthesized again
+       with it. The timing is
        taken before placement, and the whole design has not been laid out
        (physical design, section 3). The sequencer's ``read_stop_o`` was
        added after that run. It is decoded from the registered error reports

@@ -130,9 +130,48 @@ which ABC mapped as a ripple of about 25 OR gates into ``s3_unc_first_q[63]``
 the run before it had +241.4 ps, so the failure comes from the same mapping
 and moves with the rest of the netlist. The run before, with
 the mcycle mirror not yet split, failed only in that mirror (-8.5 ps, total
--11.1 ps, two endpoints), which now has +288.1 ps. A pick split in two levels
-of 8 with registered group flags would bound the chain as for the counts, but
-it has not been built or run.
+-11.1 ps, two endpoints), which now has +288.1 ps.
+
+The pick has since been split in two levels of 8 across the register between
+stages 2 and 3, as the counts were. Stage 2 registers the lowest entry of each
+group and a flag per group (``s3_unc_member_q``, ``s3_unc_any_q``), so no cone
+of the pick takes more than 8 register bits, and stage 3 picks the lowest
+flagged group while it reads the epoch. The load latency and every output are
+unchanged. An eqy proof (SAT strategy, depth 2) showed ``kun_sb_forward``
+equivalent to the one-level pick at every port, with the unchanged address
+match and lane decoder cut out as black boxes. The whole design has not been
+synthesized again with it. A unit run of ``kun_sb_forward`` does not
+reproduce the ripple, because its deepest cone is far shorter than the whole
+design's, and the table gives its slack on the paths concerned before and
+after the split. The epoch read takes one
+more level, and its start point is an input with 520 ps of delay in the unit
+run but an entry register in the whole design. The unit's worst slack, on the
+address compare, is +629.1 ps before and +677.4 ps after.
+
+.. list-table:: Uncorrectable pick, ``make synth UNIT=kun_sb_forward``
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Path
+     - Depth before
+     - Slack before
+     - Depth after
+     - Slack after
+   * - ``s2_unc_q`` to the first-entry pick
+     - 9
+     - +1089.7 ps
+     - 3
+     - +1460.4 ps
+   * - ``s2_unc_q`` to the any-entry flag
+     - 9
+     - +1072.9 ps
+     - 2
+     - +1485.4 ps
+   * - ``entry_epoch_i`` to ``addr_err_o``
+     - 4
+     - +1010.0 ps
+     - 5
+     - +962.1 ps
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split. The
