@@ -140,15 +140,14 @@ flagged group while it reads the epoch. The load latency and every output are
 unchanged. An eqy proof (SAT strategy, depth 2) showed ``kun_sb_forward``
 equivalent to the one-level pick at every port, with the unchanged address
 match and lane decoder cut out as black boxes. The whole design has not been
-synthesized again with it. A unit run of ``kun_sb_forward`` does not
-reproduce the ripple, because its deepest cone is far shorter than the whole
-design's, and the table gives its slack on the paths concerned before and
-after the split. The epoch read takes one
-more level, and its start point is an input with 520 ps of delay in the unit
-run but an entry register in the whole design. The unit's worst slack, on the
-address compare, is +629.1 ps before and +677.4 ps after.
+synthesized again with it. A unit run does not reproduce the ripple, because
+its deepest cone is far shorter than the whole design's, but in a run of
+``kun_store_buffer`` the one-level pick was already 12 cells deep. The table
+gives that run's paths before and after the split. The epoch read takes one
+more level. In a run of ``kun_sb_forward`` the worst slack, on the address
+compare, is +629.1 ps before and +677.4 ps after.
 
-.. list-table:: Uncorrectable pick, ``make synth UNIT=kun_sb_forward``
+.. list-table:: Uncorrectable pick, ``make synth UNIT=kun_store_buffer``
    :header-rows: 1
    :widths: 40 15 15 15 15
 
@@ -158,26 +157,31 @@ address compare, is +629.1 ps before and +677.4 ps after.
      - Depth after
      - Slack after
    * - ``s2_unc_q`` to the first-entry pick
-     - 9
-     - +1089.7 ps
+     - 12
+     - +926.6 ps
      - 3
      - +1460.4 ps
    * - ``s2_unc_q`` to the any-entry flag
-     - 9
-     - +1072.9 ps
+     - 11
+     - +937.2 ps
      - 2
      - +1485.4 ps
-   * - ``entry_epoch_i`` to ``addr_err_o``
-     - 4
-     - +1010.0 ps
+   * - ``epoch_q`` to ``addr_err_o``
      - 5
-     - +962.1 ps
+     - +1389.7 ps
+     - 6
+     - +1353.0 ps
+   * - Unit worst (``wait_i`` to ``wait_clear_o``)
+     - 6
+     - +416.3 ps
+     - 7
+     - +413.9 ps
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split. The
-checkpoint and signature rows are from the current RTL, the ingress row from
-the RTL with the device check behind the queue, and the others from older
-RTL. Ingress and io keep their lockstep registers on the checking clock, which
+checkpoint, signature and store buffer rows are from the current RTL, the
+ingress row from the RTL with the device check behind the queue, and the
+others from older RTL. Ingress and io keep their lockstep registers on the checking clock, which
 reaches a unit run as the port ``clk_check_i``. Only the ``kun_ingress`` row
 was synthesized with that port clocked, and the ``kun_io`` row leaves its
 checking-clock registers untimed.
@@ -190,8 +194,8 @@ checking-clock registers untimed.
      - Cells
      - Worst slack
    * - ``kun_store_buffer``
-     - 121,062
-     - +395.9 ps
+     - 125,957
+     - +413.9 ps
    * - ``kun_shadow``
      - 109,440
      - +481.9 ps
