@@ -130,15 +130,58 @@ which ABC mapped as a ripple of about 25 OR gates into ``s3_unc_first_q[63]``
 the run before it had +241.4 ps, so the failure comes from the same mapping
 and moves with the rest of the netlist. The run before, with
 the mcycle mirror not yet split, failed only in that mirror (-8.5 ps, total
--11.1 ps, two endpoints), which now has +288.1 ps. A pick split in two levels
-of 8 with registered group flags would bound the chain as for the counts, but
-it has not been built or run.
+-11.1 ps, two endpoints), which now has +288.1 ps.
+
+The pick has since been split in two levels of 8 across the register between
+stages 2 and 3, as the counts were. Stage 2 registers the lowest entry of each
+group and a flag per group (``s3_unc_member_q``, ``s3_unc_any_q``), so no cone
+of the pick takes more than 8 register bits, and stage 3 picks the lowest
+flagged group while it reads the epoch. The load latency and every output are
+unchanged. An eqy proof (SAT strategy, depth 2) showed ``kun_sb_forward``
+equivalent to the one-level pick at every port, with the unchanged address
+match and lane decoder cut out as black boxes. The whole design has not been
+synthesized again with it. A unit run does not reproduce the ripple, because
+its deepest cone is far shorter than the whole design's, but in a run of
+``kun_store_buffer`` the one-level pick was already 12 cells deep. The table
+gives that run's paths before and after the split. The epoch read takes one
+more level. In a run of ``kun_sb_forward`` the worst slack, on the address
+compare, is +629.1 ps before and +677.4 ps after.
+
+.. list-table:: Uncorrectable pick, ``make synth UNIT=kun_store_buffer``
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Path
+     - Depth before
+     - Slack before
+     - Depth after
+     - Slack after
+   * - ``s2_unc_q`` to the first-entry pick
+     - 12
+     - +926.6 ps
+     - 3
+     - +1460.4 ps
+   * - ``s2_unc_q`` to the any-entry flag
+     - 11
+     - +937.2 ps
+     - 2
+     - +1485.4 ps
+   * - ``epoch_q`` to ``addr_err_o``
+     - 5
+     - +1389.7 ps
+     - 6
+     - +1353.0 ps
+   * - Unit worst (``wait_i`` to ``wait_clear_o``)
+     - 6
+     - +416.3 ps
+     - 7
+     - +413.9 ps
 
 Each unit was also synthesized alone with ``make synth UNIT=<module>``. The
 table gives the cell counts, which decide how the layout is split. The
-checkpoint and signature rows are from the current RTL, the ingress row from
-the RTL with the device check behind the queue, and the others from older
-RTL. Ingress and io keep their lockstep registers on the checking clock, which
+checkpoint, signature and store buffer rows are from the current RTL, the
+ingress row from the RTL with the device check behind the queue, and the
+others from older RTL. Ingress and io keep their lockstep registers on the checking clock, which
 reaches a unit run as the port ``clk_check_i``. Only the ``kun_ingress`` row
 was synthesized with that port clocked, and the ``kun_io`` row leaves its
 checking-clock registers untimed.
@@ -151,8 +194,8 @@ checking-clock registers untimed.
      - Cells
      - Worst slack
    * - ``kun_store_buffer``
-     - 121,062
-     - +395.9 ps
+     - 125,957
+     - +413.9 ps
    * - ``kun_shadow``
      - 109,440
      - +481.9 ps
