@@ -127,7 +127,7 @@ testbench memory answers after 40 cycles in every run below.
 | Unit tests | | 108 pass | `make test-unit` |
 | Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
-| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason (row 14 left the table when its line was restructured) | `make mutants` |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
 | Synthesized size, whole design | | 443,284 cells, 67,394 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet: worst -60.5 ps, total -120.7 ps over 3 endpoints, all in the store buffer's forwarding pick (`s3_unc_first_q`, `s3_unc_q`); the run before gave -8.5 ps, total -11.1 ps, in the mcycle mirror, since split (doc/physical.rst, section 3) | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |

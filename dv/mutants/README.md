@@ -9,9 +9,11 @@ never applied to the product sources.
 of the fixed list that fits it, and adds the row, half of each unit's share on
 control lines and half on datapath lines. Rows are only ever added. A row
 leaves the table only if its mutant does not build or its line is gone. Rows
-1, 7, 14, 28, 29 and 30 have left the table because their lines are gone,
-row 14 last, when the forwarding stage's uncorrectable pick was restructured
-into two levels.
+1, 7, 14, 28, 29, 30 and 33 have left the table because their lines are
+gone, row 14 when the forwarding stage's uncorrectable pick was restructured
+into two levels and row 33 when the halt acknowledge timer began to count
+held cycles in a halt without drain. Row 38 was drawn for the sequencer in
+its place.
 
 The units in `ci_units.txt` run in `make mutants`: a mutant is killed when its
 test fails, including by a cycle watchdog. A survivor fails the run unless its
