@@ -348,6 +348,20 @@ reach.
        ``dv/top/test_rollback.py`` and ``dv/top/test_rollback_corners.py``
        made after the banks changed. The runs of ``dv/top/test_ecc.py`` and
        ``dv/top/test_cover.py`` were not repeated.
+   * - ``stall.3@2``
+     - In rollback mode the bank of every free slot is held in retention, so
+       the next slot's bank is off only in the first 8 cycles after a change
+       from mode 1, and a store or drain point would have to wait for a slot
+       there in a run that has stayed in mode 2 since its last counter clear.
+       Not reached in the last full ``make test-top`` run.
+   * - ``stall.4@2``
+     - A cause 4 cycle is credited to mode 2 only by a run that has stayed in
+       mode 2 since its last counter clear and in which the leading core holds
+       a data request through a rollback's halt. Earlier full runs reached
+       it. The last full ``make test-top`` run, made after the read stop at
+       detection, the ingress queue that holds the raw request and the
+       sequencer's acknowledge rules were added, did not, and which change
+       removed the case has not been found.
    * - ``stall.1@2``
      - A stall under cause 1 needs a request held behind a drain point at
        the head of the request queue. The core model presents nothing after

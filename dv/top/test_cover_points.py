@@ -22,7 +22,7 @@ def merge(sim_pool):
     hits, runs, failed, silent = {}, {}, [], []
     for job in sim_pool.jobs:
         result = sim_pool.result(job)
-        path = top_build.RUN_DIR / job.name / COVER_FILE
+        path = top_build.run_dir(job.config) / job.name / COVER_FILE
         if not result.passed:
             failed.append(job.name)
             continue

@@ -119,13 +119,13 @@ testbench memory answers after 40 cycles in every run below.
 
 | Figure | Target | Measured | Run |
 |---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 63.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4; worst 71, mean 63.2 over 92 rollbacks in the full sweep | `make test` (`test_rollback.py`), `make test-rollback` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 64.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4 (`make test-top` on the final RTL, the same runs as `make test`); worst 71, mean 63.2 over 92 rollbacks in the full sweep on earlier RTL | `make test` (`test_rollback.py`), `make test-rollback` |
 | Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles; the `make test` subset of 48 gives 100.0% | `make inject` |
 | Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4. store_loop cannot reach 3% with this testbench memory, because each store is one W beat and WREADY is high in 70% of cycles, which leaves at least about 7% | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-targets` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
-| Unit tests | | 108 pass | `make test-unit` |
-| Top-level tests | | 251 pass, 5 expected failures (the store_loop stall target at two skews, two runs of the fences injection case that read after the rollback halt, the interrupt-boundary stimulus gap), 1 marked test passed and has since been unmarked, every cover point hit except those listed as unreachable | `make test-top` |
+| Unit tests | | 112 pass | `make test-unit` |
+| Top-level tests | | 267 pass and 3 expected failures (the store_loop stall target at two skews, the interrupt-boundary stimulus gap) on the final RTL. The two cover-point merges failed in that run: they looked for the reduced-size runs' cover files in the wrong folder, since fixed, and found `stall.3@2` and `stall.4@2` not reached, since listed in the known issues. The merges have not been run again. | `make test-top` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
 | Synthesized size, whole design | | 443,284 cells, 67,394 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
