@@ -144,23 +144,11 @@ been run or not been met, and what the tests cannot observe.
    * - Line and branch coverage
      - Not measured. The cover points of every mode are collected in every
        top-level run, and those not reached are listed in section 4.
-   * - Setup timing at 575 MHz of the whole design
-     - Unmet in the last run of ``make synth``, on the current RTL: worst
-       slack -60.5 ps, total -120.7 ps, 3 endpoints, all in the
-       store buffer's forwarding stage, where ABC mapped the 64-entry
-       lowest-set-bit pick of ``s2_unc_q`` as an OR ripple. That logic is
-       unchanged and had +241.4 ps in the run before, which failed only in
-       the mcycle mirror (-8.5 ps). The counter mirrors and the signature
-       retirement counts now carry into their high halves from a registered
-       flag and pass. The pick is now split in two levels of 8 across a
-       register, and the whole design has not been synthesized again
-       with it. The timing is
-       taken before placement, and the whole design has not been laid out
-       (physical design, section 3). The sequencer's ``read_stop_o`` was
-       added after that run. It is decoded from the registered error reports
-       without a further register and feeds the fetch master, the read half
-       of set 0, the store buffer's lookup and the io issue, and these paths
-       have not been timed.
+   * - Setup timing at 575 MHz of the whole design after layout
+     - Not checked. The last ``make synth`` of the whole design meets the
+       clock before placement with +214.0 ps and no failing endpoint, with
+       ideal clocks and no wire parasitics (physical design, section 3). The
+       whole design has not been laid out.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -184,7 +172,7 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of the whole design and of the units past 40,000 cells
-     - Not run. The whole design synthesizes to 443,284 cells, past the
+     - Not run. The whole design synthesizes to 443,452 cells, past the
        40,000 cells of one layout. The reduced sizes of the interface,
        section 1.1, have not been synthesized or laid out.
    * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast

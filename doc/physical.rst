@@ -94,17 +94,17 @@ bounds the logic delay only. The table gives the results of the last run.
    * - Figure
      - Value
    * - Standard cells and macros
-     - 443,284
+     - 443,452
    * - Design area, macros included
-     - 67,394 um^2
+     - 67,571 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
-   * - Worst negative slack at the slow corner (setup)
-     - -60.5 ps
+   * - Worst slack at the slow corner (setup)
+     - +214.0 ps
    * - Total negative slack at the slow corner (setup)
-     - -120.7 ps
+     - 0 ps
    * - Failing endpoints
-     - 3
+     - 0
 
 Earlier runs failed in the 64-bit counts that add a registered step of at
 most 2 every cycle: the counts of the checkpoint's counter mirrors (worst
@@ -122,15 +122,12 @@ section 6). A shorter period given to ABC (``ABC_CLOCK_PERIOD_IN_PS``) changed
 no cell, as the speed script sets no delay target, so the period is left at
 the clock's.
 
-The last run, on the current RTL, fails at 3 endpoints, all in the
-forwarding stage of the store buffer. The lowest set bit of the 64-entry
-uncorrectable vector (``s2_unc_q``) is picked in one cycle by a prefix OR,
-which ABC mapped as a ripple of about 25 OR gates into ``s3_unc_first_q[63]``
-(-60.5 ps) and ``s3_unc_q`` (-34.4 ps). That logic was not changed, and in
-the run before it had +241.4 ps, so the failure comes from the same mapping
-and moves with the rest of the netlist. The run before, with
-the mcycle mirror not yet split, failed only in that mirror (-8.5 ps, total
--11.1 ps, two endpoints), which now has +288.1 ps.
+The run before the last failed at 3 endpoints, all in the forwarding stage
+of the store buffer (worst -60.5 ps, total -120.7 ps). The lowest set bit of
+the 64-entry uncorrectable vector (``s2_unc_q``) was picked in one cycle by a
+prefix OR, which ABC mapped as a ripple of about 25 OR gates into
+``s3_unc_first_q[63]``. That logic had +241.4 ps in the run before it, so the
+failure came from the same mapping and moved with the rest of the netlist.
 
 The pick has since been split in two levels of 8 across the register between
 stages 2 and 3, as the counts were. Stage 2 registers the lowest entry of each
@@ -139,8 +136,9 @@ of the pick takes more than 8 register bits, and stage 3 picks the lowest
 flagged group while it reads the epoch. The load latency and every output are
 unchanged. An eqy proof (SAT strategy, depth 2) showed ``kun_sb_forward``
 equivalent to the one-level pick at every port, with the unchanged address
-match and lane decoder cut out as black boxes. The whole design has not been
-synthesized again with it. A unit run does not reproduce the ripple, because
+match and lane decoder cut out as black boxes. The last whole-design run,
+with the split pick, the rollback read stop and the sequencer's acknowledge
+rules, has no failing endpoint. A unit run does not reproduce the ripple, because
 its deepest cone is far shorter than the whole design's, but in a run of
 ``kun_store_buffer`` the one-level pick was already 12 cells deep. The table
 gives that run's paths before and after the split. The epoch read takes one
@@ -232,7 +230,9 @@ checking-clock registers untimed.
 
 The table lists the ten worst paths of the last whole-design run of
 ``make synth``, one per start point and end instance. Depth counts the cells
-between the start and end points.
+between the start and end points. The worst path from a core port runs from
+``core0_halt_ack_i`` into the sequencer's acknowledge timers (15 cells,
++450.4 ps).
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -243,62 +243,62 @@ between the start and end points.
      - End point
      - Depth
      - Slack
-   * - store buffer
-     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[1]``
-     - ``u_store_buffer.u_lookup.u_forward.s3_unc_first_q[63]``
-     - 25
-     - -60.5 ps
-   * - store buffer
-     - ``u_store_buffer.u_lookup.u_forward.s2_unc_q[1]``
-     - ``u_store_buffer.u_lookup.u_forward.s3_unc_q``
-     - 24
-     - -34.4 ps
-   * - ingress
-     - ``core0_dreq_i[144]``
-     - ``u_ingress.u_lead_requests.stage_q[247]``
-     - 27
-     - +51.6 ps
-   * - ingress
-     - ``core0_dreq_i[144]``
-     - ``u_ingress.u_lead_queue.mem_q[205]``
-     - 26
-     - +56.9 ps
    * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_step_q[0]``
-     - ``u_checkpoint.u_mirror.instret_q[62]``
-     - 26
-     - +77.7 ps
+     - ``u_checkpoint.u_mirror.instret_q[0]``
+     - ``u_checkpoint.u_mirror.instret_q[63]``
+     - 21
+     - +214.0 ps
    * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_step_q[0]``
+     - ``u_checkpoint.u_mirror.instret_q[0]``
      - ``u_checkpoint.u_mirror.save_instret_q[63]``
-     - 26
-     - +119.2 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.save_low_q[31]``
+     - 20
+     - +253.0 ps
+   * - policy
+     - ``u_control.u_regs.cfg_o[709]``
+     - ``u_policy.store_hold_o``
      - 27
-     - +174.8 ps
+     - +334.5 ps
    * - policy
      - ``u_rollback_seq.count_load_o``
      - ``u_policy.u_count.count_o[191]``
-     - 27
-     - +210.5 ps
-   * - policy
-     - ``u_control.u_regs.cfg_o[707]``
-     - ``u_policy.store_hold_o``
-     - 30
-     - +250.0 ps
-   * - rollback sequencer
-     - ``core0_halt_ack_i``
-     - ``u_rollback_seq.wait_q[20]``
+     - 25
+     - +365.6 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.free_run_q``
+     - ``u_checkpoint.u_mirror.restore_low_q[31]``
      - 23
-     - +268.9 ps
+     - +367.4 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.sent_step_q``
+     - ``u_checkpoint.u_restore.rest_wr_o[135]``
+     - 21
+     - +410.6 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_step_q``
+     - ``u_checkpoint.u_mirror.mcycle_q[62]``
+     - 22
+     - +412.9 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.free_run_q``
+     - ``u_checkpoint.u_mirror.save_low_q[31]``
+     - 22
+     - +413.9 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.restore_instret_step_q[0]``
+     - ``u_checkpoint.u_mirror.instret_o[63]``
+     - 21
+     - +441.4 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.sent_step_q``
+     - ``u_checkpoint.u_mirror.sent_q[63]``
+     - 20
+     - +444.2 ps
 
-The paths that start at input ports carry the 520 ps input delay. The
-remaining 64-bit counts of the counter mirrors, whose increments enter in the
-cycle after they are decided, still lie among the deepest register paths.
+The paths that start at input ports carry the 520 ps input delay. The 64-bit
+counts of the counter mirrors, whose increments enter in the cycle after they
+are decided, remain the deepest register paths.
 
-The two ingress paths of the table ran through the device-range compares of
+In the run before the last, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
 head and on the first stage of the request delay line, so the core port
 drives the registers directly. The table gives the worst path from each group

@@ -128,8 +128,8 @@ testbench memory answers after 40 cycles in every run below.
 | Top-level tests | | 267 pass and 3 expected failures (the store_loop stall target at two skews, the interrupt-boundary stimulus gap) on the final RTL. The two cover-point merges failed in that run: they looked for the reduced-size runs' cover files in the wrong folder, since fixed, and found `stall.3@2` and `stall.4@2` not reached, since listed in the known issues. The merges have not been run again. | `make test-top` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
-| Synthesized size, whole design | | 443,284 cells, 67,394 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
-| Setup slack at 575 MHz, slow corner, before placement | no negative slack | unmet: worst -60.5 ps, total -120.7 ps over 3 endpoints, all in the store buffer's forwarding pick (`s3_unc_first_q`, `s3_unc_q`); the run before gave -8.5 ps, total -11.1 ps, in the mcycle mirror, since split (doc/physical.rst, section 3) | `make synth` |
+| Synthesized size, whole design | | 443,452 cells, 67,571 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
+| Setup slack at 575 MHz, slow corner, before placement | no negative slack | met: worst +214.0 ps (instret counter mirror), total negative slack 0 ps; the whole design has not been laid out (doc/physical.rst, sections 3 and 4) | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |
 | Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells, on older RTL | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
 | Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit, on older RTL | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
