@@ -50,7 +50,8 @@ expect, or from a review finding that is still open.
        Yosys and added across unit boundaries, every other core input
        reaches a register within about 12 levels, the deepest being the halt
        acknowledge into the stall counters. The last whole-design synthesis
-       shows the path with +405.8 ps of slack. Registering the acknowledges
+       maps the path in 15 cells with +450.4 ps of slack, the 520 ps input
+       delay included. Registering the acknowledges
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
