@@ -120,7 +120,7 @@ testbench memory answers after 40 cycles in every run below.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 64.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4 (`make test-top` on the final RTL, the same runs as `make test`); worst 71, mean 63.2 over 92 rollbacks in the full sweep on earlier RTL | `make test` (`test_rollback.py`), `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles; the `make test` subset of 48 gives 100.0% | `make inject` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles, on earlier RTL (before the read stop at detection and the sequencer fixes; the five runs then marked for a read after the halt were repeated and pass); the subset of 48 gives 100.0% on the final RTL (19 recovered, 29 masked, longest recovery 72 cycles) | `make inject` |
 | Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4. store_loop cannot reach 3% with this testbench memory, because each store is one W beat and WREADY is high in 70% of cycles, which leaves at least about 7% | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-targets` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
