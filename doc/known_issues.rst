@@ -81,11 +81,8 @@ expect, or from a review finding that is still open.
        (``SLOTS``), and the write-stage record and entry vector of
        ``kun_shadow`` (``SHADOW_CSRS``), so the shadow has no package. Plain
        vector types also stay local (the store buffer's pointers, the CRC
-       fold matrices and the shadow's code word). The moved types keep their module names (for example ``seq_state_e`` and
-       ``replay_t``) inside their packages, without the ``kun_<unit>_``
-       prefix of the bus and control types, so that the module bodies did not
-       change while other edits of the same files were open. The rename is
-       still to be done.
+       fold matrices and the shadow's code word). Every type in a unit
+       package carries the ``kun_<unit>_`` prefix of its package.
 
 2 Failing and Expected-to-Fail Tests
 ====================================

@@ -523,9 +523,9 @@ module kun_sb_formal
   typedef struct packed {
     logic [STORE_SEQ_W-1:0] seq;
     kun_epoch_t             epoch;
-  } start_t;
+  } kun_sb_start_t;
 
-  start_t [START-1:0]   table_start;
+  kun_sb_start_t [START-1:0]   table_start;
   logic   [START-1:0]   table_pend;
   logic   [START_W-1:0] table_wr;
 
@@ -577,7 +577,7 @@ module kun_sb_formal
   typedef struct packed {
     logic          drop;
     kun_wr_burst_t burst;
-  } header_t;
+  } kun_sb_header_t;
 
   localparam int unsigned QPTR_W = $clog2(QUEUE);
   localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
@@ -587,7 +587,7 @@ module kun_sb_formal
   // Numbers near the oldest one held
   typedef logic [5:0] near_t;
 
-  header_t [QUEUE-1:0]      hdr_mem;
+  kun_sb_header_t [QUEUE-1:0]      hdr_mem;
   logic    [QUEUE-1:0][3:0] out_mem;
   qptr_t                    hdr_rd;
   qptr_t                    hdr_wr;

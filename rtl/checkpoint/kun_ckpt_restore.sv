@@ -49,8 +49,8 @@ module kun_ckpt_restore
     logic                  lane;
   } source_t;
 
-  walk_state_e                                 state_q;
-  walk_state_e                                 state_d;
+  kun_ckpt_walk_state_e                                 state_q;
+  kun_ckpt_walk_state_e                                 state_d;
 
   // ---------------------------------------------------------------------------
   // Source selection, stage 1: dirty bits in age order
@@ -59,9 +59,9 @@ module kun_ckpt_restore
   // Column k of an entry holds slot head + k, so the oldest unverified slot
   // with the entry saved is the lowest set column.
 
-  logic        [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_dirty_q;
-  logic        [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_lane_q;
-  logic        [    SLOT_IDX_W-1:0]            head_q;
+  logic                 [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_dirty_q;
+  logic                 [SHADOW_ENTRIES-1:0][SLOTS-1:0] aged_lane_q;
+  logic                 [    SLOT_IDX_W-1:0]            head_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -197,10 +197,10 @@ module kun_ckpt_restore
     source_t                 source;
   } read_t;
 
-  read_t [NUM_LANES-1:0] read_q;
-  word_t [NUM_LANES-1:0] word_q;
-  logic                  read_last_q;
-  logic                  word_last_q;
+  read_t          [NUM_LANES-1:0] read_q;
+  kun_ckpt_word_t [NUM_LANES-1:0] word_q;
+  logic                           read_last_q;
+  logic                           word_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -36,7 +36,7 @@ module kun_compare
   // Compared vector
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned VEC_W = $bits(cmp_vec_t);
+  localparam int unsigned VEC_W = $bits(kun_compare_vec_t);
   localparam int unsigned BIT_IDX_W = $clog2(VEC_W);
   localparam int unsigned STEP_W = BIT_IDX_W + 2;
   localparam int unsigned NUM_FIELDS = 12;
@@ -45,25 +45,25 @@ module kun_compare
   // Stage 0: input capture, self-test patterns on idle cycles
   // ---------------------------------------------------------------------------
 
-  logic                     lockstep;
-  logic                     traffic;
-  logic                     test_active_q;
-  logic     [   STEP_W-1:0] test_step_q;
-  logic                     test_inject;
-  logic     [    VEC_W-1:0] test_lead;
-  logic     [    VEC_W-1:0] test_trail;
-  logic                     test_expect_diff;
-  logic     [BIT_IDX_W-1:0] test_bit;
-  logic                     test_last_step;
+  logic                             lockstep;
+  logic                             traffic;
+  logic                             test_active_q;
+  logic             [   STEP_W-1:0] test_step_q;
+  logic                             test_inject;
+  logic             [    VEC_W-1:0] test_lead;
+  logic             [    VEC_W-1:0] test_trail;
+  logic                             test_expect_diff;
+  logic             [BIT_IDX_W-1:0] test_bit;
+  logic                             test_last_step;
 
-  cmp_vec_t                 lead_vec;
-  cmp_vec_t                 trail_vec;
-  cmp_vec_t                 lead_q;
-  cmp_vec_t                 trail_q;
-  logic                     lead_device_q;
-  logic                     stage0_valid_q;
-  logic                     stage0_test_q;
-  logic                     stage0_expect_q;
+  kun_compare_vec_t                 lead_vec;
+  kun_compare_vec_t                 trail_vec;
+  kun_compare_vec_t                 lead_q;
+  kun_compare_vec_t                 trail_q;
+  logic                             lead_device_q;
+  logic                             stage0_valid_q;
+  logic                             stage0_test_q;
+  logic                             stage0_expect_q;
 
   assign lockstep = (mode_i != MODE_SPLIT);
   assign traffic     = lead_dreq_valid_i || trail_dreq_valid_i || lead_freq_valid_i ||
@@ -102,8 +102,8 @@ module kun_compare
     trail_vec.freq_valid = trail_freq_valid_i;
     trail_vec.freq       = trail_freq_i;
     if (test_inject) begin
-      lead_vec  = cmp_vec_t'(test_lead);
-      trail_vec = cmp_vec_t'(test_trail);
+      lead_vec  = kun_compare_vec_t'(test_lead);
+      trail_vec = kun_compare_vec_t'(test_trail);
     end
   end
 
@@ -129,16 +129,16 @@ module kun_compare
   // Stage 1: field differences
   // ---------------------------------------------------------------------------
 
-  field_diff_t               raw_diff;
-  field_diff_t               diff_q;
-  logic                      stage1_valid_q;
-  logic                      stage1_test_q;
-  logic                      stage1_expect_q;
-  logic                      both_dreq_q;
-  logic                      both_freq_q;
-  logic                      store_q;
-  logic                      drain_q;
-  logic        [PADDR_W-1:0] addr_q;
+  kun_compare_field_diff_t               raw_diff;
+  kun_compare_field_diff_t               diff_q;
+  logic                                  stage1_valid_q;
+  logic                                  stage1_test_q;
+  logic                                  stage1_expect_q;
+  logic                                  both_dreq_q;
+  logic                                  both_freq_q;
+  logic                                  store_q;
+  logic                                  drain_q;
+  logic                    [PADDR_W-1:0] addr_q;
 
   always_comb begin
     raw_diff.dreq_valid = lead_q.dreq_valid ^ trail_q.dreq_valid;

@@ -103,13 +103,13 @@ module kun_ingress
   // Leading data requests: queue, classify, route
   // ---------------------------------------------------------------------------
 
-  logic      lead_in_valid;
-  logic      lead_in_ready;
-  logic      lead_out_valid;
-  logic      lead_out_ready;
-  kun_dreq_t lead_head;
-  lead_req_t lead_out;
-  logic      lead_accept;
+  logic                  lead_in_valid;
+  logic                  lead_in_ready;
+  logic                  lead_out_valid;
+  logic                  lead_out_ready;
+  kun_dreq_t             lead_head;
+  kun_ingress_lead_req_t lead_out;
+  logic                  lead_accept;
 
   // From the cycle after detection no new leading request is taken, and a
   // taken one stays in the queue until the flush drops it.
@@ -195,8 +195,8 @@ module kun_ingress
   // Skew lines toward the trailing core
   // ---------------------------------------------------------------------------
 
-  trail_in_t lead_inputs;
-  trail_in_t trail_inputs;
+  kun_ingress_trail_in_t lead_inputs;
+  kun_ingress_trail_in_t trail_inputs;
 
   // A halt without drain, and the leading core's acknowledge, stop its
   // responses at once. The trailing core sees the same stream SKEW cycles
@@ -240,7 +240,7 @@ module kun_ingress
   assign trail_ack_rise = core_halt_ack_i[TRAIL] && !trail_ack_q;
 
   kun_skew_line #(
-      .WIDTH($bits(trail_in_t))
+      .WIDTH($bits(kun_ingress_trail_in_t))
   ) u_trail_inputs (
       .clk_i  (clk_check_i),
       .rst_ni (rst_ni),
@@ -272,15 +272,15 @@ module kun_ingress
   // Requests toward the comparator
   // ---------------------------------------------------------------------------
 
-  lead_seen_t lead_seen;
+  kun_ingress_lead_seen_t lead_seen;
   // Only the address of the first stage is read, for the device check
   /* verilator lint_off UNUSEDSIGNAL */
-  lead_seen_t lead_first;
+  kun_ingress_lead_seen_t lead_first;
   /* verilator lint_on UNUSEDSIGNAL */
-  lead_seen_t lead_delayed;
-  logic       lead_fetch_accept;
-  logic       trail_dreq_accept;
-  logic       trail_fetch_accept;
+  kun_ingress_lead_seen_t lead_delayed;
+  logic                   lead_fetch_accept;
+  logic                   trail_dreq_accept;
+  logic                   trail_fetch_accept;
 
   assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && lead_fetch_ready;
   assign lead_seen = '{
@@ -291,7 +291,7 @@ module kun_ingress
       };
 
   kun_skew_line #(
-      .WIDTH($bits(lead_seen_t))
+      .WIDTH($bits(kun_ingress_lead_seen_t))
   ) u_lead_requests (
       .clk_i  (clk_check_i),
       .rst_ni (rst_ni),

@@ -16,7 +16,7 @@ package kun_ckpt_pkg;
     WALK_SELECT = 2'd1,
     WALK_WAIT   = 2'd2,
     WALK_RUN    = 2'd3
-  } walk_state_e;
+  } kun_ckpt_walk_state_e;
 
   // ---------------------------------------------------------------------------
   // Read data select
@@ -27,6 +27,6 @@ package kun_ckpt_pkg;
     logic [SHADOW_IDX_W-1:0] idx;
     logic                    undo;
     logic [ECC_CODE_W-1:0]   code;
-  } word_t;
+  } kun_ckpt_word_t;
 
 endpackage

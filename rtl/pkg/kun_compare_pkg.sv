@@ -16,7 +16,7 @@ package kun_compare_pkg;
     kun_dreq_t dreq;
     logic      freq_valid;
     kun_freq_t freq;
-  } cmp_vec_t;
+  } kun_compare_vec_t;
 
   // ---------------------------------------------------------------------------
   // Field differences
@@ -36,6 +36,6 @@ package kun_compare_pkg;
     logic freq_valid;
     logic freq_id;
     logic freq_addr;
-  } field_diff_t;
+  } kun_compare_field_diff_t;
 
 endpackage

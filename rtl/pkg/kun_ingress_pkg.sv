@@ -14,7 +14,7 @@ package kun_ingress_pkg;
   typedef struct packed {
     logic      device;
     kun_dreq_t req;
-  } lead_req_t;
+  } kun_ingress_lead_req_t;
 
   // ---------------------------------------------------------------------------
   // Skew lines toward the trailing core
@@ -25,7 +25,7 @@ package kun_ingress_pkg;
     kun_drsp_t drsp;
     logic      freq_ready;
     kun_frsp_t frsp;
-  } trail_in_t;
+  } kun_ingress_trail_in_t;
 
   // ---------------------------------------------------------------------------
   // Requests toward the comparator
@@ -36,6 +36,6 @@ package kun_ingress_pkg;
     kun_dreq_t dreq;
     logic      freq_valid;
     kun_freq_t freq;
-  } lead_seen_t;
+  } kun_ingress_lead_seen_t;
 
 endpackage

@@ -19,7 +19,7 @@ package kun_io_pkg;
     IO_ISSUE   = 3'd4,
     IO_ACCESS  = 3'd5,
     IO_RESPOND = 3'd6
-  } io_state_e;
+  } kun_io_state_e;
 
   // ---------------------------------------------------------------------------
   // Replay entry
@@ -31,6 +31,6 @@ package kun_io_pkg;
     kun_dreq_t       req;
     logic [XLEN-1:0] data;
     logic            err;
-  } replay_t;
+  } kun_io_replay_t;
 
 endpackage

@@ -28,6 +28,6 @@ package kun_rollback_seq_pkg;
     SEQ_RB_QUIESCE  = 5'd15,
     SEQ_RB_LOAD     = 5'd16,
     SEQ_RB_RESTORE  = 5'd17
-  } seq_state_e;
+  } kun_rollback_seq_state_e;
 
 endpackage

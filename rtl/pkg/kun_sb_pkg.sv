@@ -30,7 +30,7 @@ package kun_sb_pkg;
   typedef struct packed {
     logic [STORE_SEQ_W-1:0] seq;
     kun_epoch_t             epoch;
-  } start_t;
+  } kun_sb_start_t;
 
   // ---------------------------------------------------------------------------
   // Drain
@@ -39,11 +39,11 @@ package kun_sb_pkg;
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
-  } beat_t;
+  } kun_sb_beat_t;
 
   typedef struct packed {
     logic          drop;
     kun_wr_burst_t burst;
-  } header_t;
+  } kun_sb_header_t;
 
 endpackage

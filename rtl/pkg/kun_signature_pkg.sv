@@ -22,7 +22,7 @@ package kun_signature_pkg;
     logic [XLEN-1:0]       wdata;
     logic                  trap;
     kun_cause_t            cause;
-  } image_t;
+  } kun_signature_image_t;
 
   // ---------------------------------------------------------------------------
   // Boundary queue
@@ -31,7 +31,7 @@ package kun_signature_pkg;
   typedef struct packed {
     kun_epoch_t           epoch;
     logic [RET_CNT_W-1:0] count;
-  } bnd_entry_t;
+  } kun_signature_bnd_entry_t;
 
   // ---------------------------------------------------------------------------
   // Close position
@@ -42,7 +42,7 @@ package kun_signature_pkg;
     CLOSE_BEFORE = 2'd1,
     CLOSE_AFTER0 = 2'd2,
     CLOSE_AFTER1 = 2'd3
-  } close_e;
+  } kun_signature_close_e;
 
   // ---------------------------------------------------------------------------
   // Closed epochs
@@ -51,14 +51,14 @@ package kun_signature_pkg;
   typedef struct packed {
     kun_epoch_t       epoch;
     logic [CRC_W-1:0] crc;
-  } closed_t;
+  } kun_signature_closed_t;
 
   // Watchdog stamps
   localparam int unsigned STAMP_W = CYCLE_LIMIT_W + 1;
 
   typedef struct packed {
-    closed_t            closed;
-    logic [STAMP_W-1:0] due;
-  } lead_entry_t;
+    kun_signature_closed_t closed;
+    logic [STAMP_W-1:0]    due;
+  } kun_signature_lead_entry_t;
 
 endpackage

@@ -78,72 +78,72 @@ module kun_rollback_seq
   // States
   // ---------------------------------------------------------------------------
 
-  seq_state_e                                    state_d;
-  seq_state_e                                    state_q;
-  kun_mode_e                                     mode_d;
-  kun_mode_e                                     mode_q;
-  logic       [   SKEW_W-1:0]                    skew_d;
-  logic       [   SKEW_W-1:0]                    skew_q;
-  logic       [NUM_CORES-1:0]                    halt_d;
-  logic       [NUM_CORES-1:0]                    halt_q;
-  logic                                          drain_d;
-  logic                                          drain_q;
-  logic       [WR_STEP_W-1:0]                    step_d;
-  logic       [WR_STEP_W-1:0]                    step_q;
-  logic       [NUM_CORES-1:0]                    inv_seen_d;
-  logic       [NUM_CORES-1:0]                    inv_seen_q;
-  logic       [NUM_CORES-1:0]                    waiting_ack;
-  logic       [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
-  logic       [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
-  logic                                          escalate_d;
-  logic                                          escalate_q;
+  kun_rollback_seq_state_e                                    state_d;
+  kun_rollback_seq_state_e                                    state_q;
+  kun_mode_e                                                  mode_d;
+  kun_mode_e                                                  mode_q;
+  logic                    [   SKEW_W-1:0]                    skew_d;
+  logic                    [   SKEW_W-1:0]                    skew_q;
+  logic                    [NUM_CORES-1:0]                    halt_d;
+  logic                    [NUM_CORES-1:0]                    halt_q;
+  logic                                                       drain_d;
+  logic                                                       drain_q;
+  logic                    [WR_STEP_W-1:0]                    step_d;
+  logic                    [WR_STEP_W-1:0]                    step_q;
+  logic                    [NUM_CORES-1:0]                    inv_seen_d;
+  logic                    [NUM_CORES-1:0]                    inv_seen_q;
+  logic                    [NUM_CORES-1:0]                    waiting_ack;
+  logic                    [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
+  logic                    [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
+  logic                                                       escalate_d;
+  logic                                                       escalate_q;
 
   // Rollback progress
-  logic       [ SETTLE_W-1:0]                    settle_d;
-  logic       [ SETTLE_W-1:0]                    settle_q;
-  logic       [  DRAIN_W-1:0]                    retire_gap_q;
-  logic                                          inv_given_d;
-  logic                                          inv_given_q;
-  logic                                          done_seen_d;
-  logic                                          done_seen_q;
-  logic       [  RETRY_W-1:0]                    retry_d;
-  logic       [  RETRY_W-1:0]                    retry_q;
-  logic       [          1:0]                    progress_d;
-  logic       [          1:0]                    progress_q;
-  logic                                          detect_q;
-  logic                                          target_check_q;
-  logic       [          1:0]                    late_count_q;
-  logic                                          rollback_start_q;
+  logic                    [ SETTLE_W-1:0]                    settle_d;
+  logic                    [ SETTLE_W-1:0]                    settle_q;
+  logic                    [  DRAIN_W-1:0]                    retire_gap_q;
+  logic                                                       inv_given_d;
+  logic                                                       inv_given_q;
+  logic                                                       done_seen_d;
+  logic                                                       done_seen_q;
+  logic                    [  RETRY_W-1:0]                    retry_d;
+  logic                    [  RETRY_W-1:0]                    retry_q;
+  logic                    [          1:0]                    progress_d;
+  logic                    [          1:0]                    progress_q;
+  logic                                                       detect_q;
+  logic                                                       target_check_q;
+  logic                    [          1:0]                    late_count_q;
+  logic                                                       rollback_start_q;
 
   // One-cycle strobes
-  logic                                          pc_split_d;
-  logic                                          pc_lock_d;
-  logic                                          pc_exit_d;
-  logic                                          pc_restore_d;
-  logic                                          inv_d;
-  logic                                          shadow_init_d;
-  logic                                          epoch_entry_d;
-  logic                                          count_load_d;
-  logic                                          squash_d;
-  logic                                          timeout_d;
-  logic                                          retry_err_d;
-  logic                                          detect_d;
-  logic                                          rollback_start_d;
-  logic                                          restore_start_d;
-  logic                                          resumed_d;
+  logic                                                       pc_split_d;
+  logic                                                       pc_lock_d;
+  logic                                                       pc_exit_d;
+  logic                                                       pc_restore_d;
+  logic                                                       inv_d;
+  logic                                                       shadow_init_d;
+  logic                                                       epoch_entry_d;
+  logic                                                       count_load_d;
+  logic                                                       squash_d;
+  logic                                                       timeout_d;
+  logic                                                       retry_err_d;
+  logic                                                       detect_d;
+  logic                                                       rollback_start_d;
+  logic                                                       restore_start_d;
+  logic                                                       resumed_d;
 
   // ---------------------------------------------------------------------------
   // Error classes
   // ---------------------------------------------------------------------------
 
-  logic                                          mismatch;
-  logic                                          fatal_lockstep;
-  logic                                          fatal_any;
-  logic                                          lockstep;
-  logic                                          rolling_back;
-  logic                                          can_roll_back;
-  logic                                          retry_spent;
-  logic                                          target_mode_1;
+  logic                                                       mismatch;
+  logic                                                       fatal_lockstep;
+  logic                                                       fatal_any;
+  logic                                                       lockstep;
+  logic                                                       rolling_back;
+  logic                                                       can_roll_back;
+  logic                                                       retry_spent;
+  logic                                                       target_mode_1;
 
   assign lockstep = (mode_q != MODE_SPLIT);
   assign rolling_back = (state_q == SEQ_RB_QUIESCE) || (state_q == SEQ_RB_LOAD) ||

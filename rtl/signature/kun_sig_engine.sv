@@ -29,7 +29,7 @@ module kun_sig_engine
   localparam logic [CRC_W-1:0] CRC_POLY = 64'h42F0_E1EB_A9EA_3693;
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
 
-  localparam int unsigned IMG_W = $bits(image_t);
+  localparam int unsigned IMG_W = $bits(kun_signature_image_t);
   localparam int unsigned ONE_W = CRC_W + IMG_W;
   localparam int unsigned TWO_W = CRC_W + 2 * IMG_W;
   localparam int unsigned BND_DEPTH = NUM_SLOTS;
@@ -127,13 +127,13 @@ module kun_sig_engine
   // Boundary queue
   // ---------------------------------------------------------------------------
 
-  logic       bnd_valid;
-  logic       bnd_pop;
-  bnd_entry_t bnd_head;
-  logic       bnd_push_ready;
+  logic                     bnd_valid;
+  logic                     bnd_pop;
+  kun_signature_bnd_entry_t bnd_head;
+  logic                     bnd_push_ready;
 
   kun_fifo #(
-      .WIDTH($bits(bnd_entry_t)),
+      .WIDTH($bits(kun_signature_bnd_entry_t)),
       .DEPTH(BND_DEPTH)
   ) u_boundaries (
       .clk_i       (clk_i),
@@ -169,20 +169,20 @@ module kun_sig_engine
 
   localparam int unsigned COUNT_HALF = RET_CNT_W / 2;
 
-  logic       [RET_CNT_W-1:0] count_q;
-  logic       [RET_CNT_W-1:0] count_plus1;
-  logic       [RET_CNT_W-1:0] count_plus2;
-  logic       [RET_CNT_W-1:0] count_after1;
-  logic       [          1:0] count_step;
-  logic                       count_carry;
-  logic                       count_low_ones_q;
-  kun_epoch_t                 open_epoch_q;
-  close_e                     close_pos;
-  logic                       last0;
-  logic                       last1;
-  logic                       at_count;
-  logic                       at_count_plus1;
-  logic                       at_count_plus2;
+  logic                 [RET_CNT_W-1:0] count_q;
+  logic                 [RET_CNT_W-1:0] count_plus1;
+  logic                 [RET_CNT_W-1:0] count_plus2;
+  logic                 [RET_CNT_W-1:0] count_after1;
+  logic                 [          1:0] count_step;
+  logic                                 count_carry;
+  logic                                 count_low_ones_q;
+  kun_epoch_t                           open_epoch_q;
+  kun_signature_close_e                 close_pos;
+  logic                                 last0;
+  logic                                 last1;
+  logic                                 at_count;
+  logic                                 at_count_plus1;
+  logic                                 at_count_plus2;
 
   assign last0 = lanes[0].valid && lanes[0].last;
   assign last1 = lanes[1].valid && lanes[1].last;
@@ -224,11 +224,11 @@ module kun_sig_engine
 
   assign bnd_pop = (close_pos != CLOSE_NONE);
 
-  image_t             image0;
-  image_t             image1;
-  logic   [CRC_W-1:0] contrib0_alone;
-  logic   [CRC_W-1:0] contrib0_first;
-  logic   [CRC_W-1:0] contrib1;
+  kun_signature_image_t             image0;
+  kun_signature_image_t             image1;
+  logic                 [CRC_W-1:0] contrib0_alone;
+  logic                 [CRC_W-1:0] contrib0_first;
+  logic                 [CRC_W-1:0] contrib1;
 
   always_comb begin
     image0 = '{
@@ -262,13 +262,13 @@ module kun_sig_engine
     end
   end
 
-  logic       [CRC_W-1:0] contrib0_alone_q;
-  logic       [CRC_W-1:0] contrib0_first_q;
-  logic       [CRC_W-1:0] contrib1_q;
-  logic                   valid0_q;
-  logic                   valid1_q;
-  close_e                 close_pos_q;
-  kun_epoch_t             fold_epoch_q;
+  logic                 [CRC_W-1:0] contrib0_alone_q;
+  logic                 [CRC_W-1:0] contrib0_first_q;
+  logic                 [CRC_W-1:0] contrib1_q;
+  logic                             valid0_q;
+  logic                             valid1_q;
+  kun_signature_close_e             close_pos_q;
+  kun_epoch_t                       fold_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

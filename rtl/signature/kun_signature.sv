@@ -32,8 +32,8 @@ module kun_signature
   logic    lockstep;
   logic    lead_close;
   logic    trail_close;
-  closed_t lead_closed;
-  closed_t trail_closed;
+  kun_signature_closed_t lead_closed;
+  kun_signature_closed_t trail_closed;
 
   assign lockstep = (mode_i != MODE_SPLIT);
 
@@ -69,16 +69,16 @@ module kun_signature
   // Closed epochs waiting for their partner
   // ---------------------------------------------------------------------------
 
-  logic                      lead_waiting;
-  logic                      trail_waiting;
-  logic                      pair;
-  closed_t                   lead_head;
-  closed_t                   trail_head;
-  lead_entry_t               lead_push;
-  lead_entry_t               lead_pop;
-  logic                      lead_push_ready;
-  logic                      trail_push_ready;
-  logic        [STAMP_W-1:0] now_q;
+  logic                                    lead_waiting;
+  logic                                    trail_waiting;
+  logic                                    pair;
+  kun_signature_closed_t                   lead_head;
+  kun_signature_closed_t                   trail_head;
+  kun_signature_lead_entry_t               lead_push;
+  kun_signature_lead_entry_t               lead_pop;
+  logic                                    lead_push_ready;
+  logic                                    trail_push_ready;
+  logic                      [STAMP_W-1:0] now_q;
 
   // Cycle stamp
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,7 +98,7 @@ module kun_signature
   assign lead_head        = lead_pop.closed;
 
   kun_fifo #(
-      .WIDTH($bits(lead_entry_t)),
+      .WIDTH($bits(kun_signature_lead_entry_t)),
       .DEPTH(NUM_SLOTS)
   ) u_lead_closed (
       .clk_i       (clk_i),
@@ -116,7 +116,7 @@ module kun_signature
   );
 
   kun_fifo #(
-      .WIDTH($bits(closed_t)),
+      .WIDTH($bits(kun_signature_closed_t)),
       .DEPTH(NUM_SLOTS)
   ) u_trail_closed (
       .clk_i       (clk_i),

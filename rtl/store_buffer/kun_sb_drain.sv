@@ -191,31 +191,31 @@ module kun_sb_drain
   // uncorrectable address or written byte forms a burst of its own marked for
   // drop, like a device store, so that no other store shares its header.
 
-  logic                        open_q;
-  logic                        open_d;
-  logic          [PADDR_W-1:0] open_addr_q;
-  logic          [PADDR_W-1:0] open_addr_d;
-  logic          [        2:0] open_last_q;
-  logic          [        2:0] open_last_d;
-  logic          [BEATS_W-1:0] open_beats_q;
-  logic          [BEATS_W-1:0] open_beats_d;
-  kun_size_e                   open_size_q;
-  kun_size_e                   open_size_d;
-  logic                        open_device_q;
-  logic                        open_device_d;
-  logic                        open_drop_q;
-  logic                        open_drop_d;
-  kun_epoch_t                  open_epoch_q;
-  kun_epoch_t                  open_epoch_d;
-  logic                        join_open;
-  logic                        hdr_push;
-  kun_wr_burst_t               hdr;
-  logic                        hdr_drop;
-  logic                        hdr_valid;
-  logic                        hdr_pop;
-  header_t                     hdr_in;
-  header_t                     hdr_out;
-  kun_wr_burst_t               hdr_head;
+  logic                         open_q;
+  logic                         open_d;
+  logic           [PADDR_W-1:0] open_addr_q;
+  logic           [PADDR_W-1:0] open_addr_d;
+  logic           [        2:0] open_last_q;
+  logic           [        2:0] open_last_d;
+  logic           [BEATS_W-1:0] open_beats_q;
+  logic           [BEATS_W-1:0] open_beats_d;
+  kun_size_e                    open_size_q;
+  kun_size_e                    open_size_d;
+  logic                         open_device_q;
+  logic                         open_device_d;
+  logic                         open_drop_q;
+  logic                         open_drop_d;
+  kun_epoch_t                   open_epoch_q;
+  kun_epoch_t                   open_epoch_d;
+  logic                         join_open;
+  logic                         hdr_push;
+  kun_wr_burst_t                hdr;
+  logic                         hdr_drop;
+  logic                         hdr_valid;
+  logic                         hdr_pop;
+  kun_sb_header_t               hdr_in;
+  kun_sb_header_t               hdr_out;
+  kun_wr_burst_t                hdr_head;
 
   function automatic kun_wr_burst_t make_burst(
       input logic [PADDR_W-1:0] addr, input logic [BEATS_W-1:0] beats_m1, input kun_size_e size,
@@ -303,27 +303,27 @@ module kun_sb_drain
   // their header to be sent, so the header queue never fills first. A dropped
   // store's beat is queued too and is discarded with its header.
 
-  beat_t               beat_in;
-  logic                beat_valid;
-  logic                beat_pop;
-  beat_t               beat_head;
-  logic                len_ready;
-  logic                len_valid;
-  logic                len_pop;
-  logic  [BEATS_W-1:0] len_head;
-  logic                done_ready;
-  logic                done_valid;
-  logic  [ FREE_W-1:0] done_head;
-  logic                aw_fire;
-  logic                drop_fire;
-  logic                w_fire;
-  logic                w_last;
-  logic  [BEATS_W-1:0] w_count_q;
+  kun_sb_beat_t               beat_in;
+  logic                       beat_valid;
+  logic                       beat_pop;
+  kun_sb_beat_t               beat_head;
+  logic                       len_ready;
+  logic                       len_valid;
+  logic                       len_pop;
+  logic         [BEATS_W-1:0] len_head;
+  logic                       done_ready;
+  logic                       done_valid;
+  logic         [ FREE_W-1:0] done_head;
+  logic                       aw_fire;
+  logic                       drop_fire;
+  logic                       w_fire;
+  logic                       w_last;
+  logic         [BEATS_W-1:0] w_count_q;
 
   assign hdr_in = '{drop: hdr_drop, burst: hdr};
 
   kun_fifo #(
-      .WIDTH($bits(header_t)),
+      .WIDTH($bits(kun_sb_header_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_header (
       .clk_i       (clk_i),
@@ -341,7 +341,7 @@ module kun_sb_drain
   );
 
   kun_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(kun_sb_beat_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_beat (
       .clk_i       (clk_i),

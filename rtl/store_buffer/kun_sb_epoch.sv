@@ -40,25 +40,25 @@ module kun_sb_epoch
   // start. Several boundaries can share one start when an epoch holds no
   // store, and the newest of them names the epoch.
 
-  start_t     [  NUM_START-1:0] start_q;
-  logic       [  NUM_START-1:0] pending_q;
-  logic       [  NUM_START-1:0] pending_d;
-  logic       [START_IDX_W-1:0] wr_q;
-  logic       [START_IDX_W-1:0] wr_d;
-  logic       [STORE_SEQ_W-1:0] count_q;
-  logic       [STORE_SEQ_W-1:0] count_d;
-  logic       [STORE_SEQ_W-1:0] count_next_q;
-  logic       [STORE_SEQ_W-1:0] count_next_d;
-  kun_epoch_t                   current_q;
-  kun_epoch_t                   current_d;
-  logic       [  NUM_START-1:0] match;
-  logic       [  NUM_START-1:0] newest;
-  logic                         bypass;
-  logic                         late;
-  logic                         table_write;
-  kun_epoch_t                   table_epoch;
-  logic       [STORE_SEQ_W-1:0] lead;
-  logic       [STORE_SEQ_W-1:0] lag;
+  kun_sb_start_t [  NUM_START-1:0] start_q;
+  logic          [  NUM_START-1:0] pending_q;
+  logic          [  NUM_START-1:0] pending_d;
+  logic          [START_IDX_W-1:0] wr_q;
+  logic          [START_IDX_W-1:0] wr_d;
+  logic          [STORE_SEQ_W-1:0] count_q;
+  logic          [STORE_SEQ_W-1:0] count_d;
+  logic          [STORE_SEQ_W-1:0] count_next_q;
+  logic          [STORE_SEQ_W-1:0] count_next_d;
+  kun_epoch_t                      current_q;
+  kun_epoch_t                      current_d;
+  logic          [  NUM_START-1:0] match;
+  logic          [  NUM_START-1:0] newest;
+  logic                            bypass;
+  logic                            late;
+  logic                            table_write;
+  kun_epoch_t                      table_epoch;
+  logic          [STORE_SEQ_W-1:0] lead;
+  logic          [STORE_SEQ_W-1:0] lag;
 
   // Match on the next store's number
   always_comb begin
