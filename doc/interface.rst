@@ -1754,7 +1754,9 @@ registers of range *n* are listed in the table.
 
 The error log registers are listed in the table. ERR_INFO, ERR_ADDR and the
 epoch fields hold the first error reported after reset or ERR_CLR, and later
-errors only increment ERR_COUNT.
+errors only increment ERR_COUNT. ROLLBACK_LOG is written when each rollback
+takes its target, two cycles after detection, and is cleared by reset and
+ERR_CLR. A detection that escalates does not write it.
 
 .. list-table:: Error log registers
    :header-rows: 1
@@ -1797,6 +1799,14 @@ errors only increment ERR_COUNT.
      - RO
      - 0
      - [7:0] address [39:32], [11:8] epoch (lockstep only, 0 in split)
+   * - 0x118
+     - ROLLBACK_LOG
+     - RO
+     - 0
+     - Latest rollback. [31] VALID. [3:0] target epoch, wrap bit in [3] and
+       slot in [2:0]. [7:4] open epoch at the halt, the youngest epoch
+       restored. [11:8] EPOCHS, the number of epochs restored, from the
+       target to the open epoch, 1 to 8.
 
 The cause codes of ERR_INFO[3:0] are given in the table.
 
@@ -2016,7 +2026,8 @@ counted under cause 6.
      - Counted when
    * - 0
      - STALL_SB_FULL
-     - The head is a store and the store buffer is full
+     - The head is a store, the store buffer is full, and the drain is not
+       held by the SoC
    * - 1
      - STALL_DRAIN
      - The head is a drain point waiting for the io unit, and neither cause 2
@@ -2043,8 +2054,21 @@ counted under cause 6.
      - A mode change or start is in progress, whatever holds the request
    * - 6
      - STALL_BUS
-     - Every other stall cycle, counted as AXI backpressure. In split mode
-       every stall cycle of core 0 outside a mode change is counted here.
+     - The head is a store, the store buffer is full and the drain is held
+       by the SoC, and every other stall cycle, counted as AXI backpressure.
+       In split mode every stall cycle of core 0 outside a mode change is
+       counted here.
+
+A cycle with a store at the head and the store buffer full is split between
+causes 0 and 6 by what holds the drain in that cycle. The drain is held by the
+SoC when the data master of set 0 has a verified store to write and the SoC
+does not take it in that cycle: ``AWVALID`` is high with ``AWREADY`` low,
+``WVALID`` is high with ``WREADY`` low, or the next verified store waits
+because AXI_OUTSTANDING writes are outstanding. Such a cycle is cause 6. It is
+cause 0 when the oldest entry not yet written waits for its epoch to verify,
+when every entry has been written and waits for its write response, or when
+the drain is idle or held for any other reason of the subsystem. The sum of
+every cause but 6 over CNT_CYCLES is the stall that the subsystem causes.
 
 Cause 2 counts the store-threshold hold whatever delays its boundary (a full
 checkpoint buffer, the gap between boundaries or a close still being held),
