@@ -20,8 +20,8 @@ from .apb import ApbDriver
 from .axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE, AxiSlavePort, MemImage
 from .cover import CoverCollector
 from .device import Device
-from .ref_model import (FAULT_HEALTHY, RegModel, SetModel, StoreScoreboard,
-                        performed_writes)
+from .ref_model import (FAULT_HEALTHY, PortSample, RegModel, SetModel, StallModel,
+                        StoreScoreboard, performed_writes)
 
 # The clock runs at the target period of 1.74 ns on a 1 ps time step.
 CLOCK_PERIOD_PS = 1740
@@ -342,6 +342,83 @@ class StoreMonitor(uvm_component):
 
 
 # -----------------------------------------------------------------------------
+# Stall counters
+# -----------------------------------------------------------------------------
+
+
+class StallMonitor(uvm_component):
+    """Feeds the ports of every cycle to a StallModel, which checks each
+    read of the stall counters against the causes the ports allow."""
+
+    def build_phase(self):
+        self.model = StallModel(sb_entries=int(os.environ.get("KUN_SB_ENTRIES", 64)),
+                                axi_outstanding=int(os.environ.get("KUN_AXI_OUTSTANDING", 16)))
+
+    @property
+    def errors(self):
+        return self.model.errors
+
+    async def run_phase(self):
+        dut = cocotb.top
+        op_low, op_width = kt.DREQ.offset("op")
+        addr_low, addr_width = kt.DREQ.offset("addr")
+        halt_low, _ = kt.RESTORE.offset("halt_req")
+        drain_low, _ = kt.RESTORE.offset("halt_drain")
+        op_mask, addr_mask = (1 << op_width) - 1, (1 << addr_width) - 1
+        handles = {name: getattr(dut, name) for name in (
+            "rst_ni", "core0_dreq_valid_i", "core0_dreq_ready_o", "core0_dreq_i", "core0_restore_o",
+            "fault_o", "m0d_axi_awvalid_o", "m0d_axi_awready_i", "m0d_axi_awid_o",
+            "m0d_axi_awlen_o", "m0d_axi_wvalid_o", "m0d_axi_wready_i", "m0d_axi_wlast_o",
+            "m0d_axi_bvalid_i", "m0d_axi_bready_o", "m0d_axi_bid_i", "s_apb_psel_i",
+            "s_apb_penable_i", "s_apb_pready_o", "s_apb_pwrite_i", "s_apb_paddr_i",
+            "s_apb_pwdata_i", "s_apb_pstrb_i", "s_apb_prdata_o", "s_apb_pslverr_o")}
+
+        def read(name):
+            value = handles[name].value
+            return int(value) if value.is_resolvable else 0
+
+        model = self.model
+        while True:
+            await RisingEdge(dut.clk_i)
+            sample = PortSample(rst_n=read("rst_ni"))
+            if not sample.rst_n:
+                model.sample(sample)
+                continue
+            sample.dreq_valid = read("core0_dreq_valid_i")
+            sample.dreq_ready = read("core0_dreq_ready_o")
+            if sample.dreq_valid:
+                request = read("core0_dreq_i")
+                sample.dreq_op = request >> op_low & op_mask
+                sample.dreq_addr = request >> addr_low & addr_mask
+            restore = read("core0_restore_o")
+            sample.halt_req = restore >> halt_low & 1
+            sample.halt_drain = restore >> drain_low & 1
+            sample.fault = read("fault_o")
+            sample.aw_valid = read("m0d_axi_awvalid_o")
+            if sample.aw_valid:
+                sample.aw_ready = read("m0d_axi_awready_i")
+                sample.aw_id = read("m0d_axi_awid_o")
+                sample.aw_len = read("m0d_axi_awlen_o")
+            sample.w_valid = read("m0d_axi_wvalid_o")
+            if sample.w_valid:
+                sample.w_ready = read("m0d_axi_wready_i")
+                sample.w_last = read("m0d_axi_wlast_o")
+            sample.b_valid = read("m0d_axi_bvalid_i")
+            if sample.b_valid:
+                sample.b_ready = read("m0d_axi_bready_o")
+                sample.b_id = read("m0d_axi_bid_i")
+            if read("s_apb_psel_i") and read("s_apb_penable_i") and read("s_apb_pready_o"):
+                sample.apb_done = 1
+                sample.apb_write = read("s_apb_pwrite_i")
+                sample.apb_addr = read("s_apb_paddr_i")
+                sample.apb_wdata = read("s_apb_pwdata_i")
+                sample.apb_strb = read("s_apb_pstrb_i")
+                sample.apb_rdata = read("s_apb_prdata_o")
+                sample.apb_error = read("s_apb_pslverr_o")
+            model.sample(sample)
+
+
+# -----------------------------------------------------------------------------
 # Scoreboard
 # -----------------------------------------------------------------------------
 
@@ -408,6 +485,7 @@ class KunEnv(uvm_env):
             monitor.index = index
             monitor.axi_set_component = axi_set
             self.store_monitors.append(monitor)
+        self.stall_monitor = StallMonitor("stall_monitor", self)
         self.cover = CoverCollector("cover", self)
         self.cover.period = CLOCK_PERIOD_PS
         self.apb = None
@@ -428,6 +506,7 @@ class KunEnv(uvm_env):
             errors += axi_set.protocol_errors()[:20]
         for monitor in self.store_monitors:
             errors += monitor.board.errors[:10]
+        errors += self.stall_monitor.errors[:4]
         return errors
 
 

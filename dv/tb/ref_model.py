@@ -493,3 +493,442 @@ def restore_state(trace, index, mirror):
     state[(DEST_CSR, CSR_MINSTRET)] = mirror[index]
     del state[(DEST_CSR, CSR_MCYCLE)]
     return state
+
+
+# -----------------------------------------------------------------------------
+# Stall causes
+# -----------------------------------------------------------------------------
+
+STALL_CAUSES = ("SB_FULL", "DRAIN", "NO_SLOT", "BANK_WAKE", "ROLLBACK", "MODE", "BUS")
+STALL_SB_FULL, STALL_DRAIN, STALL_NO_SLOT, STALL_BANK_WAKE = 0, 1, 2, 3
+STALL_ROLLBACK, STALL_MODE, STALL_BUS = 4, 5, 6
+
+# A cycle that the counters may or may not have counted yet (next to a clear
+# or a read) carries this extra bit.
+UNCOUNTED = 7
+ANY_CAUSE = (1 << len(STALL_CAUSES)) - 1
+
+DOP_STORE = 1
+DRAIN_OPS = frozenset((2, 3, 4, 5, 6))
+REQUEST_QUEUE_DEPTH = 2
+
+# A B response frees its entries within this many cycles, and the cause
+# table gives no cycle for it
+FREE_SLACK = 4
+
+# Cycles on either side of a window edge, a clear or a read that the model
+# leaves to either side, because the specification names the event but the
+# ports show it a cycle or two apart
+EDGE = 2
+RESUME_TAIL = 6
+
+REG_CTRL, REG_MODE, REG_STATUS = 0x004, 0x008, 0x00C
+REG_CNT_STALL0 = 0x140
+
+
+def bits(*causes):
+    mask = 0
+    for cause in causes:
+        mask |= 1 << cause
+    return mask
+
+
+def cause_names(mask):
+    names = [str(k) for k in range(len(STALL_CAUSES)) if mask >> k & 1]
+    if mask >> UNCOUNTED & 1:
+        names.append("uncounted")
+    return "{" + ",".join(names) + "}"
+
+
+@dataclass
+class PortSample:
+    """Ports of one cycle, as seen at the rising edge that ends it."""
+    rst_n: int = 1
+    dreq_valid: int = 0
+    dreq_ready: int = 0
+    dreq_op: int = 0
+    dreq_addr: int = 0
+    halt_req: int = 0
+    halt_drain: int = 0
+    fault: int = FAULT_HEALTHY
+    aw_valid: int = 0
+    aw_ready: int = 0
+    aw_id: int = 0
+    aw_len: int = 0
+    w_valid: int = 0
+    w_ready: int = 0
+    w_last: int = 0
+    b_valid: int = 0
+    b_ready: int = 0
+    b_id: int = 0
+    apb_done: int = 0
+    apb_write: int = 0
+    apb_addr: int = 0
+    apb_wdata: int = 0
+    apb_strb: int = 0xF
+    apb_rdata: int = 0
+    apb_error: int = 0
+
+
+@dataclass
+class StallRecord:
+    cycle: int
+    mask: int
+    tag: str
+
+
+@dataclass
+class ModeWindow:
+    """A start or mode change from the register write until it is over."""
+    opened: int
+    source: int
+    target: int
+    halted: bool = False
+    closing: int = None
+
+
+class StallModel:
+    """Cause of every leading-core stall cycle from the ports, as the set of
+    causes that the counter table allows for it, checked against each read
+    of CNT_STALL0 to CNT_STALL6.
+
+    The queue head is the older of the last two requests taken, because
+    ready is low only while the two-entry queue is full, and it leaves in a
+    stall cycle exactly when ready is high in the next cycle. The store
+    buffer holds the stores taken, less those in the queue, less the beats
+    of AWID 0 writes whose B response has been taken. After a rollback the
+    squashed stores are not seen, so the count is then an upper bound only.
+    """
+
+    def __init__(self, sb_entries=64, axi_outstanding=16):
+        self.sb_entries = sb_entries
+        self.axi_outstanding = axi_outstanding
+        self.errors = []
+        self.checks = []
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self.records = []
+        self.pending = None
+        self.clear_cycle = None
+        self.started = False
+        self.mode_reg = MODE_SPLIT
+        self.mode = MODE_SPLIT
+        self.window = None
+        self.window_tail = None
+        self.rollback = None
+        self.rollback_tail = None
+        self.rolled_back = False
+        self.escalated = False
+        self.last_halt = 1
+        self.queue = deque(maxlen=REQUEST_QUEUE_DEPTH)
+        self.stores = 0
+        self.freed = 0
+        self.freed_history = deque([0] * (FREE_SLACK + 1), maxlen=FREE_SLACK + 1)
+        self.write_bursts = deque()
+        self.w_owners = deque()
+        self.outstanding = 0
+        self.unacked_beats = 0
+        self.devices = {}
+        self.reads = {}
+
+    # Register writes and reads seen on APB
+
+    def device_ranges(self):
+        ranges = []
+        for n in range(8):
+            base_hi = self.devices.get((n, 1), 0)
+            if not base_hi >> 31 & 1:
+                continue
+            base = (base_hi & 0xFF) << 32 | self.devices.get((n, 0), 0)
+            limit = (self.devices.get((n, 3), 0) & 0xFF) << 32 | self.devices.get((n, 2), 0)
+            ranges.append((base, limit))
+        return ranges
+
+    def in_device(self, addr):
+        return any(base <= addr <= limit for base, limit in self.device_ranges())
+
+    def apb(self, s):
+        addr = s.apb_addr & 0xFFC
+        if s.apb_write:
+            if s.apb_error:
+                return
+            if 0x080 <= addr < 0x100:
+                key = ((addr - 0x080) // 16, (addr & 0xF) // 4)
+                mask = strb_mask(s.apb_strb)
+                old = self.devices.get(key, 0)
+                self.devices[key] = (old & ~mask) | (s.apb_wdata & mask)
+            elif addr == REG_MODE:
+                value = s.apb_wdata & 0x3
+                if not self.started:
+                    self.mode_reg = value
+                elif self.window is None:
+                    self.open_window(self.mode, value)
+            elif addr == REG_CTRL:
+                if s.apb_wdata & CTRL_START and not self.started:
+                    self.started = True
+                    self.open_window(None, self.mode_reg)
+                if s.apb_wdata & CTRL_CNT_CLR:
+                    self.clear()
+            return
+        if addr == REG_STATUS:
+            busy = s.apb_rdata & STATUS_MODE_BUSY
+            window = self.window
+            if window is not None and not busy and self.cycle > window.opened + EDGE:
+                self.mode = s.apb_rdata & STATUS_MODE
+                self.close_window()
+            elif window is None and self.started:
+                self.mode = s.apb_rdata & STATUS_MODE
+        elif REG_CNT_STALL0 <= addr < REG_CNT_STALL0 + 4 * len(STALL_CAUSES):
+            self.reads[(addr - REG_CNT_STALL0) // 4] = (self.cycle, s.apb_rdata)
+            if len(self.reads) == len(STALL_CAUSES):
+                self.check(self.reads)
+                self.reads = {}
+
+    def open_window(self, source, target):
+        self.window = ModeWindow(self.cycle, source, target, halted=bool(self.last_halt))
+        self.widen(self.cycle - EDGE, bits(STALL_MODE))
+
+    def close_window(self):
+        window = self.window
+        self.window = None
+        if window.target != MODE_SPLIT and window.source in (None, MODE_SPLIT):
+            self.sync_store_buffer()
+        self.mode = window.target
+        self.window_tail = self.cycle + RESUME_TAIL
+
+    def clear(self):
+        """CTRL.CNT_CLR: cycles before the clear leave the count, and those
+        next to it may fall on either side."""
+        first = self.cycle - EDGE
+        self.records = [record for record in self.records if record.cycle >= first]
+        for record in self.records:
+            record.mask |= 1 << UNCOUNTED
+        self.clear_cycle = self.cycle
+        self.reads = {}
+
+    def sync_store_buffer(self):
+        """Lockstep entry waits for every AXI transaction, so the store
+        buffer starts empty."""
+        self.stores = 0
+        self.freed = 0
+        self.freed_history = deque([0] * (FREE_SLACK + 1), maxlen=FREE_SLACK + 1)
+        self.rolled_back = False
+
+    def widen(self, first, mask):
+        for record in reversed(self.records):
+            if record.cycle < first:
+                break
+            record.mask |= mask
+        if self.pending is not None and self.pending[0] >= first:
+            self.pending = (self.pending[0], self.pending[1] | mask, self.pending[2],
+                            self.pending[3])
+
+    # Cause of one stall cycle
+
+    def lockstep(self):
+        return self.mode != MODE_SPLIT
+
+    def rollback_mode(self):
+        window = self.window
+        return self.mode == MODE_ROLLBACK or (window is not None and MODE_ROLLBACK in
+                                              (window.source, window.target))
+
+    def store_causes(self, s, device):
+        hold = bits(STALL_NO_SLOT) | (bits(STALL_BANK_WAKE) if self.rollback_mode() else 0)
+        if device:
+            hold |= bits(STALL_DRAIN)
+        queued = sum(1 for op, _ in self.queue if op == DOP_STORE)
+        least = self.stores - queued - self.freed
+        most = self.stores - queued - self.freed_history[0]
+        if most < self.sb_entries:
+            return hold, f"store at the head, buffer below full ({least} to {most} entries)"
+        full = least >= self.sb_entries and not self.rolled_back
+
+        # What holds the drain in this cycle
+        aw_held = s.aw_valid and not s.aw_ready
+        w_held = s.w_valid and not s.w_ready
+        w_owner = self.w_owners[0][0] if self.w_owners else (s.aw_id if s.aw_valid else None)
+        unwritten = most > self.unacked_beats
+        at_limit = self.outstanding >= self.axi_outstanding - 1 and not s.aw_valid and unwritten
+        if (aw_held and s.aw_id == 0) or (w_held and w_owner == 0):
+            drain, what = bits(STALL_BUS), "drain held by the SoC"
+        elif aw_held or w_held or at_limit:
+            drain, what = bits(STALL_SB_FULL, STALL_BUS), "drain held by an atomic or the write limit"
+        else:
+            drain, what = bits(STALL_SB_FULL), "drain not held by the SoC"
+        detail = (f"AWVALID {s.aw_valid} AWREADY {s.aw_ready} AWID {s.aw_id} WVALID {s.w_valid} "
+                  f"WREADY {s.w_ready}, {self.outstanding} writes outstanding")
+        if full:
+            return drain, f"store at the head, buffer full, {what} ({detail})"
+        return drain | hold, f"store at the head, buffer {least} to {most} of {self.sb_entries}, {what} ({detail})"
+
+    def head_causes(self, s):
+        if not self.lockstep():
+            return bits(STALL_BUS), "split mode"
+        if len(self.queue) < REQUEST_QUEUE_DEPTH:
+            return ANY_CAUSE, "fewer than two requests taken since the queue emptied"
+        op, addr = self.queue[0]
+        device = self.in_device(addr)
+        if op == DOP_STORE:
+            return self.store_causes(s, device)
+        if op in DRAIN_OPS or device:
+            mask = bits(STALL_DRAIN, STALL_NO_SLOT)
+            if self.rollback_mode():
+                mask |= bits(STALL_BANK_WAKE)
+            return mask, f"drain point (op {op}) at the head"
+        return bits(STALL_BUS), f"request (op {op}) at the head"
+
+    def classify(self, s):
+        """Causes allowed for a stall cycle, and whether the leave rule of
+        the head applies to it."""
+        if self.escalated:
+            return ANY_CAUSE, False, "after an escalation"
+        head, tag = self.head_causes(s)
+        cycle = self.cycle
+        if self.rollback is not None:
+            if cycle > self.rollback + EDGE - 1:
+                return bits(STALL_ROLLBACK), False, "rollback"
+            return bits(STALL_ROLLBACK) | head, True, f"rollback start, {tag}"
+        window = self.window
+        if window is not None:
+            strict = bits(STALL_MODE)
+            if window.source == MODE_ROLLBACK:
+                strict |= bits(STALL_ROLLBACK)
+            if s.halt_req and window.halted and cycle > window.opened + EDGE:
+                return strict, False, "mode change, leading core halted"
+            return strict | head, True, f"mode change, {tag}"
+        if self.rollback_tail is not None and cycle <= self.rollback_tail:
+            return bits(STALL_ROLLBACK) | head, True, f"rollback end, {tag}"
+        if self.window_tail is not None and cycle <= self.window_tail:
+            return bits(STALL_MODE) | head, True, f"mode change end, {tag}"
+        return head, True, tag
+
+    # One cycle
+
+    def sample(self, s):
+        if not s.rst_n:
+            self.reset()
+            return
+        self.cycle += 1
+        cycle = self.cycle
+
+        # The previous stall cycle, now that ready tells whether the head left
+        if self.pending is not None:
+            when, mask, leave_rule, tag = self.pending
+            if leave_rule and s.dreq_ready and mask != ANY_CAUSE:
+                mask = mask & bits(STALL_ROLLBACK, STALL_MODE) | bits(STALL_BUS)
+                tag = "head leaves the queue"
+            if self.clear_cycle is not None and when <= self.clear_cycle + 1:
+                mask |= 1 << UNCOUNTED
+            self.records.append(StallRecord(when, mask, tag))
+            self.pending = None
+
+        # Halts of the leading core and the fault pair
+        if s.fault != FAULT_HEALTHY and not self.escalated:
+            self.escalated = True
+            first = self.rollback if self.rollback is not None else cycle - 8
+            self.widen(first - EDGE, ANY_CAUSE)
+        if s.halt_req and not self.last_halt:
+            if not s.halt_drain and self.lockstep():
+                self.rollback = cycle
+                self.rolled_back = True
+                self.widen(cycle - EDGE, bits(STALL_ROLLBACK))
+            elif self.window is not None:
+                self.window.halted = True
+            else:
+                self.open_window(self.mode, self.mode)
+                self.window.halted = True
+            self.queue.clear()
+        if not s.halt_req and self.last_halt:
+            self.queue.clear()
+            if self.rollback is not None:
+                self.rollback = None
+                self.rollback_tail = cycle + EDGE
+            elif self.window is not None and self.window.halted:
+                self.close_window()
+        self.last_halt = s.halt_req
+
+        # This cycle's stall
+        if s.dreq_valid and not s.dreq_ready:
+            mask, leave_rule, tag = self.classify(s)
+            self.pending = (cycle, mask, leave_rule, tag)
+
+        # Queue, store buffer and write channel after this edge
+        if s.dreq_valid and s.dreq_ready and not (s.halt_req and not s.halt_drain):
+            self.queue.append((s.dreq_op, s.dreq_addr))
+            if self.lockstep() and s.dreq_op == DOP_STORE:
+                self.stores += 1
+        if s.aw_valid and s.aw_ready:
+            self.outstanding += 1
+            self.write_bursts.append((s.aw_id, s.aw_len + 1))
+            self.w_owners.append([s.aw_id, s.aw_len + 1])
+            if s.aw_id == 0:
+                self.unacked_beats += s.aw_len + 1
+        if s.w_valid and s.w_ready and self.w_owners:
+            self.w_owners[0][1] -= 1
+            if self.w_owners[0][1] == 0:
+                self.w_owners.popleft()
+        if s.b_valid and s.b_ready and self.write_bursts:
+            self.outstanding -= 1
+            ident, beats = self.write_bursts.popleft()
+            if ident == 0:
+                self.freed += beats
+                self.unacked_beats -= beats
+        self.freed_history.append(self.freed)
+
+        if s.apb_done:
+            self.apb(s)
+
+    # Counter reads
+
+    def check(self, reads):
+        """Every stall cycle up to the reads must have one cause that the
+        table allows it, and the counters must add up to such a choice. By
+        Hall's theorem a choice exists exactly when, for every set of causes,
+        the cycles that the counters put in the set are no more than the
+        cycles allowed at least one cause of it."""
+        first = min(cycle for cycle, _ in reads.values())
+        last = max(cycle for cycle, _ in reads.values())
+        counters = [reads[k][1] for k in range(len(STALL_CAUSES))]
+        records = [record for record in self.records if record.cycle <= last]
+        if self.pending is not None and self.pending[0] <= last:
+            when, mask, _, tag = self.pending
+            records.append(StallRecord(when, mask | bits(STALL_BUS) | 1 << UNCOUNTED, tag))
+        masks = []
+        for record in records:
+            mask = record.mask
+            if record.cycle > first - EDGE - 2:
+                mask |= 1 << UNCOUNTED
+            masks.append(mask)
+        counts = list(counters) + [len(masks) - sum(counters)]
+        self.checks.append(self.bounds(masks, counters, first))
+        if counts[UNCOUNTED] < 0:
+            self.errors.append(f"CNT_STALL0-6 read at cycles {first} to {last} sum to "
+                               f"{sum(counters)}, but the leading core's request was held "
+                               f"for {len(masks)} cycles")
+            return
+        width = UNCOUNTED + 1
+        for subset in range(1, 1 << width):
+            claimed = sum(counts[k] for k in range(width) if subset >> k & 1)
+            allowed = sum(1 for mask in masks if mask & subset)
+            if claimed > allowed:
+                self.errors.append(self.explain(subset, claimed, allowed, counters, records, masks,
+                                                first))
+                return
+
+    def bounds(self, masks, counters, first):
+        low = [sum(1 for mask in masks if mask == 1 << k) for k in range(len(STALL_CAUSES))]
+        high = [sum(1 for mask in masks if mask >> k & 1) for k in range(len(STALL_CAUSES))]
+        return {"cycle": first, "counters": counters, "low": low, "high": high,
+                "stall_cycles": len(masks)}
+
+    def explain(self, subset, claimed, allowed, counters, records, masks, first):
+        names = cause_names(subset)
+        outside = [record for record, mask in zip(records, masks) if not mask & subset]
+        cases = "; ".join(f"cycle {record.cycle}: {record.tag}, allowed {cause_names(record.mask)}"
+                          for record in outside[:3])
+        return (f"stall counters read at cycle {first}: CNT_STALL0-6 {counters} put {claimed} "
+                f"cycles in causes {names}, but only {allowed} of the {len(masks)} stall cycles "
+                f"may fall there. First of the {len(outside)} cycles that may not: {cases}")
