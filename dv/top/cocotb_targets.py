@@ -10,10 +10,14 @@ from pathlib import Path
 import cocotb
 import pyuvm
 
+from cocotb.triggers import ClockCycles, First
+
 from cocotb_lockstep import PROGRAM_CYCLES, LockProgram, env_float, env_int
-from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
+from dv.tb.axi_mem import RAM_BASE
+from dv.tb.env import CLOCK_PERIOD_PS, KunTest, TbConfig, run_seed
 from dv.tb.lockstep import plain_stores
-from dv.tb.ref_model import CTRL_CNT_CLR, MODE_ROLLBACK, STATUS_MODE
+from dv.tb.ref_model import (CTRL_CNT_CLR, FAULT_HEALTHY, MODE_ROLLBACK, MODE_SPLIT, STALL_BUS,
+                             STALL_CAUSES, STATUS_MODE)
 
 TARGETS_FILE = "targets.json"
 
@@ -24,8 +28,6 @@ BANK_OUT_LIMIT = 0.70
 # The targets are given for the testbench memory at 40 cycles of latency
 LATENCY = 40
 
-STALL_CAUSES = ("SB_FULL", "DRAIN", "NO_SLOT", "BANK_WAKE", "ROLLBACK", "MODE", "BUS")
-BUS_CAUSE = 6
 BANKS = 8
 
 
@@ -38,6 +40,18 @@ def write_figures(figures):
     folder = os.environ.get("KUN_RUN_DIR")
     if folder:
         Path(folder, TARGETS_FILE).write_text(json.dumps(figures, indent=1) + "\n")
+
+
+def subsystem_stall(stalls):
+    """Stall cycles of every cause but STALL_BUS, the stall that the
+    subsystem causes (Interface, Counters)."""
+    return sum(stalls) - stalls[STALL_BUS]
+
+
+def stall_bounds(env):
+    """The reference model's bounds per cause at the last counter read."""
+    checks = env.stall_monitor.model.checks
+    return checks[-1] if checks else None
 
 
 # -----------------------------------------------------------------------------
@@ -82,7 +96,8 @@ class RollbackTargets(ModeProgram):
     """One program on both cores in mode 2 with no fault. The counters are
     cleared once STATUS shows the cores running and read in the cycle the
     models finish, so the figures cover the program's run. Stall cycles of
-    causes 0 to 5 must stay at or below 3% of CNT_CYCLES, and the undo banks
+    every cause but STALL_BUS must stay at or below 3% of CNT_CYCLES, and
+    the undo banks
     must be out of the active state for at least 70% of bank-cycles. The
     run is then checked as LockProgram checks it."""
 
@@ -111,8 +126,9 @@ class RollbackTargets(ModeProgram):
         cycles = await self.read("CNT_CYCLES")
         stalls = [await self.read(f"CNT_STALL{k}") for k in range(len(STALL_CAUSES))]
         banks = [await self.read(f"CNT_BANK{s}") for s in range(BANKS)]
-        block = sum(stalls[:BUS_CAUSE])
+        block = subsystem_stall(stalls)
         figures = {
+            "mode": self.mode,
             "program": self.cfg.programs[0],
             "skew": self.skew,
             "seed": self.cfg.seed,
@@ -121,6 +137,7 @@ class RollbackTargets(ModeProgram):
             "banks": banks,
             "stall_share": block / cycles if cycles else None,
             "bank_out_share": 1 - sum(banks) / (BANKS * cycles) if cycles else None,
+            "model_bounds": stall_bounds(self.env),
         }
         write_figures(figures)
         return figures
@@ -136,13 +153,74 @@ class RollbackTargets(ModeProgram):
         stall = figures["stall_share"]
         out = figures["bank_out_share"]
         self.env.logger.info(f"TARGET {label}: {cycles} cycles, stall share by cause {shares}; "
-                             f"causes 0 to 5 {100 * stall:.2f}% (limit {100 * STALL_LIMIT:.0f}%)")
+                             f"every cause but BUS {100 * stall:.2f}% (limit "
+                             f"{100 * STALL_LIMIT:.0f}%); reference model bounds "
+                             f"{figures['model_bounds']}")
         self.env.logger.info(f"TARGET {label}: undo bank active cycles {figures['banks']}, "
                              f"out of the active state {100 * out:.2f}% of bank-cycles "
                              f"(limit {100 * BANK_OUT_LIMIT:.0f}%)")
         if stall > STALL_LIMIT:
-            self.errors.append(f"stall cycles of causes 0 to 5 are {100 * stall:.2f}% of "
+            self.errors.append(f"stall cycles of every cause but BUS are {100 * stall:.2f}% of "
                                f"{cycles} cycles, above {100 * STALL_LIMIT:.0f}% ({shares})")
         if out < BANK_OUT_LIMIT:
             self.errors.append(f"undo banks out of the active state for {100 * out:.2f}% of "
                                f"bank-cycles, below {100 * BANK_OUT_LIMIT:.0f}%")
+
+
+# -----------------------------------------------------------------------------
+# Split-mode cross-check
+# -----------------------------------------------------------------------------
+
+
+@target_test
+class SplitTargets(KunTest):
+    """The program of a RollbackTargets run on core 0 alone in split mode,
+    with the same memory model and seed. The counters are cleared and read
+    as RollbackTargets does, so its CNT_CYCLES can be set against the
+    mode 2 run's. Every stall cycle here is STALL_BUS or, around the start,
+    STALL_MODE, which the reference model checks. The store stream and
+    memory are checked by the scoreboards."""
+
+    def make_config(self):
+        program = os.environ.get("KUN_PROG", "smoke")
+        return TbConfig(programs=(program, None), seed=run_seed(),
+                        latency=env_int("KUN_LATENCY", LATENCY),
+                        stall=env_float("KUN_STALL", 0.3), mode=MODE_SPLIT)
+
+    async def body(self):
+        apb = self.env.apb
+        core = self.env.cores[0]
+        cocotb.start_soon(self.watch_fault_pair(FAULT_HEALTHY))
+        await self.program_device_range()
+        await self.start_split((core.entry, RAM_BASE))
+        await self.wait_running()
+        await apb.write_reg("CTRL", CTRL_CNT_CLR)
+        finished = await self.wait_program(core.model)
+        cycles = await apb.read_reg("CNT_CYCLES")
+        stalls = [await apb.read_reg(f"CNT_STALL{k}") for k in range(len(STALL_CAUSES))]
+        write_figures({
+            "mode": MODE_SPLIT,
+            "program": self.cfg.programs[0],
+            "seed": self.cfg.seed,
+            "cycles": cycles if finished else None,
+            "stalls": stalls,
+            "model_bounds": stall_bounds(self.env),
+        })
+        self.env.logger.info(f"TARGET {self.cfg.programs[0]} split mode: {cycles} cycles, "
+                             f"CNT_STALL0-6 {stalls}")
+        await self.wait_axi_idle()
+
+    async def wait_program(self, model, limit=PROGRAM_CYCLES):
+        """Returns in the cycle after the model finishes, as RollbackTargets
+        does, or False on a model error or after limit cycles."""
+        done = cocotb.start_soon(model.wait_done())
+        await First(done, ClockCycles(cocotb.top.clk_i, limit))
+        if model.done:
+            return not model.errors
+        done.cancel()
+        self.errors.append(f"program not finished after {limit} cycles, at step "
+                           f"{model.position} of {len(model.trace)}")
+        return False
+
+    def extra_checks(self):
+        return self.program_errors()
