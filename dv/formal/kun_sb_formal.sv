@@ -110,7 +110,8 @@ module kun_sb_formal
       .taken_seq_o     (),
       .empty_o         (),
       .err_o           (),
-      .ecc_corrected_o ()
+      .ecc_corrected_o (),
+      .verified_wait_o ()
   );
 
   // Internal state read by the invariants

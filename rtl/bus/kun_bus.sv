@@ -45,6 +45,8 @@ module kun_bus
     // Status
     output logic          [ NUM_CORES-1:0] rd_idle_o,
     output logic          [ NUM_CORES-1:0] wr_idle_o,
+    output logic                           wr_soc_hold_o,
+    output logic                           wr_limit_o,
     output kun_err_t                       err_o,
     // AXI masters
     output logic          [  AXI_ID_W-1:0] m0f_axi_arid_o,
@@ -325,6 +327,8 @@ module kun_bus
       .chk_rsp_o       (chk_rsp_o),
       .rd_idle_o       (data_rd_idle[0]),
       .wr_idle_o       (data_wr_idle[0]),
+      .wr_soc_hold_o   (wr_soc_hold_o),
+      .wr_limit_o      (wr_limit_o),
       .err_o           (set_err[0]),
       .err_ready_i     (set_err_ready[0]),
       .axi_awid_o      (m0d_axi_awid_o),
@@ -399,6 +403,8 @@ module kun_bus
       .chk_rsp_o       (set1_chk_rsp),
       .rd_idle_o       (data_rd_idle[1]),
       .wr_idle_o       (data_wr_idle[1]),
+      .wr_soc_hold_o   (),
+      .wr_limit_o      (),
       .err_o           (set_err[1]),
       .err_ready_i     (set_err_ready[1]),
       .axi_awid_o      (m1d_axi_awid_o),

@@ -44,6 +44,8 @@ module kun_bus_data
     // Status and errors
     output logic                                            rd_idle_o,
     output logic                                            wr_idle_o,
+    output logic                                            wr_soc_hold_o,
+    output logic                                            wr_limit_o,
     output kun_err_t                                        err_o,
     input  logic                                            err_ready_i,
     // AXI master
@@ -391,7 +393,9 @@ module kun_bus_data
       .b_i             (b_in),
       .err_o           (err_o),
       .err_ready_i     (err_ready_i),
-      .idle_o          (writes_idle)
+      .idle_o          (writes_idle),
+      .soc_hold_o      (wr_soc_hold_o),
+      .limit_o         (wr_limit_o)
   );
 
   assign axi_awid_o    = aw_out.id;

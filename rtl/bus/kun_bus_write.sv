@@ -59,7 +59,9 @@ module kun_bus_write
     // Errors and status
     output kun_err_t                        err_o,
     input  logic                            err_ready_i,
-    output logic                            idle_o
+    output logic                            idle_o,
+    output logic                            soc_hold_o,
+    output logic                            limit_o
 );
 
   `include "kun_assert.svh"
@@ -373,6 +375,46 @@ module kun_bus_write
   assign idle_o = wt_empty && beat_queue_empty && (w_credit_q == '0);
 
   // ---------------------------------------------------------------------------
+  // Hold by the SoC
+  // ---------------------------------------------------------------------------
+
+  // Writes outstanding at the port, from the AW handshake to the B handshake.
+  // Both flags are registered and describe the cycle before.
+  logic [OUT_CNT_W-1:0] port_out_q;
+  logic [OUT_CNT_W-1:0] port_out_d;
+  logic                 aw_taken;
+  logic                 b_taken;
+  logic                 soc_hold_q;
+  logic                 limit_q;
+
+  assign aw_taken = aw_valid_o && aw_ready_i;
+  assign b_taken  = b_valid_i && b_ready_o;
+
+  always_comb begin
+    port_out_d = port_out_q;
+    if (aw_taken && !b_taken) begin
+      port_out_d = port_out_q + 1'b1;
+    end else if (!aw_taken && b_taken) begin
+      port_out_d = port_out_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_out_q <= '0;
+      soc_hold_q <= 1'b0;
+      limit_q    <= 1'b0;
+    end else begin
+      port_out_q <= port_out_d;
+      soc_hold_q <= (aw_valid_o && !aw_ready_i) || (w_valid_o && !w_ready_i);
+      limit_q    <= port_out_q == OUT_CNT_W'(AXI_OUTSTANDING);
+    end
+  end
+
+  assign soc_hold_o = soc_hold_q;
+  assign limit_o    = limit_q;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -380,6 +422,10 @@ module kun_bus_write
   `KUN_ASSERT(writes_bounded,
               (32'(wt_count) + 32'(at_write_busy_i && !at_aw_valid_i)) <= AXI_OUTSTANDING, clk_i,
               rst_ni)
+
+  `KUN_ASSERT(port_writes_bounded, port_out_q <= OUT_CNT_W'(AXI_OUTSTANDING), clk_i, rst_ni)
+
+  `KUN_ASSERT(response_for_port_write, b_taken |-> (port_out_q != '0), clk_i, rst_ni)
 
   `KUN_ASSERT(credit_bounded, w_credit_q <= wt_count, clk_i, rst_ni)
 

@@ -29,6 +29,7 @@ module kun_control
     input  kun_err_t    [NUM_ERR_SRC-1:0] err_i,
     input  logic                          escalate_i,
     input  kun_events_t                   events_i,
+    input  logic                          drain_held_i,
     input  kun_pwr_e    [  NUM_SLOTS-1:0] bank_pwr_i,
     output logic                          selftest_start_o,
     input  logic                          selftest_busy_i,
@@ -280,6 +281,27 @@ module kun_control
     end
   end
 
+  // The stall causes wait a cycle here for the drain hold, which is registered
+  // at its sources. A full buffer held by the SoC moves to STALL_BUS.
+  logic [NUM_STALL-1:0] stall_q;
+  logic [NUM_STALL-1:0] stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else begin
+      stall_q <= events_i.stall;
+    end
+  end
+
+  always_comb begin
+    stall = stall_q;
+    if (stall_q[STALL_SB_FULL] && drain_held_i) begin
+      stall[STALL_SB_FULL] = 1'b0;
+      stall[STALL_BUS]     = 1'b1;
+    end
+  end
+
   always_comb begin
     cnt_strobe             = '0;
     cnt_strobe[0]          = events_i.epoch_verified;
@@ -291,7 +313,7 @@ module kun_control
     cnt_strobe[CNT_CYCLES] = 1'b1;
     cnt_strobe[CNT_GATED]  = !check_en_q;
     for (int cause = 0; cause < NUM_STALL; cause++) begin
-      cnt_strobe[CNT_STALL+cause] = events_i.stall[cause];
+      cnt_strobe[CNT_STALL+cause] = stall[cause];
     end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       cnt_strobe[CNT_BANK+slot] = (bank_pwr_i[slot] == PWR_ACTIVE);

@@ -37,7 +37,8 @@ module kun_sb_drain
     input kun_wr_done_t wr_done_i,
     output kun_err_t ecc_err_o,
     output kun_err_t bus_err_o,
-    output logic corrected_o
+    output logic corrected_o,
+    output logic verified_wait_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -72,11 +73,13 @@ module kun_sb_drain
   kun_epoch_t                                          rd_epoch_q;
   logic                                                dc_valid_q;
 
+  logic                                                head_verified;
+
   assign rd_idx = rd_ptr_q[IDX_W-1:0];
+  assign head_verified = (rd_ptr_q != tail_i) && entry_valid_i[rd_idx] && entry_verified_i[rd_idx];
   assign in_flight = (BEAT_COUNT_W + 2)'(beat_count) + (BEAT_COUNT_W + 2)'(rd_valid_q) +
       (BEAT_COUNT_W + 2)'(dc_valid_q);
-  assign read = (rd_ptr_q != tail_i) && entry_valid_i[rd_idx] && entry_verified_i[rd_idx] &&
-      (in_flight < (BEAT_COUNT_W + 2)'(BEAT_DEPTH));
+  assign read = head_verified && (in_flight < (BEAT_COUNT_W + 2)'(BEAT_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,6 +445,24 @@ module kun_sb_drain
           epoch: wr_done_i.epoch,
           addr: wr_done_i.addr
       };
+
+  // ---------------------------------------------------------------------------
+  // Verified store short of the bus
+  // ---------------------------------------------------------------------------
+
+  // Registered, so the flag describes the cycle before, like the bus unit's
+  // write hold flags it is paired with for the stall counters.
+  logic verified_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verified_wait_q <= 1'b0;
+    end else begin
+      verified_wait_q <= head_verified || rd_valid_q || dc_valid_q || open_q || hdr_valid;
+    end
+  end
+
+  assign verified_wait_o = verified_wait_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

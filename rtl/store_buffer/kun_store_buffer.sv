@@ -53,7 +53,8 @@ module kun_store_buffer
     output logic          [STORE_SEQ_W-1:0] taken_seq_o,
     output logic                            empty_o,
     output kun_err_t                        err_o,
-    output logic                            ecc_corrected_o
+    output logic                            ecc_corrected_o,
+    output logic                            verified_wait_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -361,7 +362,8 @@ module kun_store_buffer
       .wr_done_i       (wr_done_i),
       .ecc_err_o       (drain_ecc_err),
       .bus_err_o       (bus_err),
-      .corrected_o     (drain_corrected)
+      .corrected_o     (drain_corrected),
+      .verified_wait_o (verified_wait_o)
   );
 
   // ---------------------------------------------------------------------------

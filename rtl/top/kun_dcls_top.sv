@@ -361,6 +361,10 @@ module kun_dcls_top
   kun_target_t                                            target;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
   logic               [  NUM_STALL-1:0]                   lead_stall;
+  logic                                                   bus_wr_soc_hold;
+  logic                                                   bus_wr_limit;
+  logic                                                   sb_verified_wait;
+  logic                                                   drain_held;
   logic                                                   sb_ecc_corrected;
   logic                                                   shadow_ecc_corrected;
   logic                                                   ckpt_ecc_corrected;
@@ -435,6 +439,7 @@ module kun_dcls_top
       .err_i           (err_log),
       .escalate_i      (escalate),
       .events_i        (events),
+      .drain_held_i    (drain_held),
       .bank_pwr_i      (bank_pwr),
       .selftest_start_o(selftest_start),
       .selftest_busy_i (selftest_busy),
@@ -763,7 +768,8 @@ module kun_dcls_top
       .taken_seq_o     (sb_taken_seq),
       .empty_o         (sb_empty),
       .err_o           (err_src[ERR_SRC_SB]),
-      .ecc_corrected_o (sb_ecc_corrected)
+      .ecc_corrected_o (sb_ecc_corrected),
+      .verified_wait_o (sb_verified_wait)
   );
 
   // ---------------------------------------------------------------------------
@@ -845,6 +851,8 @@ module kun_dcls_top
       .chk_rsp_o        (chk_rsp),
       .rd_idle_o        (bus_rd_idle),
       .wr_idle_o        (bus_wr_idle),
+      .wr_soc_hold_o    (bus_wr_soc_hold),
+      .wr_limit_o       (bus_wr_limit),
       .err_o            (err_src[ERR_SRC_BUS]),
       .m0f_axi_arid_o   (m0f_axi_arid_o),
       .m0f_axi_araddr_o (m0f_axi_araddr_o),
@@ -1012,6 +1020,9 @@ module kun_dcls_top
       events.bank_active[slot] = (bank_pwr[slot] == PWR_ACTIVE);
     end
   end
+
+  // Drain held by the SoC, from flags registered in the bus and store buffer
+  assign drain_held = bus_wr_soc_hold || (bus_wr_limit && sb_verified_wait);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -102,6 +102,7 @@ def default_inputs(dut):
     dut.err_i.value = 0
     dut.escalate_i.value = 0
     dut.events_i.value = 0
+    dut.drain_held_i.value = 0
     dut.bank_pwr_i.value = 0
     dut.selftest_busy_i.value = 0
     dut.selftest_fail_i.value = 0
