@@ -9,7 +9,8 @@ import re
 import pytest
 
 import top_build
-from cocotb_targets import BANK_OUT_LIMIT, STALL_CAUSES, STALL_LIMIT, TARGETS_FILE
+from cocotb_targets import BANK_OUT_LIMIT, STALL_LIMIT, TARGETS_FILE
+from dv.tb.ref_model import STALL_CAUSES
 from test_programs import JOBS as PROGRAM_JOBS
 from test_programs import marks_of as program_marks
 from top_build import Job
@@ -43,6 +44,23 @@ JOBS = [Job(MODULE, "RollbackTargets", seed=200 + 2 * number + (skew == SKEWS[1]
             cost=COST.get(name, 1), env={"KUN_PROG": name, "KUN_SKEW": skew})
         for number, name in enumerate(PROGRAMS) for skew in SKEWS]
 
+# Each mode 2 run again on core 0 alone in split mode, with its seed, so the
+# memory model answers as in the mode 2 run. The per-landing set keeps
+# store_loop, the program nearest the stall limit.
+SPLIT_JOBS = {(job.env["KUN_PROG"], job.env["KUN_SKEW"]):
+              Job(MODULE, "SplitTargets", seed=job.seed, cost=COST.get(job.env["KUN_PROG"], 1),
+                  env={"KUN_PROG": job.env["KUN_PROG"]})
+              for job in JOBS}
+SPLIT_LANDING = {"store_loop"}
+SPLIT_FULL_ONLY = "split-mode cross-check sweep, every program but store_loop"
+
+# The cross-check lists a mode 2 run more than this much longer than its
+# split-mode run
+SLOWDOWN_LIMIT = 1.03
+
+# Pairs above that limit, with the reason (Known Issues, section 2)
+SLOWER = {}
+
 # The split-mode gating figure is the one SplitPrograms measures, so its
 # runs are shared with test_programs.py rather than run again.
 GATING_JOBS = [job for job in PROGRAM_JOBS if job.testcase == "SplitPrograms"]
@@ -50,6 +68,9 @@ GATING_LINE = re.compile(r"GATING split mode: (\d+) of (\d+) cycles gated")
 
 
 def job_id(job):
+    if job.testcase == "SplitTargets":
+        pair = next(key for key, split in SPLIT_JOBS.items() if split.seed == job.seed)
+        return f"split-{pair[0]}-skew{pair[1]}"
     if job.testcase == "SplitPrograms":
         env = job.env
         extra = "".join(f"-{key[4:].lower()}{value}" for key, value in sorted(env.items())
@@ -91,6 +112,21 @@ def test_rollback_targets(sim, job):
     sim(job)
 
 
+def split_params():
+    result = []
+    for (name, _), job in SPLIT_JOBS.items():
+        marks = [pytest.mark.sim(job)]
+        if name not in SPLIT_LANDING:
+            marks.append(pytest.mark.full(SPLIT_FULL_ONLY))
+        result.append(pytest.param(job, marks=marks, id=job_id(job)))
+    return result
+
+
+@pytest.mark.parametrize("job", split_params())
+def test_split_targets(sim, job):
+    sim(job)
+
+
 @pytest.mark.parametrize("job", [pytest.param(job, marks=program_marks(job), id=job_id(job))
                                  for job in GATING_JOBS])
 def test_split_gating(sim_pool, job):
@@ -111,7 +147,7 @@ def test_split_gating(sim_pool, job):
 def test_target_summary(sim_pool, capsys):
     """One line per figure, over every run of this file, for the README."""
     selected = {job.name for job in sim_pool.jobs}
-    missing, stall, banks, gating = [], [], [], []
+    missing, stall, banks, gating, pairs = [], [], [], [], []
     for job in [job for job in JOBS if job.name in selected]:
         sim_pool.result(job)
         figures = figures_of(job)
@@ -121,6 +157,15 @@ def test_target_summary(sim_pool, capsys):
         label = job_id(job)
         stall.append((figures["stall_share"], label, figures))
         banks.append((figures["bank_out_share"], label))
+        key = (job.env["KUN_PROG"], job.env["KUN_SKEW"])
+        split = SPLIT_JOBS[key]
+        if split.name in selected:
+            sim_pool.result(split)
+            split_figures = figures_of(split)
+            if split_figures is None or not split_figures.get("cycles"):
+                missing.append(split.name)
+                continue
+            pairs.append((key, figures["cycles"], split_figures["cycles"]))
     for job in [job for job in GATING_JOBS if job.name in selected]:
         sim_pool.result(job)
         found = gating_of(job)
@@ -136,7 +181,7 @@ def test_target_summary(sim_pool, capsys):
         cycles = sum(item[2]["cycles"] for item in stall)
         shares = ", ".join(f"{name} {100 * count / cycles:.2f}%"
                            for name, count in zip(STALL_CAUSES, causes))
-        lines.append(f"TARGET stall, {top_build.TARGET}: causes 0 to 5 at most "
+        lines.append(f"TARGET stall, {top_build.TARGET}: every cause but BUS at most "
                      f"{100 * worst[0]:.2f}% of CNT_CYCLES ({worst[1]}), "
                      f"limit {100 * STALL_LIMIT:.0f}%, {len(stall)} error-free mode 2 runs; all runs by cause {shares}")
     if banks:
@@ -149,6 +194,18 @@ def test_target_summary(sim_pool, capsys):
         lines.append(f"TARGET gating, {top_build.TARGET}: checking clock gated for at least "
                      f"{100 * lowest[0]:.2f}% of cycles in split mode ({lowest[1]}), limit "
                      f"{100 * GATING_LIMIT:.0f}%, {len(gating)} SplitPrograms runs")
+    unlisted = []
+    if pairs:
+        lines.append(f"CROSS-CHECK mode 2 against split mode, {top_build.TARGET}: program, skew, "
+                     f"mode 2 cycles, split cycles, ratio (limit {SLOWDOWN_LIMIT:.2f})")
+        for (name, skew), cycles, split_cycles in sorted(pairs):
+            ratio = cycles / split_cycles
+            flag = ""
+            if ratio > SLOWDOWN_LIMIT:
+                flag = "  above" if (name, skew) in SLOWER else "  above, not listed"
+                if (name, skew) not in SLOWER:
+                    unlisted.append(f"{name} skew {skew} ({ratio:.3f})")
+            lines.append(f"  {name:<12} {skew}  {cycles:>7}  {split_cycles:>7}  {ratio:.3f}{flag}")
     text = "\n".join(lines)
     top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
     SUMMARY_FILE.write_text(text + "\n")
@@ -156,3 +213,7 @@ def test_target_summary(sim_pool, capsys):
         print(f"\n{text}\n")
     if missing:
         pytest.fail(f"no figure from {missing}", pytrace=False)
+    if unlisted:
+        pytest.fail(f"mode 2 runs more than {100 * (SLOWDOWN_LIMIT - 1):.0f}% longer than their "
+                    f"split-mode runs and not listed in SLOWER: {', '.join(unlisted)}",
+                    pytrace=False)
