@@ -874,7 +874,9 @@ class SlowWriteResponses(LockProgram):
 class StallCauses(SlowWriteResponses):
     """SlowWriteResponses with the stall counters checked. They must sum to
     the leading core's stall cycles, and each cycle must fall under the
-    cause of the counter table."""
+    cause of the counter table. A full-buffer cycle is cause 0 or 6 by what
+    holds the drain, which the reference model's stall check decides, so
+    here causes 0 and 6 are checked together."""
 
     def setup(self):
         super().setup()
@@ -904,16 +906,20 @@ class StallCauses(SlowWriteResponses):
         for k in (3, 4, 5):
             if counters[k]:
                 errors.append(f"CNT_STALL{k} {counters[k]}, expected 0")
-        if not watch.full <= counters[0] <= watch.full + watch.maybe_full:
-            errors.append(f"CNT_STALL0 {counters[0]}, expected {watch.full} to "
-                          f"{watch.full + watch.maybe_full} cycles with a store at the queue "
-                          f"head and the store buffer full")
+        full_or_other = counters[0] + counters[6]
+        if not watch.full + watch.other <= full_or_other <= \
+                watch.full + watch.other + watch.maybe_full:
+            errors.append(f"CNT_STALL0 and CNT_STALL6 sum to {full_or_other}, expected "
+                          f"{watch.full + watch.other} to "
+                          f"{watch.full + watch.other + watch.maybe_full} cycles with a store at "
+                          f"the queue head and the store buffer full, or with another cause 6")
         if not watch.hold <= counters[2] <= watch.hold + watch.maybe_full:
             errors.append(f"CNT_STALL2 {counters[2]}, expected {watch.hold} to "
                           f"{watch.hold + watch.maybe_full} cycles with a store at the queue "
                           f"head held below a full buffer")
-        if counters[6] != watch.other:
-            errors.append(f"CNT_STALL6 {counters[6]}, expected {watch.other} other stall cycles")
+        if counters[6] < watch.other:
+            errors.append(f"CNT_STALL6 {counters[6]}, expected at least {watch.other} other stall "
+                          f"cycles")
 
 
 # -----------------------------------------------------------------------------
