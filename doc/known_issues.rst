@@ -241,6 +241,18 @@ been run or not been met, and what the tests cannot observe.
        request held by ``dreq_ready_o`` low, so a core that waits for the
        answer to a drain point is not stalled by that definition. The lock
        program waits so for most of its run and shows no stall cycle.
+   * - Stall causes that the ports do not decide
+     - Bounded only. The stall check of the reference model (verification
+       plan, section 1.1) cannot tell cause 1 from 2 or 3, cause 2 from 3,
+       or cause 0 from 6 while the writes are at the limit with an entry not
+       yet written, because the io unit, the slots, the bank state and the
+       verify state of the next entry are not visible. After a rollback the
+       squashed stores are not seen either, so a store at the head may then
+       be under a full buffer or not. Cycles after an escalation, and cycles
+       with fewer than two requests taken since the queue emptied, are
+       counted in the sum only. Runs that never read all seven stall
+       counters, most rollback and injection runs among them, are not
+       checked.
    * - Record valid upsets against the lane rule
      - Not injected. A valid flip that would leave lane 1 valid without lane
        0 waits for a cycle where it keeps the rule, because the ingress

@@ -113,6 +113,111 @@ values come from the model or from Spike. The table lists its components.
        corner tests to time their stimulus by, and the checks of section
        2.8 that the rollback monitor does not make
      - Exists
+   * - Stall check
+     - ``StallModel`` in ``dv/tb/ref_model.py``, fed every cycle by the
+       environment's stall monitor in every top-level run: the causes that
+       the counter table allows each leading-core stall cycle, checked
+       against every read of CNT_STALL0 to CNT_STALL6 (section 1.1)
+     - Exists
+
+1.1 Stall Counter Check
+-----------------------
+
+The stall check works from the ports alone. It sees the leading core's
+``dreq_valid_i``, ``dreq_ready_o`` and request, its ``halt_req`` and
+``halt_drain``, the fault pair, the AW, W and B handshakes of the set 0 data
+master with their identifiers and burst lengths, and every APB transfer. From
+the APB transfers it follows START and the mode written, each MODE write, the
+device ranges, CTRL.CNT_CLR and the STATUS reads. A run is checked each time
+it reads all seven CNT_STALL registers, which every LockProgram run, mode
+switch, policy test, target run and split-mode target run does at its end.
+
+The model takes the queue head to be the older of the last two requests the
+port took, because ``dreq_ready_o`` is low only while the two-entry queue is
+full. The head leaves in a stall cycle when ready is high in the next cycle.
+The store buffer holds the stores taken in lockstep, less the two in the
+queue, less the beats of AWID 0 writes whose B response has been taken. The
+count is exact while no rollback has squashed a store since lockstep entry,
+to within the 4 cycles that the specification leaves for a B response to free
+its entries. The drain is held by the SoC in a cycle with ``AWVALID`` high and
+``AWREADY`` low on AWID 0, or ``WVALID`` high and ``WREADY`` low on a beat of
+an AWID 0 burst.
+
+Each stall cycle is given the set of causes that the ports allow for it, as
+listed in the table. A cycle whose set has one cause is checked exactly. The
+others are bounded.
+
+.. list-table:: Causes allowed per stall cycle
+   :header-rows: 1
+   :widths: 56 14 30
+
+   * - Stall cycle
+     - Causes
+     - Check
+   * - Split mode, outside a start or mode change
+     - 6
+     - Exact
+   * - Leading core halted in a start, lockstep entry or exit
+     - 5 (4 or 5 in an exit from mode 2)
+     - Exact
+   * - From the rise of the leading core's ``halt_req`` without drain to
+       the cycle before it falls
+     - 4
+     - Exact, except the first two cycles
+   * - The head leaves the queue
+     - 6
+     - Exact
+   * - A load outside the device ranges at the head
+     - 6
+     - Exact
+   * - A store at the head, the buffer full, the drain held by the SoC
+     - 6
+     - Exact
+   * - A store at the head, the buffer full, AW and W not waiting and
+       fewer than AXI_OUTSTANDING - 1 writes outstanding
+     - 0
+     - Exact
+   * - A store at the head, the buffer full, AW or W waiting on an atomic,
+       or the writes at the limit while an entry is not yet written
+     - 0 or 6
+     - Bounded, because whether the next entry has verified is not visible
+   * - A store at the head, the buffer below full
+     - 2, or 2 or 3 in mode 2
+     - Bounded, because the bank state is not visible
+   * - A store at the head, the count within 4 cycles of a B response or
+       the buffer possibly full after a rollback
+     - Both sets above
+     - Bounded
+   * - A drain point at the head
+     - 1 or 2, or 1 to 3 in mode 2
+     - Bounded, because the io unit and the slots are not visible
+   * - A store to a device range at the head
+     - The store's set and 1 to 3
+     - Bounded
+   * - A mode change between modes 1 and 2, or the two cycles at each edge
+       of a halt window
+     - The window's cause and the head's set
+     - Bounded
+   * - Fewer than two requests taken since the queue emptied, or any cycle
+       after the fault pair shows 10
+     - Any
+     - Counted in the sum only
+
+Cycles within two cycles of a CNT_CLR and the last cycles before the reads
+may be counted or not. The counters pass when some choice of one allowed
+cause per stall cycle gives exactly the values read. The model checks this
+as Hall's condition, so for every set of causes the counters may put no more
+cycles in the set than the stall cycles that allow at least one of its
+causes. The sum of the counters is therefore the number of stall cycles, each
+exact cycle is counted under its cause, and a full-buffer cycle held by the
+SoC in cause 0 or one not held in cause 6 fails the run. A failure names the
+set of causes and the first three cycles that cannot fall in it, with the AXI
+signals of each.
+
+The check was run against the RTL before the full-buffer stall was split. On
+store_loop at skew 1 in mode 2 (seed 226) the counters put 926 cycles in
+cause 0, where at most 635 of the 1,147 stall cycles may fall, and the first
+cycles named were full-buffer cycles in which the head left the queue.
 
 2 Tests
 =======
@@ -1799,9 +1904,10 @@ table.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%
-     - Sum of CNT_STALL0 to CNT_STALL5 over CNT_CYCLES for each run.
-       CNT_STALL6 (AXI backpressure) is not caused by the block and is
-       printed only.
+     - Sum of every stall counter but CNT_STALL6 (STALL_BUS) over
+       CNT_CYCLES, for each program at skews 1 and 4. STALL_BUS counts AXI
+       backpressure, a full store buffer whose drain the SoC holds among
+       it, and is printed only.
    * - Undo banks out of the active state, error-free rollback mode
      - 70% of bank-cycles
      - 1 minus the sum of CNT_BANK0 to CNT_BANK7 over 8 times CNT_CYCLES,
@@ -1813,6 +1919,17 @@ table.
      - 99%
      - Injection campaign (section 2.11), recovered and masked faults over
        all faults fired, with no silent corruption
+
+Each RollbackTargets run is repeated with its seed on core 0 alone in split
+mode (SplitTargets), with the counters cleared and read at the same points, as
+a cross-check of the stall figure. The summary prints, for every pair, the
+program, the skew, the mode 2 cycles, the split-mode cycles and their ratio. A
+mode 2 run more than 3% longer than its split-mode run must be listed in the
+known issues, section 2, and in ``SLOWER`` in ``test_targets.py``, or the
+summary test fails. The same seed gives both runs the same random draws of
+the memory model, but the two modes issue different traffic, so a draw does
+not meet the same request in both. The split-mode runs of store_loop are in
+the per-landing set and the other 30 run in ``make test-targets``.
 
 A stall cycle is one in which the leading core holds a data request that is
 not taken (Interface, Counters), so the cycles in which a core waits for the
