@@ -1321,14 +1321,15 @@ on any failing test. The targets and what they run are given in the table.
      - Every unit test in ``dv/unit``, 108 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 245 tests in 261 runs
+     - Every top-level test not marked ``full``, 247 tests in 263 runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 272 tests in 283 runs, and the cover-point merge
+     - Every top-level test, 304 tests in 315 runs, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
-     - RollbackTargets on every program at skews 1 and 4 and the 10 gating
-       runs of SplitPrograms, with the target summary
+     - RollbackTargets on every program at skews 1 and 4, SplitTargets on
+       the same 32 seeds, and the 10 gating runs of SplitPrograms, with the
+       target summary and the cross-check table
      - Outside CI
    * - ``make test-random``
      - Every fixed random seed, 19 runs, and ``RANDOM_SEEDS`` added seeds
@@ -1361,6 +1362,9 @@ of them runs in ``make test-top`` as well as in the target named.
      - ``make test-top``
    * - ``test_targets.py``: alu_branch, lock and memcpy at skews 1 and 4
      - Target sweep, 34,000 to 93,000 cycles a run
+     - ``make test-targets``
+   * - ``test_targets.py``: SplitTargets of every program but store_loop
+     - Split-mode cross-check sweep
      - ``make test-targets``
    * - ``test_random.py``: split pairs 5-6, 7-8 and 9-10, lockstep seeds 25
        to 29 and short-run seeds 32 to 34

@@ -94,11 +94,11 @@ The table lists the make targets.
 | `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions on and fixed seeds |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 245 tests in 261 runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 247 tests in 263 runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 272 tests in 283 runs, with the cover-point merge of every mode, outside CI |
-| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 and the split-mode gating runs (32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews and 7 of the gating runs |
+| `make test-top` | Every top-level test, 304 tests in 315 runs, with the cover-point merge of every mode, outside CI |
+| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (32, 32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews, the split-mode runs of store_loop and 7 of the gating runs |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
