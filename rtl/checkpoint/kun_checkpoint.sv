@@ -32,6 +32,7 @@ module kun_checkpoint
     output kun_verified_t                                          verified_o,
     output logic                                                   all_verified_o,
     output kun_target_t                                            target_o,
+    output kun_epoch_t                                             open_epoch_o,
     input  logic                                                   restore_start_i,
     output logic                                                   restore_done_o,
     output logic               [  NUM_LANES-1:0][SHADOW_IDX_W-1:0] shadow_rd_idx_o,
@@ -574,6 +575,7 @@ module kun_checkpoint
   assign target_o.count = head_count_q;
   assign target_o.start_pc = head_pc_q;
   assign target_o.store_seq = head_seq_q;
+  assign open_epoch_o = epoch_q[open_q];
 
   // ---------------------------------------------------------------------------
   // Rollback and power assertions

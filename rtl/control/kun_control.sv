@@ -30,6 +30,10 @@ module kun_control
     input  logic                          escalate_i,
     input  kun_events_t                   events_i,
     input  logic                          drain_held_i,
+    input  logic                          rollback_i,
+    input  kun_target_t                   target_i,
+    input  kun_epoch_t                    open_epoch_i,
+    input  logic        [       SLOT_W:0] epochs_i,
     input  kun_pwr_e    [  NUM_SLOTS-1:0] bank_pwr_i,
     output logic                          selftest_start_o,
     input  logic                          selftest_busy_i,
@@ -74,6 +78,7 @@ module kun_control
   logic                                           bus_err;
   logic                [  PADDR_W-1:0]            bus_addr;
   kun_epoch_t                                     bus_epoch;
+  kun_rollback_log_t                              rollback_log;
   logic                [NUM_COUNT-1:0]            cnt_strobe;
   logic                [NUM_COUNT-1:0][CNT_W-1:0] cnt_value;
 
@@ -84,31 +89,32 @@ module kun_control
   kun_control_regs #(
       .SB_ENTRIES(SB_ENTRIES)
   ) u_regs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .psel_i     (psel_i),
-      .penable_i  (penable_i),
-      .pwrite_i   (pwrite_i),
-      .paddr_i    (paddr_i),
-      .pwdata_i   (pwdata_i),
-      .pstrb_i    (pstrb_i),
-      .prdata_o   (prdata_o),
-      .pready_o   (pready_o),
-      .pslverr_o  (pslverr_o),
-      .cfg_o      (cfg),
-      .start_o    (start_req),
-      .selftest_o (selftest_d),
-      .err_clear_o(err_clr_d),
-      .cnt_clear_o(cnt_clr_d),
-      .bus_clear_o(bus_clr_d),
-      .status_i   (status),
-      .first_err_i(first_err),
-      .first_src_i(first_src),
-      .err_count_i(err_count),
-      .bus_addr_i (bus_addr),
-      .bus_epoch_i(bus_epoch),
-      .count_i    (cnt_value),
-      .bank_pwr_i (bank_pwr_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .cfg_o         (cfg),
+      .start_o       (start_req),
+      .selftest_o    (selftest_d),
+      .err_clear_o   (err_clr_d),
+      .cnt_clear_o   (cnt_clr_d),
+      .bus_clear_o   (bus_clr_d),
+      .status_i      (status),
+      .first_err_i   (first_err),
+      .first_src_i   (first_src),
+      .err_count_i   (err_count),
+      .bus_addr_i    (bus_addr),
+      .bus_epoch_i   (bus_epoch),
+      .rollback_log_i(rollback_log),
+      .count_i       (cnt_value),
+      .bank_pwr_i    (bank_pwr_i)
   );
 
   always_comb begin
@@ -254,17 +260,24 @@ module kun_control
   // The clear is applied in the decode cycle of the write, ahead of that
   // cycle's errors, so a report in either access cycle is kept.
   kun_control_errlog u_errlog (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .err_i      (err_i),
-      .clear_i    (err_clr_d),
-      .bus_clear_i(bus_clr_q),
-      .first_err_o(first_err),
-      .first_src_o(first_src),
-      .count_o    (err_count),
-      .bus_err_o  (bus_err),
-      .bus_addr_o (bus_addr),
-      .bus_epoch_o(bus_epoch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .err_i          (err_i),
+      .clear_i        (err_clr_d),
+      .bus_clear_i    (bus_clr_q),
+      .first_err_o    (first_err),
+      .first_src_o    (first_src),
+      .count_o        (err_count),
+      .bus_err_o      (bus_err),
+      .bus_addr_o     (bus_addr),
+      .bus_epoch_o    (bus_epoch),
+      .rollback_i     (rollback_i),
+      .escalate_i     (escalate_i),
+      .target_logged_i(target_i.logged),
+      .target_epoch_i (target_i.epoch),
+      .open_epoch_i   (open_epoch_i),
+      .epochs_i       (epochs_i),
+      .rollback_log_o (rollback_log)
   );
 
   // ---------------------------------------------------------------------------
@@ -341,11 +354,13 @@ module kun_control
   assign check_clk_en_o   = check_en_q;
   assign fault_o          = {fault_hi_q, fault_lo_q};
 
-  // PPROT is ignored, the current skew has no register field, and the gated
-  // and bank strobes are counted from this unit's own enable and bank_pwr_i.
+  // PPROT is ignored, the current skew has no register field, the gated and
+  // bank strobes are counted from this unit's own enable and bank_pwr_i, and
+  // the rollback log keeps only the target's epoch.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, skew_i, events_i.check_gated, events_i.bank_active};
+  assign unused_inputs = ^{pprot_i, skew_i, events_i.check_gated, events_i.bank_active,
+                           target_i.valid, target_i.count, target_i.start_pc, target_i.store_seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------

@@ -5,18 +5,26 @@
 
 module kun_control_errlog
   import kun_pkg::*;
+  import kun_control_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  kun_err_t   [        NUM_ERR_SRC-1:0] err_i,
-    input  logic                                 clear_i,
-    input  logic                                 bus_clear_i,
-    output kun_err_t                             first_err_o,
-    output logic       [$clog2(NUM_ERR_SRC)-1:0] first_src_o,
-    output logic       [              CNT_W-1:0] count_o,
-    output logic                                 bus_err_o,
-    output logic       [            PADDR_W-1:0] bus_addr_o,
-    output kun_epoch_t                           bus_epoch_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  kun_err_t          [        NUM_ERR_SRC-1:0] err_i,
+    input  logic                                        clear_i,
+    input  logic                                        bus_clear_i,
+    output kun_err_t                                    first_err_o,
+    output logic              [$clog2(NUM_ERR_SRC)-1:0] first_src_o,
+    output logic              [              CNT_W-1:0] count_o,
+    output logic                                        bus_err_o,
+    output logic              [            PADDR_W-1:0] bus_addr_o,
+    output kun_epoch_t                                  bus_epoch_o,
+    input  logic                                        rollback_i,
+    input  logic                                        escalate_i,
+    input  logic                                        target_logged_i,
+    input  kun_epoch_t                                  target_epoch_i,
+    input  kun_epoch_t                                  open_epoch_i,
+    input  logic              [               SLOT_W:0] epochs_i,
+    output kun_rollback_log_t                           rollback_log_o
 );
 
   `include "kun_assert.svh"
@@ -150,15 +158,60 @@ module kun_control_errlog
   end
 
   // ---------------------------------------------------------------------------
+  // Rollback log
+  // ---------------------------------------------------------------------------
+
+  // The sequencer's rollback flag rises in the cycle after detection, so the
+  // target is taken in the cycle after the rise. A target opened in mode 1
+  // escalates in that cycle and is not logged, and neither is a rollback
+  // already ended by an escalation. As in the first-error log, a rollback in
+  // the cycle of a clear is logged after the clear.
+  logic              rollback_prev_q;
+  logic              take_q;
+  logic              take;
+  kun_rollback_log_t rollback_log_d;
+  kun_rollback_log_t rollback_log_q;
+
+  assign take = take_q && rollback_i && !escalate_i && target_logged_i;
+
+  always_comb begin
+    rollback_log_d = rollback_log_q;
+    if (clear_i) begin
+      rollback_log_d = '0;
+    end
+    if (take) begin
+      rollback_log_d = '{
+          valid: 1'b1,
+          epochs: epochs_i,
+          open: open_epoch_i,
+          target: target_epoch_i
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_prev_q <= 1'b0;
+      take_q          <= 1'b0;
+      rollback_log_q  <= '0;
+    end else begin
+      rollback_prev_q <= rollback_i;
+      take_q          <= rollback_i && !rollback_prev_q;
+      rollback_log_q  <= rollback_log_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign first_err_o = first_err_q;
-  assign first_src_o = first_src_q;
-  assign count_o     = count_q;
-  assign bus_err_o   = bus_err_q;
-  assign bus_addr_o  = bus_addr_q;
-  assign bus_epoch_o = bus_epoch_q;
+  assign first_err_o    = first_err_q;
+  assign first_src_o    = first_src_q;
+  assign count_o        = count_q;
+  assign bus_err_o      = bus_err_q;
+  assign bus_addr_o     = bus_addr_q;
+  assign bus_epoch_o    = bus_epoch_q;
+  assign rollback_log_o = rollback_log_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -171,7 +224,15 @@ module kun_control_errlog
 
   `KUN_ASSERT(bus_err_set, any_bus |=> bus_err_q, clk_i, rst_ni)
 
-  `KUN_ASSERT(error_at_clear_kept, (clear_i && any_err) |=> (first_err_q.valid ##1 (count_q != '0)),
-              clk_i, rst_ni)
+  `KUN_ASSERT(error_at_clear_kept,
+              (clear_i && any_err) |=> (first_err_q.valid ##1 (count_q != '0)), clk_i, rst_ni)
+
+  // The restored epochs run from the target to the open epoch
+  `KUN_ASSERT(
+      rollback_epochs_counted,
+      take |-> ((epochs_i != '0) && (epochs_i <= (SLOT_W + 1)'(NUM_SLOTS)) && ((SLOT_W + 1)'(open_epoch_i - target_epoch_i + 1'b1) == epochs_i)),
+      clk_i, rst_ni)
+
+  `KUN_ASSERT(rollback_logged, take |=> rollback_log_q.valid, clk_i, rst_ni)
 
 endmodule

@@ -34,6 +34,7 @@ module kun_control_regs
     input  logic                [              CNT_W-1:0]            err_count_i,
     input  logic                [            PADDR_W-1:0]            bus_addr_i,
     input  kun_epoch_t                                               bus_epoch_i,
+    input  kun_rollback_log_t                                        rollback_log_i,
     input  logic                [          NUM_COUNT-1:0][CNT_W-1:0] count_i,
     input  kun_pwr_e            [          NUM_SLOTS-1:0]            bank_pwr_i
 );
@@ -72,6 +73,7 @@ module kun_control_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_COUNT = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] ADDR_BUS_ERR_ADDR_LO = 12'h110;
   localparam logic [APB_ADDR_W-1:0] ADDR_BUS_ERR_ADDR_HI = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ROLLBACK_LOG = 12'h118;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_STATE = 12'h180;
 
   // Device ranges at 0x080 + 16 n, counters from 0x120 to 0x17C
@@ -365,6 +367,11 @@ module kun_control_regs
       ADDR_BUS_ERR_ADDR_HI: begin
         addr_ro = 1'b1;
         rd_data = APB_DATA_W'({bus_epoch_i, bus_addr_i[PADDR_W-1:32]});
+      end
+      ADDR_ROLLBACK_LOG: begin
+        addr_ro = 1'b1;
+        rd_data[ERR_VALID_BIT] = rollback_log_i.valid;
+        rd_data[11:0] = {rollback_log_i.epochs, rollback_log_i.open, rollback_log_i.target};
       end
       ADDR_BANK_STATE: begin
         addr_ro = 1'b1;

@@ -40,4 +40,12 @@ package kun_control_pkg;
     kun_mode_e mode;
   } kun_control_status_t;
 
+  // ROLLBACK_LOG fields, highest bit first
+  typedef struct packed {
+    logic            valid;
+    logic [SLOT_W:0] epochs;
+    kun_epoch_t      open;
+    kun_epoch_t      target;
+  } kun_rollback_log_t;
+
 endpackage

@@ -359,6 +359,7 @@ module kun_dcls_top
   logic                                                   restore_start;
   logic                                                   restore_done;
   kun_target_t                                            target;
+  kun_epoch_t                                             open_epoch;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
   logic               [  NUM_STALL-1:0]                   lead_stall;
   logic                                                   bus_wr_soc_hold;
@@ -440,6 +441,10 @@ module kun_dcls_top
       .escalate_i      (escalate),
       .events_i        (events),
       .drain_held_i    (drain_held),
+      .rollback_i      (rollback),
+      .target_i        (target),
+      .open_epoch_i    (open_epoch),
+      .epochs_i        (cb_used),
       .bank_pwr_i      (bank_pwr),
       .selftest_start_o(selftest_start),
       .selftest_busy_i (selftest_busy),
@@ -714,6 +719,7 @@ module kun_dcls_top
       .verified_o      (verified),
       .all_verified_o  (all_verified),
       .target_o        (target),
+      .open_epoch_o    (open_epoch),
       .restore_start_i (restore_start),
       .restore_done_o  (restore_done),
       .shadow_rd_idx_o (shadow_rd_idx),

@@ -144,6 +144,7 @@ class Bench:
             "verified": VERIFIED.unpack(dut.verified_o.value.to_unsigned()),
             "all_verified": int(dut.all_verified_o.value),
             "target": TARGET.unpack(dut.target_o.value.to_unsigned()),
+            "open_epoch": dut.open_epoch_o.value.to_unsigned(),
             "restore_done": int(dut.restore_done_o.value),
             "shadow_idx": IDX_LANES.unpack(dut.shadow_rd_idx_o.value.to_unsigned()),
             "rest_wr": REST_LANES.unpack(dut.rest_wr_o.value.to_unsigned()),
@@ -186,6 +187,10 @@ class Bench:
                     got["store_seq"]) == (target["epoch"], target["logged"], target["count"],
                                           target["start_pc"], target["store_seq"]), \
                 f"cycle {n}: target {got} expected {target}"
+        if model.running:
+            wrap, slot = model.epoch_of(model.open)
+            assert out["open_epoch"] == (wrap << 3 | slot), \
+                f"cycle {n}: open epoch {out['open_epoch']:#x} expected {(wrap, slot)}"
         switch = None
         if inputs.get("boundary") and model.running and not inputs.get("entry"):
             switch = mode_switch(self.mode, self.mode_req, out["pwr"][model.next_slot()])

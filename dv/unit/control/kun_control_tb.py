@@ -103,6 +103,10 @@ def default_inputs(dut):
     dut.escalate_i.value = 0
     dut.events_i.value = 0
     dut.drain_held_i.value = 0
+    dut.rollback_i.value = 0
+    dut.target_i.value = 0
+    dut.open_epoch_i.value = 0
+    dut.epochs_i.value = 0
     dut.bank_pwr_i.value = 0
     dut.selftest_busy_i.value = 0
     dut.selftest_fail_i.value = 0
@@ -789,6 +793,189 @@ async def test_counters(dut):
     dut.events_i.value = 0
     await ClockCycles(dut.clk_i, 3)
     assert await apb.read(0x120) == 0
+
+
+STALL_SB_FULL = 0
+STALL_BUS = 6
+
+
+@cocotb.test()
+async def test_stall_split(dut):
+    """A cycle with STALL_SB_FULL is counted under STALL_BUS when the drain
+    hold flag, registered at its sources and so seen one cycle later, says
+    the SoC held the drain. Every stall cycle is counted once."""
+    apb = await start(dut)
+    dut.mode_i.value = rm.MODE_ROLLBACK
+    rng = random.Random(3107)
+    await apb.write(0x004, rm.CTRL_CNT_CLR)
+    await ClockCycles(dut.clk_i, 4)
+
+    expected = [0] * rm.NUM_STALL
+    stalled = 0
+    held_next = 0
+    for _ in range(400):
+        cause = rng.choice([None, STALL_SB_FULL, STALL_SB_FULL, STALL_SB_FULL, 1, 2, STALL_BUS])
+        held = int(rng.random() < 0.5)
+        dut.events_i.value = rm.pack(rm.EVENTS_LAYOUT,
+                                     stall=0 if cause is None else 1 << cause)
+        dut.drain_held_i.value = held_next
+        held_next = held
+        await RisingEdge(dut.clk_i)
+        if cause is not None:
+            stalled += 1
+            expected[STALL_BUS if cause == STALL_SB_FULL and held else cause] += 1
+    dut.events_i.value = 0
+    dut.drain_held_i.value = held_next
+    await RisingEdge(dut.clk_i)
+    dut.drain_held_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+
+    counts = [await apb.read(0x140 + 4 * k) for k in range(rm.NUM_STALL)]
+    assert counts == expected, f"stall counts {counts} expected {expected}"
+    assert sum(counts) == stalled
+
+    # The hold flag alone counts nothing
+    dut.drain_held_i.value = 1
+    await ClockCycles(dut.clk_i, 10)
+    dut.drain_held_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+    assert [await apb.read(0x140 + 4 * k) for k in range(rm.NUM_STALL)] == expected
+
+
+# -----------------------------------------------------------------------------
+# Rollback log
+# -----------------------------------------------------------------------------
+
+
+def epoch(wrap, slot):
+    return wrap << 3 | slot
+
+
+def log_word(target, open_epoch, epochs):
+    return 1 << 31 | epochs << 8 | open_epoch << 4 | target
+
+
+def drive_target(dut, target, open_epoch, epochs, logged=1):
+    dut.target_i.value = rm.pack(rm.TARGET_LAYOUT, valid=1, logged=logged, epoch=target,
+                                 count=0x1234, start_pc=0x8000_0040, store_seq=77)
+    dut.open_epoch_i.value = open_epoch
+    dut.epochs_i.value = epochs
+
+
+async def rollback_like_sequencer(dut, target, open_epoch, epochs, logged=1, escalate_at=None,
+                                  length=30):
+    """Detection in the cycle before the call. The rollback flag is high
+    from the next cycle, the target is shown from the cycle after that, and
+    other values are shown around it. escalate_at, counted from detection,
+    ends the rollback with an escalation."""
+    dut.target_i.value = rm.pack(rm.TARGET_LAYOUT, valid=1, logged=1, epoch=epoch(0, 5))
+    dut.open_epoch_i.value = epoch(0, 7)
+    dut.epochs_i.value = 3
+    for cycle in range(1, length + 1):
+        escalated = escalate_at is not None and cycle > escalate_at
+        dut.rollback_i.value = int(not escalated)
+        dut.escalate_i.value = int(escalated)
+        if cycle == 2:
+            drive_target(dut, target, open_epoch, epochs, logged)
+        elif cycle > 2:
+            drive_target(dut, epoch(1, 1), epoch(1, 1), 1)
+        await RisingEdge(dut.clk_i)
+    dut.rollback_i.value = 0
+
+
+@cocotb.test()
+async def test_rollback_log(dut):
+    """ROLLBACK_LOG takes the target, the open epoch and the epoch count in
+    the cycle the target is taken, two cycles after detection, is cleared
+    by reset and ERR_CLR, and is not written by a detection that escalates."""
+    apb = await start(dut)
+    dut.rollback_i.value = 0
+    dut.target_i.value = 0
+    dut.open_epoch_i.value = 0
+    dut.epochs_i.value = 0
+    assert await apb.read(0x118) == 0
+
+    # Target 1:6, open 0:1, four epochs across the wrap
+    await rollback_like_sequencer(dut, epoch(1, 6), epoch(0, 1), 4)
+    first = log_word(epoch(1, 6), epoch(0, 1), 4)
+    assert await apb.read(0x118) == first
+
+    # The log is read in the cycle after the target is taken
+    dut.rollback_i.value = 1
+    await RisingEdge(dut.clk_i)
+    drive_target(dut, epoch(0, 2), epoch(0, 2), 1)
+    apb.setup(0x118, False, 0, 0)
+    await RisingEdge(dut.clk_i)
+    drive_target(dut, epoch(1, 1), epoch(1, 1), 1)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert dut.pready_o.value == 1
+    assert int(dut.prdata_o.value) == log_word(epoch(0, 2), epoch(0, 2), 1)
+    await RisingEdge(dut.clk_i)
+    apb.idle()
+    dut.rollback_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+
+    # All eight epochs
+    await rollback_like_sequencer(dut, epoch(0, 0), epoch(0, 7), 8)
+    full = log_word(epoch(0, 0), epoch(0, 7), 8)
+    assert await apb.read(0x118) == full
+
+    # A target opened in mode 1 escalates in the cycle it is taken
+    await rollback_like_sequencer(dut, epoch(1, 3), epoch(1, 4), 2, logged=0, escalate_at=2)
+    assert await apb.read(0x118) == full
+    dut.escalate_i.value = 0
+
+    # An escalation in the cycle after detection ends the rollback before
+    # its target is taken
+    await rollback_like_sequencer(dut, epoch(1, 3), epoch(1, 4), 2, escalate_at=1)
+    assert await apb.read(0x118) == full
+    dut.escalate_i.value = 0
+
+    # An escalation after the target is taken leaves the log
+    await rollback_like_sequencer(dut, epoch(1, 3), epoch(1, 4), 2, escalate_at=5)
+    assert await apb.read(0x118) == log_word(epoch(1, 3), epoch(1, 4), 2)
+    dut.escalate_i.value = 0
+
+    # Cleared by ERR_CLR, and by reset
+    await apb.write(0x004, rm.CTRL_ERR_CLR)
+    assert await apb.read(0x118) == 0
+    await rollback_like_sequencer(dut, epoch(0, 4), epoch(0, 4), 1)
+    assert await apb.read(0x118) == log_word(epoch(0, 4), epoch(0, 4), 1)
+    await reset(dut)
+    assert await apb.read(0x118) == 0
+
+    # A target taken in the decode cycle of ERR_CLR is kept
+    dut.rollback_i.value = 1
+    apb.setup(0x004, True, rm.CTRL_ERR_CLR, 0xF)
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    drive_target(dut, epoch(1, 0), epoch(1, 2), 3)
+    await RisingEdge(dut.clk_i)
+    drive_target(dut, epoch(0, 0), epoch(0, 0), 1)
+    await ReadOnly()
+    assert dut.pready_o.value == 1 and dut.pslverr_o.value == 0
+    await RisingEdge(dut.clk_i)
+    apb.idle()
+    dut.rollback_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    assert await apb.read(0x118) == log_word(epoch(1, 0), epoch(1, 2), 3)
+
+    # One taken in the SETUP cycle is cleared
+    dut.rollback_i.value = 1
+    await RisingEdge(dut.clk_i)
+    apb.setup(0x004, True, rm.CTRL_ERR_CLR, 0xF)
+    drive_target(dut, epoch(0, 3), epoch(0, 5), 3)
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    drive_target(dut, epoch(0, 0), epoch(0, 0), 1)
+    await RisingEdge(dut.clk_i)
+    await RisingEdge(dut.clk_i)
+    apb.idle()
+    dut.rollback_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    assert await apb.read(0x118) == 0
 
 
 # -----------------------------------------------------------------------------

@@ -65,6 +65,7 @@ SCALARS = [
     Reg("ERR_COUNT", 0x10C, RO, 0, ADDR_MASK_32),
     Reg("BUS_ERR_ADDR_LO", 0x110, RO, 0, ADDR_MASK_32),
     Reg("BUS_ERR_ADDR_HI", 0x114, RO, 0, 0x0000_0FFF),
+    Reg("ROLLBACK_LOG", 0x118, RO, 0, 0x8000_0FFF),
     Reg("CNT_EPOCHS", 0x120, RO, 0, ADDR_MASK_32, group="CNT"),
     Reg("CNT_MISMATCH", 0x124, RO, 0, ADDR_MASK_32, group="CNT"),
     Reg("CNT_ROLLBACK", 0x128, RO, 0, ADDR_MASK_32, group="CNT"),
@@ -107,7 +108,7 @@ BY_NAME = {reg.name: reg for reg in REGS}
 BY_OFFSET = {reg.offset: reg for reg in REGS}
 
 # Words inside the map's span that no register uses
-UNMAPPED = [0x058, 0x05C, 0x07C, 0x118, 0x11C, 0x15C, 0x184, 0x1FC, 0x200, 0x800, 0xFFC]
+UNMAPPED = [0x058, 0x05C, 0x07C, 0x11C, 0x15C, 0x184, 0x1FC, 0x200, 0x800, 0xFFC]
 
 # -----------------------------------------------------------------------------
 # Field values
@@ -162,6 +163,11 @@ XLEN = 64
 
 ERR_LAYOUT = [("valid", 1), ("cause", 4), ("field", 4), ("epoch", 4), ("addr", PADDR_W)]
 ERR_W = sum(width for _, width in ERR_LAYOUT)
+
+EPOCH_W = 4
+
+TARGET_LAYOUT = [("valid", 1), ("logged", 1), ("epoch", EPOCH_W), ("count", 64),
+                 ("start_pc", XLEN), ("store_seq", 32)]
 
 EVENTS_LAYOUT = [("epoch_verified", 1), ("mismatch", 1), ("rollback", 1), ("escalate", 1),
                  ("ecc_corrected", 1), ("replay_hit", 1), ("stall", NUM_STALL),

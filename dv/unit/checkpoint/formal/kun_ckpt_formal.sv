@@ -68,6 +68,7 @@ module kun_ckpt_formal
       .verified_o      (verified),
       .all_verified_o  (all_verified),
       .target_o        (target),
+      .open_epoch_o    (),
       .restore_start_i (restore_start_i),
       .restore_done_o  (restore_done),
       .shadow_rd_idx_o (shadow_rd_idx),
