@@ -200,6 +200,15 @@ burst of up to 8 beats, so sequential stores drain at one beat per cycle.
 Device stores are never combined. An entry is freed by its B response and can
 be allocated again in the next cycle at the earliest.
 
+A leading-core stall behind a full buffer is charged by what holds the drain.
+When set 0's AW or W channel is refused by the SoC, or the next verified store
+waits because AXI_OUTSTANDING writes are outstanding at the port, the cycle is
+counted as bus backpressure (STALL_BUS). Otherwise it is counted as
+STALL_SB_FULL, the subsystem's own share, which covers stores waiting for their
+epoch to verify and a buffer whose every written store waits for its response.
+The bus and the store buffer register the flags for this split, and control
+delays the stall causes by one cycle to meet them.
+
 On rollback the entries without their verified bit are dropped from the tail.
 Verified entries keep draining throughout. A write error response cannot be
 precise, because up to 15 younger stores are already on AXI when it returns, so
@@ -338,6 +347,10 @@ the wake of every unverified bank.
 4. Resume. Load the PC, resume the leading core and the trailing core skew
    cycles later. The restored epoch reopens in the target slot, and the policy
    forces a boundary after the first completed instruction.
+
+When the target is taken, two cycles after detection, control records it in
+ROLLBACK_LOG with the epoch open at the halt and the number of epochs
+restored, which it reads from the checkpoint unit's live-slot count.
 
 The policy places no boundary while the sequencer halts the cores. The forced
 post-rollback boundary waits for a slot that is free and whose verified

@@ -98,28 +98,37 @@ runs in CI without failing it. The table names each one.
      - Reason
    * - ``dv/top/test_targets.py`` store_loop at skews 1 and 4
      - The stall target is missed and cannot be met by this program with the
-       testbench memory of the target runs. CNT_STALL0 (SB_FULL) reaches
-       10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, against 3%. The
-       limit is the W channel. Every store is written as exactly one W beat
-       (Interface, section 6.2), and the testbench memory raises WREADY in
-       70% of cycles, so at most 0.7 stores per cycle reach AXI on average.
-       At skew 1 the main loop presents its 2,304 stores in 3,512 cycles, of
-       which 1,143 are stalled, so the core needs 2,369 cycles for them
-       without stalls. At most 66 stores can wait without a write response
-       (Interface, section 5.4), so the loop cannot end before
-       (2,304 - 66) / 0.7 = 3,197 cycles and is stalled for at least 828.
-       The run counts 219 cycles of cause 6, so at least 609 cycles of
-       cause 0 remain, which is 7.3% of the 8,347 cycles the run would then
-       take. Skew 4 gives 7.2% by the same count. In the cycles in which
-       the store buffer refused a store, the W channel carried a beat or
-       waited on WREADY in 91% at skew 1 and 82% at skew 4, where more of
-       the buffer waits for verification. Mode 1 shows the same stall share. Cause 0
-       therefore counts the memory's W backpressure once the store buffer
-       has filled behind it. Keeping a burst open while its next store waits
-       for room in the drain's beat queue cut the write transactions from
-       1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
-       so it was not kept. Holding it open only while four or more older
-       beats were queued gave the same figures.
+       testbench memory of the target runs. With the full-buffer stall split
+       by what holds the drain (Interface, section 7.7), causes 0 to 5 reach
+       7.34% of CNT_CYCLES at skew 1 (634 cycles of cause 0 and 511 of cause
+       6 in 8,664) and 8.32% at skew 4 (725 and 565 in 8,738), against 3%
+       (``make test-targets``). The limit is the W channel. Every store is
+       written as exactly one W beat (Interface, section 6.2), and the
+       testbench memory raises WREADY in 70% of cycles, so at most 0.7
+       stores per cycle reach AXI on average. At skew 1 the main loop
+       presents its 2,304 stores in 3,512 cycles, of which 1,143 are
+       stalled, so the core needs 2,369 cycles for them without stalls. At
+       most 66 stores can wait without a write response (Interface, section
+       5.4), so the loop cannot end before (2,304 - 66) / 0.7 = 3,197 cycles
+       and is stalled for at least 828. A cycle in which the SoC takes a W
+       beat is not a hold by the SoC, so with the buffer full it is cause 0,
+       and about 70% of those 828 cycles, some 6.7% of the run, stay under
+       cause 0 whatever the drain does. A run of the same test with the
+       drain and port signals sampled in every cycle (not part of the
+       repository) split the 634 cycles of cause 0 at skew 1 into 572 with
+       a W handshake, 51 with a verified store in the drain's read, decode
+       or burst-build stages and no beat ready for W, 9 with only an AW
+       handshake and 2 waiting for an epoch to verify. At skew 4 the 725
+       split into 632, 70, 5 and 18. Verification latency and the store
+       threshold therefore account for almost none of it. Closing an open
+       burst whenever the W channel was about to run dry gave 6.53% and
+       7.48%, but it split runs of consecutive stores that must be combined
+       into one burst (Interface, section 6.2, and the store buffer's unit
+       test), so it was not kept. Under the earlier rule, which counted every
+       full-buffer cycle as cause 0, keeping a burst open while its next
+       store waited for room in the drain's beat queue cut the write
+       transactions from 1,169 to 910 but raised cause 0, so it was not kept
+       either.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

@@ -317,9 +317,9 @@ entries two per cycle.
        ``all_verified_o``
      - signature, compare, store buffer, io
    * - Rollback
-     - ``freeze_i``, ``wake_all_i``, ``target_o``, ``restore_start_i``,
-       ``restore_done_o``
-     - sequencer
+     - ``freeze_i``, ``wake_all_i``, ``target_o``, ``open_epoch_o``,
+       ``restore_start_i``, ``restore_done_o``
+     - sequencer, control
    * - Restore walk
      - ``shadow_rd_idx_o``, ``shadow_rd_code_i``, ``rest_wr_o``
      - shadow, sequencer
@@ -355,7 +355,9 @@ slot's bank must be out of the off state.
 ``mode_switch_o`` is combinational with the boundary that opens the first
 slot of the new mode, so the sequencer's mode register changes in the next
 cycle and the shadow logs the new epoch's first records. ``target_o.logged``
-is the AND of the opened-in-rollback bits of every live slot.
+is the AND of the opened-in-rollback bits of every live slot. ``open_epoch_o``
+is the epoch of the open slot, and with ``target_o.epoch`` and ``used_o`` it
+gives control the epochs a rollback restores.
 
 The mirrors follow the leading core's records on ``rec_i`` (the policy's
 output) and count mcycle while ``lead_run_i`` is high. The mcycle mirror is
@@ -408,7 +410,8 @@ drain point when the older stores it must follow have drained.
      - ``squash_i``, ``flush_i``, ``count_load_i``, ``read_stop_i``
      - sequencer
    * - Status
-     - ``used_o``, ``taken_seq_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``
+     - ``used_o``, ``taken_seq_o``, ``empty_o``, ``err_o``, ``ecc_corrected_o``,
+       ``verified_wait_o``
      - policy, checkpoint, sequencer, control
 
 The submodules are ``kun_sb_epoch`` (store sequence and epoch of each new
@@ -425,7 +428,11 @@ flagged group in the third. The drain reads and decodes an entry in two stages
 before the burst build. An entry is freed only
 by the B response of an outstanding burst, except a store with an uncorrectable
 address or written byte, which forms a header of its own marked for drop and is
-freed without a write once no burst is outstanding. State is the 64-entry array
+freed without a write once no burst is outstanding. ``verified_wait_o`` is
+registered and is set in the cycle after one in which a verified store had not
+yet been handed to the bus: the entry at the drain pointer was verified, or a
+store was in the read, decode or burst-build stage or in the header queue.
+State is the 64-entry array
 (address code word, byte lanes with (13,8) codes and triplicated strobes,
 epoch tag, verified bit, device bit), head, drain and tail pointers, and the
 load slots.
@@ -749,6 +756,9 @@ the atomic engine's states are declared in ``kun_bus_pkg``.
    * - Status and error
      - ``rd_idle_o``, ``wr_idle_o``, ``err_o``
      - sequencer, control
+   * - Drain hold
+     - ``wr_soc_hold_o``, ``wr_limit_o``
+     - control
    * - Read stop
      - ``read_stop_i``
      - sequencer
@@ -773,6 +783,14 @@ read. The
 atomic engine splits its add and compare into 32-bit
 halves over two cycles. State is the outstanding tables
 per direction (16 each), the atomic engine and the local reservation.
+
+The drain hold flags describe set 0's data master and are registered, so each
+is set in the cycle after the one it describes. ``wr_soc_hold_o`` follows a
+cycle with AWVALID high and AWREADY low, or WVALID high and WREADY low.
+``wr_limit_o`` follows a cycle that began with AXI_OUTSTANDING writes
+outstanding at the port, counted from each AW handshake to its B handshake.
+A write whose B has been taken at the port no longer counts, although the
+write table and the store buffer free its place up to three cycles later.
 
 11 Control
 ==========
@@ -800,6 +818,12 @@ are declared in ``kun_control_pkg``.
    * - Errors and events
      - ``err_i``, ``escalate_i``, ``events_i``, ``bank_pwr_i``
      - every unit
+   * - Drain hold
+     - ``drain_held_i``
+     - bus, store buffer (through the top level)
+   * - Rollback log
+     - ``rollback_i``, ``target_i``, ``open_epoch_i``, ``epochs_i``
+     - sequencer, checkpoint
    * - Self-test
      - ``selftest_start_o``, ``selftest_busy_i``, ``selftest_fail_i``
      - compare
@@ -812,5 +836,54 @@ from those copies, and the read multiplexer is registered, which gives the APB
 wait state. STATUS.RUNNING is set after the first busy period that follows the
 START pulse, unless the sequencer has escalated, since it then drops its busy
 flag without releasing the cores. Escalation is counted on its rising edge.
-State is the register file, the run state, the error log, the counters and the
-fault flops.
+State is the register file, the run state, the error log, the rollback log,
+the counters and the fault flops.
+
+11.1 Counter Timing
+-------------------
+
+Every strobe is registered once ahead of its 32-bit incrementer. The stall
+causes from ingress are registered once more in control, because the drain
+hold that splits STALL_SB_FULL from STALL_BUS is made from flags registered in
+the bus and the store buffer. The top level forms ``drain_held_i`` as
+``wr_soc_hold_o`` OR (``wr_limit_o`` AND ``verified_wait_o``), so it
+describes the same cycle as the registered cause, and a cycle of
+STALL_SB_FULL with the hold set is counted as STALL_BUS. Every stall cycle is
+still counted exactly once. The delays from the cycle of an event to the
+counter value are given in the table, for an event in cycle *t* and for the
+decode cycle *c* (the first ACCESS cycle) of a CTRL.CNT_CLR write.
+
+.. list-table:: Counter delays
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Counters
+     - In the count from cycle
+     - First cycle counted after CNT_CLR
+   * - CNT_CYCLES, CNT_GATED, events and banks
+     - *t* + 2
+     - *c* + 1
+   * - CNT_STALL0 to CNT_STALL6
+     - *t* + 3
+     - *c*
+
+An APB read whose decode cycle is *r* returns the value of cycle *r*, so it
+holds the stall cycles up to *r* - 3 and the other counts up to *r* - 2.
+
+11.2 Rollback Log
+-----------------
+
+The sequencer's rollback flag on ``rollback_i`` rises in the cycle after
+detection, and control registers the rise, so the cycle after it is the cycle
+in which the target is taken. In that cycle ROLLBACK_LOG is written from
+``target_i.epoch``, ``open_epoch_i`` and ``epochs_i`` (the checkpoint's
+``used_o``, the live slots from the target to the open slot), unless
+``target_i.logged`` is low, ``escalate_i`` is set or the flag has already
+fallen. A target opened in mode 1 escalates in that cycle, and an escalation
+in the cycle after detection has already ended the rollback, so neither is
+logged. An escalation decided in the cycle the target is taken for another
+reason (a fatal error report or an acknowledge time-out) ends a rollback that
+has taken its target, and the log is written. No boundary is placed from the
+cycle after the halt, and no epoch verifies in the cycle the target is taken,
+so the three values describe the same restore. A clear by ERR_CLR is applied
+ahead of a write in the same cycle, as in the first-error log.
