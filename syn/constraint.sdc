@@ -7,6 +7,7 @@
 set clk_period      1739
 set in_delay_max     520
 set in_delay_min      50
+set launch_latency   100
 set out_delay_max    520
 set out_delay_min    -20
 
@@ -28,15 +29,27 @@ if {[llength $check_clock]} {
 # Ports
 # -----------------------------------------------------------------------------
 
+# A unit's inputs are driven by registers of other units on the same clock
+# tree, which change no earlier than that tree's insertion delay after the
+# edge. The minimum input delay therefore adds launch_latency, the smallest
+# insertion delay at the fast corner of the unit layouts (kun_policy, 101 ps),
+# so hold repair does not pad every port register against a launch at the
+# ideal edge. The 520 ps maximum is a budget for the whole launching path, so
+# it is not raised.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
 
 set_input_delay  -clock clk -max $in_delay_max  $data_inputs
-set_input_delay  -clock clk -min $in_delay_min  $data_inputs
+set_input_delay  -clock clk -min [expr {$in_delay_min + $launch_latency}] $data_inputs
 set_output_delay -clock clk -max $out_delay_max [all_outputs]
 set_output_delay -clock clk -min $out_delay_min [all_outputs]
 
-# The reset input asserts asynchronously and its release is retimed by the
-# reset synchronizer, so only the synchronizer's own output is timed.
+# The whole design's reset input asserts asynchronously and its release is
+# retimed by the reset synchronizer, so only the synchronizer's output is
+# timed. A unit's rst_ni is that output, launched by the synchronizer's
+# register, so there it is timed like a data input and the recovery and
+# removal checks of the unit's flops apply.
 set_input_delay  -clock clk -max $in_delay_max  [get_ports rst_ni]
-set_input_delay  -clock clk -min $in_delay_min  [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
+set_input_delay  -clock clk -min [expr {$in_delay_min + $launch_latency}] [get_ports rst_ni]
+if {$::env(DESIGN_NAME) eq "kun_dcls_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
