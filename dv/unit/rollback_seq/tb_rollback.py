@@ -446,6 +446,36 @@ async def retry_counter(dut):
     bench.finish()
 
 
+@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+async def retry_limit_reports_target(dut):
+    """The oldest epoch at detection verifies in the cycle after it, so the
+    target taken two cycles after detection is the next epoch. The
+    sequencer's own cause 12 report carries that target's epoch, in the
+    cycle after the target is taken (interface, section 5.8)."""
+    skew = 2
+    later = {"wrap": 0, "slot": 6}
+    bench = await lockstep_bench(dut, SEED + 450, skew)
+    bench.cfg = make_cfg(MODE_ROLLBACK, skew, CFG_TIMEOUT, retry_limit=1)
+    await rollback_count(bench, skew, "rollback before the limit", verifies=0)
+    detect = await mismatch(bench, ERR_CRC)
+    bench.verified = {"valid": 1, "epoch": TARGET_EPOCH}
+    await bench.step()
+    bench.verified = {}
+    bench.target = dict(bench.target, epoch=later)
+    await bench.run(20)
+    history = bench.history
+    reports = [(t, history[t]["err"]) for t in range(detect, bench.now)
+               if history[t]["err"]["valid"]]
+    if len(reports) != 1 or reports[0][1]["cause"] != ERR_RETRY_LIMIT:
+        bench.error(f"retry limit: err_o {reports}, expected one ERR_RETRY_LIMIT")
+    else:
+        cycle, report = reports[0]
+        if report["epoch"] != later or cycle != detect + 3:
+            bench.error(f"retry limit: epoch {report['epoch']} at {cycle}, expected {later} at "
+                        f"{detect + 3}")
+    bench.finish()
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def unlogged_target_escalates(dut):
     """A mismatch whose target epoch was opened in mode 1 escalates. The
@@ -541,6 +571,56 @@ async def rollback_acknowledge_timeout(dut):
         await bench.run(20)
         if cycles_where(history, detect, bench.now, lambda s: s["resumed_o"]):
             bench.error(f"{what}: resumed after the timeout")
+        bench.finish()
+
+
+async def exit_after_resume(bench, skew, timeout):
+    """A rollback with a MODE write to split during it, so the exit's halt
+    rises in the cycle after the resume. Returns the resume cycle."""
+    for core in bench.cores:
+        core.halt_delay = (1, 1)
+        core.inv_delay = (1, 1)
+    bench.cfg = make_cfg(MODE_ROLLBACK, skew, timeout)
+    detect = await mismatch(bench, ERR_CRC)
+    await bench.run(20)
+    bench.cfg = make_cfg(MODE_SPLIT, skew, timeout)
+    return await bench.wait_for("resume", lambda s: bench.now - 1 > detect + 2
+                                and not halt(s, 0), 300)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+async def exit_halt_timer_after_resume(dut):
+    """The exit's halt rises one cycle after a rollback resume, while the
+    trailing core's rollback halt is still high. Each core's timer starts at
+    its own halt_req of the exit halt (interface, section 3.6). Cores that
+    acknowledge in one cycle pass with ACK_TIMEOUT 2. A trailing core that
+    never acknowledges escalates exactly ACK_TIMEOUT counted cycles after
+    its own halt_req rises."""
+    skew, timeout = 4, 2
+    for number, answers in enumerate((True, False)):
+        bench = await lockstep_bench(dut, SEED + 720 + number, skew, clock=(number == 0))
+        what = f"exit halt after a resume, trailing core {'answers' if answers else 'silent'}"
+        resume = await exit_after_resume(bench, skew, timeout)
+        if resume is None:
+            bench.finish()
+            continue
+        await bench.wait_for("trailing release", lambda s: not halt(s, 1), 20)
+        bench.cores[1].never_ack_halt = not answers
+        await bench.run(60)
+        history = bench.history
+        lead = first(history, resume, bench.now, lambda s: halt(s, 0))
+        trail = first(history, resume + skew, bench.now, lambda s: halt(s, 1))
+        escalate = first(history, resume, bench.now, lambda s: s["escalate_o"])
+        if lead != resume + 1 or trail != lead + skew:
+            bench.error(f"{what}: resume at {resume}, exit halts at {lead} and {trail}")
+        elif answers and escalate is not None:
+            bench.error(f"{what}: escalated at {escalate}, trailing halt_req rose at {trail}")
+        elif not answers and escalate != trail + timeout + 1:
+            bench.error(f"{what}: escalate_o at {escalate}, expected {trail + timeout + 1} "
+                        f"(trailing halt_req at {trail}, timeout {timeout})")
+        if answers and not cycles_where(history, resume, bench.now,
+                                        lambda s: s["mode_o"] == MODE_SPLIT):
+            bench.error(f"{what}: the exit did not reach split mode")
         bench.finish()
 
 
