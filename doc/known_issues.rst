@@ -55,13 +55,6 @@ expect, or from a review finding that is still open.
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
-   * - Acknowledge timer of a halt that rises just after a release
-     - A halt acknowledge counts only from the second cycle of the core's
-       own ``halt_req`` of that halt (interface, section 3.6). When a MODE
-       write raises the exit's halt within SKEW cycles of a release, the
-       trailing core's timer already runs while its ``halt_req`` of the
-       previous halt is still high. The timer can therefore expire up to
-       SKEW + 1 counted cycles before the limit.
    * - Epoch of the sequencer's cause 12 report
      - The sequencer's second report of a retry-limit escalation, in the
        cycle after detection, carries the epoch of the oldest unverified
@@ -120,10 +113,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` exit_halt_timer_after_resume
-     - The acknowledge timer of a halt that rises just after a release
-       (section 1). With SKEW 4 and ACK_TIMEOUT 2 the exit escalates before
-       the trailing core's own ``halt_req`` rises.
    * - ``dv/unit/rollback_seq`` retry_limit_reports_target
      - The epoch of the sequencer's cause 12 report (section 1).
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program

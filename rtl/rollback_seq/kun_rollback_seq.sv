@@ -192,17 +192,19 @@ module kun_rollback_seq
   // Acknowledge timeout
   // ---------------------------------------------------------------------------
 
-  // Each core's timer starts at the halt_req that the core itself sees, which
+  // Each core's timer starts at its own halt_req of the current halt, which
   // for the trailing core in lockstep is SKEW cycles after the leading one.
-  // An acknowledge counts only once the core's own halt_req of the current
-  // halt has been high for a cycle. A halt that rises right after a resume
-  // would otherwise pass on the acknowledge of the previous halt, which the
-  // trailing core holds until its own release SKEW cycles later.
+  // A halt that rises right after a resume finds the trailing core's
+  // halt_req of the previous halt still high until its own release, so
+  // neither its timer nor its acknowledge may start on that level. An
+  // acknowledge counts only once the current halt_req has been high for a
+  // cycle.
   logic                 bus_idle;
   logic                 halt_wait;
   logic                 inv_wait;
   logic [NUM_CORES-1:0] port_halt;
   logic [NUM_CORES-1:0] port_halt_q;
+  logic [NUM_CORES-1:0] halt_own;
   logic [NUM_CORES-1:0] halt_acked;
   logic [NUM_CORES-1:0] ack_expired;
 
@@ -216,7 +218,7 @@ module kun_rollback_seq
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      waiting_ack[core] = (halt_wait && port_halt[core] && !halt_acked[core]) ||
+      waiting_ack[core] = (halt_wait && halt_own[core] && !halt_acked[core]) ||
                           (inv_wait && !inv_seen_q[core]);
       ack_expired[core] = waiting_ack[core] && (wait_q[core] == cfg_i.ack_timeout);
     end
@@ -718,10 +720,11 @@ module kun_rollback_seq
     for (int tap = 0; tap < MAX_SKEW; tap++) begin
       halt_span[tap] = halt_line_q[tap] || ($clog2(MAX_SKEW)'(tap) > skew_tap);
     end
-    halt_current = port_halt & port_halt_q;
+    halt_own = port_halt;
     if (mode_q != MODE_SPLIT) begin
-      halt_current[TRAIL] = halt_current[TRAIL] && halt_q[LEAD] && &halt_span;
+      halt_own[TRAIL] = port_halt[TRAIL] && halt_q[LEAD] && &halt_span;
     end
+    halt_current = halt_own & port_halt_q;
   end
 
   assign halt_acked = core_halt_ack_i & halt_current;
@@ -915,6 +918,8 @@ module kun_rollback_seq
   `KUN_ASSERT(trail_ack_after_lead_halt,
               (halt_wait_passed && (mode_q != MODE_SPLIT)) |-> (lead_halt_age_q > AGE_W'(skew_q)),
               clk_i, rst_ni)
+  `KUN_ASSERT(trail_timer_from_own_halt,
+              (halt_wait && !inv_wait && !halt_own[TRAIL]) |=> (wait_q[TRAIL] == '0), clk_i, rst_ni)
   `KUN_ASSERT(no_port_action_when_escalated, escalate_q |-> !(port_load || port_write), clk_i,
               rst_ni)
 

@@ -588,7 +588,7 @@ async def exit_after_resume(bench, skew, timeout):
                                 and not halt(s, 0), 300)
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def exit_halt_timer_after_resume(dut):
     """The exit's halt rises one cycle after a rollback resume, while the
     trailing core's rollback halt is still high. Each core's timer starts at
