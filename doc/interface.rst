@@ -1108,8 +1108,10 @@ a rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
 counter is compared as it stands in the detection cycle, before a clear by a
 verify in that cycle. Such
 a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
-of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
-cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
+of its own cause and unit, with its own field, epoch and address. The
+sequencer reports the escalation once more with cause 12 three cycles after
+detection, in the cycle after the target is taken, and this report carries the
+target's epoch. ERR_COUNT therefore counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 This is decided when the target is taken, two cycles after detection, so the
 cores are then already halted without drain and the escalation follows in

@@ -55,12 +55,6 @@ expect, or from a review finding that is still open.
        would delay each halt wait of the interface, section 10, or for the
        timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
        the path is left as it is.
-   * - Epoch of the sequencer's cause 12 report
-     - The sequencer's second report of a retry-limit escalation, in the
-       cycle after detection, carries the epoch of the oldest unverified
-       epoch at detection, not the target taken two cycles later. The
-       first-error log takes the mismatch's own epoch (interface, section
-       5.8) and is not affected.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
@@ -113,8 +107,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` retry_limit_reports_target
-     - The epoch of the sequencer's cause 12 report (section 1).
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

@@ -113,6 +113,7 @@ module kun_rollback_seq
   logic                                                       detect_q;
   logic                                                       target_check_q;
   logic                    [          1:0]                    late_count_q;
+  logic                    [          1:0]                    retry_report_q;
   logic                                                       rollback_start_q;
 
   // One-cycle strobes
@@ -567,6 +568,7 @@ module kun_rollback_seq
       detect_q         <= 1'b0;
       target_check_q   <= 1'b0;
       late_count_q     <= '0;
+      retry_report_q   <= '0;
       rollback_start_q <= 1'b0;
       restore_start_q  <= 1'b0;
       rb_squash_q      <= 1'b0;
@@ -599,15 +601,20 @@ module kun_rollback_seq
       detect_q         <= detect_d;
       target_check_q   <= detect_q;
       late_count_q     <= {late_count_q[0], detect_d && !target_i.logged};
+      retry_report_q   <= {retry_report_q[0], retry_err_d};
       rollback_start_q <= rollback_start_d;
       restore_start_q  <= restore_start_d;
       rb_squash_q      <= squash_d && !escalate_d;
       resumed_q        <= resumed_d;
       err_q            <= '0;
+
+      // The retry-limit report waits for the target, taken two cycles after
+      // detection, to carry its epoch. Nothing else is reported after the
+      // escalation, so the two never meet.
       if (timeout_d) begin
         err_q.valid <= 1'b1;
         err_q.cause <= ERR_ACK_TIMEOUT;
-      end else if (retry_err_d) begin
+      end else if (retry_report_q[1]) begin
         err_q.valid <= 1'b1;
         err_q.cause <= ERR_RETRY_LIMIT;
         err_q.epoch <= target_i.epoch;
@@ -922,6 +929,9 @@ module kun_rollback_seq
               (halt_wait && !inv_wait && !halt_own[TRAIL]) |=> (wait_q[TRAIL] == '0), clk_i, rst_ni)
   `KUN_ASSERT(no_port_action_when_escalated, escalate_q |-> !(port_load || port_write), clk_i,
               rst_ni)
+
+  `KUN_ASSERT(retry_report_after_escalation, retry_report_q[1] |-> (escalate_q && !timeout_d),
+              clk_i, rst_ni)
 
   `KUN_COVER(rollback_joined, rolling_back && mismatch, clk_i, rst_ni)
   `KUN_COVER(retry_limit_reached, retry_err_d, clk_i, rst_ni)

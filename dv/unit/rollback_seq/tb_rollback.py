@@ -446,7 +446,7 @@ async def retry_counter(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def retry_limit_reports_target(dut):
     """The oldest epoch at detection verifies in the cycle after it, so the
     target taken two cycles after detection is the next epoch. The
