@@ -745,9 +745,11 @@ The restore port follows the rules below.
 The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
 that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
 In lockstep the trailing core's time therefore starts SKEW cycles after the
-leading core's. Cycles in which an AXI transaction of the block is outstanding
-are not counted, nor cycles of a draining halt in which that core's data
-request is held by ``dreq_ready_o`` low. During a halt with ``halt_drain``
+leading core's, also for a halt that rises within SKEW cycles of a release,
+while the trailing core's previous halt is still high. Cycles in which an AXI
+transaction of the block is outstanding are not counted, nor cycles of a
+draining halt in which that core's data request is held by ``dreq_ready_o``
+low. During a halt with ``halt_drain``
 clear the held cycles are counted, because that halt itself holds the request
 until the acknowledge (section 10). ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core

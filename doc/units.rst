@@ -703,13 +703,42 @@ waits in lockstep operation for ``mode_switch_i``, and the exit waits while
 
 Escalation overrides every state and clears ``halt_drain``. From the next
 cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle, so a
-compare result registered with the escalating error still commits. The
-trailing core's ``halt_req`` and ``halt_drain`` come from a delay line of depth
-4 tapped at the skew in both lockstep modes, and equal the leading core's in
-split mode. State is the sequence state machine, one acknowledge timer per
-core, the halt delay line, the retry counter with its progress count, the
-quiesce and retirement-gap counters and the invalidate and restore-done
-flags.
+compare result registered with the escalating error still commits. A mismatch
+found with the retry count spent is reported again on ``err_o`` with cause 12
+three cycles after detection, once the target is taken, and that report
+carries the target's epoch. The trailing core's ``halt_req`` and
+``halt_drain`` come from a delay line of depth 4 tapped at the skew in both
+lockstep modes, and equal the leading core's in split mode.
+
+Each core has its own acknowledge timer, which starts at that core's own
+``halt_req`` of the current halt and is cleared by every change of state. In
+lockstep the trailing core's ``halt_req`` is taken as its own only once the
+leading core's halt has been high for SKEW + 1 cycles. A halt that rises
+within SKEW cycles of a release still finds the trailing core's previous halt
+high, and that level neither starts the timer nor carries an acknowledge.
+An acknowledge counts from the second cycle of the core's own ``halt_req``.
+
+The state machine, its one-cycle strobes and the invalidate and restore-done
+flags are in ``kun_rollback_seq``. The rest of the state is in the submodules
+given in the table.
+
+.. list-table:: Rollback sequencer submodules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``kun_rollback_seq_retry``
+     - Error classes of ``err_i``, the retry counter and its progress count
+   * - ``kun_rollback_seq_settle``
+     - Quiesce floor of 10 cycles and the count of cycles since the leading
+       core's last retirement
+   * - ``kun_rollback_seq_port``
+     - Restore-port driver: halt and drain delay lines, entry and restore
+       register writes, ``pc_load`` select, acknowledge qualification and
+       one acknowledge timer per core
+   * - ``kun_rollback_seq_timer``
+     - Acknowledge timer of one core, counted against ACK_TIMEOUT
 
 10 Bus
 ======

@@ -59,92 +59,70 @@ module kun_rollback_seq
   `include "kun_assert.svh"
 
   localparam int unsigned LEAD = 0;
-  localparam int unsigned TRAIL = 1;
   localparam int unsigned WR_STEPS = (SHADOW_ENTRIES + NUM_LANES - 1) / NUM_LANES;
   localparam int unsigned WR_STEP_W = $clog2(WR_STEPS + 1);
-  localparam int unsigned RETRY_W = 8;
-
-  // A leading-core record sets its dirty bit in the checkpoint unit seven
-  // cycles after it is retired, so the quiesce ends no earlier than
-  // RECORD_DRAIN cycles after the last retirement. Reads no longer need the
-  // QUIESCE_MIN floor, because a read not on AR at detection is dropped, but
-  // the floor is kept so that the recovery timing stays as budgeted.
-  localparam int unsigned RECORD_DRAIN = 6;
-  localparam int unsigned QUIESCE_MIN = 10;
-  localparam int unsigned DRAIN_W = $clog2(RECORD_DRAIN + 1);
-  localparam int unsigned SETTLE_W = $clog2(QUIESCE_MIN + 1);
 
   // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
 
-  kun_rollback_seq_state_e                                    state_d;
-  kun_rollback_seq_state_e                                    state_q;
-  kun_mode_e                                                  mode_d;
-  kun_mode_e                                                  mode_q;
-  logic                    [   SKEW_W-1:0]                    skew_d;
-  logic                    [   SKEW_W-1:0]                    skew_q;
-  logic                    [NUM_CORES-1:0]                    halt_d;
-  logic                    [NUM_CORES-1:0]                    halt_q;
-  logic                                                       drain_d;
-  logic                                                       drain_q;
-  logic                    [WR_STEP_W-1:0]                    step_d;
-  logic                    [WR_STEP_W-1:0]                    step_q;
-  logic                    [NUM_CORES-1:0]                    inv_seen_d;
-  logic                    [NUM_CORES-1:0]                    inv_seen_q;
-  logic                    [NUM_CORES-1:0]                    waiting_ack;
-  logic                    [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_d;
-  logic                    [NUM_CORES-1:0][CYCLE_LIMIT_W-1:0] wait_q;
-  logic                                                       escalate_d;
-  logic                                                       escalate_q;
+  kun_rollback_seq_state_e                 state_d;
+  kun_rollback_seq_state_e                 state_q;
+  kun_mode_e                               mode_d;
+  kun_mode_e                               mode_q;
+  logic                    [   SKEW_W-1:0] skew_d;
+  logic                    [   SKEW_W-1:0] skew_q;
+  logic                    [NUM_CORES-1:0] halt_d;
+  logic                    [NUM_CORES-1:0] halt_q;
+  logic                                    drain_d;
+  logic                                    drain_q;
+  logic                    [WR_STEP_W-1:0] step_d;
+  logic                    [WR_STEP_W-1:0] step_q;
+  logic                    [NUM_CORES-1:0] inv_seen_d;
+  logic                    [NUM_CORES-1:0] inv_seen_q;
+  logic                                    escalate_d;
+  logic                                    escalate_q;
 
   // Rollback progress
-  logic                    [ SETTLE_W-1:0]                    settle_d;
-  logic                    [ SETTLE_W-1:0]                    settle_q;
-  logic                    [  DRAIN_W-1:0]                    retire_gap_q;
-  logic                                                       inv_given_d;
-  logic                                                       inv_given_q;
-  logic                                                       done_seen_d;
-  logic                                                       done_seen_q;
-  logic                    [  RETRY_W-1:0]                    retry_d;
-  logic                    [  RETRY_W-1:0]                    retry_q;
-  logic                    [          1:0]                    progress_d;
-  logic                    [          1:0]                    progress_q;
-  logic                                                       detect_q;
-  logic                                                       target_check_q;
-  logic                    [          1:0]                    late_count_q;
-  logic                    [          1:0]                    retry_report_q;
-  logic                                                       rollback_start_q;
+  logic                                    inv_given_d;
+  logic                                    inv_given_q;
+  logic                                    done_seen_d;
+  logic                                    done_seen_q;
+  logic                                    detect_q;
+  logic                                    target_check_q;
+  logic                    [          1:0] late_count_q;
+  logic                    [          1:0] retry_report_q;
+  logic                                    rollback_start_q;
 
   // One-cycle strobes
-  logic                                                       pc_split_d;
-  logic                                                       pc_lock_d;
-  logic                                                       pc_exit_d;
-  logic                                                       pc_restore_d;
-  logic                                                       inv_d;
-  logic                                                       shadow_init_d;
-  logic                                                       epoch_entry_d;
-  logic                                                       count_load_d;
-  logic                                                       squash_d;
-  logic                                                       timeout_d;
-  logic                                                       retry_err_d;
-  logic                                                       detect_d;
-  logic                                                       rollback_start_d;
-  logic                                                       restore_start_d;
-  logic                                                       resumed_d;
+  logic                                    pc_split_d;
+  logic                                    pc_lock_d;
+  logic                                    pc_exit_d;
+  logic                                    pc_restore_d;
+  logic                                    inv_d;
+  logic                                    shadow_init_d;
+  logic                                    epoch_entry_d;
+  logic                                    count_load_d;
+  logic                                    squash_d;
+  logic                                    timeout_d;
+  logic                                    retry_err_d;
+  logic                                    detect_d;
+  logic                                    rollback_start_d;
+  logic                                    restore_start_d;
+  logic                                    resumed_d;
 
   // ---------------------------------------------------------------------------
   // Error classes
   // ---------------------------------------------------------------------------
 
-  logic                                                       mismatch;
-  logic                                                       fatal_lockstep;
-  logic                                                       fatal_any;
-  logic                                                       lockstep;
-  logic                                                       rolling_back;
-  logic                                                       can_roll_back;
-  logic                                                       retry_spent;
-  logic                                                       target_mode_1;
+  logic                                    mismatch;
+  logic                                    fatal_lockstep;
+  logic                                    fatal_any;
+  logic                                    lockstep;
+  logic                                    rolling_back;
+  logic                                    can_roll_back;
+  logic                                    retry_spent;
+  logic                                    target_mode_1;
 
   assign lockstep = (mode_q != MODE_SPLIT);
   assign rolling_back = (state_q == SEQ_RB_QUIESCE) || (state_q == SEQ_RB_LOAD) ||
@@ -162,32 +140,23 @@ module kun_rollback_seq
   assign can_roll_back = (mode_q == MODE_ROLLBACK) && !switch_to_detect &&
                          ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
                           (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
-  assign retry_spent = (retry_q >= cfg_i.retry_limit);
 
-  // Progress past the restore point
-  logic progress_count;
-  logic progress_clear;
-
-  assign progress_count = verified_i.valid && (!rolling_back || detect_q) && (progress_q != 2'd2);
-  assign progress_clear = progress_count && (progress_q == 2'd1);
-
-  always_comb begin
-    mismatch       = 1'b0;
-    fatal_lockstep = 1'b0;
-    fatal_any      = 1'b0;
-    for (int src = 0; src < NUM_ERR_SRC - 1; src++) begin
-      if (err_i[src].valid) begin
-        unique case (err_i[src].cause)
-          ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC, ERR_WATCHDOG, ERR_REPLAY: mismatch = 1'b1;
-          ERR_SB_ECC, ERR_UNDO_ECC, ERR_SHADOW_ECC, ERR_BUS_WRITE, ERR_RETRY_LIMIT:
-          fatal_lockstep = 1'b1;
-          ERR_SELFTEST, ERR_ACK_TIMEOUT: fatal_any = 1'b1;
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
+  // Lockstep entry clears the retry count
+  kun_rollback_seq_retry u_retry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .err_i           (err_i),
+      .verified_i      (verified_i),
+      .rolling_back_i  (rolling_back),
+      .entry_i         (shadow_init_d),
+      .detect_i        (detect_d),
+      .detected_i      (detect_q),
+      .mismatch_o      (mismatch),
+      .fatal_lockstep_o(fatal_lockstep),
+      .fatal_any_o     (fatal_any),
+      .retry_spent_o   (retry_spent)
+  );
 
   // ---------------------------------------------------------------------------
   // Acknowledge timeout
@@ -195,35 +164,31 @@ module kun_rollback_seq
 
   // Each core's timer starts at its own halt_req of the current halt, which
   // for the trailing core in lockstep is SKEW cycles after the leading one.
-  // A halt that rises right after a resume finds the trailing core's
-  // halt_req of the previous halt still high until its own release, so
-  // neither its timer nor its acknowledge may start on that level. An
-  // acknowledge counts only once the current halt_req has been high for a
-  // cycle.
+  // An acknowledge counts only once that halt_req has been high for a cycle.
+  // The timers sit with the restore ports, and a change of state clears them.
   logic                 bus_idle;
   logic                 halt_wait;
   logic                 inv_wait;
-  logic [NUM_CORES-1:0] port_halt;
-  logic [NUM_CORES-1:0] port_halt_q;
-  logic [NUM_CORES-1:0] halt_own;
+  logic                 wait_restart;
   logic [NUM_CORES-1:0] halt_acked;
   logic [NUM_CORES-1:0] ack_expired;
 
   assign bus_idle = &bus_rd_idle_i && &bus_wr_idle_i;
+  assign wait_restart = (state_d != state_q);
 
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      port_halt[core] = core_restore_o[core].halt_req;
-    end
-  end
+  // Quiesce floor and the leading core's last records
+  logic drained;
+  logic settled;
 
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      waiting_ack[core] = (halt_wait && halt_own[core] && !halt_acked[core]) ||
-                          (inv_wait && !inv_seen_q[core]);
-      ack_expired[core] = waiting_ack[core] && (wait_q[core] == cfg_i.ack_timeout);
-    end
-  end
+  kun_rollback_seq_settle u_settle (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .detect_i     (detect_d),
+      .quiesce_i    (quiesce_o),
+      .lead_retire_i(lead_retire_i),
+      .drained_o    (drained),
+      .settled_o    (settled)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -238,11 +203,8 @@ module kun_rollback_seq
     step_d           = step_q;
     inv_seen_d       = inv_seen_q | core_inv_ack_i;
     escalate_d       = escalate_q;
-    settle_d         = settle_q;
     inv_given_d      = inv_given_q;
     done_seen_d      = done_seen_q;
-    retry_d          = retry_q;
-    progress_d       = progress_q;
     pc_split_d       = 1'b0;
     pc_lock_d        = 1'b0;
     pc_exit_d        = 1'b0;
@@ -314,8 +276,6 @@ module kun_rollback_seq
           shadow_init_d = 1'b1;
           epoch_entry_d = 1'b1;
           step_d        = '0;
-          retry_d       = '0;
-          progress_d    = '0;
           state_d       = SEQ_ENTRY_INIT;
         end
       end
@@ -392,11 +352,7 @@ module kun_rollback_seq
       // Verified stores keep draining, so writes are not waited for.
       SEQ_RB_QUIESCE: begin
         halt_wait = 1'b1;
-        if (settle_q != SETTLE_W'(QUIESCE_MIN)) begin
-          settle_d = settle_q + SETTLE_W'(1);
-        end
-        if (&halt_acked && bus_rd_idle_i[LEAD] && io_idle_i &&
-            (settle_q == SETTLE_W'(QUIESCE_MIN)) && (retire_gap_q == DRAIN_W'(RECORD_DRAIN))) begin
+        if (&halt_acked && bus_rd_idle_i[LEAD] && io_idle_i && settled) begin
           squash_d        = 1'b1;
           restore_start_d = 1'b1;
           state_d         = SEQ_RB_LOAD;
@@ -438,20 +394,6 @@ module kun_rollback_seq
       default: state_d = SEQ_RESET_HALT;
     endcase
 
-    // Retry counter, cleared once an epoch opened after the forced
-    // post-rollback epoch verifies, which is the second verify after it.
-    // Verifies count up to the cycle after detection. One in that cycle
-    // clears the count made before the new rollback, which then stands at 1.
-    if (progress_clear) begin
-      retry_d = detect_q ? RETRY_W'(1) : '0;
-    end
-    if (progress_count) begin
-      progress_d = progress_q + 2'd1;
-    end
-    if (detect_q) begin
-      progress_d = '0;
-    end
-
     // Detection in mode 2. The halt does not wait for the retry check, which
     // only chooses between rollback and escalation.
     if (mismatch && can_roll_back && !fatal_any && !fatal_lockstep && !(|ack_expired) &&
@@ -466,8 +408,6 @@ module kun_rollback_seq
         retry_err_d = 1'b1;
       end else begin
         detect_d = 1'b1;
-        retry_d  = (progress_clear ? '0 : retry_q) + RETRY_W'(1);
-        settle_d = '0;
         state_d  = SEQ_RB_QUIESCE;
       end
     end
@@ -506,20 +446,6 @@ module kun_rollback_seq
     // counted at once. Any other is counted once its target is known.
     rollback_start_d = (detect_d && target_i.logged) ||
                        (late_count_q[1] && target_i.logged && !escalate_d);
-
-    // Waits for an acknowledge do not count while the bus is busy, nor while
-    // a draining halt holds the core's own data request by ready low. A halt
-    // without drain holds the request itself until the acknowledge, so there
-    // the held cycles count.
-    for (int core = 0; core < NUM_CORES; core++) begin
-      wait_d[core] = wait_q[core];
-      if (!waiting_ack[core] || (state_d != state_q)) begin
-        wait_d[core] = '0;
-      end else if (bus_idle && !(core_held_i[core] && core_restore_o[core].halt_drain) &&
-                   (wait_q[core] != cfg_i.ack_timeout)) begin
-        wait_d[core] = wait_q[core] + 1'b1;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -549,13 +475,9 @@ module kun_rollback_seq
       drain_q          <= 1'b0;
       step_q           <= '0;
       inv_seen_q       <= '0;
-      wait_q           <= '0;
       escalate_q       <= 1'b0;
-      settle_q         <= '0;
       inv_given_q      <= 1'b0;
       done_seen_q      <= 1'b0;
-      retry_q          <= '0;
-      progress_q       <= '0;
       pc_split_q       <= 1'b0;
       pc_lock_q        <= 1'b0;
       pc_exit_q        <= 1'b0;
@@ -582,13 +504,9 @@ module kun_rollback_seq
       drain_q          <= drain_d;
       step_q           <= step_d;
       inv_seen_q       <= inv_seen_d;
-      wait_q           <= wait_d;
       escalate_q       <= escalate_d;
-      settle_q         <= settle_d;
       inv_given_q      <= inv_given_d;
       done_seen_q      <= done_seen_d;
-      retry_q          <= retry_d;
-      progress_q       <= progress_d;
       pc_split_q       <= pc_split_d;
       pc_lock_q        <= pc_lock_d;
       pc_exit_q        <= pc_exit_d;
@@ -622,149 +540,54 @@ module kun_rollback_seq
     end
   end
 
-  // Cycles since the leading core's last retirement record
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_gap_q <= '0;
-    end else if (lead_retire_i) begin
-      retire_gap_q <= '0;
-    end else if (retire_gap_q != DRAIN_W'(RECORD_DRAIN)) begin
-      retire_gap_q <= retire_gap_q + DRAIN_W'(1);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Entry-state register writes
-  // ---------------------------------------------------------------------------
-
-  // Integer and FP entries are zero and listed CSRs take their reset values.
-  kun_rwr_lanes_t entry_wr;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      logic [SHADOW_IDX_W-1:0] idx;
-      logic [        XLEN-1:0] value;
-      idx   = SHADOW_IDX_W'(step_q * NUM_LANES + lane);
-      value = '0;
-      if (idx >= SHADOW_IDX_W'(SHADOW_CSR_BASE)) begin
-        value = CSR_RESET[idx-SHADOW_IDX_W'(SHADOW_CSR_BASE)];
-      end
-      entry_wr[lane] = '0;
-      if ((state_q == SEQ_ENTRY_WRITE) && (idx < SHADOW_IDX_W'(SHADOW_ENTRIES))) begin
-        entry_wr[lane] = shadow_rwr(idx, value);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Restore-walk register writes
-  // ---------------------------------------------------------------------------
-
-  // The shadow takes the same writes in the same cycle
-  kun_rwr_lanes_t restore_wr;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      restore_wr[lane] = '0;
-      if ((state_q == SEQ_RB_RESTORE) && rest_wr_i[lane].valid) begin
-        restore_wr[lane] = shadow_rwr(rest_wr_i[lane].idx, rest_wr_i[lane].data);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Trailing halt follows the leading one by the skew in lockstep
-  // ---------------------------------------------------------------------------
-
-  logic [MAX_SKEW-1:0] halt_line_q;
-  logic [MAX_SKEW-1:0] drain_line_q;
-  logic                trail_halt;
-  logic                trail_drain;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      halt_line_q  <= '1;
-      drain_line_q <= '0;
-    end else begin
-      halt_line_q  <= {halt_line_q[MAX_SKEW-2:0], halt_q[LEAD]};
-      drain_line_q <= {drain_line_q[MAX_SKEW-2:0], drain_q};
-    end
-  end
-
-  logic [$clog2(MAX_SKEW)-1:0] skew_tap;
-
-  assign skew_tap = $clog2(MAX_SKEW)'(skew_q - SKEW_W'(1));
-
-  // In the lockstep modes the trailing core's halt follows the leading one by
-  // the skew, escalation included. In split mode both cores are driven alike.
-  always_comb begin
-    trail_halt  = halt_q[TRAIL];
-    trail_drain = drain_q;
-    if (mode_q != MODE_SPLIT) begin
-      trail_halt  = halt_line_q[skew_tap];
-      trail_drain = drain_line_q[skew_tap];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Halt acknowledges
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_halt_q <= '1;
-    end else begin
-      port_halt_q <= port_halt;
-    end
-  end
-
-  // In lockstep the trailing core's halt_req belongs to the leading core's
-  // current halt only once that halt has been high for SKEW + 1 cycles.
-  logic [ MAX_SKEW-1:0] halt_span;
-  logic [NUM_CORES-1:0] halt_current;
-
-  always_comb begin
-    for (int tap = 0; tap < MAX_SKEW; tap++) begin
-      halt_span[tap] = halt_line_q[tap] || ($clog2(MAX_SKEW)'(tap) > skew_tap);
-    end
-    halt_own = port_halt;
-    if (mode_q != MODE_SPLIT) begin
-      halt_own[TRAIL] = port_halt[TRAIL] && halt_q[LEAD] && &halt_span;
-    end
-    halt_current = halt_own & port_halt_q;
-  end
-
-  assign halt_acked = core_halt_ack_i & halt_current;
-
   // ---------------------------------------------------------------------------
   // Restore ports
   // ---------------------------------------------------------------------------
 
+  logic                 entry_write;
+  logic                 restore_write;
+  logic [NUM_CORES-1:0] port_halt;
+
+  assign entry_write   = (state_q == SEQ_ENTRY_WRITE);
+  assign restore_write = (state_q == SEQ_RB_RESTORE);
+
+  kun_rollback_seq_port #(
+      .SHADOW_CSRS(SHADOW_CSRS)
+  ) u_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .mode_i         (mode_q),
+      .skew_i         (skew_q),
+      .halt_i         (halt_q),
+      .drain_i        (drain_q),
+      .inv_i          (inv_q),
+      .pc_split_i     (pc_split_q),
+      .pc_lock_i      (pc_lock_q),
+      .pc_exit_i      (pc_exit_q),
+      .pc_restore_i   (pc_restore_q),
+      .entry_write_i  (entry_write),
+      .entry_step_i   (step_q),
+      .restore_write_i(restore_write),
+      .rest_wr_i      (rest_wr_i),
+      .shadow_pc_i    (shadow_pc_i),
+      .target_pc_i    (target_i.start_pc),
+      .core_halt_ack_i(core_halt_ack_i),
+      .core_held_i    (core_held_i),
+      .halt_wait_i    (halt_wait),
+      .inv_wait_i     (inv_wait),
+      .inv_seen_i     (inv_seen_q),
+      .wait_restart_i (wait_restart),
+      .bus_idle_i     (bus_idle),
+      .core_restore_o (core_restore_o),
+      .halt_acked_o   (halt_acked),
+      .ack_expired_o  (ack_expired)
+  );
+
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      core_restore_o[core]            = '0;
-      core_restore_o[core].halt_req   = halt_q[core];
-      core_restore_o[core].halt_drain = drain_q && halt_q[core];
-      core_restore_o[core].inv_req    = inv_q;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        core_restore_o[core].wr[lane] = entry_wr[lane] | restore_wr[lane];
-      end
-      if (pc_split_q) begin
-        core_restore_o[core].pc_load = 1'b1;
-        core_restore_o[core].pc      = cfg_i.split_entry_pc[core];
-      end else if (pc_lock_q) begin
-        core_restore_o[core].pc_load = 1'b1;
-        core_restore_o[core].pc      = cfg_i.lock_entry_pc;
-      end else if (pc_exit_q) begin
-        core_restore_o[core].pc_load = 1'b1;
-        core_restore_o[core].pc      = (core == LEAD) ? shadow_pc_i : cfg_i.split_entry_pc[core];
-      end else if (pc_restore_q) begin
-        core_restore_o[core].pc_load = 1'b1;
-        core_restore_o[core].pc      = target_i.start_pc;
-      end
+      port_halt[core] = core_restore_o[core].halt_req;
     end
-    core_restore_o[TRAIL].halt_req   = trail_halt;
-    core_restore_o[TRAIL].halt_drain = trail_drain && trail_halt;
   end
 
   // ---------------------------------------------------------------------------
@@ -870,16 +693,11 @@ module kun_rollback_seq
   logic quiesced;
 
   assign quiesced = (state_q == SEQ_RB_QUIESCE) && &halt_acked && bus_rd_idle_i[LEAD] &&
-                    io_idle_i && (retire_gap_q == DRAIN_W'(RECORD_DRAIN));
+                    io_idle_i && drained;
 
   `KUN_ASSERT(squash_after_quiesce, rb_squash_q |-> $past(quiesced), clk_i, rst_ni)
   `KUN_ASSERT(restore_while_frozen,
               (restore_start_q || (count_load_q && rolling_back)) |-> freeze_o, clk_i, rst_ni)
-  `KUN_ASSERT(retry_below_limit, detect_d |-> (retry_q < cfg_i.retry_limit), clk_i, rst_ni)
-  `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
-                           (retry_q)
-                           + RETRY_W'(1)) && detect_q) || ((retry_q == RETRY_W'(1)) && $past
-                           (detect_q))), clk_i, rst_ni)
   `KUN_ASSERT(rollback_only_in_mode_2, rolling_back |-> (mode_q == MODE_ROLLBACK), clk_i, rst_ni)
   `KUN_ASSERT(rollback_counted_once_logged, rollback_start_q |-> (rolling_back && (detect_q || $past
                                             (target_check_q && target_i.logged))), clk_i, rst_ni)
@@ -887,15 +705,8 @@ module kun_rollback_seq
   // Trailing halt and acknowledges
   localparam int unsigned AGE_W = $clog2(MAX_SKEW + 2);
 
-  logic [NUM_CORES-1:0] port_drain;
-  logic [    AGE_W-1:0] lead_halt_age_q;
-  logic                 halt_wait_passed;
-
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      port_drain[core] = core_restore_o[core].halt_drain;
-    end
-  end
+  logic [AGE_W-1:0] lead_halt_age_q;
+  logic             halt_wait_passed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -912,24 +723,13 @@ module kun_rollback_seq
       ((state_q == SEQ_EXIT_HALT) && (state_d == SEQ_EXIT_CLOSE)) ||
       ((state_q == SEQ_RB_QUIESCE) && (state_d == SEQ_RB_LOAD));
 
-  for (genvar delay = 1; delay <= MAX_SKEW; delay++) begin : g_trail_delay
-    `KUN_ASSERT(
-        trail_halt_follows_lead,
-        (((mode_q != MODE_SPLIT) && (skew_q == SKEW_W'(delay))) |-> ((port_halt[TRAIL] == $past(
-        port_halt[LEAD], delay)) && (port_drain[TRAIL] == $past(port_drain[LEAD], delay)))), clk_i,
-        rst_ni)
-  end
-
-  `KUN_ASSERT(ack_after_own_halt,
-              halt_wait_passed |-> &(core_halt_ack_i & port_halt & port_halt_q), clk_i, rst_ni)
+  `KUN_ASSERT(ack_after_own_halt, halt_wait_passed |-> &(core_halt_ack_i & port_halt & $past
+                                  (port_halt)), clk_i, rst_ni)
   `KUN_ASSERT(trail_ack_after_lead_halt,
               (halt_wait_passed && (mode_q != MODE_SPLIT)) |-> (lead_halt_age_q > AGE_W'(skew_q)),
               clk_i, rst_ni)
-  `KUN_ASSERT(trail_timer_from_own_halt,
-              (halt_wait && !inv_wait && !halt_own[TRAIL]) |=> (wait_q[TRAIL] == '0), clk_i, rst_ni)
   `KUN_ASSERT(no_port_action_when_escalated, escalate_q |-> !(port_load || port_write), clk_i,
               rst_ni)
-
   `KUN_ASSERT(retry_report_after_escalation, retry_report_q[1] |-> (escalate_q && !timeout_d),
               clk_i, rst_ni)
 

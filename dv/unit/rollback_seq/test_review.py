@@ -11,19 +11,22 @@ from cocotb_tools.runner import get_results, get_runner
 REPO = Path(__file__).resolve().parents[3]
 BUILD = REPO / "build" / "rollback_seq_review"
 SEED = 9191
-UNIT_SOURCES = ["rtl/pkg/kun_rollback_seq_pkg.sv", "rtl/rollback_seq/kun_rollback_seq.sv"]
 
 
-def library_sources():
-    lines = (REPO / "rtl/lib/kun_lib.f").read_text().splitlines()
+def file_list(name):
+    lines = (REPO / name).read_text().splitlines()
     return [REPO / line.strip() for line in lines
             if line.strip() and not line.strip().startswith(("//", "#", "+"))]
+
+
+def unit_sources():
+    return file_list("rtl/lib/kun_lib.f") + file_list("rtl/rollback_seq/kun_rollback_seq.f")
 
 
 def build(build_dir):
     runner = get_runner("verilator")
     runner.build(
-        sources=library_sources() + [REPO / name for name in UNIT_SOURCES],
+        sources=unit_sources(),
         includes=[REPO / "rtl/lib"],
         hdl_toplevel="kun_rollback_seq",
         build_args=["--assert", "-Wno-fatal"],
