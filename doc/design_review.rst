@@ -407,8 +407,9 @@ outcome.
      - The acknowledge timer counted cycles in which the core's request was
        held, and timed the trailing core from the leading core's halt.
      - Fixed, one timer per core
-     - ``dv/unit/rollback_seq`` held_request_pauses_timeout and
-       trailing_timeout_from_own_halt, top-level AckTimeout
+     - ``dv/unit/rollback_seq`` held_request_pauses_timeout,
+       trailing_timeout_from_own_halt and exit_halt_timer_after_resume,
+       top-level AckTimeout
    * - 10
      - AXI payloads and response data were not zero in reset.
      - Fixed

@@ -44,17 +44,24 @@ expect, or from a review finding that is still open.
        is at least 1.
    * - Halt acknowledge into the sequencer's timers
      - ``core<N>_halt_ack_i`` reaches the rollback sequencer's acknowledge
-       timers (``wait_q``) through the sequence's next-state logic, 20 levels
-       of logic behind the core port's input delay. It is the one deep cone
-       left from a core port. Counted in generic gates, unit by unit with
-       Yosys and added across unit boundaries, every other core input
-       reaches a register within about 12 levels, the deepest being the halt
-       acknowledge into the stall counters. The last whole-design synthesis
-       maps the path in 15 cells with +450.4 ps of slack, the 520 ps input
-       delay included. Registering the acknowledges
-       would delay each halt wait of the interface, section 10, or for the
-       timers alone the ACK_TIMEOUT count of section 3.6, by one cycle, so
-       the path is left as it is.
+       timers (``wait_q`` of ``kun_rollback_seq_timer``) through the
+       sequence's next-state logic, 20 levels of logic behind the core
+       port's input delay. It is the one deep cone left from a core port.
+       Counted in generic gates, unit by unit with Yosys and added across
+       unit boundaries, every other core input reaches a register within
+       about 12 levels, the deepest being the halt acknowledge into the stall
+       counters. The last whole-design synthesis maps the path in 15 cells
+       with +450.4 ps of slack, the 520 ps input delay included. Registering
+       the acknowledges would delay each halt wait of the interface, section
+       10, or for the timers alone the ACK_TIMEOUT count of section 3.6, by
+       one cycle, so the path is left as it is.
+   * - ACK_TIMEOUT lowered during a wait
+     - The acknowledge timers expire on equality with ACK_TIMEOUT and stop
+       counting there. A write that sets ACK_TIMEOUT below the count of a
+       wait in progress is therefore met only after the 16-bit count wraps,
+       up to 65,536 counted cycles later. The interface does not restrict
+       when ACK_TIMEOUT is written. This was found by reading the RTL, and
+       no test reaches it.
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
