@@ -159,7 +159,7 @@ module kun_rollback_seq
   );
 
   // ---------------------------------------------------------------------------
-  // Acknowledge timeout
+  // Acknowledge timeouts and quiesce
   // ---------------------------------------------------------------------------
 
   // Each core's timer starts at its own halt_req of the current halt, which
