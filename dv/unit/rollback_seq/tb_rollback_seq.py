@@ -386,6 +386,57 @@ async def acknowledge_timeout(dut):
     bench.finish()
 
 
+async def lowered_case(bench, what, kind, waited, lowered):
+    if kind == "halt":
+        await start_split(bench, what)
+        await bench.run(5)
+        bench.cores[1].never_ack_halt = True
+        bench.cfg = make_cfg(MODE_DETECT, 2, CFG_TIMEOUT)
+        raised = await bench.wait_for(f"{what} halt", lambda s: halt(s, 1), 20)
+    else:
+        bench.cores[0].never_ack_inv = True
+        bench.cfg = make_cfg(MODE_DETECT, 2, CFG_TIMEOUT)
+        await bench.pulse_start()
+        raised = await bench.wait_for(f"{what} inv_req", lambda s: s["restore"][0]["inv_req"])
+    if raised is None:
+        return
+    await bench.run(waited)
+    early = first(bench.history, raised, bench.now, lambda s: s["escalate_o"])
+    if early is not None:
+        bench.error(f"{what}: escalation at {early}, before ACK_TIMEOUT was lowered")
+        return
+
+    # Lower the limit well below the count reached
+    written = bench.now
+    bench.cfg = make_cfg(MODE_DETECT, 2, lowered)
+    escalate = await bench.wait_for(f"{what} escalation", lambda s: s["escalate_o"], 40)
+    if escalate is None:
+        return
+    if escalate > written + 4:
+        bench.error(f"{what}: escalation at {escalate}, expected by {written + 4} (ACK_TIMEOUT "
+                    f"lowered to {lowered} at {written}, {waited} cycles into the wait)")
+    causes = [bench.history[t]["err"]["cause"] for t in range(raised, bench.now)
+              if bench.history[t]["err"]["valid"]]
+    if ERR_ACK_TIMEOUT not in causes:
+        bench.error(f"{what}: err_o causes {causes}, expected ERR_ACK_TIMEOUT")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+async def lowered_acknowledge_timeout(dut):
+    """ACK_TIMEOUT lowered below the count of a halt or invalidate wait in
+    progress expires that wait at once."""
+    bench = await open_bench(dut, SEED + 75)
+    await lowered_case(bench, "halt wait with ACK_TIMEOUT lowered", "halt", waited=60,
+                       lowered=20)
+    bench.cores = [CoreModel(bench.rng), CoreModel(bench.rng)]
+    bench.cfg = make_cfg(MODE_SPLIT, 2, CFG_TIMEOUT)
+    await bench.reset()
+    await bench.run(8)
+    await lowered_case(bench, "invalidate wait with ACK_TIMEOUT lowered", "inv", waited=40,
+                       lowered=10)
+    bench.finish()
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def policy_runs_in_exit_halt(dut):
     """The policy keeps placing boundaries while the cores drain for the exit,
