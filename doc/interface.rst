@@ -753,8 +753,10 @@ low. During a halt with ``halt_drain``
 clear the held cycles are counted, because that halt itself holds the request
 until the acknowledge (section 10). ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core
-that never answers reaches it. Expiry escalates (section 8), and the
-escalation neither restores nor resumes the cores.
+that never answers reaches it. A new value applies to a wait in progress, and
+a value at or below the cycles that wait has already counted expires it at
+once. Expiry escalates (section 8), and the escalation neither restores nor
+resumes the cores.
 
 3.7 Interrupt Outputs
 ---------------------
@@ -1712,7 +1714,7 @@ policy threshold takes effect is given in section 5.9.
      - RW
      - 1024
      - [15:0] cycles allowed for a halt or invalidate acknowledge, bus waits
-       excluded
+       excluded. A new value applies to a wait in progress.
 
 7.5 Device Ranges
 -----------------

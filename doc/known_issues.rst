@@ -55,13 +55,6 @@ expect, or from a review finding that is still open.
        the acknowledges would delay each halt wait of the interface, section
        10, or for the timers alone the ACK_TIMEOUT count of section 3.6, by
        one cycle, so the path is left as it is.
-   * - ACK_TIMEOUT lowered during a wait
-     - The acknowledge timers expire on equality with ACK_TIMEOUT and stop
-       counting there. A write that sets ACK_TIMEOUT below the count of a
-       wait in progress is therefore met only after the 16-bit count wraps,
-       up to 65,536 counted cycles later. The interface does not restrict
-       when ACK_TIMEOUT is written. The sequencer unit test
-       lowered_acknowledge_timeout shows it (section 2).
    * - House style of local types
      - Every unit takes its state enums and packed structs from a package:
        ``kun_bus_pkg``, ``kun_control_pkg``, ``kun_compare_pkg``,
@@ -114,11 +107,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/unit/rollback_seq`` lowered_acknowledge_timeout
-     - The acknowledge timers expire only on equality with ACK_TIMEOUT
-       (section 1). The test lowers ACK_TIMEOUT from 400 to 20 after 60
-       cycles of a halt wait, and to 10 after 40 cycles of an invalidate
-       wait. Neither wait escalates within 40 cycles of the write.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

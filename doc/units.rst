@@ -738,7 +738,8 @@ given in the table.
        register writes, ``pc_load`` select, acknowledge qualification and
        one acknowledge timer per core
    * - ``kun_rollback_seq_timer``
-     - Acknowledge timer of one core, counted against ACK_TIMEOUT
+     - Acknowledge timer of one core, expired once its count reaches or
+       passes ACK_TIMEOUT
 
 10 Bus
 ======

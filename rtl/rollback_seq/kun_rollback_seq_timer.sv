@@ -28,11 +28,15 @@ module kun_rollback_seq_timer
   // ---------------------------------------------------------------------------
 
   logic                     waiting;
+  logic                     reached;
   logic [CYCLE_LIMIT_W-1:0] wait_d;
   logic [CYCLE_LIMIT_W-1:0] wait_q;
 
+  // The count is compared by magnitude, so a limit lowered below the count
+  // of a wait in progress expires that wait at once.
   assign waiting   = (halt_wait_i && halt_own_i && !halt_acked_i) || (inv_wait_i && !inv_seen_i);
-  assign expired_o = waiting && (wait_q == limit_i);
+  assign reached   = wait_q >= limit_i;
+  assign expired_o = waiting && reached;
 
   // Waits for an acknowledge do not count while the bus is busy, nor while
   // a draining halt holds the core's own data request by ready low. A halt
@@ -42,7 +46,7 @@ module kun_rollback_seq_timer
     wait_d = wait_q;
     if (!waiting || restart_i) begin
       wait_d = '0;
-    end else if (bus_idle_i && !(held_i && drain_i) && (wait_q != limit_i)) begin
+    end else if (bus_idle_i && !(held_i && drain_i) && !reached) begin
       wait_d = wait_q + 1'b1;
     end
   end
@@ -62,6 +66,8 @@ module kun_rollback_seq_timer
   `KUN_ASSERT(idle_unless_waiting, !waiting |=> (wait_q == '0), clk_i, rst_ni)
   `KUN_ASSERT(idle_before_own_halt, (halt_wait_i && !halt_own_i && !inv_wait_i) |=> (wait_q == '0),
               clk_i, rst_ni)
+  `KUN_ASSERT(count_stops_at_limit, (wait_q >= limit_i) |=> (wait_q <= $past(wait_q)), clk_i,
+              rst_ni)
   `KUN_ASSERT(count_steps_by_one, (wait_q != $past(wait_q)) |-> ((wait_q == '0) || (wait_q == $past
                                   (wait_q) + 1'b1)), clk_i, rst_ni)
 

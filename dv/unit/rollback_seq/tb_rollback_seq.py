@@ -412,8 +412,9 @@ async def lowered_case(bench, what, kind, waited, lowered):
     escalate = await bench.wait_for(f"{what} escalation", lambda s: s["escalate_o"], 40)
     if escalate is None:
         return
-    if escalate > written + 4:
-        bench.error(f"{what}: escalation at {escalate}, expected by {written + 4} (ACK_TIMEOUT "
+    bench.dut._log.info(f"{what}: escalation {escalate - written} cycles after the write")
+    if escalate > written + 1:
+        bench.error(f"{what}: escalation at {escalate}, expected by {written + 1} (ACK_TIMEOUT "
                     f"lowered to {lowered} at {written}, {waited} cycles into the wait)")
     causes = [bench.history[t]["err"]["cause"] for t in range(raised, bench.now)
               if bench.history[t]["err"]["valid"]]
@@ -421,7 +422,7 @@ async def lowered_case(bench, what, kind, waited, lowered):
         bench.error(f"{what}: err_o causes {causes}, expected ERR_ACK_TIMEOUT")
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us", expect_fail=True)
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def lowered_acknowledge_timeout(dut):
     """ACK_TIMEOUT lowered below the count of a halt or invalidate wait in
     progress expires that wait at once."""
