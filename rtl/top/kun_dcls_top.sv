@@ -962,8 +962,8 @@ module kun_dcls_top
 
   // A mismatch found with the retry count spent escalates, and the first-error
   // log must name the retry limit, reported by the sequencer, rather than the
-  // mismatch. The sequencer's own report of it comes a cycle later, too late
-  // for the log.
+  // mismatch. The sequencer's own report of it comes three cycles after
+  // detection, too late for the log.
   always_comb begin
     logic limit_logged;
     err_log      = err_src;
