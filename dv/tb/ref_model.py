@@ -540,6 +540,19 @@ def cause_names(mask):
     return "{" + ",".join(names) + "}"
 
 
+def hall_excess(counts, masks):
+    """The first set of causes to which counts give more cycles than the
+    masks allow it, as (set, claimed, allowed), or None when one allowed
+    cause per cycle can give exactly counts (Hall's condition)."""
+    width = len(counts)
+    for subset in range(1, 1 << width):
+        claimed = sum(counts[k] for k in range(width) if subset >> k & 1)
+        allowed = sum(1 for mask in masks if mask & subset)
+        if claimed > allowed:
+            return subset, claimed, allowed
+    return None
+
+
 @dataclass
 class PortSample:
     """Ports of one cycle, as seen at the rising edge that ends it."""
@@ -909,14 +922,9 @@ class StallModel:
                                f"{sum(counters)}, but the leading core's request was held "
                                f"for {len(masks)} cycles")
             return
-        width = UNCOUNTED + 1
-        for subset in range(1, 1 << width):
-            claimed = sum(counts[k] for k in range(width) if subset >> k & 1)
-            allowed = sum(1 for mask in masks if mask & subset)
-            if claimed > allowed:
-                self.errors.append(self.explain(subset, claimed, allowed, counters, records, masks,
-                                                first))
-                return
+        excess = hall_excess(counts, masks)
+        if excess is not None:
+            self.errors.append(self.explain(*excess, counters, records, masks, first))
 
     def bounds(self, masks, counters, first):
         low = [sum(1 for mask in masks if mask == 1 << k) for k in range(len(STALL_CAUSES))]

@@ -23,7 +23,9 @@ from dv.tb.lockstep import (ERR_REQ_DATA, FLD_DATA, FLD_NONE, SRC_COMPARE, Injec
 from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS, FAULT_ESCALATED,
                              FAULT_HEALTHY, IRQ_BUS_ERR_BIT, REG_BY_NAME, RESP_DECERR,
                              RESP_OKAY, RESP_SLVERR, STATUS_BUS_ERR, STATUS_ESCALATED,
-                             STATUS_MODE, SetModel)
+                             STALL_BUS, STALL_CAUSES, STALL_DRAIN, STALL_NO_SLOT,
+                             STALL_SB_FULL, STATUS_MODE, SetModel, bits, cause_names,
+                             hall_excess)
 from dv.tb.spike_trace import build_program, load_elf
 
 TEST_CYCLES = 300_000
@@ -763,50 +765,100 @@ class ResetInLockstep(LockstepTest):
 DRAIN_OPS = {kt.DOP_AMO, kt.DOP_LR, kt.DOP_SC, kt.DOP_FENCE, kt.DOP_FENCE_I}
 STORE_BUFFER_DEPTH = 64
 REQUEST_QUEUE_DEPTH = 2
+AXI_OUTSTANDING = 16
+STORE_ID = 0
 
 # A B response frees its store buffer entries within this many cycles. The
 # specification gives no cycle, so stall cycles this close to a response with
-# the buffer at the depth may fall under cause 0 or 2.
+# the buffer at the depth may fall under cause 0, 2 or 6.
 FREE_SLACK = 4
+
+# Kinds of stall cycle, each with the causes it may be counted under
+STALL_KINDS = {
+    "drain":       bits(STALL_DRAIN),
+    "hold":        bits(STALL_NO_SLOT),
+    "full_soc":    bits(STALL_BUS),
+    "full_drain":  bits(STALL_SB_FULL),
+    "full_either": bits(STALL_SB_FULL, STALL_BUS),
+    "maybe_full":  bits(STALL_SB_FULL, STALL_NO_SLOT, STALL_BUS),
+    "other":       bits(STALL_BUS),
+    "short_queue": bits(STALL_BUS),
+}
 
 
 class StallWatch:
     """Leading-core stall cycles (dreq_valid_i high, dreq_ready_o low) with
-    the cause the counter table gives each one, which is decided by the
-    request at the head of the leading core's request queue. The port's
-    ready is low only while that queue is full, so in a stall cycle it holds
-    the last two requests the port took, and the older one is the head. The
-    head leaves the queue in a stall cycle exactly when ready is high in the
-    next cycle, and such a cycle falls under cause 6. The store buffer count
-    is the stores the port took, less those still in the queue, less the
-    beats of AWID 0 writes whose B response has been taken."""
+    the causes the counter table allows each one, decided by the request at
+    the head of the leading core's request queue. The port's ready is low
+    only while that queue is full, so in a stall cycle it holds the last two
+    requests the port took, and the older one is the head. The head leaves
+    the queue in a stall cycle exactly when ready is high in the next cycle,
+    and such a cycle falls under cause 6. The store buffer count is the
+    stores the port took, less those still in the queue, less the beats of
+    AWID 0 writes whose B response has been taken.
+
+    A full-buffer cycle is cause 6 when AW waits on an AWID 0 write or W on
+    a beat of one, and cause 0 when AW and W wait on nothing and fewer than
+    AXI_OUTSTANDING - 1 writes are outstanding. AW or W waiting on an
+    atomic, or the writes at the limit with an entry not yet on AW, may be
+    either, because whether the next entry has verified is not visible."""
 
     def __init__(self, dut, ranges):
         self.dut = dut
         self.ranges = ranges
-        self.cycles = 0
-        self.drain = 0
-        self.full = 0
-        self.hold = 0
-        self.maybe_full = 0
-        self.other = 0
-        self.short_queue = 0
+        self.kinds = Counter()
         self.pending = None
         self.queue = deque(maxlen=REQUEST_QUEUE_DEPTH)
         self.stores = 0
         self.freed = 0
         self.freed_history = deque([0] * (FREE_SLACK + 1), maxlen=FREE_SLACK + 1)
         self.bursts = deque()
+        self.w_owners = deque()
+        self.outstanding = 0
+        self.written = 0
         self.peak = 0
         self.head_ops = Counter()
+
+    @property
+    def cycles(self):
+        return sum(self.kinds.values())
 
     def start(self):
         self.task = cocotb.start_soon(self._run())
 
-    def classify(self):
+    def masks(self):
+        return [STALL_KINDS[kind] for kind, count in self.kinds.items() for _ in range(count)]
+
+    def bounds(self):
+        """Fewest and most cycles that each cause may hold."""
+        low = [0] * len(STALL_CAUSES)
+        high = [0] * len(STALL_CAUSES)
+        for kind, count in self.kinds.items():
+            mask = STALL_KINDS[kind]
+            for k in range(len(STALL_CAUSES)):
+                if mask >> k & 1:
+                    high[k] += count
+                    if mask == 1 << k:
+                        low[k] += count
+        return low, high
+
+    def full_kind(self, aw, w, entries):
+        aw_valid, aw_ready, aw_id = aw
+        w_valid, w_ready = w
+        aw_held = aw_valid and not aw_ready
+        w_held = w_valid and not w_ready
+        w_owner = self.w_owners[0][0] if self.w_owners else (aw_id if aw_valid else None)
+        unwritten = entries > self.written
+        at_limit = self.outstanding >= AXI_OUTSTANDING - 1 and not aw_valid and unwritten
+        if (aw_held and aw_id == STORE_ID) or (w_held and w_owner == STORE_ID):
+            return "full_soc"
+        if aw_held or w_held or at_limit:
+            return "full_either"
+        return "full_drain"
+
+    def classify(self, aw, w):
         if len(self.queue) < REQUEST_QUEUE_DEPTH:
-            self.short_queue += 1
-            return "other"
+            return "short_queue"
         op, addr = self.queue[0]
         self.head_ops[op] += 1
         if op != kt.DOP_STORE and (op in DRAIN_OPS or in_ranges(addr, self.ranges)):
@@ -817,7 +869,7 @@ class StallWatch:
         least = self.stores - queued - self.freed
         most = self.stores - queued - self.freed_history[0]
         if least >= STORE_BUFFER_DEPTH:
-            return "full"
+            return self.full_kind(aw, w, least)
         if most >= STORE_BUFFER_DEPTH:
             return "maybe_full"
         return "hold"
@@ -830,29 +882,44 @@ class StallWatch:
                 continue
             valid = int(dut.core0_dreq_valid_i.value)
             ready = int(dut.core0_dreq_ready_o.value)
+            aw_valid = int(dut.m0d_axi_awvalid_o.value)
+            aw = (aw_valid, int(dut.m0d_axi_awready_i.value),
+                  int(dut.m0d_axi_awid_o.value) if aw_valid else None)
+            w = (int(dut.m0d_axi_wvalid_o.value), int(dut.m0d_axi_wready_i.value))
 
             # The previous stall cycle, now that this cycle's ready tells
             # whether the queue head left in it
             if self.pending is not None:
-                kind = "other" if ready else self.pending
-                setattr(self, kind, getattr(self, kind) + 1)
+                self.kinds["other" if ready and self.pending != "short_queue" else
+                           self.pending] += 1
                 self.pending = None
 
             request = kt.DREQ.unpack(int(dut.core0_dreq_i.value)) if valid else None
             if valid and not ready:
-                self.cycles += 1
-                self.pending = self.classify()
+                self.pending = self.classify(aw, w)
 
-            # Queue and store buffer count after this edge
+            # Queue, store buffer and write channels after this edge
             if valid and ready:
                 self.queue.append((request["op"], request["addr"]))
                 self.stores += request["op"] == kt.DOP_STORE
-            if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value) \
-                    and int(dut.m0d_axi_awid_o.value) == 0:
-                self.bursts.append(int(dut.m0d_axi_awlen_o.value) + 1)
+            if aw[0] and aw[1]:
+                beats = int(dut.m0d_axi_awlen_o.value) + 1
+                self.outstanding += 1
+                self.bursts.append((aw[2], beats))
+                self.w_owners.append([aw[2], beats])
+                if aw[2] == STORE_ID:
+                    self.written += beats
+            if w[0] and w[1] and self.w_owners:
+                self.w_owners[0][1] -= 1
+                if not self.w_owners[0][1]:
+                    self.w_owners.popleft()
             if int(dut.m0d_axi_bvalid_i.value) and int(dut.m0d_axi_bready_o.value) \
-                    and int(dut.m0d_axi_bid_i.value) == 0 and self.bursts:
-                self.freed += self.bursts.popleft()
+                    and self.bursts:
+                ident, beats = self.bursts.popleft()
+                self.outstanding -= 1
+                if ident == STORE_ID:
+                    self.freed += beats
+                    self.written -= beats
             self.freed_history.append(self.freed)
             self.peak = max(self.peak, self.stores - self.freed)
 
@@ -873,10 +940,11 @@ class SlowWriteResponses(LockProgram):
 @errors_test
 class StallCauses(SlowWriteResponses):
     """SlowWriteResponses with the stall counters checked. They must sum to
-    the leading core's stall cycles, and each cycle must fall under the
-    cause of the counter table. A full-buffer cycle is cause 0 or 6 by what
-    holds the drain, which the reference model's stall check decides, so
-    here causes 0 and 6 are checked together."""
+    the leading core's stall cycles, each cause must hold no fewer cycles
+    than those only it allows and no more than those it may take, and some
+    choice of one allowed cause per cycle must give exactly the values read.
+    A full-buffer cycle held by the SoC counted in cause 0, or one held by
+    the subsystem counted in cause 6, fails the run."""
 
     def setup(self):
         super().setup()
@@ -886,40 +954,29 @@ class StallCauses(SlowWriteResponses):
     async def final_checks(self, finished):
         await super().final_checks(finished)
         watch = self.stall_watch
-        counters = [await self.read(f"CNT_STALL{k}") for k in range(7)]
-        self.env.logger.info(f"stall cycles {watch.cycles} by the queue head: drain point "
-                             f"{watch.drain}, store with the buffer full {watch.full}, store "
-                             f"held {watch.hold}, store within {FREE_SLACK} cycles of a B "
-                             f"response {watch.maybe_full}, other {watch.other}; queue head "
-                             f"ops {dict(sorted(watch.head_ops.items()))}; store count peak "
-                             f"{watch.peak}; CNT_STALL0-6 {counters}")
+        counters = [await self.read(f"CNT_STALL{k}") for k in range(len(STALL_CAUSES))]
+        low, high = watch.bounds()
+        kinds = ", ".join(f"{kind} {watch.kinds[kind]}" for kind in STALL_KINDS)
+        self.env.logger.info(f"stall cycles {watch.cycles} by kind: {kinds}; queue head ops "
+                             f"{dict(sorted(watch.head_ops.items()))}; store count peak "
+                             f"{watch.peak}; CNT_STALL0-6 {counters}, bounds {low} to {high}")
         errors = self.errors
-        if watch.short_queue:
-            errors.append(f"{watch.short_queue} stall cycles with fewer than "
+        if watch.kinds["short_queue"]:
+            errors.append(f"{watch.kinds['short_queue']} stall cycles with fewer than "
                           f"{REQUEST_QUEUE_DEPTH} requests taken since the queue was empty")
         if sum(counters) != watch.cycles:
             errors.append(f"CNT_STALL0-6 sum to {sum(counters)}, the leading core's request "
                           f"was held for {watch.cycles} cycles")
-        if counters[1] != watch.drain:
-            errors.append(f"CNT_STALL1 {counters[1]}, expected {watch.drain} cycles with a drain "
-                          f"point at the queue head")
-        for k in (3, 4, 5):
-            if counters[k]:
-                errors.append(f"CNT_STALL{k} {counters[k]}, expected 0")
-        full_or_other = counters[0] + counters[6]
-        if not watch.full + watch.other <= full_or_other <= \
-                watch.full + watch.other + watch.maybe_full:
-            errors.append(f"CNT_STALL0 and CNT_STALL6 sum to {full_or_other}, expected "
-                          f"{watch.full + watch.other} to "
-                          f"{watch.full + watch.other + watch.maybe_full} cycles with a store at "
-                          f"the queue head and the store buffer full, or with another cause 6")
-        if not watch.hold <= counters[2] <= watch.hold + watch.maybe_full:
-            errors.append(f"CNT_STALL2 {counters[2]}, expected {watch.hold} to "
-                          f"{watch.hold + watch.maybe_full} cycles with a store at the queue "
-                          f"head held below a full buffer")
-        if counters[6] < watch.other:
-            errors.append(f"CNT_STALL6 {counters[6]}, expected at least {watch.other} other stall "
-                          f"cycles")
+            return
+        for k, name in enumerate(STALL_CAUSES):
+            if not low[k] <= counters[k] <= high[k]:
+                errors.append(f"CNT_STALL{k} ({name}) {counters[k]}, expected {low[k]} to "
+                              f"{high[k]} from the port signals ({kinds})")
+        excess = hall_excess(counters, watch.masks())
+        if excess is not None:
+            subset, claimed, allowed = excess
+            errors.append(f"CNT_STALL0-6 {counters} put {claimed} cycles in causes "
+                          f"{cause_names(subset)}, where at most {allowed} may fall ({kinds})")
 
 
 # -----------------------------------------------------------------------------
