@@ -23,6 +23,8 @@ CASES = [
     ("InterruptAtBoundary",    77, 3, {"KUN_SKEW": 3, "KUN_PROG": "fp"}),
     ("ResetInLockstep",        78, 2, {"KUN_SKEW": 2}),
     ("StallCauses",            79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 150}),
+    ("StallCauses",            80, 2, {"KUN_SKEW": 1, "KUN_B_LATENCY": 40,
+                                       "KUN_PROG": "store_loop", "KUN_STALL": 0.8}),
     ("SlowWriteResponses",     79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200}),
     ("SlowWriteResponses",     79, 4, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200, "KUN_PROG": "memcpy"}),
     ("SlowWriteResponses",     79, 1, {"KUN_SKEW": 3, "KUN_B_LATENCY": 40, "KUN_PROG": "memcpy",
