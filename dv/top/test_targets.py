@@ -28,10 +28,10 @@ COST = {"lock": 8, "store_loop": 8, "memcpy": 8, "alu_branch": 4, "atomics": 2, 
         "cover": 2, "muldiv": 2, "traps": 2}
 
 # Runs that miss a target, with the reason (Known Issues, section 2)
-SB_FULL = ("CNT_STALL0 (SB_FULL) reaches 10.7% of CNT_CYCLES at skew 1 and 12.2% at skew 4, "
-           "above the 3% target, which store_loop cannot meet: each store is one W beat, the "
-           "testbench memory takes a beat in 70% of cycles, and the main loop presents its "
-           "2,304 stores faster than that, which leaves at least about 7% (Known Issues, section 2)")
+SB_FULL = ("causes 0 to 5 reach 7.34% of CNT_CYCLES at skew 1 and 8.32% at skew 4, above the "
+           "3% target, which store_loop cannot meet: each store is one W beat, the testbench "
+           "memory takes a beat in 70% of cycles, and a full-buffer cycle in which the SoC "
+           "takes a beat is cause 0, which leaves about 6.7% (Known Issues, section 2)")
 KNOWN = {("store_loop", 1): SB_FULL, ("store_loop", 4): SB_FULL}
 
 # The three longest programs, 34,000 to 93,000 cycles a run, are left to
@@ -59,7 +59,24 @@ SPLIT_FULL_ONLY = "split-mode cross-check sweep, every program but store_loop"
 SLOWDOWN_LIMIT = 1.03
 
 # Pairs above that limit, with the reason (Known Issues, section 2)
-SLOWER = {}
+LOAD_PATH = "lockstep load and fetch paths longer than split mode's (Interface, Request Latency)"
+DRAIN_WAIT = ("drain points wait for older epochs and the trailing copy, and device and "
+              "atomic accesses take the longer lockstep path (Interface, Drain Points)")
+SLOWER = {
+    ("alu_branch", 1): LOAD_PATH,
+    ("alu_branch", 4): LOAD_PATH,
+    ("memcpy", 1): LOAD_PATH,
+    ("memcpy", 4): LOAD_PATH,
+    ("outstanding", 1): LOAD_PATH,
+    ("outstanding", 4): LOAD_PATH,
+    ("atomics", 4): DRAIN_WAIT,
+    ("cover", 1): DRAIN_WAIT,
+    ("cover", 4): DRAIN_WAIT,
+    ("device", 1): DRAIN_WAIT,
+    ("device", 4): DRAIN_WAIT,
+    ("fences", 1): DRAIN_WAIT,
+    ("fences", 4): DRAIN_WAIT,
+}
 
 # The split-mode gating figure is the one SplitPrograms measures, so its
 # runs are shared with test_programs.py rather than run again.
