@@ -116,6 +116,33 @@ runs in CI without failing it. The table names each one.
        store waited for room in the drain's beat queue cut the write
        transactions from 1,169 to 910 but raised cause 0, so it was not kept
        either.
+   * - ``dv/top/test_targets.py`` cross-check, alu_branch, memcpy and
+       outstanding at skews 1 and 4
+     - Listed, not failing. The mode 2 run is longer than the split-mode
+       run of the same program and seed by more than 3%: alu_branch 7.0% and
+       6.7%, memcpy 5.7% and 5.6%, outstanding 18.9% and 17.6% at skews 1
+       and 4 (``make test-targets``). The cause is taken from the latency
+       table of the interface, section 6.5, and was not measured access by
+       access. In lockstep a normal load reaches AR 8 cycles after its
+       handshake against 3 in split mode, and a fetch 3 cycles against 1.
+       alu_branch has 701 loads, memcpy 2,149, and outstanding issues 16
+       loads back to back and 8 line hops in 149 instructions. Of the
+       three, only outstanding has a drain point (one FENCE).
+   * - ``dv/top/test_targets.py`` cross-check, cover, device and fences at
+       skews 1 and 4, and atomics at skew 4
+     - Listed, not failing. The mode 2 run is longer than its split-mode
+       run by more than 3%: cover 18.2% and 19.0%, device 21.7% and 24.7%,
+       fences 24.6% and 27.1% at skews 1 and 4, and atomics 3.5% at skew 4
+       (2.0% at skew 1) (``make test-targets``). The cause is taken from the
+       interface, sections 5.6 and 6.5, and was not measured access by
+       access. A drain point waits in lockstep for every older epoch to
+       verify and for the trailing core's copy to compare, which split mode
+       does not, and a device load or LR reaches AR 18 cycles after its
+       handshake and an AMO 17, against 3 and 5 in split mode. device
+       makes 82 device loads and 60 device stores, each store bracketed by
+       boundaries, fences has 8 fences in 114 instructions, cover 14 fences,
+       2 LR and 4 SC, and atomics 21 AMO, 18 LR and 20 SC. The extra cycles
+       grow with the skew, as the wait for the trailing compare does.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the
@@ -239,10 +266,11 @@ been run or not been met, and what the tests cannot observe.
        program waits so for most of its run and shows no stall cycle.
    * - Stall causes that the ports do not decide
      - Bounded only. The stall check of the reference model (verification
-       plan, section 1.1) cannot tell cause 1 from 2 or 3, cause 2 from 3,
-       or cause 0 from 6 while the writes are at the limit with an entry not
-       yet written, because the io unit, the slots, the bank state and the
-       verify state of the next entry are not visible. After a rollback the
+       plan, section 1.1) and StallCauses cannot tell cause 1 from 2 or 3,
+       cause 2 from 3, or cause 0 from 6 while the writes are at the limit
+       with an entry not yet written or while AW or W waits on an atomic,
+       because the io unit, the slots, the bank state and the verify state
+       of the next entry are not visible. After a rollback the
        squashed stores are not seen either, so a store at the head may then
        be under a full buffer or not. Cycles after an escalation, and cycles
        with fewer than two requests taken since the queue emptied, are

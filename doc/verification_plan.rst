@@ -217,7 +217,10 @@ signals of each.
 The check was run against the RTL before the full-buffer stall was split. On
 store_loop at skew 1 in mode 2 (seed 226) the counters put 926 cycles in
 cause 0, where at most 635 of the 1,147 stall cycles may fall, and the first
-cycles named were full-buffer cycles in which the head left the queue.
+cycles named were full-buffer cycles in which the head left the queue. On the
+RTL with the split, the same run reads 634 cycles of cause 0 and 511 of cause
+6, within the bounds of 361 to 635 and 372 to 518, and the 64 RollbackTargets
+and SplitTargets runs of ``make test-targets`` pass the check.
 
 2 Tests
 =======
@@ -316,7 +319,9 @@ one of them runs in CI. The table lists them.
        count given and found, a rollback over traps, and a wrong register,
        minstret, mcycle, duplicated write and late response each reported.
        The rollback monitor, store invariants and instret mirror on scripted
-       inputs.
+       inputs. The stall check of section 1.1 on scripted ports, where a
+       full-buffer cycle held on AW or W by the SoC counted in cause 0, or
+       one with the drain idle counted in cause 6, must fail.
      - Exists
 
 2.2 Top-Level Tests
@@ -397,9 +402,13 @@ section 2.12 lists the others. The table lists them by feature.
      - Exists
    * - Slow write responses
      - SlowWriteResponses: a lockstep program with B responses 200 cycles
-       late. StallCauses: the same at 150 cycles with every stall cycle
-       given its cause from the port signals, by the request at the head of
-       the request queue, and checked against CNT_STALL0 to CNT_STALL6.
+       late. StallCauses: the same at 150 cycles, and store_loop at 40
+       cycles with every ready low in 80% of cycles, with every stall cycle
+       given its causes from the port signals as in section 1.1. Each of
+       CNT_STALL0 to CNT_STALL6 must lie between the cycles that only its
+       cause allows and those that allow it, the seven must sum to the stall
+       cycles, and Hall's condition must hold, so a full-buffer cycle put on
+       the wrong side of the split between causes 0 and 6 fails the run.
      - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
@@ -1318,13 +1327,13 @@ on any failing test. The targets and what they run are given in the table.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``, 108 tests
+     - Every unit test in ``dv/unit``, 119 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 247 tests in 263 runs
+     - Every top-level test not marked ``full``, 248 tests in 264 runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 304 tests in 315 runs, and the cover-point merge
+     - Every top-level test, 305 tests in 316 runs, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4, SplitTargets on
@@ -1951,12 +1960,20 @@ table.
      - Met. Worst 73 cycles over the rollbacks of the 547 recovered faults
        of ``make inject``, and 71 in the rollback tests (row above)
    * - Stall, error-free mode 2
-     - Missed by store_loop, whose causes 0 to 5 reach 10.7% of CNT_CYCLES at
-       skew 1 and 12.2% at skew 4, nearly all cause 0 (store buffer full).
-       Its stores need more W beats than the testbench memory accepts, which
-       bounds it at about 7% (Known Issues, section 2). Every other program
-       stays at or below 0.83% (memcpy at skew 4), and most show no stall
-       cycle. 32 runs.
+     - Missed by store_loop, whose causes 0 to 5 reach 7.34% of CNT_CYCLES
+       at skew 1 and 8.32% at skew 4, nearly all cause 0 (634 and 725
+       cycles, against 511 and 565 of cause 6). Its stores need more W
+       beats than the testbench memory accepts, which bounds it at about 7%
+       (Known Issues, section 2). Every other program stays at or below
+       0.57% (memcpy at skew 4), and all but memcpy and traps show no stall
+       cycle of causes 0 to 5. 32 runs of ``make test-targets``, each
+       passing the stall check of section 1.1.
+   * - Mode 2 against split mode
+     - 13 of the 32 mode 2 runs are more than 3% longer than their
+       split-mode runs, at most 27.1% (fences at skew 4), all listed in the
+       known issues, section 2. The 32 split-mode runs of ``make
+       test-targets`` pass the stall check with every stall cycle in
+       cause 6.
    * - Undo banks out of the active state
      - Met, at least 84.98% of bank-cycles (csr at skew 1). The csr and
        stores runs at skew 1 were repeated after every free bank was held in
