@@ -745,14 +745,18 @@ The restore port follows the rules below.
 The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
 that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
 In lockstep the trailing core's time therefore starts SKEW cycles after the
-leading core's. Cycles in which an AXI transaction of the block is outstanding
-are not counted, nor cycles of a draining halt in which that core's data
-request is held by ``dreq_ready_o`` low. During a halt with ``halt_drain``
+leading core's, also for a halt that rises within SKEW cycles of a release,
+while the trailing core's previous halt is still high. Cycles in which an AXI
+transaction of the block is outstanding are not counted, nor cycles of a
+draining halt in which that core's data request is held by ``dreq_ready_o``
+low. During a halt with ``halt_drain``
 clear the held cycles are counted, because that halt itself holds the request
 until the acknowledge (section 10). ACK_TIMEOUT must be set above
 the acknowledge time of a healthy core without bus waits, so that only a core
-that never answers reaches it. Expiry escalates (section 8), and the
-escalation neither restores nor resumes the cores.
+that never answers reaches it. A new value applies to a wait in progress, and
+a value at or below the cycles that wait has already counted expires it at
+once. Expiry escalates (section 8), and the escalation neither restores nor
+resumes the cores.
 
 3.7 Interrupt Outputs
 ---------------------
@@ -1108,8 +1112,10 @@ a rollback, so at most RETRY_LIMIT rollbacks are made without progress. The
 counter is compared as it stands in the detection cycle, before a clear by a
 verify in that cycle. Such
 a mismatch is logged with cause 12 and source unit 7 (sequencer) in place
-of its own cause and unit, with its own field, epoch and address. The sequencer reports the escalation once more with
-cause 12 in the cycle after detection, so ERR_COUNT counts two errors for it.
+of its own cause and unit, with its own field, epoch and address. The
+sequencer reports the escalation once more with cause 12 three cycles after
+detection, in the cycle after the target is taken, and this report carries the
+target's epoch. ERR_COUNT therefore counts two errors for it.
 A mismatch whose target was opened in mode 1 escalates as well (section 4.6).
 This is decided when the target is taken, two cycles after detection, so the
 cores are then already halted without drain and the escalation follows in
@@ -1708,7 +1714,7 @@ policy threshold takes effect is given in section 5.9.
      - RW
      - 1024
      - [15:0] cycles allowed for a halt or invalidate acknowledge, bus waits
-       excluded
+       excluded. A new value applies to a wait in progress.
 
 7.5 Device Ranges
 -----------------
