@@ -227,11 +227,19 @@ module kun_control_errlog
   `KUN_ASSERT(error_at_clear_kept,
               (clear_i && any_err) |=> (first_err_q.valid ##1 (count_q != '0)), clk_i, rst_ni)
 
-  // The restored epochs run from the target to the open epoch
-  `KUN_ASSERT(
-      rollback_epochs_counted,
-      take |-> ((epochs_i != '0) && (epochs_i <= (SLOT_W + 1)'(NUM_SLOTS)) && ((SLOT_W + 1)'(open_epoch_i - target_epoch_i + 1'b1) == epochs_i)),
-      clk_i, rst_ni)
+  // The restored epochs run from the target to the open epoch. The span is
+  // taken modulo the width of the epoch number, which is how the epochs wrap
+  // only while the slots fill the slot field exactly.
+  logic [SLOT_W:0] epoch_span;
+
+  assign epoch_span = open_epoch_i - target_epoch_i + 1'b1;
+
+  `KUN_ASSERT_INIT(slots_fill_epoch, NUM_SLOTS == 2 ** SLOT_W)
+
+  `KUN_ASSERT(rollback_epochs_range,
+              take |-> ((epochs_i != '0) && (epochs_i <= (SLOT_W + 1)'(NUM_SLOTS))), clk_i, rst_ni)
+
+  `KUN_ASSERT(rollback_epochs_span, take |-> (epoch_span == epochs_i), clk_i, rst_ni)
 
   `KUN_ASSERT(rollback_logged, take |=> rollback_log_q.valid, clk_i, rst_ni)
 
