@@ -7,7 +7,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from axi_model import AxiSlave, ExclusiveMonitor, Memory
 from bus_types import (AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU,
@@ -19,6 +19,7 @@ from bus_types import (AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU,
                        cfg_with_devices)
 
 MASK64 = (1 << 64) - 1
+AXI_OUTSTANDING = 16
 NEEDS_RSP = (DOP_LOAD, DOP_AMO, DOP_LR, DOP_SC, DOP_FENCE, DOP_FENCE_I)
 
 
@@ -139,6 +140,7 @@ class BusEnv:
         for slave in self.slaves.values():
             slave.start(self.dut.clk_i)
         cocotb.start_soon(self.watch())
+        cocotb.start_soon(self.watch_drain_hold())
         await self.reset()
 
     async def reset(self, cycles=5):
@@ -163,6 +165,39 @@ class BusEnv:
                 self.check(err["cause"] == ERR_BUS_WRITE, f"error cause {err['cause']}")
                 self.check(err["field"] == 0 and err["epoch"] == 0, "error field or epoch not zero")
                 self.err_seen.append(err["addr"])
+
+    async def watch_drain_hold(self):
+        """Set 0's drain hold flags, each registered from the cycle before:
+        AW or W refused by the slave, and AXI_OUTSTANDING writes between
+        their AW and B handshakes at the start of that cycle."""
+        dut = self.dut
+        outstanding = 0
+        expected = None
+        self.hold_cycles = 0
+        self.limit_cycles = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if not int(dut.rst_ni.value):
+                outstanding = 0
+                expected = None
+                continue
+            hold = int(dut.wr_soc_hold_o.value)
+            limit = int(dut.wr_limit_o.value)
+            if expected is not None:
+                self.check((hold, limit) == expected,
+                           f"drain hold flags {(hold, limit)}, expected {expected}")
+            self.hold_cycles += hold
+            self.limit_cycles += limit
+            aw_valid = int(dut.m0d_axi_awvalid.value)
+            aw_ready = int(dut.m0d_axi_awready.value)
+            w_valid = int(dut.m0d_axi_wvalid.value)
+            w_ready = int(dut.m0d_axi_wready.value)
+            b_taken = int(dut.m0d_axi_bvalid.value) and int(dut.m0d_axi_bready.value)
+            expected = (int((aw_valid and not aw_ready) or (w_valid and not w_ready)),
+                        int(outstanding == AXI_OUTSTANDING))
+            outstanding += int(aw_valid and aw_ready) - int(b_taken)
+            self.check(0 <= outstanding <= AXI_OUTSTANDING, f"{outstanding} writes outstanding")
 
     def set_devices(self, ranges):
         self.dev_ranges = ranges

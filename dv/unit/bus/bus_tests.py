@@ -454,6 +454,8 @@ async def lockstep_sources(dut):
         drv.bursts.append(make_burst(rng, LOCK_WRITE_BASE + 64 * (i % 8), i))
     await wait_idle(env, [drv], 20000)
     env.check(slave.max_writes_out == 16, f"lockstep write peak {slave.max_writes_out}")
+    env.check(env.hold_cycles and env.limit_cycles,
+              f"drain hold flags never set: {env.hold_cycles} and {env.limit_cycles} cycles")
     compare_memory(env, [(LOCK_WRITE_BASE, 512)])
     finish(env)
 
