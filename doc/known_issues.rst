@@ -111,11 +111,32 @@ runs in CI without failing it. The table names each one.
        burst whenever the W channel was about to run dry gave 6.53% and
        7.48%, but it split runs of consecutive stores that must be combined
        into one burst (Interface, section 6.2, and the store buffer's unit
-       test), so it was not kept. Under the earlier rule, which counted every
-       full-buffer cycle as cause 0, keeping a burst open while its next
-       store waited for room in the drain's beat queue cut the write
-       transactions from 1,169 to 910 but raised cause 0, so it was not kept
-       either.
+       test), so it was not kept. Keeping a burst open through a cycle
+       without a store, while a verified store was on its way to the burst
+       build and beats of older bursts were queued for W, gave 7.82% at skew
+       1 (679 and 507 in 8,705) and 8.84% at skew 4 (774 and 556 in 8,782),
+       so it was not kept either. The testbench memory gives B no earlier
+       than 40 cycles after the AW handshake, so a burst held open starts
+       that wait later and its entries leave the store buffer later. The
+       remaining lever in the subsystem is the time from a B handshake to the
+       next AW while the 16 writes are outstanding. It is five cycles (the B
+       slice, the write table, the registered write done, the drain's
+       outstanding queue and the AW slice). In those cycles the port holds
+       15 writes, so a full-buffer cycle without a hold on AW or W is cause
+       0. Two of them could be removed by a write table that takes a burst
+       in the cycle of a pop and an outstanding queue one entry deeper in
+       the drain. By the bound above this cannot bring cause 0 below about
+       6.7%.
+   * - ``dv/unit/store_buffer`` burst_combining_under_w_backpressure
+     - Six rows of eight consecutive 8-byte stores, each row followed by a
+       4-byte store elsewhere, are stored, verified at once and drained with
+       WREADY high in 30% of cycles. Interface, section 6.2, combines each
+       row into one burst of 8 beats, but the drain closes an open burst in
+       the first cycle without a store. Once the drain's beat queue is full,
+       each store is read only as a beat leaves, so from the third row the
+       rows are written as bursts of one or two beats. Keeping the burst
+       open makes this test pass but raised the store_loop stall of the
+       target runs (row above), so the drain was left as it is.
    * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
        (seed 77, skew 3)
      - A stimulus gap, not a design failure. The irq0_i changes aimed at the

@@ -314,6 +314,40 @@ async def burst_combining(dut):
     bench.finish()
 
 
+@cocotb.test(expect_fail=True)
+async def burst_combining_under_w_backpressure(dut):
+    """Runs of consecutive verified stores combine whole when W is slow and
+    the drain reads each store only as a beat leaves. Expected to fail,
+    because the drain closes a burst in the first cycle without a store."""
+    bench = Bench(dut, seed=21)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    bench.bus.w_ready_rate = 0.3
+    rows = NORMAL_BASE + 0x1000
+    narrow = NORMAL_BASE + 0x4000
+    stores = []
+    for row in range(6):
+        for word in range(8):
+            stores.append((rows + BLOCK * row + 8 * word, 3, False))
+        stores.append((narrow + 4 * row, 2, False))
+
+    for addr, size, device in stores:
+        bench.store(addr, size, rng.getrandbits(64), device=device)
+    await bench.settle()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    await bench.drain()
+
+    got = [(burst["addr"], burst["beats_m1"] + 1, burst["size"], bool(burst["device"]))
+           for burst in bench.bus.aw_log]
+    expected = greedy_bursts(stores)
+    assert got == expected, f"bursts {got}\nexpected {expected}"
+    bench.finish()
+
+
 @cocotb.test()
 async def full_buffer_backpressure(dut):
     """A full buffer holds ready low until write responses free entries."""
