@@ -408,7 +408,10 @@ section 2.12 lists the others. The table lists them by feature.
        CNT_STALL0 to CNT_STALL6 must lie between the cycles that only its
        cause allows and those that allow it, the seven must sum to the stall
        cycles, and Hall's condition must hold, so a full-buffer cycle put on
-       the wrong side of the split between causes 0 and 6 fails the run.
+       the wrong side of the split between causes 0 and 6 fails the run. In
+       the store_loop run 8,028 of the 18,122 stall cycles are held by the
+       SoC on AW or W and 364 by the subsystem, and the counters read 917 in
+       cause 0 and 17,205 in cause 6. Both runs pass.
      - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
@@ -1437,10 +1440,10 @@ runs with no cycle count from the relative cost given in their test file.
      - 34
      - 410
    * - ``test_errors.py``
-     - 17
-     - 340
-     - 17
-     - 340
+     - 18
+     - 490
+     - 18
+     - 490
    * - ``test_inject.py``
      - 6
      - 260
