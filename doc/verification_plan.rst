@@ -409,9 +409,11 @@ section 2.12 lists the others. The table lists them by feature.
        cause allows and those that allow it, the seven must sum to the stall
        cycles, and Hall's condition must hold, so a full-buffer cycle put on
        the wrong side of the split between causes 0 and 6 fails the run. In
-       the store_loop run 8,028 of the 18,122 stall cycles are held by the
-       SoC on AW or W and 364 by the subsystem, and the counters read 917 in
-       cause 0 and 17,205 in cause 6. Both runs pass.
+       the store_loop run 8,028 of the 18,122 stall cycles have the buffer
+       full and AW or W held by the SoC on a store, and 364 have it full with
+       the drain held by the subsystem. Cause 0 may hold 364 to 1,220 cycles
+       and reads 917, and cause 6 may hold 10,995 to 17,449 and reads
+       17,205. Both runs pass.
      - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight

@@ -769,20 +769,22 @@ AXI_OUTSTANDING = 16
 STORE_ID = 0
 
 # A B response frees its store buffer entries within this many cycles. The
-# specification gives no cycle, so stall cycles this close to a response with
-# the buffer at the depth may fall under cause 0, 2 or 6.
+# specification gives no cycle, so a stall cycle this close to a response with
+# the buffer at the depth may fall under cause 2 or the full buffer's cause.
 FREE_SLACK = 4
 
 # Kinds of stall cycle, each with the causes it may be counted under
 STALL_KINDS = {
-    "drain":       bits(STALL_DRAIN),
-    "hold":        bits(STALL_NO_SLOT),
-    "full_soc":    bits(STALL_BUS),
-    "full_drain":  bits(STALL_SB_FULL),
-    "full_either": bits(STALL_SB_FULL, STALL_BUS),
-    "maybe_full":  bits(STALL_SB_FULL, STALL_NO_SLOT, STALL_BUS),
-    "other":       bits(STALL_BUS),
-    "short_queue": bits(STALL_BUS),
+    "drain_point":  bits(STALL_DRAIN),
+    "hold":         bits(STALL_NO_SLOT),
+    "full_soc":     bits(STALL_BUS),
+    "full_drain":   bits(STALL_SB_FULL),
+    "full_either":  bits(STALL_SB_FULL, STALL_BUS),
+    "maybe_soc":    bits(STALL_NO_SLOT, STALL_BUS),
+    "maybe_drain":  bits(STALL_NO_SLOT, STALL_SB_FULL),
+    "maybe_either": bits(STALL_NO_SLOT, STALL_SB_FULL, STALL_BUS),
+    "other":        bits(STALL_BUS),
+    "short_queue":  bits(STALL_BUS),
 }
 
 
@@ -842,7 +844,7 @@ class StallWatch:
                         low[k] += count
         return low, high
 
-    def full_kind(self, aw, w, entries):
+    def drain_kind(self, aw, w, entries):
         aw_valid, aw_ready, aw_id = aw
         w_valid, w_ready = w
         aw_held = aw_valid and not aw_ready
@@ -851,10 +853,10 @@ class StallWatch:
         unwritten = entries > self.written
         at_limit = self.outstanding >= AXI_OUTSTANDING - 1 and not aw_valid and unwritten
         if (aw_held and aw_id == STORE_ID) or (w_held and w_owner == STORE_ID):
-            return "full_soc"
+            return "soc"
         if aw_held or w_held or at_limit:
-            return "full_either"
-        return "full_drain"
+            return "either"
+        return "drain"
 
     def classify(self, aw, w):
         if len(self.queue) < REQUEST_QUEUE_DEPTH:
@@ -862,16 +864,16 @@ class StallWatch:
         op, addr = self.queue[0]
         self.head_ops[op] += 1
         if op != kt.DOP_STORE and (op in DRAIN_OPS or in_ranges(addr, self.ranges)):
-            return "drain"
+            return "drain_point"
         if op != kt.DOP_STORE:
             return "other"
         queued = sum(1 for queued_op, _ in self.queue if queued_op == kt.DOP_STORE)
         least = self.stores - queued - self.freed
         most = self.stores - queued - self.freed_history[0]
         if least >= STORE_BUFFER_DEPTH:
-            return self.full_kind(aw, w, least)
+            return "full_" + self.drain_kind(aw, w, least)
         if most >= STORE_BUFFER_DEPTH:
-            return "maybe_full"
+            return "maybe_" + self.drain_kind(aw, w, least)
         return "hold"
 
     async def _run(self):
