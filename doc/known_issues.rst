@@ -123,10 +123,13 @@ runs in CI without failing it. The table names each one.
        slice, the write table, the registered write done, the drain's
        outstanding queue and the AW slice). In those cycles the port holds
        15 writes, so a full-buffer cycle without a hold on AW or W is cause
-       0. Two of them could be removed by a write table that takes a burst
-       in the cycle of a pop and an outstanding queue one entry deeper in
-       the drain. By the bound above this cannot bring cause 0 below about
-       6.7%.
+       0. A trial on a copy that removed two of them, with a write table
+       that takes a burst in the cycle of a pop and an outstanding queue two
+       entries deeper in the drain, gave 7.07% at skew 1 (609 and 517 in
+       8,642) and 8.31% at skew 4 (724 and 566 in 8,738). The worst run
+       stayed as it was, so the change was not kept. By the
+       bound above no change of the drain can bring causes 0 to 5 below
+       about 6.7%.
    * - ``dv/unit/store_buffer`` burst_combining_under_w_backpressure
      - Six rows of eight consecutive 8-byte stores, each row followed by a
        4-byte store elsewhere, are stored, verified at once and drained with
