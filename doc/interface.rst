@@ -1996,7 +1996,8 @@ signalled, except CNT_ESCALATE, which counts escalations.
      - CNT_GATED
      - RO
      - 0
-     - Cycles with the checking clock gated
+     - Cycles with the checking clock gated. None are counted while
+       ``test_mode_i`` holds the gate open.
    * - 0x140 + 4 *k*
      - CNT_STALL\ *k*
      - RO

@@ -289,7 +289,7 @@ module kun_control
     cnt_strobe[4]          = events_i.ecc_corrected;
     cnt_strobe[5]          = events_i.replay_hit;
     cnt_strobe[CNT_CYCLES] = 1'b1;
-    cnt_strobe[CNT_GATED]  = !check_en_q;
+    cnt_strobe[CNT_GATED]  = events_i.check_gated;
     for (int cause = 0; cause < NUM_STALL; cause++) begin
       cnt_strobe[CNT_STALL+cause] = events_i.stall[cause];
     end
@@ -319,11 +319,11 @@ module kun_control
   assign check_clk_en_o   = check_en_q;
   assign fault_o          = {fault_hi_q, fault_lo_q};
 
-  // PPROT is ignored, the current skew has no register field, and the gated
-  // and bank strobes are counted from this unit's own enable and bank_pwr_i.
+  // PPROT is ignored, the current skew has no register field, and the bank
+  // strobes are counted from bank_pwr_i.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, skew_i, events_i.check_gated, events_i.bank_active};
+  assign unused_inputs = ^{pprot_i, skew_i, events_i.bank_active};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------

@@ -993,7 +993,8 @@ module kun_dcls_top
     events.escalate       = escalate;
     events.replay_hit     = replay_hit;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
-    events.check_gated    = !check_clk_en;
+    // Scan test mode holds the gate open, so no cycle counts as gated then
+    events.check_gated    = !check_clk_en && !test_mode_i;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
       if (err_src[src].valid && (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC,
                                                              ERR_WATCHDOG, ERR_REPLAY})) begin

@@ -732,7 +732,7 @@ async def test_counters(dut):
     await ClockCycles(dut.clk_i, 4)
 
     expected = {offset: 0 for offset in
-                [o for _, o in EVENT_COUNTERS] + [0x12C]
+                [o for _, o in EVENT_COUNTERS] + [0x12C, 0x13C]
                 + [0x140 + 4 * k for k in range(rm.NUM_STALL)]
                 + [0x160 + 4 * s for s in range(rm.NUM_SLOTS)]}
     escalate_prev = 0
@@ -740,10 +740,11 @@ async def test_counters(dut):
         strobes = {name: int(rng.random() < 0.3) for name, _ in EVENT_COUNTERS}
         stall = rng.getrandbits(rm.NUM_STALL)
         escalate = int(rng.random() < 0.2)
+        gated = int(rng.random() < 0.5)
         power = [rng.choice([rm.PWR_OFF, rm.PWR_RETENTION, rm.PWR_ACTIVE])
                  for _ in range(rm.NUM_SLOTS)]
         dut.events_i.value = rm.pack(rm.EVENTS_LAYOUT, stall=stall, escalate=escalate,
-                                     check_gated=1, bank_active=0xFF, **strobes)
+                                     check_gated=gated, bank_active=0xFF, **strobes)
         dut.bank_pwr_i.value = sum(p << 2 * s for s, p in enumerate(power))
         await RisingEdge(dut.clk_i)
         for name, offset in EVENT_COUNTERS:
@@ -751,6 +752,7 @@ async def test_counters(dut):
         # one per escalation, on the rising edge of the strobe
         expected[0x12C] += int(escalate and not escalate_prev)
         escalate_prev = escalate
+        expected[0x13C] += gated
         for k in range(rm.NUM_STALL):
             expected[0x140 + 4 * k] += stall >> k & 1
         for s in range(rm.NUM_SLOTS):
@@ -761,16 +763,19 @@ async def test_counters(dut):
     for offset, count in expected.items():
         value = await apb.read(offset)
         assert value == count, f"0x{offset:03x}: {value} != {count}"
-    assert await apb.read(0x13C) == 0, "gated cycles counted in lockstep"
 
-    # Cycles and gated cycles, between two reads k cycles apart
+    # Cycles and gated cycles, between two reads k cycles apart. The gated
+    # strobe is the top level's view of the gate, which scan test mode holds
+    # open, so it is driven here.
     dut.mode_i.value = rm.MODE_SPLIT
+    dut.events_i.value = rm.pack(rm.EVENTS_LAYOUT, check_gated=1)
     await ClockCycles(dut.clk_i, 4)
     for register in (0x138, 0x13C):
         first = await apb.read(register)
         await ClockCycles(dut.clk_i, 17)
         second = await apb.read(register)
         assert second - first == 17 + 3, f"0x{register:03x} step {second - first}"
+    dut.events_i.value = 0
 
     # Clear
     await apb.write(0x004, rm.CTRL_CNT_CLR)
