@@ -120,12 +120,6 @@ runs in CI without failing it. The table names each one.
        1,169 to 910 (single beats from 439 to 274) but gave 11.2% and 12.3%,
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
-   * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
-       (seed 77, skew 3)
-     - A stimulus gap, not a design failure. The irq0_i changes aimed at the
-       boundaries reached every cycle offset from two before to two after a
-       boundary except one after, which the test requires. Both cores saw
-       every change at the same retirement count, SKEW cycles apart.
 
 3 Checks Not Yet Run
 ====================

@@ -535,6 +535,12 @@ class IrqWatch:
         return result
 
 
+# Sweeps of irq0_i changes around a boundary
+SWEEP_EVERY = 3
+SWEEP_AHEAD = 6
+SWEEP_AFTER = 3
+
+
 @errors_test
 class InterruptAtBoundary(LockProgram):
     """Only the distance trigger places boundaries, every 16 instructions,
@@ -570,21 +576,48 @@ class InterruptAtBoundary(LockProgram):
 
     async def aim(self):
         """Changes irq0_i when core0 is a few instructions short of the next
-        distance boundary, after a random wait of up to four cycles."""
+        distance boundary, after a random wait of up to four cycles. At
+        every SWEEP_EVERY-th boundary irq0_i changes in every cycle instead,
+        from SWEEP_AHEAD instructions short of it until SWEEP_AFTER cycles
+        after core0 crossed it. The synchronizer delay puts a single aimed
+        change at least two cycles after the point it was aimed at, so
+        without the sweeps a program that retires the last instructions
+        before a boundary in a burst never sees a change just after one."""
         dut = cocotb.top
         watch = self.watch
         target = self.distance
+        number = 0
         while True:
             await RisingEdge(dut.clk_i)
-            ahead = self.random.randrange(0, 4)
+            sweep = number % SWEEP_EVERY == SWEEP_EVERY - 1
+            ahead = SWEEP_AHEAD if sweep else self.random.randrange(0, 4)
             if watch.counts[0] < target - ahead:
                 continue
-            await ClockCycles(dut.clk_i, self.random.randrange(0, 5))
-            value = int(dut.irq0_i.value)
-            dut.irq0_i.value = value ^ self.random.randrange(1, 8)
-            dut.irq1_i.value = self.random.randrange(8)
-            self.irq_changes += 1
+            if sweep:
+                await self.sweep(target)
+            else:
+                await ClockCycles(dut.clk_i, self.random.randrange(0, 5))
+                self.change_irqs()
+            number += 1
             target = (watch.counts[0] // self.distance + 1) * self.distance
+
+    async def sweep(self, target):
+        dut = cocotb.top
+        after = None
+        while after is None or after > 0:
+            self.change_irqs()
+            await RisingEdge(dut.clk_i)
+            if after is not None:
+                after -= 1
+            elif self.watch.counts[0] >= target:
+                after = SWEEP_AFTER
+
+    def change_irqs(self):
+        dut = cocotb.top
+        value = int(dut.irq0_i.value)
+        dut.irq0_i.value = value ^ self.random.randrange(1, 8)
+        dut.irq1_i.value = self.random.randrange(8)
+        self.irq_changes += 1
 
     def interrupt_errors(self, finished):
         errors = []

@@ -33,10 +33,7 @@ CASES = [
     ("LockNoMonitor",          84, 2, {"KUN_SKEW": 2}),
 ]
 
-XFAIL = {
-    "InterruptAtBoundary-progfp-skew3-s77":
-        "the aimed irq0_i changes reached no cycle one after a boundary, a stimulus gap",
-}
+XFAIL = {}
 
 
 def job_id(job):
