@@ -297,7 +297,8 @@ class AxiSlavePort:
     low for AR, AW and W, valid gaps on R and B), from its own seeded
     generator. Responses come no earlier than latency cycles after the
     address handshake, or write_latency cycles for B when it is set. Reads
-    of different IDs can return out of order when reorder is set.
+    of different IDs can return out of order when reorder is set. While
+    write_hold is set, AWREADY and WREADY stay low.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -309,6 +310,7 @@ class AxiSlavePort:
         self.clock = clock
         self.latency = latency
         self.write_latency = None
+        self.write_hold = False
         self.stall = stall
         self.has_write = write
         self.fetch = fetch
@@ -626,11 +628,12 @@ class AxiSlavePort:
             self.b_queue.append(write)
 
     def _drive_aw_w(self):
-        aw_ready = int(self.outstanding_writes < self.max_outstanding and self._go())
+        aw_ready = int(self.outstanding_writes < self.max_outstanding and self._go()
+                       and not self.write_hold)
         if aw_ready != self._aw_ready:
             self.awready.value = aw_ready
             self._aw_ready = aw_ready
-        w_ready = int(len(self.w_beats) < 16 * 8 and self._go())
+        w_ready = int(len(self.w_beats) < 16 * 8 and self._go() and not self.write_hold)
         if w_ready != self._w_ready:
             self.wready.value = w_ready
             self._w_ready = w_ready

@@ -40,6 +40,17 @@ API
 ``model.device_ranges``
     May be changed between runs, like the device range registers.
 
+``model.loads_past_drain`` (bool, default False)
+    Presents normal loads behind a device load, atomic or fence whose
+    request has been taken and not yet answered, as the data port allows.
+    Only loads that do not overlap the drain point's address, with no
+    trap, store or unpresented drain point between, go ahead.
+
+``model.hold_at_halt`` (bool, default False)
+    Keeps presenting a data request that was not taken when a halt without
+    drain rises, and withdraws it only with ``halt_ack``. ``held_at_halt``
+    counts the halts at which a request was held so.
+
 Counters: ``count`` (retirement count, records with last set, absolute as
 the block sees it), ``records`` (valid records), ``cycles``, and
 ``stalls``: cycles per cause, keys ``dreq_ready`` (request held by ready
@@ -84,7 +95,7 @@ on the data port. Requests go out in
 program order, one per cycle, so a load waits for every older store to be
 presented. Device loads and the drain-point operations are presented only
 when every older step has retired, and nothing younger is presented until
-they retire. A trapping step also holds back younger requests. Up to 8 response-bearing requests are
+they retire, unless ``loads_past_drain`` lets normal loads follow them. A trapping step also holds back younger requests. Up to 8 response-bearing requests are
 outstanding (lowest free id first). Response data is checked against the
 register value Spike logged, and the record carries the value derived from
 the response. A response with ``err`` set must match a load or store/AMO
@@ -176,6 +187,10 @@ class CoreModel:
         self.record_hook = None
         self.dreq_hook = None
         self.freq_hook = None
+        self.loads_past_drain = False
+        self.loads_passed = 0
+        self.hold_at_halt = False
+        self.held_at_halt = 0
 
         self.errors: list[str] = []
         self.cycles = 0
@@ -404,7 +419,8 @@ class CoreModel:
             self.halt_cycle = self.cycles
             self.mcycle_at_halt = self.mcycle
             self.ack_timer = None
-            if self.dreq is not None and (not self.halt_drain or self.dreq["op"] != kt.DOP_STORE):
+            if self.dreq is not None and not self._holds_request() \
+                    and (not self.halt_drain or self.dreq["op"] != kt.DOP_STORE):
                 self.dreq = None
                 self.dreq_step = None
                 self.issue_ptr = min(self.issue_ptr, self.count)
@@ -454,10 +470,13 @@ class CoreModel:
         self.results = kept
         self.fetch_out.clear()
         self.fetch_req = None
-        if self.dreq is not None and self.dreq["op"] != kt.DOP_STORE:
+        if self.dreq is not None and self.dreq["op"] != kt.DOP_STORE and not self._holds_request():
             self.dreq = None
             self.dreq_step = None
         self.issue_ptr = min(self.issue_ptr, self.count)
+
+    def _holds_request(self) -> bool:
+        return self.hold_at_halt and self.state == HALTING and not self.halt_drain
 
     def _invalidate(self) -> None:
         self.icache_tag = [None] * ICACHE_LINES
@@ -666,7 +685,7 @@ class CoreModel:
             return
         self.stalls["halted"] += 1
         if self.ack_timer is None:
-            quiet = self.rec_ptr == 0 and self.dreq is None
+            quiet = self.rec_ptr == 0 and (self.dreq is None or self._holds_request())
             if self.halt_drain:
                 quiet = quiet and not self._store_waiting() and not self._drain_pending()
             if quiet:
@@ -675,6 +694,11 @@ class CoreModel:
             return
         self.ack_timer -= 1
         if self.ack_timer <= 0:
+            if self.dreq is not None and self._holds_request():
+                self.held_at_halt += 1
+                self.dreq = None
+                self.dreq_step = None
+                self.issue_ptr = min(self.issue_ptr, self.count)
             self.state = HALTED
             self.halt_ack = 1
 
@@ -888,7 +912,8 @@ class CoreModel:
             return
         count = self.issue_ptr
         for older in range(self.count, count):
-            if self._orders_younger(self._step(older)):
+            older_step = self._step(older)
+            if self._orders_younger(older_step) and not self._may_pass(older_step, older, access):
                 return
 
         if self.state == HALTING:
@@ -921,6 +946,22 @@ class CoreModel:
             return True
         access = step.access
         return access is not None and (access.is_drain or (access.op == kt.DOP_LOAD and self._is_device(access.addr)))
+
+    def _may_pass(self, older, older_count: int, access) -> bool:
+        """A normal load may follow a drain point that is already on the
+        port. It must not touch the drain point's bytes, because an atomic
+        or SC would change them and the model cannot replay the load."""
+        if not self.loads_past_drain or older.trap is not None or access.op != kt.DOP_LOAD:
+            return False
+        if self._is_device(access.addr):
+            return False
+        if older_count not in self.data_out.values() and older_count not in self.results:
+            return False
+        drain = older.access
+        if drain.op in (kt.DOP_FENCE, kt.DOP_FENCE_I):
+            return True
+        first, last = drain.addr, drain.addr + (1 << drain.size)
+        return access.addr + (1 << access.size) <= first or access.addr >= last
 
     def _line_present(self, step) -> bool:
         for addr in (step.pc, step.pc + max(step.length, 2) - 1):
@@ -959,6 +1000,8 @@ class CoreModel:
         if access.op != kt.DOP_STORE:
             used = set(self.data_out)
             fields["id"] = next(i for i in range(kt.MAX_LOADS) if i not in used)
+        if any(self._orders_younger(self._step(older)) for older in range(self.count, count)):
+            self.loads_passed += 1
         self.dreq = fields
         self.dreq_step = count
 

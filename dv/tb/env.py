@@ -281,6 +281,8 @@ class ProgramCore(uvm_component):
         device = [(DEVICE_BASE, DEVICE_BASE + DEVICE_SIZE - 1)]
         self.model = CoreModel(cocotb.top, self.index, self.trace, cocotb.top.clk_i,
                                device_ranges=device, name=f"core{self.index}:{self.program}")
+        self.model.loads_past_drain = os.environ.get("KUN_PAST_DRAIN", "0") == "1"
+        self.model.hold_at_halt = os.environ.get("KUN_HOLD_AT_HALT", "0") == "1"
 
     def load(self, image):
         for addr, data in self.segments:
