@@ -298,7 +298,7 @@ class AxiSlavePort:
     generator. Responses come no earlier than latency cycles after the
     address handshake, or write_latency cycles for B when it is set. Reads
     of different IDs can return out of order when reorder is set. While
-    write_hold is set, AWREADY and WREADY stay low.
+    write_hold is set, AWREADY stays low.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -633,7 +633,7 @@ class AxiSlavePort:
         if aw_ready != self._aw_ready:
             self.awready.value = aw_ready
             self._aw_ready = aw_ready
-        w_ready = int(len(self.w_beats) < 16 * 8 and self._go() and not self.write_hold)
+        w_ready = int(len(self.w_beats) < 16 * 8 and self._go())
         if w_ready != self._w_ready:
             self.wready.value = w_ready
             self._w_ready = w_ready

@@ -119,6 +119,7 @@ REG_STORE_THRESH = 0x044
 REG_STORE_AGE = 0x048
 REG_DEV_BASE = 0x080
 REG_ERR_INFO = 0x100
+REG_ROLLBACK_LOG = 0x118
 REG_CNT_STALL = 0x140
 REG_BANK_STATE = 0x180
 CTRL_CNT_CLR = 1 << 3
@@ -127,6 +128,8 @@ STATUS_RUNNING = 1 << 3
 BANK_NAMES = ("off", "retention", "active", "state3")
 UNDO_BANKS = 8
 STALL_CAUSES = 7
+# Cause 3 counts only in mode 2, so any count of it is a stall of mode 2
+STALL_BANK_WAKE = 3
 
 # A BANK_STATE read this many cycles or fewer before a rollback's halt
 # stands for the banks at detection, which is one cycle before the halt.
@@ -340,6 +343,8 @@ class CoverCollector(uvm_component):
             self.bank_read_done(data)
         elif REG_CNT_STALL <= addr < REG_CNT_STALL + 4 * STALL_CAUSES:
             self.stall_read((addr - REG_CNT_STALL) // 4, data)
+        elif addr == REG_ROLLBACK_LOG:
+            self.rollback_log_read(data)
         if addr != REG_ERR_INFO or not data >> 31:
             return
         cause = data & 0xF
@@ -373,7 +378,7 @@ class CoverCollector(uvm_component):
         """A stall counter that has counted while only one mode has been in
         force since reset or CNT_CLR belongs to that mode. Cause 5 counts
         only in a start or mode change, which belongs to every mode it
-        involves."""
+        involves, and cause 3 only in mode 2."""
         if not value:
             return
         modes = self.modes_since_clear
@@ -382,6 +387,15 @@ class CoverCollector(uvm_component):
         elif cause == 5:
             for mode in modes:
                 self.hit(f"stall.{cause}", mode)
+        elif cause == STALL_BANK_WAKE and 2 in modes:
+            self.hit(f"stall.{cause}", 2)
+
+    def rollback_log_read(self, data):
+        """ROLLBACK_LOG holds the latest rollback, which is always one of
+        mode 2."""
+        epochs = data >> 8 & 0xF
+        if data >> 31 and 1 <= epochs <= 8:
+            self.hit(f"rollback.epochs.{epochs}", 2)
 
     def in_device(self, addr):
         for base_lo, base_hi, limit_lo, limit_hi in self.ranges:

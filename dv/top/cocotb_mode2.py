@@ -1,0 +1,596 @@
+# =============================================================================
+# cocotb_mode2.py
+# Mode 2 corner cases reached at the ports
+# =============================================================================
+
+import hashlib
+import json
+import os
+from pathlib import Path
+
+import cocotb
+import pyuvm
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from cocotb_lockstep import IDLE_CYCLES, LockstepExit, env_int
+from cocotb_policy import FaultPlan, PolicyTest
+from cocotb_programs import ProgramTest
+from cocotb_rollback import TEST_CYCLES, RollbackMismatch
+from dv.tb import kun_types as kt
+from dv.tb.env import CLOCK_PERIOD_PS
+from dv.tb.lockstep import RESTORE_DRAIN, RESTORE_HALT
+from dv.tb.policy_ref import EPOCH_IDS
+from dv.tb.rollback import OneShot
+from dv.tb.ref_model import CTRL_ERR_CLR, FAULT_HEALTHY, STATUS_MODE, STATUS_MODE_BUSY
+
+ROLLBACK_LOG = 0x118
+STALL_CAUSES = 7
+COUNTERS = ["CNT_EPOCHS", "CNT_MISMATCH", "CNT_ROLLBACK", "CNT_ESCALATE", "CNT_ECC",
+            "CNT_REPLAY", "CNT_CYCLES", "CNT_GATED"] + \
+    [f"CNT_STALL{k}" for k in range(STALL_CAUSES)] + [f"CNT_BANK{s}" for s in range(8)]
+RESULT_FILE = "results.json"
+
+# Boundaries of the policy model this close to the leading core's halt may
+# fall after detection, so the epoch count is not known there
+BOUNDARY_DOUBT = 8
+# A BANK_STATE read this many cycles or fewer before a rollback's halt
+# shows the banks at detection, as in the cover collector
+BANK_READ_AGE = 6
+BANK_OFF = 0
+MODE_READS = 2_000
+
+
+def top_test(cls):
+    return pyuvm.test(timeout_time=TEST_CYCLES * CLOCK_PERIOD_PS, timeout_unit="ps")(cls)
+
+
+def rollback_log_fields(value):
+    return {"valid": value >> 31 & 1, "target": value & 0xF, "open": value >> 4 & 0xF,
+            "epochs": value >> 8 & 0xF}
+
+
+async def read_counters(test):
+    values = {}
+    for name in COUNTERS:
+        values[name] = await test.env.apb.read_reg(name)
+    return values
+
+
+def write_results(record):
+    folder = os.environ.get("KUN_RUN_DIR")
+    if folder:
+        Path(folder, RESULT_FILE).write_text(json.dumps(record, indent=1, sort_keys=True))
+
+
+# -----------------------------------------------------------------------------
+# Epochs rolled back
+# -----------------------------------------------------------------------------
+
+
+@top_test
+class RollbackEpochs(PolicyTest):
+    """Boundaries every KUN_DIST instructions on the register-only loop, so
+    that several epochs are still unverified when a record fault on the
+    trailing core is found. ROLLBACK_LOG is read in each rollback's halt,
+    before ERR_CLR clears it: VALID, EPOCHS from 1 to 8, EPOCHS one more
+    than the distance from the target to the open epoch, the failing epoch
+    of ERR_INFO among those rolled back and, where the policy model knows
+    every boundary up to the halt, EPOCHS equal to the model's count."""
+
+    def __init__(self, name, parent=None):
+        super().__init__(name, parent)
+        distance = env_int("KUN_DIST", 2)
+        self.policy = {"DIST_MIN": distance, "DIST_MAX": distance, "MARK1": 0xFFFF_FFFF,
+                       "MARK2": 0xFFFF_FFFF, "STORE_THRESH": 48, "STORE_AGE": 4096}
+
+    def setup(self):
+        self.rollback_logs = []
+        super().setup()
+
+    def arm(self):
+        steps = len(self.trace.steps)
+        shares = (0.15, 0.35, 0.55, 0.75)
+        return self.arm_plans([FaultPlan(int(steps * share), None) for share in shares])
+
+    async def log_rollbacks(self):
+        dut = cocotb.top
+        restore = dut.core0_restore_o
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            rose = halt and not previous and not word >> RESTORE_DRAIN & 1
+            previous = halt
+            if not rose or self.lead.state == 0 and not self.lead.restores:
+                continue
+            await ClockCycles(dut.clk_i, 2)
+            info = await self.read("ERR_INFO")
+            value, slverr = await self.env.apb.read(ROLLBACK_LOG)
+            if self.monitor.escalation.cycle is None:
+                await self.write("CTRL", CTRL_ERR_CLR)
+                self.logged.append(info)
+                self.rollback_logs.append((value, slverr))
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        self.errors += self.log_errors()
+        await self.counters()
+
+    def log_errors(self):
+        errors = []
+        lead = [entry for entry in self.lead.restores if entry["kind"] == "rollback"]
+        for number, (entry, info, (value, slverr)) in enumerate(zip(lead, self.logged,
+                                                                    self.rollback_logs)):
+            fields = rollback_log_fields(value)
+            label = f"rollback {number}: ROLLBACK_LOG {value:#010x}"
+            self.env.logger.info(f"{label} target {fields['target']} open {fields['open']} "
+                                 f"epochs {fields['epochs']}, restored count {entry['count']}, "
+                                 f"leading core halted at {entry['halt_position']}")
+            if slverr:
+                errors.append(f"rollback {number}: PSLVERR on the read of ROLLBACK_LOG")
+                continue
+            if not fields["valid"] or not 1 <= fields["epochs"] <= 8:
+                errors.append(f"{label}: VALID {fields['valid']}, EPOCHS {fields['epochs']}, "
+                              f"expected VALID and 1 to 8 epochs")
+                continue
+            span = (fields["open"] - fields["target"]) % EPOCH_IDS + 1
+            if span != fields["epochs"]:
+                errors.append(f"{label}: EPOCHS {fields['epochs']}, the target {fields['target']} "
+                              f"and open epoch {fields['open']} span {span}")
+            failing = info >> 8 & 0xF
+            if (failing - fields["target"]) % EPOCH_IDS >= fields["epochs"]:
+                errors.append(f"{label}: ERR_INFO names epoch {failing}, which is not among the "
+                              f"{fields['epochs']} epochs from the target {fields['target']}")
+            expected = self.model_epochs(entry["count"], entry["halt_position"])
+            if expected is not None and expected != fields["epochs"]:
+                errors.append(f"{label}: EPOCHS {fields['epochs']}, the policy model opens "
+                              f"{expected} epochs from the restored count {entry['count']} to "
+                              f"the halt at {entry['halt_position']}")
+            self.model.rollback(entry["count"])
+        if len(self.rollback_logs) != len(lead):
+            errors.append(f"{len(self.rollback_logs)} ROLLBACK_LOG reads for {len(lead)} rollbacks")
+        return errors
+
+    def model_epochs(self, restored, halted):
+        """Epochs from the restored count to the leading core's halt in the
+        policy model, or None where the model does not know them: a
+        restored count that is not a boundary of the model (a slot was not
+        ready), a boundary within BOUNDARY_DOUBT of the halt, or more than
+        eight epochs, which the slots cannot hold."""
+        self.model.advance(halted)
+        boundaries = [end for end, _ in self.model.boundaries()]
+        if restored not in boundaries and restored != 0:
+            return None
+        ends = [end for end in boundaries if restored < end <= halted]
+        if ends and ends[-1] > halted - BOUNDARY_DOUBT:
+            return None
+        count = len(ends) + 1
+        return count if count <= 8 else None
+
+
+# -----------------------------------------------------------------------------
+# Stall counters of a rollback run
+# -----------------------------------------------------------------------------
+
+
+@top_test
+class RollbackStalls(RollbackMismatch):
+    """A directed mismatch of RollbackMismatch in mode 2 from START, with
+    the core models' settings of KUN_PAST_DRAIN and KUN_HOLD_AT_HALT. Every
+    stall counter is read at the end, with only mode 2 in force since
+    reset, and the causes listed in KUN_NEED_STALL must have counted. With
+    loads behind drain points, some must have been presented so. With a
+    request held through the halt, the leading core must have held one at
+    some rollback's halt. KUN_B_LATENCY delays the B responses of set 0,
+    and KUN_POLICY sets policy registers (NAME=value, comma separated)."""
+
+    def setup(self):
+        super().setup()
+        for item in os.environ.get("KUN_POLICY", "").split(","):
+            if item:
+                name, value = item.split("=")
+                self.policy = dict(self.policy, **{name: int(value, 0)})
+        latency = os.environ.get("KUN_B_LATENCY")
+        if latency:
+            self.env.sets[0].data.write_latency = int(latency)
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        counters = [await self.read(f"CNT_STALL{k}") for k in range(STALL_CAUSES)]
+        self.env.logger.info(f"CNT_STALL0 to 6 {counters}, loads behind drain points "
+                             f"{self.lead.loads_passed}, requests held through a halt "
+                             f"{self.lead.held_at_halt}")
+        needed = [int(cause) for cause in os.environ.get("KUN_NEED_STALL", "").split(",") if cause]
+        for cause in needed:
+            if not counters[cause]:
+                self.errors.append(f"CNT_STALL{cause} is zero")
+        if self.lead.loads_past_drain and not self.lead.loads_passed:
+            self.errors.append("no load was presented behind a drain point")
+        if self.lead.hold_at_halt and not self.lead.held_at_halt:
+            self.errors.append("no data request was held through a rollback's halt")
+
+
+# -----------------------------------------------------------------------------
+# Rollback just after a change from mode 1
+# -----------------------------------------------------------------------------
+
+
+@top_test
+class SwitchRollback(PolicyTest):
+    """Mode 1 from START on muldiv with long epochs. In each trial MODE
+    is set to 2 and STATUS is read until the change is in force, so the
+    epoch that the change closed, the last one opened in mode 1, verifies
+    within a few cycles. Its slot's bank leaves the off state 8 cycles
+    after the slot is freed, so the trailing core at once drops the valid
+    of its next data request for a cycle, and BANK_STATE is read back to
+    back. A trial ends at the first rollback whose halt follows a read with
+    a slot off by at most BANK_READ_AGE cycles. Otherwise MODE is set to 1
+    and the next trial starts. A mismatch found before that epoch verified
+    would escalate and fail the run. Each rollback is checked as every
+    rollback is."""
+
+    default_program = "muldiv"
+    mode = 1
+    policy = {"DIST_MIN": 256, "DIST_MAX": 256, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+              "STORE_THRESH": 48, "STORE_AGE": 4096}
+    trials_most = 6
+
+    def setup(self):
+        super().setup()
+        cocotb.start_soon(self.banks.stop())
+        self.halts = []
+        self.trials = []
+        cocotb.start_soon(self.watch_halts())
+
+    def arm(self):
+        self.expected_rollbacks = 0
+        self.trial_task = cocotb.start_soon(self.run_trials())
+        return True
+
+    async def log_rollbacks(self):
+        return
+
+    async def watch_halts(self):
+        dut = cocotb.top
+        restore = dut.core0_restore_o
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            word = int(restore.value)
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1:
+                self.halts.append(self.now())
+            previous = halt
+
+    async def switch(self, mode):
+        await self.write("MODE", mode)
+        for _ in range(MODE_READS):
+            status = await self.read("STATUS")
+            if status & STATUS_MODE == mode and not status & STATUS_MODE_BUSY:
+                return True
+        self.errors.append(f"STATUS {status:#x}: mode {mode} not in force within {MODE_READS} "
+                           f"reads")
+        return False
+
+    async def run_trials(self):
+        dut = cocotb.top
+        while self.lead.position < len(self.trace.steps) // 10:
+            await RisingEdge(dut.clk_i)
+        for trial in range(self.trials_most):
+            if self.lead.position > len(self.trace.steps) * 8 // 10:
+                break
+            if not await self.switch(2):
+                return
+            verified = self.now()
+            step = self.fault_step_now(self.trail)
+            fault = OneShot(self.trail, self.now)
+            fault.dreq_valid_drop(step)
+            self.faults.append(fault)
+            self.banks.samples.clear()
+            self.banks.start()
+            self.expected_rollbacks += 1
+            halts = len(self.halts)
+            for _ in range(IDLE_CYCLES):
+                await RisingEdge(dut.clk_i)
+                if len(self.halts) > halts or self.monitor.escalation.cycle is not None:
+                    break
+            await self.banks.stop()
+            if len(self.halts) == halts:
+                self.errors.append(f"trial {trial}: no rollback halt for the fault at step {step}")
+                return
+            halt = self.halts[halts]
+            states = [s for read, s in self.banks.samples if halt - BANK_READ_AGE <= read < halt]
+            off = any(BANK_OFF in s for s in states)
+            self.trials.append((trial, step, verified, halt, off))
+            self.env.logger.info(f"trial {trial}: BANK_STATE reads {self.banks.samples}")
+            self.env.logger.info(f"trial {trial}: mode 2 in force by cycle {verified}, fault at "
+                                 f"step {step}, halt at cycle {halt}, BANK_STATE reads before it "
+                                 f"{states}")
+            while len(self.lead.restores) < self.expected_rollbacks + 1:
+                await RisingEdge(dut.clk_i)
+                if self.monitor.escalation.cycle is not None:
+                    return
+            if off:
+                break
+            if not await self.switch(1):
+                return
+            await ClockCycles(dut.clk_i, 200)
+
+    def fault_step_now(self, model):
+        """The step of the model's next data request after the one it
+        presents now."""
+        first = model.issue_ptr + model.base + (0 if model.dreq is None else 1)
+        for step in self.trace.steps[first:]:
+            if step.access is not None and step.trap is None:
+                return step.index
+        return None
+
+    async def rollback_checks(self, finished, stores):
+        await self.trial_task
+        await super().rollback_checks(finished, stores)
+        self.env.logger.info(f"trials (trial, step, mode 2 seen, halt, bank off) {self.trials}")
+        if not any(off for *_, off in self.trials):
+            self.errors.append(f"no trial had a slot off in a BANK_STATE read within "
+                               f"{BANK_READ_AGE} cycles of its rollback's halt: {self.trials}")
+        await self.counters()
+
+
+# -----------------------------------------------------------------------------
+# Drain point compared while a store waits ahead of it
+# -----------------------------------------------------------------------------
+
+
+class StoreCount:
+    """Stores the leading core's port has taken that have no B response,
+    and each drain point taken on either core, per cycle. More than 64 such
+    stores means that one still waits in the request queue, ahead of any
+    request taken after it."""
+
+    def __init__(self, dut, axi_set, skew):
+        self.dut = dut
+        self.skew = skew
+        self.cycle = 0
+        self.taken = 0
+        self.freed = 0
+        self.counts = []
+        self.drains = ([], [])
+        self.rollback_cycle = None
+        axi_set.data.on_write.append(self.write_done)
+
+    def write_done(self, write):
+        if write.awid == 0:
+            self.freed += write.beats
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        ports = [(getattr(dut, f"core{core}_dreq_valid_i"), getattr(dut, f"core{core}_dreq_ready_o"),
+                  getattr(dut, f"core{core}_dreq_i")) for core in range(2)]
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            word = int(dut.core0_restore_o.value)
+            halt = word >> RESTORE_HALT & 1
+            if halt and not previous and not word >> RESTORE_DRAIN & 1 \
+                    and self.rollback_cycle is None:
+                self.rollback_cycle = self.cycle
+            previous = halt
+            for core, (valid, ready, request) in enumerate(ports):
+                if not (int(valid.value) and int(ready.value)):
+                    continue
+                fields = kt.DREQ.unpack(int(request.value))
+                if fields["op"] == kt.DOP_STORE:
+                    if core == 0:
+                        self.taken += 1
+                elif fields["op"] != kt.DOP_LOAD:
+                    self.drains[core].append((self.cycle, fields["op"], fields["pc"]))
+            self.counts.append(self.taken - self.freed)
+
+    def early(self, margin):
+        """Drain points whose trailing copy was taken while a store still
+        waited in the queue ahead of the leading copy, and stayed there for
+        margin more cycles. A rollback drops stores with no B response, so
+        only drain points before the first one count."""
+        found = []
+        end = self.rollback_cycle or self.cycle
+        for (lead_cycle, op, pc), (trail_cycle, _, _) in zip(*self.drains):
+            if trail_cycle + margin >= end:
+                break
+            window = self.counts[trail_cycle - 1:trail_cycle - 1 + margin + 1]
+            if window and min(window) > 64:
+                found.append((op, pc, lead_cycle, trail_cycle, min(window)))
+        return found
+
+
+@top_test
+class DrainBehindStores(RollbackStalls):
+    """The drain_behind program in mode 2 with B responses KUN_B_LATENCY
+    cycles late: bursts of 72 stores, each followed by AMOs or a fence.
+    The trailing core's copy of some drain point must be taken, and stay
+    for early_margin cycles, while more than 64 stores without a B
+    response show a store still queued ahead of the leading copy, so the
+    compare verdict is in before io can take the drain point. A store-data
+    fault in a later round then rolls back, with the stall checks of
+    RollbackStalls."""
+
+    case = "store_data"
+    early_margin = 3
+
+    def make_config(self):
+        os.environ.setdefault("KUN_PROG", "drain_behind")
+        os.environ.setdefault("KUN_B_LATENCY", "150")
+        return super().make_config()
+
+    def setup(self):
+        super().setup()
+        self.store_count = StoreCount(cocotb.top, self.env.sets[0], self.skew)
+        self.store_count.start()
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        found = self.store_count.early(self.early_margin)
+        peak = max(self.store_count.counts, default=0)
+        counts = self.store_count.counts
+        for (lead_cycle, op, pc), (trail_cycle, _, _) in list(zip(*self.store_count.drains))[:12]:
+            self.env.logger.info(f"drain point op {op} pc {pc:#x} taken at {lead_cycle} and "
+                                 f"{trail_cycle}, stores without B "
+                                 f"{counts[lead_cycle - 3:trail_cycle + 6]}")
+        self.env.logger.info(f"drain points compared behind a queued store (op, pc, lead, trail, "
+                             f"stores without B) {found[:8]}, {len(found)} in all, peak {peak}")
+        if not found:
+            self.errors.append(f"no drain point's trailing copy was taken while a store waited "
+                               f"ahead of it (peak of {peak} stores without a B response)")
+
+
+# -----------------------------------------------------------------------------
+# Acknowledge limit with a held request
+# -----------------------------------------------------------------------------
+
+
+@top_test
+class AckTimeoutHeld(LockstepExit):
+    """Mode 1 on policy_util with ACK_TIMEOUT at KUN_ACK_TIMEOUT. From
+    hold_stores stores ahead of the exit point on, counting those taken and
+    not yet sent, the slave of set 0 takes no write address, so the store
+    buffer fills with stores that cannot be written and, once the writes
+    already sent have their B responses, no write of the block is
+    outstanding. MODE 0 is written at the exit point, and the draining halt waits on the leading
+    core's held store for hold_cycles, far past ACK_TIMEOUT, before the
+    slave takes writes again. Held cycles do not count toward the limit,
+    so the fault pair must stay 01 and the exit must complete, with both
+    programs ending as Spike's."""
+
+    hold_cycles = 400
+    hold_stores = 74
+
+    def make_config(self):
+        os.environ.setdefault("KUN_PROGL", "policy_util")
+        return super().make_config()
+
+    def setup(self):
+        super().setup()
+        self.policy = {"ACK_TIMEOUT": env_int("KUN_ACK_TIMEOUT", 48)}
+        self.held_cycles = (0, 0)
+        cocotb.start_soon(self.arm_hold())
+
+    async def arm_hold(self):
+        """Waits for the lockstep program, then holds writes from the first
+        cycle at which the stores up to the exit point, with those the port
+        has taken and not yet sent on AW, number at most hold_stores. Those
+        fill the buffer and the request queue (66) and leave the core short
+        of its limit of 14 retired stores, so it reaches the exit point."""
+        dut = cocotb.top
+        while self.lead.trace is self.env.cores[0].trace or not self.monitor.armed:
+            await RisingEdge(dut.clk_i)
+        steps = self.lead.trace.steps
+        exit_step = len(steps) // 3
+        stores = [step.index for step in steps[:exit_step]
+                  if step.access is not None and step.access.op == kt.DOP_STORE]
+        port = self.env.sets[0].data
+        sent = [0]
+        port.on_write_address.append(
+            lambda write: sent.__setitem__(0, sent[0] + (write.beats if write.awid == 0 else 0)))
+        taken = len(self.lead.store_log)
+        while True:
+            await RisingEdge(dut.clk_i)
+            position = self.lead.base + self.lead.issue_ptr
+            ahead = sum(1 for index in stores if index >= position)
+            waiting = len(self.lead.store_log) - taken - sent[0]
+            if ahead + waiting <= self.hold_stores:
+                break
+        self.env.logger.info(f"writes held from step {position}, {ahead} stores to the exit point "
+                             f"and {waiting} taken and not sent")
+        await self.hold_writes()
+
+    async def hold_writes(self):
+        """Holds AWREADY low until the leading core's store has
+        been held for hold_cycles in the exit's draining halt, or for
+        IDLE_CYCLES in all."""
+        dut = cocotb.top
+        port = self.env.sets[0].data
+        port.write_hold = True
+        held, quiet = 0, 0
+        valid, ready = dut.core0_dreq_valid_i, dut.core0_dreq_ready_o
+        for _ in range(IDLE_CYCLES):
+            await RisingEdge(dut.clk_i)
+            draining = self.lead.state == 1 and self.lead.halt_drain
+            if draining and int(valid.value) and not int(ready.value):
+                held += 1
+                sets = self.env.sets[0]
+                if not (sets.data.outstanding_writes or sets.data.outstanding_reads
+                        or sets.fetch.outstanding_reads):
+                    quiet += 1
+            if held >= self.hold_cycles:
+                break
+        port.write_hold = False
+        self.held_cycles = (held, quiet)
+        self.env.logger.info(f"leading core's store held for {held} cycles of the draining halt, "
+                             f"{quiet} of them with no transaction outstanding on set 0")
+
+    async def lockstep_to_split(self, lock_trace, lock_segments, marks):
+        await super().lockstep_to_split(lock_trace, lock_segments, marks)
+        held, quiet = self.held_cycles
+        timeout = self.policy["ACK_TIMEOUT"]
+        if quiet <= timeout:
+            self.errors.append(f"the held store waited {quiet} cycles of the draining halt with "
+                               f"no transaction outstanding, not past ACK_TIMEOUT {timeout}")
+
+
+# -----------------------------------------------------------------------------
+# Scan test mode held high
+# -----------------------------------------------------------------------------
+
+
+def drive_test_mode(dut):
+    dut.test_mode_i.value = Immediate(env_int("KUN_TEST_MODE", 0))
+
+
+def image_digest(image):
+    return hashlib.sha256(bytes(image.ram)).hexdigest()
+
+
+@top_test
+class SplitTestMode(ProgramTest):
+    """SplitPrograms with test_mode_i at KUN_TEST_MODE from before reset.
+    The counters, STATUS and a digest of each set's memory are written to
+    the run folder, where the test file compares the runs with the input
+    low and high."""
+
+    def build_phase(self):
+        super().build_phase()
+        drive_test_mode(cocotb.top)
+
+    async def body(self):
+        cocotb.start_soon(self.watch_fault_pair(FAULT_HEALTHY))
+        finished = await self.run_programs()
+        record = {"finished": finished, "counters": await read_counters(self),
+                  "status": await self.env.apb.read_reg("STATUS"),
+                  "memory": [image_digest(axi_set.image) for axi_set in self.env.sets],
+                  "writes": [len(axi_set.image.write_log) for axi_set in self.env.sets]}
+        write_results(record)
+
+
+@top_test
+class RollbackTestMode(RollbackMismatch):
+    """RollbackMismatch with test_mode_i at KUN_TEST_MODE from before
+    reset, writing the same record as SplitTestMode and each resume's
+    restored step."""
+
+    def build_phase(self):
+        super().build_phase()
+        drive_test_mode(cocotb.top)
+
+    async def rollback_checks(self, finished, stores):
+        await super().rollback_checks(finished, stores)
+        record = {"finished": finished, "counters": await read_counters(self),
+                  "status": await self.read("STATUS"), "err_info": await self.read("ERR_INFO"),
+                  "memory": [image_digest(axi_set.image) for axi_set in self.env.sets],
+                  "writes": [len(axi_set.image.write_log) for axi_set in self.env.sets],
+                  "restores": [(entry["kind"], entry["position"], entry["count"], entry["cycle"])
+                               for entry in self.lead.restores]}
+        write_results(record)
