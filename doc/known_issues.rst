@@ -121,6 +121,16 @@ runs in CI without failing it. The table names each one.
        so it was not kept. Holding it open only while four or more older
        beats were queued gave the same figures.
 
+   * - ``dv/top/test_mode2.py`` test_scan_mode with SplitTestMode (seed
+       130) and RollbackTestMode (seed 131, skew 2)
+     - CNT_GATED counts gated cycles while ``test_mode_i`` is high. The
+       interface holds every clock gate open in scan test mode, so no cycle
+       has the checking clock gated. With the input high from reset, the
+       split-mode run reads CNT_GATED 5,644 of 5,644 cycles, and the mode 2
+       run 39 (the cycles before START), the same as with it low. Memory,
+       the other registers, the other counters and the restores are the
+       same in both runs.
+
 3 Checks Not Yet Run
 ====================
 
@@ -186,15 +196,17 @@ been run or not been met, and what the tests cannot observe.
        test, nor started from X in Icarus to check that every control output
        is known after reset.
    * - Scan test mode
-     - ``test_mode_i`` is checked by lint and elaboration only. The testbench
-       ties it low, and no test drives it high.
-   * - Top-level tests of a drain point compared before io takes it, and of
-       the acknowledge limit with a held request
-     - Both are covered by unit tests (io and sequencer). At the top level
-       the first needs a program with more than 64 stores ahead of a store
-       and a drain point that does not wait for them, and the second a store
-       buffer full of unverified stores with the bus idle. No test program
-       reaches either.
+     - Scan shift and capture are not simulated. SplitTestMode and
+       RollbackTestMode hold ``test_mode_i`` high from reset and compare
+       memory, registers and counters with the same runs made with it low
+       (verification plan, section 2.13). Every other test ties it low.
+   * - Compare verdict before io takes a drain point
+     - Seen at the top level only through the port counts. DrainBehindStores
+       finds a drain point whose trailing copy was taken, and stayed for 3
+       more cycles, while more than 64 stores had no B response, so a store
+       still waited in the request queue ahead of it (verification plan,
+       section 2.13). The cycle in which io takes the drain point has no
+       port.
    * - Rollback target at the top level
      - Boundaries are not visible at the ports, so the rollback tests check
        that the restored step lies between the last drain point completed
@@ -295,10 +307,10 @@ point that no passing run hits.
      - As for ``outstanding.m0d.read``.
 
 The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
-``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``. These reach every other
-point of mode 2 except ``change.0-2@2`` and ``escalation.12@2``, which the
-split-to-rollback and retry-limit cases of ``dv/top/test_rollback_corners.py``
-reach.
+``dv/top/test_ecc.py``, ``dv/top/test_cover.py`` and ``dv/top/test_mode2.py``.
+These reach every other point of mode 2 except ``change.0-2@2`` and
+``escalation.12@2``, which the split-to-rollback and retry-limit cases of
+``dv/top/test_rollback_corners.py`` reach.
 
 .. list-table:: Cover points not reached in mode 2
    :header-rows: 1
@@ -306,44 +318,26 @@ reach.
 
    * - Cover point
      - Reason
-   * - ``rollback.epochs.4@2``
-     - The number of epochs a rollback discards is not visible at the ports.
-       It is taken from the policy model in the policy tests, whose
-       rollbacks discard one to three epochs. More need epochs left
-       unverified behind stores that wait for the store buffer, where slots
-       run short and the model no longer places the boundaries.
-   * - ``rollback.epochs.5@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.6@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.7@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``rollback.epochs.8@2``
-     - As for ``rollback.epochs.4@2``.
-   * - ``bank.at_detection.off@2``
-     - In rollback mode the bank of every free slot is held in retention, so
-       a bank is off in mode 2 only in the first 8 cycles after a change
-       from mode 1, and a rollback's halt would have to fall there. Not
-       reached in the runs of ``dv/top/test_policy.py``,
-       ``dv/top/test_rollback.py`` and ``dv/top/test_rollback_corners.py``
-       made after the banks changed. The runs of ``dv/top/test_ecc.py`` and
-       ``dv/top/test_cover.py`` were not repeated.
-   * - ``stall.3@2``
-     - In rollback mode the bank of every free slot is held in retention, so
-       the next slot's bank is off only in the first 8 cycles after a change
-       from mode 1, and a store or drain point would have to wait for a slot
-       there in a run that has stayed in mode 2 since its last counter clear.
-       Not reached in the last full ``make test-top`` run.
-   * - ``stall.4@2``
-     - A cause 4 cycle is credited to mode 2 only by a run that has stayed in
-       mode 2 since its last counter clear and in which the leading core holds
-       a data request through a rollback's halt. Earlier full runs reached
-       it. The last full ``make test-top`` run, made after the read stop at
-       detection, the ingress queue that holds the raw request and the
-       sequencer's acknowledge rules were added, did not, and which change
-       removed the case has not been found.
    * - ``stall.1@2``
-     - A stall under cause 1 needs a request held behind a drain point at
-       the head of the request queue. The core model presents nothing after
-       a drain point until its response, which the data port allows but does
-       not require, so no request waits behind one.
+     - A cause 1 cycle needs a drain point at the head of the request queue
+       waiting for io while io is not held by an epoch close without a
+       ready slot, and a request held behind it. A drain point is presented
+       only once every older instruction has completed, so it waits at the
+       head only while io finishes the previous one. The runs of
+       ``drain_behind`` with loads presented behind drain points
+       (``KUN_PAST_DRAIN``) count no cycle under cause 1. A run that read
+       the stall counters and BANK_STATE around the pair of AMOs after the
+       full fence of each round saw free slots in retention there and no
+       stall counted.
+   * - ``stall.3@2``
+     - The next slot's bank is off only in the first 8 cycles after a
+       change from mode 1, and a store held by the store threshold or a
+       drain point behind an epoch close must wait for it there. The change
+       itself waits for a boundary whose slot has reached retention, so it
+       falls where slots are free and the next slots have long left the off
+       state. SwitchRollback reads CNT_STALL3 at zero after its changes. So
+       did a version of it with STORE_THRESH 1 and a boundary every four
+       instructions on ``store_loop``, in which each change waited about
+       3,000 cycles for a boundary whose slot had reached retention. A
+       CNT_STALL3 read above zero counts for mode 2 whatever the other
+       modes since the last clear.

@@ -37,7 +37,7 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Nineteen bare-metal C and assembly programs in ``dv/tests/cases``,
+     - Twenty-two bare-metal C and assembly programs in ``dv/tests/cases``,
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
@@ -53,12 +53,16 @@ values come from the model or from Spike. The table lists its components.
      - Replays a trace into the retirement, data and fetch ports, answers the
        restore port, checks every load value, and can inject a fault into one
        core's records or requests. It retires a store only while fewer than
-       14 retired stores wait to transfer, as the data port allows
+       14 retired stores wait to transfer, as the data port allows. Two
+       settings, each used by some runs, present normal loads behind a drain
+       point that the port has taken (``KUN_PAST_DRAIN``), and keep a data
+       request presented through a halt without drain until the acknowledge
+       (``KUN_HOLD_AT_HALT``)
      - Exists
    * - AXI memory
      - Slave with 40-cycle latency, random backpressure on every channel,
-       programmable SLVERR on reads and writes, and an exclusive monitor that
-       can refuse a share of exclusive writes
+       programmable SLVERR on reads and writes, an exclusive monitor that
+       can refuse a share of exclusive writes, and a hold of AWREADY
      - Exists
    * - Device model
      - Device range with counted reads, so a second read of one access is
@@ -404,6 +408,21 @@ section 2.12 lists the others. The table lists them by feature.
      - InterruptBoundaries and InterruptReplay (section 2.9)
      - Exists. InterruptBoundaries is expected to fail (Known Issues,
        section 2).
+   * - Mode 2 corners
+     - RollbackEpochs, RollbackStalls, DrainBehindStores and SwitchRollback
+       (section 2.13): epochs restored against ROLLBACK_LOG, loads behind
+       drain points, a request held through a halt, a drain point compared
+       behind a queued store, and a rollback just after a change from mode 1
+     - Exists
+   * - Acknowledge limit with a held request
+     - AckTimeoutHeld (section 2.13): a lockstep exit whose draining halt
+       waits on a store held by a full store buffer with no transaction
+       outstanding, for longer than ACK_TIMEOUT
+     - Exists, passes
+   * - Scan test mode
+     - SplitTestMode and RollbackTestMode (section 2.13): the same runs with
+       ``test_mode_i`` low and high from reset
+     - Exists, expected to fail (Known Issues, section 2)
 
 2.3 Corner Cases
 ----------------
@@ -1216,10 +1235,10 @@ on any failing test. The targets and what they run are given in the table.
      - Every unit test in ``dv/unit``, 108 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 245 tests in 261 runs
+     - Every top-level test not marked ``full``, 257 tests in 275 runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 272 tests in 283 runs, and the cover-point merge
+     - Every top-level test, 284 tests in 297 runs, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4 and the 10 gating
@@ -1358,19 +1377,27 @@ runs with no cycle count from the relative cost given in their test file.
      - 110
      - 2
      - 110
+   * - ``test_mode2.py``
+     - 14
+     - 210
+     - 14
+     - 210
    * - Other four files
      - 18
      - 120
      - 18
      - 120
    * - Total
-     - 217
-     - 3,990
-     - 239
-     - 7,290
+     - 231
+     - 4,200
+     - 253
+     - 7,500
 
-The gating runs of ``test_targets.py`` are the SplitPrograms runs and are
-counted with ``test_programs.py``. The longest per-landing run is
+The 14 runs of ``test_mode2.py`` were measured two at a time in one
+``pytest`` session on a shared machine, 207 s of CPU time in all. The
+longest, DrainBehindStores, took 59 s and 17,317 cycles. The gating runs of
+``test_targets.py`` are the SplitPrograms runs and are counted with
+``test_programs.py``. The longest per-landing run is
 SlowWriteResponses on memcpy (147 s of CPU time, 37,570 cycles), and the
 longest of the full set is SplitPrograms lock-muldiv (about 400 s, 117,000
 cycles). The unit tests took 685 s of CPU time and 13 minutes of wall time in
@@ -1462,18 +1489,18 @@ the stage.
      - 2
      - Measured
    * - Top-level tests, per-landing set
-     - 3,990
+     - 4,200
      - 2
      - Estimated
    * - Total
-     - 8,680
+     - 8,890
      -
      -
 
 The default build was measured from an empty cache and the reduced one with
 the Verilator runtime library already cached, as it is in CI. That gives
-about 8.4 minutes for the first stage and 9.7 for the second, 18 minutes in
-all. The same estimate for the whole set as it stood before the split, with
+about 8.4 minutes for the first stage and 10.2 for the second, 18.6 minutes
+in all. The same estimate for the whole set as it stood before the split, with
 the lint, elaboration and build of that time, gives 24 minutes against the
 26 minutes measured, so the model reads about a tenth low, and the
 per-landing run is likely to take 18 to 20 minutes. The whole set with
@@ -1492,6 +1519,77 @@ minutes, of which the unit tests took 3. The 217 top-level runs took 4,329 s
 of CPU time, 8% above the estimate of the table. The tables and that run
 predate ``test_latency.py`` and the 44 runs added with it, which are part of
 the per-landing set and have not been timed.
+
+2.13 Mode 2 Corner Tests
+------------------------
+
+The tests of ``dv/top/test_mode2.py`` reach mode 2 cases that the tests
+above leave out, the acknowledge limit with a held request, and the scan
+test mode. The program ``drain_behind`` runs six rounds of two bursts of 72
+stores, each store in its own 64-byte block so that every B response frees
+one store-buffer entry. Between the bursts it presents AMOs with normal loads
+behind them, a read-only fence, a device store and load, and a full fence
+followed by two more AMOs. The cases are given in the table. Each runs once,
+on the seed and skew named in the test file.
+
+.. list-table:: Mode 2 corner cases
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Case
+     - Stimulus
+     - Check
+   * - RollbackEpochs
+     - ``policy`` with a boundary every 1, 5, 6 or 8 instructions at skews
+       4, 4, 3 and 2 (four runs), and four record faults on the trailing
+       core
+     - ROLLBACK_LOG read in each rollback's halt, before ERR_CLR: VALID,
+       EPOCHS from 1 to 8 and one more than the distance from the target to
+       the open epoch, the failing epoch of ERR_INFO among those restored,
+       and EPOCHS equal to the policy model's count where the model places
+       every boundary up to the halt
+   * - RollbackStalls
+     - The AMO fault on ``drain_behind`` and the fence fault on ``fences``,
+       with ``KUN_PAST_DRAIN``
+     - As RollbackMismatch, and some loads presented behind drain points
+   * - DrainBehindStores
+     - ``drain_behind`` with B responses 150 cycles late, backpressure 0.8,
+       ``KUN_HOLD_AT_HALT``, and a store-data fault at seven tenths. When
+       the leading core's drain point is taken while more than 64 stores
+       have no B response, the slave starts no B response for 8 cycles.
+     - A drain point whose trailing copy is taken, and 3 cycles after it,
+       while more than 64 stores have no B response, so a store still waits
+       in the request queue ahead of the leading copy. CNT_STALL4 above zero
+       and a request held through the halt.
+   * - SwitchRollback
+     - ``muldiv`` in mode 1 with epochs of 256 instructions and 48 stores.
+       Each trial sets MODE to 2, reads STATUS until the change is in force,
+       and then drops the trailing core's next request valid for a cycle,
+       while BANK_STATE is read back to back.
+     - A BANK_STATE read with a slot off at most 6 cycles before a
+       rollback's halt, in some trial
+   * - AckTimeoutHeld
+     - ``policy_util`` in mode 1 with ACK_TIMEOUT 48. AWREADY is held low
+       from the point where the stores up to the exit, and those taken but
+       not sent, number 74, and MODE 0 is written at a third of the
+       program.
+     - The exit's draining halt waits 400 cycles on the leading core's held
+       store, more than ACK_TIMEOUT of them with no transaction outstanding.
+       Fault pair 01, the exit completes and both programs end as in Spike.
+   * - SplitTestMode, RollbackTestMode
+     - ``stores`` and ``atomics`` in split mode, and the store-data mismatch
+       of RollbackMismatch, each run with ``test_mode_i`` low and high from
+       before reset
+     - The same memory image, registers, counters and restores in both
+       runs apart from CNT_GATED, and CNT_GATED zero with the input high
+
+Every run of RollbackStalls and DrainBehindStores reads the stall counters
+at the end with only mode 2 in force since reset. A mismatch found in
+SwitchRollback before the last epoch of mode 1 had verified would escalate
+and fail the run. None has. The RollbackEpochs runs restore 8 and 7, 6, 5
+and 4 epochs at every rollback, and the policy tests, which now read
+ROLLBACK_LOG in each halt too, 1 to 3. The cover points that none of them
+reaches are listed in the known issues, section 4.
 
 3 Cover Points
 ==============
@@ -1699,9 +1797,8 @@ can judge, such as a trigger whose boundary it saw as a restored count.
    * - ``rollback.escalated``
      - The fault pair rising after both acknowledges of a rollback
    * - ``rollback.epochs.1`` to ``.8``
-     - A rollback of section 2.9 with the target and every younger epoch of
-       the model up to the leading core's halt, when no boundary of the
-       model lies within 8 instructions of the halt
+     - A ROLLBACK_LOG read with VALID set, by its EPOCHS field. The policy
+       tests read it in each rollback's halt.
    * - ``drain.<kind>``, ``replay.device_load``, ``.amo``, ``.sc``
      - A drain point answered with an access of ID 1000 on set 0 since its
        request, or with none (an SC that fails without one had no
@@ -1721,7 +1818,8 @@ can judge, such as a trigger whose boundary it saw as a restored count.
        cycles before a rollback's halt
    * - ``stall.0`` to ``.6``
      - A CNT_STALL read above zero with only mode 2 in force since reset or
-       CNT_CLR, or for cause 5 with mode 2 among the modes since then
+       CNT_CLR, or for causes 3 and 5 with mode 2 among the modes since
+       then, because cause 3 is counted in mode 2 only
    * - ``irq.held_by_replay``, ``ecc.scrub_repair``
      - InterruptReplay and EccScrub passing their checks
 

@@ -298,7 +298,8 @@ class AxiSlavePort:
     generator. Responses come no earlier than latency cycles after the
     address handshake, or write_latency cycles for B when it is set. Reads
     of different IDs can return out of order when reorder is set. While
-    write_hold is set, AWREADY stays low.
+    write_hold is set, AWREADY stays low, and while b_hold is set no B
+    response starts.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -311,6 +312,7 @@ class AxiSlavePort:
         self.latency = latency
         self.write_latency = None
         self.write_hold = False
+        self.b_hold = False
         self.stall = stall
         self.has_write = write
         self.fetch = fetch
@@ -655,7 +657,7 @@ class AxiSlavePort:
                 self.protocol_errors.append(f"{self.prefix}: BREADY low outside reset")
             return
         head = self.b_queue[0] if self.b_queue else None
-        if head is None or head.ready_cycle > self.cycle or not self._go():
+        if head is None or head.ready_cycle > self.cycle or self.b_hold or not self._go():
             if self._b_signal:
                 self.b["bvalid"].value = 0
                 self._b_signal = 0

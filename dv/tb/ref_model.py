@@ -102,6 +102,7 @@ def _build_registers():
         Register("ERR_COUNT", 0x10C, "RO", 0, 0, volatile=True),
         Register("BUS_ERR_ADDR_LO", 0x110, "RO", 0, 0, volatile=True),
         Register("BUS_ERR_ADDR_HI", 0x114, "RO", 0, 0, volatile=True),
+        Register("ROLLBACK_LOG", 0x118, "RO", 0, 0, volatile=True),
         Register("CNT_EPOCHS", 0x120, "RO", 0, 0, volatile=True),
         Register("CNT_MISMATCH", 0x124, "RO", 0, 0, volatile=True),
         Register("CNT_ROLLBACK", 0x128, "RO", 0, 0, volatile=True),
@@ -128,7 +129,7 @@ REG_BY_OFFSET = {reg.offset: reg for reg in REGISTERS}
 FREE_RUNNING = {"CNT_CYCLES", "CNT_GATED"}
 
 # Offsets between and after the mapped registers, all word aligned
-UNMAPPED_OFFSETS = sorted(set(range(0x058, 0x080, 4)) | {0x118, 0x11C, 0x15C}
+UNMAPPED_OFFSETS = sorted(set(range(0x058, 0x080, 4)) | {0x11C, 0x15C}
                           | set(range(0x184, 0x1000, 0x7C)) | {0xFFC})
 
 

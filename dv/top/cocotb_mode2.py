@@ -346,11 +346,14 @@ class StoreCount:
     """Stores the leading core's port has taken that have no B response,
     and each drain point taken on either core, per cycle. More than 64 such
     stores means that one still waits in the request queue, ahead of any
-    request taken after it."""
+    request taken after it. When the leading core's drain point is taken
+    so, the slave holds its B responses for hold_cycles."""
 
-    def __init__(self, dut, axi_set, skew):
+    def __init__(self, dut, axi_set, hold_cycles):
         self.dut = dut
-        self.skew = skew
+        self.port = axi_set.data
+        self.hold_cycles = hold_cycles
+        self.held = 0
         self.cycle = 0
         self.taken = 0
         self.freed = 0
@@ -389,6 +392,10 @@ class StoreCount:
                         self.taken += 1
                 elif fields["op"] != kt.DOP_LOAD:
                     self.drains[core].append((self.cycle, fields["op"], fields["pc"]))
+                    if core == 0 and self.taken - self.freed > 64:
+                        self.held = self.hold_cycles
+            self.port.b_hold = self.held > 0
+            self.held = max(0, self.held - 1)
             self.counts.append(self.taken - self.freed)
 
     def early(self, margin):
@@ -411,15 +418,18 @@ class StoreCount:
 class DrainBehindStores(RollbackStalls):
     """The drain_behind program in mode 2 with B responses KUN_B_LATENCY
     cycles late: bursts of 72 stores, each followed by AMOs or a fence.
-    The trailing core's copy of some drain point must be taken, and stay
-    for early_margin cycles, while more than 64 stores without a B
-    response show a store still queued ahead of the leading copy, so the
-    compare verdict is in before io can take the drain point. A store-data
-    fault in a later round then rolls back, with the stall checks of
+    When the leading core's port takes a drain point while more than 64
+    stores have no B response, so that a store still waits in the request
+    queue ahead of it, the slave starts no B response for b_hold_cycles.
+    The trailing core's copy of some drain point must then be taken, and
+    the store stay queued for early_margin more cycles, so the compare
+    verdict is in before io can take the drain point. A store-data fault in
+    a later round then rolls back, with the stall checks of
     RollbackStalls."""
 
     case = "store_data"
     early_margin = 3
+    b_hold_cycles = 8
 
     def make_config(self):
         os.environ.setdefault("KUN_PROG", "drain_behind")
@@ -428,7 +438,7 @@ class DrainBehindStores(RollbackStalls):
 
     def setup(self):
         super().setup()
-        self.store_count = StoreCount(cocotb.top, self.env.sets[0], self.skew)
+        self.store_count = StoreCount(cocotb.top, self.env.sets[0], self.b_hold_cycles)
         self.store_count.start()
 
     async def rollback_checks(self, finished, stores):
@@ -436,7 +446,8 @@ class DrainBehindStores(RollbackStalls):
         found = self.store_count.early(self.early_margin)
         peak = max(self.store_count.counts, default=0)
         counts = self.store_count.counts
-        for (lead_cycle, op, pc), (trail_cycle, _, _) in list(zip(*self.store_count.drains))[:12]:
+        self.env.logger.info(f"first rollback halt at cycle {self.store_count.rollback_cycle}")
+        for (lead_cycle, op, pc), (trail_cycle, _, _) in list(zip(*self.store_count.drains))[:40]:
             self.env.logger.info(f"drain point op {op} pc {pc:#x} taken at {lead_cycle} and "
                                  f"{trail_cycle}, stores without B "
                                  f"{counts[lead_cycle - 3:trail_cycle + 6]}")

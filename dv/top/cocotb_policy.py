@@ -178,6 +178,7 @@ class PolicyTest(RollbackTest):
         self.regs = PolicyRegs.from_writes(self.policy)
         self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
         self.logged = []
+        self.rollback_logs = []
         self.plans = []
         cocotb.start_soon(self.log_rollbacks())
 
@@ -213,8 +214,8 @@ class PolicyTest(RollbackTest):
         return True
 
     async def log_rollbacks(self):
-        """ERR_INFO in each rollback's halt, then ERR_CLR, so that the next
-        rollback's mismatch is the first error again. The log is left alone
+        """ERR_INFO and ROLLBACK_LOG in each rollback's halt, then ERR_CLR,
+        so that the next rollback's mismatch is the first error again. The log is left alone
         once the fault pair has risen."""
         dut = cocotb.top
         restore = dut.core0_restore_o
@@ -229,9 +230,11 @@ class PolicyTest(RollbackTest):
                 continue
             await ClockCycles(dut.clk_i, 2)
             info = await self.read("ERR_INFO")
+            log = await self.read("ROLLBACK_LOG")
             if self.monitor.escalation.cycle is None:
                 await self.write("CTRL", CTRL_ERR_CLR)
                 self.logged.append(info)
+                self.rollback_logs.append(log)
 
     async def err_info_errors(self):
         errors = []
@@ -305,7 +308,7 @@ class PolicyTest(RollbackTest):
             elif plan.trigger is not None:
                 self.env.cover.hit(f"trigger.{plan.trigger}", 2)
             idents.append(epoch.ident)
-            self.epoch_cover(restored, ahead["halt_position"])
+            errors += self.epoch_errors(number, restored, ahead["halt_position"])
             self.model.rollback(restored)
         if len(lead) != len(plans):
             errors.append(f"{len(lead)} rollbacks, the faults need {len(plans)}")
@@ -320,16 +323,23 @@ class PolicyTest(RollbackTest):
                                   f"model's epochs since the first logged one give {want}")
         return errors
 
-    def epoch_cover(self, restored, halted):
-        """Epochs rolled back: the target and every younger one the model
-        opens up to the leading core's halt. A boundary within
-        BOUNDARY_DOUBT instructions of the halt may have come after
-        detection, and then the number is not known."""
+    def epoch_errors(self, number, restored, halted):
+        """Epochs rolled back, the target and every younger one the model
+        opens up to the leading core's halt, against EPOCHS of the
+        rollback's ROLLBACK_LOG. A boundary within BOUNDARY_DOUBT
+        instructions of the halt may have come after detection, and then
+        the number is not known."""
         self.model.advance(halted)
         ends = [end for end, _ in self.model.boundaries() if restored < end <= halted]
-        if ends and ends[-1] > halted - BOUNDARY_DOUBT:
-            return
-        self.env.cover.hit(f"rollback.epochs.{len(ends) + 1}", 2)
+        if ends and ends[-1] > halted - BOUNDARY_DOUBT or number >= len(self.rollback_logs):
+            return []
+        log = self.rollback_logs[number]
+        epochs = log >> 8 & 0xF
+        if not log >> 31 or epochs != len(ends) + 1:
+            return [f"rollback {number}: ROLLBACK_LOG {log:#010x} (EPOCHS {epochs}), the model "
+                    f"restores {len(ends) + 1} epochs from count {restored} to the halt at "
+                    f"{halted}"]
+        return []
 
     async def epoch_count_errors(self):
         self.model.finish()

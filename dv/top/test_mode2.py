@@ -16,9 +16,9 @@ RESULT_FILE = "results.json"
 # test case, seed, cost, settings
 CASES = [
     ("RollbackEpochs",    120, 1, {"KUN_SKEW": 4, "KUN_DIST": 1}),
-    ("RollbackEpochs",    121, 1, {"KUN_SKEW": 4, "KUN_DIST": 2}),
-    ("RollbackEpochs",    122, 1, {"KUN_SKEW": 3, "KUN_DIST": 3}),
-    ("RollbackEpochs",    123, 1, {"KUN_SKEW": 1, "KUN_DIST": 1}),
+    ("RollbackEpochs",    121, 1, {"KUN_SKEW": 4, "KUN_DIST": 5}),
+    ("RollbackEpochs",    122, 1, {"KUN_SKEW": 3, "KUN_DIST": 6}),
+    ("RollbackEpochs",    123, 1, {"KUN_SKEW": 2, "KUN_DIST": 8}),
     ("RollbackStalls",    124, 2, {"KUN_SKEW": 2, "KUN_CASE": "amo", "KUN_PROG": "drain_behind",
                                    "KUN_PAST_DRAIN": 1}),
     ("RollbackStalls",    126, 1, {"KUN_SKEW": 4, "KUN_CASE": "order_fence",
@@ -36,10 +36,6 @@ TEST_MODE_CASES = [
 ]
 
 XFAIL = {
-    "RollbackEpochs-dist1-skew4-s120": "ROLLBACK_LOG is not in the RTL yet, its read gives PSLVERR",
-    "RollbackEpochs-dist2-skew4-s121": "ROLLBACK_LOG is not in the RTL yet, its read gives PSLVERR",
-    "RollbackEpochs-dist3-skew3-s122": "ROLLBACK_LOG is not in the RTL yet, its read gives PSLVERR",
-    "RollbackEpochs-dist1-skew1-s123": "ROLLBACK_LOG is not in the RTL yet, its read gives PSLVERR",
     "SplitTestMode-s130": "CNT_GATED counts gated cycles with test_mode_i high",
     "RollbackTestMode-s131": "CNT_GATED counts gated cycles with test_mode_i high",
 }
