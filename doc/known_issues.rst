@@ -120,12 +120,15 @@ runs in CI without failing it. The table names each one.
    * - ``dv/top/test_mode2.py`` test_scan_mode with SplitTestMode (seed
        130) and RollbackTestMode (seed 131, skew 2)
      - CNT_GATED counts gated cycles while ``test_mode_i`` is high. The
-       interface holds every clock gate open in scan test mode, so no cycle
-       has the checking clock gated. With the input high from reset, the
+       input holds every clock gate open (Interface, section 2), and
+       CNT_GATED counts cycles with the checking clock gated (section 7.7),
+       so it should stay at zero. With the input high from reset, the
        split-mode run reads CNT_GATED 5,644 of 5,644 cycles, and the mode 2
        run 39 (the cycles before START), the same as with it low. Memory,
        the other registers, the other counters and the restores are the
-       same in both runs.
+       same in both runs. The interface requires the input low in
+       functional operation, so these runs lie outside it, and the count
+       may instead follow the gate enable, which the interface does not say.
 
 3 Checks Not Yet Run
 ====================
@@ -302,11 +305,12 @@ point that no passing run hits.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
 
-The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
-``dv/top/test_ecc.py``, ``dv/top/test_cover.py`` and ``dv/top/test_mode2.py``.
-These reach every other point of mode 2 except ``change.0-2@2`` and
-``escalation.12@2``, which the split-to-rollback and retry-limit cases of
-``dv/top/test_rollback_corners.py`` reach.
+The points of mode 2 are listed from one session of ``dv/top/test_mode2.py``,
+``dv/top/test_policy.py``, ``dv/top/test_ecc.py``, ``dv/top/test_cover.py``
+and ``dv/top/test_rollback_corners.py``, whose passing runs reach every other
+point of mode 2 (verification plan, section 3.3). ``change.0-2@2`` is reached
+there by the split-to-rollback case of ``dv/top/test_rollback_corners.py``
+alone.
 
 .. list-table:: Cover points not reached in mode 2
    :header-rows: 1
@@ -319,9 +323,12 @@ These reach every other point of mode 2 except ``change.0-2@2`` and
        waiting for io while io is not held by an epoch close without a
        ready slot, and a request held behind it. A drain point is presented
        only once every older instruction has completed, so it waits at the
-       head only while io finishes the previous one. The runs of
-       ``drain_behind`` with loads presented behind drain points
-       (``KUN_PAST_DRAIN``) count no cycle under cause 1. A run that read
+       head only while io finishes the previous one. RollbackStalls with
+       loads presented behind drain points (``KUN_PAST_DRAIN``) presents 85
+       such loads on ``drain_behind`` (seed 124, skew 2) and 2 on
+       ``fences`` (seed 126, skew 4), and reads CNT_STALL1 at zero in both,
+       as does DrainBehindStores (seed 128, skew 2), which counts causes
+       0, 2, 4 and 6. A run that read
        the stall counters and BANK_STATE around the pair of AMOs after the
        full fence of each round saw free slots in retention there and no
        stall counted.
@@ -331,7 +338,10 @@ These reach every other point of mode 2 except ``change.0-2@2`` and
        drain point behind an epoch close must wait for it there. The change
        itself waits for a boundary whose slot has reached retention, so it
        falls where slots are free and the next slots have long left the off
-       state. SwitchRollback reads CNT_STALL3 at zero after its changes. So
+       state. SwitchRollback (seed 127, skew 1) reads CNT_STALL3 at zero
+       after its two changes to mode 2, although in the second a
+       BANK_STATE read 6 or fewer cycles before the rollback's halt shows
+       one slot off and every other slot in retention or active. So
        did a version of it with STORE_THRESH 1 and a boundary every four
        instructions on ``store_loop``, in which each change waited about
        3,000 cycles for a boundary whose slot had reached retention. A

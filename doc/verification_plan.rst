@@ -413,7 +413,7 @@ section 2.12 lists the others. The table lists them by feature.
        (section 2.13): epochs restored against ROLLBACK_LOG, loads behind
        drain points, a request held through a halt, a drain point compared
        behind a queued store, and a rollback just after a change from mode 1
-     - Exists
+     - Exists, passes
    * - Acknowledge limit with a held request
      - AckTimeoutHeld (section 2.13): a lockstep exit whose draining halt
        waits on a store held by a full store buffer with no transaction
@@ -1586,10 +1586,32 @@ on the seed and skew named in the test file.
 Every run of RollbackStalls and DrainBehindStores reads the stall counters
 at the end with only mode 2 in force since reset. A mismatch found in
 SwitchRollback before the last epoch of mode 1 had verified would escalate
-and fail the run. None has. The RollbackEpochs runs restore 8 and 7, 6, 5
-and 4 epochs at every rollback, and the policy tests, which now read
-ROLLBACK_LOG in each halt too, 1 to 3. The cover points that none of them
-reaches are listed in the known issues, section 4.
+and fail the run. None has. The RollbackEpochs runs restore 4, 5 and 6
+epochs at every rollback with DIST 8, 6 and 5, and 7 or 8 with DIST 1, as
+ROLLBACK_LOG shows. The policy tests, which read ROLLBACK_LOG in each halt
+too, restore 1 to 3. The cover points of mode 2 that these cases add are
+given in the table, from the session of section 3.3.
+
+.. list-table:: Cover points reached by the mode 2 corner tests
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Run
+   * - ``rollback.epochs.4`` to ``.8``
+     - RollbackEpochs, and no other run of the session
+   * - ``bank.at_detection.off``
+     - SwitchRollback, in its second trial, and no other run of the session
+   * - ``stall.4``
+     - DrainBehindStores. SwitchRollback counts cause 4 as well, but mode 1
+       was in force since reset there.
+   * - ``stall.0``, ``.2``, ``.6``
+     - DrainBehindStores and RollbackStalls on ``drain_behind``, beside
+       the policy tests
+   * - ``stall.1``, ``stall.3``
+     - None. No run of the session reads CNT_STALL1 above zero with only
+       mode 2 since the last clear, or CNT_STALL3 above zero at all (Known
+       Issues, section 4).
 
 3 Cover Points
 ==============
@@ -1822,6 +1844,92 @@ can judge, such as a trigger whose boundary it saw as a restored count.
        then, because cause 3 is counted in mode 2 only
    * - ``irq.held_by_replay``, ``ecc.scrub_repair``
      - InterruptReplay and EccScrub passing their checks
+
+The tests whose passing runs reach each point of mode 2 are given in the
+table. They come from one ``pytest`` session of ``test_mode2.py``,
+``test_policy.py``, ``test_ecc.py``, ``test_cover.py``,
+``test_rollback_corners.py`` and the two InterruptAtBoundary runs, 64 runs
+merged by ``test_cover_points_rollback``, which passed. The other top-level
+files were not part of it, and the merge of ``make test-top`` was not run
+with these tests.
+
+.. list-table:: Cover points in mode 2
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Cover point
+     - Tests
+   * - Mode 2, SKEW 1 to 4
+     - Every test with a rollback. SKEW 1 in SwitchRollback, PolicyRetry,
+       EccBufferSingle and others.
+   * - Split to mode 2, mode 2 to split
+     - SplitToRollback, StoreRunsRollback
+   * - Mode 1 to mode 2 and back
+     - ModeChanges, StoreHold, SwitchRollback
+   * - Instruction trigger
+     - PolicyDistance, PolicyUtilization, PolicyRetry, the ECC tests and
+       others
+   * - Store threshold, store age, device and interrupt triggers
+     - PolicyTriggers. The store threshold, device and interrupt triggers
+       also in StoreRunsRollback, the store age, device and interrupt
+       triggers in the ECC tests of the store buffer, and the store
+       threshold in DrainBehindStores and RollbackStalls.
+   * - Post-rollback and drain-point triggers
+     - PolicyDistance and InterruptBoundaries, PolicyReplay, PolicyTriggers
+       and InterruptReplay
+   * - Mode trigger
+     - StoreRunsRollback
+   * - Mismatch causes 1 to 3
+     - PolicyReplay and many others. Cause 2 also in DrainBehindStores,
+       RollbackStalls and RollbackTestMode.
+   * - Mismatch causes 4 and 5
+     - PolicyReplay
+   * - Escalation causes 7, 8 and 9
+     - EccAddressDouble and EccBufferDouble, EccUndoDouble and UndoEcc,
+       EccShadowDouble
+   * - Escalation causes 10, 11 and 12
+     - WriteErrorRollback and MismatchDrainWriteError, AckTimeoutRollback
+       and SecondFault, PolicyRetry and RetryLimit
+   * - Rollback steps, ``retry.1``
+     - Every test with a rollback
+   * - ``rollback.escalated``
+     - EccUndoDouble, MismatchDrainWriteError, SecondFault, UndoEcc
+   * - ``retry.2``, ``retry.3``
+     - PolicyDistance, PolicyRetry, RetryLimit and others, PolicyRetry
+   * - Device load and FENCE drain points
+     - DrainBehindStores, PolicyTriggers, RollbackStalls and others
+   * - AMO drain points
+     - DrainBehindStores, PolicyReplay, RollbackStalls
+   * - LR and SC drain points
+     - PolicyReplay, StoreRunsRollback and the ECC tests of the store buffer
+   * - FENCE.I drain points
+     - InterruptReplay, PolicyTriggers, RollbackStalls
+   * - Replayed device load, AMO and SC, reissued drain point
+     - DeviceReadReplay, InterruptReplay and others, PolicyReplay.
+       Reissued also in RollbackStalls and SplitToRollback.
+   * - ``rollback.epochs.1`` to ``.3``
+     - PolicyReplay (1), the policy tests, EccShadowSingle and
+       EccUndoSingle (2), ModeChanges, PolicyReplay and StoreHold (3)
+   * - ``rollback.epochs.4`` to ``.8``
+     - RollbackEpochs
+   * - Bank changes off to retention and retention to off
+     - ModeChanges, StoreHold (off to retention) and SwitchRollback
+   * - Bank changes between retention and active
+     - The policy tests, the ECC tests, BanksWaking, SwitchRollback
+   * - ``bank.at_detection.off``
+     - SwitchRollback
+   * - ``bank.at_detection.retention``, ``.active``
+     - The policy tests, BanksWaking, EccShadowSingle, EccUndoSingle,
+       RollbackEpochs, SwitchRollback
+   * - ``stall.0``, ``.2``, ``.6``
+     - DrainBehindStores, RollbackStalls, and PolicyUtilization (0 and 6)
+       or StoreHold (2 and 6)
+   * - ``stall.4``, ``stall.5``
+     - DrainBehindStores, StoreHold
+   * - ``stall.1``, ``stall.3``
+     - None (Known Issues, section 4)
+   * - ``irq.held_by_replay``, ``ecc.scrub_repair``
+     - InterruptReplay, EccScrub
 
 4 Invariants
 ============
