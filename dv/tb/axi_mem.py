@@ -297,7 +297,9 @@ class AxiSlavePort:
     low for AR, AW and W, valid gaps on R and B), from its own seeded
     generator. Responses come no earlier than latency cycles after the
     address handshake, or write_latency cycles for B when it is set. Reads
-    of different IDs can return out of order when reorder is set.
+    of different IDs can return out of order when reorder is set. While
+    write_hold is set, AWREADY stays low, and while b_hold is set no B
+    response starts.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -309,6 +311,8 @@ class AxiSlavePort:
         self.clock = clock
         self.latency = latency
         self.write_latency = None
+        self.write_hold = False
+        self.b_hold = False
         self.stall = stall
         self.has_write = write
         self.fetch = fetch
@@ -626,7 +630,8 @@ class AxiSlavePort:
             self.b_queue.append(write)
 
     def _drive_aw_w(self):
-        aw_ready = int(self.outstanding_writes < self.max_outstanding and self._go())
+        aw_ready = int(self.outstanding_writes < self.max_outstanding and self._go()
+                       and not self.write_hold)
         if aw_ready != self._aw_ready:
             self.awready.value = aw_ready
             self._aw_ready = aw_ready
@@ -652,7 +657,7 @@ class AxiSlavePort:
                 self.protocol_errors.append(f"{self.prefix}: BREADY low outside reset")
             return
         head = self.b_queue[0] if self.b_queue else None
-        if head is None or head.ready_cycle > self.cycle or not self._go():
+        if head is None or head.ready_cycle > self.cycle or self.b_hold or not self._go():
             if self._b_signal:
                 self.b["bvalid"].value = 0
                 self._b_signal = 0
