@@ -127,9 +127,8 @@ runs in CI without failing it. The table names each one.
        that takes a burst in the cycle of a pop and an outstanding queue two
        entries deeper in the drain, gave 7.07% at skew 1 (609 and 517 in
        8,642) and 8.31% at skew 4 (724 and 566 in 8,738). The worst run
-       stayed as it was, so the change was not kept. By the
-       bound above no change of the drain can bring causes 0 to 5 below
-       about 6.7%.
+       stayed as it was, so the change was not kept. By the bound above no
+       change of the drain can bring causes 0 to 5 below about 6.7%.
    * - ``dv/unit/store_buffer`` burst_combining_under_w_backpressure
      - Six rows of eight consecutive 8-byte stores, each row followed by a
        4-byte store elsewhere, are stored, verified at once and drained with
