@@ -166,24 +166,6 @@ runs in CI without failing it. The table names each one.
        boundaries, fences has 8 fences in 114 instructions, cover 14 fences,
        2 LR and 4 SC, and atomics 21 AMO, 18 LR and 20 SC. The extra cycles
        grow with the skew, as the wait for the trailing compare does.
-   * - ``dv/top/test_errors.py`` InterruptAtBoundary with the fp program
-       (seed 77, skew 3)
-     - A stimulus gap, not a design failure. The irq0_i changes aimed at the
-       boundaries reached every cycle offset from two before to two after a
-       boundary except one after, which the test requires. Both cores saw
-       every change at the same retirement count, SKEW cycles apart.
-   * - ``dv/top/test_mode2.py`` test_scan_mode with SplitTestMode (seed
-       130) and RollbackTestMode (seed 131, skew 2)
-     - CNT_GATED counts gated cycles while ``test_mode_i`` is high. The
-       input holds every clock gate open (Interface, section 2), and
-       CNT_GATED counts cycles with the checking clock gated (section 7.7),
-       so it should stay at zero. With the input high from reset, the
-       split-mode run reads CNT_GATED 5,644 of 5,644 cycles, and the mode 2
-       run 39 (the cycles before START), the same as with it low. Memory,
-       the other registers, the other counters and the restores are the
-       same in both runs. The interface requires the input low in
-       functional operation, so these runs lie outside it, and the count
-       may instead follow the gate enable, which the interface does not say.
 
 3 Checks Not Yet Run
 ====================

@@ -541,7 +541,7 @@ section 2.12 lists the others. The table lists them by feature.
    * - Scan test mode
      - SplitTestMode and RollbackTestMode (section 2.13): the same runs with
        ``test_mode_i`` low and high from reset
-     - Exists, expected to fail (Known Issues, section 2)
+     - Exists, passes
 
 2.3 Corner Cases
 ----------------

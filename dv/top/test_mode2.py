@@ -35,10 +35,7 @@ TEST_MODE_CASES = [
     ("RollbackTestMode", 131, 1, {"KUN_SKEW": 2, "KUN_CASE": "store_data"}),
 ]
 
-XFAIL = {
-    "SplitTestMode-s130": "CNT_GATED counts gated cycles with test_mode_i high",
-    "RollbackTestMode-s131": "CNT_GATED counts gated cycles with test_mode_i high",
-}
+XFAIL = {}
 
 
 def job_id(job):
