@@ -3,4 +3,5 @@
 // Shadow file list
 // =============================================================================
 
+rtl/shadow/kun_shadow_array.sv
 rtl/shadow/kun_shadow.sv

@@ -5,7 +5,6 @@
 
 module kun_shadow
   import kun_pkg::*;
-  import kun_ecc_pkg::*;
 #(
     parameter int unsigned SHADOW_CSRS = NUM_CSR,
     localparam int unsigned SHADOW_ENTRIES = NUM_INT + NUM_FP + SHADOW_CSRS
@@ -34,16 +33,6 @@ module kun_shadow
   typedef logic [SHADOW_ENTRIES-1:0] entry_vec_t;
 
   localparam logic [SHADOW_IDX_W-1:0] LAST_ENTRY = SHADOW_IDX_W'(SHADOW_ENTRIES - 1);
-
-  // Entry state at lockstep entry: zero registers, listed CSRs at reset
-  function automatic code_t entry_code(input int unsigned entry);
-    logic [XLEN-1:0] data;
-    data = '0;
-    if (entry >= SHADOW_CSR_BASE) begin
-      data = CSR_RESET[entry-SHADOW_CSR_BASE];
-    end
-    return {secded72_check(data), data};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Stage 1: encode and index decode
@@ -187,92 +176,108 @@ module kun_shadow
   // Entry array
   // ---------------------------------------------------------------------------
 
-  code_t [SHADOW_ENTRIES-1:0] entry_q  /* verilator public_flat_rw */;
-  code_t [SHADOW_ENTRIES-1:0] entry_d;
-  code_t [NUM_LANES-1:0] old_code;
+  // The array is cut into column slices of the code word. Every slice holds
+  // all entries with their write lanes and registers its own read ports, so
+  // a slice can be laid out alone.
 
-  // Old value in program order
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      old_code[lane] = '0;
-      for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
-        old_code[lane] |= entry_q[entry] & {ECC_CODE_W{stage_q[lane].select[entry]}};
-      end
-    end
+  localparam int unsigned SLICES = 3;
+  localparam int unsigned SLICE_W = ECC_CODE_W / SLICES;
 
-    // Lane 1 sees a same-cycle lane 0 write to its entry, even across a
-    // boundary that falls between the lanes.
-    if (stage_q[0].valid && stage_q[1].valid && stage_q[0].idx == stage_q[1].idx) begin
-      old_code[1] = stage_q[0].code;
-    end
+  logic       [   NUM_LANES-1:0]                   lane_valid;
+  logic       [   NUM_LANES-1:0][SHADOW_IDX_W-1:0] lane_idx;
+  entry_vec_t [   NUM_LANES-1:0]                   lane_entry;
+  code_t      [   NUM_LANES-1:0]                   undo_code;
+  code_t      [   NUM_LANES-1:0]                   rd_code;
+  code_t                                           scrub_read;
+
+  // Scrub pipeline, set below
+  logic       [SHADOW_IDX_W-1:0]                   scrub_ptr_q;
+  logic                                            scrub_check_valid_q;
+  logic       [SHADOW_IDX_W-1:0]                   scrub_check_idx_q;
+  logic                                            scrub_single_q;
+  code_t                                           scrub_code_q;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    assign lane_valid[lane] = stage_q[lane].valid;
+    assign lane_idx[lane]   = stage_q[lane].idx;
+    assign lane_entry[lane] = stage_q[lane].select;
   end
 
-  // Scrub write-back, set below
-  logic       scrub_write;
-  entry_vec_t scrub_select;
-  code_t      scrub_code_q;
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
 
-  // Lane 1 is younger and wins a same-entry write. The scrub write never
-  // meets a record write to its entry.
-  always_comb begin
-    entry_d = entry_q;
-    for (int entry = 0; entry < SHADOW_ENTRIES; entry++) begin
-      if (init_i) begin
-        entry_d[entry] = entry_code(entry);
-      end else if (stage_q[1].valid && stage_q[1].select[entry]) begin
-        entry_d[entry] = stage_q[1].code;
-      end else if (stage_q[0].valid && stage_q[0].select[entry]) begin
-        entry_d[entry] = stage_q[0].code;
-      end else if (scrub_write && scrub_select[entry]) begin
-        entry_d[entry] = scrub_code_q;
-      end
+    logic [NUM_LANES-1:0][SLICE_W-1:0] wr_code;
+    logic [NUM_LANES-1:0][SLICE_W-1:0] old_code;
+    logic [NUM_LANES-1:0][SLICE_W-1:0] rd_part;
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      assign wr_code[lane] = stage_q[lane].code[slice*SLICE_W+:SLICE_W];
+      assign undo_code[lane][slice*SLICE_W+:SLICE_W] = old_code[lane];
+      assign rd_code[lane][slice*SLICE_W+:SLICE_W] = rd_part[lane];
     end
+
+    kun_shadow_array #(
+        .SHADOW_CSRS(SHADOW_CSRS),
+        .SLICE_BASE (slice * SLICE_W),
+        .SLICE_W    (SLICE_W)
+    ) u_array (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .init_i        (init_i),
+        .wr_valid_i    (lane_valid),
+        .wr_idx_i      (lane_idx),
+        .wr_select_i   (lane_entry),
+        .wr_code_i     (wr_code),
+        .old_code_o    (old_code),
+        .rd_idx_i      (rd_idx_i),
+        .rd_code_o     (rd_part),
+        .scrub_ptr_i   (scrub_ptr_q),
+        .scrub_read_o  (scrub_read[slice*SLICE_W+:SLICE_W]),
+        .scrub_valid_i (scrub_check_valid_q),
+        .scrub_single_i(scrub_single_q),
+        .scrub_idx_i   (scrub_check_idx_q),
+        .scrub_code_i  (scrub_code_q[slice*SLICE_W+:SLICE_W])
+    );
+
   end
 
-  // Data array without reset: init loads every entry before it is used.
-  always_ff @(posedge clk_i) begin
-    entry_q <= entry_d;
-  end
+  assign rd_code_o = rd_code;
 
   // ---------------------------------------------------------------------------
   // Undo writes
   // ---------------------------------------------------------------------------
 
-  kun_undo_wr_lanes_t undo_wr_q;
-  kun_undo_wr_lanes_t undo_wr_d;
+  // The old code word is registered in the array slices beside these fields.
+  typedef struct packed {
+    logic                    valid;
+    kun_epoch_t              epoch;
+    logic [SHADOW_IDX_W-1:0] idx;
+  } undo_head_t;
+
+  undo_head_t [NUM_LANES-1:0] undo_q;
+  undo_head_t [NUM_LANES-1:0] undo_d;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      undo_wr_d[lane].valid = record_wr[lane] & first[lane] & (mode_i == MODE_ROLLBACK) & ~init_i;
-      undo_wr_d[lane].epoch = stage_q[lane].epoch;
-      undo_wr_d[lane].idx   = stage_q[lane].idx;
-      undo_wr_d[lane].code  = old_code[lane];
+      undo_d[lane].valid = record_wr[lane] & first[lane] & (mode_i == MODE_ROLLBACK) & ~init_i;
+      undo_d[lane].epoch = stage_q[lane].epoch;
+      undo_d[lane].idx   = stage_q[lane].idx;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      undo_wr_q <= '0;
+      undo_q <= '0;
     end else begin
-      undo_wr_q <= undo_wr_d;
+      undo_q <= undo_d;
     end
   end
 
-  assign undo_wr_o = undo_wr_q;
-
-  // ---------------------------------------------------------------------------
-  // Restore read ports
-  // ---------------------------------------------------------------------------
-
-  code_t [NUM_LANES-1:0] rd_code_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      rd_code_q[lane] <= entry_q[rd_idx_i[lane]];
-    end
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_undo
+    assign undo_wr_o[lane].valid = undo_q[lane].valid;
+    assign undo_wr_o[lane].epoch = undo_q[lane].epoch;
+    assign undo_wr_o[lane].idx   = undo_q[lane].idx;
+    assign undo_wr_o[lane].code  = undo_code[lane];
   end
-
-  assign rd_code_o = rd_code_q;
 
   // ---------------------------------------------------------------------------
   // PC
@@ -305,13 +310,8 @@ module kun_shadow
   // it, and the write-back also waits for an idle write port.
 
   logic                          loaded_q;
-  logic       [SHADOW_IDX_W-1:0] scrub_ptr_q;
   logic                          scrub_read_valid_q;
   logic       [SHADOW_IDX_W-1:0] scrub_read_idx_q;
-  code_t                         scrub_read_q;
-  logic                          scrub_check_valid_q;
-  logic       [SHADOW_IDX_W-1:0] scrub_check_idx_q;
-  logic                          scrub_single_q;
   logic                          scrub_double_q;
   code_t                         scrub_fixed;
   logic                          scrub_single;
@@ -319,6 +319,7 @@ module kun_shadow
   entry_vec_t                    lane_select;
   logic                          scrub_hit;
   logic                          port_idle;
+  logic                          scrub_write;
   entry_vec_t                    poison_q;
   entry_vec_t                    poison_d;
   logic                          poison_new;
@@ -357,22 +358,16 @@ module kun_shadow
   end
 
   always_ff @(posedge clk_i) begin
-    scrub_read_q <= entry_q[scrub_ptr_q];
     scrub_code_q <= scrub_fixed;
   end
 
   kun_secded72_dec u_scrub_dec (
-      .code_i      (scrub_read_q),
+      .code_i      (scrub_read),
       .data_o      (),
       .code_o      (scrub_fixed),
       .single_err_o(scrub_single),
       .double_err_o(scrub_double)
   );
-
-  always_comb begin
-    scrub_select = '0;
-    scrub_select[scrub_check_idx_q] = 1'b1;
-  end
 
   assign scrub_hit = scrub_check_valid_q & ~init_i & ~lane_select[scrub_check_idx_q];
   assign port_idle = ~(stage_q[0].valid & stage_q[1].valid);
@@ -429,14 +424,14 @@ module kun_shadow
   logic same_entry_undo;
   logic same_entry_split;
 
-  assign same_entry_undo = undo_wr_q[0].valid & undo_wr_q[1].valid &
-      (undo_wr_q[0].idx == undo_wr_q[1].idx) & (undo_wr_q[0].epoch == undo_wr_q[1].epoch);
+  assign same_entry_undo = undo_q[0].valid & undo_q[1].valid &
+      (undo_q[0].idx == undo_q[1].idx) & (undo_q[0].epoch == undo_q[1].epoch);
   assign same_entry_split = record_wr[0] & record_wr[1] &
       (stage_q[0].epoch != stage_q[1].epoch) & (stage_q[0].idx == stage_q[1].idx);
 
   `KUN_ASSERT(one_first_write_per_entry, !same_entry_undo, clk_i, rst_ni)
 
-  `KUN_ASSERT(undo_only_in_rollback, (undo_wr_q[0].valid || undo_wr_q[1].valid) |-> ($past(mode_i)
+  `KUN_ASSERT(undo_only_in_rollback, (undo_q[0].valid || undo_q[1].valid) |-> ($past(mode_i)
                                      == MODE_ROLLBACK), clk_i, rst_ni)
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check

@@ -16,6 +16,11 @@ from shadow_model import (SECDED72, CODE_LANES, CSR_BASE, EPOCH_LANES, ERR, ERR_
 ENTRY_PC = 0x8000_0000
 A0 = 9  # x10
 
+# The entry array is held in column slices of the (72,64) code word
+SLICES = 3
+SLICE_BITS = 72 // SLICES
+SLICE_MASK = (1 << SLICE_BITS) - 1
+
 # -----------------------------------------------------------------------------
 # Bench
 # -----------------------------------------------------------------------------
@@ -157,14 +162,23 @@ class Bench:
             await self.step(rd_idx=pair)
         await self.settle(2)
 
+    def slices(self):
+        """Entry arrays of the column slices, lowest code bits first."""
+        return [self.dut.g_slice[k].u_array.entry_q for k in range(SLICES)]
+
     def entry(self, idx):
-        flat = self.dut.entry_q.value.to_unsigned()
-        return (flat >> (72 * idx)) & ((1 << 72) - 1)
+        code = 0
+        for k, array in enumerate(self.slices()):
+            flat = array.value.to_unsigned()
+            code |= ((flat >> (SLICE_BITS * idx)) & SLICE_MASK) << (SLICE_BITS * k)
+        return code
 
     def poke_entry(self, idx, code):
-        flat = self.dut.entry_q.value.to_unsigned()
-        mask = ((1 << 72) - 1) << (72 * idx)
-        self.dut.entry_q.value = (flat & ~mask) | (code << (72 * idx))
+        mask = SLICE_MASK << (SLICE_BITS * idx)
+        for k, array in enumerate(self.slices()):
+            flat = array.value.to_unsigned()
+            part = (code >> (SLICE_BITS * k)) & SLICE_MASK
+            array.value = (flat & ~mask) | (part << (SLICE_BITS * idx))
 
 
 # -----------------------------------------------------------------------------
