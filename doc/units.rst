@@ -272,6 +272,35 @@ write. The scrub takes three cycles per entry (read, check, write back) and
 never collides with a record write. State is the entry array, the PC, the
 written vector of the current epoch, the poison bits and the scrub pointer.
 
+The entry array is built from three column slices (``kun_shadow_array``),
+each of which holds 24 bits of every entry's code word. A slice takes the
+registered write lanes of the second stage (valid bit, index, one-hot select
+and its part of the code word), ``init_i``, the restore read indices, and the
+scrub pointer, check index, check result and write-back word. It registers
+its part of the old-value read, the restore read and the scrub read, so every
+slice output comes straight from a register and a slice can be laid out alone.
+The old-value registers of the slices form the code field of ``undo_wr_o``.
+The encoders, the first-write detection, the scrub decoder, the poison bits
+and the error report stay in ``kun_shadow``. The table gives the parameters of
+a slice.
+
+.. list-table:: Array slice parameters
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``SHADOW_CSRS``
+     - ``NUM_CSR`` (32)
+     - Listed CSRs, so the slice holds 63 + ``SHADOW_CSRS`` entries
+   * - ``SLICE_BASE``
+     - 0
+     - Lowest code-word bit held, 0, 24 or 48 in the shadow
+   * - ``SLICE_W``
+     - 24
+     - Code-word bits held
+
 In a rollback the PC is loaded from ``pc_i`` on ``pc_load_i`` (the count
 load), and the restore walk writes every entry on ``wr_i``, two per cycle,
 while both cores are halted. A restore write takes its lane ahead of a
