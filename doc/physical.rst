@@ -348,8 +348,8 @@ registers to the compare unit's input register.
 5 Layout
 ========
 
-The whole design is past the 40,000 cells that one layout takes, so
-``make pnr`` takes it unit by unit. The units were
+The whole design is past the 50,000 cells that one layout takes (section
+5.1), so ``make pnr`` takes it unit by unit. The units were
 chosen from the worst paths of section 4 among those under 40,000 cells
 (``kun_control``, ``kun_ingress`` and ``kun_policy``). ``kun_bus``, the other
 unit with paths in that list, is past 40,000 cells. Every unit port takes the
@@ -362,12 +362,13 @@ top-level overrides, for example
 ``make synth SIZES="SB_ENTRIES=32 SHADOW_CSRS=8 AXI_OUTSTANDING=4"``. A unit
 run takes the unit's own parameter names (``DEPTH`` and ``AXI_OUTSTANDING``
 of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
-``kun_shadow``). The smallest sizes a layout can use are 32 store-buffer
-entries, 3 shadow CSRs and 2 outstanding transactions. No reduced build has
-been synthesized, so its cell counts are not known. The signature unit
-(47,561 cells) and the checkpoint unit (52,356 cells) do not depend on these
-parameters, so even the smallest reduced design stays past 40,000 cells and
-is laid out unit by unit. The parameters shrink the store buffer, the shadow
+``kun_shadow`` and ``kun_checkpoint``). The smallest sizes a layout can use
+are 32 store-buffer entries, 3 shadow CSRs and 2 outstanding transactions. No
+reduced build of the whole design has been synthesized, so its cell counts are
+not known. The signature unit (47,561 cells) does not depend on these
+parameters, and the checkpoint unit keeps 56,550 cells at 3 shadow CSRs, so
+even the smallest reduced design stays past 40,000 cells and is laid out unit
+by unit. The parameters shrink the store buffer, the shadow, the checkpoint
 and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
@@ -420,3 +421,140 @@ after 2,168 buffers with the worst hold slack at -114.3 ps. The worst
 endpoints are registers loaded straight from input ports (``rec_i`` into
 ``u_count.rec_o``), where the 50 ps minimum input delay is shorter than the
 clock insertion delay of the placed tree.
+
+5.1 Layout Plan
+---------------
+
+A layout of 60,000 cells takes about 18 GB, and two layouts share the 24 GB
+of the layout machine, so every layout is kept under 50,000 cells. The store
+buffer, the shadow and the checkpoint stay past that at their smallest sizes
+(``kun_store_buffer`` 76,501 cells at ``DEPTH=32 AXI_OUTSTANDING=2``,
+``kun_checkpoint`` 56,550 cells at ``SHADOW_CSRS=3``), so each is laid out by
+its submodules. The shadow's entry array is split for this into three column
+slices (Units, section 4), each of which holds 24 bits of every entry's code
+word at the full 95 entries. The slices differ only in the constant that init
+loads, and each is laid out alone.
+
+The table gives the plan. Parameters not named in ``SIZES`` keep their
+defaults, and the cells are those of ``make synth UNIT=<module>
+SIZES="..."`` of the current RTL. ``CORE_UTILIZATION`` is lowered below the
+default of 40 where the core would otherwise leave a port bit less than about
+0.11 um of its perimeter, the pin spacing of the ``kun_ingress`` layout. These
+values are estimates from the synthesized area. None of these layouts has
+been run.
+
+.. list-table:: Layout plan, ``make pnr UNIT=<module> SIZES="..."``
+   :header-rows: 1
+   :widths: 24 34 14 12 16
+
+   * - Module
+     - ``SIZES``
+     - ``CORE_UTILIZATION``
+     - Port bits
+     - Cells
+   * - ``kun_shadow_array``
+     - none (bits 0 to 23)
+     - 40
+     - 431
+     - 32,342
+   * - ``kun_shadow_array``
+     - ``SLICE_BASE=24``
+     - 40
+     - 431
+     - 32,460
+   * - ``kun_shadow_array``
+     - ``SLICE_BASE=48``
+     - 40
+     - 431
+     - 32,309
+   * - ``kun_sb_lookup``
+     - ``DEPTH=32``
+     - 11
+     - 6,158
+     - 24,531
+   * - ``kun_sb_drain``
+     - ``DEPTH=32 AXI_OUTSTANDING=2``
+     - 9
+     - 6,188
+     - 25,599
+   * - ``kun_sb_wait``
+     - ``DEPTH=32``
+     - 40
+     - 1,518
+     - 5,615
+   * - ``kun_sb_epoch``
+     - ``DEPTH=32``
+     - 40
+     - 385
+     - 2,520
+   * - ``kun_ckpt_restore``
+     - none
+     - 40
+     - 3,297
+     - 31,489
+   * - ``kun_ckpt_banks``
+     - none
+     - 30
+     - 1,502
+     - 11,077, of which 32 are macros
+   * - ``kun_ckpt_mirror``
+     - none
+     - 40
+     - 728
+     - 10,292
+
+A module is synthesized with its submodules, so these layouts leave out the
+logic of each unit's own top module. The table gives its size, from the same
+``make synth`` run with ``SYNTH_BLACKBOXES`` naming the submodules. Such a
+run ends in an error when OpenROAD reads the netlist, so it gives no timing,
+and its cell count, from the Yosys statistics, includes one cell per black
+box.
+
+.. list-table:: Top-module logic outside the layouts
+   :header-rows: 1
+   :widths: 24 30 30 16
+
+   * - Unit
+     - ``SIZES``
+     - Black boxes
+     - Cells
+   * - ``kun_store_buffer``
+     - ``DEPTH=32 AXI_OUTSTANDING=2``
+     - ``kun_sb_lookup``, ``kun_sb_drain``, ``kun_sb_wait``, ``kun_sb_epoch``
+     - 21,641
+   * - ``kun_checkpoint``
+     - ``SHADOW_CSRS=3``
+     - ``kun_ckpt_banks``, ``kun_ckpt_mirror``, ``kun_ckpt_restore``
+     - 16,521
+   * - ``kun_shadow``
+     - none
+     - ``kun_shadow_array``
+     - 5,130
+
+In the store buffer that logic is the entry storage (address and byte-lane
+code words, strobe copies, epochs and entry state). The lookup, the drain and
+the wait read every entry through their ports, about 180 bits per entry, which
+gives the lookup and the drain some 6,000 port bits each at 32 entries. Their
+entry inputs come from registers of the top module, so the input delay of
+section 2 is a pessimistic stand-in for them. In the checkpoint it is the slot
+table, the store-count compares and the dirty and lane vectors, and in the
+shadow it is the two pipeline stages, the first-write detection, the PC, the
+scrub check and poison bits and the error report.
+
+The checkpoint's own logic can be laid out with the whole unit at half its
+slots. ``kun_checkpoint`` at ``SLOTS=4 SHADOW_CSRS=3`` synthesizes to 34,988
+cells with 2,528 port bits and takes the default ``CORE_UTILIZATION``.
+``SLOTS`` is a parameter of the unit and not of the top level, which always
+builds eight slots, so that layout has half the undo banks, slot registers and
+dirty vectors of the shipped unit.
+
+The shadow slices keep the timing of the unit. Every slice output is a
+register, and every slice input comes from a register of ``kun_shadow`` or
+from a unit port that fed the same logic before the split, so the port delays
+of section 2 stand in for the slice's neighbours as they do for a unit. The
+split was compared with the single-module shadow it replaced by simulating
+both side by side under random records, restore writes, init, PC loads and
+matching upsets in both arrays, 200,000 cycles at each of three seeds with
+the shipped 32 CSRs and two seeds with 3 CSRs, and no output differed. A
+Yosys induction proof (``equiv_induct``) of the two at 3 CSRs did not finish
+within 40 minutes, so the equivalence is not proved.
