@@ -443,6 +443,12 @@ default of 40 where the core would otherwise leave a port bit less than about
 values are estimates from the synthesized area. None of these layouts has
 been run.
 
+The flow does not count a change of ``SIZES`` as a change of its inputs, so a
+second run of the same module with other ``SIZES`` reuses the first run's
+netlist. The module's folders under ``build/pnr`` (``results``, ``logs``,
+``objects`` and ``reports``, each at ``asap7/<UNIT>/base``) must be removed
+between such runs, for example between the three slices of the shadow.
+
 .. list-table:: Layout plan, ``make pnr UNIT=<module> SIZES="..."``
    :header-rows: 1
    :widths: 24 34 14 12 16
