@@ -359,8 +359,13 @@ module kun_dcls_top
   logic                                                   restore_start;
   logic                                                   restore_done;
   kun_target_t                                            target;
+  kun_epoch_t                                             open_epoch;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
   logic               [  NUM_STALL-1:0]                   lead_stall;
+  logic                                                   bus_wr_soc_hold;
+  logic                                                   bus_wr_limit;
+  logic                                                   sb_verified_wait;
+  logic                                                   drain_held;
   logic                                                   sb_ecc_corrected;
   logic                                                   shadow_ecc_corrected;
   logic                                                   ckpt_ecc_corrected;
@@ -435,6 +440,11 @@ module kun_dcls_top
       .err_i           (err_log),
       .escalate_i      (escalate),
       .events_i        (events),
+      .drain_held_i    (drain_held),
+      .rollback_i      (rollback),
+      .target_i        (target),
+      .open_epoch_i    (open_epoch),
+      .epochs_i        (cb_used),
       .bank_pwr_i      (bank_pwr),
       .selftest_start_o(selftest_start),
       .selftest_busy_i (selftest_busy),
@@ -709,6 +719,7 @@ module kun_dcls_top
       .verified_o      (verified),
       .all_verified_o  (all_verified),
       .target_o        (target),
+      .open_epoch_o    (open_epoch),
       .restore_start_i (restore_start),
       .restore_done_o  (restore_done),
       .shadow_rd_idx_o (shadow_rd_idx),
@@ -763,7 +774,8 @@ module kun_dcls_top
       .taken_seq_o     (sb_taken_seq),
       .empty_o         (sb_empty),
       .err_o           (err_src[ERR_SRC_SB]),
-      .ecc_corrected_o (sb_ecc_corrected)
+      .ecc_corrected_o (sb_ecc_corrected),
+      .verified_wait_o (sb_verified_wait)
   );
 
   // ---------------------------------------------------------------------------
@@ -845,6 +857,8 @@ module kun_dcls_top
       .chk_rsp_o        (chk_rsp),
       .rd_idle_o        (bus_rd_idle),
       .wr_idle_o        (bus_wr_idle),
+      .wr_soc_hold_o    (bus_wr_soc_hold),
+      .wr_limit_o       (bus_wr_limit),
       .err_o            (err_src[ERR_SRC_BUS]),
       .m0f_axi_arid_o   (m0f_axi_arid_o),
       .m0f_axi_araddr_o (m0f_axi_araddr_o),
@@ -993,7 +1007,8 @@ module kun_dcls_top
     events.escalate       = escalate;
     events.replay_hit     = replay_hit;
     events.ecc_corrected  = |{sb_ecc_corrected, shadow_ecc_corrected, ckpt_ecc_corrected};
-    events.check_gated    = !check_clk_en;
+    // Scan test mode holds the gate open, so no cycle counts as gated then
+    events.check_gated    = !check_clk_en && !test_mode_i;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
       if (err_src[src].valid && (err_src[src].cause inside {ERR_REQ_FETCH, ERR_REQ_DATA, ERR_CRC,
                                                              ERR_WATCHDOG, ERR_REPLAY})) begin
@@ -1012,6 +1027,9 @@ module kun_dcls_top
       events.bank_active[slot] = (bank_pwr[slot] == PWR_ACTIVE);
     end
   end
+
+  // Drain held by the SoC, from flags registered in the bus and store buffer
+  assign drain_held = bus_wr_soc_hold || (bus_wr_limit && sb_verified_wait);
 
   // ---------------------------------------------------------------------------
   // Assertions
