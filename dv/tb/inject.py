@@ -22,20 +22,20 @@ SB_ADDRESS = "store buffer address"
 SB_LANE = "store buffer byte lane"
 UNDO = "undo word"
 
-# Internal state, below the top level. The store buffer's address code word
-# array is named as in its unit bench, and the undo words as in the
+# Internal state, below the top level. The shadow is named by its instance,
+# whose entries are read through ShadowWords. The store buffer's address code
+# word array is named as in its unit bench, and the undo words as in the
 # verification plan's injection sites, for undo bank s and lane l.
 STATE = {
-    SHADOW:     "u_shadow.entry_q",
+    SHADOW:     "u_shadow",
     SB_ADDRESS: "u_store_buffer.addr_code_q",
     SB_LANE:    "u_store_buffer.lane_code_q",
     UNDO:       "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q",
 }
 
-# Code word layouts: shadow entries and undo words are (72,64) words, buffer
-# addresses (44,37) words and buffer bytes (13,8) words, entry by entry
-SHADOW_ENTRIES = 95
-SHADOW_CODE_BITS = 72
+# Code word layouts: undo words are (72,64) words like the shadow entries,
+# buffer addresses (44,37) words and buffer bytes (13,8) words, entry by entry
+UNDO_CODE_BITS = 72
 SB_ENTRIES = 64
 SB_ADDRESS_BITS = 44
 SB_LANES = 8

@@ -22,8 +22,8 @@ from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, RESET_CYCLES, assert_reset, release_reset
 from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED, PORT_FIELDS,
                           RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES, SB_LANE,
-                          SB_LANE_BITS, SB_LANES, SHADOW, SHADOW_CODE_BITS, SHADOW_ENTRIES, STATE,
-                          UNDO, UNDO_BANKS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
+                          SB_LANE_BITS, SB_LANES, SHADOW, STATE, UNDO, UNDO_BANKS,
+                          UNDO_CODE_BITS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
                           now_cycle, record_errors, schedule, summary_line)
 from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
                             in_ranges, plain_stores)
@@ -31,6 +31,7 @@ from dv.tb.ref_model import RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)
 from dv.tb.rollback_corners import resolve
+from dv.tb.shadow_words import SHADOW_CODE_BITS, SHADOW_ENTRIES, ShadowWords
 
 INJECT_FILE = "inject.json"
 
@@ -72,6 +73,10 @@ def internal(name, **where):
 
 def word_of(handle, index, width):
     return int(handle.value) >> (index * width) & ((1 << width) - 1)
+
+
+def shadow_words():
+    return ShadowWords(internal(SHADOW), STATE[SHADOW])
 
 
 def beats_with_cycles(write_log):
@@ -442,18 +447,17 @@ class InjectCampaign(ModeProgram):
             entry = rng.randrange(SHADOW_ENTRIES)
             bit = rng.randrange(SHADOW_CODE_BITS)
             await FallingEdge(cocotb.top.clk_i)
-            words = internal(SHADOW)
-            words.value = int(words.value) ^ 1 << (entry * SHADOW_CODE_BITS + bit)
-            injection.upset_word = (STATE[SHADOW], entry, word_of(words, entry, SHADOW_CODE_BITS))
+            words = shadow_words()
+            injection.upset_word = (STATE[SHADOW], entry, words.flip(entry, 1 << bit))
             on_fire(f"shadow entry {entry} code bit {bit}", None)
             return
         if injection.group == UNDO:
             bank, lane, entry = await self.next_undo_word()
-            bit = rng.randrange(SHADOW_CODE_BITS)
+            bit = rng.randrange(UNDO_CODE_BITS)
             words = internal(UNDO, bank=bank, lane=lane)
-            words.value = int(words.value) ^ 1 << (entry * SHADOW_CODE_BITS + bit)
+            words.value = int(words.value) ^ 1 << (entry * UNDO_CODE_BITS + bit)
             path = STATE[UNDO].format(bank=bank, lane=lane)
-            injection.upset_word = (path, entry, word_of(words, entry, SHADOW_CODE_BITS))
+            injection.upset_word = (path, entry, word_of(words, entry, UNDO_CODE_BITS))
             on_fire(f"undo bank {bank} lane {lane} word {entry} code bit {bit}", None)
             return
         while True:
@@ -491,7 +495,7 @@ class InjectCampaign(ModeProgram):
                 difference = int(handle.value) ^ old
                 if difference:
                     low = (difference & -difference).bit_length() - 1
-                    return bank, lane, min(low // SHADOW_CODE_BITS, UNDO_WORDS - 1)
+                    return bank, lane, min(low // UNDO_CODE_BITS, UNDO_WORDS - 1)
 
     async def next_store_entry(self):
         """The entry that the leading core's next store takes: the only
@@ -610,12 +614,16 @@ class InjectCampaign(ModeProgram):
                                self.env.sets[0].image.write_log))
         if injection.upset_word is not None:
             path, entry, value = injection.upset_word
-            if word_of(resolve(cocotb.top, path), entry, SHADOW_CODE_BITS) != value:
+            if injection.group == SHADOW:
+                current, word = shadow_words().read(entry), f"entry {entry} of {path}"
+            else:
+                current = word_of(resolve(cocotb.top, path), entry, UNDO_CODE_BITS)
+                word = f"word {entry} of {path}"
+            if current != value:
                 return False
             if self.now() - injection.cycle < SHADOW_SETTLE:
                 return True
-            injection.notes.append(f"word {entry} of {path} still upset after {SHADOW_SETTLE} "
-                                   f"cycles")
+            injection.notes.append(f"{word} still upset after {SHADOW_SETTLE} cycles")
             injection.upset_word = None
         return False
 
