@@ -17,12 +17,13 @@ from dv.tb.env import CLOCK_PERIOD_PS, TbConfig, run_seed
 from dv.tb.lockstep import ATOMIC_ID, FLD_NONE, SRC_COMPARE, plain_stores
 from dv.tb.ref_model import (CTRL_SELFTEST, ERR_INFO_VALID, FAULT_HEALTHY, STATUS_ESCALATED,
                              STATUS_MODE, STATUS_SELFTEST_FAIL)
+from dv.tb.shadow_words import ShadowWords
 
 # Internal state that the injections deposit into, below the top level
 STATE = {
     "comparator field differences": "u_compare.diff_q",
     "store buffer byte code words": "u_store_buffer.lane_code_q",
-    "shadow entry code words":      "u_shadow.entry_q",
+    "shadow":                       "u_shadow",
 }
 
 # Layout of the store buffer's byte code words: entry, lane, (13,8) code
@@ -31,8 +32,7 @@ SB_LANES = 8
 SB_CODE_BITS = 13
 SB_ENTRY_BITS = SB_LANES * SB_CODE_BITS
 
-# Shadow entries are (72,64) code words, and listed CSR k is entry 63 + k
-SHADOW_CODE_BITS = 72
+# Listed CSR k is shadow entry 63 + k
 SHADOW_CSR_BASE = 63
 CSR_MSECCFG = 0x747
 
@@ -61,6 +61,10 @@ def internal(name):
     for part in STATE[name].split("."):
         handle = getattr(handle, part)
     return handle
+
+
+def shadow_words():
+    return ShadowWords(internal("shadow"), STATE["shadow"])
 
 
 # -----------------------------------------------------------------------------
@@ -521,8 +525,7 @@ class ShadowPoison(InjectionTest):
             return False
         entry = SHADOW_CSR_BASE + kt.CSR_LIST.index(CSR_MSECCFG)
         await FallingEdge(cocotb.top.clk_i)
-        words = internal("shadow entry code words")
-        words.value = int(words.value) ^ 0b101 << (entry * SHADOW_CODE_BITS)
+        shadow_words().flip(entry, 0b101)
         self.env.logger.info(f"bits 0 and 2 of shadow entry {entry} flipped at cycle "
                              f"{self.monitor.cycle}")
         return True

@@ -10,8 +10,8 @@ import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from cocotb_cover import (MASK64, PROMPT_CYCLES, SB_ENTRIES, SB_ENTRY_BITS, RollbackStart,
-                          SHADOW_CODE_BITS, SHADOW_CSR_BASE, CSR_MSECCFG, InjectionTest,
-                          ShadowPoison, StoreBufferEcc, internal)
+                          SHADOW_CSR_BASE, CSR_MSECCFG, InjectionTest, ShadowPoison,
+                          StoreBufferEcc, internal, shadow_words)
 from cocotb_lockstep import ERR_INFO_CHECKED, PROGRAM_CYCLES
 from cocotb_policy import FaultPlan, PolicyTest, RecordFault
 from cocotb_rollback import TEST_CYCLES
@@ -30,6 +30,7 @@ MODE_ROLLBACK = 2
 UNDO_WORDS = "u_checkpoint.u_banks.g_slot[{bank}].g_lane[{lane}].u_ram.g_flop.mem_q"
 UNDO_BANKS = 8
 UNDO_LANES = 2
+UNDO_CODE_BITS = 72
 
 # Paths from the environment for sites the verification plan does not list
 # yet, with the layouts given by the tests that use them
@@ -71,13 +72,6 @@ def flip_word(handle, index, width, mask):
         handle.value = int(handle.value) ^ mask << (index * width)
 
 
-def read_word(handle, index, width):
-    try:
-        return int(handle[index].value)
-    except (TypeError, IndexError, AttributeError):
-        return int(handle.value) >> (index * width) & ((1 << width) - 1)
-
-
 def flip_undo_entry(entry, mask):
     """The saved code word of one shadow entry in every slot and lane. The
     restore reads it only from the oldest unverified slot that saved it,
@@ -86,7 +80,7 @@ def flip_undo_entry(entry, mask):
     for bank in range(UNDO_BANKS):
         for lane in range(UNDO_LANES):
             handle = resolve(top, UNDO_WORDS.format(bank=bank, lane=lane))
-            flip_word(handle, entry, SHADOW_CODE_BITS, mask)
+            flip_word(handle, entry, UNDO_CODE_BITS, mask)
 
 
 def epoch_middle(trace, policy, step):
@@ -207,8 +201,7 @@ class EccShadowSingle(CorrectedTest):
         if not await self.until_position(len(self.trace.steps) // 5):
             return
         await FallingEdge(cocotb.top.clk_i)
-        words = internal("shadow entry code words")
-        flip_word(words, ENTRY_S0, SHADOW_CODE_BITS, SINGLE)
+        shadow_words().flip(ENTRY_S0, SINGLE)
         self.injected = f"bit 3 of shadow entry {ENTRY_S0} (s0) at cycle {self.now()}"
         self.env.logger.info(f"flipped {self.injected}")
 
@@ -225,12 +218,12 @@ class EccScrub(CorrectedTest):
         if not await self.until_position(len(self.trace.steps) // 10):
             return
         dut = cocotb.top
-        words = internal("shadow entry code words")
+        words = shadow_words()
         await FallingEdge(dut.clk_i)
-        original = read_word(words, ENTRY_MSECCFG, SHADOW_CODE_BITS)
+        original = words.read(ENTRY_MSECCFG)
         for number, bit in enumerate((2, 40)):
             await FallingEdge(dut.clk_i)
-            flip_word(words, ENTRY_MSECCFG, SHADOW_CODE_BITS, 1 << bit)
+            words.flip(ENTRY_MSECCFG, 1 << bit)
             flipped = self.now()
             self.env.logger.info(f"bit {bit} of shadow entry {ENTRY_MSECCFG} flipped at cycle "
                                  f"{flipped}")
@@ -241,7 +234,7 @@ class EccScrub(CorrectedTest):
                 self.errors.append(f"CNT_ECC never reached {number + 1} within {SCRUB_CYCLES} "
                                    f"cycles of upset {number + 1}")
                 return
-            repaired = read_word(words, ENTRY_MSECCFG, SHADOW_CODE_BITS)
+            repaired = words.read(ENTRY_MSECCFG)
             self.env.logger.info(f"CNT_ECC {number + 1} at cycle {self.now()}, "
                                  f"{self.now() - flipped} cycles after the upset, word "
                                  f"{'repaired' if repaired == original else 'not repaired'}")
