@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "shadow"))
 
 from ckpt_model import BOUNDARY, ERR, SIG_RESULT, TARGET, VERIFIED, encode, next_epoch  # noqa: E402
 from shadow_model import CSR_RESET, CSR_BASE, EPOCH_LANES, NUM_SHADOW, REC_LANES  # noqa: E402
+from tb.shadow_words import ShadowWords  # noqa: E402
 
 ENTRY_PC = 0x8000_0000
 MODE_ROLLBACK = 2
@@ -131,8 +132,7 @@ class Pair:
         return out
 
     def entry(self, idx):
-        flat = self.dut.u_shadow.entry_q.value.to_unsigned()
-        return (flat >> (72 * idx)) & ((1 << 72) - 1)
+        return ShadowWords(self.dut.u_shadow).read(idx)
 
 
 class Run:
