@@ -791,8 +791,11 @@ arrays in the table are public for this. The undo paths are given for slot
        read by the restore walk. The path exists only without
        ``KUN_SRAM_MACRO``.
    * - Shadow entry
-     - ``u_shadow.entry_q``, 95 code words of 72 bits, entry *k* at bits
-       [72\ *k*\ +71:72\ *k*\ ]. Listed CSR *n* is entry 63 + *n*.
+     - ``u_shadow.g_slice[j].u_array.entry_q`` for column slice *j* (0 to
+       2), 95 parts of 24 bits. Bit *b* of the 72-bit code word of entry *k*
+       is bit 24\ *k* + (*b* mod 24) of slice *b* div 24. Listed CSR *n* is
+       entry 63 + *n*. The tests read and flip whole entries through
+       ``ShadowWords`` in ``dv/tb/shadow_words.py``.
    * - Store-buffer address
      - ``u_store_buffer.addr_code_q``, 64 (44,37) code words, entry *e* at
        bits [44\ *e*\ +43:44\ *e*\ ].
