@@ -456,8 +456,12 @@ class InjectCampaign(ModeProgram):
             bit = rng.randrange(UNDO_CODE_BITS)
             words = internal(UNDO, bank=bank, lane=lane)
             words.value = int(words.value) ^ 1 << (entry * UNDO_CODE_BITS + bit)
+
+            # The deposit lands in the next ReadWrite phase, so a read now
+            # still gives the old word. The upset word is worked out instead.
             path = STATE[UNDO].format(bank=bank, lane=lane)
-            injection.upset_word = (path, entry, word_of(words, entry, UNDO_CODE_BITS))
+            upset = word_of(words, entry, UNDO_CODE_BITS) ^ 1 << bit
+            injection.upset_word = (path, entry, upset)
             on_fire(f"undo bank {bank} lane {lane} word {entry} code bit {bit}", None)
             return
         while True:
