@@ -281,6 +281,13 @@ been run or not been met, and what the tests cannot observe.
        entry or undo word to be corrected, written again or freed. An upset
        still present at a later restore is charged to the fault that caused
        that restore.
+   * - Upset-word wait in the ``make inject`` figures
+     - The figures of ``make inject`` were measured while the campaign kept
+       the word read just before its deposit had landed, which is the word
+       from before the upset. The wait therefore ended at once for an upset
+       that stayed, and ran the full 2,000 cycles for one that was
+       corrected. The upset word is now kept, and ``make inject`` has not
+       been run again since.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
