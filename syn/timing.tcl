@@ -8,8 +8,8 @@ load_design 1_synth.odb 1_synth.sdc
 
 set report_dir $::env(REPORTS_DIR)
 
-# Reset nets are not buffered before placement, so recovery and removal
-# checks are left to layout and only data pins are timed here.
+# Reset nets are not buffered before placement, so the summary and the
+# path reports time data pins only. Recovery and removal follow at the end.
 set sta_recovery_removal_checks_enabled 0
 
 # -----------------------------------------------------------------------------
@@ -47,3 +47,39 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
     [get_full_name [get_property $path_end endpoint]]]
 }
 close $paths
+
+# -----------------------------------------------------------------------------
+# Recovery and removal
+# -----------------------------------------------------------------------------
+
+# Only paths from the port rst_ni are reported. In a unit run it stands for
+# the synchronized reset and has an ideal driver, as a buffered tree would.
+# In the whole design it is a false path into the synchronizer, whose own
+# output drives every reset pin unbuffered until placement, so no figure is
+# given there.
+set sta_recovery_removal_checks_enabled 1
+set reset_port [get_ports -quiet rst_ni]
+
+set summary [open $report_dir/synth_summary.txt a]
+set paths [open $report_dir/synth_recovery.rpt w]
+foreach {check delay} {recovery max removal min} {
+  set path_end {}
+  if {[llength $reset_port]} {
+    set path_end [lindex [find_timing_paths -from $reset_port -path_delay $delay \
+                            -path_group asynchronous -group_path_count 1] 0]
+  }
+  if {$path_end == {}} {
+    puts $summary [format "%-10s not timed, no timed path from rst_ni" $check]
+    puts $paths "$check: no timed path from rst_ni"
+    continue
+  }
+  puts $summary [format "%-10s %.1f ps" $check [get_property $path_end slack]]
+  puts $paths "$check: [get_full_name [get_property $path_end endpoint]]"
+}
+close $summary
+close $paths
+
+if {[llength $reset_port]} {
+  report_checks -from $reset_port -path_delay min_max -path_group asynchronous \
+    -format full >> $report_dir/synth_recovery.rpt
+}
