@@ -1,0 +1,46 @@
+# =============================================================================
+# test_gate_sim.py
+# Mode 2 rollback on the netlist against Spike
+# =============================================================================
+
+import gate_build
+from top_build import Job, _read_results
+
+# The store-data mismatch is injected into the trailing core's request at
+# its port, so the run reads and drives top-level ports only. The reduced
+# netlist runs the same case as the reduced RTL build (Reduced Sizes).
+SKEW = 3
+SEED = 501
+CASE = "store_data"
+
+
+def job_for(sizes):
+    env = {"KUN_SKEW": SKEW, "KUN_CASE": CASE}
+    if "SHADOW_CSRS" in sizes:
+        raise ValueError("the restore checks expect every CSR in the shadow, so the netlist "
+                         "must keep SHADOW_CSRS at its default")
+    if not sizes:
+        return Job("cocotb_rollback", "RollbackMismatch", seed=SEED, env=env)
+    env.update({f"KUN_{name}": value for name, value in sizes.items()})
+    return Job("cocotb_reduced", "ReducedRollback", seed=SEED, env=env)
+
+
+def test_rollback_on_netlist():
+    job = job_for(gate_build.sizes())
+    runner, directory = gate_build.build_verilator()
+    run = directory / "run"
+    run.mkdir(exist_ok=True)
+    results = run / "results.xml"
+    results.unlink(missing_ok=True)
+    env = {key: str(value) for key, value in job.env.items()}
+    env["KUN_RUN_DIR"] = str(run)
+    try:
+        runner.test(test_module=job.module, hdl_toplevel=gate_build.TOP, testcase=job.testcase,
+                    seed=job.seed, build_dir=directory, test_dir=run,
+                    results_xml=str(results), extra_env=env,
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"],
+                    timescale=("1ns", "1ps"), log_file=run / "sim.log")
+    except (Exception, SystemExit):
+        pass
+    result = _read_results(job, results, run / "sim.log")
+    assert result.passed, f"{result.message} (log {result.log})"
