@@ -24,7 +24,7 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
 .PHONY: ci lint elab test test-unit test-top-landing top-build mutants
 .PHONY: test-top test-targets test-random test-lockstep test-rollback inject
-.PHONY: model formal mutants-list synth pnr clean
+.PHONY: model formal mutants-list synth pnr pnr-report gate-sim gate-reset clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
@@ -133,6 +133,25 @@ pnr:
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr finish
 	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
 	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json
+
+# One table of the finished layouts of UNITS (UNIT by default) in the flow's
+# work folder PNR_BUILD. A missing report or figure fails the target.
+PNR_BUILD ?= $(BUILD)/pnr
+UNITS     ?= $(UNIT)
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(UNITS)
+
+# Gate-level runs of the whole-design netlist of make synth, or of NETLIST.
+# SIZES names the sizes it was synthesized at.
+NETLIST   ?= $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_ENV   = KUN_GATE_NETLIST=$(abspath $(NETLIST)) KUN_GATE_SIZES="$(SIZES)"
+
+gate-sim:
+	$(GATE_ENV) $(PYTHON) -m pytest -q dv/gate/test_gate_sim.py
+
+gate-reset:
+	$(GATE_ENV) $(PYTHON) -m pytest -q dv/gate/test_gate_reset.py
 
 mutants-list:
 	$(PYTHON) dv/mutants/run_mutants.py --list

@@ -13,18 +13,26 @@ USAGE = "usage: pnr_report.py <flow work folder> <unit> [<unit> ...]"
 PLATFORM = "asap7"
 VARIANT = "base"
 ASYNC_GROUP = "asynchronous"
+
 # The metrics keep three decimals and the path reports two
 SLACK_TOLERANCE = 0.01
 
-DESIGN_AREA = re.compile(r"^Design area (\d+) um\^2 (\d+)% utilization\.$", re.M)
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
-PATH_GROUP = re.compile(r"^Path Group: (.+)$")
-CORNER = re.compile(r"^Corner: (\w+)$")
-SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)$")
+DESIGN_AREA = re.compile(r"^Design area \d+ um\^2 \d+% utilization\.$", re.M)
+PATH_FIELDS = {
+    "group": re.compile(r"^Path Group: (.+)$"),
+    "corner": re.compile(r"^Corner: (\w+)$"),
+    "slack": re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)$"),
+}
 
 
 class ReportError(Exception):
     pass
+
+
+# -----------------------------------------------------------------------------
+# Report readers
+# -----------------------------------------------------------------------------
 
 
 def read(path):
@@ -33,34 +41,44 @@ def read(path):
     return path.read_text(errors="replace")
 
 
+def read_json(path):
+    try:
+        return json.loads(read(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} is not JSON ({error})") from error
+
+
 def metric(metrics, name, path):
     if name not in metrics:
         raise ReportError(f"no {name} in {path}")
     return metrics[name]
 
 
-def group_paths(report, section, path):
-    """Slack and corner of the worst path of each path group, as the final
-    report lists them under one report_checks title."""
-    title = f"\nfinish report_checks -path_delay {section}\n"
+def group_paths(report, delay, path):
+    """Slack and corner of the worst path of each path group under one
+    report_checks title of the final report."""
+    title = f"\nfinish report_checks -path_delay {delay}\n"
     start = report.find(title)
     if start < 0:
-        raise ReportError(f"no report_checks -path_delay {section} in {path}")
+        raise ReportError(f"no report_checks -path_delay {delay} in {path}")
     body = report[start + len(title):].split("\n=====", 1)[0]
+
     groups = {}
     for block in body.split("Startpoint: ")[1:]:
         fields = {}
         for line in block.splitlines():
-            for name, pattern in (("group", PATH_GROUP), ("corner", CORNER), ("slack", SLACK)):
+            for name, pattern in PATH_FIELDS.items():
                 found = pattern.match(line)
                 if found and name not in fields:
                     fields[name] = found[1]
-        if len(fields) != 3:
-            raise ReportError(f"path without {set(('group', 'corner', 'slack')) - set(fields)} "
-                              f"under report_checks -path_delay {section} in {path}")
+        if len(fields) != len(PATH_FIELDS):
+            missing = ", ".join(sorted(set(PATH_FIELDS) - set(fields)))
+            raise ReportError(f"a path without {missing} under report_checks "
+                              f"-path_delay {delay} in {path}")
         groups[fields["group"]] = (float(fields["slack"]), fields["corner"])
+
     if not set(groups) - {ASYNC_GROUP}:
-        raise ReportError(f"no clock group under report_checks -path_delay {section} in {path}")
+        raise ReportError(f"no clock group under report_checks -path_delay {delay} in {path}")
     return groups
 
 
@@ -69,23 +87,28 @@ def worst(groups, clocked):
     return min(chosen) if chosen else None
 
 
+# The final report gives each group's worst path over both corners, so a
+# figure is shown with the corner it was found at.
 def shown(value):
     return "none" if value is None else f"{value[0]:+.2f} {value[1]}"
+
+
+# -----------------------------------------------------------------------------
+# One unit
+# -----------------------------------------------------------------------------
 
 
 def unit_figures(work, unit):
     logs = work / "logs" / PLATFORM / unit / VARIANT
     reports = work / "reports" / PLATFORM / unit / VARIANT
 
-    # Size
+    # Size, fill cells left out by the flow's count
     final_path = logs / "6_report.json"
-    final = json.loads(read(final_path))
+    final = read_json(final_path)
     cells = metric(final, "finish__design__instance__count__stdcell", final_path)
-    final_log_path = logs / "6_report.log"
-    areas = DESIGN_AREA.findall(read(final_log_path))
-    if not areas:
-        raise ReportError(f"no design area in {final_log_path}")
-    area, usage = areas[-1]
+    macros = metric(final, "finish__design__instance__count__macros", final_path)
+    area = metric(final, "finish__design__instance__area", final_path)
+    usage = metric(final, "finish__design__instance__utilization", final_path)
 
     # Timing, clock groups apart from the reset's recovery and removal
     finish_path = reports / "6_finish.rpt"
@@ -98,23 +121,24 @@ def unit_figures(work, unit):
             raise ReportError(f"{finish_path} gives {reported}, {final_path} {name} "
                               f"{final[name]}")
 
-    # Detailed routing. The route step stops at an unrouted net before it
-    # writes its database, so a written database means none is left.
+    # Detailed routing. The route step fails on an unrouted net, and it
+    # reports the design area only after that check has passed.
     route_path = logs / "5_2_route.json"
-    drc = metric(json.loads(read(route_path)), "detailedroute__route__drc_errors", route_path)
+    drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
     route_log_path = logs / "5_2_route.log"
     route_log = read(route_log_path)
     counts = VIOLATIONS.findall(route_log)
     if not counts or int(counts[-1]) != drc:
         raise ReportError(f"{route_log_path} does not end at the {drc} violations "
                           f"of {route_path}")
-    if "Design has unrouted nets" in route_log or "write_db" not in route_log.split("Complete detail routing")[-1]:
+    after_route = route_log[route_log.rfind("Number of violations"):]
+    if "Design has unrouted nets" in route_log or not DESIGN_AREA.search(after_route):
         raise ReportError(f"{route_log_path} does not pass the routed-design check")
 
     return {
         "unit": unit,
-        "cells": f"{cells:,}",
-        "area": f"{int(area):,} ({usage}%)",
+        "cells": f"{cells:,}" + (f" + {macros} macros" if macros else ""),
+        "area": f"{area:,.0f} ({usage * 100:.1f}%)",
         "setup": shown(worst(late, True)),
         "hold": shown(worst(early, True)),
         "drc": str(drc),
@@ -123,6 +147,10 @@ def unit_figures(work, unit):
         "removal": shown(worst(early, False)),
     }
 
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
 
 COLUMNS = (
     ("unit", "Unit"),
@@ -142,11 +170,12 @@ def main(argv):
         print(USAGE, file=sys.stderr)
         return 2
     work = Path(argv[1])
+
     rows, errors = [], []
     for unit in argv[2:]:
         try:
             rows.append(unit_figures(work, unit))
-        except (ReportError, ValueError) as error:
+        except (ReportError, ValueError, TypeError) as error:
             errors.append(f"{unit}: {error}")
 
     widths = {key: max([len(title)] + [len(row[key]) for row in rows]) for key, title in COLUMNS}
