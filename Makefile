@@ -128,6 +128,8 @@ synth:
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth CORNERS= RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  RUN_LOG_NAME_STEM=timing run
 	cat $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
+	test $$(grep -c -E '^(recovery|removal) +-?[0-9]+\.[0-9] ps$$' \
+	  $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt) -eq 2
 
 pnr:
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr finish

@@ -52,34 +52,43 @@ close $paths
 # Recovery and removal
 # -----------------------------------------------------------------------------
 
-# Only paths from the port rst_ni are reported. In a unit run it stands for
-# the synchronized reset and has an ideal driver, as a buffered tree would.
-# In the whole design it is a false path into the synchronizer, whose own
-# output drives every reset pin unbuffered until placement, so no figure is
-# given there.
+# The synchronized reset is timed from where it is launched. A unit takes it
+# on rst_ni, with the port delays and an ideal net. In the whole design
+# rst_ni is a false path, and the reset is launched by the synchronizer's
+# registers onto one net that reaches every reset pin unbuffered until
+# placement. That net is buffered here, in memory only, as placement will
+# buffer it. The figures above are taken before, and nothing is written.
 set sta_recovery_removal_checks_enabled 1
-set reset_port [get_ports -quiet rst_ni]
+
+if {$::env(DESIGN_NAME) eq "kun_dcls_top"} {
+  set reset_source [get_cells -quiet u_reset_sync.*]
+  set source_name "the reset synchronizer"
+  repair_design -pre_placement
+} else {
+  set reset_source [get_ports -quiet rst_ni]
+  set source_name "rst_ni"
+}
+if {![llength $reset_source]} {
+  error "no $source_name to time recovery and removal from"
+}
 
 set summary [open $report_dir/synth_summary.txt a]
 set paths [open $report_dir/synth_recovery.rpt w]
 foreach {check delay} {recovery max removal min} {
-  set path_end {}
-  if {[llength $reset_port]} {
-    set path_end [lindex [find_timing_paths -from $reset_port -path_delay $delay \
-                            -path_group asynchronous -group_path_count 1] 0]
-  }
+  set path_end [lindex [find_timing_paths -from $reset_source -path_delay $delay \
+                          -path_group asynchronous -group_path_count 1] 0]
   if {$path_end == {}} {
-    puts $summary [format "%-10s not timed, no timed path from rst_ni" $check]
-    puts $paths "$check: no timed path from rst_ni"
-    continue
+    close $summary
+    close $paths
+    error "no $check path from $source_name"
   }
   puts $summary [format "%-10s %.1f ps" $check [get_property $path_end slack]]
-  puts $paths "$check: [get_full_name [get_property $path_end endpoint]]"
+  puts $paths [format "%-10s %8.1f %s %s" $check [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
 }
 close $summary
 close $paths
 
-if {[llength $reset_port]} {
-  report_checks -from $reset_port -path_delay min_max -path_group asynchronous \
-    -format full >> $report_dir/synth_recovery.rpt
-}
+report_checks -from $reset_source -path_delay min_max -path_group asynchronous \
+  -format full >> $report_dir/synth_recovery.rpt
