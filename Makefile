@@ -145,9 +145,12 @@ pnr-report:
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(UNITS)
 
 # Gate-level runs of the whole-design netlist of make synth, or of NETLIST.
-# SIZES names the sizes it was synthesized at.
+# SIZES names the sizes it was synthesized at. GATE_SIM picks the simulator
+# of gate-sim, icarus or verilator.
 NETLIST   ?= $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
-GATE_ENV   = KUN_GATE_NETLIST=$(abspath $(NETLIST)) KUN_GATE_SIZES="$(SIZES)"
+GATE_SIM  ?= icarus
+GATE_ENV   = KUN_GATE_NETLIST=$(abspath $(NETLIST)) KUN_GATE_SIZES="$(SIZES)" \
+             KUN_GATE_SIM=$(GATE_SIM)
 
 gate-sim:
 	$(GATE_ENV) $(PYTHON) -m pytest -q dv/gate/test_gate_sim.py

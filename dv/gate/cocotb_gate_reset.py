@@ -45,6 +45,8 @@ def control_bits(dut):
                          layout.offset("valid")[0]))
         for name in ("dreq_ready_o", "freq_ready_o"):
             bits.append((prefix + name, getattr(dut, prefix + name), 0))
+        for line in range(kt.CORE_IRQ_W):
+            bits.append((f"{prefix}irq_o[{line}]", getattr(dut, prefix + "irq_o"), line))
     for master in ("m0", "m1"):
         for kind, names in AXI_CONTROL.items():
             for name in names:

@@ -113,7 +113,7 @@ class PortVerilator(Verilator):
         return commands
 
 
-def build_verilator(jobs=2):
+def build_verilator(jobs=3):
     directory = BUILD_DIR / "verilator"
     directory.mkdir(parents=True, exist_ok=True)
     ports = directory / "ports.vlt"
@@ -135,10 +135,10 @@ def build_verilator(jobs=2):
     return runner, directory
 
 
-def build_icarus():
+def build_icarus(name="icarus"):
     """The PDK's own cell models, whose tables keep X where a flop or gate
     cannot resolve it."""
-    directory = BUILD_DIR / "icarus"
+    directory = BUILD_DIR / name
     directory.mkdir(parents=True, exist_ok=True)
     cells = flow_home() / "platforms" / "asap7" / "verilog" / "stdcell"
     runner = Icarus()

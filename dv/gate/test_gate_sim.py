@@ -3,6 +3,8 @@
 # Mode 2 rollback on the netlist against Spike
 # =============================================================================
 
+import os
+
 import gate_build
 from top_build import Job, _read_results
 
@@ -25,9 +27,19 @@ def job_for(sizes):
     return Job("cocotb_reduced", "ReducedRollback", seed=SEED, env=env)
 
 
+def build(simulator, seed):
+    """The model and its plusargs. Icarus starts every flop at X, and
+    Verilator at a random value from the seed."""
+    if simulator == "icarus":
+        return gate_build.build_icarus("icarus_sim"), []
+    if simulator == "verilator":
+        return gate_build.build_verilator(), ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    raise ValueError(f"KUN_GATE_SIM is {simulator!r}, not icarus or verilator")
+
+
 def test_rollback_on_netlist():
     job = job_for(gate_build.sizes())
-    runner, directory = gate_build.build_verilator()
+    (runner, directory), plusargs = build(os.environ.get("KUN_GATE_SIM", "icarus"), job.seed)
     run = directory / "run"
     run.mkdir(exist_ok=True)
     results = run / "results.xml"
@@ -38,7 +50,7 @@ def test_rollback_on_netlist():
         runner.test(test_module=job.module, hdl_toplevel=gate_build.TOP, testcase=job.testcase,
                     seed=job.seed, build_dir=directory, test_dir=run,
                     results_xml=str(results), extra_env=env,
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"],
+                    plusargs=plusargs,
                     timescale=("1ns", "1ps"), log_file=run / "sim.log")
     except (Exception, SystemExit):
         pass
