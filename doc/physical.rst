@@ -35,13 +35,26 @@ and constraints as the whole design. Reports are written under ``build/``.
      - Flow synthesis (Yosys, ABC speed script), then OpenROAD timing of the
        netlist at the slow corner before placement
      - ``build/synth/reports/asap7/<UNIT>/base/``: ``synth_summary.txt``,
-       ``synth_paths.rpt``, ``synth_endpoints.txt``, ``synth_stat.txt``
+       ``synth_paths.rpt``, ``synth_endpoints.txt``, ``synth_recovery.rpt``,
+       ``synth_stat.txt``
    * - ``make pnr``
      - Flow from synthesis to finish: floorplan, placement, clock tree,
        global and detailed routing, extraction and final timing at the slow
        (WC) and fast (BC) corners
      - ``build/pnr/reports/asap7/<UNIT>/base/6_finish.rpt`` and the stage
        logs in ``build/pnr/logs/asap7/<UNIT>/base/``
+   * - ``make pnr-report``
+     - One line of figures per finished layout of ``UNITS`` (``UNIT`` unless
+       set) in the flow folder ``PNR_BUILD`` (``build/pnr`` unless set)
+     - Printed only
+   * - ``make gate-sim``
+     - A mode 2 rollback on the synthesized netlist in Icarus, against
+       Spike (section 6)
+     - ``build/gate/icarus_sim/run/``
+   * - ``make gate-reset``
+     - The synthesized netlist started from X in Icarus, checked for known
+       control outputs after reset (section 6)
+     - ``build/gate/icarus/run/``
 
 The slow corner is the SS library at 0.63 V and 100 C, and the fast corner is
 the FF library at 0.77 V and 25 C. The fakeram macros have one timing view,
@@ -70,15 +83,14 @@ The clock and every port but the clock are constrained as in the table.
      - Every output
    * - False path
      - every path
-     - From ``rst_ni``
+     - From ``rst_ni`` of the whole design
 
 The reset input asserts every flop asynchronously, and its release reaches the
-flops only through the reset synchronizer, whose output is timed. The paths
-from ``rst_ni`` are therefore false paths. The synchronized reset is not
-buffered before placement, so ``make synth`` checks setup on data pins only,
-and recovery and removal are checked by ``make pnr`` after the reset tree is
-buffered. In a unit run ``rst_ni`` is the synchronized reset, and the same
-false path leaves its recovery and removal to the whole-design layout.
+flops only through the reset synchronizer. In the whole design the paths from
+``rst_ni`` are false paths, and the synchronizer's output is timed. In a unit
+run ``rst_ni`` stands for that output, launched by the synchronizer's
+register, so it takes the input delays of the other inputs and the recovery
+and removal checks of the unit's flops apply to it.
 
 3 Synthesis
 ===========
@@ -225,6 +237,37 @@ checking-clock registers untimed.
      - 1,227
      - +608.3 ps
 
+The synchronized reset is timed last, for recovery and removal at the slow
+corner, and ``make synth`` fails unless ``synth_summary.txt`` gives both
+figures. A unit run times them from ``rst_ni``. In the whole design they are
+timed from the synchronizer's register, whose output reaches every reset pin
+on one unbuffered net before placement. ``repair_design`` therefore buffers
+the netlist in memory ahead of these two checks, as placement will. The setup
+figures are taken before that repair, and nothing is written after it. The
+table gives the runs made with this check.
+
+.. list-table:: Recovery and removal of the synchronized reset, ``make synth``
+   :header-rows: 1
+   :widths: 40 24 18 18
+
+   * - Run
+     - Start point
+     - Recovery
+     - Removal
+   * - Whole design, ``SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``
+     - ``u_reset_sync.sync_q``
+     - +1440.5 ps
+     - +219.2 ps
+   * - ``UNIT=kun_policy``
+     - ``rst_ni``
+     - +1231.5 ps
+     - +107.2 ps
+
+In the whole design the reset reaches the worst recovery endpoint
+(``u_bus.u_data0.u_read.ld_rsp_o[3]``) 317.4 ps after the clock edge, through
+the synchronizer's output gate and five levels of buffers. A unit run takes
+its reset at the 520 ps input delay with an ideal net.
+
 4 Worst Paths
 =============
 
@@ -363,8 +406,10 @@ top-level overrides, for example
 run takes the unit's own parameter names (``DEPTH`` and ``AXI_OUTSTANDING``
 of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
 ``kun_shadow``). The smallest sizes a layout can use are 32 store-buffer
-entries, 3 shadow CSRs and 2 outstanding transactions. No reduced build has
-been synthesized, so its cell counts are not known. The signature unit
+entries, 3 shadow CSRs and 2 outstanding transactions. The whole design with
+32 store-buffer entries, 4 outstanding transactions and every CSR in the
+shadow has 383,509 cells and a worst setup slack of +185.0 ps
+(``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
 (47,561 cells) and the checkpoint unit (52,356 cells) do not depend on these
 parameters, so even the smallest reduced design stays past 40,000 cells and
 is laid out unit by unit. The parameters shrink the store buffer, the shadow
@@ -420,3 +465,101 @@ after 2,168 buffers with the worst hold slack at -114.3 ps. The worst
 endpoints are registers loaded straight from input ports (``rec_i`` into
 ``u_count.rec_o``), where the 50 ps minimum input delay is shorter than the
 clock insertion delay of the placed tree.
+
+``make pnr-report`` prints one line per finished layout from the flow's own
+reports: standard cells and macros, cell area and utilization, the worst
+setup and hold slack of the clock groups, the router's DRC count, the
+unrouted nets, and the recovery and removal slack of the reset. The figures
+are read from ``6_report.json``, ``6_finish.rpt``, ``5_2_route.json`` and
+``5_2_route.log``, and the target fails when a file, a metric or a report
+section is missing. The final report gives the worst path of each group over
+both corners, so each slack is printed with the corner it was found at. The
+flow stops in detailed routing when a net is left unrouted, so a layout that
+reached the final report has none.
+
+6 Gate-Level Simulation
+=======================
+
+The netlist of ``make synth`` (``1_2_yosys.v``) is simulated at zero delay
+with the fakeram simulation models. Both targets run Icarus with the PDK's
+own cell models (typical corner, RVT), whose primitive tables keep X wherever
+a flop or gate cannot resolve it, so every flop and RAM word starts at X.
+``SIZES`` names the sizes that the netlist was synthesized at, and the test
+takes the same sizes. ``make gate-sim GATE_SIM=verilator`` builds the
+netlist in Verilator instead, with cell models made by Yosys from the
+Liberty functions and a model of the clock-gate cell. On the reduced netlist
+that build was stopped after 28 minutes in Verilator's front end, so no
+Verilator result is given.
+
+.. list-table:: Gate-level targets
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Check
+   * - ``make gate-sim``
+     - The directed store-data mismatch of the rollback tests in mode 2 at
+       skew 3 (seed 501) on a store-heavy program, against Spike, with the
+       same checks as the RTL run. At reduced sizes it is the reduced
+       rollback test, which also checks the size registers and the
+       outstanding-transaction limits.
+   * - ``make gate-reset``
+     - With every input idle, ``rst_ni`` is held low from time 0 for 8 cycles
+       and released. Every control output must read 0 or 1 in the last cycle
+       of reset and in each of the 200 cycles after it.
+
+The control outputs of ``make gate-reset`` are 45 bits: the fault pair, the
+APB ready, and for each core the halt request, drain, PC load and invalidate
+strobes of the restore port with the valid of each restore write lane, the
+data and fetch response valids, the two request readies and the interrupt
+lines, and every AXI valid and ready driven by the two masters.
+
+Only the reduced whole design has been synthesized in this flow, so the runs
+below take that netlist: 32 store-buffer entries, 4 outstanding transactions
+and every CSR in the shadow (383,509 cells). ``SHADOW_CSRS`` stays at its
+default because the testbench's restore checks expect the full CSR list. The
+full-size netlist has not been simulated. The commands were
+
+.. code-block:: sh
+
+   make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
+   make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
+   make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
+
+The table gives the results. The rollback run on the netlist matches the
+reduced RTL run of the same test (``ReducedRollback``, part of ``make test``)
+in every figure that the test logs.
+
+.. list-table:: Gate-level results, reduced sizes
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - ``make gate-reset``
+     - ``make gate-sim``
+   * - Result
+     - Pass, no control bit unknown
+     - Pass
+   * - Simulated time
+     - 363.7 ns (8 cycles of reset, 200 after)
+     - 2,472.5 ns (1,421 cycles)
+   * - Fault injected
+     - None
+     - Store data of step 203, cycle 378
+   * - Halt request, restore writes
+     - None
+     - Cycle 384, 95 writes from cycle 440 to 488
+   * - Resume
+     - None
+     - Cycles 489 to 492 at step 171, recovery latency 60 cycles
+   * - Peak writes and fetches outstanding
+     - None
+     - 4 and 3 (limit 4)
+   * - Wall time, build included
+     - 3 minutes
+     - 11 minutes
+
+To show that the reset check can fail, one copy of the netlist was given a
+fault flop without reset (``u_control.fault_hi_q`` with its reset pin tied
+high). ``make gate-reset NETLIST=<copy>`` failed with ``fault_o[1]`` at X in
+the last cycle of reset and after it.
