@@ -557,7 +557,7 @@ in every figure that the test logs.
      - 4 and 3 (limit 4)
    * - Wall time, build included
      - 3 minutes
-     - 11 minutes
+     - 9 minutes
 
 To show that the reset check can fail, one copy of the netlist was given a
 fault flop without reset (``u_control.fault_hi_q`` with its reset pin tied
