@@ -559,7 +559,25 @@ in every figure that the test logs.
      - 3 minutes
      - 9 minutes
 
-To show that the reset check can fail, one copy of the netlist was given a
-fault flop without reset (``u_control.fault_hi_q`` with its reset pin tied
-high). ``make gate-reset NETLIST=<copy>`` failed with ``fault_o[1]`` at X in
-the last cycle of reset and after it.
+To show that both checks can fail, each was run on a copy of the netlist with
+one planted fault. The table gives the faults and the first errors reported.
+The ``make gate-reset`` run failed. The ``make gate-sim`` run had logged 26
+errors against Spike by 1,082 ns and was stopped after 20 minutes, before it
+ended, because a run that does not finish its program waits for the test's
+limit of 300,000 cycles, which takes hours in Icarus.
+
+.. list-table:: Planted netlist faults
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Fault
+     - First error
+   * - ``make gate-reset``
+     - Reset pin of ``u_control.fault_hi_q`` tied high
+     - ``fault_o[1]`` at X in the last cycle of reset and after it
+   * - ``make gate-sim``
+     - Input of the inverter that drives the PC-load strobe tied high. The
+       netlist drives both cores' strobes from that inverter.
+     - No PC load with the invalidate at the entry restore of each core
+       (cycles 114 and 117), then a resume without PC load at cycle 491
