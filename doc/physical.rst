@@ -475,7 +475,9 @@ are read from ``6_report.json``, ``6_finish.rpt``, ``5_2_route.json`` and
 section is missing. The final report gives the worst path of each group over
 both corners, so each slack is printed with the corner it was found at. The
 flow stops in detailed routing when a net is left unrouted, so a layout that
-reached the final report has none.
+reached the final report has none. On a finished layout of ``kun_policy`` the
+worst hold path of the clock group and the removal path both lay at the slow
+corner, so the fast-corner hold slack is not in the flow's reports.
 
 6 Gate-Level Simulation
 =======================
