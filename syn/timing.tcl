@@ -8,8 +8,8 @@ load_design 1_synth.odb 1_synth.sdc
 
 set report_dir $::env(REPORTS_DIR)
 
-# Reset nets are not buffered before placement, so recovery and removal
-# checks are left to layout and only data pins are timed here.
+# Reset nets are not buffered before placement, so the summary and the
+# path reports time data pins only. Recovery and removal follow at the end.
 set sta_recovery_removal_checks_enabled 0
 
 # -----------------------------------------------------------------------------
@@ -47,3 +47,48 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
     [get_full_name [get_property $path_end endpoint]]]
 }
 close $paths
+
+# -----------------------------------------------------------------------------
+# Recovery and removal
+# -----------------------------------------------------------------------------
+
+# The synchronized reset is timed from where it is launched. A unit takes it
+# on rst_ni, with the port delays and an ideal net. In the whole design
+# rst_ni is a false path, and the reset is launched by the synchronizer's
+# registers onto one net that reaches every reset pin unbuffered until
+# placement. That net is buffered here, in memory only, as placement will
+# buffer it. The figures above are taken before, and nothing is written.
+set sta_recovery_removal_checks_enabled 1
+
+if {$::env(DESIGN_NAME) eq "kun_dcls_top"} {
+  set reset_source [get_cells -quiet u_reset_sync.*]
+  set source_name "the reset synchronizer"
+  repair_design -pre_placement
+} else {
+  set reset_source [get_ports -quiet rst_ni]
+  set source_name "rst_ni"
+}
+if {![llength $reset_source]} {
+  error "no $source_name to time recovery and removal from"
+}
+
+set summary [open $report_dir/synth_summary.txt a]
+set paths [open $report_dir/synth_recovery.rpt w]
+foreach {check delay} {recovery max removal min} {
+  set path_end [lindex [find_timing_paths -from $reset_source -path_delay $delay \
+                          -path_group asynchronous -group_path_count 1] 0]
+  if {$path_end == {}} {
+    close $summary
+    close $paths
+    error "no $check path from $source_name"
+  }
+  puts $summary [format "%-10s %.1f ps" $check [get_property $path_end slack]]
+  puts $paths [format "%-10s %8.1f %s %s" $check [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+close $summary
+close $paths
+
+report_checks -from $reset_source -path_delay min_max -path_group asynchronous \
+  -format full >> $report_dir/synth_recovery.rpt
