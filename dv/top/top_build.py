@@ -15,6 +15,7 @@ from pathlib import Path
 import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
+from dv.coverage import instrument
 from dv.tb.cover import COVER_FILE
 
 REPO = Path(__file__).resolve().parents[2]
@@ -57,6 +58,11 @@ BUILD_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
 ]
+
+# Line coverage is on in the test builds, and every run writes its own
+# coverage file, which make coverage merges
+if instrument.enabled():
+    BUILD_ARGS += instrument.BUILD_ARGS
 
 
 # -----------------------------------------------------------------------------
@@ -225,9 +231,13 @@ def _run(job, runner):
     directory.mkdir(parents=True, exist_ok=True)
     results = directory / "results.xml"
     log = directory / "sim.log"
-    for stale in (results, directory / COVER_FILE):
+    coverage = instrument.data_file(results, directory)
+    for stale in (results, directory / COVER_FILE, coverage):
         if stale.exists():
             stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"]
+    if instrument.enabled():
+        plusargs.append(instrument.plusarg(coverage))
     env = {key: str(value) for key, value in job.env.items()}
     env["KUN_RUN_DIR"] = str(directory)
     env.update({f"KUN_{key}": str(value) for key, value in CONFIGS[job.config].items()})
@@ -242,7 +252,7 @@ def _run(job, runner):
             test_dir=directory,
             results_xml=str(results),
             extra_env=env,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"],
+            plusargs=plusargs,
             timescale=("1ns", "1ps"),
             log_file=log,
         )
