@@ -8,6 +8,8 @@ gate
 cover
 
 [options]
+# A run that outlasts this many seconds ends as a time-out and fails
+timeout 1800
 gate: mode prove
 gate: depth 1
 cover: mode cover

@@ -9,6 +9,8 @@ ghost
 cover
 
 [options]
+# A run that outlasts this many seconds ends as a time-out and fails
+timeout 1800
 prove: mode prove
 ghost: mode prove
 ghost: depth 1
