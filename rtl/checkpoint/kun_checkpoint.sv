@@ -703,6 +703,37 @@ module kun_checkpoint
   // The forced post-rollback boundary is never deferred for want of a slot
   `KUN_ASSERT(slot_ready_after_restore, restore_done |=> slot_ready_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // The first boundary after a restore closes the target slot and opens the
+  // one above it
+  logic  forced_owed_q;
+  slot_t forced_head_q;
+  slot_t forced_above;
+  logic  forced_placed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_owed_q <= 1'b0;
+      forced_head_q <= '0;
+    end else begin
+      forced_head_q <= head_q;
+      if (entry_i || restore_start_i || boundary_i.valid) begin
+        forced_owed_q <= 1'b0;
+      end else if (restore_done) begin
+        forced_owed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign forced_above = forced_head_q + 1'b1;
+  assign forced_placed = (state_q[forced_head_q] == SLOT_CLOSED) &&
+      (state_q[forced_above] == SLOT_OPEN) && (open_q == forced_above) &&
+      (head_q == forced_head_q);
+
+  `KUN_ASSERT(forced_boundary_above_target, (forced_owed_q && boundary_i.valid) |=> forced_placed,
+              clk_i, rst_ni)
+`endif
+
   // The store buffer retags a late boundary's stores in the cycle after the
   // boundary, so the epoch that boundary closes must not verify before the
   // cycle after that.

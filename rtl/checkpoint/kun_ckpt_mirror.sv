@@ -345,6 +345,18 @@ module kun_ckpt_mirror
   `KUN_ASSERT(restore_instret_step_max, restore_instret_step_q <= 2'd2, clk_i, rst_ni)
   `KUN_ASSERT(sent_low_ones_exact, sent_low_ones_q == (&sent_q[HALF-1:0]), clk_i, rst_ni)
 
+  // Split sums against the whole 64-bit sums, as the split-carry proof holds them
+  `KUN_ASSERT(free_count_whole, free_count == free_q + XLEN'(free_run_q), clk_i, rst_ni)
+  `KUN_ASSERT(mcycle_count_whole, mcycle_count == mcycle_q + XLEN'(mcycle_step_q), clk_i, rst_ni)
+  `KUN_ASSERT(sent_whole, mcycle_o == sent_q + XLEN'(sent_step_q), clk_i, rst_ni)
+  `KUN_ASSERT(restore_instret_whole,
+              restore_instret == restore_instret_q + XLEN'(restore_instret_step_q), clk_i, rst_ni)
+  `KUN_ASSERT(save_instret_step_max, save_instret_step_q <= 2'd2, clk_i, rst_ni)
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_step
+    `KUN_ASSERT(slot_instret_step_max, slot_instret_step_q[slot] <= 2'd2, clk_i, rst_ni)
+  end
+
 `ifndef SYNTHESIS
   // Checker copies of the whole sums
   logic [SLOT_IDX_W-1:0] check_slot;
