@@ -45,14 +45,26 @@ def table(rows):
     return "\n".join(lines)
 
 
-def check(sim_pool, capsys, required, modes, output):
+# Title ending of the known issues' tables of points that only the runs
+# outside the per-landing set reach
+LANDING = " left to the full set"
+
+
+def check(sim_pool, capsys, request, required, modes, output):
     """Prints and writes the table of the required points and fails for a
     point neither hit nor listed with its reason, and for a listed one that
-    was hit."""
+    was hit. A per-landing session, which leaves the tests marked full out,
+    also accepts the points listed as reached only by those tests."""
     if not sim_pool.jobs:
         pytest.fail("no simulation ran in this session, so there are no cover points to merge")
     hits, runs, failed, silent = merge(sim_pool)
-    waived = waived_points(KNOWN_ISSUES.read_text(), modes)
+    text = KNOWN_ISSUES.read_text()
+    waived = waived_points(text, modes)
+    left = waived_points(text, modes + LANDING)
+    landing = bool(request.config.full_only)
+    if landing:
+        twice = sorted(set(waived) & set(left))
+        waived.update(left)
 
     rows = [("Point", "Modes", "Runs", "Hits", "First run", "State")]
     missing, stale = [], []
@@ -87,7 +99,16 @@ def check(sim_pool, capsys, required, modes, output):
         problems.append(f"cover points not reached and not listed in the known issues: {missing}")
     if stale:
         problems.append(f"cover points listed as not reached in the known issues but hit: {stale}")
-    unknown = sorted(set(waived) - set(required))
+    if landing and twice:
+        problems.append(f"the known issues list cover points {twice} as never reached and as "
+                        f"reached outside the per-landing set")
+    if not landing:
+        unhit = sorted(name for name in left if name in required
+                       and not counts(hits, *required[name]))
+        if unhit:
+            problems.append(f"cover points listed as reached outside the per-landing set were "
+                            f"not reached: {unhit}")
+    unknown = sorted((set(waived) | set(left)) - set(required))
     if unknown:
         problems.append(f"the known issues list unknown cover points {unknown}")
     empty = sorted(name for name, reason in waived.items() if not reason)
@@ -99,16 +120,11 @@ def check(sim_pool, capsys, required, modes, output):
         pytest.fail("\n".join(problems), pytrace=False)
 
 
-MERGE = "cover-point merge, needs every run of the full set"
-
-
-@pytest.mark.full(MERGE)
 @pytest.mark.merge_last
-def test_cover_points(sim_pool, capsys):
-    check(sim_pool, capsys, REQUIRED, "modes 0 and 1", TABLE_FILE)
+def test_cover_points(sim_pool, capsys, request):
+    check(sim_pool, capsys, request, REQUIRED, "modes 0 and 1", TABLE_FILE)
 
 
-@pytest.mark.full(MERGE)
 @pytest.mark.merge_last
-def test_cover_points_rollback(sim_pool, capsys):
-    check(sim_pool, capsys, REQUIRED_ROLLBACK, "mode 2", ROLLBACK_TABLE_FILE)
+def test_cover_points_rollback(sim_pool, capsys, request):
+    check(sim_pool, capsys, request, REQUIRED_ROLLBACK, "mode 2", ROLLBACK_TABLE_FILE)
