@@ -145,12 +145,39 @@ def draw(unit, count, test):
 # -----------------------------------------------------------------------------
 
 EQY_MARK = "equivalent:"
+
+# Both views are read with SYNTHESIS defined, so checker code is left out as
+# it is in synthesis.
+READ = "read_slang -D SYNTHESIS --top {top} --unroll-limit=1000000 -I {root}/rtl/lib {files}"
+
+# First a single Yosys run: the two flattened views are matched by name and
+# each matched signal is proved equal by SAT over a few cycles and by
+# induction. Only when that leaves a signal unproved does eqy run.
+EQUIV_SCRIPT = """{gold_read}
+prep -flatten -top {top}
+memory_map
+async2sync
+design -stash gold
+{gate_read}
+prep -flatten -top {top}
+memory_map
+async2sync
+design -stash gate
+design -copy-from gold -as gold {top}
+design -copy-from gate -as gate {top}
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 4
+equiv_induct -seq 4
+equiv_status -assert
+"""
+
 EQY_SCRIPT = """[gold]
-read_slang --top {top} --unroll-limit=1000000 -I {gold}/rtl/lib {gold_files}
+{gold_read}
 prep -top {top}
 
 [gate]
-read_slang --top {top} --unroll-limit=1000000 -I {gate}/rtl/lib {gate_files}
+{gate_read}
 prep -top {top}
 
 [strategy sat]
@@ -160,7 +187,8 @@ depth 2
 
 
 def prove_equivalent(row, copy, jobs):
-    """Run eqy on the unit's synthesis view, original against mutant."""
+    """Prove the unit's synthesis views equal, original against mutant:
+    Yosys equiv first, then eqy for what it leaves."""
     unit = row["unit"]
     top = f"kun_{unit}"
     listing = ROOT / "rtl" / unit / f"{top}.f"
@@ -172,12 +200,19 @@ def prove_equivalent(row, copy, jobs):
                   if line.strip().endswith(".sv")]
     else:
         files.append(f"rtl/{unit}/{top}.sv")
-    script = EQY_SCRIPT.format(top=top, gold=ROOT, gate=copy,
-                               gold_files=" ".join(str(ROOT / name) for name in files),
-                               gate_files=" ".join(str(copy / name) for name in files))
+    reads = {name: READ.format(top=top, root=root, files=" ".join(str(root / file) for file in files))
+             for name, root in (("gold_read", ROOT), ("gate_read", copy))}
     work = copy / "eqy"
     work.mkdir(exist_ok=True)
-    (work / "mutant.eqy").write_text(script)
+    (work / "mutant.ys").write_text(EQUIV_SCRIPT.format(top=top, **reads))
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "-s", "mutant.ys"], cwd=work,
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "timeout", ""
+    if result.returncode == 0:
+        return "equivalent", "proved by yosys equiv_simple and equiv_induct"
+    (work / "mutant.eqy").write_text(EQY_SCRIPT.format(top=top, **reads))
     try:
         result = subprocess.run(["eqy", "-j", str(jobs), "-f", "mutant.eqy", "-d", "run"], cwd=work,
                                 capture_output=True, text=True, timeout=TIMEOUT_S)
