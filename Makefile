@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, elaboration, tests, models and mutants
+# Lint, elaboration, tests, coverage, formal, models and mutants
 # =============================================================================
 
 TOP        := kun_dcls_top
@@ -22,24 +22,22 @@ REDUCED_READ = read_slang --top $(TOP) --unroll-limit=1000000 $(addprefix -G ,$(
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top-landing top-build mutants
+.PHONY: ci lint elab test test-unit test-top-landing top-build mutants coverage formal
 .PHONY: test-top test-targets test-random test-lockstep test-rollback inject
-.PHONY: model formal mutants-list synth pnr clean
+.PHONY: model mutants-list synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
 # -----------------------------------------------------------------------------
 
 # Two stages of concurrent targets, each target's output held until it ends.
-# Lint, elaboration and the top-level builds run beside the mutant pool, and
-# the unit tests fill the cores that the long top-level runs leave idle.
-# A mutant that overruns its 30-minute wall-clock limit fails the run. In a
-# make ci JOBS=8 on a loaded machine the longest row, an eqy proof, took 13
-# minutes and the longest simulated row 10, with both top-level builds in the
-# stage.
+# Lint, elaboration and the top-level builds run beside the mutant pool. The
+# formal runs and the unit tests then fill the cores that the long top-level
+# runs leave idle, and the coverage merge follows the tests. A mutant that
+# overruns its 30-minute wall-clock limit fails the run.
 ci:
 	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
-	$(MAKE) --no-print-directory -j -Otarget test-unit test-top-landing
+	$(MAKE) --no-print-directory -j -Otarget formal coverage
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
@@ -69,6 +67,40 @@ top-build:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(JOBS)
+
+# Every test build has Verilator line coverage on, and every run writes a
+# coverage file into its own folder. The merge takes rtl/ only, applies the
+# exclusions, each with its reason, and fails below 90% of the lines or of
+# the branches of the whole design.
+COVERAGE_GOAL := 90
+coverage: test
+	$(PYTHON) dv/coverage/report.py --goal $(COVERAGE_GOAL)
+
+# Each sby run fails on a counterexample, an unreached cover, an undecided
+# proof, an error or its time-out. The cover runs show that the environment
+# of each proof reaches the cases it is about. JOBS runs go at once.
+FORMAL_RUNS := sb_gate ckpt_cover ckpt_stack ckpt_ghost sb_cover split_carry
+CKPT_SBY    := dv/unit/checkpoint/formal/ckpt_stack.sby
+SB_SBY      := dv/formal/sb_gate.sby
+
+formal:
+	$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(addprefix formal-,$(FORMAL_RUNS))
+
+formal-ckpt_stack formal-ckpt_ghost formal-ckpt_cover formal-sb_gate formal-sb_cover formal-split_carry: formal-%:
+	mkdir -p $(BUILD)/formal
+	sby -f $(SBY_$*) -d $(BUILD)/formal/$* $(TASK_$*)
+
+SBY_ckpt_stack  := $(CKPT_SBY)
+SBY_ckpt_ghost  := $(CKPT_SBY)
+SBY_ckpt_cover  := $(CKPT_SBY)
+SBY_sb_gate     := $(SB_SBY)
+SBY_sb_cover    := $(SB_SBY)
+SBY_split_carry := dv/formal/split_carry.sby
+TASK_ckpt_stack := prove
+TASK_ckpt_ghost := ghost
+TASK_ckpt_cover := cover
+TASK_sb_gate    := gate
+TASK_sb_cover   := cover
 
 # -----------------------------------------------------------------------------
 # Outside the per-landing run
@@ -103,18 +135,6 @@ test-rollback:
 inject:
 	KUN_TARGET="make inject" KUN_TOP_JOBS=$(JOBS) KUN_INJECT_FULL=1 \
 	  $(PYTHON) -m pytest -q dv/top/test_inject.py
-
-# Each sby run fails on a counterexample, an unreached cover or an undecided
-# proof. The cover runs show that the environment of each proof reaches the
-# cases it is about.
-formal:
-	mkdir -p $(BUILD)/formal
-	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_stack prove
-	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_ghost ghost
-	sby -f dv/unit/checkpoint/formal/ckpt_stack.sby -d $(BUILD)/formal/ckpt_cover cover
-	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_gate gate
-	sby -f dv/formal/sb_gate.sby -d $(BUILD)/formal/sb_cover cover
-	sby -f dv/formal/split_carry.sby -d $(BUILD)/formal/split_carry
 
 # The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
 # module that synth and pnr take, the whole design by default.
