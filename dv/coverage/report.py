@@ -301,6 +301,10 @@ def main():
     print(f"Unreached lines and branches and the exclusions are in {OUT.relative_to(REPO)}/"
           f"unreached.txt")
     problems = []
+    folders = sorted({path.parent.name for path in (REPO / "rtl").glob("*/*.sv")})
+    silent = [folder for folder in folders if folder not in units]
+    if silent:
+        problems.append(f"no coverage point in rtl/ folders {silent}")
     unused = [exclusion for exclusion in exclusions if not exclusion.used]
     for exclusion in unused:
         problems.append(f"exclusion takes out no point: {exclusion.kind} {exclusion.files} "
