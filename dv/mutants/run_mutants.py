@@ -211,7 +211,7 @@ def prove_equivalent(row, copy, jobs):
     except subprocess.TimeoutExpired:
         return "timeout", ""
     if result.returncode == 0:
-        return "equivalent", "proved by yosys equiv_simple and equiv_induct"
+        return "equivalent", "by yosys equiv"
     (work / "mutant.eqy").write_text(EQY_SCRIPT.format(top=top, **reads))
     try:
         result = subprocess.run(["eqy", "-j", str(jobs), "-f", "mutant.eqy", "-d", "run"], cwd=work,
@@ -220,7 +220,7 @@ def prove_equivalent(row, copy, jobs):
         return "timeout", ""
     tail = (result.stdout + result.stderr)[-3000:]
     if result.returncode == 0 and "Successfully proved" in result.stdout:
-        return "equivalent", tail
+        return "equivalent", "by eqy"
     return "not-proved", tail
 
 
@@ -293,8 +293,9 @@ def run_ci(jobs, only=None):
                 waived += 1
             elif verdict not in ("killed", "equivalent"):
                 failures += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status:<11} {seconds:5.0f} s",
-                  flush=True)
+            prover = f" {tail}" if status == "equivalent" else ""
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['operator']:<16} {status:<11} "
+                  f"{seconds:5.0f} s{prover}", flush=True)
             if status not in ("killed", "waived", "equivalent"):
                 print(tail)
     if waived > 2:

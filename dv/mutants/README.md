@@ -20,5 +20,12 @@ test fails, including by a cycle watchdog. A survivor fails the run unless its
 `waiver` column gives the reason (at most two waivers), and a build error or a
 wall-clock time-out counts as a failure, not a kill.
 
-The rows start longest first (the eqy proofs, then the units with the longest
-tests) and are reported in table order with the seconds each took.
+A row whose `waiver` column starts with `equivalent:` is not simulated. The
+original unit and the mutant copy are both read with `SYNTHESIS` defined, so
+checker code is left out, and Yosys first proves the two flattened views equal
+with `equiv_simple` and `equiv_induct`. Only when that leaves a signal
+unproved does eqy run on the same views. A row that neither proves fails the
+run, and so does a row whose line is gone.
+
+The rows start longest first (the equivalence rows, then the units with the
+longest tests) and are reported in table order with the seconds each took.
