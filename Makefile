@@ -34,10 +34,16 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # Lint, elaboration and the top-level builds run beside the mutant pool. The
 # formal runs and the unit tests then fill the cores that the long top-level
 # runs leave idle, and the coverage merge follows the tests. A mutant that
-# overruns its 30-minute wall-clock limit fails the run.
+# overruns its 30-minute wall-clock limit fails the run. Each stage keeps
+# going past a failed target, so one run reports every failure of its stage.
+#
+# The tests of the second stage run at a lower priority than the formal runs.
+# Each sby run has a wall-clock time-out and the simulations have none, so the
+# proofs take the cores first and the tests take what is left.
+TEST_NICE ?=
 ci:
-	$(MAKE) --no-print-directory -j -Otarget lint elab mutants top-build
-	$(MAKE) --no-print-directory -j -Otarget formal coverage
+	$(MAKE) --no-print-directory -k -j -Otarget lint elab mutants top-build
+	$(MAKE) --no-print-directory -k -j -Otarget formal coverage TEST_NICE="nice -n 10"
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
@@ -55,12 +61,12 @@ elab:
 test: test-unit test-top-landing
 
 test-unit:
-	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv/unit
+	$(TEST_NICE) $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv/unit
 
-# Top-level tests marked full (the long sweeps and the cover-point merge) are
+# Top-level tests marked full (the long sweeps and the split-mode lock runs) are
 # left out and listed at the end of the run and in build/top/full_only.txt.
 test-top-landing:
-	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q -m "not full" dv/top
+	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) $(TEST_NICE) $(PYTHON) -m pytest -q -m "not full" dv/top
 
 top-build:
 	KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m dv.top.top_build
