@@ -376,6 +376,12 @@ async def test_pstrb_byte_writes(dut):
     await apb.write(0x040, 0x0000_0003, strb=0x1)
     assert await apb.read(0x040) == 0x0005_0003
 
+    # Interrupt enable, held by a write that leaves out its byte lane
+    await apb.write(0x014, 0x0000_0001, strb=0x1)
+    await apb.write(0x014, 0x0000_0000, strb=0xE)
+    assert await apb.read(0x014) == 0x0000_0001
+    assert cfg_fields(dut)["irq_bus_err_en"] == 1
+
 
 @cocotb.test()
 async def test_cfg_outputs(dut):
