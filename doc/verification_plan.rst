@@ -14,12 +14,11 @@ mode, detection-only lockstep and lockstep with rollback are built and tested
 at the top level, and the tests that fail are listed in the known issues.
 
 CI runs ``make ci``, which runs lint (Verilator and slang), elaboration, the
-mutant run, every unit test and the per-landing set of top-level tests. The
-long top-level sweeps and the cover-point merge run in ``make test-top`` and in
-their own targets outside CI (section 2.12). The Murphi models (``make
-model``) and the formal proof (``make formal``) run outside CI. The cover points
-of every mode are collected in every top-level run and merged by ``make
-test-top`` (section 3). Line and branch coverage is not yet measured.
+mutant run, the formal proofs (section 6), every unit test, the per-landing
+set of top-level tests with the merge of their cover points (section 3), and
+line and branch coverage of the RTL over those tests (section 9). The long
+top-level sweeps run in ``make test-top`` and in their own targets outside CI
+(section 2.12), and so do the Murphi models (``make model``).
 
 1 Testbench
 ===========
@@ -1191,8 +1190,7 @@ must be recovered or masked. The two campaigns are given in the table.
        run), because a fault that escalates starts the program again. The
        run also fails with fewer than 1,000 faults fired. It took 9,763 s of
        CPU time, two runs at a time on a machine shared with other work,
-       and its longest run (lock at skew 3) took 1,049 s. On 8 cores that
-       comes to about 25 minutes, which has not been measured.
+       and its longest run (lock at skew 3) took 1,049 s.
 
 2.12 Test Sets
 --------------
@@ -1213,10 +1211,11 @@ on any failing test. The targets and what they run are given in the table.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``, 108 tests
+     - Every unit test in ``dv/unit``, 112 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 245 tests in 261 runs
+     - Every top-level test not marked ``full``, 247 tests in 261 runs, and
+       the cover-point merge of those runs
      - CI
    * - ``make test-top``
      - Every top-level test, 272 tests in 283 runs, and the cover-point merge
@@ -1264,9 +1263,6 @@ of them runs in ``make test-top`` as well as in the target named.
    * - ``test_lockstep.py``: BracketedDeviceStore
      - 73,000 cycles, the longest directed run
      - ``make test-lockstep``
-   * - ``test_cover_points.py``: both merges
-     - The merge needs every run of the full set
-     - ``make test-top``
 
 The per-landing set keeps a fixed part of each sweep. It runs the 13 other
 programs of the target sweep at skews 1 and 4, store_loop and csr among them,
@@ -1277,228 +1273,75 @@ and the 48 faults of the injection subset. Skews 1 to 4 and modes 0, 1 and
 
 Every top-level run writes its simulated cycles and its wall and CPU time to
 ``timing.json`` in its run folder, and each session lists them, longest
-first, with the time of the top-level build, in ``build/top/timing.txt``. The
-CPU time of each file's runs in the two sets is given in the table. 45 runs,
-one to six from each file, were measured two at a time on a machine shared
-with other work. The others are estimated from the simulated cycles of
-earlier runs at 295 cycles per CPU second and 3 s of start-up, and the 29
-runs with no cycle count from the relative cost given in their test file.
+first, with the time of the top-level build, in ``build/top/timing.txt``.
 
-.. list-table:: Top-level CPU time by file
+``make ci`` runs in two stages of concurrent targets. Lint, elaboration, the
+mutants and the top-level builds form the first. The formal runs, the unit
+tests and the per-landing top-level tests form the second, and the coverage
+merge follows the tests. Each stage keeps going past a failed target, and the
+tests of the second stage run at a lower priority than the formal runs,
+which have a wall-clock time-out.
+
+One ``make ci JOBS=3`` was run from an empty build folder on the shared
+8-core machine while two layouts, a synthesis and other simulations ran. It
+predates the lower test priority and the keep-going stages, so make stopped
+at the formal time-outs, the store buffer ``cover`` and split-carry runs did
+not start and the coverage merge was run on its files afterwards. Its
+measured times are given in the table, with the one-minute load average.
+
+.. list-table:: Measured ``make ci JOBS=3`` on a shared machine
    :header-rows: 1
-   :widths: 34 16 17 16 17
-
-   * - File
-     - Per-landing runs
-     - Per-landing CPU (s)
-     - Full runs
-     - Full CPU (s)
-   * - ``test_programs.py``
-     - 9
-     - 710
-     - 13
-     - 2,120
-   * - ``test_targets.py``
-     - 26
-     - 360
-     - 32
-     - 1,480
-   * - ``test_random.py``
-     - 8
-     - 370
-     - 19
-     - 890
-   * - ``test_lockstep.py``
-     - 30
-     - 480
-     - 31
-     - 730
-   * - ``test_rollback.py``
-     - 34
-     - 410
-     - 34
-     - 410
-   * - ``test_errors.py``
-     - 17
-     - 340
-     - 17
-     - 340
-   * - ``test_inject.py``
-     - 6
-     - 260
-     - 6
-     - 260
-   * - ``test_counterexamples.py``
-     - 16
-     - 230
-     - 16
-     - 230
-   * - ``test_rollback_corners.py``
-     - 17
-     - 180
-     - 17
-     - 180
-   * - ``test_ecc.py``
-     - 14
-     - 170
-     - 14
-     - 170
-   * - ``test_policy.py``
-     - 11
-     - 130
-     - 11
-     - 130
-   * - ``test_cover.py``
-     - 9
-     - 120
-     - 9
-     - 120
-   * - ``test_reduced.py``
-     - 2
-     - 110
-     - 2
-     - 110
-   * - Other four files
-     - 18
-     - 120
-     - 18
-     - 120
-   * - Total
-     - 217
-     - 3,990
-     - 239
-     - 7,290
-
-The gating runs of ``test_targets.py`` are the SplitPrograms runs and are
-counted with ``test_programs.py``. The longest per-landing run is
-SlowWriteResponses on memcpy (147 s of CPU time, 37,570 cycles), and the
-longest of the full set is SplitPrograms lock-muldiv (about 400 s, 117,000
-cycles). The unit tests took 685 s of CPU time and 13 minutes of wall time in
-``make test-unit JOBS=2`` on the same machine. The wall time of each unit
-folder in that run is given in the table.
-
-.. list-table:: Unit test folders, wall time with two workers on a loaded machine
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Folder
-     - Tests
-     - Wall time (s)
-   * - ``store_buffer``
-     - 1
-     - 249
-   * - ``checkpoint``
-     - 2
-     - 242
-   * - ``core_model``
-     - 86
-     - 220
-   * - ``signature``
-     - 1
-     - 179
-   * - ``bus``
-     - 1
-     - 152
-   * - ``lib``
-     - 8
-     - 118
-   * - ``control``
-     - 3
-     - 89
-   * - ``ingress``
-     - 1
-     - 66
-   * - ``policy``
-     - 1
-     - 50
-   * - ``rollback_seq``
-     - 1
-     - 44
-   * - ``shadow``
-     - 1
-     - 32
-   * - ``compare``
-     - 1
-     - 31
-   * - ``io``
-     - 1
-     - 21
-
-The CPU time of each part of a per-landing ``make ci`` is given in the table,
-and the run's time on 8 cores is estimated from it, because the machine was
-too loaded for a fair run. The mutant row counts one run of its unit folder
-per simulated mutant, at the folder's wall time above scaled by the unit
-run's ratio of CPU to wall time, and three eqy proofs at the 522 s of CPU
-time that the policy row's proof took. Each stage is taken as its CPU time
-spread over the 8 cores, since no single run in it takes more than a third of
-the stage.
-
-.. list-table:: Estimated per-landing CI time on 8 cores
-   :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 46 18 18 18
 
    * - Part
-     - CPU (s)
-     - Stage
-     - Source
-   * - Lint of the default, macro and reduced builds
-     - 135
-     - 1
-     - Measured
-   * - Elaboration at the default and reduced sizes
-     - 256
-     - 1
-     - Measured
-   * - Top-level builds, default and reduced
-     - 468
-     - 1
-     - Measured
-   * - Mutants, 29 simulated and 3 eqy rows
-     - 3,150
-     - 1
-     - Estimated
-   * - Unit tests
-     - 685
-     - 2
-     - Measured
-   * - Top-level tests, per-landing set
-     - 3,990
-     - 2
-     - Estimated
-   * - Total
-     - 8,680
-     -
-     -
-
-The default build was measured from an empty cache and the reduced one with
-the Verilator runtime library already cached, as it is in CI. That gives
-about 8.4 minutes for the first stage and 9.7 for the second, 18 minutes in
-all. The same estimate for the whole set as it stood before the split, with
-the lint, elaboration and build of that time, gives 24 minutes against the
-26 minutes measured, so the model reads about a tenth low, and the
-per-landing run is likely to take 18 to 20 minutes. The whole set with
-``make test-top`` in place of the per-landing set comes to 25 to 27 minutes.
-Without the mutants the first stage would last as long as elaboration, about
-4 minutes, and the run about 14 minutes. The three eqy rows take about 1,500
-s of the mutant stage, and the split-mode program runs, at 710 s, are the
-largest part of the per-landing top-level set.
-
-One ``make ci JOBS=8`` was run from an empty build folder while other
-simulations and a synthesis ran on the same machine, with a one-minute load
-average of 12 to 29. It passed and took 28.5 minutes and 8,657 s of CPU time,
-within 1% of the estimate above. The first stage took 13 minutes, about as
-long as its longest mutant, the signature row's eqy proof, and the second 15.5
-minutes, of which the unit tests took 3. The 217 top-level runs took 4,329 s
-of CPU time, 8% above the estimate of the table. The tables and that run
-predate ``test_latency.py`` and the 44 runs added with it, which are part of
-the per-landing set and have not been timed.
+     - Wall time (s)
+     - Load average
+     - Result
+   * - First stage: lint, elaboration, mutants and top-level builds
+     - 1,686
+     - 21 to 36
+     - Passed
+   * - Longest mutant (store buffer, row 13)
+     - 1,176
+     - 21 to 36
+     - Killed
+   * - Second stage: formal, ``make test-unit`` and
+       ``make test-top-landing``
+     - 3,410
+     - 11 to 30
+     - Failed
+   * - ``make test-unit``, 112 tests
+     - 1,092
+     - 23 to 30
+     - Passed
+   * - ``make test-top-landing``, 247 tests
+     - 3,407
+     - 11 to 30
+     - One failure, the cover point ``amo.no_monitor@0``
+   * - Formal runs (section 6)
+     - 392 to 1,801
+     - 20 to 30
+     - Two passed, two time-outs, two not started
+   * - Coverage merge of the 299 runs
+     - 7
+     - 15
+     - Passed
+   * - Whole ``make ci``
+     - 5,096
+     - 11 to 36
+     - Failed
 
 3 Cover Points
 ==============
 
 The cover points below must all be hit at the top level. Those of every mode
-are collected in every top-level run, and ``make test-top`` merges them. The
-merge needs the runs of the full set, so the per-landing set leaves it out.
+are collected in every top-level run. The last two tests of a session
+(``test_cover_points.py``) merge the passing runs of that session, in the
+per-landing set of ``make test`` and in ``make test-top``. A merge fails for
+a point that no passing run reaches, unless the known issues, section 4, list
+it with its reason as never reached or, in the per-landing set only, as
+reached only by the tests that the set leaves out. It also fails for a
+listed point that is reached, so the lists stay exact.
 
 * Each mode, and each mode change (split to each lockstep mode, each lockstep
   mode to split, between the lockstep modes).
@@ -1549,14 +1392,16 @@ in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
 valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
-The last tests of ``make test-top``, in ``test_cover_points.py``, wait for
+The last tests of a top-level session, in ``test_cover_points.py``, wait for
 every run of the session, merge the files of the passing runs, print the table
 of points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
 to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
 not counted. Each test fails for every point of its modes that no passing run
 hit unless the Known Issues document, section 4, lists it with its reason, and
-also for a listed point that was hit. How each point of modes 0 and 1 is
-recorded is given in the table, and those of mode 2 in section 3.3.
+also for a listed point that was hit. In a per-landing session the points
+listed there as left to the full set are accepted as well, and in a session
+that runs every test each of them must be hit. How each point of modes 0 and
+1 is recorded is given in the table, and those of mode 2 in section 3.3.
 
 .. list-table:: Cover points of modes 0 and 1 and how they are recorded
    :header-rows: 1
@@ -1851,24 +1696,30 @@ table.
 6 Formal
 ========
 
-``make formal`` runs SymbiYosys outside CI, one run per task in the table.
-Each run fails on a counterexample, an unreached cover or an undecided
-proof. The harnesses (``dv/unit/checkpoint/formal`` and ``dv/formal``) hold a
-reference model written from the interface specification, and the design's
-registers are compared with it. The properties are single-expression
-assertions for Yosys, and the store-gate and checkpoint properties are
-repeated as concurrent assertions in the RTL, which the unit tests run in
-Verilator. The store buffer and the checkpoint unit are reduced to 4 entries
-and 4 slots through their parameters, as the product's sizes are package
-constants. Every other constant is the product's.
+``make formal`` runs SymbiYosys, one run per task in the table and ``JOBS``
+runs at once, and ``make ci`` runs it beside the tests. Each run fails on a
+counterexample, an unreached cover, an undecided proof, an error or its
+time-out of 1,800 s. The harnesses (``dv/unit/checkpoint/formal`` and
+``dv/formal``) hold a reference model written from the interface
+specification, and the design's registers are compared with it. The
+properties are single-expression assertions for Yosys. Each is repeated as a
+concurrent assertion in the RTL, named in the table, which the unit and
+top-level tests run in Verilator, except the comparisons with the reference
+lists, which need the harness's reference state. There the concurrent
+assertions hold the same rule against the design's own state, and the unit
+tests compare the target and the verification order with their model. The
+store buffer and the checkpoint unit are reduced to 4 entries and 4 slots
+through their parameters, as the product's sizes are package constants.
+Every other constant is the product's.
 
 .. list-table:: Formal proofs
    :header-rows: 1
-   :widths: 12 44 28 16
+   :widths: 11 33 17 25 14
 
    * - Task
      - Property
      - Engine and depth
+     - Concurrent assertions
      - Result
    * - Checkpoint ``prove``
      - Live slots contiguous from the bottom, the open slot on top, free
@@ -1879,7 +1730,11 @@ constants. Every other constant is the product's.
        post-rollback boundary is never deferred. That boundary closes the
        target slot and opens the one above it.
      - abc pdr, unbounded
-     - Proved, 78 s
+     - ``stack_contiguous``, ``free_slot_clean``, ``used_count``,
+       ``open_on_top``, ``commit_in_order``, ``no_commit_while_frozen``,
+       ``restore_reopens_target``, ``slot_ready_after_restore``,
+       ``forced_boundary_above_target``
+     - Proved, 881 s
    * - Checkpoint ``ghost``
      - The target is the start (epoch, retirement count, PC, store number)
        of the oldest unverified epoch of a reference list of live epochs.
@@ -1887,12 +1742,16 @@ constants. Every other constant is the product's.
        its signatures matched, so it stays in order.
      - smtbmc with bitwuzla, k-induction of length 1. Takes the ``prove``
        task's properties as assumptions
-     - Proved, 19 s
+     - ``target_after_last_verified``, ``head_start_copied``,
+       ``commit_from_head``, ``verified_in_order``, ``verify_after_close``
+     - Proved, 770 s
    * - Checkpoint ``cover``
      - A full slot table that commits, and the forced boundary placed after
        a restore in rollback mode
      - smtbmc with yices, depth 64
-     - Reached at steps 6 and 58, 156 s
+     - ``buffer_full``, ``commit_with_boundary`` (cover)
+     - Failed: time-out at 1,800 s, the full table reached at step 6,
+       the forced boundary not reached by step 33
    * - Store buffer ``gate``
      - No store is read for the drain before its epoch has verified. The
        drain reads the stores in order, each once, while the buffer holds
@@ -1902,27 +1761,48 @@ constants. Every other constant is the product's.
        one not freed to the tail, and a squash moves the tail to the oldest
        store not verified, so it keeps exactly the verified ones.
      - smtbmc with bitwuzla, k-induction of length 1
-     - Proved, 483 s
+     - ``issue_only_verified``, ``drain_within_queue``,
+       ``free_only_issued``, ``free_only_read``,
+       ``entries_from_head_to_tail``, ``verified_run_from_head``,
+       ``squash_drops_unverified``, ``squash_drops_no_verified``,
+       ``no_verify_of_retagged``
+     - Failed: time-out at 1,800 s, base case passed, induction step
+       undecided
    * - Store buffer ``cover``
      - A drain read during a retag, a squash with verified and unverified
        entries, a drain read in the cycle that rebuilds the tail, a freed
        two-store burst, a count load with entries held, a store that takes a
        pending epoch start, and a verification in a retag cycle
      - smtbmc with yices, depth 16
-     - Reached within 11 steps
+     - None, the unit and top-level cover points reach the same cases
+     - All reached within 5 steps, 63 s
    * - Split carry
      - The mcycle mirror, the free-running count, the mcycle value sent to
-       the restore walk and the restored instret in the counter mirrors, and the retirement
-       count of each signature engine, carry into their high halves from a
-       registered flag, and each flag equals its low-half bits in every
-       state. The split sums equal the whole 64-bit sums. Simulation never
-       reaches a low-half wrap, which takes 2^32 cycles. The instret steps
-       saved per slot never exceed 2.
+       the restore walk and the restored instret in the counter mirrors, and
+       the retirement count of each signature engine, carry into their high
+       halves from a registered flag, and each flag equals its low-half bits
+       in every state. The split sums equal the whole 64-bit sums.
+       Simulation never reaches a low-half wrap, which takes 2^32 cycles.
+       The instret steps saved per slot never exceed 2.
      - smtbmc with bitwuzla, k-induction of length 2
-     - Proved, 5 s
+     - ``*_low_ones_exact``, ``restore_instret_ones_exact``,
+       ``free_count_whole``, ``mcycle_count_whole``, ``sent_whole``,
+       ``restore_instret_whole``, ``*_step_max`` (``kun_ckpt_mirror``),
+       ``count_low_ones_exact``, ``count_step_whole`` (``kun_sig_engine``)
+     - Proved, 26 s
 
-The times are wall-clock times on the shared 8-core machine under load. The
-whole of ``make formal`` took 12.5 minutes.
+The results are those of one ``make formal JOBS=3`` on the shared 8-core
+machine while other simulations and two layouts ran, at a one-minute load
+average of 24 to 30, and the times are wall-clock times at that load. The
+target took 1,802 s and failed on the two time-outs. In the ``make ci
+JOBS=3`` run of section 2.12, at a load average of 16 to 27, the checkpoint
+``prove`` and ``ghost`` runs passed in 1,641 s and 392 s and the same two
+runs timed out. The store buffer ``cover`` and split-carry runs were not
+started there, because make stopped at the first failed target. ``make ci``
+now keeps going past a failed target and runs the tests of its second stage
+at a lower priority than the formal runs. Neither change has been measured,
+and no formal run has been made on an idle machine since the time-outs were
+added.
 
 The store-gate reference numbers the stores in the order the buffer takes
 them, as the boundary's store sequence counts them, and keeps the unverified
@@ -1953,12 +1833,41 @@ before its own epoch verified, in 5 steps. The checkpoint assertion
 ``verify_after_close`` and the store-buffer assertion
 ``no_verify_of_retagged`` hold the contract in simulation.
 
+Three simplifications of the store-gate environment are given in the
+table, each with the reason it is safe for the gate, or the gap it leaves.
+
+.. list-table:: Store-gate proof simplifications
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Simplification
+     - Reason
+   * - Count load target taken as the start of the oldest live epoch, and
+       the restore data left out
+     - Safe. The checkpoint ``ghost`` proof shows that the checkpoint's
+       target is the epoch and start store number of the oldest unverified
+       epoch, which is the reference's oldest live epoch, so the assumption
+       is the result of that proof. The register, CSR and counter values
+       that the restore walk writes back go to the cores and never reach
+       the store buffer, so they cannot change which store is read for the
+       drain.
+   * - AXI write channels not compared with the reference
+     - Safe for the gate. A store reaches AW and W only through the drain
+       read, and the queue invariants of the proof tie every queued and sent
+       burst to stores already read, in order. A store that the gate holds
+       therefore cannot reach either channel. The addresses, data, strobes
+       and burst joins on the channels are not proved. The store-buffer unit
+       test checks every burst and beat against its model.
+   * - At most four live epochs
+     - Not shown to be safe. The product holds up to eight live epochs, one
+       per checkpoint slot, and the start table of the store buffer has
+       eight rows, so the proof never has more than three rows pending and
+       never fills the table. Listed in the known issues.
+
 The following is not proved.
 
 * The product sizes. The proofs run at 4 slots and 4 entries.
-* The AXI channels themselves. The proof covers which stores the drain reads
-  and frees, but the bursts and beats on AW and W, and the store addresses
-  and data, are not compared with the reference.
+* The contents of the AXI write channels (see the table above).
 * The checkpoint's store counts, which are free inputs, so the stores-done
   compare is not checked against the reference, and the undo bank contents,
   the restore data and the counter mirrors. Bank power is covered only where
@@ -1976,21 +1885,239 @@ the Model Checking document. ``make model`` runs them outside CI.
 8 Mutants
 =========
 
-The 30 mutants are the rows of ``dv/mutants/mutants.tsv``. Each row is a
+The 31 mutants are the rows of ``dv/mutants/mutants.tsv``. Each row is a
 deliberate one-line fault, drawn with shuf across the units, half on control
 lines and half on datapath lines, and applied only to a copy of the RTL. Its
 row names the test that must catch it. ``make mutants`` runs the rows of every
 unit listed in ``dv/mutants/ci_units.txt``, which holds all eleven units, and
-is part of ``make ci``. A survivor fails the run unless its row gives a reason.
-Two rows carry a written waiver (compare and io reset values that no output
-can show), and one policy row is proved equivalent with eqy because it changes
-only checker state.
+is part of ``make ci``. A survivor fails the run unless its row gives a reason,
+and at most two rows may. A build error, a wall-clock time-out of 1,800 s, an
+equivalence left unproved and a line that is gone each fail the run, and none
+counts as a kill. A row leaves the table only when its mutant does not build
+or its line is gone.
 
-9 Coverage Goals
-================
+Three rows are proved equivalent instead of simulated. The policy row changes
+only checker state, the sequencer row drives only an assertion, and the
+signature row changes an arm that a constant never selects. The original unit
+and the mutant copy are read with ``SYNTHESIS`` defined, and Yosys proves the
+two flattened views equal with ``equiv_simple`` and ``equiv_induct``. eqy runs
+only for a signal that this leaves unproved. One row carries a written waiver,
+a compare reset value that no output can show. The results of one ``make ci
+JOBS=3`` run are given in the table.
 
-Once every unit runs at the top level, ``make coverage`` must reach 90% of the
-RTL's lines and branches, every exclusion with a reason, and every cover point
-of section 3. Line and branch coverage is not yet measured. The cover points of
-modes 0 and 1 are merged and checked by ``make test-top`` (section 3.1), and not
-by the per-landing set.
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Result
+     - Rows
+     - Note
+   * - Killed by its test
+     - 27
+     - Longest row 1,176 s (store buffer, row 13)
+   * - Proved equivalent by Yosys equiv
+     - 3
+     - 59 s, 56 s and 501 s, eqy not needed
+   * - Waived survivor
+     - 1
+     - Row 4
+   * - Failed (survivor, build error, time-out, line gone)
+     - 0
+     -
+
+9 Coverage
+==========
+
+``make coverage`` must reach 90% of the lines and 90% of the branches of the
+RTL, with every exclusion given its reason, and every cover point of section
+3 must be hit or listed in the known issues. The cover points are merged by
+the last tests of each top-level session (section 3.1).
+
+Every model that ``make test`` builds, unit and top level, is built with
+Verilator's line coverage on, and every run writes its own coverage file
+into its run folder. ``make coverage`` runs ``make test``, merges the files
+with ``verilator_coverage``, writes the merged file and its lcov form to
+``build/coverage``, and counts the files under ``rtl/`` only. A line is a
+source line that a coverage point covers, and it is reached when any point
+on it is counted. A branch is a decision arm: an if, else or else-if arm, a
+case item or either side of a conditional operator. Verilator 5.052 writes
+only if/else pairs as lcov branches, so the merge reads the arms from the
+merged data file. The run prints the lines and branches of each ``rtl/``
+folder and of the whole RTL, writes every unreached line and branch with its
+source text to ``build/coverage/unreached.txt``, and fails below either goal
+of the whole RTL, for an unparsed line of the data file, for an unknown kind
+of point, and for an exclusion that takes out no point. A continuous
+assignment carries no line point, and only its conditional operators are
+counted, as branches. Toggle and expression coverage are not measured.
+
+The exclusions are the lines of ``dv/coverage/exclusions.txt``. Each gives
+the files, a pattern of the source text (one line, or a region from one
+pattern to another) and its reason, so an exclusion follows its lines when
+the RTL above them changes. A reachable line that the tests miss is never
+excluded. It is listed in the known issues, section 5, until a test reaches
+it. The five exclusions are given in the table, with the coverage points
+that each takes out.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 22 24 10 44
+
+   * - Kind
+     - Where
+     - Points
+     - Reason
+   * - Whole files
+     - ``rtl/lib/macros``
+     - 10
+     - Simulation models of the RAM macros of the PDK, which the macros
+       replace in the layout
+   * - Region
+     - ``fold_one_matrix`` and ``fold_two_matrix`` in the signature engine
+     - 12
+     - Constant functions that build ``FOLD_ONE`` and ``FOLD_TWO``. The
+       compiler evaluates them and no run executes them.
+   * - Line
+     - Early returns of the code table checks in ``kun_ecc_pkg``
+     - 12
+     - Elaboration checks of constant tables (``KUN_ASSERT_INIT``), taken
+       only for a bad table
+   * - Line
+     - Case arms whose statement is a return (the size masks of
+       ``kun_sb_lookup``)
+     - 4
+     - Verilator 5.052 places the count of such an arm after its return, so
+       it is never counted. These arms are not measured, and the calls of
+       the function are counted instead.
+   * - Line
+     - Default arm of the restore walk state in ``kun_ckpt_restore``
+     - 1
+     - The walk state has four codes and an arm for each, so the default
+       arm, kept for lint, is never taken
+
+The figures are those of the 299 unit and top-level runs of the ``make ci
+JOBS=3`` run of section 2.12, merged by the report of ``make coverage``, with
+the control unit tests run again after a test of a byte write that leaves out
+the interrupt enable was added. Before that test the control folder had 138
+of its 139 branches and the whole RTL 1,264 branches. The figures per
+``rtl/`` folder are given in the table.
+
+.. list-table:: Line and branch coverage of ``rtl/``
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Folder
+     - Lines
+     - Reached
+     - Lines (%)
+     - Branches
+     - Reached
+     - Branches (%)
+   * - ``bus``
+     - 545
+     - 545
+     - 100.0
+     - 229
+     - 229
+     - 100.0
+   * - ``checkpoint``
+     - 509
+     - 504
+     - 99.0
+     - 182
+     - 180
+     - 98.9
+   * - ``compare``
+     - 131
+     - 131
+     - 100.0
+     - 47
+     - 47
+     - 100.0
+   * - ``control``
+     - 350
+     - 350
+     - 100.0
+     - 139
+     - 139
+     - 100.0
+   * - ``ingress``
+     - 154
+     - 154
+     - 100.0
+     - 54
+     - 54
+     - 100.0
+   * - ``io``
+     - 169
+     - 169
+     - 100.0
+     - 73
+     - 73
+     - 100.0
+   * - ``lib``
+     - 175
+     - 175
+     - 100.0
+     - 55
+     - 55
+     - 100.0
+   * - ``pkg``
+     - 22
+     - 22
+     - 100.0
+     - 7
+     - 7
+     - 100.0
+   * - ``policy``
+     - 294
+     - 294
+     - 100.0
+     - 104
+     - 103
+     - 99.0
+   * - ``rollback_seq``
+     - 375
+     - 375
+     - 100.0
+     - 127
+     - 127
+     - 100.0
+   * - ``shadow``
+     - 160
+     - 160
+     - 100.0
+     - 51
+     - 51
+     - 100.0
+   * - ``signature``
+     - 159
+     - 159
+     - 100.0
+     - 43
+     - 43
+     - 100.0
+   * - ``store_buffer``
+     - 544
+     - 544
+     - 100.0
+     - 150
+     - 150
+     - 100.0
+   * - ``top``
+     - 30
+     - 30
+     - 100.0
+     - 8
+     - 7
+     - 87.5
+   * - Whole RTL
+     - 3,617
+     - 3,612
+     - 99.9
+     - 1,269
+     - 1,265
+     - 99.7
+
+The exclusions take out 47 lines and 29 branches. The five lines and four
+branches not reached are listed in the known issues, section 5. The cover
+points of the same run are given in section 3.
