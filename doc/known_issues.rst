@@ -127,8 +127,11 @@ been run or not been met, and what the tests cannot observe.
    * - Check
      - Reason
    * - Line and branch coverage
-     - Not measured. The cover points of every mode are collected in every
-       top-level run, and those not reached are listed in section 4.
+     - Toggle and expression coverage are not measured. The four case arms
+       of the size mask function of the store-buffer lookup are not
+       measured, because Verilator 5.052 never counts an arm whose statement
+       is a return (verification plan, section 9). The lines and branches
+       that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. The last ``make synth`` of the whole design meets the
        clock before placement with +214.0 ps and no failing endpoint, with
@@ -144,11 +147,21 @@ been run or not been met, and what the tests cannot observe.
        simulated, because the lockstep entry and restore checks of the
        testbench expect the full CSR list. No reduced design has been
        synthesized.
-   * - Formal in CI
-     - ``make formal`` runs outside CI. Its proofs run at 4 checkpoint slots
-       and 4 store-buffer entries, leave the AXI channels and the restore
-       data out, and assume at most four live epochs in the store-gate proof
-       (verification plan, section 6).
+   * - ``make formal``
+     - Fails on a loaded machine. In one ``make formal JOBS=3`` at a load
+       average of 24 to 30 on the shared 8-core machine, the checkpoint
+       ``cover`` run and the store buffer ``gate`` run reached their 1,800 s
+       time-out, and the other four passed. The same two timed out in one
+       ``make ci JOBS=3`` (verification plan, section 6). No formal run has
+       been made on an idle machine since the time-outs were added.
+   * - Formal proofs at the product sizes
+     - Not run. The proofs run at 4 checkpoint slots and 4 store-buffer
+       entries, as the verification plan, section 6, gives.
+   * - More than four live epochs in the store-gate proof
+     - Not proved. The harness assumes at most four live epochs, while the
+       product holds up to eight, one per checkpoint slot, and the start
+       table of the store buffer has eight rows. The proof therefore never
+       has more than three rows pending and never fills the table.
    * - Response to the leading core between the two resumes (RB-10)
      - Not reached at the ports. The invalidate clears the leading core's
        I-cache, and its first fetch beat after a resume arrives 7 cycles
@@ -247,21 +260,19 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the ten-minute aim. The long sweeps now run outside CI. One
-       ``make ci JOBS=8`` from an empty build folder took 28.5 minutes and
-       8,657 s of CPU time on a machine shared with other simulations and a
-       synthesis, 13 minutes for mutants, lint, elaboration and the
-       top-level builds and 15.5 for the tests. On 8 free cores that CPU
-       time comes to an estimated 18 to 20 minutes, which has not been
-       measured. The whole set, with ``make test-top`` in place of the
-       per-landing set, is estimated at 25 to 27 minutes, within the
-       half-hour aim. The figures are in the verification plan, section
-       2.12.
+     - Not measured on a free machine. One ``make ci JOBS=3`` from an empty
+       build folder took 5,096 s on the shared 8-core machine while two
+       layouts, a synthesis and other simulations ran, at a one-minute load
+       average of 11 to 36. It failed on the two formal time-outs and on the
+       cover point ``amo.no_monitor@0``, which is now listed in section 4
+       (verification plan, section 2.12). The tests below the formal runs'
+       priority and the stages that keep going past a failure were added
+       after that run and have not been timed.
 
 4 Cover Points Not Reached
 ==========================
 
-The cover points that no passing top-level run reaches are listed in the two
+The cover points that no passing top-level run reaches are listed in the
 tables, each with the reason. The final top-level tests fail for any other
 point that no passing run hits.
 
@@ -286,6 +297,22 @@ point that no passing run hits.
        Outstanding reaches 8.
    * - ``outstanding.m1d.read``
      - As for ``outstanding.m0d.read``.
+
+The per-landing set of ``make test`` leaves out the tests marked ``full``.
+The points that only those tests reach are listed in the table, and the
+per-landing merge accepts them. ``make test-top`` fails if one of them is not
+reached.
+
+.. list-table:: Cover points not reached in modes 0 and 1 left to the full set
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``amo.no_monitor@0``
+     - Reached only by SplitPrograms lock-atomics without an exclusive
+       monitor, a run of the lock program in split mode that runs in
+       ``make test-top`` alone.
 
 The points of mode 2 are listed from the runs of ``dv/top/test_policy.py``,
 ``dv/top/test_ecc.py`` and ``dv/top/test_cover.py``. These reach every other
@@ -340,3 +367,33 @@ reach.
        the head of the request queue. The core model presents nothing after
        a drain point until its response, which the data port allows but does
        not require, so no request waits behind one.
+
+5 Lines and Branches Not Reached
+================================
+
+The reachable lines and branches of ``rtl/`` that no run of ``make
+coverage`` reaches are given in the table, each with the reason it has no
+test. ``build/coverage/unreached.txt`` lists them after every run.
+
+.. list-table:: Lines and branches not reached by ``make coverage``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line or branch
+     - Reason
+   * - ``kun_checkpoint``: the head start copied from a boundary that
+       allocates the new head slot (five lines and one arm)
+     - No test reaches it. Whether a boundary can allocate the slot that
+       becomes the head in the same cycle has not been shown either way.
+   * - ``kun_ckpt_restore``: error cause ``ERR_SHADOW_ECC`` of an
+       uncorrectable word read by the restore walk
+     - No unit or top-level test gives the restore walk an uncorrectable
+       shadow word. Undo-word errors reach the same line.
+   * - ``kun_policy_distance``: the saturated arm of ``saturating_inc``
+     - The count is 32 bits wide, so it saturates only after 2^32 cycles
+       without a resume.
+   * - ``kun_dcls_top``: a second retry-limit source in the same cycle, left
+       out of the error log
+     - Needs two sources whose causes count against the retry limit to
+       report in the same cycle once the retries are spent. No test makes
+       two such reports coincide.
