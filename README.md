@@ -65,36 +65,42 @@ The interface is specified in `doc/interface.rst`, the design in
 ## Running
 
 The test command is `make ci`. It runs `lint`, `elab`, `mutants` and
-`top-build` side by side, then `test-unit` and `test-top-landing` (together
-`make test`) side by side, and prints each target's output when that target
-ends. `.ci/run` installs what the run needs (the RISC-V cross compiler and
-ccache from Debian and the Python packages of `dv/requirements.txt`) and then
+`top-build` side by side, then `formal`, `test-unit` and `test-top-landing`
+(together `make test`) side by side, then the coverage merge of those tests,
+and prints each target's output when that target ends. Each stage keeps
+going past a failed target, and the tests of the second stage run at a lower
+priority than the formal runs. `.ci/run` installs what the run needs (the
+RISC-V cross compiler and ccache from Debian and the Python packages of `dv/requirements.txt`) and then
 calls it with `JOBS` set to the number of cores. Every Verilator build
 compiles through ccache when it is installed, with the cache in
 `build/ccache`, so only the first builds of a run compile the Verilator
 runtime library.
 
 `make test` is the per-landing set: every unit test and every top-level test
-not marked `full`. The tests marked `full` are the long sweeps, the lock
-program in split mode and the cover-point merge, and they run in
-`make test-top` and in the sweep targets below. A per-landing run lists them
-at its end and in `build/top/full_only.txt`, and section 2.12 of the
-verification plan gives each one with its reason. `JOBS` (4 by default) sets
+not marked `full`, the last two of which merge the cover points of the
+session's runs. The tests marked `full` are the long sweeps and the lock
+program in split mode, and they run in `make test-top` and in the sweep
+targets below. A per-landing run lists them at its end and in
+`build/top/full_only.txt`, and section 2.12 of the verification plan gives
+each one with its reason. `JOBS` (4 by default) sets
 the simulations, unit test workers and mutants run at once. Every top-level
 run writes its simulated cycles, wall time and CPU time to `timing.json` in its
 run folder, and each session writes them, with the time of the top-level
-build, to `build/top/timing.txt`.
+build, to `build/top/timing.txt`. Every unit and top-level model is built
+with Verilator line coverage, and every run writes its coverage file into its
+own folder for `make coverage`.
 
 The table lists the make targets.
 
 | Target | What it does |
 |---|---|
-| `make ci` | The per-landing run: lint, elaboration, mutants and `make test` |
+| `make ci` | The per-landing run: lint, elaboration, mutants, formal, `make test` and the coverage merge |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, on the macro build (`KUN_SRAM_MACRO`) and on the reduced sizes of `REDUCED`, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
-| `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions on and fixed seeds |
+| `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
+| `make coverage` | `make test`, then merges the coverage files of its runs with `verilator_coverage`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 245 tests in 261 runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 247 tests in 261 runs, with the cover-point merge of those runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make test-top` | Every top-level test, 272 tests in 283 runs, with the cover-point merge of every mode, outside CI |
@@ -104,7 +110,7 @@ The table lists the make targets.
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
 | `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
-| `make formal` | SymbiYosys: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, outside CI |
+| `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs; a counterexample, an undecided proof, an error or a time-out of 30 minutes fails it |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
 
@@ -126,8 +132,10 @@ testbench memory answers after 40 cycles in every run below.
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
 | Unit tests | | 112 pass | `make test-unit` |
 | Top-level tests | | 269 pass and 3 expected failures (the store_loop stall target at two skews, the interrupt-boundary stimulus gap) on the final RTL, every cover point hit except those listed as not reached | `make test-top` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | unmet: 28.5 minutes and 8,657 s of CPU time from an empty build folder on a machine shared with other simulations and a synthesis (13 minutes for mutants, lint, elaboration and the top-level builds, 15.5 for the tests); on 8 free cores that CPU time comes to an estimated 18 to 20 minutes, and the whole set with `make test-top` to an estimated 25 to 27 | `make ci JOBS=8` |
-| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by eqy, 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | not measured on a free machine since the formal runs and coverage joined `make ci`; the run on the shared development machine is given in the known issues, section 3 | `make ci` |
+| Line and branch coverage of `rtl/` | 90% of lines, 90% of branches | 99.9% of lines (3,612 of 3,617), 99.7% of branches (1,265 of 1,269), 5 exclusions taking out 47 lines and 29 branches; the figures of the 299 runs of one `make ci JOBS=3`, with the control unit tests run again after a test was added | `make coverage` |
+| Formal proofs | every proof unbounded and every cover reached | failed: checkpoint `prove` and `ghost`, store buffer `cover` and split carries pass; checkpoint `cover` and store buffer `gate` reached their 1,800 s time-out at a load average of 24 to 30 on the shared machine | `make formal JOBS=3` |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct` (eqy not needed), 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
 | Synthesized size, whole design | | 443,452 cells, 67,571 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | met: worst +214.0 ps (instret counter mirror), total negative slack 0 ps; the whole design has not been laid out (doc/physical.rst, sections 3 and 4) | `make synth` |
 | Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |
