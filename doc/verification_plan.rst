@@ -1795,7 +1795,7 @@ The results are those of one ``make formal JOBS=3`` on the shared 8-core
 machine while other simulations and two layouts ran, at a one-minute load
 average of 24 to 30, and the times are wall-clock times at that load. The
 target took 1,802 s and failed on the two time-outs. In the ``make ci
-JOBS=3`` run of section 2.12, at a load average of 16 to 27, the checkpoint
+JOBS=3`` run of section 2.12, at a load average of 20 to 30, the checkpoint
 ``prove`` and ``ghost`` runs passed in 1,641 s and 392 s and the same two
 runs timed out. The store buffer ``cover`` and split-carry runs were not
 started there, because make stopped at the first failed target. ``make ci``
