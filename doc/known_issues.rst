@@ -152,8 +152,11 @@ been run or not been met, and what the tests cannot observe.
        average of 24 to 30 on the shared 8-core machine, the checkpoint
        ``cover`` run and the store buffer ``gate`` run reached their 1,800 s
        time-out, and the other four passed. The same two timed out in one
-       ``make ci JOBS=3`` (verification plan, section 6). No formal run has
-       been made on an idle machine since the time-outs were added.
+       ``make ci JOBS=3`` (verification plan, section 6). Run again at a
+       load average of 8 to 17, the ``gate`` run passed in 381 s and the
+       ``cover`` run timed out at step 56 of the 58 it needs, so it is
+       expected to fail CI until it is made cheaper. No formal run has been
+       made on an idle machine since the time-outs were added.
    * - Formal proofs at the product sizes
      - Not run. The proofs run at 4 checkpoint slots and 4 store-buffer
        entries, as the verification plan, section 6, gives.

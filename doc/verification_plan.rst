@@ -1798,7 +1798,10 @@ target took 1,802 s and failed on the two time-outs. In the ``make ci
 JOBS=3`` run of section 2.12, at a load average of 20 to 30, the checkpoint
 ``prove`` and ``ghost`` runs passed in 1,641 s and 392 s and the same two
 runs timed out. The store buffer ``cover`` and split-carry runs were not
-started there, because make stopped at the first failed target. ``make ci``
+started there, because make stopped at the first failed target. Run again,
+the two alone at a load average of 8 to 17, the store buffer ``gate`` run
+passed in 381 s, and the checkpoint ``cover`` run timed out again while it
+searched step 56 of the 58 that the forced boundary needs. ``make ci``
 now keeps going past a failed target and runs the tests of its second stage
 at a lower priority than the formal runs. Neither change has been measured,
 and no formal run has been made on an idle machine since the time-outs were

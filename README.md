@@ -134,7 +134,7 @@ testbench memory answers after 40 cycles in every run below.
 | Top-level tests | | 269 pass and 3 expected failures (the store_loop stall target at two skews, the interrupt-boundary stimulus gap) on the final RTL, every cover point hit except those listed as not reached | `make test-top` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | not measured on a free machine since the formal runs and coverage joined `make ci`; the run on the shared development machine is given in the known issues, section 3 | `make ci` |
 | Line and branch coverage of `rtl/` | 90% of lines, 90% of branches | 99.9% of lines (3,612 of 3,617), 99.7% of branches (1,265 of 1,269), 5 exclusions taking out 47 lines and 29 branches; the figures of the 299 runs of one `make ci JOBS=3`, with the control unit tests run again after a test was added | `make coverage` |
-| Formal proofs | every proof unbounded and every cover reached | failed: checkpoint `prove` and `ghost`, store buffer `cover` and split carries pass; checkpoint `cover` and store buffer `gate` reached their 1,800 s time-out at a load average of 24 to 30 on the shared machine | `make formal JOBS=3` |
+| Formal proofs | every proof unbounded and every cover reached | failed: checkpoint `prove` and `ghost`, store buffer `cover` and split carries pass; checkpoint `cover` and store buffer `gate` reached their 1,800 s time-out at a load average of 24 to 30 on the shared machine; run again at a load of 8 to 17, `gate` passed in 381 s and `cover` timed out at step 56 of 58 | `make formal JOBS=3` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct` (eqy not needed), 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
 | Synthesized size, whole design | | 443,452 cells, 67,571 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
 | Setup slack at 575 MHz, slow corner, before placement | no negative slack | met: worst +214.0 ps (instret counter mirror), total negative slack 0 ps; the whole design has not been laid out (doc/physical.rst, sections 3 and 4) | `make synth` |
