@@ -22,7 +22,7 @@ REDUCED_READ = read_slang --top $(TOP) --unroll-limit=1000000 $(addprefix -G ,$(
 export OBJCACHE   := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top-landing top-build mutants coverage formal
+.PHONY: ci lint elab test test-unit test-top-landing top-build mutants coverage formal formal-ci
 .PHONY: test-top test-targets test-random test-lockstep test-rollback inject
 .PHONY: model mutants-list synth pnr pnr-report gate-sim gate-reset clean
 
@@ -43,7 +43,7 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 TEST_NICE ?=
 ci:
 	$(MAKE) --no-print-directory -k -j -Otarget lint elab mutants top-build
-	$(MAKE) --no-print-directory -k -j -Otarget formal coverage TEST_NICE="nice -n 10"
+	$(MAKE) --no-print-directory -k -j -Otarget formal-ci coverage TEST_NICE="nice -n 10"
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
@@ -89,8 +89,15 @@ FORMAL_RUNS := sb_gate ckpt_cover ckpt_stack ckpt_ghost sb_cover split_carry
 CKPT_SBY    := dv/unit/checkpoint/formal/ckpt_stack.sby
 SB_SBY      := dv/formal/sb_gate.sby
 
+# The checkpoint cover run needs 58 steps and outlasts the per-landing
+# budget, so it runs in make formal alone.
+FORMAL_CI_RUNS := $(filter-out ckpt_cover,$(FORMAL_RUNS))
+
 formal:
 	$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(addprefix formal-,$(FORMAL_RUNS))
+
+formal-ci:
+	$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(addprefix formal-,$(FORMAL_CI_RUNS))
 
 formal-ckpt_stack formal-ckpt_ghost formal-ckpt_cover formal-sb_gate formal-sb_cover formal-split_carry: formal-%:
 	mkdir -p $(BUILD)/formal

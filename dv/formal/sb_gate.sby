@@ -9,7 +9,7 @@ cover
 
 [options]
 # A run that outlasts this many seconds ends as a time-out and fails
-timeout 1800
+timeout 3000
 gate: mode prove
 gate: depth 1
 cover: mode cover

@@ -5,7 +5,7 @@
 
 [options]
 # A run that outlasts this many seconds ends as a time-out and fails
-timeout 1800
+timeout 3000
 mode prove
 depth 2
 

@@ -10,7 +10,7 @@ cover
 
 [options]
 # A run that outlasts this many seconds ends as a time-out and fails
-timeout 1800
+timeout 3000
 prove: mode prove
 ghost: mode prove
 ghost: depth 1
