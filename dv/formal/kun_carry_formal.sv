@@ -84,6 +84,10 @@ module kun_carry_formal
   // the registered flags are proved here for every state.
   always_comb begin
     if (rst_ni) begin
+      instret_flag : assert (u_mirror.instret_low_ones_q == (&u_mirror.instret_q[HALF-1:1]));
+      instret_step : assert (u_mirror.instret_step_q <= 2'd2);
+      instret_whole :
+      assert (u_mirror.instret_count == u_mirror.instret_q + XLEN'(u_mirror.instret_step_q));
       free_flag : assert (u_mirror.free_low_ones_q == (&u_mirror.free_q[HALF-1:0]));
       free_whole : assert (u_mirror.free_count == u_mirror.free_q + XLEN'(u_mirror.free_run_q));
       mcycle_flag : assert (u_mirror.mcycle_low_ones_q == (&u_mirror.mcycle_q[HALF-1:0]));

@@ -75,6 +75,8 @@ module kun_ckpt_mirror
   logic [     1:0] instret_step_q;
   logic [     1:0] instret_step_d;
   logic [XLEN-1:0] instret_count;
+  logic            instret_low_ones_q;
+  logic            instret_carry;
   logic [XLEN-1:0] mcycle_q;
   logic [XLEN-1:0] mcycle_d;
   logic            mcycle_step_q;
@@ -102,12 +104,17 @@ module kun_ckpt_mirror
   // from the core, are registered as a step and added in the next cycle. Each
   // register lags by its step, and the _count signals hold the counts of the
   // current cycle. The free count's step is free_run_q itself.
-  assign instret_count = instret_q + XLEN'(instret_step_q);
 
-  // The mcycle and free counts take the carry into their high halves from a
-  // registered flag of an all-ones low half, so no carry chain spans a whole
-  // count. Mapped as one 64-bit increment, each chain came out as a ripple
-  // that missed setup.
+  // The instret, mcycle and free counts take the carry into their high halves
+  // from a registered flag of an all-ones low half, so no carry chain spans a
+  // whole count. Mapped as one 64-bit increment, each chain came out as a
+  // ripple that missed setup. A step of two carries out of a low half that
+  // is all ones above bit 0, so the instret flag leaves bit 0 out.
+  assign instret_carry = instret_low_ones_q &&
+      (instret_step_q[1] || (instret_step_q[0] && instret_q[0]));
+  assign instret_count = {
+    instret_q[XLEN-1:HALF] + HALF'(instret_carry), instret_q[HALF-1:0] + HALF'(instret_step_q)
+  };
   assign mcycle_count = {
     mcycle_q[XLEN-1:HALF] + HALF'(mcycle_step_q && mcycle_low_ones_q),
     mcycle_q[HALF-1:0] + HALF'(mcycle_step_q)
@@ -255,25 +262,27 @@ module kun_ckpt_mirror
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      instret_q         <= '0;
-      instret_step_q    <= '0;
-      mcycle_q          <= '0;
-      mcycle_step_q     <= 1'b0;
-      mcycle_low_ones_q <= 1'b0;
-      free_q            <= '0;
-      free_run_q        <= 1'b0;
-      free_low_ones_q   <= 1'b0;
-      skip_q            <= 1'b0;
+      instret_q          <= '0;
+      instret_step_q     <= '0;
+      instret_low_ones_q <= 1'b0;
+      mcycle_q           <= '0;
+      mcycle_step_q      <= 1'b0;
+      mcycle_low_ones_q  <= 1'b0;
+      free_q             <= '0;
+      free_run_q         <= 1'b0;
+      free_low_ones_q    <= 1'b0;
+      skip_q             <= 1'b0;
     end else begin
-      instret_q         <= instret_d;
-      instret_step_q    <= instret_step_d;
-      mcycle_q          <= mcycle_d;
-      mcycle_step_q     <= mcycle_step_d;
-      mcycle_low_ones_q <= &mcycle_d[HALF-1:0];
-      free_q            <= entry_i ? '0 : free_count;
-      free_run_q        <= !entry_i && (free_run_q || lead_run_i);
-      free_low_ones_q   <= !entry_i && (&free_count[HALF-1:0]);
-      skip_q            <= !entry_i && !restore_q && skip_d;
+      instret_q          <= instret_d;
+      instret_step_q     <= instret_step_d;
+      instret_low_ones_q <= &instret_d[HALF-1:1];
+      mcycle_q           <= mcycle_d;
+      mcycle_step_q      <= mcycle_step_d;
+      mcycle_low_ones_q  <= &mcycle_d[HALF-1:0];
+      free_q             <= entry_i ? '0 : free_count;
+      free_run_q         <= !entry_i && (free_run_q || lead_run_i);
+      free_low_ones_q    <= !entry_i && (&free_count[HALF-1:0]);
+      skip_q             <= !entry_i && !restore_q && skip_d;
     end
   end
 
@@ -338,6 +347,10 @@ module kun_ckpt_mirror
 
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
 
+  `KUN_ASSERT(instret_low_ones_exact, instret_low_ones_q == (&instret_q[HALF-1:1]), clk_i, rst_ni)
+
+  `KUN_ASSERT(instret_step_max, instret_step_q <= 2'd2, clk_i, rst_ni)
+
   `KUN_ASSERT(mcycle_low_ones_exact, mcycle_low_ones_q == (&mcycle_q[HALF-1:0]), clk_i, rst_ni)
   `KUN_ASSERT(free_low_ones_exact, free_low_ones_q == (&free_q[HALF-1:0]), clk_i, rst_ni)
   `KUN_ASSERT(restore_instret_ones_exact, restore_instret_ones_q == (&restore_instret_q[HALF-1:1]),
@@ -347,6 +360,8 @@ module kun_ckpt_mirror
 
   // Split sums against the whole 64-bit sums, as the split-carry proof holds them
   `KUN_ASSERT(free_count_whole, free_count == free_q + XLEN'(free_run_q), clk_i, rst_ni)
+  `KUN_ASSERT(instret_count_whole, instret_count == instret_q + XLEN'(instret_step_q), clk_i,
+              rst_ni)
   `KUN_ASSERT(mcycle_count_whole, mcycle_count == mcycle_q + XLEN'(mcycle_step_q), clk_i, rst_ni)
   `KUN_ASSERT(sent_whole, mcycle_o == sent_q + XLEN'(sent_step_q), clk_i, rst_ni)
   `KUN_ASSERT(restore_instret_whole,
