@@ -376,7 +376,7 @@ section 2.12 lists the others. The table lists them by feature.
      - StoreBufferFull: the traps program in mode 1 with B responses 150
        cycles late, stores held by the full buffer, never more than 64
        stores without a B response
-     - Exists, expected to fail (Known Issues, section 2)
+     - Exists
    * - Lane split
      - LaneSplitBoundary: a boundary after every instruction, detection only
      - Exists
@@ -390,8 +390,7 @@ section 2.12 lists the others. The table lists them by feature.
        registers, on nine seeds at skews 1 to 4, four seeds at one per skew
        with store runs of at most 50 stores, and one seed cut to its first
        store run (section 2.5)
-     - Exists. Eight lockstep runs fail on an open store-buffer issue and
-       are expected failures (Known Issues, section 2).
+     - Exists
    * - Switch between the lockstep modes
      - ModeChanges: mode 1 to mode 2 and back under the register-only loop,
        with a rollback in mode 2 (section 2.9)
@@ -517,15 +516,14 @@ section 2.12 lists the others. The table lists them by feature.
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
-     - Exists. PolicyRetry is expected to fail (Known Issues, section 2).
+     - Exists
    * - ECC in mode 2
      - Single and double upsets in shadow entries, buffered bytes and undo
        words, and the shadow scrub (section 2.9)
      - Exists. The address and strobe cases cannot inject and fail.
    * - Interrupts in mode 2
      - InterruptBoundaries and InterruptReplay (section 2.9)
-     - Exists. InterruptBoundaries is expected to fail (Known Issues,
-       section 2).
+     - Exists
    * - Mode 2 corners
      - RollbackEpochs, RollbackStalls, DrainBehindStores and SwitchRollback
        (section 2.13): epochs restored against ROLLBACK_LOG, loads behind
@@ -572,8 +570,8 @@ the table.
    * - An interrupt arriving in the boundary cycle
      - Both cores take it on the same instruction
      - Exists in mode 1 (InterruptAtBoundary) and mode 2
-       (InterruptBoundaryRollback, and InterruptBoundaries across rollbacks,
-       expected to fail). The core models take no interrupt, so the check is
+       (InterruptBoundaryRollback, and InterruptBoundaries across rollbacks).
+       The core models take no interrupt, so the check is
        the retirement count at which each core first sees every irq_o
        change.
    * - A switch from split to lockstep with stores outstanding
@@ -1198,8 +1196,7 @@ CNT_EPOCHS growing by 8 from a read taken with mode 2 in force means that
 every epoch opened in mode 1 has verified, because at most eight epochs are
 live. In switch-early the change took effect about 530 cycles after the write,
 at the first boundary that fell due. switch-early, switch-late and
-atomic-epochs pass. trap-counters fails on the restored mcycle and is marked
-as an expected failure (known issues, section 2). The mcycle check of
+atomic-epochs pass. trap-counters has no expected-failure mark now. The mcycle check of
 trap-counters is stricter than the watcher's of section 2.8, which also
 accepts a count that stops while the leading core is halted.
 
