@@ -198,8 +198,8 @@ been run or not been met, and what the tests cannot observe.
        runs at the default sizes, and no unit test runs at a reduced size.
        ``SHADOW_CSRS`` below 32 is linted and elaborated (at 8) but not
        simulated, because the lockstep entry and restore checks of the
-       testbench expect the full CSR list. No reduced design has been
-       synthesized.
+       testbench expect the full CSR list. One reduced design (32 entries, 4
+       outstanding) is synthesized, for the gate-level runs.
    * - ``make formal``
      - Fails on a loaded machine. In one ``make formal JOBS=3`` at a load
        average of 24 to 30 on the shared 8-core machine, the checkpoint
@@ -229,24 +229,23 @@ been run or not been met, and what the tests cannot observe.
      - Not run. The whole design synthesizes to 443,452 cells, past the
        40,000 cells of one layout. The reduced sizes of the interface,
        section 1.1, have not been synthesized or laid out.
-   * - ``make pnr`` of ``kun_policy``: no negative hold slack at the fast
-       corner
-     - Unmet on older RTL. The layout stopped in clock-tree synthesis with a
-       worst hold slack of -114.3 ps, after hold repair reached the flow's
-       buffer limit. The worst endpoints were registers loaded straight from
-       input ports, where the 50 ps minimum input delay is shorter than the
-       clock insertion delay.
    * - ``make pnr`` of the other units since the rollback sequence
      - Not run. ``kun_control`` and ``kun_ingress`` were laid out with no
        negative slack before the rollback sequence was built.
    * - Recovery and removal of the synchronized reset
-     - Not checked. A unit run takes ``rst_ni`` as a false path, and the
-       whole design, where the synchronizer output is timed, has not been
-       laid out.
+     - Checked before placement and in the unit layouts only. ``make synth``
+       of the whole design times them from the reset synchronizer's register
+       at the slow corner with buffers but no wires, and a unit layout times
+       them from ``rst_ni`` at both corners (physical design, section 3).
+       The reset tree of the whole design after layout is not checked,
+       because the whole design is not laid out.
    * - Gate-level simulation
-     - Not run. The synthesized netlist has not been run through a top-level
-       test, nor started from X in Icarus to check that every control output
-       is known after reset.
+     - Run at reduced sizes only, on the netlist of
+       ``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``, in Icarus at
+       zero delay (physical design, section 6). The full-size netlist was
+       not simulated, and the Verilator build of the netlist was stopped
+       unfinished. ``make gate-reset`` drives every input to 0 from time 0,
+       so X on inputs and a reset in mid-run are not tried.
    * - Scan test mode
      - Scan shift and capture are not simulated. SplitTestMode and
        RollbackTestMode hold ``test_mode_i`` high from reset and compare

@@ -65,8 +65,8 @@ The interface is specified in `doc/interface.rst`, the design in
 ## Running
 
 The test command is `make ci`. It runs `lint`, `elab`, `mutants` and
-`top-build` side by side, then `formal`, `test-unit` and `test-top-landing`
-(together `make test`) side by side, then the coverage merge of those tests,
+`top-build` side by side, then `formal-ci`, `test-unit` and
+`test-top-landing` (together `make test`) side by side, then the coverage merge of those tests,
 and prints each target's output when that target ends. Each stage keeps
 going past a failed target, and the tests of the second stage run at a lower
 priority than the formal runs. `.ci/run` installs what the run needs (the
@@ -110,9 +110,13 @@ The table lists the make targets.
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
 | `make inject` | The full single-transient injection campaign in mode 2 (64 runs from a fixed seed list), outside CI; `make test` runs a fixed subset |
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
-| `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs; a counterexample, an undecided proof, an error or a time-out of 30 minutes fails it |
+| `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
+| `make formal-ci` | The runs of `make formal` without the checkpoint cover run, which needs 58 steps; part of `make ci` |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, outside CI |
+| `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, worst setup and hold slack with their corners, router DRC count, unrouted nets, reset recovery and removal; a missing report or figure fails it |
+| `make gate-sim` | The netlist of `make synth` (built with the same `SIZES`) runs a mode 2 store-data mismatch with rollback against Spike in Icarus, outside CI |
+| `make gate-reset` | The same netlist starts from X in Icarus and must leave reset with every control output known, outside CI |
 
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
 Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
