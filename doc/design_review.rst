@@ -71,7 +71,6 @@ the finding applies to it.
      - Top-level test ``dv/top/cocotb_lockstep.py`` ModeSwitch (split to
        lockstep with a different program per core). One ``inv_req`` to each
        core in every restore is checked in every top-level rollback test.
-       Injection campaign not yet written.
    * - 5
      - Store-buffer epoch tags wrap while verified device stores wait behind a
        slow bridge. The head then looks unverified, so a drain point deadlocks
@@ -97,7 +96,9 @@ the finding applies to it.
      - Serious
      - Three-stage lookup. An entry freed by B is not reallocated while a
        lookup that saw it is in flight.
-     - ``make synth`` timing report. Not yet run.
+     - Unit test ``dv/unit/store_buffer``. ``make synth`` of the whole
+       design, which has no failing endpoint before placement. The store
+       buffer has not been laid out.
    * - 8
      - Every drain point waited for the whole store buffer to empty (53 to 108
        cycles), so lock or polling loops stall 10 to 25%.
@@ -148,8 +149,9 @@ the finding applies to it.
        only once its bank is out of the off state, checked every cycle, and
        the wake queue keeps every undo write). Top-level tests
        ``dv/top/test_rollback_corners.py`` banks-waking and
-       split-to-rollback, which pass. The switch from mode 1 to mode 2 is not
-       covered at the top level.
+       split-to-rollback, and ``dv/top/test_mode2.py`` SwitchRollback (two
+       switches from mode 1 to mode 2, each followed by a rollback), which
+       pass.
    * - 13
      - A device store is known only from its request, which can come after its
        record, so the boundary before it cannot be placed.
@@ -162,7 +164,8 @@ the finding applies to it.
        all.
      - Minor
      - Accepted and recorded in the plan.
-     - ``make synth`` and ``make pnr``. Not yet run.
+     - ``make synth`` of the whole design maps the 32 macros. The undo banks
+       have not been laid out.
 
 2 Second Review
 ===============
