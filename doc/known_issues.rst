@@ -187,9 +187,19 @@ been run or not been met, and what the tests cannot observe.
        that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. The last ``make synth`` of the whole design meets the
-       clock before placement with +214.0 ps and no failing endpoint, with
+       clock before placement with @@SYN@@ and no failing endpoint, with
        ideal clocks and no wire parasitics (physical design, section 3). The
        whole design has not been laid out.
+   * - Setup timing of the reduced design
+     - Not checked on the current RTL. ``make synth SIZES="SB_ENTRIES=32
+       AXI_OUTSTANDING=4"`` of the RTL before the instret mirror's split
+       missed the clock by 22.6 ps on the mirror's 64-bit step (25 levels
+       of logic, ``instret_q[0]`` to ``instret_q[63]``), which the full
+       design met with +166.7 ps. The step is now added in halves with a
+       registered carry, as the mcycle count is, and ``kun_ckpt_mirror``
+       alone meets the clock with +127.1 ps on another path, but the
+       reduced design has not been synthesized again. The gate-level runs
+       use its netlist from before the split.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -225,13 +235,28 @@ been run or not been met, and what the tests cannot observe.
        before the trailing core resumes at skew 4 or less. The RB-10 tests
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
-   * - ``make pnr`` of the whole design and of the units past 40,000 cells
-     - Not run. The whole design synthesizes to 443,452 cells, past the
-       40,000 cells of one layout. The reduced sizes of the interface,
-       section 1.1, have not been synthesized or laid out.
-   * - ``make pnr`` of the other units since the rollback sequence
-     - Not run. ``kun_control`` and ``kun_ingress`` were laid out with no
-       negative slack before the rollback sequence was built.
+   * - ``make pnr`` of every unit
+     - Missed. On the current constraints ``kun_policy`` and ``kun_compare``
+       are laid out with every net routed, no router DRC violation and no
+       negative slack at either corner (physical design, section 5).
+       @@LAYOUT_OTHERS@@ ``kun_control`` and ``kun_bus`` were not laid
+       out in the time given, and the store buffer, the shadow and the
+       checkpoint, which are laid out by their parts (physical design,
+       section 5.1), were not started. The whole design, at 440,038 cells,
+       is past one layout.
+   * - ``make pnr`` of ``kun_ingress``
+     - Missed. The layout (``CORE_UTILIZATION=15``) stopped in clock-tree
+       synthesis. Setup repair left -373.4 ps on ``stall_o``, whose stall
+       cause is decoded from the leading core's request and the store
+       buffer's ready within the cycle, so the path runs from an input
+       port to an output port under both 520 ps port budgets. Hold repair
+       then reached the flow's buffer limit after 7,189 buffers with
+       -148.4 ps left at ``u_trail_format.capture_q``, a register loaded
+       from the ports on the checking clock, whose tree the unit run builds
+       from its own clock port. The fixes are a register on ``stall_o`` and
+       a check of the checking clock's insertion delay against the
+       minimum input delay. Neither was made, and the layout has not been
+       run again.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's register
@@ -326,13 +351,6 @@ been run or not been met, and what the tests cannot observe.
        entry or undo word to be corrected, written again or freed. An upset
        still present at a later restore is charged to the fault that caused
        that restore.
-   * - Upset-word wait in the ``make inject`` figures
-     - The figures of ``make inject`` were measured while the campaign kept
-       the word read just before its deposit had landed, which is the word
-       from before the upset. The wait therefore ended at once for an upset
-       that stayed, and ran the full 2,000 cycles for one that was
-       corrected. The upset word is now kept, and ``make inject`` has not
-       been run again since.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
