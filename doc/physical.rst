@@ -76,7 +76,7 @@ The clock and every port but the clock are constrained as in the table.
      - 1739 ps
      - ``clk_i``, and ``clk_check_i`` of a unit run that has it
    * - Input delay, maximum and minimum
-     - 520 ps, 50 ps
+     - 520 ps, 150 ps
      - Every input but the clocks
    * - Output delay, maximum and minimum
      - 520 ps, -20 ps
@@ -84,6 +84,13 @@ The clock and every port but the clock are constrained as in the table.
    * - False path
      - every path
      - From ``rst_ni`` of the whole design
+
+The minimum input delay is 50 ps plus ``launch_latency`` (100 ps), because a
+unit's inputs are launched by registers of other units on the same clock tree,
+which change no earlier than that tree's insertion delay after the edge. The
+smallest fast-corner insertion delay of the ``kun_policy`` layout's tree was
+101 ps. Without it, hold repair padded every register loaded from a port
+against a launch at the ideal edge and ran out of buffers.
 
 The reset input asserts every flop asynchronously, and its release reaches the
 flops only through the reset synchronizer. In the whole design the paths from
@@ -408,8 +415,9 @@ of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
 ``kun_shadow`` and ``kun_checkpoint``). The smallest sizes a layout can use
 are 32 store-buffer entries, 3 shadow CSRs and 2 outstanding transactions. The
 whole design with 32 store-buffer entries, 4 outstanding transactions and every
-CSR in the shadow has 383,509 cells and a worst setup slack of +185.0 ps
-(``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
+CSR in the shadow was last synthesized on the RTL before the instret mirror's
+split (section 3), with 381,182 cells and a worst setup slack of -22.6 ps on
+that mirror's step (``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
 (47,561 cells) does not depend on these parameters, and the checkpoint unit
 keeps 56,550 cells at 3 shadow CSRs, so even the smallest reduced design stays
 past 40,000 cells and is laid out unit by unit. The parameters shrink the
@@ -417,55 +425,50 @@ store buffer, the shadow, the checkpoint
 and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
-``CORE_UTILIZATION`` is lowered on the command line for it. The table gives the
-results of the layouts that finished.
+``CORE_UTILIZATION`` is lowered on the command line for it. The layouts were
+run two at a time on a shared 8-core machine with 4 threads each, on the
+constraints of section 2. The table gives every layout of the current RTL and
+constraints, as printed by ``make pnr-report``. Each slack is the worst of
+its kind over both corners, with the corner it was found at.
 
-.. list-table:: Layout, ``make pnr UNIT=<module>``
+.. list-table:: Unit layouts, ``make pnr UNIT=<module> CORE_UTILIZATION=<n>``
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 18 10 12 14 12 12 8 14
 
-   * - Figure
-     - ``kun_control``
-     - ``kun_ingress``
-   * - Port bits
-     - 1,614
-     - 5,784
-   * - ``CORE_UTILIZATION``
-     - 40 (default)
-     - 15
-   * - Standard cells after layout
-     - 17,992
-     - 32,439
-   * - Die area, utilization
-     - 4,642 um^2, 47.6%
-     - 23,360 um^2, 16.9%
-   * - Nets routed, router DRC violations
-     - all, 0
-     - all, 0
-   * - Worst setup slack, slow corner
-     - +407.5 ps
-     - +132.5 ps
-   * - Worst hold slack, fast corner
-     - +21.3 ps
-     - +30.0 ps
-   * - Total negative setup and hold slack
-     - 0 ps, 0 ps
-     - 0 ps, 0 ps
-   * - Run time from floorplan, peak memory
-     - 1 hour 41 minutes, 5.9 GB (4 threads)
-     - 1 hour 42 minutes, 7.9 GB (3 threads)
+   * - Module
+     - ``CORE_UTILIZATION``
+     - Cells
+     - Area, utilization
+     - Setup slack
+     - Hold slack
+     - DRC
+     - Recovery, removal
+@@LAYOUT_ROWS@@
+The ``kun_policy`` layout built a clock tree whose smallest insertion delay at
+the fast corner was 101 ps, and hold repair inserted 1,221 buffers. Its run
+took 1 hour 50 minutes on the loaded machine, and ``kun_compare`` took 24
+minutes.
 
-The worst setup path of ``kun_control`` runs from ``paddr_i[2]`` to
-``cfg_o[28]``, and that of ``kun_ingress`` from ``skew_i[2]`` through the unit
-to ``core_drsp_o[69]``, where both port delays apply.
+Four layouts did not finish. ``kun_ingress`` (``CORE_UTILIZATION=15``)
+stopped in clock-tree synthesis. Setup repair left -373.4 ps on ``stall_o``,
+whose stall cause is decoded within the cycle from input ports, so the path
+takes both 520 ps port budgets. Hold repair then reached the flow's buffer
+limit after 7,189 buffers with -148.4 ps left at ``u_trail_format.capture_q``,
+a register on the checking clock loaded from the ports. A unit run builds the
+checking clock's tree from its own port (section 2), so that tree's insertion
+delay is not bounded by ``launch_latency``. ``kun_io`` and
+``kun_rollback_seq`` stopped at pin placement at ``CORE_UTILIZATION=25``,
+because their port bits (2,131 and 2,346) need a longer die edge. @@IO_NOTE@@
+The router of ``kun_signature`` was stopped by the machine running out of
+memory at 11.3 GB while other jobs ran. @@SIG_NOTE@@
 
-The layout of ``kun_policy`` (``CORE_UTILIZATION=30``, 2,439 port bits) stopped
-in clock-tree synthesis. After the clock tree was built, 1,077 endpoints failed
-hold, the worst by 167.5 ps, and hold repair reached the flow's buffer limit
-after 2,168 buffers with the worst hold slack at -114.3 ps. The worst
-endpoints are registers loaded straight from input ports (``rec_i`` into
-``u_count.rec_o``), where the 50 ps minimum input delay is shorter than the
-clock insertion delay of the placed tree.
+The layouts of ``kun_control`` and ``kun_ingress`` from before the rollback
+sequence was built had no violation (+407.5 ps and +132.5 ps setup, +21.3 ps
+and +30.0 ps hold), on constraints that took the minimum input delay without
+``launch_latency`` and did not time the checking clock. An earlier layout of
+``kun_policy`` stopped in clock-tree synthesis with -114.3 ps of hold slack
+after hold repair reached the buffer limit, on registers loaded straight from
+input ports. ``launch_latency`` (section 2) is the fix of that failure.
 
 5.1 Layout Plan
 ---------------
@@ -660,11 +663,14 @@ strobes of the restore port with the valid of each restore write lane, the
 data and fetch response valids, the two request readies and the interrupt
 lines, and every AXI valid and ready driven by the two masters.
 
-Only the reduced whole design has been synthesized in this flow, so the runs
-below take that netlist: 32 store-buffer entries, 4 outstanding transactions
-and every CSR in the shadow (383,509 cells). ``SHADOW_CSRS`` stays at its
-default because the testbench's restore checks expect the full CSR list. The
-full-size netlist has not been simulated. The commands were
+The full-size netlist is not simulated, so the runs below take the reduced
+netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
+the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
+restore checks expect the full CSR list. The table gives the first runs, on a
+netlist of 383,509 cells. Both were repeated, and passed again, on the
+381,182-cell netlist of the RTL before the instret mirror's split (section 3),
+in 4 and 21 minutes on the loaded machine. The netlist of the current RTL has
+not been simulated. The commands were
 
 .. code-block:: sh
 
