@@ -210,16 +210,13 @@ been run or not been met, and what the tests cannot observe.
        simulated, because the lockstep entry and restore checks of the
        testbench expect the full CSR list. One reduced design (32 entries, 4
        outstanding) is synthesized, for the gate-level runs.
-   * - ``make formal``
-     - Fails on a loaded machine. In one ``make formal JOBS=3`` at a load
-       average of 24 to 30 on the shared 8-core machine, the checkpoint
-       ``cover`` run and the store buffer ``gate`` run reached their 1,800 s
-       time-out, and the other four passed. The same two timed out in one
-       ``make ci JOBS=3`` (verification plan, section 6). Run again at a
-       load average of 8 to 17, the ``gate`` run passed in 381 s and the
-       ``cover`` run timed out at step 56 of the 58 it needs, so it is
-       expected to fail CI until it is made cheaper. No formal run has been
-       made on an idle machine since the time-outs were added.
+   * - ``make formal``, checkpoint cover run
+     - Not met in time. The cover run of the checkpoint stack needs 58 steps
+       and reached its 1,800 s limit in each of three runs on the shared
+       machine, at step 56 at best, so it runs in ``make formal`` only and
+       not in ``make ci``. It has not been run with the present 3,000 s
+       limit. Every proof and the other cover runs pass in ``make
+       formal-ci`` within ``make ci`` (verification plan, section 6).
    * - Formal proofs at the product sizes
      - Not run. The proofs run at 4 checkpoint slots and 4 store-buffer
        entries, as the verification plan, section 6, gives.
