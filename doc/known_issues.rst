@@ -187,7 +187,7 @@ been run or not been met, and what the tests cannot observe.
        that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. The last ``make synth`` of the whole design meets the
-       clock before placement with @@SYN@@ and no failing endpoint, with
+       clock before placement with +372.5 ps and no failing endpoint, with
        ideal clocks and no wire parasitics (physical design, section 3). The
        whole design has not been laid out.
    * - Setup timing of the reduced design
@@ -233,11 +233,13 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of every unit
-     - Missed. On the current constraints ``kun_policy`` and ``kun_compare``
-       are laid out with every net routed, no router DRC violation and no
-       negative slack at either corner (physical design, section 5).
-       @@LAYOUT_OTHERS@@ ``kun_control`` and ``kun_bus`` were not laid
-       out in the time given, and the store buffer, the shadow and the
+     - Missed. On the current constraints ``kun_policy``, ``kun_compare``,
+       ``kun_io`` and ``kun_rollback_seq`` are laid out with every net
+       routed, no router DRC violation and no negative slack at either
+       corner (physical design, section 5). The router of ``kun_signature``
+       ran out of memory beside other jobs, and its second run was stopped
+       unfinished. ``kun_control`` and ``kun_bus`` were not laid out in the
+       time given, and the store buffer, the shadow and the
        checkpoint, which are laid out by their parts (physical design,
        section 5.1), were not started. The whole design, at 440,038 cells,
        is past one layout.

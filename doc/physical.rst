@@ -113,13 +113,13 @@ bounds the logic delay only. The table gives the results of the last run.
    * - Figure
      - Value
    * - Standard cells and macros
-     - 443,452
+     - 441,697
    * - Design area, macros included
-     - 67,571 um^2
+     - 67,516 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
    * - Worst slack at the slow corner (setup)
-     - +214.0 ps
+     - +372.5 ps
    * - Total negative slack at the slow corner (setup)
      - 0 ps
    * - Failing endpoints
@@ -279,10 +279,10 @@ its reset at the 520 ps input delay with an ideal net.
 =============
 
 The table lists the ten worst paths of the last whole-design run of
-``make synth``, one per start point and end instance. Depth counts the cells
-between the start and end points. The worst path from a core port runs from
-``core0_halt_ack_i`` into the sequencer's acknowledge timers (15 cells,
-+450.4 ps).
+``make synth``, one per start point, with the unit of the end point. Depth
+counts the cells between the start and end points. The worst path from a core
+port runs from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
+(18 cells, +460.7 ps).
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -293,60 +293,61 @@ between the start and end points. The worst path from a core port runs from
      - End point
      - Depth
      - Slack
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_q[0]``
-     - ``u_checkpoint.u_mirror.instret_q[63]``
-     - 21
-     - +214.0 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_q[0]``
-     - ``u_checkpoint.u_mirror.save_instret_q[63]``
-     - 20
-     - +253.0 ps
+   * - policy
+     - ``u_rollback_seq.count_load_o``
+     - ``u_policy.u_count.count_o[190]``
+     - 26
+     - +372.5 ps
    * - policy
      - ``u_control.u_regs.cfg_o[709]``
      - ``u_policy.store_hold_o``
-     - 27
-     - +334.5 ps
-   * - policy
-     - ``u_rollback_seq.count_load_o``
-     - ``u_policy.u_count.count_o[191]``
-     - 25
-     - +365.6 ps
+     - 26
+     - +381.0 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.instret_q[0]``
+     - ``u_checkpoint.u_mirror.instret_q[63]``
+     - 23
+     - +393.1 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_step_q``
+     - ``u_checkpoint.u_mirror.mcycle_q[63]``
+     - 23
+     - +411.7 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.restore_low_q[31]``
+     - ``u_checkpoint.u_mirror.restore_low_q[30]``
      - 23
-     - +367.4 ps
+     - +415.4 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.sent_step_q``
      - ``u_checkpoint.u_restore.rest_wr_o[135]``
      - 21
-     - +410.6 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_step_q``
-     - ``u_checkpoint.u_mirror.mcycle_q[62]``
-     - 22
-     - +412.9 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.save_low_q[31]``
-     - 22
-     - +413.9 ps
+     - +426.1 ps
+   * - store buffer
+     - ``u_ingress.u_lead_queue.rd_ptr_q``
+     - ``u_store_buffer.u_lookup.addr_q[70]``
+     - 26
+     - +435.3 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.restore_instret_step_q[0]``
      - ``u_checkpoint.u_mirror.instret_o[63]``
      - 21
-     - +441.4 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.sent_step_q``
-     - ``u_checkpoint.u_mirror.sent_q[63]``
-     - 20
-     - +444.2 ps
+     - +439.2 ps
+   * - rollback sequencer
+     - ``core1_halt_ack_i``
+     - ``u_rollback_seq.u_port.g_timer[0].u_timer.wait_q[1]``
+     - 18
+     - +460.7 ps
+   * - policy
+     - ``u_checkpoint.head_seq_q[1]``
+     - ``u_policy.taken_next_q[31]``
+     - 21
+     - +487.6 ps
 
-The paths that start at input ports carry the 520 ps input delay. The 64-bit
-counts of the counter mirrors, whose increments enter in the cycle after they
-are decided, remain the deepest register paths.
+The paths that start at input ports carry the 520 ps input delay. Since the
+instret count of the counter mirrors carries into its high half from a
+registered flag, as the mcycle and free counts do, the worst paths end in the
+policy's count and store hold.
 
 In the run before the last, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
@@ -443,13 +444,44 @@ its kind over both corners, with the corner it was found at.
      - Hold slack
      - DRC
      - Recovery, removal
-@@LAYOUT_ROWS@@
+   * - ``kun_policy``
+     - 30
+     - 13,182
+     - 1,625 um^2, 38.6%
+     - +207.6 ps (slow)
+     - +11.2 ps (slow)
+     - 0
+     - +893.1 ps, +44.9 ps
+   * - ``kun_compare``
+     - 25
+     - 4,203
+     - 527 um^2, 30.0%
+     - +695.8 ps (slow)
+     - +23.6 ps (slow)
+     - 0
+     - +903.1 ps, +30.5 ps
+   * - ``kun_io``
+     - 15
+     - 4,735
+     - 542 um^2, 18.2%
+     - +212.8 ps (slow)
+     - +39.6 ps (fast)
+     - 0
+     - +860.4 ps, +41.0 ps
+   * - ``kun_rollback_seq``
+     - 7
+     - 3,496
+     - 302 um^2, 9.3%
+     - +162.2 ps (slow)
+     - +28.3 ps (fast)
+     - 0
+     - +972.9 ps, +75.6 ps
 The ``kun_policy`` layout built a clock tree whose smallest insertion delay at
 the fast corner was 101 ps, and hold repair inserted 1,221 buffers. Its run
-took 1 hour 50 minutes on the loaded machine, and ``kun_compare`` took 24
-minutes.
+took 1 hour 50 minutes on the loaded machine, ``kun_compare`` 24 minutes,
+``kun_io`` 21 minutes and ``kun_rollback_seq`` 17 minutes.
 
-Four layouts did not finish. ``kun_ingress`` (``CORE_UTILIZATION=15``)
+Two of the units tried have no finished layout. ``kun_ingress`` (``CORE_UTILIZATION=15``)
 stopped in clock-tree synthesis. Setup repair left -373.4 ps on ``stall_o``,
 whose stall cause is decoded within the cycle from input ports, so the path
 takes both 520 ps port budgets. Hold repair then reached the flow's buffer
@@ -457,10 +489,13 @@ limit after 7,189 buffers with -148.4 ps left at ``u_trail_format.capture_q``,
 a register on the checking clock loaded from the ports. A unit run builds the
 checking clock's tree from its own port (section 2), so that tree's insertion
 delay is not bounded by ``launch_latency``. ``kun_io`` and
-``kun_rollback_seq`` stopped at pin placement at ``CORE_UTILIZATION=25``,
-because their port bits (2,131 and 2,346) need a longer die edge. @@IO_NOTE@@
-The router of ``kun_signature`` was stopped by the machine running out of
-memory at 11.3 GB while other jobs ran. @@SIG_NOTE@@
+``kun_rollback_seq`` first stopped at pin placement at ``CORE_UTILIZATION=25``,
+because their port bits (2,131 and 2,346) need a longer die edge, and were run
+again at 15 and 7.
+The router of ``kun_signature`` (``CORE_UTILIZATION=25``) was stopped by the
+machine running out of memory at 11.3 GB while other jobs ran, and its second
+run from the routing stage was stopped unfinished to free the machine for the
+final per-landing run.
 
 The layouts of ``kun_control`` and ``kun_ingress`` from before the rollback
 sequence was built had no violation (+407.5 ps and +132.5 ps setup, +21.3 ps

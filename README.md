@@ -100,10 +100,10 @@ The table lists the make targets.
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
 | `make coverage` | `make test`, then merges the coverage files of its runs with `verilator_coverage`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 247 tests in 263 runs, with the cover-point merge of those runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 261 tests, with the cover-point merge of those runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 304 tests in 315 runs, with the cover-point merge of every mode, outside CI |
+| `make test-top` | Every top-level test, 316 tests, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (32, 32 and 10 runs), outside CI; `make test` runs 13 of the programs at both skews, the split-mode runs of store_loop and 7 of the gating runs |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
@@ -121,33 +121,59 @@ The table lists the make targets.
 Spike comes from the PyPI package `spike`, which ships the simulator binary.
 Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
 
-## Measured Results
+## Release Status
 
-The figures below come from the runs named with them. Every other target of
-the requirements is unmeasured and listed in `doc/known_issues.rst`. The
-testbench memory answers after 40 cycles in every run below.
+This repository is not release 1.0. Every target and sign-off check of the
+requirements is given below with its figure and the make target that measured
+it. The checks still missed are the stall target, the layout of most units and
+the formal cover of the checkpoint stack in the time given, and each is listed
+in `doc/known_issues.rst` with its reason and best figure. The testbench memory
+answers after 40 cycles in every simulation below. "Final RTL" is the RTL of
+this repository. Two runs were made on the RTL just before its last change,
+which splits the instret mirror's 64-bit step into halves with a registered
+carry (`kun_ckpt_mirror`); the split-carry proof of `make formal` shows the
+split count equal to the whole sum in every state, so those runs are not
+repeated.
 
-| Figure | Target | Measured | Run |
+| Target or check | Required | Measured | State | Run |
+|---|---|---|---|---|
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 64.4 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the RTL before the instret split | met | `make test-rollback` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (548 recovered, 512 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 75 cycles, on the RTL before the instret split | met | `make inject` |
+| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES) | 3% | worst 8.32% (store_loop at skew 4) and 7.34% (store_loop at skew 1), every other program at most 0.57% (memcpy at skew 4), over 32 runs of 16 programs at skews 1 and 4 in error-free mode 2 on the RTL before the shadow array split and the instret split, neither of which changes a stall count; the store_loop pair of `make test` gives the same figures on the final RTL. The W channel of the testbench memory bounds store_loop at about 6.7% under the counting rule, and two drain changes tried did not lower it | missed | `make test-targets` |
+| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | met | `make test-targets` |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run | met | `make test-targets` |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | @@COV@@ | @@COV_STATE@@ | `make coverage` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL) | @@CP_STATE@@ | `make test`, `make test-top` |
+| Formal proofs | unbounded, no time-out | checkpoint stack with restore and forced boundary (abc pdr), restore target against its reference, store gate of a four-entry buffer, split carries and the store-buffer cover all proved or reached in `make formal-ci` within the final per-landing run, the last after 12 minutes; the checkpoint cover run needs 58 steps and reached its 1,800 s limit in three earlier runs, so it is outside `make ci` and not yet run with its 3,000 s limit | met for the proofs, missed for the checkpoint cover | `make formal-ci`, `make formal` |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
+| Unit and top-level tests | pass | @@TESTS@@ | @@TESTS_STATE@@ | `make test` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | @@CI@@ | @@CI_STATE@@ | `.ci/run` (`make ci JOBS=8`) |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros; worst setup slack +372.5 ps (rollback sequencer's count load into the policy's count), total negative slack 0 ps | met | `make synth` |
+| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires | met | `make synth` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | laid out with no violation on the current constraints: `kun_policy` (+207.6 ps setup, +11.2 ps hold), `kun_compare` (+695.8, +23.6), `kun_io` (+212.8, +39.6), `kun_rollback_seq` (+162.2, +28.3); `kun_ingress` stopped in clock-tree synthesis (-373.4 ps setup on `stall_o`, hold repair at the buffer limit with -148.4 ps); `kun_signature` stopped in routing for memory; `kun_control`, `kun_bus` and the parts of the store buffer, shadow and checkpoint not run | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Gate-level rollback against Spike | passes | passes at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the RTL before the instret split; the full-size netlist is not simulated | met at reduced sizes | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met at reduced sizes | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+
+The mode 2 runs of the stall target are compared with the same program run on
+core 0 alone in split mode, with the same memory model and seed. The table
+gives the cycle counts and their ratio (`make test-targets`). A ratio above
+1.03 is listed in the known issues with its cause.
+
+| Program | Mode 2 cycles, skew 1 / 4 | Split cycles, skew 1 / 4 | Mode 2 over split, skew 1 / 4 |
 |---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 64.4 cycles over 37 rollbacks in 33 runs at skews 1 to 4 (`make test-top` on the final RTL, the same runs as `make test`); worst 71, mean 63.2 over 92 rollbacks in the full sweep on earlier RTL | `make test` (`test_rollback.py`), `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections (547 recovered, 513 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 73 cycles, on earlier RTL (before the read stop at detection and the sequencer fixes; the five runs then marked for a read after the halt were repeated and pass); the subset of 48 gives 100.0% on the final RTL (19 recovered, 29 masked, longest recovery 72 cycles) | `make inject` |
-| Subsystem-caused stall in error-free mode 2 | 3% | unmet: worst 12.22% (store_loop at skew 4, full store buffer), 0.79% over all 32 runs of 16 programs at skews 1 and 4. store_loop cannot reach 3% with this testbench memory, because each store is one W beat and WREADY is high in 70% of cycles, which leaves at least about 7% | `make test-targets` |
-| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | `make test-targets` |
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run (CNT_GATED against CNT_CYCLES) | `make test-targets` (`SplitPrograms`) |
-| Unit tests | | 112 pass | `make test-unit` |
-| Top-level tests | | 269 pass and 3 expected failures (the store_loop stall target at two skews, the interrupt-boundary stimulus gap) on the final RTL, every cover point hit except those listed as not reached | `make test-top` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | not measured on a free machine since the formal runs and coverage joined `make ci`; the run on the shared development machine is given in the known issues, section 3 | `make ci` |
-| Line and branch coverage of `rtl/` | 90% of lines, 90% of branches | 99.9% of lines (3,612 of 3,617), 99.7% of branches (1,265 of 1,269), 5 exclusions taking out 47 lines and 29 branches; the figures of the 299 runs of one `make ci JOBS=3`, with the control unit tests run again after a test was added | `make coverage` |
-| Formal proofs | every proof unbounded and every cover reached | failed: checkpoint `prove` and `ghost`, store buffer `cover` and split carries pass; checkpoint `cover` and store buffer `gate` reached their 1,800 s time-out at a load average of 24 to 30 on the shared machine; run again at a load of 8 to 17, `gate` passed in 381 s and `cover` timed out at step 56 of 58 | `make formal JOBS=3` |
-| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct` (eqy not needed), 1 waived with its reason (rows 14 and 33 left the table when their lines changed, and row 38 was drawn) | `make mutants` |
-| Synthesized size, whole design | | 443,452 cells, 67,571 um^2, 32 RAM macros (16 `fakeram7_128x64`, 16 `fakeram_512x8`) | `make synth` |
-| Setup slack at 575 MHz, slow corner, before placement | no negative slack | met: worst +214.0 ps (instret counter mirror), total negative slack 0 ps; the whole design has not been laid out (doc/physical.rst, sections 3 and 4) | `make synth` |
-| Layout of `kun_control` at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | all nets routed, 0 DRC violations, worst setup slack +407.5 ps (slow), worst hold slack +21.3 ps (fast), 17,992 cells, on older RTL | `make pnr UNIT=kun_control` |
-| Layout of `kun_ingress` at 575 MHz | same | all nets routed, 0 DRC violations, worst setup slack +132.5 ps (slow), worst hold slack +30.0 ps (fast), 32,439 cells, on older RTL | `make pnr UNIT=kun_ingress CORE_UTILIZATION=15` |
-| Layout of `kun_policy` at 575 MHz | same | unmet: stopped in clock-tree synthesis with worst hold slack -114.3 ps after hold repair reached the flow's buffer limit, on older RTL | `make pnr UNIT=kun_policy CORE_UTILIZATION=30` |
-
-The whole
-design is past the 40,000 cells of one layout, so `make pnr` is run unit by
-unit from one configuration and constraint file. The layouts above were made
-before the rollback sequence was built and have not been repeated, and the
-units past 40,000 cells and the whole design have not been laid out.
+| alu_branch | 34,929 / 34,836 | 32,653 / 32,654 | 1.070 / 1.067 |
+| atomics | 5,584 / 5,659 | 5,473 / 5,467 | 1.020 / 1.035 |
+| cover | 3,271 / 3,286 | 2,767 / 2,761 | 1.182 / 1.190 |
+| csr | 263 / 267 | 263 / 261 | 1.000 / 1.023 |
+| device | 7,039 / 7,215 | 5,786 / 5,784 | 1.217 / 1.247 |
+| fences | 799 / 807 | 641 / 635 | 1.246 / 1.271 |
+| fetch_fault | 295 / 288 | 333 / 322 | 0.886 / 0.894 |
+| fp | 1,472 / 1,470 | 1,508 / 1,491 | 0.976 / 0.986 |
+| lock | 91,882 / 92,436 | 98,296 / 98,359 | 0.935 / 0.940 |
+| memcpy | 33,331 / 33,318 | 31,542 / 31,564 | 1.057 / 1.056 |
+| muldiv | 2,144 / 2,145 | 9,513 / 9,537 | 0.225 / 0.225 |
+| outstanding | 604 / 600 | 508 / 510 | 1.189 / 1.176 |
+| smoke | 178 / 177 | 220 / 220 | 0.809 / 0.805 |
+| store_loop | 8,664 / 8,738 | 13,706 / 13,704 | 0.632 / 0.638 |
+| stores | 812 / 802 | 2,165 / 2,179 | 0.375 / 0.368 |
+| traps | 2,069 / 2,071 | 3,718 / 3,701 | 0.556 / 0.560 |
