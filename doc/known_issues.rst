@@ -354,14 +354,14 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Not measured on a free machine. One ``make ci JOBS=3`` from an empty
-       build folder took 5,096 s on the shared 8-core machine while two
-       layouts, a synthesis and other simulations ran, at a one-minute load
-       average of 11 to 36. It failed on the two formal time-outs and on the
-       cover point ``amo.no_monitor@0``, which is now listed in section 4
-       (verification plan, section 2.12). The tests below the formal runs'
-       priority and the stages that keep going past a failure were added
-       after that run and have not been timed.
+     - Above the half-hour aim, and not measured on a free machine. The
+       last ``.ci/run``, from a fresh clone with an empty ``HOME``, passed
+       in 3,078 s on the shared 8-core machine while layouts and a synthesis
+       ran, at a one-minute load average of 11 to 38: 12 minutes for
+       installation, lint, elaboration, mutants and the top-level builds,
+       then 39 minutes for ``make formal-ci`` and ``make test`` side by
+       side and the coverage merge. The top-level tests took 39 minutes of
+       that at a lower priority than the formal runs.
 
 4 Cover Points Not Reached
 ==========================

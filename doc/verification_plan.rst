@@ -1424,14 +1424,12 @@ merge follows the tests. Each stage keeps going past a failed target, and the
 tests of the second stage run at a lower priority than the formal runs,
 which have a wall-clock time-out.
 
-One ``make ci JOBS=3`` was run from an empty build folder on the shared
-8-core machine while two layouts, a synthesis and other simulations ran. It
-predates the lower test priority and the keep-going stages, so make stopped
-at the formal time-outs, the store buffer ``cover`` and split-carry runs did
-not start and the coverage merge was run on its files afterwards. Its
-measured times are given in the table, with the one-minute load average.
+The last ``.ci/run`` (``make ci JOBS=8``) was run from a fresh clone with an
+empty ``HOME`` on the shared 8-core machine while layouts and a synthesis ran.
+It passed. Its measured times are given in the table, with the one-minute
+load average.
 
-.. list-table:: Measured ``make ci JOBS=3`` on a shared machine
+.. list-table:: Measured ``.ci/run`` on a shared machine
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -1439,39 +1437,31 @@ measured times are given in the table, with the one-minute load average.
      - Wall time (s)
      - Load average
      - Result
-   * - First stage: lint, elaboration, mutants and top-level builds
-     - 1,686
-     - 21 to 36
+   * - Installation, then the first stage: lint, elaboration, mutants and
+       top-level builds
+     - 720
+     - 11 to 33
+     - Passed, 30 mutant rows
+   * - ``make formal-ci``
+     - 754
+     - 20 to 38
+     - Passed, five runs
+   * - ``make test-unit``, 120 tests
+     - 1,003
+     - 20 to 38
      - Passed
-   * - Longest mutant (store buffer, row 13)
-     - 1,176
-     - 21 to 36
-     - Killed
-   * - Second stage: formal, ``make test-unit`` and
-       ``make test-top-landing``
-     - 3,410
-     - 11 to 30
-     - Failed
-   * - ``make test-unit``, 112 tests
-     - 1,092
-     - 23 to 30
+   * - ``make test-top-landing``, 261 tests
+     - 2,338
+     - 11 to 38
+     - 259 passed, 2 expected failures, cover points merged
+   * - Coverage merge
+     - under 60
+     - 11 to 20
      - Passed
-   * - ``make test-top-landing``, 247 tests
-     - 3,407
-     - 11 to 30
-     - One failure, the cover point ``amo.no_monitor@0``
-   * - Formal runs (section 6)
-     - 392 to 1,801
-     - 20 to 30
-     - Two passed, two time-outs, two not started
-   * - Coverage merge of the 299 runs
-     - 7
-     - 15
+   * - Whole ``.ci/run``
+     - 3,078
+     - 11 to 38
      - Passed
-   * - Whole ``make ci``
-     - 5,096
-     - 11 to 36
-     - Failed
 
 2.13 Mode 2 Corner Tests
 ------------------------
@@ -2334,11 +2324,8 @@ that each takes out.
      - The walk state has four codes and an arm for each, so the default
        arm, kept for lint, is never taken
 
-The figures are those of the 299 unit and top-level runs of the ``make ci
-JOBS=3`` run of section 2.12, merged by the report of ``make coverage``, with
-the control unit tests run again after a test of a byte write that leaves out
-the interrupt enable was added. Before that test the control folder had 138
-of its 139 branches and the whole RTL 1,264 branches. The figures per
+The figures are those of the unit and top-level runs of the last ``.ci/run``
+(section 2.12), merged by the report of ``make coverage``. The figures per
 ``rtl/`` folder are given in the table.
 
 .. list-table:: Line and branch coverage of ``rtl/``
@@ -2353,15 +2340,15 @@ of its 139 branches and the whole RTL 1,264 branches. The figures per
      - Reached
      - Branches (%)
    * - ``bus``
-     - 545
-     - 545
+     - 560
+     - 560
      - 100.0
-     - 229
-     - 229
+     - 234
+     - 234
      - 100.0
    * - ``checkpoint``
-     - 509
-     - 504
+     - 511
+     - 506
      - 99.0
      - 182
      - 180
@@ -2374,11 +2361,11 @@ of its 139 branches and the whole RTL 1,264 branches. The figures per
      - 47
      - 100.0
    * - ``control``
-     - 350
-     - 350
+     - 383
+     - 383
      - 100.0
-     - 139
-     - 139
+     - 150
+     - 150
      - 100.0
    * - ``ingress``
      - 154
@@ -2423,11 +2410,11 @@ of its 139 branches and the whole RTL 1,264 branches. The figures per
      - 127
      - 100.0
    * - ``shadow``
-     - 160
-     - 160
+     - 166
+     - 166
      - 100.0
-     - 51
-     - 51
+     - 53
+     - 53
      - 100.0
    * - ``signature``
      - 159
@@ -2437,11 +2424,11 @@ of its 139 branches and the whole RTL 1,264 branches. The figures per
      - 43
      - 100.0
    * - ``store_buffer``
-     - 544
-     - 544
+     - 549
+     - 549
      - 100.0
-     - 150
-     - 150
+     - 152
+     - 152
      - 100.0
    * - ``top``
      - 30
@@ -2451,11 +2438,11 @@ of its 139 branches and the whole RTL 1,264 branches. The figures per
      - 7
      - 87.5
    * - Whole RTL
-     - 3,617
-     - 3,612
+     - 3,678
+     - 3,673
      - 99.9
-     - 1,269
-     - 1,265
+     - 1,289
+     - 1,285
      - 99.7
 
 The exclusions take out 47 lines and 29 branches. The five lines and four

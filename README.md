@@ -142,12 +142,12 @@ repeated.
 | Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES) | 3% | worst 8.32% (store_loop at skew 4) and 7.34% (store_loop at skew 1), every other program at most 0.57% (memcpy at skew 4), over 32 runs of 16 programs at skews 1 and 4 in error-free mode 2 on the RTL before the shadow array split and the instret split, neither of which changes a stall count; the store_loop pair of `make test` gives the same figures on the final RTL. The W channel of the testbench memory bounds store_loop at about 6.7% under the counting rule, and two drain changes tried did not lower it | missed | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 85.0% in every run (lowest: csr at skew 1) | met | `make test-targets` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run | met | `make test-targets` |
-| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | @@COV@@ | @@COV_STATE@@ | `make coverage` |
-| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL) | @@CP_STATE@@ | `make test`, `make test-top` |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.9% of lines (3,673 of 3,678), 99.7% of branches (1,285 of 1,289) over the 120 unit and 261 top-level tests of the final per-landing run, 5 exclusions taking out 47 lines and 29 branches; the reachable lines and branches not reached are listed in the known issues | met | `make coverage` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL) | met | `make test`, `make test-top` |
 | Formal proofs | unbounded, no time-out | checkpoint stack with restore and forced boundary (abc pdr), restore target against its reference, store gate of a four-entry buffer, split carries and the store-buffer cover all proved or reached in `make formal-ci` within the final per-landing run, the last after 12 minutes; the checkpoint cover run needs 58 steps and reached its 1,800 s limit in three earlier runs, so it is outside `make ci` and not yet run with its 3,000 s limit | met for the proofs, missed for the checkpoint cover | `make formal-ci`, `make formal` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
-| Unit and top-level tests | pass | @@TESTS@@ | @@TESTS_STATE@@ | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | @@CI@@ | @@CI_STATE@@ | `.ci/run` (`make ci JOBS=8`) |
+| Unit and top-level tests | pass | 120 unit tests pass; 259 top-level tests pass and 2 are expected failures (the store_loop stall target at skews 1 and 4), in the final `.ci/run` | met, with the stall target's expected failures | `make test` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 51 minutes (3,078 s) for one `.ci/run` from a fresh clone with an empty `HOME`, on the shared 8-core machine while layouts and a synthesis ran (load average 11 to 38): 12 minutes for installation, lint, elaboration, mutants and the top-level builds, then 39 minutes for the formal runs and the tests beside them; not measured on a free machine | missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros; worst setup slack +372.5 ps (rollback sequencer's count load into the policy's count), total negative slack 0 ps | met | `make synth` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires | met | `make synth` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | laid out with no violation on the current constraints: `kun_policy` (+207.6 ps setup, +11.2 ps hold), `kun_compare` (+695.8, +23.6), `kun_io` (+212.8, +39.6), `kun_rollback_seq` (+162.2, +28.3); `kun_ingress` stopped in clock-tree synthesis (-373.4 ps setup on `stall_o`, hold repair at the buffer limit with -148.4 ps); `kun_signature` stopped in routing for memory; `kun_control`, `kun_bus` and the parts of the store buffer, shadow and checkpoint not run | missed | `make pnr UNIT=<module>`, `make pnr-report` |
