@@ -129,11 +129,11 @@ it. The checks still missed are the stall target, the layout of most units and
 the formal cover of the checkpoint stack in the time given, and each is listed
 in `doc/known_issues.rst` with its reason and best figure. The testbench memory
 answers after 40 cycles in every simulation below. "Final RTL" is the RTL of
-this repository. Two runs were made on the RTL just before its last change,
-which splits the instret mirror's 64-bit step into halves with a registered
-carry (`kun_ckpt_mirror`); the split-carry proof of `make formal` shows the
-split count equal to the whole sum in every state, so those runs are not
-repeated.
+this repository. The rows that name an earlier RTL were run before its last
+change, which splits the instret mirror's 64-bit step into halves with a
+registered carry (`kun_ckpt_mirror`). The split-carry proof of `make formal`
+shows the split count equal to the whole sum in every state, so those runs
+were not repeated.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
