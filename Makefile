@@ -125,6 +125,10 @@ TASK_sb_cover           := cover
 # Outside the per-landing run
 # -----------------------------------------------------------------------------
 
+# The Murphi models of the rollback and store-gate protocols, with rumur
+model:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(CURDIR)/$(BUILD)/model
+
 # Every top-level test, the sweeps and the cover-point merge among them
 test-top:
 	KUN_TARGET="make test-top" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q dv/top
