@@ -166,14 +166,6 @@ runs in CI without failing it. The table names each one.
        not place store-age boundaries, and the top-level tests that keep the
        reset STORE_AGE could then meet boundaries that the model does not
        predict.
-   * - ``dv/top/test_counterexamples.py`` escalation-backlog-slverr
-     - Every run of the sweep passes on its own, but since the drain builds
-       its bursts ahead of the data reads and reads two entries a cycle,
-       every offset from 36 to 48 writes the same 60 stores, so the sweep
-       bounds the verify cycle of no epoch and its check of the verify order
-       has nothing to compare (``make test``). The sweep window has not been
-       moved to the new drain timing. The fetch sweep of the same test
-       passes.
    * - ``dv/top/test_targets.py`` cross-check, fences: cover, fences and
        outstanding at skews 1 and 4, full rate and backpressure
      - Listed, not failing. At full rate mode 2 over split mode is 1.202

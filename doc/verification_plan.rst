@@ -734,12 +734,14 @@ reach, gives these as epochs 7 (the burst's last twelve stores), 8 and 9
 (the gap) and 10 to 12. Once the leading core has waited 40 cycles for its
 store queue, the B responses are released and the waiting stores are
 presented one per cycle, so epochs 10 to 12 meet their verify condition
-while they wait behind epochs 8 and 9. The test runs as two sweeps. In
-mode 1 a spurious fetch of the trailing core escalates 12 to 25 cycles after
-the release, one run per cycle. In mode 2 the held write that carries one of
-the stores 36 to 48 is answered SLVERR, which escalates at once. The store
-buffer merges these stores into bursts, so the mode 2 sweep reaches fewer
-detection cycles.
+while they wait behind epochs 8 and 9. The test runs as two sweeps of 14
+runs, one run per cycle. In mode 1 a spurious fetch of the trailing core
+escalates 10 to 23 cycles after the release. In mode 2 the held write that
+carries store 32 is answered SLVERR, which escalates at once, and its B
+handshake is kept back until 11 to 24 cycles after the release. The writes
+behind it wait for it, because the B responses of one ID are ordered. Each
+window reaches four cycles either side of the offsets at which epochs 7 to
+12 were first written.
 
 Each run must write whole epochs of the model, in order and once, and the
 youngest epoch written must have been completed by the trailing core, and
@@ -752,15 +754,17 @@ after, so the runs that did and did not write an epoch bound its verify
 cycle. Across a sweep the stores written must not shrink as detection moves
 later, and two epochs k apart in the model's list must be able to verify at
 least k cycles apart within their bounds, because epochs verify in order and
-at most one per cycle. In the mode 1 sweep the trailing core presents the
-last store of epoch 7 18 cycles after the release and those of epochs 10, 11
-and 12 in the three cycles after it. Epoch 7 verifies 22 cycles after the
-release and epochs 10, 11 and 12 25, 26 and 27 cycles after it, so epochs 8
-and 9 verify in the two cycles between and epochs 10 to 12 each wait two
-cycles behind them. A design that wrote every epoch that had met the
-condition by detection would write epoch 10 for a detection two cycles
-earlier and fail the sweep. The mode 2 sweep shows the same cycles for
-epochs 7 and 12.
+at most one per cycle. A sweep that bounds the verify cycle of fewer than
+two epochs with stores fails, because its check would then compare nothing.
+In both sweeps (``make test``) the trailing core presents the last store of
+epoch 7 16 cycles after the release and those of epochs 10, 11 and 12 in the
+three cycles after it. Epoch 7 verifies 20 cycles after the release and
+epochs 10, 11 and 12 23, 24 and 25 cycles after it, so epochs 8 and 9 verify
+in the two cycles between and epochs 10 to 12 each wait two cycles behind
+them. Each of these cycles is bounded exactly by two neighbouring runs of
+each sweep. A design that wrote every epoch that had met the condition by
+detection would write epoch 10 for a detection two cycles earlier and fail
+both sweeps.
 
 2.5 Random Programs
 -------------------

@@ -45,8 +45,10 @@ STORE_LEAD = 6
 RB11_FILE = "rb11.json"
 
 # Escalation backlog: cycles the leading core waits for its store queue
-# before the held B responses are released, and the result file
+# before the held B responses are released, the store whose held write is
+# answered SLVERR, and the result file
 HOLD_STALL = 40
+SLVERR_STORE = 32
 BACKLOG_FILE = "backlog.json"
 
 # A threshold boundary that waits lets the core's retired stores join the
@@ -983,9 +985,10 @@ class EscalationBacklog(CounterexampleTest):
 
     KUN_PART=fetch escalates in mode 1 by a spurious fetch of the trailing
     core KUN_OFFSET cycles after the release. KUN_PART=slverr escalates in
-    mode 2 by an SLVERR on the held write that carries store KUN_OFFSET.
-    Each run writes what it saw to BACKLOG_FILE, and test_counterexamples.py
-    checks the sweep."""
+    mode 2 by an SLVERR on the held write that carries store SLVERR_STORE,
+    whose B is kept back until KUN_OFFSET cycles after the release. Each run
+    writes what it saw to BACKLOG_FILE, and test_counterexamples.py checks
+    the sweep."""
 
     program = "backlog"
     mode = 1
@@ -1025,7 +1028,8 @@ class EscalationBacklog(CounterexampleTest):
         cocotb.start_soon(self.trail_counts(log))
         offset = env_int("KUN_OFFSET", 0)
         epochs = self.model_epochs()
-        hold = WriteHold(self.env.sets[0].data)
+        port = self.env.sets[0].data
+        hold = WriteHold(port)
         hold.hold(-1)
         self.released = None
         self.fault = TransientFault(self.trail, lambda: log.cycle)
@@ -1033,7 +1037,9 @@ class EscalationBacklog(CounterexampleTest):
             self.fault.spurious_fetch(lambda: self.released is not None
                                       and log.cycle >= self.released + offset)
         else:
-            self.env.sets[0].image.fail_next_write(self.stores[offset][1])
+            self.failing = self.stores[SLVERR_STORE][1] & ~7
+            self.env.sets[0].image.fail_next_write(self.stores[SLVERR_STORE][1])
+            port.b_gate[self.failing] = None
         await self.start_lockstep()
         lead = self.lead
         if not await self.until(lambda: lead.stalls["store_queue"] > HOLD_STALL, RUN_CYCLES,
@@ -1041,6 +1047,12 @@ class EscalationBacklog(CounterexampleTest):
             hold.release()
             return
         self.released = log.cycle
+        if self.part == "slverr":
+            # The gate starts the B of the failing write in its cycle once
+            # that write heads the queue, so the handshake lands one later.
+            # The writes behind it wait, as AXI orders the B of one ID.
+            port.b_gate[self.failing] = port.cycle + offset - 1
+        self.released_at_port = port.cycle
         hold.release()
         if not await self.until(lambda: self.monitor.escalation.cycle is not None, EVENT_CYCLES,
                                 "the escalation", healthy=False):
@@ -1060,13 +1072,19 @@ class EscalationBacklog(CounterexampleTest):
             cause = ERR_REQ_FETCH
         else:
             # The store buffer merges stores into bursts, and the whole burst
-            # that carries store KUN_OFFSET is answered SLVERR
+            # that carries store SLVERR_STORE is answered SLVERR
             failed = [number for number, beat in enumerate(beats) if beat[3] == RESP_SLVERR]
             fired = self.released
             cause = ERR_BUS_WRITE
-            if offset not in failed or failed != list(range(failed[0], failed[-1] + 1)):
+            if SLVERR_STORE not in failed or failed != list(range(failed[0], failed[-1] + 1)):
                 self.errors.append(f"store writes {failed} answered SLVERR, expected one burst "
-                                   f"with store {offset}")
+                                   f"with store {SLVERR_STORE}")
+            answered = self.env.sets[0].data.b_cycles.get(self.failing)
+            if answered is not None:
+                answered -= self.released_at_port
+            if answered != offset:
+                self.errors.append(f"the SLVERR B handshake came {answered} cycles after the "
+                                   f"release, aimed at {offset}")
         rise = log.rise_after(0, fired) if fired is not None else None
         if rise is None:
             self.errors.append("no escalation halt after the fault")

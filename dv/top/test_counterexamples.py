@@ -119,18 +119,18 @@ def test_rb11_sweep(sim_pool, sim, jobs):
 
 # Stores written after an escalation (interface, section 5.7): fetch fault
 # offsets from the release of the held B responses. The epochs from the one
-# holding the burst's last stores to the last spaced store first verified
-# at offsets 16 to 21, and the sweep reaches four cycles either side.
-BACKLOG_OFFSETS = range(12, 26)
+# holding the burst's last stores to the last spaced store were first
+# written at offsets 14 to 19, and the sweep reaches four cycles either side.
+BACKLOG_OFFSETS = range(10, 24)
 BACKLOG_JOBS = [Job(MODULE, "EscalationBacklog", seed=28, cost=1, env={"KUN_OFFSET": offset})
                 for offset in BACKLOG_OFFSETS]
-BACKLOG_SLVERR = range(36, 50, 2)
-BACKLOG_SLVERR_WINDOW = ("every offset of the sweep writes the same 60 stores since the drain "
-                         "builds its bursts ahead of the data reads, so no epoch's verify cycle "
-                         "is bounded (Known Issues, section 2)")
+
+# The same in mode 2, offsets of the SLVERR handshake from the release. The
+# same epochs were first written at offsets 15 to 20.
+BACKLOG_SLVERR = range(11, 25)
 BACKLOG_SLVERR_JOBS = [Job(MODULE, "EscalationBacklog", seed=28, cost=1,
-                           env={"KUN_PART": "slverr", "KUN_OFFSET": store})
-                       for store in BACKLOG_SLVERR]
+                           env={"KUN_PART": "slverr", "KUN_OFFSET": offset})
+                       for offset in BACKLOG_SLVERR]
 
 
 def backlog_record(job):
@@ -142,8 +142,7 @@ def backlog_record(job):
     pytest.param(BACKLOG_JOBS, id="escalation-backlog-fetch",
                  marks=[pytest.mark.sim(job) for job in BACKLOG_JOBS]),
     pytest.param(BACKLOG_SLVERR_JOBS, id="escalation-backlog-slverr",
-                 marks=[pytest.mark.sim(job) for job in BACKLOG_SLVERR_JOBS]
-                 + [pytest.mark.xfail(strict=False, reason=BACKLOG_SLVERR_WINDOW)])])
+                 marks=[pytest.mark.sim(job) for job in BACKLOG_SLVERR_JOBS])])
 def test_escalation_backlog(sim_pool, sim, jobs):
     """Every run passes on its own. Across the sweep an epoch's stores,
     once written for some detection cycle, are written for every later
