@@ -6,23 +6,27 @@
 import hashlib
 import json
 import os
+from dataclasses import dataclass, field
 from pathlib import Path
 
 import cocotb
 import pyuvm
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
 
 from cocotb_lockstep import IDLE_CYCLES, LockstepExit, env_int
 from cocotb_policy import FaultPlan, PolicyTest
 from cocotb_programs import ProgramTest
 from cocotb_rollback import TEST_CYCLES, RollbackMismatch
 from dv.tb import kun_types as kt
+from dv.tb.counterexamples import TransientFault
+from dv.tb.cover import RESTORE_LANE_VALID
 from dv.tb.env import CLOCK_PERIOD_PS
 from dv.tb.lockstep import RESTORE_DRAIN, RESTORE_HALT
 from dv.tb.policy_ref import EPOCH_IDS
-from dv.tb.rollback import OneShot
 from dv.tb.ref_model import CTRL_ERR_CLR, FAULT_HEALTHY, STATUS_MODE, STATUS_MODE_BUSY
+from dv.tb.rollback_corners import BANK_ACTIVE, BANK_OFF, UNDO_BANKS, bank_states
 
 ROLLBACK_LOG = 0x118
 STALL_CAUSES = 7
@@ -37,8 +41,10 @@ BOUNDARY_DOUBT = 8
 # A BANK_STATE read this many cycles or fewer before a rollback's halt
 # shows the banks at detection, as in the cover collector
 BANK_READ_AGE = 6
-BANK_OFF = 0
 MODE_READS = 2_000
+# The restore starts at least 12 cycles after detection (Rollback Sequence
+# at the Ports), longer than the 8 cycles a bank takes to leave the off state
+RESTORE_AFTER_DETECTION = 12
 
 
 def top_test(cls):
@@ -217,32 +223,108 @@ class RollbackStalls(RollbackMismatch):
 # -----------------------------------------------------------------------------
 
 
+def edge_now():
+    """Number of the clock edge just passed, from the simulation time, so
+    that every coroutine woken at one edge gives the same number."""
+    return int(get_sim_time("ps")) // CLOCK_PERIOD_PS
+
+
+@dataclass
+class SwitchTrial:
+    number: int
+    mode_seen: int
+    bank_read: tuple = None
+    fault: object = None
+    fired: int = None
+    halt: int = None
+    log: int = None
+    reached: bool = False
+
+
+class BankTimeline:
+    """Reads BANK_STATE back to back and keeps (edge, states) of each read,
+    with the edge at which the read data was taken."""
+
+    def __init__(self, apb):
+        self.apb = apb
+        self.reads = []
+        self.running = False
+        self.task = None
+
+    async def read_once(self):
+        value = await self.apb.read_reg("BANK_STATE")
+        self.reads.append((edge_now(), bank_states(value)))
+        return self.reads[-1]
+
+    def start(self):
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def stop(self):
+        self.running = False
+        if self.task is not None:
+            await self.task
+            self.task = None
+
+    async def _run(self):
+        while self.running:
+            await self.read_once()
+
+    def between(self, first, last):
+        return [(edge, states) for edge, states in self.reads if first <= edge <= last]
+
+
 @top_test
 class SwitchRollback(PolicyTest):
-    """Mode 1 from START on muldiv with long epochs. In each trial MODE
-    is set to 2 and STATUS is read until the change is in force, so the
-    epoch that the change closed, the last one opened in mode 1, verifies
-    within a few cycles. Its slot's bank leaves the off state 8 cycles
-    after the slot is freed, so the trailing core at once drops the valid
-    of its next data request for a cycle, and BANK_STATE is read back to
-    back. A trial ends at the first rollback whose halt follows a read with
-    a slot off by at most BANK_READ_AGE cycles. Otherwise MODE is set to 1
-    and the next trial starts. A mismatch found before that epoch verified
-    would escalate and fail the run. Each rollback is checked as every
-    rollback is."""
+    """Mode 1 from START on muldiv with long epochs. Each trial waits for
+    CNT_EPOCHS to rise in mode 1, so that a boundary has just been placed
+    and the next one is the change to mode 2, and then sets MODE to 2 and
+    reads STATUS until the change is in force. The slot of the epoch that
+    the change closed, the last one opened in mode 1, then has its bank
+    off for 8 cycles. BANK_STATE is read once, read_after cycles later,
+    and the trailing core presents a spurious fetch fire_after cycles
+    after the STATUS read, so the detection falls after that epoch has
+    verified and while its bank is off or just leaving the off state. A
+    mismatch found before that epoch verified would escalate and fail the
+    run. The trial reaches bank.at_detection.off@2 when the cover collector
+    counts it, with the BANK_STATE read showing a slot off and ending at
+    most BANK_READ_AGE cycles before the halt. Otherwise MODE is set back
+    to 1 and the next trial starts, and the run fails if no trial reaches
+    the point.
+
+    BANK_STATE is read back to back from each rollback's halt to its
+    resume. The slots restored (EPOCHS of them from the target slot of
+    ROLLBACK_LOG) must not include a slot whose bank was off before the
+    halt, because such a slot was opened in mode 1. The last read before
+    the first restore write and every read during the writes must show
+    the bank of every restored slot active, so the restore has waited for
+    the wake. No read during the writes may show a bank off, because a
+    bank leaves the off state within 8 cycles. The first write must come
+    at least 12 cycles after detection. The restored registers, PC and
+    counts are checked against Spike as in every rollback."""
 
     default_program = "muldiv"
     mode = 1
-    policy = {"DIST_MIN": 256, "DIST_MAX": 256, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
+    policy = {"DIST_MIN": 128, "DIST_MAX": 128, "MARK1": 0xFFFF_FFFF, "MARK2": 0xFFFF_FFFF,
               "STORE_THRESH": 48, "STORE_AGE": 4096}
     trials_most = 6
+    # Cycles after the STATUS read that shows mode 2, which ends 1 to 3
+    # cycles after the change. The fetch is detected 4 cycles after it is
+    # presented, 7 to 9 cycles after the change, as the bank of the last
+    # mode 1 slot leaves the off state. The last epoch of mode 1 must have
+    # verified by then. With seed 127 it had in every trial for a fetch
+    # presented as early as 1 cycle after the read.
+    read_after = 1
+    fire_after = 2
 
     def setup(self):
         super().setup()
         cocotb.start_soon(self.banks.stop())
+        self.timeline = BankTimeline(self.env.apb)
         self.halts = []
+        self.writes = []
         self.trials = []
-        cocotb.start_soon(self.watch_halts())
+        cocotb.start_soon(self.watch_restore())
 
     def arm(self):
         self.expected_rollbacks = 0
@@ -252,7 +334,9 @@ class SwitchRollback(PolicyTest):
     async def log_rollbacks(self):
         return
 
-    async def watch_halts(self):
+    async def watch_restore(self):
+        """Edges of each halt without drain of the leading core and of each
+        cycle with a restore write."""
         dut = cocotb.top
         restore = dut.core0_restore_o
         previous = 1
@@ -260,8 +344,11 @@ class SwitchRollback(PolicyTest):
             await RisingEdge(dut.clk_i)
             word = int(restore.value)
             halt = word >> RESTORE_HALT & 1
+            edge = edge_now()
             if halt and not previous and not word >> RESTORE_DRAIN & 1:
-                self.halts.append(self.now())
+                self.halts.append(edge)
+            if halt and any(word >> bit & 1 for bit in RESTORE_LANE_VALID):
+                self.writes.append(edge)
             previous = halt
 
     async def switch(self, mode):
@@ -274,66 +361,136 @@ class SwitchRollback(PolicyTest):
                            f"reads")
         return False
 
+    async def epoch_verified(self):
+        """Reads CNT_EPOCHS until it rises. False after MODE_READS reads."""
+        baseline = await self.read("CNT_EPOCHS")
+        for _ in range(MODE_READS):
+            if await self.read("CNT_EPOCHS") > baseline:
+                return True
+        self.errors.append(f"CNT_EPOCHS stayed at {baseline} for {MODE_READS} reads")
+        return False
+
+    def spurious_fetch(self, trial):
+        fire = trial.mode_seen + self.fire_after
+
+        def when():
+            if edge_now() < fire:
+                return False
+            trial.fired = edge_now()
+            return True
+        trial.fault = TransientFault(self.trail, self.now)
+        trial.fault.spurious_fetch(when)
+        self.faults.append(trial.fault)
+
     async def run_trials(self):
         dut = cocotb.top
-        while self.lead.position < len(self.trace.steps) // 10:
+        steps = len(self.trace.steps)
+        while self.lead.position < steps // 10:
             await RisingEdge(dut.clk_i)
-        for trial in range(self.trials_most):
-            if self.lead.position > len(self.trace.steps) * 8 // 10:
+        for number in range(self.trials_most):
+            if self.lead.position > steps * 8 // 10:
                 break
-            if not await self.switch(2):
+            if not await self.epoch_verified() or not await self.switch(2):
                 return
-            verified = self.now()
-            step = self.fault_step_now(self.trail)
-            fault = OneShot(self.trail, self.now)
-            fault.dreq_valid_drop(step)
-            self.faults.append(fault)
-            self.banks.samples.clear()
-            self.banks.start()
+            trial = SwitchTrial(number, edge_now())
+            self.trials.append(trial)
+            hits = self.env.cover.hits["bank.at_detection.off@2"]
+            self.spurious_fetch(trial)
             self.expected_rollbacks += 1
             halts = len(self.halts)
+            await ClockCycles(dut.clk_i, self.read_after)
+            trial.bank_read = await self.timeline.read_once()
+
+            # Halt, then the bank reads through the rollback
             for _ in range(IDLE_CYCLES):
-                await RisingEdge(dut.clk_i)
                 if len(self.halts) > halts or self.monitor.escalation.cycle is not None:
                     break
-            await self.banks.stop()
+                await RisingEdge(dut.clk_i)
             if len(self.halts) == halts:
-                self.errors.append(f"trial {trial}: no rollback halt for the fault at step {step}")
+                self.errors.append(f"trial {number}: no rollback halt after the spurious fetch")
                 return
-            halt = self.halts[halts]
-            states = [s for read, s in self.banks.samples if halt - BANK_READ_AGE <= read < halt]
-            off = any(BANK_OFF in s for s in states)
-            self.trials.append((trial, step, verified, halt, off))
-            self.env.logger.info(f"trial {trial}: BANK_STATE reads {self.banks.samples}")
-            self.env.logger.info(f"trial {trial}: mode 2 in force by cycle {verified}, fault at "
-                                 f"step {step}, halt at cycle {halt}, BANK_STATE reads before it "
-                                 f"{states}")
+            trial.halt = self.halts[halts]
+            self.timeline.start()
             while len(self.lead.restores) < self.expected_rollbacks + 1:
                 await RisingEdge(dut.clk_i)
                 if self.monitor.escalation.cycle is not None:
+                    await self.timeline.stop()
                     return
-            if off:
+            await self.timeline.stop()
+            trial.log = await self.read("ROLLBACK_LOG")
+
+            edge, states = trial.bank_read
+            trial.reached = self.env.cover.hits["bank.at_detection.off@2"] > hits
+            after = self.timeline.between(trial.halt, trial.halt + BANK_READ_AGE)
+            self.env.logger.info(
+                f"trial {number}: mode 2 seen at edge {trial.mode_seen}, BANK_STATE {states} at "
+                f"{edge}, spurious fetch at edge {trial.fired}, halt at edge {trial.halt}, first "
+                f"BANK_STATE reads after it {after}, ROLLBACK_LOG {trial.log:#010x}, "
+                f"bank.at_detection.off@2 counted {trial.reached}")
+            if trial.reached:
                 break
             if not await self.switch(1):
                 return
             await ClockCycles(dut.clk_i, 200)
 
-    def fault_step_now(self, model):
-        """The step of the model's next data request after the one it
-        presents now."""
-        first = model.issue_ptr + model.base + (0 if model.dreq is None else 1)
-        for step in self.trace.steps[first:]:
-            if step.access is not None and step.trap is None:
-                return step.index
-        return None
+    def wake_errors(self, trial, end):
+        """Bank states around the restore writes of one trial's rollback."""
+        label = f"trial {trial.number}"
+        writes = [edge for edge in self.writes if trial.halt < edge < end]
+        if not writes:
+            return [f"{label}: no restore write after the halt at edge {trial.halt}"]
+        first, last = writes[0], writes[-1]
+        errors = []
+        detection = trial.halt - 1
+        if first - detection < RESTORE_AFTER_DETECTION:
+            errors.append(f"{label}: first restore write at edge {first}, "
+                          f"{first - detection} cycles after detection")
+        fields = rollback_log_fields(trial.log)
+        if not fields["valid"] or not 1 <= fields["epochs"] <= 8:
+            return errors + [f"{label}: ROLLBACK_LOG {trial.log:#010x} names no rollback"]
+        restored = [(fields["target"] + offset) % UNDO_BANKS for offset in range(fields["epochs"])]
+        before = self.timeline.between(trial.halt, first - 1)
+        during = self.timeline.between(first, last)
+        self.env.logger.info(f"{label}: restored slots {restored}, restore writes from edge "
+                             f"{first} to {last}, BANK_STATE reads {before + during}")
+
+        edge, states = trial.bank_read
+        if any(states[slot] == BANK_OFF for slot in restored):
+            errors.append(f"{label}: slots {restored} restored, BANK_STATE {states} at edge "
+                          f"{edge} before the halt shows one of them off, so opened in mode 1")
+        if not before:
+            errors.append(f"{label}: no BANK_STATE read between the halt at edge {trial.halt} "
+                          f"and the first restore write at {first}")
+        elif any(before[-1][1][slot] != BANK_ACTIVE for slot in restored):
+            errors.append(f"{label}: BANK_STATE {before[-1][1]} at edge {before[-1][0]}, the last "
+                          f"read before the first restore write at {first}, shows a restored "
+                          f"slot of {restored} not active")
+        if not during:
+            errors.append(f"{label}: no BANK_STATE read ended during the restore writes, edges "
+                          f"{first} to {last}")
+        for edge, states in during:
+            if any(states[slot] != BANK_ACTIVE for slot in restored) or BANK_OFF in states:
+                errors.append(f"{label}: BANK_STATE {states} at edge {edge}, during the restore "
+                              f"writes ({first} to {last}), shows a restored slot of {restored} "
+                              f"not active or a bank off")
+                break
+        return errors
 
     async def rollback_checks(self, finished, stores):
         await self.trial_task
         await super().rollback_checks(finished, stores)
-        self.env.logger.info(f"trials (trial, step, mode 2 seen, halt, bank off) {self.trials}")
-        if not any(off for *_, off in self.trials):
-            self.errors.append(f"no trial had a slot off in a BANK_STATE read within "
-                               f"{BANK_READ_AGE} cycles of its rollback's halt: {self.trials}")
+        for number, trial in enumerate(self.trials):
+            if trial.halt is None or trial.log is None:
+                continue
+            later = [other.halt for other in self.trials[number + 1:] if other.halt is not None]
+            self.errors += self.wake_errors(trial, later[0] if later else edge_now())
+        self.env.logger.info("trials (trial, mode 2 seen, halt, point counted) "
+                             + str([(trial.number, trial.mode_seen, trial.halt, trial.reached)
+                                    for trial in self.trials]))
+        if not any(trial.reached for trial in self.trials):
+            self.errors.append(f"no trial reached bank.at_detection.off@2: no rollback's halt "
+                               f"followed a BANK_STATE read with a slot off by at most "
+                               f"{BANK_READ_AGE} cycles")
         await self.counters()
 
 
