@@ -506,13 +506,6 @@ alone.
 
    * - Cover point
      - Reason
-   * - ``bank.at_detection.off@2``
-     - Reached by SwitchRollback until the reset STORE_THRESH changed from
-       32 to 16, and not reached in the final per-landing run after it. The
-       test's mismatch no longer falls while the bank of an unverified slot
-       is still off after its change from mode 1. The retention and active
-       cases are still reached. SwitchRollback has not yet been given a
-       threshold or a mismatch point that restores the case.
    * - ``stall.1@2``
      - A cause 1 cycle needs a drain point at the head of the request queue
        waiting for io while io is not held by an epoch close without a
@@ -534,9 +527,9 @@ alone.
        itself waits for a boundary whose slot has reached retention, so it
        falls where slots are free and the next slots have long left the off
        state. SwitchRollback (seed 127, skew 1) reads CNT_STALL3 at zero
-       after its two changes to mode 2, although in the second a
-       BANK_STATE read 6 or fewer cycles before the rollback's halt shows
-       one slot off and every other slot in retention or active. So
+       after its change to mode 2, although a BANK_STATE read 3 cycles
+       before the rollback's halt shows one slot off and every other slot
+       in retention or active. So
        did a version of it with STORE_THRESH 1 and a boundary every four
        instructions on ``store_loop``, in which each change waited about
        3,000 cycles for a boundary whose slot had reached retention. A

@@ -1543,12 +1543,21 @@ on the seed and skew named in the test file.
        in the request queue ahead of the leading copy. CNT_STALL4 above zero
        and a request held through the halt.
    * - SwitchRollback
-     - ``muldiv`` in mode 1 with epochs of 256 instructions and 48 stores.
-       Each trial sets MODE to 2, reads STATUS until the change is in force,
-       and then drops the trailing core's next request valid for a cycle,
-       while BANK_STATE is read back to back.
-     - A BANK_STATE read with a slot off at most 6 cycles before a
-       rollback's halt, in some trial
+     - ``muldiv`` in mode 1 with epochs of 128 instructions and 48 stores.
+       Each trial waits for CNT_EPOCHS to rise, sets MODE to 2 and reads
+       STATUS until the change is in force. BANK_STATE is read once, and
+       the trailing core presents a spurious fetch 2 cycles after that
+       STATUS read, so the mismatch is detected 7 to 9 cycles after the
+       change, after its last epoch of mode 1 has verified and as that
+       slot's bank leaves the off state. BANK_STATE is read back to back
+       from the halt to the resume.
+     - ``bank.at_detection.off`` counted by the collector in some trial,
+       else the run fails. No restored slot (from ROLLBACK_LOG) off before
+       the halt. The bank of every restored slot active in the last read
+       before the first restore write and in every read during the writes,
+       no bank off during the writes, and the first write at least 12
+       cycles after detection. The restored state against Spike as in
+       every rollback.
    * - AckTimeoutHeld
      - ``policy_util`` in mode 1 with ACK_TIMEOUT 48. AWREADY is held low
        from the point where the stores up to the exit, and those taken but
@@ -1567,7 +1576,10 @@ on the seed and skew named in the test file.
 Every run of RollbackStalls and DrainBehindStores reads the stall counters
 at the end with only mode 2 in force since reset. A mismatch found in
 SwitchRollback before the last epoch of mode 1 had verified would escalate
-and fail the run. None has. The RollbackEpochs runs restore 4, 5 and 6
+and fail the run. None has, and with seed 127 none did in six trials with
+the fetch presented as early as 1 cycle after the STATUS read. With the
+fetch at 9 cycles no trial reached ``bank.at_detection.off``, and the run
+failed on it as it must. The RollbackEpochs runs restore 4, 5 and 6
 epochs at every rollback with DIST 8, 6 and 5, and 7 or 8 with DIST 1, as
 ROLLBACK_LOG shows. The policy tests, which read ROLLBACK_LOG in each halt
 too, restore 1 to 3. The cover points of mode 2 that these cases add are
@@ -1582,7 +1594,7 @@ given in the table, from the session of section 3.3.
    * - ``rollback.epochs.4`` to ``.8``
      - RollbackEpochs, and no other run of the session
    * - ``bank.at_detection.off``
-     - SwitchRollback, in its second trial, and no other run of the session
+     - SwitchRollback, in its first trial, and no other run of the session
    * - ``stall.4``
      - DrainBehindStores. SwitchRollback counts cause 4 as well, but mode 1
        was in force since reset there.
@@ -1895,7 +1907,11 @@ table. They come from one ``pytest`` session of ``test_mode2.py``,
 ``test_rollback_corners.py`` and the two InterruptAtBoundary runs, 64 runs
 merged by ``test_cover_points_rollback``, which passed. The other top-level
 files were not part of it, and the merge of ``make test-top`` was not run
-with these tests.
+with these tests. SwitchRollback was changed after that session to time
+its mismatch from the change to mode 2. The rows that name it come from a
+later session of it with ModeChanges and StoreHold. The merge of those three
+runs reached every bank point and failed on the points that only the other
+tests reach.
 
 .. list-table:: Cover points in mode 2
    :header-rows: 1
@@ -1909,7 +1925,7 @@ with these tests.
    * - Split to mode 2, mode 2 to split
      - SplitToRollback, StoreRunsRollback
    * - Mode 1 to mode 2 and back
-     - ModeChanges, StoreHold, SwitchRollback
+     - ModeChanges, StoreHold, and SwitchRollback (mode 1 to mode 2)
    * - Instruction trigger
      - PolicyDistance, PolicyUtilization, PolicyRetry, the ECC tests and
        others
@@ -1957,9 +1973,9 @@ with these tests.
    * - ``rollback.epochs.4`` to ``.8``
      - RollbackEpochs
    * - Bank changes off to retention and retention to off
-     - ModeChanges, StoreHold (off to retention) and SwitchRollback
+     - ModeChanges, and StoreHold and SwitchRollback (off to retention)
    * - Bank changes between retention and active
-     - The policy tests, the ECC tests, BanksWaking, SwitchRollback
+     - The policy tests, the ECC tests, BanksWaking
    * - ``bank.at_detection.off``
      - SwitchRollback
    * - ``bank.at_detection.retention``, ``.active``

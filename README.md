@@ -145,10 +145,10 @@ run again.
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run | met | `make test-targets` |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5) | met | `make test-top-landing` (`dv/top/test_latency.py`) |
 | Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,775 of 3,782), 99.4% of branches (1,311 of 1,319), 50 lines and 36 branches excluded, merged from the 335 unit and top-level runs of the final `.ci/run` (whose coverage step stopped on the failing tests below and was run on its files afterwards); the lines not reached are listed in the known issues | met | `make coverage` |
-| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`, `bank.at_detection.off@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL) | met, with three points listed | `make test`, `make test-top` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL). `bank.at_detection.off@2`, missed in the final per-landing run, is reached again since by SwitchRollback in a session of three runs, not yet in a per-landing run | met, with two points listed | `make test`, `make test-top` |
 | Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,144 s, checkpoint stack and restore target, split carries, the store-buffer cover, and the checkpoint cover in two tasks (346 s for the forced boundary at step 58) | met | `make formal-ci`, `make formal` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
-| Unit and top-level tests | pass | 122 unit tests pass in the final `.ci/run`; of its 280 top-level tests 271 passed, 2 were expected failures (store_loop with backpressure) and 7 failed: four FlushInGap runs, whose flush target variable took the make target's name, StoreBufferFull, which no longer filled the buffer at the reset STORE_THRESH of 16, the escalation sweep with slave errors, whose window no longer brackets the new drain's verify cycles, and the cover-point merge of mode 2 (`bank.at_detection.off@2`). The first two are fixed in the tests, the sweep is an expected failure and the point is listed in the known issues; the changed runs pass alone, and the whole set has not been run again since | missed in the last full run, fixed or listed since | `make test` |
+| Unit and top-level tests | pass | 122 unit tests pass in the final `.ci/run`; of its 280 top-level tests 271 passed, 2 were expected failures (store_loop with backpressure) and 7 failed: four FlushInGap runs, whose flush target variable took the make target's name, StoreBufferFull, which no longer filled the buffer at the reset STORE_THRESH of 16, the escalation sweep with slave errors, whose window no longer brackets the new drain's verify cycles, and the cover-point merge of mode 2 (`bank.at_detection.off@2`). The first two are fixed in the tests, the sweep is an expected failure and SwitchRollback now times its mismatch so that it reaches the point; the changed runs pass alone, and the whole set has not been run again since | missed in the last full run, fixed or listed since | `make test` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 33 minutes (1,992 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with no layout running: 8 minutes for installation, lint, elaboration, mutants and the top-level builds, then 25 minutes for the formal runs and `make test` side by side | missed (half an hour) | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros, worst setup slack +372.5 ps, total negative slack 0 ps, on the earlier RTL. On the final RTL `kun_sb_drain` alone has +277.4 ps (54,071 cells), `kun_sb_lookup` +403.0 ps (39,052 cells), `kun_bus_fetch` +194.2 ps and `kun_ingress` +27.8 ps (25,622 cells) | met on the earlier RTL | `make synth`, `make synth UNIT=<module>` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, on the earlier RTL | met on the earlier RTL | `make synth` |
