@@ -38,9 +38,12 @@ package kun_sb_pkg;
   // Drain
   // ---------------------------------------------------------------------------
 
+  // A device store with an uncorrectable written byte keeps its beat only to
+  // mark its header for drop.
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
+    logic                  drop;
   } kun_sb_beat_t;
 
   typedef struct packed {

@@ -65,7 +65,8 @@ module kun_sb_drain
   // are read per cycle, so the bursts of a verified epoch reach AW well ahead
   // of their beats and start their wait for B early. This read is the issue
   // point of an entry. It waits only for room in the header queue, counting
-  // one header for each store in flight and for the open burst.
+  // one header for each store in flight and for the open burst. A device
+  // store's header is the exception at AW, where it waits for its own beat.
 
   logic       [         PTR_W-1:0]                     rd_ptr_q;
   logic       [          WIDE-1:0][         IDX_W-1:0] rd_idx;
@@ -394,6 +395,7 @@ module kun_sb_drain
   logic [2:0] fetch_offset_q;
   logic [2:0][LANES-1:0] fetch_strb_q;
   logic [LANES-1:0][SB_LANE_CODE_W-1:0] fetch_lane_q;
+  logic fetch_device_q;
   kun_epoch_t fetch_epoch_q;
   logic check_valid_q;
 
@@ -417,6 +419,7 @@ module kun_sb_drain
     fetch_offset_q <= entry_offset_i[beat_idx];
     fetch_strb_q   <= entry_strb_i[beat_idx];
     fetch_lane_q   <= entry_lane_i[beat_idx];
+    fetch_device_q <= entry_device_i[beat_idx];
     fetch_epoch_q  <= entry_epoch_i[beat_idx];
   end
 
@@ -424,9 +427,12 @@ module kun_sb_drain
   // Beat decode stage
   // ---------------------------------------------------------------------------
 
-  // The header of a beat's burst may already be out, so a store with an
-  // uncorrectable written byte keeps its beat with every strobe low. The
-  // address decode here serves only the report.
+  // The header of a normal store's burst may already be out, so a normal
+  // store with an uncorrectable written byte keeps its beat with every strobe
+  // low. A device register can act on a write without strobes, so such a
+  // device store's beat is marked for drop instead, and its header, which
+  // waits for the beat, leaves without a write. The address decode here
+  // serves only the report.
 
   logic [WORD_W-1:0] fetch_word;
   logic [LANES-1:0][SB_LANE_DATA_W-1:0] lane_data;
@@ -437,6 +443,7 @@ module kun_sb_drain
   logic lane_bad;
   logic [AXI_DATA_W-1:0] check_data_q;
   logic [LANES-1:0] check_strb_q;
+  logic check_drop_q;
   kun_err_t lane_err_q;
 
   // Only the address field of this decode is used.
@@ -489,6 +496,7 @@ module kun_sb_drain
   always_ff @(posedge clk_i) begin
     check_data_q <= lane_data;
     check_strb_q <= lane_bad ? '0 : strb;
+    check_drop_q <= lane_bad && fetch_device_q;
   end
 
   assign lane_err_o = lane_err_q;
@@ -500,7 +508,9 @@ module kun_sb_drain
   // ---------------------------------------------------------------------------
 
   // Headers and beats are queued apart and meet again on W. A dropped
-  // store's beat is queued too and is discarded with its header.
+  // store's beat is queued too and is discarded with its header. A device
+  // header leaves only once every older beat has been written and its own
+  // beat heads the beat queue, so its beat's drop mark is known at AW.
 
   kun_sb_beat_t               beat_in;
   logic                       beat_valid;
@@ -513,6 +523,10 @@ module kun_sb_drain
   logic                       done_ready;
   logic                       done_valid;
   logic         [ FREE_W-1:0] done_head;
+  logic                       head_beat;
+  logic                       device_drop;
+  logic                       device_ready;
+  logic                       drop_head;
   logic                       aw_fire;
   logic                       drop_fire;
   logic                       w_fire;
@@ -537,7 +551,7 @@ module kun_sb_drain
       .full_o      ()
   );
 
-  assign beat_in = '{data: check_data_q, strb: check_strb_q};
+  assign beat_in = '{data: check_data_q, strb: check_strb_q, drop: check_drop_q};
 
   // Lengths of bursts whose address is out and whose data is not
   kun_fifo #(
@@ -577,16 +591,22 @@ module kun_sb_drain
       .full_o      ()
   );
 
+  // Beat of the head header, once no older burst owes data
+  assign head_beat        = beat_valid && !len_valid;
+  assign device_drop      = hdr_head.device && head_beat && beat_head.drop;
+  assign device_ready     = !hdr_head.device || (head_beat && !beat_head.drop);
+
   // Write address
   assign hdr_head         = hdr_out.burst;
-  assign wr_burst_valid_o = hdr_valid && !hdr_out.drop && done_ready && len_ready;
+  assign wr_burst_valid_o = hdr_valid && !hdr_out.drop && done_ready && len_ready && device_ready;
   assign wr_burst_o       = hdr_head;
   assign aw_fire          = wr_burst_valid_o && wr_burst_ready_i;
 
   // A dropped store leaves once every older write has been acknowledged, so
   // it is freed in order and no write response can fall in the same cycle.
   // Its beat is then at the head of the beat queue.
-  assign drop_fire        = hdr_valid && hdr_out.drop && !done_valid && !len_valid && beat_valid;
+  assign drop_head        = hdr_out.drop || device_drop;
+  assign drop_fire        = hdr_valid && drop_head && !done_valid && head_beat;
   assign hdr_pop          = aw_fire || drop_fire;
 
   // Write data, only for bursts whose address is out
@@ -680,6 +700,12 @@ module kun_sb_drain
 
   `KUN_ASSERT(drop_never_written, (hdr_valid && hdr_out.drop) |-> !wr_burst_valid_o, clk_i, rst_ni)
 
+  `KUN_ASSERT(device_after_beat,
+              (wr_burst_valid_o && hdr_head.device) |-> (head_beat && !beat_head.drop), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(dropped_beat_unwritten, wr_beat_valid_o |-> !beat_head.drop, clk_i, rst_ni)
+
   `KUN_ASSERT(done_for_issued_burst, wr_done_i.valid |-> done_valid, clk_i, rst_ni)
 
   `KUN_ASSERT(aw_stable, (wr_burst_valid_o && !wr_burst_ready_i) |=> (wr_burst_valid_o && $stable
@@ -697,5 +723,7 @@ module kun_sb_drain
   `KUN_COVER(two_headers, hdr_pushes == 2'd2, clk_i, rst_ni)
 
   `KUN_COVER(bad_beat_written, w_fire && (wr_beat_o.strb == '0), clk_i, rst_ni)
+
+  `KUN_COVER(device_dropped, drop_fire && device_drop, clk_i, rst_ni)
 
 endmodule
