@@ -959,6 +959,143 @@ async def uncorrectable_store_in_burst(dut):
     bench.finish()
 
 
+async def drop_bad_device_store(bench: Bench, stores, bad: int, lane: int, bits):
+    """Queue the stores in one epoch, give the written lane of store number
+    bad a double upset and verify the epoch. Returns the upset store."""
+    rng = bench.rng
+    for addr, size, device in stores:
+        bench.store(addr, size, rng.getrandbits(64), device=device)
+    await bench.settle()
+    await bench.run(2)
+    entry = bench.model.entries[bad]
+    assert entry.device and entry.addr == stores[bad][0]
+    bench.flip_lane(entry.slot, lane, bits)
+    entry.corrupt = True
+    await bench.tick()
+    epochs = Epochs(bench)
+    epochs.open()
+    await bench.tick()
+    epochs.verify()
+    return entry
+
+
+def check_device_drop(bench: Bench, stores, bad):
+    """No write of the upset device store, one report of it, and every other
+    store written once and in order."""
+    kept = [addr for index, (addr, _, _) in enumerate(stores) if index != bad.seq]
+    written = [entry.addr for entry in bench.model.written]
+    assert written == kept, [hex(addr) for addr in written]
+    assert [entry.addr for entry in bench.model.discarded] == [bad.addr]
+    assert not bench.model.blanked, [hex(entry.addr) for entry in bench.model.blanked]
+    assert bad.addr not in [burst["addr"] for burst in bench.bus.aw_log], bench.bus.aw_log
+    beats = sum(burst["beats_m1"] + 1 for burst in bench.bus.aw_log)
+    assert bench.stats["beats"] == beats == len(kept), (bench.stats["beats"], beats)
+    for byte in range(bad.addr, bad.addr + SIZE_BYTES[bad.size]):
+        assert bench.memory.read(byte) == bench.memory.background(byte), hex(byte)
+    ecc = [rep for rep in bench.err_reports if rep["cause"] == ERR_SB_ECC]
+    assert [(rep["addr"], rep["epoch"]) for rep in ecc] == [(bad.addr, bad.epoch)], ecc
+    assert int(bench.dut.used_o.value) == 0 and int(bench.dut.empty_o.value)
+    bench.ecc_loads = {bad.addr}
+
+
+@cocotb.test()
+async def uncorrectable_device_store_dropped(dut):
+    """A verified device store with a double upset in a written lane leaves
+    without AW or W, is reported once and is freed. The normal and device
+    stores behind it drain in order."""
+    bench = Bench(dut, seed=109)
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    stores = [(DEVICE_BASE + 0x300, 2, True),
+              (NORMAL_BASE + 0x8000, 3, False),
+              (DEVICE_BASE + 0x308, 3, True),
+              (NORMAL_BASE + 0x8008, 1, False),
+              (DEVICE_BASE + 0x310, 0, True)]
+    bad = await drop_bad_device_store(bench, stores, 0, 1, [3, 10])
+    await bench.drain()
+    check_device_drop(bench, stores, bad)
+    assert [burst["addr"] for burst in bench.bus.aw_log] == [addr for addr, _, _ in stores[1:]]
+    bench.finish()
+
+
+@cocotb.test()
+async def uncorrectable_device_store_behind_burst(dut):
+    """A device store with a double upset in a written lane follows a burst
+    of eight normal stores whose address is accepted while W is held. It
+    gets no AW while the burst owes its beats, nor after, and the stores
+    behind it drain in order once W moves."""
+    bench = Bench(dut, seed=110)
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    bench.bus.w_ready_rate = 0.0
+    block = NORMAL_BASE + 0x8400
+    stores = [(block + 8 * word, 3, False) for word in range(8)]
+    stores += [(DEVICE_BASE + 0x404, 2, True),
+               (NORMAL_BASE + 0x8800, 3, False),
+               (DEVICE_BASE + 0x408, 3, True),
+               (block + 8, 3, False)]
+    bad = await drop_bad_device_store(bench, stores, 8, 5, [0, 12])
+    await bench.run(30)
+    assert [(burst["addr"], burst["beats_m1"]) for burst in bench.bus.aw_log] == [(block, 7)], \
+        bench.bus.aw_log
+    assert bench.stats["beats"] == 0, bench.stats
+    ecc = [rep for rep in bench.err_reports if rep["cause"] == ERR_SB_ECC]
+    assert [rep["addr"] for rep in ecc] == [bad.addr], ecc
+
+    bench.bus.w_ready_rate = 0.5
+    await bench.drain()
+    check_device_drop(bench, stores, bad)
+    got = [(burst["addr"], burst["beats_m1"] + 1) for burst in bench.bus.aw_log]
+    assert got == [(block, 8), (NORMAL_BASE + 0x8800, 1), (DEVICE_BASE + 0x408, 1),
+                   (block + 8, 1)], got
+    bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Drain latency
+# -----------------------------------------------------------------------------
+
+# Cycles from the verification broadcast to wr_burst_valid_o for a lone store
+# with the drain idle (interface, Request Latency)
+DRAIN_LATENCY = {"normal": 5, "device": 5}
+
+
+async def verify_to_burst(bench: Bench, epochs: Epochs) -> int:
+    start = bench.now
+    epochs.verify()
+    for _ in range(40):
+        await bench.tick()
+        if int(bench.dut.wr_burst_valid_o.value):
+            return bench.now - start
+    raise AssertionError("no burst address within 40 cycles of the verification")
+
+
+@cocotb.test()
+async def drain_latency(dut):
+    """A lone normal store and a lone device store, each in its own epoch,
+    reach the burst address output a fixed number of cycles after their
+    epoch verifies."""
+    bench = Bench(dut, seed=111)
+    rng = bench.rng
+    await bench.start()
+    bench.bus.aw_ready_rate = 1.0
+    bench.bus.w_ready_rate = 1.0
+    epochs = Epochs(bench)
+    latency = {}
+    for kind, addr, device in (("normal", NORMAL_BASE + 0x9000, False),
+                               ("device", DEVICE_BASE + 0x500, True)):
+        bench.store(addr, 3, rng.getrandbits(64), device=device)
+        await bench.settle()
+        epochs.open()
+        await bench.run(4)
+        latency[kind] = await verify_to_burst(bench, epochs)
+        await bench.run(40)
+    dut._log.info(f"drain latency, verification to burst valid: {latency}")
+    await bench.drain()
+    assert latency == DRAIN_LATENCY, latency
+    bench.finish()
+
+
 # -----------------------------------------------------------------------------
 # Reads stopped for a rollback
 # -----------------------------------------------------------------------------
