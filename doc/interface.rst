@@ -1049,10 +1049,12 @@ A draining store whose address or one of whose written bytes has an
 uncorrectable error is never written, because its address or data can no
 longer be trusted. It is reported with cause ERR_SB_ECC, which escalates. A
 store with an uncorrectable address leaves the buffer without an AXI
-transaction once every older write has been acknowledged. A store with an
-uncorrectable written byte keeps its place in its burst and is sent as a beat
-with every strobe low (section 6.2). The stores before and after it drain as
-usual.
+transaction (no AW and no W) once every older write has been acknowledged,
+and so does a device store with an uncorrectable written byte. A normal
+store with an uncorrectable written byte keeps its place in its burst and is
+sent as a beat with every strobe low (section 6.2). A device store is never
+sent that way, because a device register can act on a write access whatever
+its strobes. The stores before and after the failing store drain as usual.
 
 5.6 Drain Points
 ----------------
@@ -1405,10 +1407,13 @@ at a store that does not join it or that has not verified when the drain
 reaches it, so the ready signals of AW and W never change how stores are
 combined.
 
-A burst's address is sent before the data codes of its stores are decoded, so
-a store with an uncorrectable written byte keeps its beat, which is sent with
-every strobe low, and the error escalates as section 5.5 gives. A store with
-an uncorrectable address is never combined and leaves without a transaction.
+A burst of normal memory has its address sent before the data codes of its
+stores are decoded, so a normal store with an uncorrectable written byte keeps
+its beat, which is sent with every strobe low, and the error escalates as
+section 5.5 gives. A device store's address waits until the store's own beat
+has been decoded and every older burst has sent its data. A device store with
+an uncorrectable written byte then leaves without a transaction, as a store
+with an uncorrectable address does, and neither is ever combined.
 
 In split mode a data access to a device range uses AxCACHE 0000 as in
 lockstep, and each set issues only its own core's accesses. A fetch to a
@@ -1498,6 +1503,30 @@ no cycle of the table is spent on the check.
      - 2
      - Request register with its device-range check, AR slice (2 measured by
        the latency runs of ``make test-top-landing``)
+
+A verified store drains a fixed number of cycles after its epoch verifies
+when the drain is idle and no older write owes data. The count runs from the
+cycle in which the verification reaches the store buffer to the first cycle in
+which the store buffer offers the burst address to the bus unit. The bus
+unit's write path to ``AWVALID`` is not part of the count. The figures were
+measured by the drain latency unit test of ``make test-unit``, the earlier
+device-store figure on the design before the address waited for the beat.
+
+.. list-table:: Verification to burst address, store buffer
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Store
+     - Cycles
+     - Through
+   * - Lockstep, normal store with no store after it
+     - 5
+     - Drain read, address decode, open burst closed in the next cycle
+       without a verified store, header queue
+   * - Lockstep, device store
+     - 5 (4 before the address waited for the beat)
+     - Drain read, beat read, byte-lane decode, beat queue, with the header
+       held at the head of the header queue
 
 7 APB4 Registers
 ================

@@ -43,12 +43,16 @@ expect, or from a review finding that is still open.
        is 32 entries, because an epoch of St + 16 stores must fit it and St
        is at least 1.
    * - Device store with an uncorrectable written byte
-     - The drain sends a burst's address before the data codes of its
-       stores are decoded, so such a store is written as one beat with
-       every strobe low (Interface, section 6.2) and the error escalates. A
-       device that acts on a write with no strobe set would see an access
-       that the program did not make. Normal stores are unaffected, because
-       a write with no strobe changes no byte.
+     - Such a store leaves without an AXI transaction and the error
+       escalates (Interface, section 5.5). Its address waits at AW for its
+       own decoded beat and for the data of every older burst, which adds
+       one cycle to the drain of a lone device store (Interface, section
+       6.5). The store-gate proof shows that a device store's address goes
+       out only with its own beat, not marked for drop, at the head of the
+       beat queue. That a beat marked for drop never reaches W is checked
+       by an assertion in simulation only and is not part of the proof.
+       A normal store with an uncorrectable written byte is still written
+       with every strobe low, which changes no byte.
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and

@@ -471,8 +471,12 @@ verified entry was left to read. A gap left by a full header queue keeps it
 open. An entry is freed only by the B response of an outstanding burst,
 except a store with an uncorrectable address, which forms a header of its own
 marked for drop and is freed without a write once no burst is outstanding. A
-store with an uncorrectable written byte keeps its place in its burst, and its
-beat leaves with every strobe low. ``verified_wait_o`` is registered and is
+normal store with an uncorrectable written byte keeps its place in its burst,
+and its beat leaves with every strobe low. A device store's header waits at
+the head of the header queue until no older burst owes data and the store's
+own beat heads the beat queue. The beat of a device store with an
+uncorrectable written byte is marked for drop, and the store then leaves like
+one with an uncorrectable address. ``verified_wait_o`` is registered and is
 set in the cycle after one in which a verified store had not yet been handed
 to the bus: the entry at the drain pointer was verified, or a store was in the
 header path's read, decode or burst-build stage or in the header queue.
