@@ -308,7 +308,8 @@ one of them runs in CI. The table lists them.
        data, strobe copies and address, write and read errors, epoch tags,
        random traffic with and without squashes, reset, split mode, an entry
        freed during a lookup, zero data with an error, an uncorrectable store
-       not written
+       not written, a device store with an uncorrectable written byte
+       dropped alone and behind a burst that owes data, drain latency
      - Exists
    * - ``policy``
      - Every trigger against a cycle model, adaptive distance, count load and
@@ -2247,7 +2248,9 @@ other constant is the product's.
        them. A burst goes out on AW only over stores already read, a beat
        goes out on W only for the store after the last one written, with
        its strobes or with every strobe low, and a store is freed only once
-       its beat has left the beat queue. Every store read and not freed lies
+       its beat has left the beat queue. A device store goes out on AW only
+       with its own decoded beat, not marked for drop, at the head of the
+       beat queue. Every store read and not freed lies
        in exactly one stage of the header path (read, decode, open burst,
        header queue, bursts waiting for their write response) and of the
        beat path (read, check, beat queue, bursts short of data). The buffer
@@ -2261,18 +2264,19 @@ other constant is the product's.
        ``squash_drops_unverified``, ``squash_drops_no_verified``,
        ``no_verify_of_retagged`` (``kun_store_buffer``), ``header_room``,
        ``beat_room``, ``beat_behind_header``, ``drop_never_written``,
-       ``bad_beat_no_strobe`` (``kun_sb_drain``)
-     - Proved, 1,133 s
+       ``bad_beat_no_strobe``, ``device_after_beat`` (``kun_sb_drain``)
+     - Proved, 1,369 s
    * - Store buffer ``cover``
      - A drain read during a retag, a squash with verified and unverified
        entries, a drain read in the cycle that rebuilds the tail, a freed
        two-store burst, a count load with entries held, a store that takes a
        pending epoch start, a verification in a retag cycle, two drain reads
        in a cycle that frees a burst, two headers queued in a cycle, a beat
-       written with every strobe low, and a dropped store
+       written with every strobe low, a dropped store and a dropped device
+       store
      - smtbmc with yices, depth 16
      - None, the unit and top-level cover points reach the same cases
-     - All reached within 8 steps, 33 s
+     - All reached within 11 steps, 111 s
    * - Split carry
      - The instret and mcycle mirrors, the free-running count, the mcycle
        value sent to the restore walk and the restored instret in the
@@ -2298,8 +2302,11 @@ that run, with its header path ahead of the beat reads, so the two
 store-buffer tasks were run again on the current RTL, ``make formal-sb_gate``
 and ``make formal-sb_cover`` with ``JOBS=2``, each beside one other formal
 run at a one-minute load average of 12 to 24. The store-gate proof passed in
-1,079 s and 1,133 s in two such runs. A whole ``make formal`` has not been
-run on this RTL. Earlier runs of the store-gate proof, on the RTL before
+1,079 s and 1,133 s in two such runs. Once a device store's address waited
+for its beat, the two tasks were run once more, one after the other with
+``nice`` beside a synthesis of the drain and other simulations at a
+one-minute load average of 19 to 25. The proof passed in 1,369 s and the
+cover task in 111 s. A whole ``make formal`` has not been run on this RTL. Earlier runs of the store-gate proof, on the RTL before
 the load read beside the lookup, took 381 s and 573 s alone and 12 minutes in
 ``.ci/run``, where every run of ``make formal-ci`` of the time passed. The two
 checkpoint cover tasks joined ``make formal-ci`` after that ``.ci/run`` and

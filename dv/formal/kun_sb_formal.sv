@@ -416,6 +416,7 @@ module kun_sb_formal
       cover (u_store_buffer.u_drain.hdr_pushes == 2'd2);
       cover (u_store_buffer.u_drain.w_fire && wr_beat.strb == '0);
       cover (u_store_buffer.u_drain.drop_fire);
+      cover (u_store_buffer.u_drain.drop_fire && u_store_buffer.u_drain.device_drop);
     end
   end
 
@@ -751,6 +752,13 @@ module kun_sb_formal
       // or without strobes, only for the next number after the last beat
       aw_gate : assert (!aw_fire_burst || seq_t'(rel_queued) <= rel_read);
       w_gate : assert (!w_fire || rel_popped < rel_beat);
+
+      // A device store's address goes out only with its own decoded beat at
+      // the head of the beat queue, and that beat not marked for drop
+      device_after_beat : assert (!(aw_fire_burst && wr_burst.device) ||
+                                  (len_count == '0 && beat_count != '0 &&
+                                   seq_t'(near_t'(hdr_first[hdr_rd] - oldest)) == rel_popped &&
+                                   !u_store_buffer.u_drain.beat_head.drop));
       free_after_beat : assert (!free || seq_t'(free_count) <= rel_popped +
                                 seq_t'(u_store_buffer.u_drain.beat_pop));
     end
@@ -842,6 +850,7 @@ module kun_sb_formal
         end
         if (hdr_held) begin
           drop_single : assert (!hdr_mem[j].drop || hdr_mem[j].burst.beats_m1 == '0);
+          device_single : assert (!hdr_mem[j].burst.device || hdr_mem[j].burst.beats_m1 == '0);
           queued_room : assert (hdr_first[j] - oldest + near_t'(hdr_mem[j].burst.beats_m1) + 1'b1 +
                                 near_t'(qptr_t'(hdr_last - qptr_t'(j))) <= rel_queued);
           if (qptr_t'(j) != hdr_last) begin
