@@ -2303,9 +2303,9 @@ store-buffer tasks were run again on the current RTL, ``make formal-sb_gate``
 and ``make formal-sb_cover`` with ``JOBS=2``, each beside one other formal
 run at a one-minute load average of 12 to 24. The store-gate proof passed in
 1,079 s and 1,133 s in two such runs. Once a device store's address waited
-for its beat, the two tasks were run once more, one after the other with
-``nice`` beside a synthesis of the drain and other simulations at a
-one-minute load average of 19 to 25. The proof passed in 1,369 s and the
+for its beat, the two tasks were run once more with ``nice``, side by side
+and beside a synthesis of the drain, a lint, a mutant run and other
+simulations, at a one-minute load average of 19 to 25. The proof passed in 1,369 s and the
 cover task in 111 s. A whole ``make formal`` has not been run on this RTL. Earlier runs of the store-gate proof, on the RTL before
 the load read beside the lookup, took 381 s and 573 s alone and 12 minutes in
 ``.ci/run``, where every run of ``make formal-ci`` of the time passed. The two
