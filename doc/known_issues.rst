@@ -174,6 +174,17 @@ runs in CI without failing it. The table names each one.
        has nothing to compare (``make test``). The sweep window has not been
        moved to the new drain timing. The fetch sweep of the same test
        passes.
+   * - ``dv/top/test_ecc.py`` DeviceStoreAlone and DeviceStoreBehindBurst
+     - The RTL does not yet drop a device store with an uncorrectable
+       written byte. The interface requires such a store to leave without
+       any AXI transaction (Interface, sections 5.5 and 6.2), but the drain
+       still sends it to the device as one beat with every strobe low. Both
+       runs fail on that AW and W beat alone: the store to 0x1000_0040 with
+       no write outstanding, and the store to 0x1000_0084 behind an
+       eight-beat burst whose write response comes 200 cycles later
+       (``make test``). The escalation with cause 7 from the store buffer,
+       the held cores and the older stores, written in order, pass their
+       checks in both runs.
    * - ``dv/top/test_targets.py`` cross-check, fences: cover, fences and
        outstanding at skews 1 and 4, full rate and backpressure
      - Listed, not failing. At full rate mode 2 over split mode is 1.202

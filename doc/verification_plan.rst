@@ -1045,9 +1045,10 @@ The tests of ``dv/top/test_policy.py`` and ``dv/top/test_ecc.py`` run in mode
 2 from START, ModeChanges from mode 1, on the programs ``policy`` (a
 register-only loop of 958 instructions), ``policy_util`` (80 stores, then the
 loop), ``policy_triggers`` (one stretch per trigger between fences),
-``atomics`` and ``cover``. Each run that recovers is held to the checks of
-RollbackTest (section 2.6), and each that escalates to those of the
-escalation by injection (section 2.2).
+``atomics``, ``cover`` and ``device_drop`` (a device store after a full fence,
+and another behind an eight-store burst into one block). Each run that
+recovers is held to the checks of RollbackTest (section 2.6), and each that
+escalates to those of the escalation by injection (section 2.2).
 
 Boundaries are not visible at the ports, so the policy is seen through
 rollbacks. A record fault on the trailing core makes the epoch that holds its
@@ -1153,6 +1154,13 @@ because the interface gives no outcome for it.
      - The trailing core never acknowledges a rollback's halt, ACK_TIMEOUT
        100, ERR_CLR in the halt
      - Escalation with cause 11, no restore write, ``pc_load`` or resume
+   * - DeviceStoreAlone, DeviceStoreBehindBurst
+     - Two bits of the first written byte lane of a device store's entry as
+       the entry is written, the store alone or behind a burst whose write
+       response comes 200 cycles late
+     - Escalation with cause 7, no rollback, no AW, W or AR on the device
+       range after the upset, the older stores written in order and no
+       younger one
 
 The interrupt tests are given in the table. The core models take no
 interrupt, so each core's retirement count when it first sees an irq_o change
@@ -1380,7 +1388,7 @@ on any failing test. The targets and what they run are given in the table.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``, 120 tests
+     - Every unit test in ``dv/unit``, 123 tests
      - CI
    * - ``make test-top-landing``
      - Every top-level test not marked ``full``, 280 tests, and

@@ -9,18 +9,19 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cocotb_cover import (MASK64, PROMPT_CYCLES, SB_ENTRIES, SB_ENTRY_BITS, RollbackStart,
-                          SHADOW_CSR_BASE, CSR_MSECCFG, InjectionTest, ShadowPoison,
-                          StoreBufferEcc, internal, shadow_words)
-from cocotb_lockstep import ERR_INFO_CHECKED, PROGRAM_CYCLES
+from cocotb_cover import (MASK64, PROMPT_CYCLES, SB_CODE_BITS, SB_ENTRIES, SB_ENTRY_BITS,
+                          RollbackStart, SHADOW_CSR_BASE, CSR_MSECCFG, InjectionTest,
+                          ShadowPoison, StoreBufferEcc, internal, shadow_words)
+from cocotb_lockstep import DEVICE_RANGES, ERR_INFO_CHECKED, PROGRAM_CYCLES, env_int
 from cocotb_policy import FaultPlan, PolicyTest, RecordFault
 from cocotb_rollback import TEST_CYCLES
 from dv.tb import kun_types as kt
 from dv.tb.env import CLOCK_PERIOD_PS
-from dv.tb.lockstep import FLD_NONE, RESTORE_DRAIN, RESTORE_HALT
+from dv.tb.lockstep import (FLD_NONE, RESTORE_DRAIN, RESTORE_HALT, axi_store_beats,
+                            compare_stream, in_ranges, plain_stores)
 from dv.tb.policy_ref import INSTRUCTION, PolicyModel, PolicyRegs
 from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS,
-                             STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE)
+                             FAULT_ESCALATED, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE)
 from dv.tb.rollback_corners import resolve
 
 MODE_ROLLBACK = 2
@@ -462,6 +463,175 @@ class EccAddressDouble(Mode2Escalation, InjectionTest):
         self.fault_step = next(step.index for step in self.trace.steps if step.pc == pc)
         flip_word(resolve(cocotb.top, ADDRESS_PATH), entry, SB_ADDRESS_BITS, 0b11)
         return True
+
+
+class DeviceStoreDouble(Mode2Escalation):
+    """A double error in the first written byte lane of a device store of
+    the device_drop program, made in the cycle its store buffer entry is
+    written. The store is dropped without any AXI transaction and the error
+    escalates with cause 7 from the store buffer (Interface, Loads and
+    Forwarding). After the upset no AW or W reaches the device range and
+    the device sees no access, so the device load that reads the store back
+    is never issued either, because it waits for the store's write
+    response. Every older store is written in order and acknowledged, and
+    no younger one is written."""
+
+    default_program = "device_drop"
+    cause = ERR_SB_ECC
+    source = SRC_STORE_BUFFER
+    target = None
+
+    def setup(self):
+        super().setup()
+        self.injected = None
+        self.addresses = []
+        self.reads = []
+        self.responses = []
+        data = self.env.sets[0].data
+        data.on_write_address.append(
+            lambda write: self.addresses.append((self.monitor.cycle, write.awid, write.addr,
+                                                 write.beats)))
+        data.on_read_address.append(
+            lambda read: self.reads.append((self.monitor.cycle, read.arid, read.addr)))
+        data.on_write.append(
+            lambda write: self.responses.append((self.monitor.cycle, write.addr, write.beats)))
+
+    async def inject(self):
+        pc = self.symbols[self.target]
+        step = next(step for step in self.trace.steps if step.pc == pc)
+        self.fault_step = step.index
+        self.store_addr = step.access.addr
+        self.lane = self.store_addr % SB_LANES
+        entry = await store_entry(self, self.target)
+        if entry is None:
+            return False
+        device = self.env.sets[0].device
+        self.device_logs = (len(device.write_log), len(device.read_log))
+        codes = internal("store buffer byte code words")
+        codes.value = int(codes.value) ^ 0b11 << ((entry * SB_LANES + self.lane) * SB_CODE_BITS)
+        self.injected = self.monitor.cycle
+        self.env.logger.info(f"bits 0 and 1 of byte lane {self.lane} of store buffer entry "
+                             f"{entry} flipped at cycle {self.injected}, device store "
+                             f"{self.target} to {self.store_addr:#x}")
+        return True
+
+    def trail_cycle(self):
+        """Cycle in which the trailing core presented the target store."""
+        return next((entry[0] for entry in self.monitor.stores[1]
+                     if entry[1] == self.store_addr), None)
+
+    async def escalation_checks(self):
+        values = await super().escalation_checks()
+        errors = self.errors
+        more = await self.registers("ERR_ADDR_LO", "ERR_ADDR_HI", "BUS_ERR_ADDR_LO")
+        if values["STATUS"] & STATUS_BUS_ERR:
+            errors.append(f"STATUS {values['STATUS']:#x} with BUS_ERR, but no write error "
+                          f"response was given")
+        fault = int(cocotb.top.fault_o.value)
+        if fault != FAULT_ESCALATED:
+            errors.append(f"fault_o {fault:02b} at the end, expected 10 held")
+        trail = self.trail_cycle()
+        if trail is not None and self.injected > trail:
+            errors.append(f"the upset was made at cycle {self.injected}, after the trailing core "
+                          f"presented the device store at cycle {trail}, so the drain may have "
+                          f"read the store first")
+        self.env.logger.info(f"upset at cycle {self.injected}, trailing core presented the store "
+                             f"at cycle {trail}, ERR_INFO epoch {values['ERR_INFO'] >> 8 & 0xF}, "
+                             f"ERR_ADDR {more['ERR_ADDR_HI'] & 0xFF:#04x}_"
+                             f"{more['ERR_ADDR_LO']:08x} (not given by the specification for "
+                             f"cause 7, so only logged)")
+        errors += self.device_errors()
+        return values
+
+    def device_errors(self):
+        """No transaction for the dropped store, and none on the device range
+        after the upset."""
+        errors = []
+        lane = self.store_addr & ~7
+        after = self.injected
+        for cycle, awid, addr, beats in self.addresses:
+            if cycle >= after and in_ranges(addr, DEVICE_RANGES):
+                errors.append(f"AW at cycle {cycle}: ID {awid:04b} address {addr:#x} {beats} "
+                              f"beats on the device range after the upset of the device store "
+                              f"to {self.store_addr:#x}")
+        beats = [record for record in self.env.sets[0].image.write_log
+                 if record.addr & ~7 == lane]
+        for record in beats[:2]:
+            errors.append(f"W beat to {record.addr:#x} with strobes {record.strb:08b}, the lane "
+                          f"of the dropped device store")
+        for cycle, arid, addr in self.reads:
+            if cycle >= after and in_ranges(addr, DEVICE_RANGES):
+                errors.append(f"AR at cycle {cycle}: ID {arid:04b} address {addr:#x} on the "
+                              f"device range after the upset, though the device store ahead "
+                              f"of it never gets a write response")
+        device = self.env.sets[0].device
+        writes, reads = self.device_logs
+        for _, addr, data, strb in device.write_log[writes:writes + 2]:
+            errors.append(f"device written at {addr:#x} with data {data:#x} strobes {strb:08b} "
+                          f"after the upset")
+        for _, addr, length, _ in device.read_log[reads:reads + 2]:
+            errors.append(f"device read at {addr:#x}, {length} bytes, after the upset")
+        return errors
+
+    def store_bound_errors(self):
+        """The stores older than the device store, in order, and nothing
+        else. Its device load is the only way past it, and that load is
+        never answered."""
+        stores = plain_stores(self.trace)
+        older = [store[1:] for store in stores if store[0] < self.fault_step]
+        observed = axi_store_beats(self.env.sets[0].image.write_log)
+        errors, length = compare_stream(older, observed[:len(older)], "set 0 stores")
+        if length < len(older):
+            errors.append(f"{length} of the {len(older)} stores older than the device store "
+                          f"written")
+        for addr, count, value in observed[len(older):len(older) + 2]:
+            errors.append(f"store [{addr:#x} {count}B {value:#x}] written after the stores "
+                          f"older than the dropped device store")
+        self.env.logger.info(f"stores on AXI: {len(observed)}, the {len(older)} older than the "
+                             f"device store expected")
+        return errors
+
+
+@ecc_test
+class DeviceStoreAlone(DeviceStoreDouble):
+    """DeviceStoreDouble on the device store that follows a full fence, so
+    no write is outstanding when it reaches the drain."""
+
+    target = "device_alone"
+
+
+@ecc_test
+class DeviceStoreBehindBurst(DeviceStoreDouble):
+    """DeviceStoreDouble on the device store that follows a burst of eight
+    stores into one block of normal memory, with B responses KUN_B_LATENCY
+    cycles late. The burst must be written as one burst of eight beats, and
+    its write response must come after the trailing core presented the
+    device store, so the burst is still in flight when the device store's
+    epoch can verify."""
+
+    target = "device_behind"
+
+    def setup(self):
+        super().setup()
+        self.env.sets[0].data.write_latency = env_int("KUN_B_LATENCY", 200)
+
+    async def escalation_checks(self):
+        values = await super().escalation_checks()
+        block = self.symbols["block"] + 3 * 64
+        bursts = [entry for entry in self.addresses if entry[2] == block]
+        responses = [entry[0] for entry in self.responses if entry[1] == block]
+        trail = self.trail_cycle()
+        self.env.logger.info(f"burst AW {bursts}, write response at cycles {responses}, device "
+                             f"store presented by the trailing core at cycle {trail}, fault pair "
+                             f"10 at cycle {self.monitor.escalation.cycle}")
+        if [entry[3] for entry in bursts] != [8]:
+            self.errors.append(f"the stores at {block:#x} were written as {bursts}, expected one "
+                               f"burst of eight beats ahead of the device store")
+        elif not responses or trail is None or responses[0] <= trail:
+            self.errors.append(f"the burst's write response came at cycles {responses}, not after "
+                               f"the trailing core presented the device store at cycle {trail}, "
+                               f"so the burst was not in flight behind it")
+        return values
 
 
 @ecc_test
