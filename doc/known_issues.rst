@@ -174,17 +174,23 @@ runs in CI without failing it. The table names each one.
        has nothing to compare (``make test``). The sweep window has not been
        moved to the new drain timing. The fetch sweep of the same test
        passes.
-   * - ``dv/top/test_ecc.py`` DeviceStoreAlone and DeviceStoreBehindBurst
-     - The RTL does not yet drop a device store with an uncorrectable
-       written byte. The interface requires such a store to leave without
-       any AXI transaction (Interface, sections 5.5 and 6.2), but the drain
-       still sends it to the device as one beat with every strobe low. Both
-       runs fail on that AW and W beat alone: the store to 0x1000_0040 with
-       no write outstanding, and the store to 0x1000_0084 behind an
-       eight-beat burst whose write response comes 200 cycles later
-       (``make test``). The escalation with cause 7 from the store buffer,
-       the held cores and the older stores, written in order, pass their
-       checks in both runs.
+   * - ``dv/top/test_ecc.py`` DeviceStoreAlone
+     - A device store with an uncorrectable written byte and no write
+       outstanding ahead of it is dropped without an AW or W, and the error
+       escalates with cause 7 from the store buffer. The device load that
+       reads the store back then reaches the device: its AR (ID 1000,
+       0x1000_0040) comes 1 to 4 cycles after the fault pair goes to 10 in
+       the run of ``make test`` at skew 3 and in runs at skews 1, 2 and 4
+       that are not kept in the suite. A device load is issued only after
+       the older device store's write response (Interface, sections 5.6 and
+       9.1), which a dropped store never gets. The interface does not say
+       what becomes of a drain point waiting behind a dropped store, and for
+       an escalation, unlike a rollback (section 10), it does not say that a
+       device load not yet issued is held back. The older stores are written
+       in order and the escalation and error log pass their checks.
+       DeviceStoreBehindBurst, whose store is dropped only after the burst's
+       write response, passes, as do runs of it at skews 1 to 3 with write
+       responses 40 and 200 cycles late.
    * - ``dv/top/test_targets.py`` cross-check, fences: cover, fences and
        outstanding at skews 1 and 4, full rate and backpressure
      - Listed, not failing. At full rate mode 2 over split mode is 1.202

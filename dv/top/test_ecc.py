@@ -9,8 +9,8 @@ from top_build import Job
 
 MODULE = "cocotb_ecc"
 
-DEVICE_STORE_SENT = ("a device store with an uncorrectable written byte is sent as a beat with "
-                     "every strobe low instead of being dropped (known issues, section 2)")
+DEVICE_LOAD_ISSUED = ("the device load behind a dropped device store is issued after the "
+                      "escalation (known issues, section 2)")
 
 # test case, seed, settings, expected-failure reason
 CASES = [
@@ -28,8 +28,8 @@ CASES = [
     ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, None),
     ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
     ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
-    ("DeviceStoreAlone",   616, {"KUN_SKEW": 3},               DEVICE_STORE_SENT),
-    ("DeviceStoreBehindBurst", 617, {"KUN_SKEW": 4, "KUN_B_LATENCY": 200}, DEVICE_STORE_SENT),
+    ("DeviceStoreAlone",   616, {"KUN_SKEW": 3},               DEVICE_LOAD_ISSUED),
+    ("DeviceStoreBehindBurst", 617, {"KUN_SKEW": 4, "KUN_B_LATENCY": 200}, None),
 ]
 
 
