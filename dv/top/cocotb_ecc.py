@@ -473,7 +473,7 @@ class DeviceStoreDouble(Mode2Escalation):
     Forwarding). After the upset no AW or W reaches the device range and
     the device sees no access, so the device load that reads the store back
     is never issued either, because it waits for the store's write
-    response. Every older store is written in order and acknowledged, and
+    response (Interface, Memory Accesses). Every older store is written in order and acknowledged, and
     no younger one is written."""
 
     default_program = "device_drop"
