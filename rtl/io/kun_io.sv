@@ -35,6 +35,7 @@ module kun_io
     input  logic                            read_stop_i,
     input  logic                            squash_i,
     input  logic                            resumed_i,
+    input  logic                            escalate_i,
     output logic                            idle_o,
     output logic                            replay_hit_o,
     output logic                            replay_pending_o,
@@ -106,8 +107,11 @@ module kun_io
   assign needs_bus = (held_q.op != DOP_FENCE) && (held_q.op != DOP_FENCE_I);
 
   // From the quiesce to the resume no drain point is taken, answered or
-  // issued. An access already handed to the bus runs to its end.
-  assign stop = quiesce_i || squash_i || halted_q;
+  // issued. An access already handed to the bus runs to its end. The
+  // escalation stops io at once and stays until reset, because its squash
+  // comes a cycle later and a dropped store can clear a device load's wait
+  // in the cycle before the escalation.
+  assign stop = quiesce_i || squash_i || halted_q || escalate_i;
   assign issue = chk_valid_o && chk_ready_i;
   assign result = (state_q == IO_ACCESS) && chk_rsp_i.valid;
 
@@ -408,6 +412,7 @@ module kun_io
   `KUN_ASSERT(no_issue_while_stopped, stop |-> !chk_valid_o, clk_check_i, rst_ni)
   `KUN_ASSERT(no_response_while_stopped, stop |-> !rsp_o.valid, clk_check_i, rst_ni)
   `KUN_ASSERT(no_request_while_stopped, stop |-> !req_ready_o, clk_check_i, rst_ni)
+  `KUN_ASSERT(no_issue_while_escalated, escalate_i |-> !chk_valid_o, clk_check_i, rst_ni)
   `KUN_ASSERT(pending_has_entry, pending_q |-> replay_q.valid, clk_check_i, rst_ni)
   `KUN_ASSERT(replay_answer_pending,
               (state_q == IO_WAIT && state_d == IO_RESPOND && needs_bus) |-> replay_match,
@@ -426,5 +431,7 @@ module kun_io
 
   `KUN_COVER(quiesce_on_access, quiesce_i && (state_q == IO_ACCESS), clk_check_i, rst_ni)
   `KUN_COVER(replay_hit, replay_hit_o, clk_check_i, rst_ni)
+  `KUN_COVER(escalate_on_wait, escalate_i && (state_q == IO_WAIT), clk_check_i, rst_ni)
+  `KUN_COVER(escalate_on_access, escalate_i && (state_q == IO_ACCESS), clk_check_i, rst_ni)
 
 endmodule

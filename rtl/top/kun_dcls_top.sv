@@ -811,6 +811,7 @@ module kun_dcls_top
       .read_stop_i     (read_stop),
       .squash_i        (squash),
       .resumed_i       (resumed),
+      .escalate_i      (escalate),
       .idle_o          (io_idle),
       .replay_hit_o    (replay_hit),
       .replay_pending_o(replay_pending),

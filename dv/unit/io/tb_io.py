@@ -56,8 +56,8 @@ OUTPUTS = ["req_ready_o", "rsp_o", "close_req_o", "close_after_o", "sb_wait_o", 
            "chk_req_o", "idle_o", "replay_hit_o", "replay_pending_o", "lead_irq_o", "err_o"]
 INPUTS = ["cfg_i", "mode_i", "req_valid_i", "req_i", "req_device_i", "rsp_ready_i", "rec_i",
           "close_ack_i", "all_verified_i", "verified_i", "sb_wait_clear_i", "drain_ok_i",
-          "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "irq_sync_i",
-          "bus_err_irq_i", "read_stop_i"]
+          "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "escalate_i",
+          "irq_sync_i", "bus_err_irq_i", "read_stop_i"]
 
 # -----------------------------------------------------------------------------
 # Requests
