@@ -891,6 +891,158 @@ async def escalation_squash_on_access(dut):
     bench.finish()
 
 
+async def escalated_quiet(bench, cycles, other=None):
+    """Cycles of an escalated block, with the bus ready, every condition of
+    a drain point met and, when given, another request on the port."""
+    for _ in range(cycles):
+        s = await bench.quiet(req_valid_i=int(other is not None),
+                              req_i=DREQ.pack(other) if other is not None else 0,
+                              req_device_i=int(other is not None and in_device(other["addr"])),
+                              all_verified_i=1, sb_wait_clear_i=1, chk_ready_i=1, rsp_ready_i=1)
+        if s["replay_hit_o"]:
+            bench.error("replay_hit_o after the escalation")
+
+
+async def end_escalation(bench):
+    """Reset ends the escalation, and a drain point then runs as usual."""
+    bench.inputs.update(escalate_i=0, req_valid_i=0, all_verified_i=0, sb_wait_clear_i=0)
+    await bench.reset()
+    point = Point(make_req(bench.rng, DOP_LOAD))
+    await bench.run([point])
+    if point.rsp_taken is None or point.chk_done is None:
+        bench.error(f"{point.req} after the reset: not issued or not answered")
+    await bench.idle(2)
+    await bench.verify()
+    await bench.idle(2)
+    bench.accesses.clear()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def escalation_while_load_waits(dut):
+    """An escalation while a device load waits, in each state before the
+    access is taken by the bus. Its squash follows a cycle later, as at the
+    top level. The load is never issued or answered, though every condition
+    it waits for is then met and the bus is ready, and no request is taken
+    until reset. The race case lets the store wait clear in the last cycle
+    before the escalation, so the load enters the issue state in the
+    escalation cycle, as behind a store the drain drops for an ECC error."""
+    # case name: (state at the escalation, condition held back before it)
+    cases = {
+        "close": (IO_CLOSE, "close_ack_i"),
+        "settle": (IO_SETTLE, None),
+        "wait for verify": (IO_WAIT, "all_verified_i"),
+        "wait for the stores": (IO_WAIT, "sb_wait_clear_i"),
+        "store wait cleared a cycle ahead": (IO_ISSUE, "sb_wait_clear_i"),
+        "issue with the bus busy": (IO_ISSUE, "chk_ready_i"),
+    }
+    for mode in (MODE_DETECT, MODE_ROLLBACK):
+        bench = Bench(dut, SEED + 22 + mode, mode)
+        if mode == MODE_DETECT:
+            await bench.start()
+        else:
+            await bench.reset()
+        await bench.idle(4)
+        for name, (state, held) in cases.items():
+            req = make_req(bench.rng, DOP_LOAD)
+            req["addr"] = 0x00_1000_0040
+            race = name.startswith("store wait cleared")
+            bench.inputs.update(req_valid_i=1, req_i=DREQ.pack(req), req_device_i=1,
+                                all_verified_i=1, sb_wait_clear_i=1, drain_ok_i=1,
+                                chk_ready_i=1, rsp_ready_i=1, close_ack_i=0, chk_rsp_i=0,
+                                quiesce_i=0, squash_i=0, resumed_i=0, verified_i=0, rec_i=0)
+            if held is not None:
+                bench.inputs[held] = 0
+            escalated = None
+            for _ in range(60):
+                t = len(bench.history)
+                s = await bench.step()
+                bench.inputs["drain_ok_i"] = 0
+                if s["req_ready_o"]:
+                    bench.inputs["req_valid_i"] = 0
+                if escalated is not None:
+                    if t == escalated and s["state"] != state:
+                        bench.error(f"{name}: state {STATE_NAMES[s['state']]} at the escalation, "
+                                    f"expected {STATE_NAMES[state]}")
+                    break
+                if bench.accesses or DRSP.unpack(s["rsp_o"])["valid"]:
+                    bench.error(f"{name}: access or response before the escalation")
+                bench.inputs["close_ack_i"] = int(s["close_req_o"] and held != "close_ack_i"
+                                                  and not bench.inputs["close_ack_i"])
+                # The escalation is driven into the cycle after the trigger,
+                # and the race case opens the store wait one cycle earlier
+                if race and s["state"] == IO_WAIT and not bench.inputs["sb_wait_clear_i"]:
+                    bench.inputs["sb_wait_clear_i"] = 1
+                    continue
+                trigger = IO_WAIT if race else state
+                if s["state"] == trigger and (not race or s["sb_wait_clear_i"]):
+                    escalated = t + 1
+                    bench.inputs["escalate_i"] = 1
+                    bench.stopped = True
+                    bench.inputs[held or "chk_ready_i"] = 1
+            if escalated is None:
+                bench.error(f"{name}: state {STATE_NAMES[state]} never reached")
+            await bench.quiet(squash_i=1, chk_ready_i=1)
+            await escalated_quiet(bench, 40, other=make_req(bench.rng, DOP_AMO))
+            if bench.accesses:
+                bench.error(f"{name}: {len(bench.accesses)} bus accesses after the escalation")
+            await end_escalation(bench)
+        bench.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def escalation_after_issue(dut):
+    """An escalation in a cycle after the bus took a device load or AMO: the
+    access runs to its end, its result reaches no core, io is idle after the
+    response, and nothing else is issued or taken until reset. The
+    response comes in the escalation cycle, soon after it, or much later."""
+    for mode in (MODE_DETECT, MODE_ROLLBACK):
+        bench = Bench(dut, SEED + 25 + mode, mode)
+        if mode == MODE_DETECT:
+            await bench.start()
+        else:
+            await bench.reset()
+        for op in (DOP_LOAD, DOP_AMO):
+            for delay in (0, 3, 40):
+                req = make_req(bench.rng, op)
+                point = Point(req, wrote=1)
+
+                async def escalate(a):
+                    bench.stopped = True
+                    bench.inputs["escalate_i"] = 1
+                    a.chk_rsp_at = len(bench.history) + delay
+                    for k in range(delay + 4):
+                        t = len(bench.history)
+                        # A result kept ahead of the squash holds the interrupts
+                        if k == 1 and a.chk_rsp_at < t:
+                            bench.hold_from = t + 2
+                            bench.hold_until = None
+                        s = await bench.quiet(squash_i=int(k == 1),
+                                              chk_rsp_i=CHK_RSP.pack(a.chk_rsp)
+                                              if t == a.chk_rsp_at else 0)
+                        if t <= a.chk_rsp_at and s["idle_o"]:
+                            bench.error(f"{req}: idle_o high while the access is on the bus")
+                        if t > a.chk_rsp_at and (not s["idle_o"] or s["state"] != IO_IDLE):
+                            bench.error(f"{req}: not idle after the access's response")
+
+                def on_bus(a, s):
+                    # The response is left to the escalation
+                    if a.chk_done == len(bench.history) - 1:
+                        a.chk_rsp_at = a.chk_done + POINT_WATCHDOG
+                    return s["state"] == IO_ACCESS
+
+                caught = await bench.run([point], on_rollback=escalate, rollback_when=on_bus)
+                if caught is None:
+                    bench.error(f"{req} never reached the bus")
+                elif point.rsp_first is not None:
+                    bench.error(f"{req}: answered to the core")
+                await escalated_quiet(bench, 20, other=make_req(bench.rng, DOP_LOAD))
+                if len(bench.accesses) != 1:
+                    bench.error(f"{req}: {len(bench.accesses)} bus accesses, expected the one "
+                                f"taken before the escalation")
+                await end_escalation(bench)
+        bench.finish()
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def interrupt_register(dut):
     """lead_irq_o follows the interrupt inputs one cycle later."""
