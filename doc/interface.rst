@@ -1099,6 +1099,14 @@ written. When three or more epochs had met that condition by the detection
 cycle and were still waiting behind an older one, the youngest of them do not
 verify and their stores are dropped.
 
+From the cycle after detection until reset no drain-point access is issued and
+none is answered, from the replay buffer either, because a device read can act
+on the device (a FIFO pop or a clear-on-read register). A drain point that is
+still waiting for older epochs, older stores or its compare is dropped. A
+device load behind a device store that the drain dropped for an uncorrectable
+address or written byte therefore never reaches the device. An access already
+taken by the bus runs to its end, and its result goes to no core.
+
 5.8 Rollback
 ------------
 
@@ -2234,7 +2242,9 @@ The outcomes for accesses that meet on one address are given in the table.
        memory at the end.
    * - Device load and an older device store
      - Any
-     - The load is issued only after the store's B response.
+     - The load is issued only after the store's B response. A store dropped
+       for an uncorrectable address or written byte gets none, and its
+       escalation keeps the load from being issued (section 5.7).
    * - Device load and an older normal store
      - Any
      - Order free
