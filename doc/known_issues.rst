@@ -49,6 +49,16 @@ expect, or from a review finding that is still open.
        device that acts on a write with no strobe set would see an access
        that the program did not make. Normal stores are unaffected, because
        a write with no strobe changes no byte.
+   * - Device load behind a dropped device store
+     - The drain frees a store dropped for an uncorrectable written byte in
+       the cycle in which the store buffer's error report reaches the
+       rollback sequencer. io stops from the next cycle, which is the first
+       cycle in which the waiting device load could be issued, so the load
+       is held back with no cycle to spare. A drop made one cycle faster, or
+       a report one cycle slower, would let the load reach the device, and
+       no assertion ties the two paths together. DeviceStoreAlone of
+       ``dv/top/test_ecc.py`` is the only top-level check, and no top-level
+       test drops a device store for an uncorrectable address.
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and
@@ -174,23 +184,6 @@ runs in CI without failing it. The table names each one.
        has nothing to compare (``make test``). The sweep window has not been
        moved to the new drain timing. The fetch sweep of the same test
        passes.
-   * - ``dv/top/test_ecc.py`` DeviceStoreAlone
-     - A device store with an uncorrectable written byte and no write
-       outstanding ahead of it is dropped without an AW or W, and the error
-       escalates with cause 7 from the store buffer. The device load that
-       reads the store back then reaches the device: its AR (ID 1000,
-       0x1000_0040) comes 1 to 4 cycles after the fault pair goes to 10 in
-       the run of ``make test`` at skew 3 and in runs at skews 1, 2 and 4
-       that are not kept in the suite. A device load is issued only after
-       the older device store's write response (Interface, sections 5.6 and
-       9.1), which a dropped store never gets. The interface does not say
-       what becomes of a drain point waiting behind a dropped store, and for
-       an escalation, unlike a rollback (section 10), it does not say that a
-       device load not yet issued is held back. The older stores are written
-       in order and the escalation and error log pass their checks.
-       DeviceStoreBehindBurst, whose store is dropped only after the burst's
-       write response, passes, as do runs of it at skews 1 to 3 with write
-       responses 40 and 200 cycles late.
    * - ``dv/top/test_targets.py`` cross-check, fences: cover, fences and
        outstanding at skews 1 and 4, full rate and backpressure
      - Listed, not failing. At full rate mode 2 over split mode is 1.202

@@ -471,10 +471,11 @@ class DeviceStoreDouble(Mode2Escalation):
     written. The store is dropped without any AXI transaction and the error
     escalates with cause 7 from the store buffer (Interface, Loads and
     Forwarding). After the upset no AW or W reaches the device range and
-    the device sees no access, so the device load that reads the store back
-    is never issued either, because it waits for the store's write
-    response (Interface, Memory Accesses). Every older store is written in order and acknowledged, and
-    no younger one is written."""
+    the device sees no access. The device load that reads the store back
+    waits for the store's write response, which never comes, and is not
+    issued after the escalation (Interface, Detection and Escalation, and
+    Memory Accesses). Every older store is written in order and
+    acknowledged, and no younger one is written."""
 
     default_program = "device_drop"
     cause = ERR_SB_ECC

@@ -9,9 +9,6 @@ from top_build import Job
 
 MODULE = "cocotb_ecc"
 
-DEVICE_LOAD_ISSUED = ("the device load behind a dropped device store is issued after the "
-                      "escalation (known issues, section 2)")
-
 # test case, seed, settings, expected-failure reason
 CASES = [
     ("EccShadowSingle",  601, {"KUN_SKEW": 2},                 None),
@@ -28,7 +25,7 @@ CASES = [
     ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, None),
     ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
     ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
-    ("DeviceStoreAlone",   616, {"KUN_SKEW": 3},               DEVICE_LOAD_ISSUED),
+    ("DeviceStoreAlone",   616, {"KUN_SKEW": 3},               None),
     ("DeviceStoreBehindBurst", 617, {"KUN_SKEW": 4, "KUN_B_LATENCY": 200}, None),
 ]
 
