@@ -53,6 +53,16 @@ expect, or from a review finding that is still open.
        by an assertion in simulation only and is not part of the proof.
        A normal store with an uncorrectable written byte is still written
        with every strobe low, which changes no byte.
+   * - Device load behind a dropped device store
+     - The drain frees a store dropped for an uncorrectable written byte in
+       the cycle in which the store buffer's error report reaches the
+       rollback sequencer. io stops from the next cycle, which is the first
+       cycle in which the waiting device load could be issued, so the load
+       is held back with no cycle to spare. A drop made one cycle faster, or
+       a report one cycle slower, would let the load reach the device, and
+       no assertion ties the two paths together. DeviceStoreAlone of
+       ``dv/top/test_ecc.py`` is the only top-level check, and no top-level
+       test drops a device store for an uncorrectable address.
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and

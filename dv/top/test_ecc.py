@@ -25,6 +25,8 @@ CASES = [
     ("EccStrobeSingle",  613, {"KUN_SKEW": 3, "KUN_COPY": 2}, None),
     ("WriteErrorRollback", 614, {"KUN_SKEW": 3},               None),
     ("AckTimeoutRollback", 615, {"KUN_SKEW": 2},               None),
+    ("DeviceStoreAlone",   616, {"KUN_SKEW": 3},               None),
+    ("DeviceStoreBehindBurst", 617, {"KUN_SKEW": 4, "KUN_B_LATENCY": 200}, None),
 ]
 
 
