@@ -533,3 +533,76 @@ is not reused while such a lookup is in flight (Interface, section 5.5). It is
 covered by ``dv/unit/store_buffer`` b_against_ar_full and
 b_against_ar_partial and by the top-level RaceBAgainstAr and
 RaceBAgainstLookup at skews 1 and 4.
+
+6 Review of the Data-Path Landing
+=================================
+
+The RTL and tests of the lockstep data-path change were read after they
+landed. The RTL was found sound, and four faults were found in the tests, a
+device-store rule and the undo-bank macro. A fifth followed from the
+device-store fix. The table gives each finding, its fix and the tests that
+cover it now.
+
+.. list-table:: Data-path landing findings
+   :header-rows: 1
+   :widths: 5 30 9 32 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The escalation sweep with slave errors put the error on stores 36
+       to 48, whose writes all answered 14 to 18 cycles after the release,
+       before the first epoch verified at 20. Every run wrote the same 60
+       stores, so the sweep bounded no epoch's verify cycle and its order
+       check compared nothing.
+     - Minor (test)
+     - The error goes on the held write of store 32, and its B handshake is
+       placed 11 to 24 cycles after the release, one run per cycle. This
+       brackets epochs 7, 10, 11 and 12. The sweep fails when it bounds
+       fewer than two epochs, and its expected-failure mark is gone.
+     - ``dv/top/test_counterexamples.py`` escalation-backlog-slverr, and
+       escalation-backlog-fetch with its window re-centred
+   * - 2
+     - After the reset St went from 32 to 16, no test reached a detection
+       while the bank of a slot was still off after a change from mode 1 to
+       mode 2. SwitchRollback still passed, because it accepted any
+       BANK_STATE read within 6 cycles of the halt, not the last one before
+       it.
+     - Minor (test)
+     - SwitchRollback presents a spurious trailing fetch 2 cycles after the
+       STATUS read that shows mode 2, so detection comes 7 to 9 cycles after
+       the change. It fails unless the point is reached, and checks that the
+       restored banks are active before and during the restore writes, that
+       the first write comes at least 12 cycles after detection, and the
+       restored state against Spike.
+     - ``dv/top/test_mode2.py`` SwitchRollback
+   * - 3
+     - A device store with an uncorrectable written byte was written as a
+       beat with every strobe low. A device register can act on any write
+       (a FIFO push, a clear-on-write, a doorbell), so the program would see
+       a write it never made.
+     - Serious
+     - A device store's address waits at AW for its own decoded beat and
+       for the data of every older burst. A store with a bad byte is then
+       dropped without AW or W once every older write is acknowledged, and
+       the error escalates. Normal stores keep the beat with every strobe low
+       (Interface, sections 5.5 and 6.2).
+     - ``dv/unit/store_buffer`` uncorrectable_device_store_dropped,
+       uncorrectable_device_store_behind_burst and drain_latency, top-level
+       DeviceStoreAlone and DeviceStoreBehindBurst in
+       ``dv/top/test_ecc.py``, and the store-gate proof
+   * - 4
+     - A device load waiting as a drain point behind a device store dropped
+       for a bad byte saw its wait clear in the cycle the error reached the
+       sequencer, and was issued in the first escalated cycle. The device
+       answered a read 1 to 4 cycles after the fault pair went to 10.
+     - Serious
+     - io holds itself stopped from the escalation to reset. No drain-point
+       access is issued or answered after it, and one already taken by the
+       bus runs to its end with its result going to no core (Interface,
+       section 5.7).
+     - ``dv/unit/io`` escalation_while_load_waits and
+       escalation_after_issue, top-level DeviceStoreAlone
