@@ -18,11 +18,12 @@ REDUCED_READ = read_slang --top $(TOP) --unroll-limit=1000000 $(addprefix -G ,$(
 
 # Every Verilator build compiles the same runtime library. ccache keeps one
 # copy of each object in the build folder, so only the first build of a run
-# compiles it.
-export OBJCACHE   := $(if $(shell command -v ccache),ccache)
+# compiles it. OBJCACHE is looked up as each recipe starts, because .ci/run
+# installs ccache while make ci runs.
+export OBJCACHE    = $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint elab test test-unit test-top-landing top-build mutants coverage formal formal-ci
+.PHONY: ci ci-install lint elab test test-unit test-top-landing top-build mutants coverage formal formal-ci
 .PHONY: test-top test-targets test-random test-lockstep test-rollback inject
 .PHONY: model mutants-list synth pnr pnr-corners pnr-report gate-sim gate-reset clean
 
@@ -30,20 +31,33 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # Per-landing checks
 # -----------------------------------------------------------------------------
 
-# Two stages of concurrent targets, each target's output held until it ends.
-# Lint, elaboration and the top-level builds run beside the mutant pool. The
-# formal runs and the unit tests then fill the cores that the long top-level
-# runs leave idle, and the coverage merge follows the tests. A mutant that
-# overruns its 30-minute wall-clock limit fails the run. Each stage keeps
-# going past a failed target, so one run reports every failure of its stage.
+# One graph of concurrent targets, each target's output held until it ends.
+# Every check starts at once: the formal runs, lint, elaboration, the mutant
+# pool, the unit tests and the top-level tests, and the coverage merge
+# follows the tests. The top-level tests build both models side by side and
+# start each run as soon as the model it needs is ready. A mutant that
+# overruns its 30-minute wall-clock limit fails the run. Make keeps going
+# past a failed target, so one run reports every failure.
 #
-# The tests of the second stage run at a lower priority than the formal runs.
-# Each sby run has a wall-clock time-out and the simulations have none, so the
-# proofs take the cores first and the tests take what is left.
-TEST_NICE ?=
+# The sby runs and the mutants have wall-clock time-outs and the simulations
+# have none, so the proofs, the mutants, lint, elaboration and the top-level
+# builds run at normal priority and take the cores first. The unit tests and
+# the top-level simulation runs, each pool longest first, fill what is left.
+#
+# .ci/run passes CI_INSTALL=ci-install, so the packages of .ci/install go in
+# beside the formal runs, lint and elaboration, and the mutants and tests,
+# which need them, start once it has ended.
+TEST_NICE  ?=
+SIM_NICE   ?= 0
+CI_INSTALL ?=
 ci:
-	$(MAKE) --no-print-directory -k -j -Otarget lint elab mutants top-build
-	$(MAKE) --no-print-directory -k -j -Otarget formal-ci coverage TEST_NICE="nice -n 10"
+	$(MAKE) --no-print-directory -k -j -Otarget formal-ci lint elab mutants coverage \
+	  TEST_NICE="nice -n 10" SIM_NICE=10
+
+ci-install:
+	.ci/install
+
+mutants test-unit test-top-landing: | $(CI_INSTALL)
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVER) -f $(FILELIST)
@@ -66,7 +80,8 @@ test-unit:
 # Top-level tests marked full (the long sweeps and the split-mode lock runs) are
 # left out and listed at the end of the run and in build/top/full_only.txt.
 test-top-landing:
-	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) $(TEST_NICE) $(PYTHON) -m pytest -q -m "not full" dv/top
+	KUN_TARGET="make test" KUN_TOP_JOBS=$(JOBS) KUN_SIM_NICE=$(SIM_NICE) \
+	  $(PYTHON) -m pytest -q -m "not full" dv/top
 
 top-build:
 	KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m dv.top.top_build
@@ -90,9 +105,9 @@ coverage: test
 
 # Each sby run fails on a counterexample, an unreached cover, an undecided
 # proof, an error or its time-out. The cover runs show that the environment
-# of each proof reaches the cases it is about. JOBS runs go at once, and a
-# failed run does not stop the others.
-FORMAL_RUNS    := sb_gate ckpt_stack ckpt_ghost ckpt_cover_restore ckpt_cover sb_cover split_carry
+# of each proof reaches the cases it is about. JOBS runs go at once, longest
+# first, and a failed run does not stop the others.
+FORMAL_RUNS    := sb_gate ckpt_stack ckpt_cover_restore ckpt_cover ckpt_ghost sb_cover split_carry
 FORMAL_CI_RUNS := $(FORMAL_RUNS)
 CKPT_SBY       := dv/unit/checkpoint/formal/ckpt_stack.sby
 SB_SBY         := dv/formal/sb_gate.sby

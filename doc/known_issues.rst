@@ -446,7 +446,10 @@ been run or not been met, and what the tests cannot observe.
        and the top-level builds, then 25 minutes for ``make formal-ci`` and
        ``make test`` side by side. The store-gate proof alone took 1,144 s
        of the second stage. That run failed on the tests listed in section 2
-       and the README, and was not repeated after their fixes.
+       and the README, and was not repeated after their fixes. ``make ci``
+       has since been changed from two stages to one graph, in which the
+       formal runs, the mutants and both test targets start together, and
+       it has not been timed in that form.
 
 4 Cover Points Not Reached
 ==========================

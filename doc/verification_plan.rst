@@ -1455,12 +1455,19 @@ Every top-level run writes its simulated cycles and its wall and CPU time to
 ``timing.json`` in its run folder, and each session lists them, longest
 first, with the time of the top-level build, in ``build/top/timing.txt``.
 
-``make ci`` runs in two stages of concurrent targets. Lint, elaboration, the
-mutants and the top-level builds form the first. The formal runs, the unit
-tests and the per-landing top-level tests form the second, and the coverage
-merge follows the tests. Each stage keeps going past a failed target, and the
-tests of the second stage run at a lower priority than the formal runs,
-which have a wall-clock time-out.
+``make ci`` runs as one graph of concurrent targets. Lint, elaboration, the
+formal runs, the mutants, the unit tests and the per-landing top-level tests
+start together, and the coverage merge follows the tests. The top-level
+tests build the default and reduced models side by side, and each run
+starts as soon as its model is ready. The formal runs, the mutants, lint,
+elaboration and the builds run at normal priority, because the sby runs and
+the mutants have wall-clock time-outs. The unit tests and the top-level
+simulation runs run at nice 10. Each pool starts its longest work first,
+by the ``cost`` of each top-level job and by folder for the unit tests.
+Make keeps going past a failed target. The run measured below used the
+earlier schedule of two stages (lint, elaboration, mutants and top-level
+builds first, then the formal runs beside ``make test``), and the one-graph
+schedule has not been timed.
 
 The last ``.ci/run`` (``make ci JOBS=8``) was run from a fresh clone with an
 empty ``HOME`` on the shared 8-core machine while layouts and a synthesis ran.
@@ -2304,9 +2311,10 @@ the load read beside the lookup, took 381 s and 573 s alone and 12 minutes in
 ``.ci/run``, where every run of ``make formal-ci`` of the time passed. The two
 checkpoint cover tasks joined ``make formal-ci`` after that ``.ci/run`` and
 have not been run in it. ``make ci`` starts every formal run at once on 8
-cores, so the store-gate proof, the longest run, sets the length of the
-formal stage. With the reworked drain that stage grows from about 10 to about
-19 minutes at the load above, well inside the 3,000 s time-out. The two
+cores, at the start of the run, so the store-gate proof, the longest run,
+sets the length of ``make formal-ci``. With the reworked drain that target
+grows from about 10 to about 19 minutes at the load above, well inside the
+3,000 s time-out. The two
 checkpoint cover tasks take a core each from the tests beside them, for 159 s
 and 309 s in the run above.
 

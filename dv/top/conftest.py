@@ -3,7 +3,6 @@
 # One top-level build and parallel simulation runs
 # =============================================================================
 
-import resource
 import sys
 import threading
 import time
@@ -67,54 +66,62 @@ def pytest_terminal_summary(terminalreporter, config):
 
 class SimPool:
     """Builds the top level once per configuration that the selected jobs
-    use, then runs every selected job in parallel."""
+    use, the builds side by side, and runs every selected job in parallel
+    as soon as the build of its configuration is ready."""
 
     def __init__(self, jobs):
         self.jobs = jobs
         self.futures = {}
         self.lock = threading.Lock()
-        self.build_errors = {}
-        self.executor = ThreadPoolExecutor(max_workers=top_build.workers())
-        self.build_time = (0.0, 0.0)
+        self.build_times = {}
         top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
         configs = sorted({job.config for job in jobs} or {"default"},
                          key=lambda config: config != "default")
-        start, before = time.monotonic(), resource.getrusage(resource.RUSAGE_CHILDREN)
-        for config in configs:
-            suffix = "" if config == "default" else f"_{config}"
-            log = top_build.BUILD_DIR / f"build{suffix}.log"
-            try:
-                top_build.build(log_file=log, config=config)
-            except Exception as error:
-                self.build_errors[config] = (f"top-level build ({config}) failed: {error}\n"
-                                             f"{top_build.tail(log)}")
-        after = resource.getrusage(resource.RUSAGE_CHILDREN)
-        self.build_time = (time.monotonic() - start,
-                           after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime)
+        self.builder = ThreadPoolExecutor(max_workers=len(configs))
+        self.builds = {config: self.builder.submit(self.build, config, len(configs))
+                       for config in configs}
+        self.executor = ThreadPoolExecutor(max_workers=top_build.workers())
+
         # Longest runs start first so that they do not set the end time
         for job in sorted(jobs, key=lambda job: -job.cost):
-            if job.config not in self.build_errors:
-                self.submit(job)
+            self.submit(job)
+
+    def build(self, config, builds):
+        start = time.monotonic()
+        cpu = top_build.build(log_file=top_build.build_log(config), config=config,
+                              builds=builds)
+        self.build_times[config] = (time.monotonic() - start, cpu)
+
+    def start(self, job):
+        """Runs a job once its build is ready. A failed build leaves the
+        job unrun, and result() reports the build."""
+        if self.builds[job.config].exception() is not None:
+            return None
+        return top_build.run(job)
 
     def submit(self, job):
         with self.lock:
             if job.name not in self.futures:
-                self.futures[job.name] = self.executor.submit(top_build.run, job)
+                self.futures[job.name] = self.executor.submit(self.start, job)
             return self.futures[job.name]
 
     def result(self, job):
-        if job.config in self.build_errors:
-            pytest.fail(self.build_errors[job.config], pytrace=False)
+        error = self.builds[job.config].exception()
+        if error is not None:
+            pytest.fail(f"top-level build ({job.config}) failed: {error}\n"
+                        f"{top_build.tail(top_build.build_log(job.config))}", pytrace=False)
         return self.submit(job).result()
 
     def close(self):
         self.executor.shutdown(wait=True, cancel_futures=True)
+        self.builder.shutdown(wait=True, cancel_futures=True)
         self.write_timing()
 
     def write_timing(self):
         """Simulated cycles, wall and CPU time of every finished job, longest first."""
         results = [future.result() for future in self.futures.values()
-                   if future.done() and not future.cancelled() and future.exception() is None]
+                   if future.done() and not future.cancelled() and future.exception() is None
+                   and future.result() is not None]
         if not results:
             return
         results.sort(key=lambda result: -result.cpu)
@@ -128,8 +135,9 @@ class SimPool:
                  for row in rows]
         lines.append(f"{len(results)} jobs, {sum(r.cpu for r in results):.0f} s of CPU, "
                      f"{sum(r.wall for r in results):.0f} s of wall time summed over the jobs")
-        lines.append(f"top-level build {self.build_time[0]:.0f} s of wall time, "
-                     f"{self.build_time[1]:.0f} s of CPU")
+        for config, (wall, cpu) in self.build_times.items():
+            lines.append(f"top-level build ({config}) {wall:.0f} s of wall time, "
+                         f"{cpu:.0f} s of CPU")
         (top_build.BUILD_DIR / "timing.txt").write_text("\n".join(lines) + "\n")
 
 

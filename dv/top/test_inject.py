@@ -21,8 +21,10 @@ SUMMARY_FILE = top_build.BUILD_DIR / "inject.txt"
 FULL = os.environ.get("KUN_INJECT_FULL") == "1"
 TARGET = "make inject" if FULL else top_build.TARGET
 
-# Per-landing subset: short programs, one per skew, 48 injections
+# Per-landing subset: short programs, one per skew, 48 injections. Each run
+# takes about 75 s of CPU, so it is costed as a long program is.
 SUBSET = [("fp", 1, 13), ("stores", 2, 12), ("fences", 3, 11), ("csr", 4, 12)]
+SUBSET_COST = 9
 
 # Full campaign: every program at every skew. A fault that escalates starts
 # the program again from reset, which can cost the whole program's run, so
@@ -47,13 +49,13 @@ CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, None)]
 KNOWN = {}
 
 
-def jobs(runs, base):
-    return [Job(MODULE, "InjectCampaign", seed=base + number, cost=COST.get(name, 1),
+def jobs(runs, base, cost=None):
+    return [Job(MODULE, "InjectCampaign", seed=base + number, cost=cost or COST.get(name, 1),
                 env={"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count})
             for number, (name, skew, count) in enumerate(runs)]
 
 
-JOBS = jobs(CAMPAIGN, 5000) if FULL else jobs(SUBSET, 500)
+JOBS = jobs(CAMPAIGN, 5000) if FULL else jobs(SUBSET, 500, SUBSET_COST)
 
 
 def job_id(job):

@@ -5,21 +5,21 @@
 
 import pytest
 
-from top_build import Job
+from top_build import Job, program_cost
 
 MODULE = "cocotb_latency"
 
 # ARREADY never stalls, so the shortest count of each kind is the table's
 JOBS = [
-    Job(MODULE, "SplitLatency", seed=300,
+    Job(MODULE, "SplitLatency", seed=300, cost=program_cost("device", "memcpy"),
         env={"KUN_PROG0": "device", "KUN_PROG1": "memcpy", "KUN_STALL": 0}),
-    Job(MODULE, "SplitLatency", seed=301,
+    Job(MODULE, "SplitLatency", seed=301, cost=program_cost("atomics", "lock"),
         env={"KUN_PROG0": "atomics", "KUN_PROG1": "lock", "KUN_STALL": 0}),
-    Job(MODULE, "LockLatency", seed=302,
+    Job(MODULE, "LockLatency", seed=302, cost=program_cost("device"),
         env={"KUN_PROG": "device", "KUN_MODE": 1, "KUN_SKEW": 1, "KUN_STALL": 0}),
-    Job(MODULE, "LockLatency", seed=303,
+    Job(MODULE, "LockLatency", seed=303, cost=program_cost("device"),
         env={"KUN_PROG": "device", "KUN_MODE": 2, "KUN_SKEW": 4, "KUN_STALL": 0}),
-    Job(MODULE, "LockLatency", seed=304, cost=2,
+    Job(MODULE, "LockLatency", seed=304, cost=program_cost("atomics"),
         env={"KUN_PROG": "atomics", "KUN_MODE": 2, "KUN_SKEW": 2, "KUN_STALL": 0}),
     Job(MODULE, "LockLatency", seed=305,
         env={"KUN_PROG": "load_path", "KUN_MODE": 1, "KUN_SKEW": 3, "KUN_STALL": 0}),

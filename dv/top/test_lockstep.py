@@ -7,7 +7,7 @@ import os
 
 import pytest
 
-from top_build import Job
+from top_build import Job, program_cost
 
 # Programs per skew for the default run. KUN_LOCK_ALL=1 runs every program
 # at every skew.
@@ -37,18 +37,19 @@ def lock_job(testcase, seed, skew, cost=1, **env):
     return Job("cocotb_lockstep", testcase, seed=seed, env=values, cost=cost)
 
 
-JOBS = [lock_job("LockProgram", seed, skew, KUN_PROG=name) for name, skew, seed in PROGRAMS]
+JOBS = [lock_job("LockProgram", seed, skew, program_cost(name), KUN_PROG=name)
+        for name, skew, seed in PROGRAMS]
 JOBS += [lock_job("LockMismatch", 40 + number, 1 + number % 4, KUN_CASE=case)
          for number, case in enumerate(CASES)]
-# Relative run times on the scale of the program runs' costs
+# Relative run times on the scale of the program runs' costs (PROGRAM_COST)
 JOBS += [
-    lock_job("ModeSwitch", 60, 2, 2, KUN_PROG0="stores", KUN_PROG1="fp", KUN_PROGL="muldiv"),
-    lock_job("ModeSwitch", 61, 4, KUN_PROG0="atomics", KUN_PROG1="stores", KUN_PROGL="fp"),
-    lock_job("LockstepExit", 66, 1, 2, KUN_PROG0="muldiv", KUN_PROG1="muldiv", KUN_PROGL="muldiv"),
+    lock_job("ModeSwitch", 60, 2, 7, KUN_PROG0="stores", KUN_PROG1="fp", KUN_PROGL="muldiv"),
+    lock_job("ModeSwitch", 61, 4, 5, KUN_PROG0="atomics", KUN_PROG1="stores", KUN_PROGL="fp"),
+    lock_job("LockstepExit", 66, 1, 8, KUN_PROG0="muldiv", KUN_PROG1="muldiv", KUN_PROGL="muldiv"),
     lock_job("LaneSplitBoundary", 62, 3),
     lock_job("SlowDeviceStores", 63, 2, 3),
     lock_job("StoreBufferRun", 64, 3),
-    lock_job("BracketedDeviceStore", 65, 1, 3),
+    lock_job("BracketedDeviceStore", 65, 1, 50),
 ]
 
 

@@ -5,7 +5,7 @@
 
 import pytest
 
-from top_build import Job
+from top_build import Job, program_cost
 
 # Every program runs in one pair. Seeds are fixed.
 PAIRS = [
@@ -19,14 +19,10 @@ PAIRS = [
 ]
 
 
-# Relative run time of each program, to start the longest runs first
-COST = {"lock": 6, "memcpy": 3, "alu_branch": 3, "store_loop": 2, "atomics": 2}
-
-
 def program_job(testcase, first, second, seed, **extra):
     env = {"KUN_PROG0": first, "KUN_PROG1": second}
     env.update(extra)
-    cost = max(COST.get(first, 1), COST.get(second, 1)) + (2 if testcase == "ResetMidProgram" else 0)
+    cost = program_cost(first, second) + (2 if testcase == "ResetMidProgram" else 0)
     return Job("cocotb_programs", testcase, seed=seed, env=env, cost=cost)
 
 

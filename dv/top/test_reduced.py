@@ -8,9 +8,10 @@ import pytest
 from top_build import Job
 
 # A store-heavy program in each lockstep mode. The mode 2 run rolls back once
-# on a store data mismatch.
+# on a store data mismatch. The smaller store buffer stalls store_loop to
+# about 28,000 cycles, hence the cost.
 JOBS = [
-    Job("cocotb_reduced", "ReducedStoreRun", seed=500, cost=2, config="reduced",
+    Job("cocotb_reduced", "ReducedStoreRun", seed=500, cost=18, config="reduced",
         env={"KUN_SKEW": 2, "KUN_PROG": "store_loop"}),
     Job("cocotb_reduced", "ReducedRollback", seed=501, cost=2, config="reduced",
         env={"KUN_SKEW": 3, "KUN_CASE": "store_data"}),

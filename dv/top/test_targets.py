@@ -13,7 +13,7 @@ from cocotb_targets import BANK_OUT_LIMIT, CLASSES, STALL_LIMIT, TARGETS_FILE
 from dv.tb.ref_model import STALL_CAUSES
 from test_programs import JOBS as PROGRAM_JOBS
 from test_programs import marks_of as program_marks
-from top_build import Job
+from top_build import Job, program_cost
 
 MODULE = "cocotb_targets"
 GATING_LIMIT = 0.99
@@ -23,10 +23,6 @@ ACCOUNTS_FILE = top_build.BUILD_DIR / "crosscheck.txt"
 PROGRAMS = ["alu_branch", "atomics", "cover", "csr", "device", "fences", "fetch_fault", "fp",
             "lock", "memcpy", "muldiv", "outstanding", "smoke", "store_loop", "stores", "traps"]
 SKEWS = (1, 4)
-
-# Relative run times, so that the longest runs start first
-COST = {"lock": 8, "store_loop": 8, "memcpy": 8, "alu_branch": 4, "atomics": 2, "device": 2,
-        "cover": 2, "muldiv": 2, "traps": 2}
 
 # Two memory settings, both at 40 cycles of latency. The full-rate runs keep
 # every ready high and give the figure of the stall target. The others lower
@@ -57,17 +53,17 @@ def key_of(job):
 
 
 JOBS = [Job(MODULE, "RollbackTargets", seed=200 + 2 * number + (skew == SKEWS[1]),
-            cost=COST.get(name, 1), env={"KUN_PROG": name, "KUN_SKEW": skew})
+            cost=program_cost(name), env={"KUN_PROG": name, "KUN_SKEW": skew})
         for number, name in enumerate(PROGRAMS) for skew in SKEWS]
 JOBS += [Job(MODULE, "RollbackTargets", seed=300 + 2 * number + (skew == SKEWS[1]),
-             cost=COST.get(name, 1), env={"KUN_PROG": name, "KUN_SKEW": skew, **FULL_RATE})
+             cost=program_cost(name), env={"KUN_PROG": name, "KUN_SKEW": skew, **FULL_RATE})
          for number, name in enumerate(PROGRAMS) for skew in SKEWS]
 
 # Each mode 2 run again on core 0 alone in split mode, with its seed and
 # memory setting, so the memory model answers as in the mode 2 run. The
 # per-landing set keeps store_loop with backpressure.
 SPLIT_JOBS = {key_of(job):
-              Job(MODULE, "SplitTargets", seed=job.seed, cost=COST.get(job.env["KUN_PROG"], 1),
+              Job(MODULE, "SplitTargets", seed=job.seed, cost=program_cost(job.env["KUN_PROG"]),
                   env={key: value for key, value in job.env.items() if key != "KUN_SKEW"})
               for job in JOBS}
 SPLIT_LANDING = {("store_loop", 1, False), ("store_loop", 4, False)}

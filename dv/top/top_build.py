@@ -9,6 +9,7 @@ import shlex
 import subprocess
 import time
 import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -28,6 +29,30 @@ TIMING_FILE = "timing.json"
 # The make target that started the session, named in the printed figures
 TARGET = os.environ.get("KUN_TARGET", "pytest")
 CLOCK_PERIOD_NS = 1.74
+# Niceness of the simulation runs, set by make ci so that the builds, the
+# formal runs and the mutants take the cores first
+SIM_NICE = int(os.environ.get("KUN_SIM_NICE", "0"))
+
+# Relative run time of a whole run of each test program, on the scale of the
+# jobs' cost fields: about one unit per 1,500 simulated cycles, or 8 s of
+# CPU. The pool starts the costliest jobs first, so a long run that is
+# costed low starts last and sets the end time. Programs not listed cost one.
+PROGRAM_COST = {
+    "lock":       65,
+    "alu_branch": 21,
+    "memcpy":     20,
+    "store_loop": 9,
+    "muldiv":     6,
+    "device":     4,
+    "atomics":    4,
+    "traps":      2,
+    "cover":      2,
+}
+
+
+def program_cost(*programs):
+    return max(PROGRAM_COST.get(name, 1) for name in programs)
+
 
 # Top-level parameters of each build. The default build takes the package
 # sizes. The reduced build is the smallest store buffer that the store
@@ -46,6 +71,10 @@ def sim_dir(config="default"):
 
 def run_dir(config="default"):
     return RUN_DIR if config == "default" else BUILD_DIR / f"runs_{config}"
+
+
+def build_log(config="default"):
+    return BUILD_DIR / ("build.log" if config == "default" else f"build_{config}.log")
 
 # Verilator settings: assertions on, X and uninitialized state randomized at
 # run time from the seed. The C++ keeps Verilator's default -Os, because -O2
@@ -122,15 +151,17 @@ def design_sources():
     return sources, includes, defines
 
 
-def build(log_file=None, config="default"):
+def build(log_file=None, config="default", builds=1):
+    """Builds one configuration and returns the CPU time of its processes.
+    The cores are shared among the builds that run side by side."""
     sources, includes, defines = design_sources()
     directory = sim_dir(config)
     directory.mkdir(parents=True, exist_ok=True)
     # Every simulation waits for this build, so it takes a compile job per
     # core rather than cocotb's default of four
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = workers()
-    runner = get_runner("verilator")
-    runner.build(
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, workers() // builds)
+    timed = _TimedRunner()
+    timed.runner.build(
         sources=sources,
         includes=includes,
         defines=defines,
@@ -141,7 +172,7 @@ def build(log_file=None, config="default"):
         timescale=("1ns", "1ps"),
         log_file=log_file,
     )
-    return directory
+    return timed.cpu
 
 
 # -----------------------------------------------------------------------------
@@ -178,18 +209,23 @@ class Result:
 
 
 class _TimedRunner:
-    """Adds the CPU time of the simulator processes, taken from wait4, to
-    a cocotb runner. Sharing getrusage among the pool's threads would mix
-    the jobs."""
+    """Adds the CPU time of the build or simulator processes, taken from
+    wait4, to a cocotb runner, and runs them at the given niceness. Sharing
+    getrusage among the pool's threads would mix the jobs."""
 
-    def __init__(self):
+    def __init__(self, nice=0):
         self.runner = get_runner("verilator")
         self.cpu = 0.0
+        self.nice = nice
         self.runner._execute_cmds = self._execute_cmds
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
         for cmd in cmds:
             stderr = None if stdout is None else subprocess.STDOUT
+            # nice execs the command in its own process, so wait4 still
+            # reads the command's own CPU time
+            if self.nice:
+                cmd = ["nice", "-n", str(self.nice), *cmd]
             process = subprocess.Popen(cmd, cwd=cwd, env=self.runner.env, stdout=stdout,
                                        stderr=stderr)
             _, status, usage = os.wait4(process.pid, 0)
@@ -202,7 +238,7 @@ class _TimedRunner:
 def run(job):
     """Runs one job and writes its wall, CPU and simulated time to its folder."""
     start = time.monotonic()
-    timed = _TimedRunner()
+    timed = _TimedRunner(nice=SIM_NICE)
     result = _run(job, timed.runner)
     result.wall = time.monotonic() - start
     result.cpu = timed.cpu
@@ -294,8 +330,10 @@ def workers():
 
 
 if __name__ == "__main__":
-    # make top-build: the models alone, ahead of the simulation runs
+    # make top-build: the models alone, side by side
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
-    for name in CONFIGS:
-        suffix = "" if name == "default" else f"_{name}"
-        build(log_file=BUILD_DIR / f"build{suffix}.log", config=name)
+    with ThreadPoolExecutor(max_workers=len(CONFIGS)) as builder:
+        builds = [builder.submit(build, log_file=build_log(name), config=name,
+                                 builds=len(CONFIGS)) for name in CONFIGS]
+    for future in builds:
+        future.result()

@@ -64,17 +64,25 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Running
 
-The test command is `make ci`. It runs `lint`, `elab`, `mutants` and
-`top-build` side by side, then `formal-ci`, `test-unit` and
-`test-top-landing` (together `make test`) side by side, then the coverage merge of those tests,
-and prints each target's output when that target ends. Each stage keeps
-going past a failed target, and the tests of the second stage run at a lower
-priority than the formal runs. `.ci/run` installs what the run needs (the
-RISC-V cross compiler and ccache from Debian and the Python packages of `dv/requirements.txt`) and then
-calls it with `JOBS` set to the number of cores. Every Verilator build
-compiles through ccache when it is installed, with the cache in
-`build/ccache`, so only the first builds of a run compile the Verilator
-runtime library.
+The test command is `make ci`. It starts `formal-ci`, `lint`, `elab`,
+`mutants`, `test-unit` and `test-top-landing` (together `make test`) at once
+as one make graph, then runs the coverage merge of those tests, and prints
+each target's output when that target ends. The top-level tests build the
+default and reduced models side by side and start each run as soon as its
+model is ready, so no test waits for the mutants or for lint. Make keeps
+going past a failed target. The formal runs, the mutants, lint, elaboration
+and the top-level builds run at normal priority, because the sby runs and
+the mutants have wall-clock time-outs, and the unit tests and top-level
+simulation runs run at nice 10 and fill the cores that are left. Each pool
+starts its longest work first: the store-gate proof among the formal runs,
+the costliest rows among the mutants, the costliest runs among the
+top-level tests (the `cost` of each job) and the store-buffer, bus and
+checkpoint tests among the unit tests. `.ci/run` installs what the run
+needs (the RISC-V cross compiler and ccache from Debian and the Python
+packages of `dv/requirements.txt`) and then calls `make ci` with `JOBS` set
+to the number of cores. Every Verilator build compiles through ccache when
+it is installed, with the cache in `build/ccache`, so only the first builds
+of a run compile the Verilator runtime library.
 
 `make test` is the per-landing set: every unit test and every top-level test
 not marked `full`, the last two of which merge the cover points of the
@@ -101,7 +109,7 @@ The table lists the make targets.
 | `make coverage` | `make test`, then merges with `verilator_coverage` the coverage files that the runs of that `make test` listed under its run name in `build/coverage/runs/`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; a missing or empty list fails it; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
 | `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 280 tests, with the cover-point merge of those runs |
-| `make top-build` | The top-level Verilator models alone (default and reduced sizes), built beside the mutants in `make ci` |
+| `make top-build` | The top-level Verilator models alone (default and reduced sizes), side by side; `make test-top-landing` builds them itself |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make test-top` | Every top-level test, 394 tests, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (139 runs), outside CI; `make test` runs 41 of them, five of the full-rate runs among them |
