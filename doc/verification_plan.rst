@@ -1464,10 +1464,12 @@ elaboration and the builds run at normal priority, because the sby runs and
 the mutants have wall-clock time-outs. The unit tests and the top-level
 simulation runs run at nice 10. Each pool starts its longest work first,
 by the ``cost`` of each top-level job and by folder for the unit tests.
-Make keeps going past a failed target. The run measured below used the
-earlier schedule of two stages (lint, elaboration, mutants and top-level
-builds first, then the formal runs beside ``make test``), and the one-graph
-schedule has not been timed.
+Make keeps going past a failed target. ``.ci/run`` adds its installation
+to the graph (``CI_INSTALL=ci-install``), so the packages go in beside the
+formal runs, lint and elaboration, and the mutants and tests wait for it.
+The run measured below used the earlier schedule of two stages (lint,
+elaboration, mutants and top-level builds first, then the formal runs beside
+``make test``), and the one-graph schedule has not been timed.
 
 The last ``.ci/run`` (``make ci JOBS=8``) was run from a fresh clone with an
 empty ``HOME`` on the shared 8-core machine while layouts and a synthesis ran.

@@ -11,28 +11,30 @@ MODULE = "cocotb_errors"
 SLVERR = 2
 DECERR = 3
 
-# test case, seed, cost, settings
+# test case, seed, cost, settings. A cost unit is about 8 s of CPU (the
+# program costs of top_build), and the store_loop and memcpy runs with slow
+# memory take 160 to 230 s.
 CASES = [
-    ("WriteErrorFence",        70, 1, {"KUN_SKEW": 1, "KUN_RESP": SLVERR}),
-    ("WriteErrorFence",        71, 1, {"KUN_SKEW": 4, "KUN_RESP": DECERR, "KUN_FENCE": 6}),
-    ("WriteErrorStream",       72, 2, {"KUN_SKEW": 3, "KUN_RESP": SLVERR}),
-    ("WriteErrorStream",       73, 2, {"KUN_SKEW": 2, "KUN_RESP": DECERR}),
-    ("MismatchThenWriteError", 74, 3, {"KUN_SKEW": 2}),
-    ("MismatchThenWriteError", 75, 3, {"KUN_SKEW": 4, "KUN_RESP": DECERR}),
-    ("InterruptAtBoundary",    76, 4, {"KUN_SKEW": 1}),
-    ("InterruptAtBoundary",    77, 3, {"KUN_SKEW": 3, "KUN_PROG": "fp"}),
-    ("ResetInLockstep",        78, 2, {"KUN_SKEW": 2}),
-    ("StallCauses",            79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 150}),
-    ("StallCauses",            80, 2, {"KUN_SKEW": 1, "KUN_B_LATENCY": 40,
-                                       "KUN_PROG": "store_loop", "KUN_STALL": 0.8}),
-    ("SlowWriteResponses",     79, 2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200}),
-    ("SlowWriteResponses",     79, 4, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200, "KUN_PROG": "memcpy"}),
-    ("SlowWriteResponses",     79, 1, {"KUN_SKEW": 3, "KUN_B_LATENCY": 40, "KUN_PROG": "memcpy",
-                                       "KUN_STALL": 0.8}),
-    ("DeviceFetch",            81, 1, {"KUN_SKEW": 3}),
-    ("AckTimeout",             82, 1, {"KUN_SKEW": 2, "KUN_MODE": 0}),
-    ("AckTimeout",             83, 1, {"KUN_SKEW": 3, "KUN_MODE": 1}),
-    ("LockNoMonitor",          84, 2, {"KUN_SKEW": 2}),
+    ("WriteErrorFence",        70,  1, {"KUN_SKEW": 1, "KUN_RESP": SLVERR}),
+    ("WriteErrorFence",        71,  1, {"KUN_SKEW": 4, "KUN_RESP": DECERR, "KUN_FENCE": 6}),
+    ("WriteErrorStream",       72,  2, {"KUN_SKEW": 3, "KUN_RESP": SLVERR}),
+    ("WriteErrorStream",       73,  2, {"KUN_SKEW": 2, "KUN_RESP": DECERR}),
+    ("MismatchThenWriteError", 74,  3, {"KUN_SKEW": 2}),
+    ("MismatchThenWriteError", 75,  3, {"KUN_SKEW": 4, "KUN_RESP": DECERR}),
+    ("InterruptAtBoundary",    76,  4, {"KUN_SKEW": 1}),
+    ("InterruptAtBoundary",    77,  3, {"KUN_SKEW": 3, "KUN_PROG": "fp"}),
+    ("ResetInLockstep",        78,  2, {"KUN_SKEW": 2}),
+    ("StallCauses",            79,  2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 150}),
+    ("StallCauses",            80, 20, {"KUN_SKEW": 1, "KUN_B_LATENCY": 40,
+                                        "KUN_PROG": "store_loop", "KUN_STALL": 0.8}),
+    ("SlowWriteResponses",     79,  2, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200}),
+    ("SlowWriteResponses",     79, 27, {"KUN_SKEW": 3, "KUN_B_LATENCY": 200, "KUN_PROG": "memcpy"}),
+    ("SlowWriteResponses",     79, 29, {"KUN_SKEW": 3, "KUN_B_LATENCY": 40, "KUN_PROG": "memcpy",
+                                        "KUN_STALL": 0.8}),
+    ("DeviceFetch",            81,  1, {"KUN_SKEW": 3}),
+    ("AckTimeout",             82,  1, {"KUN_SKEW": 2, "KUN_MODE": 0}),
+    ("AckTimeout",             83,  1, {"KUN_SKEW": 3, "KUN_MODE": 1}),
+    ("LockNoMonitor",          84,  2, {"KUN_SKEW": 2}),
 ]
 
 XFAIL = {}

@@ -77,12 +77,15 @@ simulation runs run at nice 10 and fill the cores that are left. Each pool
 starts its longest work first: the store-gate proof among the formal runs,
 the costliest rows among the mutants, the costliest runs among the
 top-level tests (the `cost` of each job) and the store-buffer, bus and
-checkpoint tests among the unit tests. `.ci/run` installs what the run
-needs (the RISC-V cross compiler and ccache from Debian and the Python
-packages of `dv/requirements.txt`) and then calls `make ci` with `JOBS` set
-to the number of cores. Every Verilator build compiles through ccache when
-it is installed, with the cache in `build/ccache`, so only the first builds
-of a run compile the Verilator runtime library.
+checkpoint tests among the unit tests. `.ci/run` calls `make ci` with
+`JOBS` set to the number of cores and `CI_INSTALL=ci-install`, which adds
+`.ci/install` to the graph: it installs what the run needs (the RISC-V cross
+compiler and ccache from Debian and the Python packages of
+`dv/requirements.txt`) and checks every tool, beside the formal runs, lint
+and elaboration, which need none of them, and the mutants and tests start
+when it ends. Every Verilator build compiles through ccache when it is
+installed, with the cache in `build/ccache`, so only the first builds of a
+run compile the Verilator runtime library.
 
 `make test` is the per-landing set: every unit test and every top-level test
 not marked `full`, the last two of which merge the cover points of the
@@ -157,7 +160,7 @@ run again.
 | Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,144 s, checkpoint stack and restore target, split carries, the store-buffer cover, and the checkpoint cover in two tasks (346 s for the forced boundary at step 58) | met | `make formal-ci`, `make formal` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
 | Unit and top-level tests | pass | 122 unit tests pass in the final `.ci/run`; of its 280 top-level tests 271 passed, 2 were expected failures (store_loop with backpressure) and 7 failed: four FlushInGap runs, whose flush target variable took the make target's name, StoreBufferFull, which no longer filled the buffer at the reset STORE_THRESH of 16, the escalation sweep with slave errors, whose window no longer brackets the new drain's verify cycles, and the cover-point merge of mode 2 (`bank.at_detection.off@2`). The first two are fixed in the tests, the sweep is an expected failure and the point is listed in the known issues; the changed runs pass alone, and the whole set has not been run again since | missed in the last full run, fixed or listed since | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 33 minutes (1,992 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with no layout running: 8 minutes for installation, lint, elaboration, mutants and the top-level builds, then 25 minutes for the formal runs and `make test` side by side | missed (half an hour) | `.ci/run` (`make ci JOBS=8`) |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 33 minutes (1,992 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with no layout running: 8 minutes for installation, lint, elaboration, mutants and the top-level builds, then 25 minutes for the formal runs and `make test` side by side, in the earlier schedule of two stages; the one-graph `make ci` has not been timed | missed (half an hour) | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros, worst setup slack +372.5 ps, total negative slack 0 ps, on the earlier RTL. On the final RTL `kun_sb_drain` alone has +277.4 ps (54,071 cells), `kun_sb_lookup` +403.0 ps (39,052 cells), `kun_bus_fetch` +194.2 ps and `kun_ingress` +27.8 ps (25,622 cells) | met on the earlier RTL | `make synth`, `make synth UNIT=<module>` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, on the earlier RTL | met on the earlier RTL | `make synth` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | laid out with no violation in an earlier session: `kun_policy`, `kun_compare`, `kun_io` and `kun_rollback_seq` (figures in the physical design document, section 5, worst over both corners); `kun_ckpt_banks` failed four runs in placement, clock-tree legalization and the power grid; `kun_signature`, `kun_control`, `kun_ckpt_mirror` and `kun_ingress` were stopped unfinished for the final per-landing run; `kun_bus` and the other parts of the store buffer, shadow and checkpoint were not started | missed | `make pnr UNIT=<module>`, `make pnr-report` |
