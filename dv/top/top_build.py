@@ -76,6 +76,7 @@ def run_dir(config="default"):
 def build_log(config="default"):
     return BUILD_DIR / ("build.log" if config == "default" else f"build_{config}.log")
 
+
 # Verilator settings: assertions on, X and uninitialized state randomized at
 # run time from the seed. The C++ keeps Verilator's default -Os, because -O2
 # saved only a fifth of the run time and cost more in the build.
@@ -157,8 +158,8 @@ def build(log_file=None, config="default", builds=1):
     sources, includes, defines = design_sources()
     directory = sim_dir(config)
     directory.mkdir(parents=True, exist_ok=True)
-    # Every simulation waits for this build, so it takes a compile job per
-    # core rather than cocotb's default of four
+    # Every simulation waits for a build, so the builds together take a
+    # compile job per core rather than cocotb's default of four each
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, workers() // builds)
     timed = _TimedRunner()
     timed.runner.build(
