@@ -5,4 +5,3 @@
 
 // For simulation with KUN_SRAM_MACRO defined, never for synthesis
 rtl/lib/macros/fakeram7_128x64.sv
-rtl/lib/macros/fakeram_512x8.sv
