@@ -57,6 +57,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	yosys -q -l $(BUILD)/elab/reduced.log -p '$(REDUCED_READ); script syn/elab_checks.ys'
+	yosys -q -l $(BUILD)/elab/macro.log -s syn/elab_macro.ys
 
 test: test-unit test-top-landing
 

@@ -3,6 +3,7 @@
 # Checkpoint unit: slots, verification, bank power, restore walk
 # =============================================================================
 
+import os
 import random
 
 import cocotb
@@ -23,6 +24,10 @@ MCYCLE_SEND_LAG = 4
 MASK64 = (1 << 64) - 1
 SEQ_MASK = 0xFFFF_FFFF
 SETTLE = {PWR_OFF: 2, PWR_RETENTION: 16, PWR_ACTIVE: 16}
+
+# Built with KUN_SRAM_MACRO: data bits in the macro model, check bits in flops
+MACRO = os.environ.get("CKPT_MACRO") == "1"
+DATA_W = 64
 
 # -----------------------------------------------------------------------------
 # Bench
@@ -865,12 +870,19 @@ async def restore_with_ram_upset(dut):
                 if slot.dirty:
                     idx = sorted(slot.dirty)[0]
                     lane, code = slot.dirty[idx]
-                    ram = dut.u_banks.g_slot[index].g_lane[lane].u_ram.g_flop.mem_q
-                    flat = ram.value.to_unsigned()
+                    ram = dut.u_banks.g_slot[index].g_lane[lane].u_ram
                     mask = 0
                     for bit in rng.sample(range(72), flips):
                         mask |= 1 << bit
-                    ram.value = flat ^ (mask << (72 * idx))
+                    if MACRO:
+                        data = ram.g_macro.u_low.mem_q
+                        data_mask = mask & ((1 << DATA_W) - 1)
+                        data.value = data.value.to_unsigned() ^ (data_mask << (DATA_W * idx))
+                        check = ram.g_macro.g_word[idx].check_q
+                        check.value = check.value.to_unsigned() ^ (mask >> DATA_W)
+                    else:
+                        flat = ram.g_flop.mem_q.value.to_unsigned()
+                        ram.g_flop.mem_q.value = flat ^ (mask << (72 * idx))
                     slot.dirty[idx] = (lane, code ^ mask)
                     return
         return poke

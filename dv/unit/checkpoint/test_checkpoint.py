@@ -5,6 +5,7 @@
 
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[3]
@@ -24,23 +25,31 @@ def file_list(path):
     return files
 
 
-def test_checkpoint():
+@pytest.mark.parametrize("macro", [False, True], ids=["behavioral", "macro"])
+def test_checkpoint(macro):
+    """The macro build runs the undo RAMs on the macro model and check-bit flops."""
+    build = BUILD.with_name("unit_macro") if macro else BUILD
+    sources = file_list("rtl/lib/kun_lib.f") + file_list("rtl/checkpoint/kun_checkpoint.f")
+    if macro:
+        sources += file_list("rtl/lib/kun_macro_models.f")
     runner = get_runner("verilator")
     runner.build(
-        sources=file_list("rtl/lib/kun_lib.f") + file_list("rtl/checkpoint/kun_checkpoint.f"),
+        sources=sources,
         includes=[REPO / "rtl/lib"],
         hdl_toplevel="kun_checkpoint",
+        defines={"KUN_SRAM_MACRO": 1} if macro else {},
         build_args=["--assert", "-Wno-fatal"],
-        build_dir=BUILD,
+        build_dir=build,
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
         test_module="tb_checkpoint",
         hdl_toplevel="kun_checkpoint",
         test_dir=Path(__file__).parent,
-        build_dir=BUILD,
+        build_dir=build,
         seed=SEED,
-        results_xml=str(BUILD / "results.xml"),
+        extra_env={"CKPT_MACRO": "1" if macro else "0"},
+        results_xml=str(build / "results.xml"),
     )
     tests, failed = get_results(Path(results))
     assert tests > 0
