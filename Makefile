@@ -15,6 +15,7 @@ VLT_WAIVER := rtl/lint_waivers.vlt
 # Reduced sizes for layout, linted and elaborated beside the shipped ones
 REDUCED    := SB_ENTRIES=32 SHADOW_CSRS=8 AXI_OUTSTANDING=4
 REDUCED_READ = read_slang --top $(TOP) --unroll-limit=1000000 $(addprefix -G ,$(REDUCED)) -f $(FILELIST)
+MACRO_READ   = read_slang --top $(TOP) --unroll-limit=1000000 -D KUN_SRAM_MACRO -f $(FILELIST) -f rtl/lib/kun_macro_models.f
 
 # Every Verilator build compiles the same runtime library. ccache keeps one
 # copy of each object in the build folder, so only the first build of a run
@@ -57,7 +58,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	yosys -q -l $(BUILD)/elab/reduced.log -p '$(REDUCED_READ); script syn/elab_checks.ys'
-	yosys -q -l $(BUILD)/elab/macro.log -s syn/elab_macro.ys
+	yosys -q -l $(BUILD)/elab/macro.log -p '$(MACRO_READ); script syn/elab_checks.ys'
 
 test: test-unit test-top-landing
 

@@ -24,3 +24,6 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv" -match "*'req_device_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/io/kun_io.sv" -match "*'cfg_i'*"
 
+// The check bits of an undo word take 8 of the 32 bits of their macro, so the
+// upper read bits are left open.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/kun_sram.sv" -match "*'high_rdata'*"

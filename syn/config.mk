@@ -18,9 +18,8 @@ export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
 
 export VERILOG_FILES        = $(addprefix $(ROOT)/,$(call read_list,rtl/kun_dcls.f))
 export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl/lib
-# KUN_SRAM_MACRO puts the data bits of each undo bank in a fakeram7 macro
-# and its check bits in gated flops, and KUN_ASAP7 takes the library
-# clock-gate cell in place of the behavioral latch gate.
+# KUN_SRAM_MACRO tiles the undo banks from fakeram macros, and KUN_ASAP7
+# takes the library clock-gate cell in place of the behavioral latch gate.
 export VERILOG_DEFINES      = -D KUN_SRAM_MACRO -D KUN_ASAP7
 export SDC_FILE             = $(ROOT)/syn/constraint.sdc
 
@@ -33,7 +32,7 @@ export SYNTH_SLANG_ARGS     = --unroll-limit=1000000 $(addprefix -G ,$(SIZES))
 # Undo-bank macros and corners
 # -----------------------------------------------------------------------------
 
-RAM_MACROS                  = fakeram7_128x64
+RAM_MACROS                  = fakeram7_128x64 fakeram7_256x32
 
 export ADDITIONAL_LEFS      = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS      = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

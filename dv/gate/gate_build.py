@@ -22,7 +22,8 @@ import top_build  # noqa: E402
 TOP = "kun_dcls_top"
 BUILD_DIR = REPO / "build" / "gate"
 DEFAULT_NETLIST = REPO / "build" / "synth" / "results" / "asap7" / TOP / "base" / "1_2_yosys.v"
-MACRO_MODELS = [REPO / "rtl" / "lib" / "macros" / "fakeram7_128x64.sv"]
+MACRO_MODELS = [REPO / "rtl" / "lib" / "macros" / name
+                for name in ("fakeram7_128x64.sv", "fakeram7_256x32.sv")]
 ICG_MODEL = Path(__file__).resolve().parent / "kun_gate_icg.v"
 
 # ASAP7 RVT cells at the typical corner. The function of a cell is the same

@@ -5,3 +5,4 @@
 
 // For simulation with KUN_SRAM_MACRO defined, never for synthesis
 rtl/lib/macros/fakeram7_128x64.sv
+rtl/lib/macros/fakeram7_256x32.sv

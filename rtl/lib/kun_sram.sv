@@ -88,7 +88,7 @@ module kun_sram
   // ---------------------------------------------------------------------------
 
 `ifdef KUN_SRAM_MACRO
-  localparam bit USE_MACRO = (WORDS <= 128) && (WIDTH > 64) && (WORDS * (WIDTH - 64) <= 4096);
+  localparam bit USE_MACRO = (WORDS <= 128) && (WIDTH > 64) && (WIDTH <= 72);
 
   if (!USE_MACRO && WORDS * WIDTH > 4096) begin : g_no_macro
     $error("kun_sram: no macro tiling for this shape");
@@ -99,33 +99,24 @@ module kun_sram
 
   if (USE_MACRO) begin : g_macro
 
-    // The data bits sit in a fakeram7 macro and the check bits in flops,
-    // because the narrow fakeram_512x8 falls between the power straps and
-    // cannot be joined to the grid. The macro has no power pins, so a live
-    // bit in each flop word stands in for the loss of the whole word in the
-    // off state. The first edge spent off clears every live bit and sets the
-    // check bits to all ones.
+    // The fakeram macros have no power pins, so the power state exists only in
+    // this wrapper and contents survive the off state on this path. The check
+    // bits take a fakeram7_256x32, because the narrower fakeram_512x8 can fall
+    // between the power straps and cannot be joined to the grid.
 
     localparam int unsigned LOW_W = 64;
-    localparam int unsigned HIGH_W = WIDTH - LOW_W;
+    localparam int unsigned HIGH_W = 32;
     localparam int unsigned LOW_ADDR_W = 7;
-    localparam int unsigned ADDR_W = $clog2(WORDS);
+    localparam int unsigned HIGH_ADDR_W = 8;
 
-    logic                          enable;
-    logic                          wipe;
-    logic                          wiped_q;
-    logic                          in_range;
-    logic [ LOW_W-1:0]             low_rdata;
-    logic [HIGH_W-1:0]             high_d;
-    logic [ WORDS-1:0][HIGH_W-1:0] word_check;
-    logic [ WORDS-1:0]             word_live;
-    logic [HIGH_W-1:0]             high_rdata_q;
-    logic                          garbage_q;
+    logic              enable;
+    logic [ LOW_W-1:0] low_rdata;
+    logic [HIGH_W-1:0] high_rdata;
+    logic [HIGH_W-1:0] high_wdata;
+    logic              garbage_q;
 
-    assign enable   = req_i & active;
-    assign wipe     = (pwr_state_q == PWR_OFF) & ~wiped_q;
-    assign in_range = 32'(addr_i) < WORDS;
-    assign high_d   = wipe ? GARBAGE[WIDTH-1:LOW_W] : wdata_i[WIDTH-1:LOW_W];
+    assign enable     = req_i & active;
+    assign high_wdata = HIGH_W'(wdata_i[WIDTH-1:LOW_W]);
 
     fakeram7_128x64 u_low (
         .clk    (clk_i),
@@ -136,58 +127,24 @@ module kun_sram
         .rd_out (low_rdata)
     );
 
-    // Check-bit words
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wiped_q <= 1'b0;
-      end else begin
-        wiped_q <= pwr_state_q == PWR_OFF;
-      end
-    end
-
-    // The wrapper has no test input, so scan must bring one to these gates.
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-
-      logic              word_en;
-      logic              word_clk;
-      logic [HIGH_W-1:0] check_q;
-      logic              live_q;
-
-      assign word_en = wipe | (enable & we_i & (addr_i == ADDR_W'(word)));
-
-      kun_clock_gate u_gate (
-          .clk_i    (clk_i),
-          .en_i     (word_en),
-          .test_en_i(1'b0),
-          .clk_o    (word_clk)
-      );
-
-      always_ff @(posedge word_clk) begin
-        check_q <= high_d;
-        live_q  <= ~wipe;
-      end
-
-      assign word_check[word] = check_q;
-      assign word_live[word]  = live_q;
-
-    end
-
-    // Check-bit read
-    always_ff @(posedge clk_i) begin
-      if (enable && !we_i) begin
-        high_rdata_q <= in_range ? word_check[addr_i] : GARBAGE[WIDTH-1:LOW_W];
-      end
-    end
+    fakeram7_256x32 u_high (
+        .clk    (clk_i),
+        .ce_in  (enable),
+        .we_in  (we_i),
+        .addr_in(HIGH_ADDR_W'(addr_i)),
+        .wd_in  (high_wdata),
+        .rd_out (high_rdata)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         garbage_q <= 1'b0;
       end else if (req_i && !we_i) begin
-        garbage_q <= ~active | ~in_range | ~word_live[addr_i];
+        garbage_q <= ~active;
       end
     end
 
-    assign rdata_o = garbage_q ? GARBAGE : {high_rdata_q, low_rdata};
+    assign rdata_o = garbage_q ? GARBAGE : {high_rdata[WIDTH-LOW_W-1:0], low_rdata};
 
   end else begin : g_flop
 

@@ -25,9 +25,10 @@ MASK64 = (1 << 64) - 1
 SEQ_MASK = 0xFFFF_FFFF
 SETTLE = {PWR_OFF: 2, PWR_RETENTION: 16, PWR_ACTIVE: 16}
 
-# Built with KUN_SRAM_MACRO: data bits in the macro model, check bits in flops
+# Built with KUN_SRAM_MACRO, the undo words are split over two macro models
 MACRO = os.environ.get("CKPT_MACRO") == "1"
 DATA_W = 64
+CHECK_WORD_W = 32
 
 # -----------------------------------------------------------------------------
 # Bench
@@ -878,8 +879,9 @@ async def restore_with_ram_upset(dut):
                         data = ram.g_macro.u_low.mem_q
                         data_mask = mask & ((1 << DATA_W) - 1)
                         data.value = data.value.to_unsigned() ^ (data_mask << (DATA_W * idx))
-                        check = ram.g_macro.g_word[idx].check_q
-                        check.value = check.value.to_unsigned() ^ (mask >> DATA_W)
+                        check = ram.g_macro.u_high.mem_q
+                        check_mask = mask >> DATA_W
+                        check.value = check.value.to_unsigned() ^ (check_mask << (CHECK_WORD_W * idx))
                     else:
                         flat = ram.g_flop.mem_q.value.to_unsigned()
                         ram.g_flop.mem_q.value = flat ^ (mask << (72 * idx))

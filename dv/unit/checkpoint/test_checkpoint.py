@@ -27,7 +27,7 @@ def file_list(path):
 
 @pytest.mark.parametrize("macro", [False, True], ids=["behavioral", "macro"])
 def test_checkpoint(macro):
-    """The macro build runs the undo RAMs on the macro model and check-bit flops."""
+    """The macro build runs the undo RAMs on the macro models."""
     build = BUILD.with_name("unit_macro") if macro else BUILD
     sources = file_list("rtl/lib/kun_lib.f") + file_list("rtl/checkpoint/kun_checkpoint.f")
     if macro:

@@ -14,6 +14,7 @@ PKG = "rtl/pkg/kun_pkg.sv"
 ECC_PKG = "rtl/lib/kun_ecc_pkg.sv"
 MACRO_MODELS = [
     "rtl/lib/macros/fakeram7_128x64.sv",
+    "rtl/lib/macros/fakeram7_256x32.sv",
 ]
 
 SEED = 20261

@@ -11,14 +11,16 @@ PWR_ACTIVE = 2
 class SramModel:
     """Power state, contents and read data of kun_sram, one edge at a time.
 
-    Every word reads as all ones after the RAM has been off, on the
-    behavioral path and on the macro path alike.
+    With keep_when_off set, contents survive the off state, as on the macro
+    path. Otherwise every word reads as all ones after the RAM has been off.
+    Words never written on the macro path are unknown and read as None.
     """
 
-    def __init__(self, words, width, wake_ret, wake_off):
+    def __init__(self, words, width, wake_ret, wake_off, keep_when_off):
         self.words = words
         self.garbage = (1 << width) - 1
         self.wake = {PWR_OFF: wake_off, PWR_RETENTION: wake_ret}
+        self.keep_when_off = keep_when_off
         self.memory = {}
         self.rdata = None
         self.reset()
@@ -33,7 +35,7 @@ class SramModel:
     def step(self, pwr_req, req=False, we=False, addr=0, wdata=0):
         """Advance one rising edge with the given inputs."""
         active = self.state == PWR_ACTIVE
-        if self.state == PWR_OFF:
+        if self.state == PWR_OFF and not self.keep_when_off:
             self.memory = {address: self.garbage for address in range(self.words)}
         elif req and we and active:
             self.memory[addr] = wdata
@@ -54,5 +56,5 @@ class SramModel:
 
     def reset_edge(self):
         """A rising edge while reset is asserted."""
-        if self.state == PWR_OFF:
+        if self.state == PWR_OFF and not self.keep_when_off:
             self.memory = {address: self.garbage for address in range(self.words)}

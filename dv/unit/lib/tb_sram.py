@@ -17,6 +17,7 @@ WORDS = int(os.environ["SRAM_WORDS"])
 WIDTH = int(os.environ["SRAM_WIDTH"])
 WAKE_RET = int(os.environ["SRAM_WAKE_RET"])
 WAKE_OFF = int(os.environ["SRAM_WAKE_OFF"])
+MACRO = os.environ["SRAM_MACRO"] == "1"
 
 
 class Bench:
@@ -24,7 +25,7 @@ class Bench:
 
     def __init__(self, dut):
         self.dut = dut
-        self.model = SramModel(WORDS, WIDTH, WAKE_RET, WAKE_OFF)
+        self.model = SramModel(WORDS, WIDTH, WAKE_RET, WAKE_OFF, keep_when_off=MACRO)
         self.pwr_req = PWR_OFF
         self.read_pending = False
 
@@ -178,7 +179,7 @@ async def retention_keeps_data(dut):
 
 @cocotb.test()
 async def off_loses_data(dut):
-    """After the off state every word reads as all ones."""
+    """After the off state every word reads as all ones (behavioral model)."""
     bench = Bench(dut)
     await bench.start()
     await bench.power(PWR_ACTIVE)
@@ -192,7 +193,8 @@ async def off_loses_data(dut):
     garbage = (1 << WIDTH) - 1
     for addr, data in written.items():
         value = await bench.read(addr)
-        assert value == garbage, f"word {addr} read {value:x}, written {data:x}"
+        # The macro path keeps its contents, as the wrapper documents
+        assert value == (data if MACRO else garbage), f"word {addr} read {value:x}"
 
 
 @cocotb.test()

@@ -28,9 +28,7 @@ ASSERTION_FAILED = re.compile(r"Assertion failed in ([\w.]+)")
 @pytest.mark.parametrize("macro", [False, True], ids=["behavioral", "macro"])
 def test_sram(macro):
     name = "sram_macro" if macro else "sram"
-    sources = [PKG, "rtl/lib/kun_sram.sv"]
-    if macro:
-        sources += ["rtl/lib/kun_clock_gate.sv"] + MACRO_MODELS
+    sources = [PKG, "rtl/lib/kun_sram.sv"] + (MACRO_MODELS if macro else [])
     runner = build(
         name,
         "kun_sram",
@@ -43,6 +41,7 @@ def test_sram(macro):
         "SRAM_WIDTH": str(WIDTH),
         "SRAM_WAKE_RET": str(WAKE_RET),
         "SRAM_WAKE_OFF": str(WAKE_OFF),
+        "SRAM_MACRO": "1" if macro else "0",
     }
 
     (tests, failed), log_file = run(
