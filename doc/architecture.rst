@@ -480,7 +480,7 @@ Kununurra-DCLS Physical Design document.
      - 32-bit halves over two cycles
 
 The undo RAMs are sixteen 96-by-72 arrays behind ``kun_sram``, each tiled from
-a 128x64 and a 512x8 macro on ASAP7, 32 macros in all. The shadow (about 7,000
+a 128x64 and a 256x32 macro on ASAP7, 32 macros in all. The shadow (about 7,000
 flops) and the store buffer (about 10,000 flops) are flop arrays. These figures
 are estimates. The synthesized cell and flop counts are given in the
 Kununurra-DCLS Physical Design document.

@@ -15,10 +15,34 @@ The design is built with the stock OpenROAD flow scripts on the ASAP7 PDK
 (RVT cells) for one clock at 575 MHz. One flow configuration
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
 every run. The RTL is read through the slang front end with
-``KUN_SRAM_MACRO`` and ``KUN_ASAP7`` defined, so each undo bank is tiled from a
-``fakeram7_128x64`` and a ``fakeram_512x8`` macro and the checking clock is
-gated by the library cell ``ICGx1_ASAP7_75t_R``. The macro simulation models
-are never read by synthesis.
+``KUN_SRAM_MACRO`` and ``KUN_ASAP7`` defined, so each undo RAM keeps its 64
+data bits in a ``fakeram7_128x64`` macro and its 8 check bits in a
+``fakeram7_256x32`` macro, and the checking clock is gated by the library cell
+``ICGx1_ASAP7_75t_R``. The macro simulation models are never read by
+synthesis.
+
+The check bits were first held in a ``fakeram_512x8`` macro, and no layout of
+``kun_ckpt_banks`` got past the power grid with it. The platform's grid joins
+a macro only where its M5 straps cross the macro's M4 power pins, and the
+straps come in VDD and VSS pairs every 5.4 um, with 5.09 um between pairs.
+The power pins of ``fakeram_512x8`` span 4.08 um of its 4.18 um width, so a
+macro placed between two pairs has no via to the grid, and the flow stops
+with PDN-0233. A larger halo moves the macros but does not widen them. In
+the run up to the grid at ``CORE_UTILIZATION=20`` five of the 16 had no strap
+over their pins and were left unjoined (PDN-0232). The pins of
+``fakeram7_128x64`` span 16.6 um and always cross three pairs.
+
+The power pins of ``fakeram7_256x32`` span 8.26 um, more than the 5.71 um
+that always holds a whole pair, so it is joined wherever it is placed. It uses
+768 of its 8,192 bits and has the area of a ``fakeram7_128x64``
+(344 um^2). The undo RAM keeps its ports, its one-cycle read and its power
+states, and the check-bit macro is enabled, written and masked exactly as
+the data macro. The other choices cost more. Flops behind the same wrapper,
+with one clock gate per word and the off state modelled by a live bit per
+word, took ``kun_ckpt_banks`` from 11,077 to 53,375 cells and 14,878 um^2 in
+``make synth``, past the 50,000 cells of one layout (section 5.1). A
+wider word would need the 256-bit ``fakeram7_64x256``, about three times the
+area of the two macros it would replace.
 
 The make variable ``UNIT`` names the module that a run takes. It is
 ``kun_dcls_top`` unless set, and a unit is built from the same configuration
@@ -138,7 +162,8 @@ bounds the logic delay only. The table gives the results of the last run.
    * - Design area, macros included
      - 67,516 um^2
    * - RAM macros
-     - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``)
+     - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``), in the current
+       RTL 16 ``fakeram7_128x64`` and 16 ``fakeram7_256x32`` (section 1)
    * - Worst slack at the slow corner (setup)
      - +372.5 ps
    * - Total negative slack at the slow corner (setup)
@@ -570,8 +595,15 @@ defaults, and the cells are those of ``make synth UNIT=<module>
 SIZES="..."`` of the current RTL. ``CORE_UTILIZATION`` is lowered below the
 default of 40 where the core would otherwise leave a port bit less than about
 0.11 um of its perimeter, the pin spacing of the ``kun_ingress`` layout. These
-values are estimates from the synthesized area. None of these layouts has
-been run.
+values are estimates from the synthesized area. Of these layouts only
+``kun_ckpt_banks`` has been run (section 5).
+
+``kun_ckpt_banks`` holds the check bits of each undo RAM in a
+``fakeram7_256x32`` macro (section 1). Its 32 macros are 16
+``fakeram7_128x64`` and 16 ``fakeram7_256x32``, and the cell count is that of
+the synthesis in its ``make pnr`` run. The ``fakeram_512x8`` it replaces
+cannot be joined to the power grid, and check bits in flops would have taken
+the unit to 53,375 cells, past the 50,000 cells of one layout.
 
 The flow does not count a change of ``SIZES`` as a change of its inputs, so a
 second run of the same module with other ``SIZES`` reuses the first run's

@@ -298,7 +298,9 @@ one of them runs in CI. The table lists them.
      - In-order verification, store counts across bit 16, bit 31 and the
        32-bit wrap, a full buffer, freeze, bank power in each
        mode, the switch to rollback mode, the wake queue, restores against a
-       model with undo-word upsets and the longest walk, reset. A second
+       model with undo-word upsets and the longest walk, reset, each on the
+       simulation build and again on the macro build (``KUN_SRAM_MACRO``,
+       with the macro models). A second
        bench joins the shadow and checkpoint and rolls back across a
        ``lui``/``addi`` pair split between the lanes.
      - Exists

@@ -96,7 +96,7 @@ The table lists the make targets.
 |---|---|
 | `make ci` | The per-landing run: lint, elaboration, mutants, formal, `make test` and the coverage merge |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, on the macro build (`KUN_SRAM_MACRO`) and on the reduced sizes of `REDUCED`, waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
+| `make elab` | Yosys (slang front end) elaborates the whole design at the default and at the reduced sizes and the macro build (`KUN_SRAM_MACRO`), and checks for latches other than the clock gate, loops, undriven and multiply driven nets |
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
 | `make coverage` | `make test`, then merges with `verilator_coverage` the coverage files that the runs of that `make test` listed under its run name in `build/coverage/runs/`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; a missing or empty list fails it; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
@@ -150,7 +150,7 @@ run again.
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
 | Unit and top-level tests | pass | 122 unit tests pass in the final `.ci/run`; of its 280 top-level tests 271 passed, 2 were expected failures (store_loop with backpressure) and 7 failed: four FlushInGap runs, whose flush target variable took the make target's name, StoreBufferFull, which no longer filled the buffer at the reset STORE_THRESH of 16, the escalation sweep with slave errors, whose window no longer brackets the new drain's verify cycles, and the cover-point merge of mode 2 (`bank.at_detection.off@2`). The first two are fixed in the tests, the sweep is an expected failure and the point is listed in the known issues; the changed runs pass alone, and the whole set has not been run again since | missed in the last full run, fixed or listed since | `make test` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 33 minutes (1,992 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with no layout running: 8 minutes for installation, lint, elaboration, mutants and the top-level builds, then 25 minutes for the formal runs and `make test` side by side | missed (half an hour) | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros, worst setup slack +372.5 ps, total negative slack 0 ps, on the earlier RTL. On the final RTL `kun_sb_drain` alone has +277.4 ps (54,071 cells), `kun_sb_lookup` +403.0 ps (39,052 cells), `kun_bus_fetch` +194.2 ps and `kun_ingress` +27.8 ps (25,622 cells) | met on the earlier RTL | `make synth`, `make synth UNIT=<module>` |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros (the check-bit macro since changed from `fakeram_512x8` to `fakeram7_256x32`), worst setup slack +372.5 ps, total negative slack 0 ps, on the earlier RTL. On the final RTL `kun_sb_drain` alone has +277.4 ps (54,071 cells), `kun_sb_lookup` +403.0 ps (39,052 cells), `kun_bus_fetch` +194.2 ps and `kun_ingress` +27.8 ps (25,622 cells) | met on the earlier RTL | `make synth`, `make synth UNIT=<module>` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, on the earlier RTL | met on the earlier RTL | `make synth` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | laid out with no violation in an earlier session: `kun_policy`, `kun_compare`, `kun_io` and `kun_rollback_seq` (figures in the physical design document, section 5, worst over both corners); `kun_ckpt_banks` failed four runs in placement, clock-tree legalization and the power grid; `kun_signature`, `kun_control`, `kun_ckpt_mirror` and `kun_ingress` were stopped unfinished for the final per-landing run; `kun_bus` and the other parts of the store buffer, shadow and checkpoint were not started | missed | `make pnr UNIT=<module>`, `make pnr-report` |
 | Gate-level rollback against Spike | passes | passes at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the earlier RTL, before the cycle limit; the full-size netlist is not simulated | met on the earlier RTL | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
