@@ -32,7 +32,7 @@ export SYNTH_SLANG_ARGS     = --unroll-limit=1000000 $(addprefix -G ,$(SIZES))
 # Undo-bank macros and corners
 # -----------------------------------------------------------------------------
 
-RAM_MACROS                  = fakeram7_128x64 fakeram_512x8
+RAM_MACROS                  = fakeram7_128x64 fakeram7_256x32
 
 export ADDITIONAL_LEFS      = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS      = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -100,12 +100,14 @@ module kun_sram
   if (USE_MACRO) begin : g_macro
 
     // The fakeram macros have no power pins, so the power state exists only in
-    // this wrapper and contents survive the off state on this path.
+    // this wrapper and contents survive the off state on this path. The check
+    // bits take a fakeram7_256x32, because the narrower fakeram_512x8 can fall
+    // between the power straps and cannot be joined to the grid.
 
     localparam int unsigned LOW_W = 64;
-    localparam int unsigned HIGH_W = 8;
+    localparam int unsigned HIGH_W = 32;
     localparam int unsigned LOW_ADDR_W = 7;
-    localparam int unsigned HIGH_ADDR_W = 9;
+    localparam int unsigned HIGH_ADDR_W = 8;
 
     logic              enable;
     logic [ LOW_W-1:0] low_rdata;
@@ -125,7 +127,7 @@ module kun_sram
         .rd_out (low_rdata)
     );
 
-    fakeram_512x8 u_high (
+    fakeram7_256x32 u_high (
         .clk    (clk_i),
         .ce_in  (enable),
         .we_in  (we_i),

@@ -1,6 +1,6 @@
 // =============================================================================
-// fakeram_512x8.sv
-// Simulation model of the ASAP7 512x8 fakeram macro
+// fakeram7_256x32.sv
+// Simulation model of the ASAP7 256x32 fakeram macro
 // =============================================================================
 
 `include "kun_assert.svh"
@@ -8,16 +8,16 @@
 // Simulation only. The module and pin names are those of the PDK macro, so
 // synthesis must take the macro from the PDK and never read this file.
 
-module fakeram_512x8 (
-    input  logic       clk,
-    input  logic       ce_in,
-    input  logic       we_in,
-    input  logic [8:0] addr_in,
-    input  logic [7:0] wd_in,
-    output logic [7:0] rd_out
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
 );
 
-  logic [511:0][7:0] mem_q;
+  logic [255:0][31:0] mem_q;
 
   // The read port shows the word as it was before a write in the same cycle.
   // It holds while the macro is not enabled, where the real macro is
