@@ -181,8 +181,19 @@ synth:
 PNR_BUILD ?= $(BUILD)/pnr
 CORNER_RUN = RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners run
 
+# CUT names submodules that a layout of UNIT leaves out. UNIT is synthesized
+# with them as black boxes in build/cut, syn/cut.py removes their instances
+# and makes ports of the nets that joined them to the remaining logic, and
+# the layout starts from that netlist.
+CUT_OUT    = $(CURDIR)/$(BUILD)/cut/results/$(FLOW_OUT)
+PNR_FROM   = $(if $(CUT),SYNTH_NETLIST_FILES=$(CUT_OUT)/1_cut.v)
+
 pnr:
-	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr finish
+ifneq ($(CUT),)
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/cut SYNTH_BLACKBOXES="$(CUT)" $(CUT_OUT)/1_2_yosys.v
+	$(PYTHON) syn/cut.py $(CUT_OUT)/1_2_yosys.v $(CUT_OUT)/1_cut.v $(CUT)
+endif
+	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_FROM) finish
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(CORNER_RUN)
 	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
 	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json

@@ -113,7 +113,7 @@ The table lists the make targets.
 | `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, the checkpoint cover in two tasks; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
 | `make formal-ci` | Every run of `make formal`, the two checkpoint cover tasks among them; part of `make ci` |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
-| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI |
+| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports |
 | `make pnr-corners` | Times a finished layout of `UNIT` in `PNR_BUILD` at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
 | `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing report or figure, or a per-corner report of another run, fails it |
 | `make gate-sim` | The netlist of `make synth` (built with the same `SIZES`) runs a mode 2 store-data mismatch with rollback against Spike in Icarus under a 3,000-cycle limit, outside CI |
