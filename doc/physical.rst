@@ -40,7 +40,8 @@ and constraints as the whole design. Reports are written under ``build/``.
    * - ``make pnr``
      - Flow from synthesis to finish: floorplan, placement, clock tree,
        global and detailed routing, extraction and final timing at the slow
-       (WC) and fast (BC) corners
+       (WC) and fast (BC) corners. With ``CUT``, from floorplan on a netlist
+       with the named submodules cut out (section 5.1).
      - ``build/pnr/reports/asap7/<UNIT>/base/6_finish.rpt`` and the stage
        logs in ``build/pnr/logs/asap7/<UNIT>/base/``
    * - ``make pnr-report``
@@ -523,10 +524,67 @@ been measured.
      - +28.3 ps (fast)
      - 0
      - +972.9 ps, +75.6 ps
+   * - ``kun_shadow``, own logic
+     - 40
+     - 7,207
+     - 864 um^2, 47.8%
+     - +290.4 ps (slow)
+     - +34.3 ps (fast)
+     - 0
+     - +859.7 ps, +31.7 ps
+   * - ``kun_dcls_top``, own logic
+     - 10
+     - 1,418
+     - 117 um^2, 16.4%
+     - +77.3 ps (slow)
+     - +30.7 ps (fast)
+     - 0
+     - +1604.1 ps, +46.2 ps
+
 The ``kun_policy`` layout built a clock tree whose smallest insertion delay at
 the fast corner was 101 ps, and hold repair inserted 1,221 buffers. Its run
 took 1 hour 50 minutes on the loaded machine, ``kun_compare`` 24 minutes,
 ``kun_io`` 21 minutes and ``kun_rollback_seq`` 17 minutes.
+
+The two own-logic rows (section 5.1) were printed by ``make pnr-report`` with
+the per-corner report, so their setup slack is at the slow corner and their
+hold slack at the fast corner. Each was run alone with ``NUM_CORES=2`` while
+other layouts loaded the machine. The table gives the time and the peak
+resident memory of ``make pnr``.
+
+.. list-table:: Own-logic layout runs
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Module
+     - Wall time
+     - Of it, detailed routing
+     - Peak memory
+   * - ``kun_shadow``
+     - 59 minutes
+     - 41 minutes
+     - 2.8 GB
+   * - ``kun_dcls_top``
+     - 15 minutes
+     - 5 minutes
+     - 1.4 GB
+
+In ``kun_shadow`` the worst setup path runs from the valid bit of the
+second stage (``stage_q``, named ``lane_valid`` in the netlist) to
+``ecc_corrected_o``, and the worst hold path at the fast corner ends in the
+first-write flags (``written_q``). The port buffers (633 input and 541
+output), the tap cells and the clock tree take the layout from 5,127 cells
+to 7,207.
+
+In ``kun_dcls_top`` the worst setup path runs through the error glue from
+one cut port to another (``u_rollback_seq_retry_spent_o`` to
+``u_control_err_i[52]``), so it takes both port budgets of section 2. The
+worst hold path at the fast corner is the checking clock itself, from
+``clk_i`` through the clock gate to its port ``u_checkpoint_clk_i``, which the
+constraints time as data against the minimum output delay. That check says
+nothing about the clock, whose skew to the units' registers is not timed
+while the units are laid out apart. The reset figures are those of the
+interrupt synchronizers, reset by the reset synchronizer's register.
 
 Two of the units tried have no finished layout. ``kun_ingress`` (``CORE_UTILIZATION=15``)
 stopped in clock-tree synthesis. Setup repair left -373.4 ps on ``stall_o``,
@@ -666,6 +724,10 @@ box.
      - none
      - ``kun_shadow_array``
      - 5,130
+   * - ``kun_dcls_top``
+     - none
+     - every unit
+     - 675
 
 In the store buffer that logic is the entry storage (address and byte-lane
 code words, strobe copies, epochs and entry state). The lookup, the drain and
@@ -675,7 +737,11 @@ entry inputs come from registers of the top module, so the input delay of
 section 2 is a pessimistic stand-in for them. In the checkpoint it is the slot
 table, the store-count compares and the dirty and lane vectors, and in the
 shadow it is the two pipeline stages, the first-write detection, the PC, the
-scrub check and poison bits and the error report.
+scrub check and poison bits and the error report. In the whole design it is
+the reset synchronizer, the checking-clock gate, the interrupt synchronizers
+and the glue between units, of which 664 standard cells (72.1 um^2) remain
+once the eleven black boxes are taken out. That row is from the same flow
+synthesis run by the first step of ``make pnr`` with ``CUT`` (below).
 
 The checkpoint's own logic can be laid out with the whole unit at half its
 slots. ``kun_checkpoint`` at ``SLOTS=4 SHADOW_CSRS=3`` synthesizes to 34,988
@@ -694,6 +760,89 @@ matching upsets in both arrays, 200,000 cycles at each of three seeds with
 the shipped 32 CSRs and two seeds with 3 CSRs, and no output differed. A
 Yosys induction proof (``equiv_induct``) of the two at 3 CSRs did not finish
 within 40 minutes, so the equivalence is not proved.
+
+The own logic of ``kun_shadow`` and of ``kun_dcls_top`` is laid out with its
+submodules cut out, by ``make pnr UNIT=<module> CUT="<submodule> ..."``.
+The module is first synthesized in ``build/cut`` with the submodules named by
+``CUT`` as black boxes (``SYNTH_BLACKBOXES``). ``syn/cut.py`` then deletes
+their instances from that netlist and makes ports of the nets that joined
+them to the remaining logic, and the flow runs from floorplan on the result
+(``SYNTH_NETLIST_FILES``) with the one configuration and constraint file.
+Each cut net therefore takes the input or output delay of section 2 in place
+of the submodule, as a unit port does in place of its neighbour. The table
+gives how each net is treated.
+
+.. list-table:: Nets at a cut submodule
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Net
+     - In the layout
+   * - Submodule output read by the remaining logic
+     - Input port
+   * - Net of the remaining logic read by a submodule
+     - Output port
+   * - Module input read only by submodules
+     - Removed with its port
+   * - Submodule output driving a module output
+     - Left open, and the port is removed when no bit of it is driven
+   * - Net between two submodules
+     - Left out
+
+A new port is named after the submodule pin it joined, for example
+``g_slice_0__u_array_wr_code_i``. A net read by several submodules takes one
+port, named after the first instance in name order, so the checking clock of
+``kun_dcls_top`` leaves on ``u_checkpoint_clk_i`` and the synchronized reset
+on ``u_bus_rst_ni``. The script takes a pin's direction from its ``_i`` or
+``_o`` suffix, which the house style gives every port, and it stops on a pin
+named otherwise. As with ``SIZES``, the flow does not count a change of
+``CUT`` as a change of its inputs, so the module's folders under
+``build/cut`` and ``build/pnr`` must be removed before a run with other
+submodules cut.
+
+This cut was chosen over placing each submodule's abstract as a macro
+(``generate_abstract``) because an abstract needs a finished layout of the
+submodule, or of a stand-in, before the top module can be placed, and the
+macro of a shadow slice or of a unit would take most of the die that the
+small logic around it needs. The cut keeps the boundary that every unit
+layout already assumes, and it needs one flow run per module. It does not
+place the top module's logic against its submodules, so wire lengths between
+them are not known, as between units.
+
+The table gives the two layouts. ``CORE_UTILIZATION`` is chosen from the
+synthesized area so that the die perimeter leaves each port bit about
+0.11 um. The ``kun_shadow`` layout is at the shipped 32 shadow CSRs.
+
+.. list-table:: Own-logic layouts, ``make pnr UNIT=<module> CUT="..."``
+   :header-rows: 1
+   :widths: 18 30 14 12 12 14
+
+   * - Module
+     - ``CUT``
+     - ``CORE_UTILIZATION``
+     - Port bits
+     - Cells
+     - Area
+   * - ``kun_shadow``
+     - ``kun_shadow_array``
+     - 40
+     - 1,596
+     - 5,127
+     - 728.3 um^2
+   * - ``kun_dcls_top``
+     - the eleven units
+     - 10
+     - 1,050
+     - 664
+     - 72.1 um^2
+
+The cut added 72 input and 438 output bits to ``kun_shadow``, and removed
+``rd_idx_i`` and ``rd_code_o``, which join the slices directly. 144 of the
+168 bits of ``undo_wr_o`` carry the slices' old code words and are left open.
+The cut of ``kun_dcls_top`` added 455 input and 87 output bits and removed
+141 of its ports, which reach only units. The Yosys ``check`` of both cut
+netlists, with the cell libraries read, found no undriven net other than
+those 144 open bits.
 
 5.2 Layout Reports
 ------------------
