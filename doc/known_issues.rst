@@ -295,17 +295,37 @@ been run or not been met, and what the tests cannot observe.
        ``kun_rollback_seq`` were laid out in an earlier session with every
        net routed, no router DRC violation and no negative slack at either
        corner (physical design, section 5), before ``make pnr-report`` read
-       each corner alone. ``kun_ckpt_banks`` failed four runs: at
-       ``CORE_UTILIZATION=30`` detailed placement left one cell unplaced,
-       and with a wider placement window one clock buffer of the tree; at 20,
-       and at 25 with a macro halo of 6 um, the power grid missed the pins
-       of some ``fakeram_512x8`` macros (PDN-0233). ``kun_signature``,
+       each corner alone. ``kun_ckpt_banks`` has a row of its own below.
+       ``kun_signature``,
        ``kun_control``, ``kun_ckpt_mirror`` and ``kun_ingress`` were started
        on the RTL of their last change and stopped unfinished, in detailed
        routing or placement, to free the machine for the final per-landing
        run. ``kun_bus`` and the other parts of the store buffer, the shadow
        and the checkpoint (physical design, section 5.1) were not started.
        The whole design is past one layout.
+   * - ``make pnr`` of ``kun_ckpt_banks``
+     - Missed. The four runs with the check bits in ``fakeram_512x8``
+       failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
+       unplaced, and with a wider placement window one clock buffer of the
+       tree, and at 20, and at 25 with a macro halo of 6 um, the power grid
+       missed the pins of some ``fakeram_512x8`` macros (PDN-0233), which
+       are too narrow to always cross a pair of M5 straps (physical design,
+       section 1). With ``fakeram7_256x32`` in their place the grid and the
+       placement pass at 30, and the run stops in clock-tree synthesis, where
+       hold repair reaches the buffer limit with -166.9 ps left at the macro
+       address pins, because the macro clock pins take 460.8 ps of insertion
+       delay at the fast corner. A second run with hold repair stopped at
+       -200 ps had passed global routing and not finished detailed routing
+       (physical design, section 5).
+   * - Top-level tests on the macro build
+     - Not run. The top-level models are built without ``KUN_SRAM_MACRO``,
+       so every top-level test runs the undo RAMs on the wrapper's flop
+       array, and the undo-word upsets of those tests are written into it.
+       The macro path, with the ``fakeram7_128x64`` and ``fakeram7_256x32``
+       models, is run by the RAM wrapper tests and by the checkpoint unit
+       tests on the macro build. On that path the contents survive the off
+       state, because the fakeram macros have no power pins, while the flop
+       array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
      - Not yet laid out on the current RTL. The earlier layout
        (``CORE_UTILIZATION=15``) stopped in clock-tree synthesis with

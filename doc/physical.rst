@@ -569,6 +569,28 @@ machine running out of memory at 11.3 GB while other jobs ran, and its second
 run from the routing stage was stopped unfinished to free the machine for the
 final per-landing run.
 
+``kun_ckpt_banks`` was run at ``CORE_UTILIZATION=30`` with its check bits in
+``fakeram7_256x32`` macros (section 1). The power grid joined all 32 macros
+and detailed placement placed every cell. The run then stopped in clock-tree
+synthesis, where hold repair reached the flow's buffer limit after 3,553
+buffers with -166.9 ps left at an address pin of a ``fakeram7_128x64``.
+Before repair 2,680 endpoints failed hold, the worst by -353.1 ps. The macro
+clock pins hang on leaf wires of about 312 um, so their insertion delay at
+the fast corner is 460.8 ps, with slews up to 356 ps. A read address
+(``rd_addr_i``) reaches the macro through one gate after its 150 ps minimum
+input delay, and the macro's hold time is 50 ps. The other failing
+endpoints were not broken down by start point. Shorter macro clock leaves
+(``CTS_CLUSTER_DIAMETER`` or ``CTS_BUF_DISTANCE``), or a launch delay for the
+inputs that matches the macro tree, are the next settings to try.
+
+A second run from the same placement took ``HOLD_SLACK_MARGIN=-200``, so hold
+repair stopped at -200 ps (279 buffers), to find out whether the unit routes
+with its 32 macros. It passed clock-tree synthesis and global routing, with
+no setup violation at either stage. Its detailed routing had not finished
+when these figures were taken (818 violations at 30% of the first pass, 7.9
+GB), so it gives no layout figures, and its hold slack would not be a result
+in any case.
+
 The layouts of ``kun_control`` and ``kun_ingress`` from before the rollback
 sequence was built had no violation (+407.5 ps and +132.5 ps setup, +21.3 ps
 and +30.0 ps hold), on constraints that took the minimum input delay without
