@@ -40,7 +40,8 @@ states, and the check-bit macro is enabled, written and masked exactly as
 the data macro. The other choices cost more. Flops behind the same wrapper,
 with one clock gate per word and the off state modelled by a live bit per
 word, took ``kun_ckpt_banks`` from 11,077 to 53,375 cells and 14,878 um^2 in
-``make synth``, past the 50,000 cells of one layout (section 5.1). A
+the synthesis step of ``make pnr``, past the 50,000 cells of one layout
+(section 5.1). A
 wider word would need the 256-bit ``fakeram7_64x256``, about three times the
 area of the two macros it would replace.
 
