@@ -315,8 +315,8 @@ been run or not been met, and what the tests cannot observe.
        hold repair reaches the buffer limit with -166.9 ps left at the macro
        address pins, because the macro clock pins take 460.8 ps of insertion
        delay at the fast corner. A second run with hold repair stopped at
-       -200 ps had passed global routing and not finished detailed routing
-       (physical design, section 5).
+       -200 ps passed global routing and was stopped unfinished in detailed
+       routing to free memory (physical design, section 5).
    * - Top-level tests on the macro build
      - Not run. The top-level models are built without ``KUN_SRAM_MACRO``,
        so every top-level test runs the undo RAMs on the wrapper's flop

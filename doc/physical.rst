@@ -587,10 +587,10 @@ inputs that matches the macro tree, are the next settings to try.
 A second run from the same placement took ``HOLD_SLACK_MARGIN=-200``, so hold
 repair stopped at -200 ps (279 buffers), to find out whether the unit routes
 with its 32 macros. It passed clock-tree synthesis and global routing, with
-no setup violation at either stage. Its detailed routing had not finished
-when these figures were taken (818 violations at 30% of the first pass, 7.9
-GB), so it gives no layout figures, and its hold slack would not be a result
-in any case.
+no setup violation at either stage. Its detailed routing was stopped
+unfinished after 27 minutes, at half of the first pass with 818 violations
+and 8.9 GB, to free the shared machine's memory. It gives no layout figures,
+and its hold slack would not be a result in any case.
 
 The layouts of ``kun_control`` and ``kun_ingress`` from before the rollback
 sequence was built had no violation (+407.5 ps and +132.5 ps setup, +21.3 ps
