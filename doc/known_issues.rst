@@ -297,18 +297,21 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of every unit
-     - Missed. ``kun_policy``, ``kun_compare``, ``kun_io`` and
-       ``kun_rollback_seq`` were laid out in an earlier session with every
-       net routed, no router DRC violation and no negative slack at either
-       corner (physical design, section 5), before ``make pnr-report`` read
-       each corner alone. ``kun_ckpt_banks`` has a row of its own below.
-       ``kun_signature``,
-       ``kun_control``, ``kun_ckpt_mirror`` and ``kun_ingress`` were started
-       on the RTL of their last change and stopped unfinished, in detailed
-       routing or placement, to free the machine for the final per-landing
-       run. ``kun_bus`` and the other parts of the store buffer, the shadow
-       and the checkpoint (physical design, section 5.1) were not started.
-       The whole design is past one layout.
+     - Missed. The finished layouts with every net routed, no router DRC
+       violation and no negative slack at either corner are ``kun_policy``
+       and ``kun_io`` on the current RTL, the own logic of ``kun_shadow`` and
+       of ``kun_dcls_top``, and ``kun_compare`` and ``kun_rollback_seq`` from
+       an earlier session (physical design, section 5). ``kun_ingress`` and
+       ``kun_ckpt_banks`` have rows of their own below. ``kun_signature``
+       (``CORE_UTILIZATION=30``) was placed and stopped in global routing,
+       and ``kun_bus`` (``AXI_OUTSTANDING=2``) and ``kun_ckpt_restore``
+       (``SHADOW_CSRS=3``) were stopped in floorplan and placement, so that
+       the runs nearer their end could finish within the session.
+       ``kun_control``, ``kun_ckpt_mirror``, the shadow array slices, the
+       store buffer (planned whole at ``DEPTH=8 AXI_OUTSTANDING=2``, 44,134
+       cells in synthesis) and the checkpoint's own logic were not started.
+       Section 5.3 of the physical design document gives every module and
+       its layout. The whole design is past one layout.
    * - ``make pnr`` of ``kun_ckpt_banks``
      - Missed. The four runs with the check bits in ``fakeram_512x8``
        failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
@@ -333,13 +336,17 @@ been run or not been met, and what the tests cannot observe.
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
-     - Not yet laid out on the current RTL. The earlier layout
-       (``CORE_UTILIZATION=15``) stopped in clock-tree synthesis with
-       -373.4 ps on the stall cause, then decoded from the ports within the
-       cycle, and with hold repair at the buffer limit on registers of the
-       checking clock loaded from the ports. The stall cause is now
-       registered, and a unit run bounds the checking clock's insertion
-       delay for hold (physical design, section 2).
+     - Missed. On the current RTL at ``CORE_UTILIZATION=15`` the unit was
+       placed, both clock trees were built and hold was met at the fast
+       corner, but global routing left -246.1 ps of setup (-267.4 ps after
+       clock-tree synthesis) on the path from ``cfg_i`` (the device-range
+       registers) through the first-stage bound compares to
+       ``cmp_lead_dreq_device_o``. That path runs from port to port, so it
+       takes both 520 ps port budgets of the unit run, while in the whole
+       design both of its ends are registers of other units. Detailed
+       routing was stopped unfinished at the end of the session. Registering
+       the compare result in ingress, or a timing exception on the device
+       ranges with its reason, is the next step.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make
        test`` listed. A listed run that wrote no file, such as a simulation
@@ -349,25 +356,22 @@ been run or not been met, and what the tests cannot observe.
    * - Per-corner layout slack
      - ``make pnr-corners`` reads each corner's worst slack with
        ``sta::worst_slack -scene``, an internal command of OpenROAD 26Q2,
-       because ``report_worst_slack`` has no corner option there. It has
-       been run only on a stand-in built from a clock-tree database, not on
-       a finished layout, and the unit layouts of the physical design
-       document, section 5, give no fast-corner hold figure of their own.
+       because ``report_worst_slack`` has no corner option there. It was run
+       on the finished layouts of ``kun_policy``, ``kun_io`` and the own
+       logic of ``kun_shadow`` and ``kun_dcls_top``. The ``kun_compare`` and
+       ``kun_rollback_seq`` layouts of an earlier session give no fast-corner
+       hold figure of their own.
    * - Forced boundary after a restore, formal cover
      - The ``ckpt_cover_restore`` task ties off undo writes, so its trace
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
-   * - Whole-design synthesis and gate level on the final RTL
-     - Not run. ``make synth`` of the whole and of the reduced design, and
-       ``make gate-sim`` and ``make gate-reset`` on the reduced netlist, were
-       last run before the lockstep data-path change. Of the changed units,
-       ``kun_sb_drain``, ``kun_sb_lookup``, ``kun_bus_fetch`` and
-       ``kun_ingress`` were synthesized alone on the final RTL and meet the clock before
-       placement.
    * - Campaigns on the final RTL
-     - ``make inject``, ``make test-rollback``, ``make test-top``, a whole
-       ``make test-targets`` and ``make model`` were not run on the final
-       RTL. The per-landing subsets of the first four pass in ``make test``.
+     - ``make test-top`` and a whole ``make test-targets`` were not run on
+       the final RTL, because the session's machine time went to the
+       layouts. Their per-landing subsets pass in ``make test``. The stall
+       figures of the cross-check table in the README are from the RTL
+       before the device-store drop, which adds one cycle to the drain of a
+       lone device store.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's register

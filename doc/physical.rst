@@ -151,27 +151,44 @@ and removal checks of the unit's flops apply to it.
 
 The whole design was synthesized and timed by ``make synth``. The timing is
 taken before placement, with ideal clocks and without wire parasitics, so it
-bounds the logic delay only. The table gives the results of the last run.
+bounds the logic delay only. The table gives the results of the last run,
+on the current RTL, and of the reduced design
+(``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``), whose netlist the
+gate-level runs of section 6 take.
 
 .. list-table:: Whole design, ``make synth``
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - Default sizes
+     - Reduced sizes
    * - Standard cells and macros
-     - 441,697
+     - 454,484
+     - 390,787
    * - Design area, macros included
-     - 67,516 um^2
+     - 71,742 um^2
+     - 63,429 um^2
    * - RAM macros
-     - 32 (16 ``fakeram7_128x64``, 16 ``fakeram_512x8``), in the current
-       RTL 16 ``fakeram7_128x64`` and 16 ``fakeram7_256x32`` (section 1)
+     - 32 (16 ``fakeram7_128x64``, 16 ``fakeram7_256x32``)
+     - 32
    * - Worst slack at the slow corner (setup)
-     - +372.5 ps
+     - +386.6 ps
+     - +372.9 ps
    * - Total negative slack at the slow corner (setup)
+     - 0 ps
      - 0 ps
    * - Failing endpoints
      - 0
+     - 0
+   * - Wall time on the loaded machine
+     - 1 hour 27 minutes
+     - 1 hour 15 minutes
+
+The run before, on the RTL before the lockstep data-path change, gave 441,697
+cells, 67,516 um^2 and +372.5 ps. About 2,700 um^2 of the growth is the
+check-bit macros, each of twice the area of the ``fakeram_512x8`` it replaces
+(section 1). The growth in cells was not broken down by unit.
 
 Earlier runs failed in the 64-bit counts that add a registered step of at
 most 2 every cycle: the counts of the checkpoint's counter mirrors (worst
@@ -332,9 +349,13 @@ table gives the runs made with this check.
      - Start point
      - Recovery
      - Removal
+   * - Whole design
+     - ``u_reset_sync.sync_q``
+     - +1439.0 ps
+     - +219.2 ps
    * - Whole design, ``SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``
      - ``u_reset_sync.sync_q``
-     - +1440.5 ps
+     - +1439.0 ps
      - +219.2 ps
    * - ``UNIT=kun_policy``
      - ``rst_ni``
@@ -353,7 +374,7 @@ The table lists the ten worst paths of the last whole-design run of
 ``make synth``, one per start point, with the unit of the end point. Depth
 counts the cells between the start and end points. The worst path from a core
 port runs from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
-(18 cells, +460.7 ps).
+(15 cells, +518.9 ps).
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -364,63 +385,62 @@ port runs from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
      - End point
      - Depth
      - Slack
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_step_q``
+     - ``u_checkpoint.u_mirror.save_low_q[31]``
+     - 22
+     - +386.6 ps
    * - policy
      - ``u_rollback_seq.count_load_o``
-     - ``u_policy.u_count.count_o[190]``
-     - 26
-     - +372.5 ps
-   * - policy
-     - ``u_control.u_regs.cfg_o[709]``
-     - ``u_policy.store_hold_o``
-     - 26
-     - +381.0 ps
+     - ``u_policy.u_count.count_o[191]``
+     - 23
+     - +389.3 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.sent_step_q``
+     - ``u_checkpoint.u_restore.rest_wr_o[103]``
+     - 21
+     - +422.2 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.instret_q[0]``
      - ``u_checkpoint.u_mirror.instret_q[63]``
-     - 23
-     - +393.1 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_step_q``
-     - ``u_checkpoint.u_mirror.mcycle_q[63]``
-     - 23
-     - +411.7 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.restore_low_q[30]``
-     - 23
-     - +415.4 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.sent_step_q``
-     - ``u_checkpoint.u_restore.rest_wr_o[135]``
-     - 21
-     - +426.1 ps
+     - 22
+     - +425.4 ps
    * - store buffer
      - ``u_ingress.u_lead_queue.rd_ptr_q``
-     - ``u_store_buffer.u_lookup.addr_q[70]``
+     - ``u_store_buffer.u_lookup.state_q[9]``
      - 26
-     - +435.3 ps
+     - +426.9 ps
+   * - policy
+     - ``u_control.u_regs.cfg_o[708]``
+     - ``u_policy.store_hold_o``
+     - 27
+     - +427.2 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.free_run_q``
+     - ``u_checkpoint.u_mirror.restore_low_q[31]``
+     - 23
+     - +436.3 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.restore_instret_step_q[0]``
      - ``u_checkpoint.u_mirror.instret_o[63]``
      - 21
-     - +439.2 ps
-   * - rollback sequencer
-     - ``core1_halt_ack_i``
-     - ``u_rollback_seq.u_port.g_timer[0].u_timer.wait_q[1]``
-     - 18
-     - +460.7 ps
-   * - policy
-     - ``u_checkpoint.head_seq_q[1]``
-     - ``u_policy.taken_next_q[31]``
-     - 21
-     - +487.6 ps
+     - +443.7 ps
+   * - signature
+     - ``u_signature.u_trail.delay_q[1797]``
+     - ``u_signature.u_trail.count_o[63]``
+     - 22
+     - +465.0 ps
+   * - signature
+     - ``u_signature.u_lead.delay_q[2054]``
+     - ``u_signature.u_lead.count_o[63]``
+     - 23
+     - +466.6 ps
 
-The paths that start at input ports carry the 520 ps input delay. Since the
-instret count of the counter mirrors carries into its high half from a
-registered flag, as the mcycle and free counts do, the worst paths end in the
-policy's count and store hold.
+The paths that start at input ports carry the 520 ps input delay. The worst
+paths run through the counter mirrors' carry flags and the policy's count and
+store hold, as in the run before, which gave +372.5 ps on the policy's count.
 
-In the run before the last, the two worst paths from a core port ran through the device-range compares of
+In an earlier run, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
 head and on the first stage of the request delay line, so the core port
 drives the registers directly. The table gives the worst path from each group
@@ -497,14 +517,15 @@ store buffer, the shadow, the checkpoint
 and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
-``CORE_UTILIZATION`` is lowered on the command line for it. The layouts were
-run two at a time on a shared 8-core machine with 4 threads each, on the
-constraints of section 2. The table gives every layout of the current RTL and
-constraints, as printed by ``make pnr-report`` before it read the per-corner
-report of section 5.2. Each slack is therefore the worst of its kind over
-both corners, with the corner it was found at. Where a hold slack was found
-at the slow corner, the fast-corner hold slack is no lower, and it has not
-been measured.
+``CORE_UTILIZATION`` is lowered on the command line for it. The table gives
+every finished layout of the current RTL and constraints, as printed by
+``make pnr-report``. The rows marked *per corner* were reported from the
+per-corner report of section 5.2, so their setup slack is at the slow corner
+and their hold slack at the fast corner. The other rows were printed before
+that report existed, so each of their slacks is the worst of its kind over
+both corners, with the corner it was found at. Where such a hold slack was
+found at the slow corner, the fast-corner hold slack is no lower, and it has
+not been measured.
 
 .. list-table:: Unit layouts, ``make pnr UNIT=<module> CORE_UTILIZATION=<n>``
    :header-rows: 1
@@ -518,12 +539,12 @@ been measured.
      - Hold slack
      - DRC
      - Recovery, removal
-   * - ``kun_policy``
+   * - ``kun_policy``, per corner
      - 30
      - 13,182
      - 1,625 um^2, 38.6%
      - +207.6 ps (slow)
-     - +11.2 ps (slow)
+     - +19.4 ps (fast)
      - 0
      - +893.1 ps, +44.9 ps
    * - ``kun_compare``
@@ -550,7 +571,7 @@ been measured.
      - +28.3 ps (fast)
      - 0
      - +972.9 ps, +75.6 ps
-   * - ``kun_shadow``, own logic
+   * - ``kun_shadow``, own logic, per corner
      - 40
      - 7,207
      - 864 um^2, 47.8%
@@ -558,7 +579,7 @@ been measured.
      - +34.3 ps (fast)
      - 0
      - +859.7 ps, +31.7 ps
-   * - ``kun_dcls_top``, own logic
+   * - ``kun_dcls_top``, own logic, per corner
      - 10
      - 1,418
      - 117 um^2, 16.4%
@@ -567,9 +588,14 @@ been measured.
      - 0
      - +1604.1 ps, +46.2 ps
 
-The ``kun_policy`` layout built a clock tree whose smallest insertion delay at
-the fast corner was 101 ps, and hold repair inserted 1,221 buffers. Its run
-took 1 hour 50 minutes on the loaded machine, ``kun_compare`` 24 minutes,
+The ``kun_policy`` row is a second layout of the unit, run on the current RTL
+with the per-corner report. It gives the cell count, area, setup slack and
+reset figures of the earlier layout, and its fast-corner hold slack of
++19.4 ps, which the earlier report hid behind +11.2 ps at the slow corner.
+It took 2 hours 24 minutes with ``NUM_CORES=2`` on the loaded machine (detailed
+routing 1 hour 27 minutes) in at most 4.4 GB. In the earlier layout the
+clock tree's smallest insertion delay at the fast corner was 101 ps and hold
+repair inserted 1,221 buffers. ``kun_compare`` took 24 minutes,
 ``kun_io`` 21 minutes and ``kun_rollback_seq`` 17 minutes.
 
 The two own-logic rows (section 5.1) were printed by ``make pnr-report`` with
@@ -612,21 +638,30 @@ nothing about the clock, whose skew to the units' registers is not timed
 while the units are laid out apart. The reset figures are those of the
 interrupt synchronizers, reset by the reset synchronizer's register.
 
-Two of the units tried have no finished layout. ``kun_ingress`` (``CORE_UTILIZATION=15``)
-stopped in clock-tree synthesis. Setup repair left -373.4 ps on ``stall_o``,
-whose stall cause is decoded within the cycle from input ports, so the path
-takes both 520 ps port budgets. Hold repair then reached the flow's buffer
-limit after 7,189 buffers with -148.4 ps left at ``u_trail_format.capture_q``,
-a register on the checking clock loaded from the ports. A unit run builds the
-checking clock's tree from its own port (section 2), so that tree's insertion
-delay is not bounded by ``launch_latency``. ``kun_io`` and
-``kun_rollback_seq`` first stopped at pin placement at ``CORE_UTILIZATION=25``,
-because their port bits (2,131 and 2,346) need a longer die edge, and were run
-again at 15 and 7.
-The router of ``kun_signature`` (``CORE_UTILIZATION=25``) was stopped by the
-machine running out of memory at 11.3 GB while other jobs ran, and its second
-run from the routing stage was stopped unfinished to free the machine for the
-final per-landing run.
+``kun_ingress`` has no finished layout. Its run on the current RTL
+(``CORE_UTILIZATION=15``, ``NUM_CORES=3``) placed the unit and built both
+clock trees. Hold repair inserted 74 buffers and met hold at the fast corner,
+so the bound on the checking tree's insertion delay (section 2) did its job.
+Setup repair left -267.4 ps after clock-tree synthesis and -246.1 ps after
+global routing, on the path from ``cfg_i[47]`` through the bound compares of
+the delay line's first stage to ``cmp_lead_dreq_device_o``, the worst path of
+an earlier synthesis of the unit (+47.1 ps, section 4). It runs from port to
+port, so it takes both 520 ps budgets before the wires of a die sized for
+5,791 port bits are added. Detailed routing was stopped unfinished at the end of the
+session. An earlier run, with the stall cause decoded from the ports within
+the cycle and no bound on the checking tree, stopped in clock-tree synthesis
+with -373.4 ps on ``stall_o`` and hold repair at the buffer limit.
+``kun_io`` and ``kun_rollback_seq`` first stopped at pin placement at
+``CORE_UTILIZATION=25``, because their port bits (2,131 and 2,346) need a
+longer die edge, and were run again at 15 and 7.
+
+``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) was synthesized,
+placed (global placement alone took 22 minutes) and stopped in global
+routing after 1 hour 39 minutes, together with ``kun_bus`` and
+``kun_ckpt_restore``, which had just begun, to give the machine to the runs
+nearer their end. An earlier run of ``kun_signature`` at 25 was stopped by
+the machine running out of memory at 11.3 GB in the router while other jobs
+ran.
 
 ``kun_ckpt_banks`` was run at ``CORE_UTILIZATION=30`` with its check bits in
 ``fakeram7_256x32`` macros (section 1). The power grid joined all 32 macros
@@ -953,6 +988,78 @@ they printed the figures of both corners. ``make pnr-report`` failed there
 when the per-corner report was missing, when one corner's worst slack was
 altered, and when both corners were moved away from the final report.
 
+5.3 Layout of Every Module
+--------------------------
+
+Every module of ``rtl/`` is laid out inside the layout of its unit, or of its
+unit's own logic. The table gives each unit, how it is laid out and its
+state. Library modules (``rtl/lib``) are laid out inside the units that use
+them, and the reset synchronizer and the checking clock's gate inside the
+own logic of ``kun_dcls_top``.
+
+.. list-table:: Layout of each unit, ``make pnr``
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Unit
+     - Layout and sizes
+     - State
+   * - ``kun_policy``
+     - Whole, default sizes, ``CORE_UTILIZATION=30``
+     - Finished on the current RTL, no violation (section 5)
+   * - ``kun_io``
+     - Whole, ``CORE_UTILIZATION=15``
+     - Finished on the current RTL, no violation
+   * - ``kun_compare``
+     - Whole, ``CORE_UTILIZATION=25``
+     - Finished in an earlier session, no violation, worst over both
+       corners
+   * - ``kun_rollback_seq``
+     - Whole, ``CORE_UTILIZATION=7``
+     - Finished in an earlier session, no violation, worst over both
+       corners
+   * - ``kun_dcls_top``
+     - Own logic, every unit cut (``CUT``)
+     - Finished, no violation
+   * - ``kun_shadow``
+     - Own logic with ``kun_shadow_array`` cut, default sizes
+     - Finished, no violation
+   * - ``kun_shadow_array``
+     - Three slices, ``SHADOW_CSRS=3``
+     - Not started
+   * - ``kun_ingress``
+     - Whole, ``CORE_UTILIZATION=15``
+     - Setup -246.1 ps after global routing, stopped in detailed routing
+   * - ``kun_signature``
+     - Whole, ``CORE_UTILIZATION=30``
+     - Placed, stopped in global routing
+   * - ``kun_bus``
+     - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
+     - Stopped in floorplan
+   * - ``kun_control``
+     - Whole, ``CORE_UTILIZATION=30``
+     - Not started
+   * - ``kun_store_buffer``
+     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in
+       synthesis), ``CORE_UTILIZATION=30``
+     - Not started
+   * - ``kun_checkpoint``
+     - Own logic with the banks, mirror and restore cut
+     - Not started
+   * - ``kun_ckpt_banks``
+     - Whole, ``CORE_UTILIZATION=30``
+     - Hold repair at the buffer limit in clock-tree synthesis (section 5)
+   * - ``kun_ckpt_restore``
+     - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
+     - Stopped in placement
+   * - ``kun_ckpt_mirror``
+     - Whole, ``CORE_UTILIZATION=40``
+     - Not started
+
+The store buffer at 8 entries keeps every part of the unit and its own
+logic in one layout below 50,000 cells, so it replaces the split of the
+layout plan (section 5.1) for the store buffer.
+
 6 Gate-Level Simulation
 =======================
 
@@ -986,15 +1093,15 @@ Verilator result is given.
        of reset and in each of the 200 cycles after it.
 
 The cycle limit of ``make gate-sim`` is about twice the RTL run of the same
-test, which ends at cycle 1,421 at reduced sizes and at cycle 1,396 at full
-size. A netlist at zero delay runs the same cycles, so a netlist run that
+test, which ended at cycle 1,421 at reduced sizes and at cycle 1,396 at full
+size when the limit was set. A netlist at zero delay runs the same cycles, so a netlist run that
 does not finish its program fails on the testbench's watchdog instead of
 running to the 300,000-cycle limit of the RTL tests. ``KUN_GATE_CYCLES``
 overrides the limit. The limit was checked on the RTL models only, by
 running the gate-level test classes on the Verilator builds of ``make
 test``. Both passed within it, and the reduced run failed on the watchdog at
-cycle 1,000 when the limit was set to 1,000. No netlist has been simulated
-under the limit.
+cycle 1,000 when the limit was set to 1,000. The netlist run of the table
+below passed under the limit.
 
 The control outputs of ``make gate-reset`` are 45 bits: the fault pair, the
 APB ready, and for each core the halt request, drain, PC load and invalidate
@@ -1005,11 +1112,9 @@ lines, and every AXI valid and ready driven by the two masters.
 The full-size netlist is not simulated, so the runs below take the reduced
 netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
 the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
-restore checks expect the full CSR list. The table gives the first runs, on a
-netlist of 383,509 cells. Both were repeated, and passed again, on the
-381,182-cell netlist of the RTL before the instret mirror's split (section 3),
-in 4 and 21 minutes on the loaded machine. The netlist of the current RTL has
-not been simulated. The commands were
+restore checks expect the full CSR list. The table gives the runs on the
+390,787-cell netlist of the current RTL (section 3), made on the loaded
+machine with the commands
 
 .. code-block:: sh
 
@@ -1017,9 +1122,8 @@ not been simulated. The commands were
    make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
    make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
 
-The table gives the results. The rollback run on the netlist matches the
-reduced RTL run of the same test (``ReducedRollback``, part of ``make test``)
-in every figure that the test logs.
+Both also passed on the netlists of two earlier RTL versions (383,509 and
+381,182 cells).
 
 .. list-table:: Gate-level results, reduced sizes
    :header-rows: 1
@@ -1030,25 +1134,25 @@ in every figure that the test logs.
      - ``make gate-sim``
    * - Result
      - Pass, no control bit unknown
-     - Pass
+     - Pass, within the cycle limit
    * - Simulated time
      - 363.7 ns (8 cycles of reset, 200 after)
-     - 2,472.5 ns (1,421 cycles)
+     - 3,690.5 ns
    * - Fault injected
      - None
-     - Store data of step 203, cycle 378
+     - Store data of step 203, cycle 356
    * - Halt request, restore writes
      - None
-     - Cycle 384, 95 writes from cycle 440 to 488
+     - Cycle 362, 95 writes from cycle 421 to 469
    * - Resume
      - None
-     - Cycles 489 to 492 at step 171, recovery latency 60 cycles
+     - Cycles 470 to 473 at step 171, recovery latency 60 cycles
    * - Peak writes and fetches outstanding
      - None
      - 4 and 3 (limit 4)
    * - Wall time, build included
-     - 3 minutes
-     - 9 minutes
+     - 4 minutes
+     - 19 minutes
 
 To show that both checks can fail, each was run on a copy of the netlist with
 one planted fault. The table gives the faults and the first errors reported.
