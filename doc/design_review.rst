@@ -538,10 +538,10 @@ RaceBAgainstLookup at skews 1 and 4.
 =================================
 
 The RTL and tests of the lockstep data-path change were read after they
-landed. The RTL was found sound, and four faults were found in the tests, a
-device-store rule and the undo-bank macro. A fifth followed from the
-device-store fix. The table gives each finding, its fix and the tests that
-cover it now.
+landed. The RTL was found sound, and four faults were found: two in the
+tests, one in the device-store rule and one in the undo-bank macro. A fifth
+was found by the top-level test of the device-store fix. The table gives each
+finding, its fix and the tests that cover it now.
 
 .. list-table:: Data-path landing findings
    :header-rows: 1
@@ -595,6 +595,21 @@ cover it now.
        DeviceStoreAlone and DeviceStoreBehindBurst in
        ``dv/top/test_ecc.py``, and the store-gate proof
    * - 4
+     - The check bits of each undo RAM were held in a ``fakeram_512x8``
+       macro, whose M4 power pins span 4.08 um, less than the 5.09 um gap
+       between the M5 VDD and VSS strap pairs of the platform's grid. A
+       macro placed in a gap had no via to the grid (PDN-0233), so
+       ``kun_ckpt_banks`` could not be laid out.
+     - Serious (layout)
+     - The check bits move to a ``fakeram7_256x32``, whose pins span 8.26 um
+       and always cross a strap pair. The RAM wrapper's ports, read latency
+       and power states are unchanged (Physical Design, section 1).
+     - The layout run up to the power grid, ``make lint`` and ``make elab``
+       of the macro build, ``dv/unit/lib`` RAM wrapper tests and the
+       checkpoint unit tests on the macro build. The unit's layout now
+       passes the grid and placement and stops at hold repair (Known
+       Issues).
+   * - 5
      - A device load waiting as a drain point behind a device store dropped
        for a bad byte saw its wait clear in the cycle the error reached the
        sequencer, and was issued in the first escalated cycle. The device

@@ -63,6 +63,19 @@ expect, or from a review finding that is still open.
        no assertion ties the two paths together. DeviceStoreAlone of
        ``dv/top/test_ecc.py`` is the only top-level check, and no top-level
        test drops a device store for an uncorrectable address.
+   * - Upset of the leading core's ``last`` bit, a hang
+     - Found by ``make inject`` on the final RTL (seed 5007, atomics, skew
+       4, injection 5). Bit ``last`` of the leading core's lane 1 record was
+       cleared at cycle 6730, so its retirement count fell one behind the
+       trailing core's. No core retired for over 5,000 cycles up to cycle
+       17,713 with the fault pair at 01, which the campaign counts as its one
+       silent corruption (99.9% of 1,060 fired injections recovered). The
+       CRC watchdog times only a trailing signature that lags the leading
+       one, so a leading core that never closes its epoch, here probably
+       while its atomic waits as a drain point for that epoch to verify, is
+       not detected. Timing the leading signature against the trailing one
+       as well is the likely fix. It has not been made or tested, and the
+       cycles between 6730 and 17,713 have not been traced.
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and
