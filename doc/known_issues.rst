@@ -483,16 +483,11 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the half-hour aim. The last ``.ci/run``, from a fresh clone
-       with an empty ``HOME`` on the 8-core machine with no layout running,
-       took 1,992 s: 8 minutes for installation, lint, elaboration, mutants
-       and the top-level builds, then 25 minutes for ``make formal-ci`` and
-       ``make test`` side by side. The store-gate proof alone took 1,144 s
-       of the second stage. That run failed on the tests listed in section 2
-       and the README, and was not repeated after their fixes. ``make ci``
-       has since been changed from two stages to one graph, in which the
-       formal runs, the mutants and both test targets start together, and
-       it has not been timed in that form.
+     - Above the half-hour aim by 38 s. The final ``.ci/run``, from a fresh
+       clone with an empty ``HOME`` on the 8-core machine with nothing else
+       running, took 1,838 s and passed. The top-level models were ready
+       7.5 minutes into the run, and the top-level runs then took about 25
+       minutes, so they are the tail of the run.
 
 4 Cover Points Not Reached
 ==========================

@@ -135,37 +135,45 @@ Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
 
 ## Release Status
 
-This repository is not release 1.0. Every target and sign-off check of the
-requirements is given below with its figure and the make target that measured
-it. The checks still missed are the layout of most units and the runs not yet
-repeated on the final RTL, and each is listed in `doc/known_issues.rst` with
-its reason and best figure. The testbench memory answers after 40 cycles in every simulation
-below. "Final RTL" is the RTL of this repository. Rows that name an earlier
-RTL were run before the lockstep data-path change (the load read beside the
-store-buffer lookup, the drain's header path ahead of its beat reads, the
-lockstep fetch in two cycles and the registered stall cause) and have not been
-run again.
+This repository is not release 1.0. The RTL is complete, and every target and
+sign-off check of the requirements is given below with its figure and the
+make target that measured it, but the layout of several units and two
+campaigns (`make test-top` and a whole `make test-targets`) have not been
+run on the final RTL. Each such check is listed in `doc/known_issues.rst`
+with its reason and best figure. The testbench memory answers after 40
+cycles in every simulation below. "Final RTL" is the RTL of this repository.
+Rows that name an earlier RTL were run before the device-store drop and the
+stop of io at an escalation (design review, section 6) or before the lockstep
+data-path change, and have not been run again.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 64.4 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the earlier RTL; the 33 rollback runs of `make test` pass on the final RTL | met on the earlier RTL | `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (548 recovered, 512 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 75 cycles, on the earlier RTL; the fixed subset of `make test` passes on the final RTL | met on the earlier RTL | `make inject` |
-| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | store_loop 1.73% at skews 1 and 4 at the reset STORE_THRESH of 16 (9.54% and 10.17% at the former reset value of 32), and at most 0.15% (traps) for the other twelve programs of the per-landing set at both skews; alu_branch, lock and memcpy were last run at St 32, at most 0.88% (memcpy) | met | `make test-targets`, `make test` |
-| The same with each ready lowered in 30% of cycles | not a target | store_loop 3.84% at skew 1 and 5.20% at skew 4 (expected failures, listed in the known issues) | for comparison | `make test-targets` |
-| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in every full-rate run of the per-landing set at St 16 (lowest: store_loop) | met | `make test-targets`, `make test` |
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run | met | `make test-targets` |
-| Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5) | met | `make test-top-landing` (`dv/top/test_latency.py`) |
-| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,775 of 3,782), 99.4% of branches (1,311 of 1,319), 50 lines and 36 branches excluded, merged from the 335 unit and top-level runs of the final `.ci/run` (whose coverage step stopped on the failing tests below and was run on its files afterwards); the lines not reached are listed in the known issues | met | `make coverage` |
-| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` reached only by `make test-top`, not run in full on the final RTL). `bank.at_detection.off@2`, missed in the final per-landing run, is reached again since by SwitchRollback in a session of three runs, not yet in a per-landing run | met, with two points listed | `make test`, `make test-top` |
-| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,144 s, checkpoint stack and restore target, split carries, the store-buffer cover, and the checkpoint cover in two tasks (346 s for the forced boundary at step 58) | met | `make formal-ci`, `make formal` |
-| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason | met | `make mutants` |
-| Unit and top-level tests | pass | 122 unit tests pass in the final `.ci/run`; of its 280 top-level tests 271 passed, 2 were expected failures (store_loop with backpressure) and 7 failed: four FlushInGap runs, whose flush target variable took the make target's name, StoreBufferFull, which no longer filled the buffer at the reset STORE_THRESH of 16, the escalation sweep with slave errors, whose window no longer brackets the new drain's verify cycles, and the cover-point merge of mode 2 (`bank.at_detection.off@2`). The first three are fixed in the tests (the sweep's window moved to the new drain's timing), and SwitchRollback now times its mismatch so that it reaches the point; the changed runs pass alone, and the whole set has not been run again since | missed in the last full run, fixed or listed since | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 33 minutes (1,992 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with no layout running: 8 minutes for installation, lint, elaboration, mutants and the top-level builds, then 25 minutes for the formal runs and `make test` side by side, in the earlier schedule of two stages; the one-graph `make ci` has not been timed | missed (half an hour) | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 441,697 cells, 67,516 um^2, 32 RAM macros (the check-bit macro since changed from `fakeram_512x8` to `fakeram7_256x32`), worst setup slack +372.5 ps, total negative slack 0 ps, on the earlier RTL. On the final RTL `kun_sb_drain` alone has +277.4 ps (54,071 cells), `kun_sb_lookup` +403.0 ps (39,052 cells), `kun_bus_fetch` +194.2 ps and `kun_ingress` +27.8 ps (25,622 cells) | met on the earlier RTL | `make synth`, `make synth UNIT=<module>` |
-| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, on the earlier RTL | met on the earlier RTL | `make synth` |
-| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | laid out with no violation in an earlier session: `kun_policy`, `kun_compare`, `kun_io` and `kun_rollback_seq` (figures in the physical design document, section 5, worst over both corners); `kun_ckpt_banks` failed four runs in placement, clock-tree legalization and the power grid; `kun_signature`, `kun_control`, `kun_ckpt_mirror` and `kun_ingress` were stopped unfinished for the final per-landing run; `kun_bus` and the other parts of the store buffer, shadow and checkpoint were not started | missed | `make pnr UNIT=<module>`, `make pnr-report` |
-| Gate-level rollback against Spike | passes | passes at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the earlier RTL, before the cycle limit; the full-size netlist is not simulated | met on the earlier RTL | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met on the earlier RTL | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, final RTL | met | `make test-rollback` |
+| Single transient injections recovered | 99%, every miss printed | 99.9% of 1,060 fired injections over 64 runs (548 recovered, 511 masked, 0 escalated, 1 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, final RTL. The one silent corruption is a hang after an upset of the leading core's `last` record bit, listed in the known issues | figure met, one hang listed | `make inject` |
+| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | at most 1.73% (store_loop at skew 1) over the five full-rate runs of `make test` in the final `.ci/run`; the other programs were last run at full rate on the earlier RTL, at most 0.88% (memcpy) | met | `make test`, `make test-targets` |
+| The same with each ready lowered in 30% of cycles | not a target | store_loop 3.84% at skew 1 and 5.20% at skew 4 on the earlier RTL (expected failures, listed in the known issues) | for comparison | `make test-targets` |
+| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in the 31 error-free mode 2 runs of the final `.ci/run` (lowest: store_loop at skew 1, full rate) | met | `make test` |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run, earlier RTL | met on the earlier RTL | `make test-targets` |
+| Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,777 of 3,784), 99.4% of branches (1,311 of 1,319), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run of the final `.ci/run` or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` is reached only by `make test-top`, not run on the final RTL) | met, with two points listed | `make test`, `make test-top` |
+| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,093 s, checkpoint stack and restore target (740 s), split carries, the store-buffer cover, and the checkpoint cover in two tasks (498 s and 669 s) | met | `make formal-ci` (every run of `make formal`) |
+| Murphi models | no error, each run within five minutes | six runs, no error, on the loaded machine: `kun_rollback_safety_irq` 151 s, `kun_rollback_safety_mode` 29 s, `kun_rollback_live_irq` 279 s, `kun_rollback_live_mode` 40 s, `kun_rollback_retry` 70 s and `kun_store_gate` 188 s (two earlier tries stopped `kun_rollback_live_irq` at the 300 s limit under a heavier load) | met | `make model` |
+| Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
+| Unit and top-level tests | pass | 124 unit tests and 280 top-level tests pass in the final `.ci/run`, and 2 are expected failures (store_loop with backpressure) | met | `make test` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 30.6 minutes (1,838 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, in the one-graph `make ci` (33 minutes before it) | missed by 38 s (half an hour) | `.ci/run` (`make ci JOBS=8`) |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 454,484 cells, 71,742 um^2, 32 RAM macros, worst setup slack +386.6 ps, total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 390,787 cells, +372.9 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,439.0 ps, removal +219.2 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast) and `kun_io` (+268.9 ps, +39.6 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` -246.1 ps setup after global routing; `kun_ckpt_banks` hold repair at the buffer limit; `kun_signature`, `kun_bus` and `kun_ckpt_restore` stopped unfinished; `kun_control`, `kun_ckpt_mirror`, the shadow slices, the store buffer and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Gate-level rollback against Spike | passes | passes within the 3,000-cycle limit at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the final RTL, recovery 60 cycles; the full-size netlist is not simulated | met | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+
+The layouts take the design unit by unit from one `syn/config.mk` and
+`syn/constraint.sdc`, each unit whole at its default sizes or at the reduced
+sizes given in the table above, and the own logic of `kun_shadow`,
+`kun_checkpoint` and `kun_dcls_top` with their parts cut out and their nets
+made ports (`make pnr UNIT=<module> CUT="<parts>"`). Section 5.3 of the
+physical design document gives every unit with its layout, sizes and state.
 
 The mode 2 runs of the stall target are compared with the same program run on
 core 0 alone in split mode, with the same memory model and seed, at full rate.
