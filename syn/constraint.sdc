@@ -10,6 +10,7 @@ set in_delay_min      50
 set launch_latency   100
 set out_delay_max    520
 set out_delay_min    -20
+set cfg_delay_max    200
 set check_insertion  350
 
 # -----------------------------------------------------------------------------
@@ -43,6 +44,14 @@ set_input_delay  -clock clk -max $in_delay_max  $data_inputs
 set_input_delay  -clock clk -min [expr {$in_delay_min + $launch_latency}] $data_inputs
 set_output_delay -clock clk -max $out_delay_max [all_outputs]
 set_output_delay -clock clk -min $out_delay_min [all_outputs]
+
+# cfg_i is the configuration register of kun_control, which reaches every
+# unit without logic, so its maximum delay is that register's clock-to-output
+# and route rather than the budget of a launching path with logic.
+set cfg_inputs [get_ports -quiet cfg_i*]
+if {[llength $cfg_inputs]} {
+  set_input_delay -clock clk -max $cfg_delay_max $cfg_inputs
+}
 
 # The whole design's reset input asserts asynchronously and its release is
 # retimed by the reset synchronizer, so only the synchronizer's output is
