@@ -957,8 +957,13 @@ An epoch is the run of instructions between two boundaries, and a boundary is a
 retirement count. Boundaries are placed on the leading core's stream, always
 after an instruction's last record. Each core's valid records of an epoch are
 folded into a CRC-64, and the two CRCs are compared when both cores have
-reached the boundary. A difference is a mismatch. So is the trailing core's CRC
-for an epoch arriving more than CRC_WATCHDOG cycles after the leading core's.
+reached the boundary. A difference is a mismatch. So is a CRC whose partner
+arrives more than CRC_WATCHDOG cycles after it, the trailing core's after the
+leading core's or the leading core's after the trailing core's. The trailing
+core runs SKEW cycles behind, so in an error-free run the leading CRC of an
+epoch is always the first. A trailing CRC left waiting shows a leading core
+whose retirement count has fallen behind, for example one that stalls on a
+drain point of the epoch it has not closed.
 Up to eight epochs are live at a time, one per checkpoint slot.
 
 An epoch verifies when both CRCs are present and equal, every store that
@@ -1777,8 +1782,8 @@ policy threshold takes effect is given in section 5.9.
      - CRC_WATCHDOG
      - RW
      - 512
-     - [15:0] cycles the trailing signature may lag the leading one. A new
-       value applies to epochs that the leading core closes after the write.
+     - [15:0] cycles by which either core's signature may lag the other's.
+       A new value applies to signatures closed after the write.
    * - 0x054
      - ACK_TIMEOUT
      - RW
@@ -1907,7 +1912,7 @@ The cause codes of ERR_INFO[3:0] are given in the table.
      - Signature mismatch
    * - 4
      - ERR_WATCHDOG
-     - Trailing signature later than CRC_WATCHDOG
+     - Signature partner later than CRC_WATCHDOG
    * - 5
      - ERR_REPLAY
      - Re-executed drain-point access differs from its replay entry
