@@ -104,6 +104,9 @@ The clock and every port but the clock are constrained as in the table.
    * - Input delay, maximum and minimum
      - 520 ps, 150 ps
      - Every input but the clocks
+   * - Input delay, maximum, of the configuration
+     - 200 ps
+     - ``cfg_i``
    * - Input delay, minimum, for hold and removal at checking-clock registers
      - 400 ps from ``clk_check``
      - Every input but the clocks, in a unit run that has ``clk_check_i``
@@ -138,6 +141,17 @@ insertion delay the checking tree can take before hold repair adds buffers.
 The 350 ps is a budget, about a fifth of the clock period, and no layout has
 yet been run with it. Setup checks, and the checks at registers on ``clk_i``,
 keep the ``clk`` input delays.
+
+Every unit's ``cfg_i`` is the configuration register of ``kun_control``
+(``cfg_q``), wired to the unit with no logic between. Its maximum input delay
+is therefore the launching register's clock-to-output and route, taken as
+200 ps, and not the 520 ps budget of a launching path with logic. The
+``kun_ingress`` layout missed setup by 246.1 ps after global routing on the
+520 ps budget (section 5), on a path from ``cfg_i`` through the device-range
+compare to ``cmp_lead_dreq_device_o``. The layouts of ``kun_policy``,
+``kun_io``, ``kun_rollback_seq``, ``kun_bus`` and ``kun_store_buffer`` were
+started before this change and time ``cfg_i`` at 520 ps, which is the
+stricter check.
 
 The reset input asserts every flop asynchronously, and its release reaches the
 flops only through the reset synchronizer. In the whole design the paths from
