@@ -59,6 +59,6 @@ package kun_signature_pkg;
   typedef struct packed {
     kun_signature_closed_t closed;
     logic [STAMP_W-1:0]    due;
-  } kun_signature_lead_entry_t;
+  } kun_signature_entry_t;
 
 endpackage

@@ -69,16 +69,19 @@ module kun_signature
   // Closed epochs waiting for their partner
   // ---------------------------------------------------------------------------
 
-  logic                                    lead_waiting;
-  logic                                    trail_waiting;
-  logic                                    pair;
-  kun_signature_closed_t                   lead_head;
-  kun_signature_closed_t                   trail_head;
-  kun_signature_lead_entry_t               lead_push;
-  kun_signature_lead_entry_t               lead_pop;
-  logic                                    lead_push_ready;
-  logic                                    trail_push_ready;
-  logic                      [STAMP_W-1:0] now_q;
+  logic                                lead_waiting;
+  logic                                trail_waiting;
+  logic                                pair;
+  kun_signature_closed_t               lead_head;
+  kun_signature_closed_t               trail_head;
+  kun_signature_entry_t                lead_push;
+  kun_signature_entry_t                trail_push;
+  kun_signature_entry_t                lead_pop;
+  kun_signature_entry_t                trail_pop;
+  logic                                lead_push_ready;
+  logic                                trail_push_ready;
+  logic                  [STAMP_W-1:0] now_q;
+  logic                  [STAMP_W-1:0] due;
 
   // Cycle stamp
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,16 +92,21 @@ module kun_signature
     end
   end
 
-  // Each leading close carries the first cycle in which its partner is late.
-  // The stamp is one bit wider than CRC_WATCHDOG, so the sign of the wrapped
-  // difference is exact until a head has been late for 2**16 cycles. A head
-  // that late always follows one whose watchdog has already fired.
-  assign lead_push.closed = lead_closed;
-  assign lead_push.due    = now_q + STAMP_W'(cfg_i.crc_watchdog) + STAMP_W'(1);
-  assign lead_head        = lead_pop.closed;
+  // Each close, leading or trailing, carries the first cycle in which its
+  // partner is late. The stamp is one bit wider than CRC_WATCHDOG, so the
+  // sign of the wrapped difference is exact until a head has been late for
+  // 2**16 cycles. A head that late always follows one whose watchdog has
+  // already fired.
+  assign due               = now_q + STAMP_W'(cfg_i.crc_watchdog) + STAMP_W'(1);
+  assign lead_push.closed  = lead_closed;
+  assign lead_push.due     = due;
+  assign trail_push.closed = trail_closed;
+  assign trail_push.due    = due;
+  assign lead_head         = lead_pop.closed;
+  assign trail_head        = trail_pop.closed;
 
   kun_fifo #(
-      .WIDTH($bits(kun_signature_lead_entry_t)),
+      .WIDTH($bits(kun_signature_entry_t)),
       .DEPTH(NUM_SLOTS)
   ) u_lead_closed (
       .clk_i       (clk_i),
@@ -116,7 +124,7 @@ module kun_signature
   );
 
   kun_fifo #(
-      .WIDTH($bits(kun_signature_closed_t)),
+      .WIDTH($bits(kun_signature_entry_t)),
       .DEPTH(NUM_SLOTS)
   ) u_trail_closed (
       .clk_i       (clk_i),
@@ -124,10 +132,10 @@ module kun_signature
       .flush_i     (flush_i || count_load_i),
       .push_valid_i(trail_close),
       .push_ready_o(trail_push_ready),
-      .push_data_i (trail_closed),
+      .push_data_i (trail_push),
       .pop_valid_o (trail_waiting),
       .pop_ready_i (pair),
-      .pop_data_o  (trail_head),
+      .pop_data_o  (trail_pop),
       .count_o     (),
       .empty_o     (),
       .full_o      ()
@@ -136,24 +144,36 @@ module kun_signature
   assign pair = lead_waiting && trail_waiting;
 
   // ---------------------------------------------------------------------------
-  // Verdicts and trailing watchdog
+  // Verdicts and watchdog
   // ---------------------------------------------------------------------------
 
   logic                          pair_live;
-  logic            [STAMP_W-1:0] late_by;
+  logic            [STAMP_W-1:0] lead_late_by;
+  logic            [STAMP_W-1:0] trail_late_by;
   logic                          lead_overdue;
+  logic                          trail_overdue;
+  logic                          one_waiting;
+  logic                          head_overdue;
+  kun_epoch_t                    waiting_epoch;
   logic                          watchdog_fired_q;
   logic                          match;
   kun_sig_result_t               result_q;
   kun_err_t                      err_q;
 
-  assign match        = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
-  assign late_by      = now_q - lead_pop.due;
-  assign lead_overdue = lead_waiting && !late_by[STAMP_W-1];
+  assign match         = (lead_head.crc == trail_head.crc) && (lead_head.epoch == trail_head.epoch);
+  assign lead_late_by  = now_q - lead_pop.due;
+  assign trail_late_by = now_q - trail_pop.due;
+  assign lead_overdue  = lead_waiting && !lead_late_by[STAMP_W-1];
+  assign trail_overdue = trail_waiting && !trail_late_by[STAMP_W-1];
+
+  // Only one head can wait alone, because a pair leaves both queues at once
+  assign one_waiting   = lead_waiting ^ trail_waiting;
+  assign waiting_epoch = lead_waiting ? lead_head.epoch : trail_head.epoch;
+  assign head_overdue  = (lead_overdue || trail_overdue) && lockstep;
 
   // A pair at the heads in a flush or count-load cycle belongs to the epochs
   // being discarded, so it gives no verdict.
-  assign pair_live    = pair && lockstep && !flush_i && !count_load_i;
+  assign pair_live     = pair && lockstep && !flush_i && !count_load_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,15 +194,15 @@ module kun_signature
         err_q.epoch <= lead_head.epoch;
       end
 
-      // Once per leading signature that is still unpaired at its due cycle
-      if (flush_i || count_load_i || !lead_waiting || trail_waiting) begin
+      // Once per signature of either core still unpaired at its due cycle
+      if (flush_i || count_load_i || !one_waiting) begin
         watchdog_fired_q <= 1'b0;
-      end else if (lead_overdue && !watchdog_fired_q && lockstep) begin
+      end else if (head_overdue && !watchdog_fired_q) begin
         watchdog_fired_q <= 1'b1;
         err_q.valid      <= 1'b1;
         err_q.cause      <= ERR_WATCHDOG;
         err_q.field      <= FLD_NONE;
-        err_q.epoch      <= lead_head.epoch;
+        err_q.epoch      <= waiting_epoch;
       end
     end
   end
@@ -201,5 +221,42 @@ module kun_signature
   `KUN_ASSERT(one_verdict_kind,
               !(result_q.valid && result_q.match && err_q.valid && (err_q.cause == ERR_CRC)),
               clk_i, rst_ni)
+
+  // Watchdog
+`ifndef SYNTHESIS
+  logic       watchdog_error;
+  logic       lead_waiting_q;
+  logic       trail_waiting_q;
+  kun_epoch_t lead_epoch_q;
+  kun_epoch_t trail_epoch_q;
+
+  assign watchdog_error = err_o.valid && (err_o.cause == ERR_WATCHDOG);
+
+  // Heads as seen in the cycle before an error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_waiting_q  <= 1'b0;
+      trail_waiting_q <= 1'b0;
+      lead_epoch_q    <= '0;
+      trail_epoch_q   <= '0;
+    end else begin
+      lead_waiting_q  <= lead_waiting;
+      trail_waiting_q <= trail_waiting;
+      lead_epoch_q    <= lead_head.epoch;
+      trail_epoch_q   <= trail_head.epoch;
+    end
+  end
+`endif
+
+  `KUN_ASSERT(lone_overdue_head_reported,
+              (one_waiting && head_overdue && !flush_i && !count_load_i) |=> watchdog_fired_q,
+              clk_i, rst_ni)
+  `KUN_ASSERT(watchdog_once_per_head, watchdog_error |-> $rose(watchdog_fired_q), clk_i, rst_ni)
+  `KUN_ASSERT(watchdog_needs_lone_head, watchdog_error |-> $past(one_waiting && head_overdue),
+              clk_i, rst_ni)
+  `KUN_ASSERT(lead_watchdog_epoch,
+              (watchdog_error && lead_waiting_q) |-> (err_o.epoch == lead_epoch_q), clk_i, rst_ni)
+  `KUN_ASSERT(trail_watchdog_epoch,
+              (watchdog_error && trail_waiting_q) |-> (err_o.epoch == trail_epoch_q), clk_i, rst_ni)
 
 endmodule

@@ -35,6 +35,7 @@ ERR = Struct("kun_err_t", [("valid", 1), ("cause", 4), ("field", 4), ("epoch", E
 IMAGE = [("last", 1), ("store", 1), ("pc", 64), ("next_pc", 64), ("insn", 32), ("dest", 2),
          ("dest_idx", 12), ("wdata", 64), ("trap", 1)]
 WATCHDOG_LOW = 665
+MODE_SPLIT, MODE_LOCKSTEP = 0, 1
 ERR_CRC, ERR_WATCHDOG = 3, 4
 POLY = 0x42F0E1EBA9EA3693
 MASK = (1 << 64) - 1
@@ -77,11 +78,11 @@ class Bench:
         self.lead_close_cycles = []
         self.trail_close_cycles = []
 
-    async def start(self, watchdog=200):
+    async def start(self, watchdog=200, mode=MODE_LOCKSTEP):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         dut.cfg_i.value = watchdog << WATCHDOG_LOW
-        dut.mode_i.value = 1
+        dut.mode_i.value = mode
         for name in ("flush_i", "count_load_i", "target_i", "lead_rec_i", "trail_rec_i", "boundary_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
@@ -107,8 +108,11 @@ class Bench:
             if int(self.dut.u_trail.close_valid_o.value):
                 self.trail_close_cycles.append(self.cycle)
 
-    async def run(self, cycles, boundaries, skew=2, corrupt=None, drop_trail_after=None):
-        """cycles: list of per-cycle lane lists; boundaries: {cycle_index: (slot, count)}."""
+    async def run(self, cycles, boundaries, skew=2, corrupt=None, drop_trail_after=None,
+                  clear_lead_last=None, swap=False):
+        """cycles: list of per-cycle lane lists; boundaries: {cycle_index: (slot, count)}.
+        clear_lead_last clears the last bit of the first leading record of that
+        cycle, and swap sends the delayed stream to the leading core."""
         dut = self.dut
         trail = deque([[]] * skew)
         for index in range(len(cycles) + skew + 8):
@@ -121,6 +125,10 @@ class Bench:
                 trail_now[0]["wdata"] ^= corrupt[1]
             if drop_trail_after is not None and index - skew >= drop_trail_after:
                 trail_now = []
+            if clear_lead_last == index and lead:
+                lead = [dict(lead[0], last=0)] + lead[1:]
+            if swap:
+                lead, trail_now = trail_now, lead
             dut.lead_rec_i.value = LANES.pack(lead + [{}] * (2 - len(lead)))
             dut.trail_rec_i.value = LANES.pack(trail_now + [{}] * (2 - len(trail_now)))
             # Boundaries are pushed two cycles after the record that ends the epoch
@@ -332,6 +340,108 @@ async def watchdog_quiet_at_limit(dut):
 async def watchdog_fires_past_limit(dut):
     """A trailing close one cycle past CRC_WATCHDOG is a mismatch."""
     assert await trail_lag_watchdog(dut, 61) == [ERR_WATCHDOG]
+
+
+async def lone_trailing_close(dut, watchdog=40, mode=MODE_LOCKSTEP):
+    """After a count load to epoch 5 at count 0, five instructions close
+    epoch 5 on the trailing core only, because the leading core's third
+    record lost its last bit and its count stops at 4."""
+    rng = random.Random(21)
+    bench = Bench(dut)
+    await bench.start(watchdog=watchdog, mode=mode)
+    await FallingEdge(dut.clk_i)
+    dut.target_i.value = TARGET.pack(count=0, epoch={"slot": 5})
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    stream = [[random_record(rng)] for _ in range(5)] + [[] for _ in range(4)]
+    cocotb.start_soon(bench.run(stream, {4: (6, 5)}, clear_lead_last=2))
+    return bench
+
+
+def watchdog_errors(bench):
+    return [(slot, cycle) for cause, slot, cycle in bench.error_cycles if cause == ERR_WATCHDOG]
+
+
+@cocotb.test()
+async def trailing_close_alone_fires_watchdog(dut):
+    """A trailing close with no leading close fires the watchdog once,
+    CRC_WATCHDOG + 1 cycles after the close, with the trailing epoch."""
+    bench = await lone_trailing_close(dut, watchdog=40)
+    await ClockCycles(dut.clk_i, 200)
+    assert bench.lead_close_cycles == [], bench.lead_close_cycles
+    assert len(bench.trail_close_cycles) == 1, bench.trail_close_cycles
+    assert int(dut.lead_count_o.value) == 4 and int(dut.trail_count_o.value) == 5
+    # Same latency as the leading case: pushed one cycle after close_valid,
+    # and the error is registered
+    assert watchdog_errors(bench) == [(5, bench.trail_close_cycles[0] + 40 + 2)], bench.error_cycles
+    assert bench.errors == [(ERR_WATCHDOG, 5)] and bench.results == [], (bench.errors, bench.results)
+
+
+@cocotb.test()
+async def trailing_close_alone_quiet_in_split_mode(dut):
+    """In split mode a trailing close left alone raises nothing."""
+    bench = await lone_trailing_close(dut, watchdog=40, mode=MODE_SPLIT)
+    await ClockCycles(dut.clk_i, 200)
+    assert len(bench.trail_close_cycles) == 1, bench.trail_close_cycles
+    assert bench.errors == [] and bench.results == [], (bench.errors, bench.results)
+
+
+@cocotb.test()
+@cocotb.parametrize(signal=["flush_i", "count_load_i"], point=["early", "due"])
+async def discard_before_trailing_watchdog(dut, signal, point):
+    """A flush or count load while a lone trailing close waits, either 10
+    cycles after its close or in the first cycle it is overdue, clears it
+    without a watchdog error."""
+    bench = await lone_trailing_close(dut, watchdog=40)
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+        waiting = int(dut.trail_waiting.value) and not int(dut.lead_waiting.value)
+        if point == "early" and waiting and bench.trail_close_cycles \
+                and bench.cycle - bench.trail_close_cycles[0] >= 10:
+            break
+        if point == "due" and int(dut.trail_overdue.value):
+            break
+    else:
+        assert False, "the trailing signature never reached the point"
+    getattr(dut, signal).value = 1
+    await FallingEdge(dut.clk_i)
+    getattr(dut, signal).value = 0
+    await ClockCycles(dut.clk_i, 100)
+    assert not int(dut.trail_waiting.value)
+    assert bench.errors == [] and bench.results == [], (signal, point, bench.errors, bench.results)
+
+
+async def lead_lag_watchdog(dut, lag):
+    """One epoch whose leading close comes lag cycles after the trailing
+    one. The stream delayed by lag cycles goes to the leading core."""
+    rng = random.Random(22)
+    bench = Bench(dut)
+    await bench.start(watchdog=60)
+    stream = [[random_record(rng)] for _ in range(5)] + [[] for _ in range(4)]
+    await bench.run(stream, {4: (1, 5)}, skew=lag, swap=True)
+    await ClockCycles(dut.clk_i, 80)
+    assert bench.lead_close_cycles[0] - bench.trail_close_cycles[0] == lag, \
+        (bench.lead_close_cycles, bench.trail_close_cycles)
+    return bench
+
+
+@cocotb.test()
+async def leading_close_quiet_at_limit(dut):
+    """A leading close exactly CRC_WATCHDOG cycles after the trailing one is
+    in time, and the pair verifies."""
+    bench = await lead_lag_watchdog(dut, 60)
+    assert bench.errors == [], bench.errors
+    assert bench.results == [(0, 1)], bench.results
+
+
+@cocotb.test()
+async def leading_close_past_limit_fires(dut):
+    """A leading close one cycle past CRC_WATCHDOG is a mismatch, reported
+    once with the trailing epoch."""
+    bench = await lead_lag_watchdog(dut, 61)
+    assert watchdog_errors(bench) == [(0, bench.trail_close_cycles[0] + 60 + 2)], bench.error_cycles
+    assert bench.errors == [(ERR_WATCHDOG, 0)], bench.errors
 
 
 async def run_from_count(dut, start, cuts, rng):
