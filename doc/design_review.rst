@@ -540,8 +540,9 @@ RaceBAgainstLookup at skews 1 and 4.
 The RTL and tests of the lockstep data-path change were read after they
 landed. The RTL was found sound, and four faults were found: two in the
 tests, one in the device-store rule and one in the undo-bank macro. A fifth
-was found by the top-level test of the device-store fix. The table gives each
-finding, its fix and the tests that cover it now.
+was found by the top-level test of the device-store fix, and a sixth by the
+fault-injection campaign on the final RTL. The table gives each finding, its
+fix and the tests that cover it now.
 
 .. list-table:: Data-path landing findings
    :header-rows: 1
@@ -621,3 +622,21 @@ finding, its fix and the tests that cover it now.
        section 5.7).
      - ``dv/unit/io`` escalation_while_load_waits and
        escalation_after_issue, top-level DeviceStoreAlone
+   * - 6
+     - An upset cleared bit ``last`` of the leading core's lane 1 record
+       (``make inject``, seed 5007, atomics program, skew 4, injection 5),
+       so the leading retirement count fell one behind the trailing one. The
+       trailing core closed the epoch and the leading core never did,
+       probably because its atomic waited as a drain point of that epoch.
+       The CRC watchdog timed only a trailing CRC against the leading close,
+       so nothing fired and the run hung with no retirement.
+     - Serious
+     - Each trailing close is queued with its own due cycle, as each leading
+       close is. In lockstep the watchdog fires once for either queue head
+       that is late while the other queue is empty, and the error carries
+       that head's epoch (Interface, section 5.3).
+     - ``dv/unit/signature`` trailing_close_alone_fires_watchdog,
+       trailing_close_alone_quiet_in_split_mode,
+       discard_before_trailing_watchdog, leading_close_quiet_at_limit and
+       leading_close_past_limit_fires. The top-level case is run by
+       ``make inject``.

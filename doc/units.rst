@@ -190,8 +190,9 @@ takes priority over a store compared in the same cycle.
 Signature keeps one CRC-64 per core for the open epoch and folds up to two
 records per cycle. Each engine closes its epoch when its own core's retirement
 count reaches the boundary count, which can fall between the two lanes of a
-cycle. The closed CRCs are compared in epoch order, and a trailing CRC that
-arrives more than CRC_WATCHDOG cycles after the leading one is a mismatch.
+cycle. The closed CRCs are compared in epoch order. A CRC whose partner from
+the other core arrives more than CRC_WATCHDOG cycles after it is a mismatch,
+whichever core closed the epoch first.
 
 .. list-table:: Signature ports
    :header-rows: 1
@@ -223,15 +224,16 @@ Each core has one engine (``kun_sig_engine``) of two stages: the close
 position, count and whole fold of two records in the first, and the state
 loop with the epoch close in the second. At most one epoch closes per engine
 per cycle. State is the two CRC registers, the two
-retirement counts, a queue of pending boundary counts and a queue of leading
-CRCs awaiting their trailing partners. Each leading CRC is queued with the
-cycle in which its partner becomes late, so every epoch is timed from its own
-leading close.
+retirement counts, a queue of pending boundary counts and one queue of closed
+CRCs per core. Each CRC is queued with the cycle in which its partner becomes
+late, so every epoch is timed from its own first close. In lockstep the
+watchdog fires once for a queue head that is late while the other queue is
+empty, and the error carries that head's epoch.
 
 ``flush_i`` and ``count_load_i`` each clear the record delay lines, both
 engine pipelines, the boundary queue and both queues of closed CRCs, and
-give no verdict for a pair at the queue heads in their cycle. A flushed
-leading CRC therefore never fires the watchdog. The count load also sets both
+give no verdict for a pair at the queue heads in their cycle. A flushed CRC
+therefore never fires the watchdog. The count load also sets both
 retirement counts to ``target_i.count`` and the open epoch to
 ``target_i.epoch``, so the re-executed epochs close and pair from the target
 on.
