@@ -15,7 +15,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
-from cocotb_lockstep import DEVICE_RANGES, PROGRESS_CYCLES, allow_device_loads, env_int
+from cocotb_lockstep import (DEVICE_RANGES, ERR_INFO_CHECKED, PROGRESS_CYCLES,
+                             allow_device_loads, env_int)
 from cocotb_targets import ModeProgram
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
@@ -27,7 +28,8 @@ from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FI
                           now_cycle, record_errors, schedule, summary_line)
 from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
                             in_ranges, plain_stores)
-from dv.tb.ref_model import RESP_DECERR, RESP_SLVERR, SetModel
+from dv.tb.lockstep import FLD_NONE, SRC_SIGNATURE
+from dv.tb.ref_model import ERR_INFO_VALID, RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)
 from dv.tb.rollback_corners import resolve
@@ -222,6 +224,11 @@ class InjectCampaign(ModeProgram):
         # With KUN_INJECT_STRICT=1 every fault neither recovered nor masked
         # fails the run, for a case kept as a regression test
         self.strict = os.environ.get("KUN_INJECT_STRICT") == "1"
+
+        # KUN_INJECT_CAUSE=c also needs every fired fault to be detected by the
+        # signature unit with cause c and rolled back
+        cause = os.environ.get("KUN_INJECT_CAUSE")
+        self.cause = None if not cause else int(cause, 0)
         return cfg
 
     def now(self):
@@ -356,6 +363,8 @@ class InjectCampaign(ModeProgram):
             pending.popleft()
             segment["injections"].append(injection)
             await self.observe(injection)
+            if self.cause is not None:
+                self.run_errors += await self.detection_errors(injection)
             if injection.outcome == ESCALATED:
                 return
 
@@ -605,6 +614,27 @@ class InjectCampaign(ModeProgram):
             injection.notes.append(f"rollback: {summary(halt)}")
         if halts and halts[0].latency is not None:
             injection.recovery = halts[0].latency
+
+    async def detection_errors(self, injection):
+        """The fault's detection as KUN_INJECT_CAUSE names it: the first
+        error logged since reset, from the signature unit with no field, and
+        a rollback that took its target (Error Logs)."""
+        where = injection.where()
+        if injection.outcome == ESCALATED:
+            return [f"{where}: escalated, expected a rollback with cause {self.cause}"]
+        errors = []
+        want = ERR_INFO_VALID | self.cause | FLD_NONE << 4 | SRC_SIGNATURE << 12
+        info = await self.read("ERR_INFO")
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"{where}: ERR_INFO {info:#010x} (valid {info >> 31}, cause "
+                          f"{info & 0xF}, field {info >> 4 & 0xF}, source {info >> 12 & 0xF}) "
+                          f"at cycle {self.now()}, expected valid 1, cause {self.cause}, field "
+                          f"{FLD_NONE}, source {SRC_SIGNATURE}")
+        if not injection.rollback:
+            errors.append(f"{where}: no rollback by cycle {self.now()} ({injection.closed})")
+        elif not await self.read("ROLLBACK_LOG") >> 31:
+            errors.append(f"{where}: ROLLBACK_LOG not valid after the rollback")
+        return errors
 
     def upset_pending(self, injection):
         """An upset store buffer entry stays pending until its store has

@@ -12,6 +12,7 @@ import top_build
 from cocotb_inject import INJECT_FILE
 from dv.tb.inject import (ESCALATED, MASKED, RECOVERED, SILENT, Injection,
                           summary_line, tally)
+from dv.tb.lockstep import ERR_WATCHDOG
 from top_build import Job
 
 MODULE = "cocotb_inject"
@@ -38,12 +39,18 @@ COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, 
         "cover": 3, "muldiv": 3, "traps": 3}
 
 # Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
-# seed, injections of the run, fault number, and the reason when it fails
-# (Known Issues, section 2). The first rolls back to the lockstep-entry epoch
-# with the program's first stores in the buffer. The second raises a fetch
-# valid on core 0 just before detection, whose line must not reach AR after
-# the halt.
-CASES = [("fp", 1, 500, 13, 0, None), ("fences", 3, 502, 11, 7, None)]
+# seed, injections of the run, fault number, the cause that must detect it
+# with a rollback (none when masking is allowed too), and the reason when it
+# fails (Known Issues, section 2). The first rolls back to the lockstep-entry
+# epoch with the program's first stores in the buffer. The second raises a
+# fetch valid on core 0 just before detection, whose line must not reach AR
+# after the halt. The third clears bit last of the leading core's lane 1
+# record, so the leading signature of the epoch is never closed while the
+# trailing one waits, which the CRC watchdog must time as well.
+CASES = [("fp", 1, 500, 13, 0, None, None), ("fences", 3, 502, 11, 7, None, None),
+         ("atomics", 4, 5007, 12, 5, ERR_WATCHDOG,
+          "the CRC watchdog does not time a leading signature later than the trailing "
+          "one, so the upset hangs the program with no error logged")]
 
 # Runs of the campaigns that fail on a design failure, with the reason
 KNOWN = {}
@@ -93,10 +100,12 @@ def test_inject_run(sim, job):
 
 def case_params():
     result = []
-    for name, skew, seed, count, number, reason in CASES:
-        job = Job(MODULE, "InjectCampaign", seed=seed,
-                  env={"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count,
-                       "KUN_INJECT_ONLY": number, "KUN_INJECT_STRICT": 1})
+    for name, skew, seed, count, number, cause, reason in CASES:
+        env = {"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count,
+               "KUN_INJECT_ONLY": number, "KUN_INJECT_STRICT": 1}
+        if cause is not None:
+            env["KUN_INJECT_CAUSE"] = cause
+        job = Job(MODULE, "InjectCampaign", seed=seed, cost=COST.get(name, 1), env=env)
         marks = [pytest.mark.sim(job)]
         if reason:
             marks.append(pytest.mark.xfail(strict=False, reason=reason))
@@ -106,7 +115,8 @@ def case_params():
 
 @pytest.mark.parametrize("job", case_params())
 def test_inject_case(sim, job):
-    """One fault of the campaign, alone, which must be recovered or masked."""
+    """One fault of the campaign, alone, which must be recovered or masked,
+    and when a cause is given, detected with that cause and rolled back."""
     sim(job)
 
 
