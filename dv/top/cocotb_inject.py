@@ -29,7 +29,7 @@ from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FI
 from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
                             in_ranges, plain_stores)
 from dv.tb.lockstep import FLD_NONE, SRC_SIGNATURE
-from dv.tb.ref_model import ERR_INFO_VALID, RESP_DECERR, RESP_SLVERR, SetModel
+from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)
 from dv.tb.rollback_corners import resolve
@@ -225,10 +225,15 @@ class InjectCampaign(ModeProgram):
         # fails the run, for a case kept as a regression test
         self.strict = os.environ.get("KUN_INJECT_STRICT") == "1"
 
-        # KUN_INJECT_CAUSE=c also needs every fired fault to be detected by the
-        # signature unit with cause c and rolled back
-        cause = os.environ.get("KUN_INJECT_CAUSE")
-        self.cause = None if not cause else int(cause, 0)
+        # KUN_INJECT_DETECT=n with KUN_INJECT_CAUSE=c also needs fault n to be
+        # detected by the signature unit with cause c and rolled back. The
+        # error log is cleared once the fault has fired, not before, because
+        # a register access before it would move the fault to another
+        # instruction than the campaign's. A cause that is logged within the
+        # few cycles of that write is therefore missed.
+        detect = os.environ.get("KUN_INJECT_DETECT")
+        self.detect = None if not detect else int(detect)
+        self.cause = env_int("KUN_INJECT_CAUSE", 0)
         return cfg
 
     def now(self):
@@ -362,8 +367,10 @@ class InjectCampaign(ModeProgram):
                 return
             pending.popleft()
             segment["injections"].append(injection)
+            if injection.number == self.detect:
+                await self.write("CTRL", CTRL_ERR_CLR)
             await self.observe(injection)
-            if self.cause is not None:
+            if injection.number == self.detect:
                 self.run_errors += await self.detection_errors(injection)
             if injection.outcome == ESCALATED:
                 return
@@ -617,8 +624,9 @@ class InjectCampaign(ModeProgram):
 
     async def detection_errors(self, injection):
         """The fault's detection as KUN_INJECT_CAUSE names it: the first
-        error logged since reset, from the signature unit with no field, and
-        a rollback that took its target (Error Logs)."""
+        error logged since the ERR_CLR written as the fault fired, from the
+        signature unit with no field, and a rollback that took its target
+        (Error Logs)."""
         where = injection.where()
         if injection.outcome == ESCALATED:
             return [f"{where}: escalated, expected a rollback with cause {self.cause}"]

@@ -430,7 +430,14 @@ CASES = {
     "crc":         ("fp",      "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, False),
     "crc_late":    ("atomics", "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, True),
     "watchdog":    ("fp",      "stop",  None,    None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, False),
+    "lead_late":   ("atomics", "last",  "last",  None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, True),
 }
+
+# Cases whose fault is on the leading core
+LEAD_CASES = {"lead_late"}
+
+# Cases timed by the CRC watchdog
+WATCHDOG_CASES = {"watchdog", "lead_late"}
 
 CRC_WATCHDOG = 128
 
@@ -447,6 +454,14 @@ def pick_step(trace, kind, start):
             continue
         if kind == "stop":
             return step.index
+        if kind == "last":
+            # The step before an atomic, so that the atomic waits as a drain
+            # point on the epoch that the leading core cannot close
+            following = trace.steps[step.index + 1] if step.index + 1 < len(trace.steps) else None
+            if following is not None and following.access is not None \
+                    and following.access.op == kt.DOP_AMO:
+                return step.index
+            continue
         if access is None or access.faults:
             continue
         device = in_ranges(access.addr, DEVICE_RANGES)
@@ -490,7 +505,7 @@ class MismatchTest(LockstepTest):
     def arm(self):
         _, kind, name, change, cause, field, source, late = CASES[self.case]
         self.expected = (cause, field, source)
-        injector = Injector(self.trail)
+        injector = Injector(self.lead if self.case in LEAD_CASES else self.trail)
         injector.now = lambda: self.monitor.cycle
         self.injector = injector
         start = self.first_target(late)
@@ -512,6 +527,8 @@ class MismatchTest(LockstepTest):
             injector.record_flip(step, name, change)
         elif kind == "stop":
             injector.records_stop(step)
+        elif kind == "last":
+            injector.record_flip(step, name, 0)
         elif name is None:
             injector.dreq_valid_drop(step)
         else:
@@ -522,7 +539,7 @@ class MismatchTest(LockstepTest):
         self.setup()
         if not self.arm():
             return
-        if self.case == "watchdog":
+        if self.case in WATCHDOG_CASES:
             self.policy = dict(self.policy, CRC_WATCHDOG=CRC_WATCHDOG)
         await self.start_lockstep()
         await self.wait_escalation()
@@ -550,11 +567,16 @@ class MismatchTest(LockstepTest):
                                    f"cycles, cores at steps {now}")
                 self.errors += await self.state_dump()
                 return
+            if fired is not None and quiet >= PROGRESS_CYCLES:
+                break
             if waited > PROGRAM_CYCLES:
                 break
         if self.monitor.escalation.cycle is None:
-            self.errors.append(f"no escalation within {ESCALATION_CYCLES} cycles of the injection "
-                               f"({self.injector.description})")
+            self.errors.append(f"no escalation by cycle {self.monitor.cycle} after the injection "
+                               f"at cycle {self.injector.fired_cycle} "
+                               f"({self.injector.description}), cores at steps {last}, "
+                               f"{quiet} cycles since either retired, fault pair "
+                               f"{dut.fault_o.value}")
             return
         await ClockCycles(dut.clk_i, HOLD_CYCLES)
         monitor = self.monitor
@@ -607,12 +629,13 @@ class MismatchTest(LockstepTest):
             errors.append(f"fault_o {dut.fault_o.value} at the end, expected 10 held")
 
         # Watchdog delay
-        if self.case == "watchdog" and fired is not None:
+        if self.case in WATCHDOG_CASES and fired is not None:
             earliest = fired + CRC_WATCHDOG - self.skew - 4
             if escalation.cycle < earliest:
                 errors.append(f"watchdog escalation at cycle {escalation.cycle}, only "
-                              f"{escalation.cycle - fired} cycles after the trailing records "
-                              f"stopped with CRC_WATCHDOG {CRC_WATCHDOG}")
+                              f"{escalation.cycle - fired} cycles after the fault "
+                              f"({self.injector.description}) with CRC_WATCHDOG "
+                              f"{CRC_WATCHDOG}")
 
         errors += self.store_bound_errors()
 

@@ -38,17 +38,21 @@ CAMPAIGN = [(name, skew, count) for name, count in PROGRAMS.items() for skew in 
 COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, "atomics": 4,
         "cover": 3, "muldiv": 3, "traps": 3}
 
-# Faults of the campaign run alone with KUN_INJECT_STRICT: program, skew,
-# seed, injections of the run, fault number, the cause that must detect it
-# with a rollback (none when masking is allowed too), and the reason when it
-# fails (Known Issues, section 2). The first rolls back to the lockstep-entry
-# epoch with the program's first stores in the buffer. The second raises a
-# fetch valid on core 0 just before detection, whose line must not reach AR
-# after the halt. The third clears bit last of the leading core's lane 1
-# record, so the leading signature of the epoch is never closed while the
-# trailing one waits, which the CRC watchdog must time as well.
-CASES = [("fp", 1, 500, 13, 0, None, None), ("fences", 3, 502, 11, 7, None, None),
-         ("atomics", 4, 5007, 12, 5, ERR_WATCHDOG,
+# Faults of the campaign run again with KUN_INJECT_STRICT: program, skew,
+# seed, injections of the run, fault number, whether the faults before it
+# are replayed too, the cause that must detect it with a rollback (none when
+# masking is allowed too), and the reason when it fails (Known Issues,
+# section 2). A fault alone fires at its share of the program, but not on
+# the instruction that it hit in the campaign, whose earlier rollbacks moved
+# it. The first case rolls back to the lockstep-entry epoch with the
+# program's first stores in the buffer. The second raises a fetch valid on
+# core 0 just before detection, whose line must not reach AR after the halt.
+# The third clears bit last of the leading core's lane 1 record, so the
+# leading signature of an epoch stays open while the trailing one waits,
+# which the CRC watchdog must time as well.
+CASES = [("fp", 1, 500, 13, 0, False, None, None),
+         ("fences", 3, 502, 11, 7, False, None, None),
+         ("atomics", 4, 5007, 12, 5, True, ERR_WATCHDOG,
           "the CRC watchdog does not time a leading signature later than the trailing "
           "one, so the upset hangs the program with no error logged")]
 
@@ -100,11 +104,12 @@ def test_inject_run(sim, job):
 
 def case_params():
     result = []
-    for name, skew, seed, count, number, cause, reason in CASES:
+    for name, skew, seed, count, number, replay, cause, reason in CASES:
+        only = ",".join(str(fault) for fault in range(number + 1)) if replay else number
         env = {"KUN_PROG": name, "KUN_SKEW": skew, "KUN_INJECTIONS": count,
-               "KUN_INJECT_ONLY": number, "KUN_INJECT_STRICT": 1}
+               "KUN_INJECT_ONLY": only, "KUN_INJECT_STRICT": 1}
         if cause is not None:
-            env["KUN_INJECT_CAUSE"] = cause
+            env.update(KUN_INJECT_DETECT=number, KUN_INJECT_CAUSE=cause)
         job = Job(MODULE, "InjectCampaign", seed=seed, cost=COST.get(name, 1), env=env)
         marks = [pytest.mark.sim(job)]
         if reason:
@@ -115,8 +120,9 @@ def case_params():
 
 @pytest.mark.parametrize("job", case_params())
 def test_inject_case(sim, job):
-    """One fault of the campaign, alone, which must be recovered or masked,
-    and when a cause is given, detected with that cause and rolled back."""
+    """One fault of the campaign, alone or after the faults before it, each
+    of which must be recovered or masked, and the last, when a cause is
+    given, detected with that cause and rolled back."""
     sim(job)
 
 

@@ -28,7 +28,7 @@ if os.environ.get("KUN_LOCK_ALL") == "1":
                 for number, name in enumerate(ALL_PROGRAMS) for skew in (1, 2, 3, 4)]
 
 CASES = ["op", "id", "addr", "size", "data", "amo", "order", "pc", "store_data", "data_valid",
-         "fetch_id", "fetch_addr", "fetch_valid", "crc", "crc_late", "watchdog"]
+         "fetch_id", "fetch_addr", "fetch_valid", "crc", "crc_late", "watchdog", "lead_late"]
 
 
 def lock_job(testcase, seed, skew, cost=1, **env):
@@ -57,10 +57,18 @@ JOBS += [
 FULL_ONLY = {"BracketedDeviceStore": "long directed run, BracketedDeviceStore, 73,000 cycles"}
 
 
+# Cases that fail on a design failure, with the reason (Known Issues, section 2)
+KNOWN = {"lead_late": "the CRC watchdog does not time a leading signature later than the "
+                      "trailing one, so the program hangs with the fault pair at 01"}
+
+
 def marks_of(job):
     marks = [pytest.mark.sim(job)]
     if job.testcase in FULL_ONLY:
         marks.append(pytest.mark.full(FULL_ONLY[job.testcase]))
+    reason = KNOWN.get(job.env.get("KUN_CASE"))
+    if reason:
+        marks.append(pytest.mark.xfail(strict=False, reason=reason))
     return marks
 
 
