@@ -389,8 +389,9 @@ section 2.12 lists the others. The table lists them by feature.
    * - Detection-only lockstep
      - LockProgram: eight programs at skews 1 to 4 with random interrupt
        levels (every program at every skew in ``make test-lockstep``).
-       LockMismatch: 16 directed mismatches, one per request field, CRC and
-       watchdog case, each raising the fault pair.
+       LockMismatch: 17 directed mismatches, one per request field, CRC and
+       watchdog case, and a leading record whose ``last`` bit is cleared
+       before an atomic, each raising the fault pair.
      - Exists
    * - Store path
      - StoreBufferRun (forwarding under backpressure, with at most 32 stores
@@ -1357,7 +1358,12 @@ also writes to ``build/top/inject.txt``. An AXI request that the slave
 models reject inside a fault's window is kept as a note of that fault.
 ``KUN_INJECT_ONLY`` runs chosen faults of a run's plan alone, and
 ``test_inject_case`` keeps such faults as regression tests, each of which
-must be recovered or masked. The two campaigns are given in the table.
+must be recovered or masked. A fault run alone fires at its share of the
+program but on another instruction than in the campaign, so a case can
+replay every fault of the plan up to its own. A case can also name the cause
+(``KUN_INJECT_CAUSE``) that must detect its fault with a rollback. ERR_INFO
+is then cleared as the fault fires and read when its window closes. The two
+campaigns are given in the table.
 
 .. list-table:: Injection campaigns
    :header-rows: 1
