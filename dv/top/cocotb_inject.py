@@ -26,9 +26,8 @@ from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FI
                           SB_LANE_BITS, SB_LANES, SHADOW, STATE, UNDO, UNDO_BANKS,
                           UNDO_CODE_BITS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
                           now_cycle, record_errors, schedule, summary_line)
-from dv.tb.lockstep import (LockstepMonitor, axi_store_beats, compare_stream, drain_steps,
-                            in_ranges, plain_stores)
-from dv.tb.lockstep import FLD_NONE, SRC_SIGNATURE
+from dv.tb.lockstep import (FLD_NONE, SRC_SIGNATURE, LockstepMonitor, axi_store_beats,
+                            compare_stream, drain_steps, in_ranges, plain_stores)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)

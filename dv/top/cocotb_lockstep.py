@@ -430,7 +430,7 @@ CASES = {
     "crc":         ("fp",      "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, False),
     "crc_late":    ("atomics", "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, True),
     "watchdog":    ("fp",      "stop",  None,    None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, False),
-    "lead_late":   ("atomics", "last",  "last",  None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, True),
+    "lead_late":   ("atomics", "last",  "last",  0,          ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, True),
 }
 
 # Cases whose fault is on the leading core
@@ -523,12 +523,10 @@ class MismatchTest(LockstepTest):
             self.errors.append(f"{self.cfg.programs[0]} has no step for a {kind} injection")
             return False
         self.fault_step = step
-        if kind == "crc":
+        if kind in ("crc", "last"):
             injector.record_flip(step, name, change)
         elif kind == "stop":
             injector.records_stop(step)
-        elif kind == "last":
-            injector.record_flip(step, name, 0)
         elif name is None:
             injector.dreq_valid_drop(step)
         else:
