@@ -57,6 +57,7 @@ module kun_carry_formal
       .rec_i        (rec_i),
       .boundary_i   (boundary_i),
       .count_o      (),
+      .open_epoch_o (),
       .close_valid_o(),
       .close_epoch_o(),
       .close_crc_o  ()

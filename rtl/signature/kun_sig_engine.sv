@@ -15,6 +15,7 @@ module kun_sig_engine
     input  kun_rec_lanes_t                 rec_i,
     input  kun_boundary_t                  boundary_i,
     output logic           [RET_CNT_W-1:0] count_o,
+    output kun_epoch_t                     open_epoch_o,
     output logic                           close_valid_o,
     output kun_epoch_t                     close_epoch_o,
     output logic           [    CRC_W-1:0] close_crc_o
@@ -379,6 +380,7 @@ module kun_sig_engine
   end
 
   assign count_o       = count_q;
+  assign open_epoch_o  = open_epoch_q;
   assign close_valid_o = close_valid_q;
   assign close_epoch_o = close_epoch_q;
   assign close_crc_o   = close_crc_q;

@@ -29,11 +29,12 @@ module kun_signature
   // Engines
   // ---------------------------------------------------------------------------
 
-  logic    lockstep;
-  logic    lead_close;
-  logic    trail_close;
+  logic                  lockstep;
+  logic                  lead_close;
+  logic                  trail_close;
   kun_signature_closed_t lead_closed;
   kun_signature_closed_t trail_closed;
+  kun_epoch_t            lead_open_epoch;
 
   assign lockstep = (mode_i != MODE_SPLIT);
 
@@ -46,6 +47,7 @@ module kun_signature
       .rec_i        (lead_rec_i),
       .boundary_i   (boundary_i),
       .count_o      (lead_count_o),
+      .open_epoch_o (lead_open_epoch),
       .close_valid_o(lead_close),
       .close_epoch_o(lead_closed.epoch),
       .close_crc_o  (lead_closed.crc)
@@ -60,10 +62,51 @@ module kun_signature
       .rec_i        (trail_rec_i),
       .boundary_i   (boundary_i),
       .count_o      (trail_count_o),
+      .open_epoch_o (),
       .close_valid_o(trail_close),
       .close_epoch_o(trail_closed.epoch),
       .close_crc_o  (trail_closed.crc)
   );
+
+  // ---------------------------------------------------------------------------
+  // Retirement count order
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned COUNT_HALF = RET_CNT_W / 2;
+
+  logic       [  COUNT_HALF:0] gap_low;
+  logic       [COUNT_HALF-1:0] gap_high;
+  logic       [COUNT_HALF-1:0] gap_high_borrow;
+  logic       [ RET_CNT_W-1:0] gap_q;
+  logic                        gap_live_q;
+  kun_epoch_t                  gap_epoch_q;
+  logic                        trail_ahead;
+
+  // Trailing minus leading count, wrapped. The high half is formed for both
+  // values of the low half's borrow and picked by it, so no carry chain
+  // spans the whole count.
+  assign gap_low = {1'b0, trail_count_o[COUNT_HALF-1:0]} - {1'b0, lead_count_o[COUNT_HALF-1:0]};
+  assign gap_high = trail_count_o[RET_CNT_W-1:COUNT_HALF] - lead_count_o[RET_CNT_W-1:COUNT_HALF];
+  assign gap_high_borrow = trail_count_o[RET_CNT_W-1:COUNT_HALF] +
+                           ~lead_count_o[RET_CNT_W-1:COUNT_HALF];
+
+  // A gap formed in a flush or count-load cycle still holds the old counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q       <= '0;
+      gap_live_q  <= 1'b0;
+      gap_epoch_q <= '0;
+    end else begin
+      gap_q       <= {gap_low[COUNT_HALF] ? gap_high_borrow : gap_high, gap_low[COUNT_HALF-1:0]};
+      gap_live_q  <= lockstep && !flush_i && !count_load_i;
+      gap_epoch_q <= lead_open_epoch;
+    end
+  end
+
+  // Both cores run the same stream and the trailing one SKEW cycles later,
+  // so its count can never pass the leading count. When it does, a last bit
+  // was lost from the leading stream or added to the trailing one.
+  assign trail_ahead = gap_live_q && lockstep && (gap_q != '0) && !gap_q[RET_CNT_W-1];
 
   // ---------------------------------------------------------------------------
   // Closed epochs waiting for their partner
@@ -156,6 +199,10 @@ module kun_signature
   logic                          head_overdue;
   kun_epoch_t                    waiting_epoch;
   logic                          watchdog_fired_q;
+  logic                          discard;
+  logic                          watchdog_fire;
+  logic                          order_fired_q;
+  logic                          order_fire;
   logic                          match;
   kun_sig_result_t               result_q;
   kun_err_t                      err_q;
@@ -175,9 +222,15 @@ module kun_signature
   // being discarded, so it gives no verdict.
   assign pair_live     = pair && lockstep && !flush_i && !count_load_i;
 
+  // A count-order error waits for a cycle free of any other verdict
+  assign discard       = flush_i || count_load_i;
+  assign watchdog_fire = one_waiting && head_overdue && !watchdog_fired_q && !discard;
+  assign order_fire    = trail_ahead && !order_fired_q && !pair_live && !watchdog_fire && !discard;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watchdog_fired_q <= 1'b0;
+      order_fired_q    <= 1'b0;
       result_q         <= '0;
       err_q            <= '0;
     end else begin
@@ -203,6 +256,21 @@ module kun_signature
         err_q.cause      <= ERR_WATCHDOG;
         err_q.field      <= FLD_NONE;
         err_q.epoch      <= waiting_epoch;
+      end
+
+      // Once per count load, with the leading core's open epoch. A flush
+      // leaves the counts apart until the count load that follows it, so it
+      // holds the check off until then.
+      if (count_load_i) begin
+        order_fired_q <= 1'b0;
+      end else if (flush_i) begin
+        order_fired_q <= 1'b1;
+      end else if (order_fire) begin
+        order_fired_q <= 1'b1;
+        err_q.valid   <= 1'b1;
+        err_q.cause   <= ERR_CRC;
+        err_q.field   <= FLD_SIGNATURE;
+        err_q.epoch   <= gap_epoch_q;
       end
     end
   end
@@ -254,9 +322,39 @@ module kun_signature
   `KUN_ASSERT(watchdog_once_per_head, watchdog_error |-> $rose(watchdog_fired_q), clk_i, rst_ni)
   `KUN_ASSERT(watchdog_needs_lone_head, watchdog_error |-> $past(one_waiting && head_overdue),
               clk_i, rst_ni)
+  `KUN_ASSERT(watchdog_fire_matches, watchdog_error |-> $past(watchdog_fire), clk_i, rst_ni)
   `KUN_ASSERT(lead_watchdog_epoch,
               (watchdog_error && lead_waiting_q) |-> (err_o.epoch == lead_epoch_q), clk_i, rst_ni)
   `KUN_ASSERT(trail_watchdog_epoch,
               (watchdog_error && trail_waiting_q) |-> (err_o.epoch == trail_epoch_q), clk_i, rst_ni)
+
+  // Count order
+`ifndef SYNTHESIS
+  logic pair_live_q;
+  logic order_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_live_q <= 1'b0;
+    end else begin
+      pair_live_q <= pair_live;
+    end
+  end
+
+  assign order_error = err_o.valid && (err_o.cause == ERR_CRC) && !pair_live_q;
+`endif
+
+  `KUN_ASSERT(gap_exact, gap_q == $past(trail_count_o - lead_count_o), clk_i, rst_ni)
+  `KUN_ASSERT(order_needs_lockstep, order_fire |-> lockstep, clk_i, rst_ni)
+  `KUN_ASSERT(order_reported, order_fire |=> (order_error && (err_o.field == FLD_SIGNATURE)),
+              clk_i, rst_ni)
+  `KUN_ASSERT(order_epoch, order_error |-> (err_o.epoch == $past(gap_epoch_q)), clk_i, rst_ni)
+  `KUN_ASSERT(order_once_per_load, (order_fired_q && !count_load_i) |=> order_fired_q, clk_i,
+              rst_ni)
+  `KUN_ASSERT(order_off_after_flush, (flush_i && !count_load_i) |=> !order_fire, clk_i, rst_ni)
+  `KUN_ASSERT(
+      order_waits_only_for_verdict,
+      (trail_ahead && !order_fired_q && !discard && !order_fire) |-> (pair_live || watchdog_fire),
+      clk_i, rst_ni)
 
 endmodule

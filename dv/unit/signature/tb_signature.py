@@ -1,6 +1,6 @@
 # =============================================================================
 # tb_signature.py
-# Signature unit: CRC values, epoch pairing, mismatch, watchdog
+# Signature unit: CRC values, epoch pairing, mismatch, watchdog, count order
 # =============================================================================
 
 import random
@@ -77,6 +77,7 @@ class Bench:
         self.error_cycles = []
         self.lead_close_cycles = []
         self.trail_close_cycles = []
+        self.ahead_cycles = []
 
     async def start(self, watchdog=200, mode=MODE_LOCKSTEP):
         dut = self.dut
@@ -107,6 +108,8 @@ class Bench:
                 self.lead_close_cycles.append(self.cycle)
             if int(self.dut.u_trail.close_valid_o.value):
                 self.trail_close_cycles.append(self.cycle)
+            if int(self.dut.trail_count_o.value) > int(self.dut.lead_count_o.value):
+                self.ahead_cycles.append(self.cycle)
 
     async def run(self, cycles, boundaries, skew=2, corrupt=None, drop_trail_after=None,
                   clear_lead_last=None, swap=False):
@@ -342,10 +345,11 @@ async def watchdog_fires_past_limit(dut):
     assert await trail_lag_watchdog(dut, 61) == [ERR_WATCHDOG]
 
 
-async def lone_trailing_close(dut, watchdog=40, mode=MODE_LOCKSTEP):
+async def lone_trailing_close(dut, watchdog=40, mode=MODE_LOCKSTEP, cleared=2, skew=2):
     """After a count load to epoch 5 at count 0, five instructions close
     epoch 5 on the trailing core only, because the leading core's third
-    record lost its last bit and its count stops at 4."""
+    record (or the record numbered cleared) lost its last bit and its count
+    stops at 4."""
     rng = random.Random(21)
     bench = Bench(dut)
     await bench.start(watchdog=watchdog, mode=mode)
@@ -355,7 +359,7 @@ async def lone_trailing_close(dut, watchdog=40, mode=MODE_LOCKSTEP):
     await FallingEdge(dut.clk_i)
     dut.count_load_i.value = 0
     stream = [[random_record(rng)] for _ in range(5)] + [[] for _ in range(4)]
-    cocotb.start_soon(bench.run(stream, {4: (6, 5)}, clear_lead_last=2))
+    cocotb.start_soon(bench.run(stream, {4: (6, 5)}, skew=skew, clear_lead_last=cleared))
     return bench
 
 
@@ -366,7 +370,8 @@ def watchdog_errors(bench):
 @cocotb.test()
 async def trailing_close_alone_fires_watchdog(dut):
     """A trailing close with no leading close fires the watchdog once,
-    CRC_WATCHDOG + 1 cycles after the close, with the trailing epoch."""
+    CRC_WATCHDOG + 1 cycles after the close, with the trailing epoch. The
+    trailing count passing the leading one is reported before it."""
     bench = await lone_trailing_close(dut, watchdog=40)
     await ClockCycles(dut.clk_i, 200)
     assert bench.lead_close_cycles == [], bench.lead_close_cycles
@@ -375,7 +380,8 @@ async def trailing_close_alone_fires_watchdog(dut):
     # Same latency as the leading case: pushed one cycle after close_valid,
     # and the error is registered
     assert watchdog_errors(bench) == [(5, bench.trail_close_cycles[0] + 40 + 2)], bench.error_cycles
-    assert bench.errors == [(ERR_WATCHDOG, 5)] and bench.results == [], (bench.errors, bench.results)
+    assert bench.errors == [(ERR_CRC, 5), (ERR_WATCHDOG, 5)] and bench.results == [], \
+        (bench.errors, bench.results)
 
 
 @cocotb.test()
@@ -392,7 +398,8 @@ async def trailing_close_alone_quiet_in_split_mode(dut):
 async def discard_before_trailing_watchdog(dut, signal, point):
     """A flush or count load while a lone trailing close waits, either 10
     cycles after its close or in the first cycle it is overdue, clears it
-    without a watchdog error."""
+    without a watchdog error. Only the count-order error, reported before
+    the discard, is logged."""
     bench = await lone_trailing_close(dut, watchdog=40)
     for _ in range(200):
         await FallingEdge(dut.clk_i)
@@ -409,7 +416,8 @@ async def discard_before_trailing_watchdog(dut, signal, point):
     getattr(dut, signal).value = 0
     await ClockCycles(dut.clk_i, 100)
     assert not int(dut.trail_waiting.value)
-    assert bench.errors == [] and bench.results == [], (signal, point, bench.errors, bench.results)
+    assert bench.errors == [(ERR_CRC, 5)] and bench.results == [], \
+        (signal, point, bench.errors, bench.results)
 
 
 async def lead_lag_watchdog(dut, lag):
@@ -429,19 +437,20 @@ async def lead_lag_watchdog(dut, lag):
 @cocotb.test()
 async def leading_close_quiet_at_limit(dut):
     """A leading close exactly CRC_WATCHDOG cycles after the trailing one is
-    in time, and the pair verifies."""
+    in time, and the pair verifies. The trailing count running ahead is
+    reported once as a count-order error."""
     bench = await lead_lag_watchdog(dut, 60)
-    assert bench.errors == [], bench.errors
+    assert bench.errors == [(ERR_CRC, 0)], bench.errors
     assert bench.results == [(0, 1)], bench.results
 
 
 @cocotb.test()
 async def leading_close_past_limit_fires(dut):
     """A leading close one cycle past CRC_WATCHDOG is a mismatch, reported
-    once with the trailing epoch."""
+    once with the trailing epoch, after the count-order error."""
     bench = await lead_lag_watchdog(dut, 61)
     assert watchdog_errors(bench) == [(0, bench.trail_close_cycles[0] + 60 + 2)], bench.error_cycles
-    assert bench.errors == [(ERR_WATCHDOG, 0)], bench.errors
+    assert bench.errors == [(ERR_CRC, 0), (ERR_WATCHDOG, 0)], bench.errors
 
 
 async def run_from_count(dut, start, cuts, rng):
@@ -551,3 +560,94 @@ async def rollback_restarts_at_target(dut):
     assert bench.closes == expected_crcs(epochs, len(boundaries))
     assert bench.results == [((6 + k) % 8, 1) for k in range(len(boundaries))], bench.results
     assert int(dut.lead_count_o.value) == count and int(dut.trail_count_o.value) == count
+
+
+# -----------------------------------------------------------------------------
+# Count order
+# -----------------------------------------------------------------------------
+
+def crc_errors(bench):
+    return [(slot, cycle) for cause, slot, cycle in bench.error_cycles if cause == ERR_CRC]
+
+
+@cocotb.test()
+@cocotb.parametrize(skew=[1, 4])
+async def trailing_count_ahead_reported_once(dut, skew):
+    """The trailing count passing the leading one is a signature mismatch,
+    reported once with the leading core's open epoch two cycles after the
+    counts part, although they stay apart."""
+    bench = await lone_trailing_close(dut, watchdog=1000, skew=skew)
+    await ClockCycles(dut.clk_i, 200)
+    assert bench.ahead_cycles, "the trailing count never passed the leading one"
+    assert bench.ahead_cycles[-1] - bench.ahead_cycles[0] > 100, bench.ahead_cycles[-1]
+    assert crc_errors(bench) == [(5, bench.ahead_cycles[0] + 2)], bench.error_cycles
+    assert bench.errors == [(ERR_CRC, 5)] and bench.results == [], (bench.errors, bench.results)
+
+
+@cocotb.test()
+async def count_order_quiet_in_split_mode(dut):
+    """In split mode a leading core SKEW cycles behind the trailing one
+    raises nothing."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await bench.start(mode=MODE_SPLIT)
+    stream, boundaries, _ = make_stream(rng, 120, boundary_every=6)
+    await bench.run(stream, boundaries, skew=3, swap=True)
+    await ClockCycles(dut.clk_i, 20)
+    assert bench.ahead_cycles, "the trailing count never ran ahead"
+    assert bench.errors == [] and bench.results == [], (bench.errors, bench.results)
+
+
+@cocotb.test()
+@cocotb.parametrize(skew=[1, 2, 3, 4])
+async def count_order_quiet_without_errors(dut, skew):
+    """An error-free stream from a count just below the carry into bit 32,
+    with multi-record instructions and idle cycles, raises nothing at any
+    skew and verifies every epoch."""
+    rng = random.Random(30 + skew)
+    bench = Bench(dut)
+    await bench.start(watchdog=200)
+    start = (1 << 32) - 7
+    await FallingEdge(dut.clk_i)
+    dut.target_i.value = TARGET.pack(count=start, epoch={"slot": 0})
+    dut.count_load_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.count_load_i.value = 0
+    stream, boundaries, epochs = make_stream(rng, 200, boundary_every=5)
+    boundaries = {index: (slot, (count + start) & MASK)
+                  for index, (slot, count) in boundaries.items()}
+    await bench.run(stream, boundaries, skew=skew)
+    await ClockCycles(dut.clk_i, 10)
+    assert bench.errors == [], bench.errors
+    assert bench.ahead_cycles == [], bench.ahead_cycles
+    assert len(bench.results) == len(boundaries) and all(match for _, match in bench.results)
+    assert bench.closes == expected_crcs(epochs, len(boundaries))
+    assert int(dut.lead_count_o.value) == int(dut.trail_count_o.value)
+
+
+@cocotb.test()
+@cocotb.parametrize(signal=["flush_i", "count_load_i"], point=["part", "ahead"])
+async def discard_before_count_order_error(dut, signal, point):
+    """A flush or count load in the cycle after the counts part, or in the
+    first cycle the registered difference shows the trailing count ahead,
+    keeps the error back. The leading core's last record lost its last bit,
+    so no record follows the discard."""
+    bench = await lone_trailing_close(dut, watchdog=1000, cleared=4)
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+        if point == "part" and int(dut.trail_count_o.value) > int(dut.lead_count_o.value):
+            break
+        if point == "ahead" and int(dut.trail_ahead.value):
+            break
+    else:
+        assert False, "the trailing count never passed the leading one"
+    getattr(dut, signal).value = 1
+    await FallingEdge(dut.clk_i)
+    getattr(dut, signal).value = 0
+    await ClockCycles(dut.clk_i, 100)
+    assert crc_errors(bench) == [], (signal, point, bench.error_cycles)
+    if signal == "flush_i":
+        # The counts stay apart until a count load
+        assert int(dut.trail_count_o.value) > int(dut.lead_count_o.value)
+    else:
+        assert int(dut.trail_count_o.value) == int(dut.lead_count_o.value)
