@@ -626,17 +626,23 @@ fix and the tests that cover it now.
      - An upset cleared bit ``last`` of the leading core's lane 1 record
        (``make inject``, seed 5007, atomics program, skew 4, injection 5),
        so the leading retirement count fell one behind the trailing one. The
-       trailing core closed the epoch and the leading core never did,
-       probably because its atomic waited as a drain point of that epoch.
-       The CRC watchdog timed only a trailing CRC against the leading close,
-       so nothing fired and the run hung with no retirement.
+       atomic that followed waited as a drain point for its epoch to close,
+       and the close boundary is placed on the leading stream after an
+       instruction's last record, which never came. Neither core closed an
+       epoch, so the two-way CRC watchdog, which times only a closed CRC,
+       never started, and the run hung with no error logged and the fault
+       pair at 01. A first fix that timed trailing closes as well did not
+       catch it.
      - Serious
-     - Each trailing close is queued with its own due cycle, as each leading
-       close is. In lockstep the watchdog fires once for either queue head
-       that is late while the other queue is empty, and the error carries
-       that head's epoch (Interface, section 5.3).
-     - ``dv/unit/signature`` trailing_close_alone_fires_watchdog,
-       trailing_close_alone_quiet_in_split_mode,
-       discard_before_trailing_watchdog, leading_close_quiet_at_limit and
-       leading_close_past_limit_fires. The top-level case is run by
-       ``make inject``.
+     - In lockstep the signature unit registers the difference of the two
+       retirement counts and reports a trailing count above the leading
+       count as a signature mismatch (ERR_CRC with FLD_SIGNATURE), once per
+       count load and never in a flush or count-load cycle. The trailing
+       core runs the same stream SKEW cycles later, so an error-free run
+       never reaches this (Interface, section 5.3). The watchdog on either
+       queue head is kept.
+     - ``dv/unit/signature`` trailing_count_ahead_reported_once,
+       count_order_quiet_in_split_mode, count_order_quiet_without_errors
+       (skews 1 to 4) and discard_before_count_order_error, and the
+       top-level cases ``dv/top/test_lockstep.py`` lead_late at skew 1 and
+       ``dv/top/test_inject.py`` atomics-skew4-s5007-fault5.

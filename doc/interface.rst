@@ -962,8 +962,11 @@ arrives more than CRC_WATCHDOG cycles after it, the trailing core's after the
 leading core's or the leading core's after the trailing core's. The trailing
 core runs SKEW cycles behind, so in an error-free run the leading CRC of an
 epoch is always the first. A trailing CRC left waiting shows a leading core
-whose retirement count has fallen behind, for example one that stalls on a
-drain point of the epoch it has not closed.
+whose retirement count has fallen behind. For the same reason the trailing
+core's retirement count never exceeds the leading core's in lockstep, and a
+trailing count above the leading count is a signature mismatch (ERR_CRC). It
+is reported once until the next count load, and it catches a leading core
+that stalls on a drain point of an epoch whose boundary is never placed.
 Up to eight epochs are live at a time, one per checkpoint slot.
 
 An epoch verifies when both CRCs are present and equal, every store that
@@ -1909,7 +1912,8 @@ The cause codes of ERR_INFO[3:0] are given in the table.
      - Data request mismatch
    * - 3
      - ERR_CRC
-     - Signature mismatch
+     - Signature mismatch, or a trailing retirement count above the leading
+       count
    * - 4
      - ERR_WATCHDOG
      - Signature partner later than CRC_WATCHDOG

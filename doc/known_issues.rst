@@ -63,21 +63,6 @@ expect, or from a review finding that is still open.
        no assertion ties the two paths together. DeviceStoreAlone of
        ``dv/top/test_ecc.py`` is the only top-level check, and no top-level
        test drops a device store for an uncorrectable address.
-   * - Upset of the leading core's ``last`` bit, a hang
-     - Found by ``make inject`` on the final RTL (seed 5007, atomics, skew
-       4, injection 5). Bit ``last`` of the leading core's lane 1 record was
-       cleared at cycle 6730, so its retirement count fell one behind the
-       trailing core's. No core retired for over 5,000 cycles up to cycle
-       17,713 with the fault pair at 01, which the campaign counts as its one
-       silent corruption (99.9% of 1,060 fired injections recovered). The
-       CRC watchdog times only a trailing signature that lags the leading
-       one, so a leading core that never closes its epoch, here probably
-       while its atomic waits as a drain point for that epoch to verify, is
-       not detected. Timing the leading signature against the trailing one
-       as well is the likely fix. It has not been made or tested, and the
-       cycles between 6730 and 17,713 have not been traced. The fault is
-       replayed by an injection case and shown by a directed case of its
-       own, both expected to fail (section 2).
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and
@@ -249,26 +234,6 @@ runs in CI without failing it. The table names each one.
        beside the lookup it reaches AR in 3, and the full-rate pairs fall to
        1.030 and 1.030 for alu_branch and 0.977 and 0.978 for memcpy
        (``make test-targets``).
-   * - ``dv/top/test_inject.py`` case atomics-skew4-s5007-fault5
-     - Replays faults 0 to 5 of that campaign run, so that fault 5 clears bit
-       ``last`` of the leading core's lane 1 record at cycle 6730 as in the
-       campaign, and the leading core then waits at step 590, a
-       store-conditional. The case needs fault 5 to log ERR_WATCHDOG from the
-       signature unit, roll back and finish with Spike's result. The program
-       hangs instead with no error logged and the fault pair at 01, with no
-       retirement for 5,000 cycles up to cycle 17,697 (``make test``). Faults
-       0 to 4 are recovered or masked. The CRC watchdog does not time a
-       leading signature that is later than the trailing one (section 1).
-   * - ``dv/top/test_lockstep.py`` LockMismatch lead_late
-     - Clears bit ``last`` of the leading core's record of the step before an
-       atomic (step 362 of atomics) in mode 1 with CRC_WATCHDOG 128, and
-       needs ERR_WATCHDOG and the fault pair at 10. Both cores stop at the
-       atomic (step 363) with the fault pair at 01, and the case ends after
-       5,000 cycles with no retirement (``make test``). A run of the same
-       fault at skew 4, made outside the make targets, gave the same hang. In
-       runs made the same way, withholding that record instead of clearing
-       its bit was detected, with ERR_WATCHDOG at skew 1 and ERR_CRC at skew
-       4, so it is not kept as a case.
 
 3 Checks Not Yet Run
 ====================

@@ -192,7 +192,8 @@ records per cycle. Each engine closes its epoch when its own core's retirement
 count reaches the boundary count, which can fall between the two lanes of a
 cycle. The closed CRCs are compared in epoch order. A CRC whose partner from
 the other core arrives more than CRC_WATCHDOG cycles after it is a mismatch,
-whichever core closed the epoch first.
+whichever core closed the epoch first. In lockstep a trailing retirement count
+greater than the leading count is a mismatch too.
 
 .. list-table:: Signature ports
    :header-rows: 1
@@ -230,10 +231,22 @@ late, so every epoch is timed from its own first close. In lockstep the
 watchdog fires once for a queue head that is late while the other queue is
 empty, and the error carries that head's epoch.
 
+The count-order check registers the wrapped difference of the two retirement
+counts, trailing minus leading, with the high half formed for either borrow
+of the low half. A difference above zero, in lockstep, reports ERR_CRC with
+FLD_SIGNATURE and the leading engine's open epoch two cycles after the
+counts part. It is reported once, in the first cycle with no pair verdict
+and no watchdog error, and again only after the next count load. It catches a
+leading record that lost its ``last`` bit before a drain point, where no
+boundary is ever placed and so neither engine closes an epoch that the
+watchdog could time.
+
 ``flush_i`` and ``count_load_i`` each clear the record delay lines, both
 engine pipelines, the boundary queue and both queues of closed CRCs, and
 give no verdict for a pair at the queue heads in their cycle. A flushed CRC
-therefore never fires the watchdog. The count load also sets both
+therefore never fires the watchdog. A flush also holds the count-order check
+off until the next count load, because it leaves the counts apart, and a
+difference formed in a flush or count-load cycle is ignored. The count load also sets both
 retirement counts to ``target_i.count`` and the open epoch to
 ``target_i.epoch``, so the re-executed epochs close and pair from the target
 on.

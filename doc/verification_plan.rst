@@ -283,7 +283,10 @@ one of them runs in CI. The table lists them.
        trailing difference, the watchdog, close with no record, count load,
        flush at the watchdog limit, the watchdog timed from each leading
        close, a trailing close at the limit and one cycle past it, closes
-       after either lane where the count carries into bit 32 or wraps
+       after either lane where the count carries into bit 32 or wraps, and
+       a trailing count above the leading one, reported once, never in
+       split mode, never at skews 1 to 4 without an error and held back by
+       a flush or count load
      - Exists
    * - ``ingress``
      - Lockstep routing and skew lines at every skew, trailing requests kept

@@ -26,8 +26,8 @@ from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FI
                           SB_LANE_BITS, SB_LANES, SHADOW, STATE, UNDO, UNDO_BANKS,
                           UNDO_CODE_BITS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
                           now_cycle, record_errors, schedule, summary_line)
-from dv.tb.lockstep import (FLD_NONE, SRC_SIGNATURE, LockstepMonitor, axi_store_beats,
-                            compare_stream, drain_steps, in_ranges, plain_stores)
+from dv.tb.lockstep import (ERR_CRC, FLD_NONE, FLD_SIGNATURE, SRC_SIGNATURE, LockstepMonitor,
+                            axi_store_beats, compare_stream, drain_steps, in_ranges, plain_stores)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, RESP_DECERR, RESP_SLVERR, SetModel
 from dv.tb.rollback import (RECOVERY_LIMIT, RollbackMonitor, store_errors, summary,
                             target_errors)
@@ -624,19 +624,20 @@ class InjectCampaign(ModeProgram):
     async def detection_errors(self, injection):
         """The fault's detection as KUN_INJECT_CAUSE names it: the first
         error logged since the ERR_CLR written as the fault fired, from the
-        signature unit with no field, and a rollback that took its target
-        (Error Logs)."""
+        signature unit with FLD_SIGNATURE for ERR_CRC and no field for any
+        other cause, and a rollback that took its target (Error Logs)."""
         where = injection.where()
         if injection.outcome == ESCALATED:
             return [f"{where}: escalated, expected a rollback with cause {self.cause}"]
         errors = []
-        want = ERR_INFO_VALID | self.cause | FLD_NONE << 4 | SRC_SIGNATURE << 12
+        field = FLD_SIGNATURE if self.cause == ERR_CRC else FLD_NONE
+        want = ERR_INFO_VALID | self.cause | field << 4 | SRC_SIGNATURE << 12
         info = await self.read("ERR_INFO")
         if info & ERR_INFO_CHECKED != want:
             errors.append(f"{where}: ERR_INFO {info:#010x} (valid {info >> 31}, cause "
                           f"{info & 0xF}, field {info >> 4 & 0xF}, source {info >> 12 & 0xF}) "
                           f"at cycle {self.now()}, expected valid 1, cause {self.cause}, field "
-                          f"{FLD_NONE}, source {SRC_SIGNATURE}")
+                          f"{field}, source {SRC_SIGNATURE}")
         if not injection.rollback:
             errors.append(f"{where}: no rollback by cycle {self.now()} ({injection.closed})")
         elif not await self.read("ROLLBACK_LOG") >> 31:

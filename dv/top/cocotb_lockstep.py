@@ -430,14 +430,14 @@ CASES = {
     "crc":         ("fp",      "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, False),
     "crc_late":    ("atomics", "crc",   "wdata", 0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, True),
     "watchdog":    ("fp",      "stop",  None,    None,       ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, False),
-    "lead_late":   ("atomics", "last",  "last",  0,          ERR_WATCHDOG,  FLD_NONE,      SRC_SIGNATURE, True),
+    "lead_late":   ("atomics", "last",  "last",  0,          ERR_CRC,       FLD_SIGNATURE, SRC_SIGNATURE, True),
 }
 
 # Cases whose fault is on the leading core
 LEAD_CASES = {"lead_late"}
 
 # Cases timed by the CRC watchdog
-WATCHDOG_CASES = {"watchdog", "lead_late"}
+WATCHDOG_CASES = {"watchdog"}
 
 CRC_WATCHDOG = 128
 

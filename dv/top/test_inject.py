@@ -12,7 +12,7 @@ import top_build
 from cocotb_inject import INJECT_FILE
 from dv.tb.inject import (ESCALATED, MASKED, RECOVERED, SILENT, Injection,
                           summary_line, tally)
-from dv.tb.lockstep import ERR_WATCHDOG
+from dv.tb.lockstep import ERR_CRC
 from top_build import Job
 
 MODULE = "cocotb_inject"
@@ -48,13 +48,11 @@ COST = {"lock": 12, "alu_branch": 6, "memcpy": 6, "store_loop": 5, "device": 4, 
 # program's first stores in the buffer. The second raises a fetch valid on
 # core 0 just before detection, whose line must not reach AR after the halt.
 # The third clears bit last of the leading core's lane 1 record, so the
-# leading signature of an epoch stays open while the trailing one waits,
-# which the CRC watchdog must time as well.
+# trailing retirement count passes the leading one, which is a signature
+# mismatch.
 CASES = [("fp", 1, 500, 13, 0, False, None, None),
          ("fences", 3, 502, 11, 7, False, None, None),
-         ("atomics", 4, 5007, 12, 5, True, ERR_WATCHDOG,
-          "the CRC watchdog does not time a leading signature later than the trailing "
-          "one, so the upset hangs the program with no error logged")]
+         ("atomics", 4, 5007, 12, 5, True, ERR_CRC, None)]
 
 # Runs of the campaigns that fail on a design failure, with the reason
 KNOWN = {}

@@ -58,8 +58,7 @@ FULL_ONLY = {"BracketedDeviceStore": "long directed run, BracketedDeviceStore, 7
 
 
 # Cases that fail on a design failure, with the reason (Known Issues, section 2)
-KNOWN = {"lead_late": "the CRC watchdog does not time a leading signature later than the "
-                      "trailing one, so the program hangs with the fault pair at 01"}
+KNOWN = {}
 
 
 def marks_of(job):
