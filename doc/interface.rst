@@ -964,9 +964,10 @@ core runs SKEW cycles behind, so in an error-free run the leading CRC of an
 epoch is always the first. A trailing CRC left waiting shows a leading core
 whose retirement count has fallen behind. For the same reason the trailing
 core's retirement count never exceeds the leading core's in lockstep, and a
-trailing count above the leading count is a signature mismatch (ERR_CRC). It
-is reported once until the next count load, and it catches a leading core
-that stalls on a drain point of an epoch whose boundary is never placed.
+trailing count above the leading count is a signature mismatch, logged as
+ERR_CRC with the leading core's open epoch once until the next count load. It
+catches a leading core that stalls on a drain point of an epoch whose
+boundary is never placed.
 Up to eight epochs are live at a time, one per checkpoint slot.
 
 An epoch verifies when both CRCs are present and equal, every store that

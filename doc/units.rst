@@ -233,9 +233,9 @@ empty, and the error carries that head's epoch.
 
 The count-order check registers the wrapped difference of the two retirement
 counts, trailing minus leading, with the high half formed for either borrow
-of the low half. A difference above zero, in lockstep, reports ERR_CRC with
-FLD_SIGNATURE and the leading engine's open epoch two cycles after the
-counts part. It is reported once, in the first cycle with no pair verdict
+of the low half. A positive difference in lockstep reports ERR_CRC with
+FLD_SIGNATURE and the leading engine's open epoch, two cycles after the
+trailing count passes the leading one. It is reported once, in the first cycle with no pair verdict
 and no watchdog error, and again only after the next count load. It catches a
 leading record that lost its ``last`` bit before a drain point, where no
 boundary is ever placed and so neither engine closes an epoch that the
@@ -244,12 +244,11 @@ watchdog could time.
 ``flush_i`` and ``count_load_i`` each clear the record delay lines, both
 engine pipelines, the boundary queue and both queues of closed CRCs, and
 give no verdict for a pair at the queue heads in their cycle. A flushed CRC
-therefore never fires the watchdog. A flush also holds the count-order check
-off until the next count load, because it leaves the counts apart, and a
-difference formed in a flush or count-load cycle is ignored. The count load also sets both
-retirement counts to ``target_i.count`` and the open epoch to
-``target_i.epoch``, so the re-executed epochs close and pair from the target
-on.
+therefore never fires the watchdog. The count load also sets both retirement
+counts to ``target_i.count`` and the open epoch to ``target_i.epoch``, so the
+re-executed epochs close and pair from the target on. A flush holds the
+count-order check off until the next count load, because it leaves the counts
+apart, and a difference formed in a flush or count-load cycle is ignored.
 
 4 Shadow
 ========
