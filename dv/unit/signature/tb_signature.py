@@ -575,7 +575,7 @@ def crc_errors(bench):
 async def trailing_count_ahead_reported_once(dut, skew):
     """The trailing count passing the leading one is a signature mismatch,
     reported once with the leading core's open epoch two cycles after the
-    counts part, although they stay apart."""
+    trailing count passes, although the counts stay apart."""
     bench = await lone_trailing_close(dut, watchdog=1000, skew=skew)
     await ClockCycles(dut.clk_i, 200)
     assert bench.ahead_cycles, "the trailing count never passed the leading one"
@@ -628,10 +628,10 @@ async def count_order_quiet_without_errors(dut, skew):
 @cocotb.test()
 @cocotb.parametrize(signal=["flush_i", "count_load_i"], point=["part", "ahead"])
 async def discard_before_count_order_error(dut, signal, point):
-    """A flush or count load in the cycle after the counts part, or in the
-    first cycle the registered difference shows the trailing count ahead,
-    keeps the error back. The leading core's last record lost its last bit,
-    so no record follows the discard."""
+    """A flush or count load in the cycle after the trailing count passes,
+    or in the first cycle that the registered difference shows it ahead,
+    keeps the error back. The leading core's last record lost its last
+    bit, so no record follows the discard."""
     bench = await lone_trailing_close(dut, watchdog=1000, cleared=4)
     for _ in range(100):
         await FallingEdge(dut.clk_i)
