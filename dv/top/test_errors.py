@@ -39,6 +39,12 @@ CASES = [
 
 XFAIL = {}
 
+# Left to make test-top: memcpy with every B response 200 cycles late, beside
+# the same program at 40 cycles with stalled readies and the short program at
+# 200 cycles in make test
+FULL_ONLY = {"SlowWriteResponses-b_latency200-progmemcpy-skew3-s79":
+             "memcpy with B responses 200 cycles late, about 34,000 cycles"}
+
 
 def job_id(job):
     extra = "-".join(f"{key[4:].lower()}{value}" for key, value in sorted(job.env.items()))
@@ -50,6 +56,8 @@ def params():
     for testcase, seed, cost, env in CASES:
         job = Job(MODULE, testcase, seed=seed, cost=cost, env=dict(env))
         marks = [pytest.mark.sim(job)]
+        if job_id(job) in FULL_ONLY:
+            marks.append(pytest.mark.full(FULL_ONLY[job_id(job)]))
         reason = XFAIL.get(job_id(job))
         if reason:
             marks.append(pytest.mark.xfail(strict=False, reason=reason))

@@ -27,6 +27,10 @@ JOBS = [
 
 XFAIL = {}
 
+# Left to make test-top: the lock program in split mode runs about 97,000
+# cycles, and its atomics half keeps the mode 2 atomics run of make test
+FULL_ONLY = {"split-atomics-lock": "lock program in split mode, about 97,000 cycles"}
+
 
 def job_id(job):
     env = job.env
@@ -39,6 +43,8 @@ def params():
     result = []
     for job in JOBS:
         marks = [pytest.mark.sim(job)]
+        if job_id(job) in FULL_ONLY:
+            marks.append(pytest.mark.full(FULL_ONLY[job_id(job)]))
         reason = XFAIL.get(job_id(job))
         if reason:
             marks.append(pytest.mark.xfail(strict=False, reason=reason))
