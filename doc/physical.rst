@@ -601,6 +601,14 @@ not been measured.
      - +30.7 ps (fast)
      - 0
      - +1604.1 ps, +46.2 ps
+   * - ``kun_control``, per corner
+     - 30
+     - 17,516
+     - 2,055 um^2, 34.6%
+     - +449.2 ps (slow)
+     - +30.6 ps (fast)
+     - 0
+     - +883.7 ps, +42.0 ps
 
 The ``kun_policy`` row is a second layout of the unit, run on the current RTL
 with the per-corner report. It gives the cell count, area, setup slack and
@@ -652,7 +660,11 @@ nothing about the clock, whose skew to the units' registers is not timed
 while the units are laid out apart. The reset figures are those of the
 interrupt synchronizers, reset by the reset synchronizer's register.
 
-``kun_ingress`` has no finished layout. Its run on the current RTL
+``kun_control`` was run whole on the final RTL with ``NUM_CORES=3`` beside
+three other layouts. It took 1 hour 30 minutes, of which detailed routing
+took 65 minutes, in at most 6.2 GB.
+
+``kun_ingress`` has no finished layout. Its first run on the current RTL
 (``CORE_UTILIZATION=15``, ``NUM_CORES=3``) placed the unit and built both
 clock trees. Hold repair inserted 74 buffers and met hold at the fast corner,
 so the bound on the checking tree's insertion delay (section 2) did its job.
@@ -662,12 +674,32 @@ the delay line's first stage to ``cmp_lead_dreq_device_o``, the worst path of
 an earlier synthesis of the unit (+47.1 ps, section 4). It runs from port to
 port, so it takes both 520 ps budgets before the wires of a die sized for
 5,791 port bits are added. Detailed routing was stopped unfinished at the end of the
-session. An earlier run, with the stall cause decoded from the ports within
+session. The second run took the configuration delay of section 2 and
+``SHADOW_CSRS=3`` (25,200 cells in ``make synth``, against 32,469 at the
+shipped 32 CSRs), so that it stayed below 30,000 cells, at
+``CORE_UTILIZATION=12`` for the same port bits. The configuration path no
+longer limits it. Hold was met at every stage (+12.8 ps over both corners
+after global routing), and setup repair left -290.5 ps after clock-tree
+synthesis and -247.0 ps after global routing on a path from a register of
+the leading request queue (``u_lead_queue.rd_ptr_q``) to ``chk_valid_o``.
+That register is on the checking clock, whose tree the unit run builds
+alone, so its 334 ps of insertion delay counts in full against the 520 ps
+output budget, while in the whole design the register that takes
+``chk_valid_o`` hangs on the same tree. The run was stopped at the start of
+detailed routing, where the layout machine ran short of memory beside the
+store buffer's routing. An output delay for checking-clock paths that allows
+for the checking tree's insertion delay, as ``check_insertion`` does for
+hold at the inputs, is the next step. An earlier run, with the stall cause decoded from the ports within
 the cycle and no bound on the checking tree, stopped in clock-tree synthesis
 with -373.4 ps on ``stall_o`` and hold repair at the buffer limit.
 ``kun_io`` and ``kun_rollback_seq`` first stopped at pin placement at
 ``CORE_UTILIZATION=25``, because their port bits (2,131 and 2,346) need a
 longer die edge, and were run again at 15 and 7.
+
+``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
+hold repair after clock-tree synthesis inserted 5,545 buffers and met hold.
+Its run was stopped at the start of detailed routing for the same shortage
+of memory, so it gives no figures.
 
 ``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) was synthesized,
 placed (global placement alone took 22 minutes) and stopped in global
@@ -675,7 +707,10 @@ routing after 1 hour 39 minutes, together with ``kun_bus`` and
 ``kun_ckpt_restore``, which had just begun, to give the machine to the runs
 nearer their end. An earlier run of ``kun_signature`` at 25 was stopped by
 the machine running out of memory at 11.3 GB in the router while other jobs
-ran.
+ran. Both runs were of the RTL before the two-way watchdog and the
+retirement count-order check (design review, section 6), and the unit has
+not been laid out since, because the store buffer took the one layout past
+30,000 cells that the machine holds at a time.
 
 ``kun_ckpt_banks`` was run at ``CORE_UTILIZATION=30`` with its check bits in
 ``fakeram7_256x32`` macros (section 1). The power grid joined all 32 macros
@@ -1042,17 +1077,20 @@ own logic of ``kun_dcls_top``.
      - Three slices, ``SHADOW_CSRS=3``
      - Not started
    * - ``kun_ingress``
-     - Whole, ``CORE_UTILIZATION=15``
-     - Setup -246.1 ps after global routing, stopped in detailed routing
+     - Whole, ``CORE_UTILIZATION=15``, then ``SHADOW_CSRS=3`` at 12
+     - Missed after two runs: setup -246.1 ps and -247.0 ps after global
+       routing, hold met, both stopped in detailed routing (section 5)
    * - ``kun_signature``
      - Whole, ``CORE_UTILIZATION=30``
-     - Placed, stopped in global routing
+     - Placed on an earlier RTL, stopped in global routing. Not run on the
+       final RTL
    * - ``kun_bus``
      - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
-     - Stopped in floorplan
+     - Hold met after clock-tree synthesis, stopped at the start of detailed
+       routing for memory
    * - ``kun_control``
      - Whole, ``CORE_UTILIZATION=30``
-     - Not started
+     - Finished on the final RTL, no violation
    * - ``kun_store_buffer``
      - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in
        synthesis), ``CORE_UTILIZATION=30``
