@@ -178,17 +178,17 @@ gate-level runs of section 6 take.
      - Default sizes
      - Reduced sizes
    * - Standard cells and macros
-     - 454,484
-     - 390,787
+     - 459,224
+     - 388,440
    * - Design area, macros included
-     - 71,742 um^2
-     - 63,429 um^2
+     - 72,061 um^2
+     - 63,504 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram7_256x32``)
      - 32
    * - Worst slack at the slow corner (setup)
-     - +386.6 ps
-     - +372.9 ps
+     - +48.3 ps
+     - +220.3 ps
    * - Total negative slack at the slow corner (setup)
      - 0 ps
      - 0 ps
@@ -196,11 +196,19 @@ gate-level runs of section 6 take.
      - 0
      - 0
    * - Wall time on the loaded machine
-     - 1 hour 27 minutes
-     - 1 hour 15 minutes
+     - 1 hour 1 minute
+     - 53 minutes
 
-The run before, on the RTL before the lockstep data-path change, gave 441,697
-cells, 67,516 um^2 and +372.5 ps. About 2,700 um^2 of the growth is the
+The run before, on the RTL before the signature's two-way watchdog and
+count-order check (design review, section 6), gave 454,484 cells,
+71,742 um^2 and +386.6 ps, and 390,787 cells and +372.9 ps at the reduced
+sizes. The worst path of the last run is the policy's retirement count
+(section 4), which ABC now maps as a ripple of OR gates 29 cells deep with
++48.3 ps, against 23 cells and +389.3 ps in the run before, although the
+policy's RTL did not change. This is the failure mode of the 64-bit counts
+described below, and the cone that moved ABC's depth target has not been
+found. The run before that, on the RTL before the lockstep data-path change,
+gave 441,697 cells, 67,516 um^2 and +372.5 ps. About 2,700 um^2 of the growth is the
 check-bit macros, each of twice the area of the ``fakeram_512x8`` it replaces
 (section 1). The growth in cells was not broken down by unit.
 
@@ -365,30 +373,31 @@ table gives the runs made with this check.
      - Removal
    * - Whole design
      - ``u_reset_sync.sync_q``
-     - +1439.0 ps
-     - +219.2 ps
+     - +1438.9 ps
+     - +220.4 ps
    * - Whole design, ``SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``
      - ``u_reset_sync.sync_q``
-     - +1439.0 ps
-     - +219.2 ps
+     - +1438.9 ps
+     - +220.4 ps
    * - ``UNIT=kun_policy``
      - ``rst_ni``
      - +1231.5 ps
      - +107.2 ps
 
 In the whole design the reset reaches the worst recovery endpoint
-(``u_bus.u_data0.u_read.ld_rsp_o[3]``) 317.4 ps after the clock edge, through
+(``u_bus.u_data0.u_read.drsp_o[39]``) 319.0 ps after the clock edge, through
 the synchronizer's output gate and five levels of buffers. A unit run takes
 its reset at the 520 ps input delay with an ideal net.
 
 4 Worst Paths
 =============
 
-The table lists the ten worst paths of the last whole-design run of
-``make synth``, one per start point, with the unit of the end point. Depth
-counts the cells between the start and end points. The worst path from a core
-port runs from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
-(15 cells, +518.9 ps).
+The table lists the worst path of each start point among the 50 worst paths
+of the last whole-design run of ``make synth``, with the unit of the end
+point. Those 50 paths start at five registers. Depth counts the cells between
+the start and end points. In the run before, the worst path from a core port
+ran from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
+(15 cells, +518.9 ps), and it was not measured in the last run.
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -399,60 +408,36 @@ port runs from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
      - End point
      - Depth
      - Slack
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_step_q``
-     - ``u_checkpoint.u_mirror.save_low_q[31]``
-     - 22
-     - +386.6 ps
    * - policy
-     - ``u_rollback_seq.count_load_o``
-     - ``u_policy.u_count.count_o[191]``
-     - 23
-     - +389.3 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.sent_step_q``
-     - ``u_checkpoint.u_restore.rest_wr_o[103]``
-     - 21
-     - +422.2 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_q[0]``
-     - ``u_checkpoint.u_mirror.instret_q[63]``
-     - 22
-     - +425.4 ps
-   * - store buffer
-     - ``u_ingress.u_lead_queue.rd_ptr_q``
-     - ``u_store_buffer.u_lookup.state_q[9]``
-     - 26
-     - +426.9 ps
+     - ``u_ingress.u_lead_format.rec_o[256]``
+     - ``u_policy.u_count.count_o[190]``
+     - 29
+     - +48.3 ps
    * - policy
-     - ``u_control.u_regs.cfg_o[708]``
+     - ``u_control.u_regs.cfg_o[707]``
      - ``u_policy.store_hold_o``
-     - 27
-     - +427.2 ps
+     - 33
+     - +124.6 ps
    * - checkpoint
-     - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.restore_low_q[31]``
-     - 23
-     - +436.3 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.restore_instret_step_q[0]``
-     - ``u_checkpoint.u_mirror.instret_o[63]``
-     - 21
-     - +443.7 ps
-   * - signature
-     - ``u_signature.u_trail.delay_q[1797]``
-     - ``u_signature.u_trail.count_o[63]``
-     - 22
-     - +465.0 ps
-   * - signature
-     - ``u_signature.u_lead.delay_q[2054]``
-     - ``u_signature.u_lead.count_o[63]``
-     - 23
-     - +466.6 ps
+     - ``u_policy.boundary_o[162]``
+     - ``u_checkpoint.u_mirror.save_low_q[30]``
+     - 31
+     - +205.6 ps
+   * - store buffer
+     - ``u_ingress.u_lead_queue.mem_q[144]``
+     - ``u_store_buffer.u_lookup.state_q[0]``
+     - 29
+     - +206.0 ps
+   * - bus
+     - ``u_control.u_regs.cfg_o[521]``
+     - ``u_bus.u_fetch0.u_ar_slice.out_data_o[23]``
+     - 30
+     - +207.9 ps
 
-The paths that start at input ports carry the 520 ps input delay. The worst
-paths run through the counter mirrors' carry flags and the policy's count and
-store hold, as in the run before, which gave +372.5 ps on the policy's count.
+Every path is deeper than in the run before, where the ten worst ran 21 to
+27 cells with +386.6 ps to +466.6 ps, through the counter mirrors' carry
+flags, the policy's count and store hold and the signature engines' counts.
+The policy's count runs through a ripple of OR gates (section 3).
 
 In an earlier run, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
