@@ -1150,7 +1150,7 @@ The full-size netlist is not simulated, so the runs below take the reduced
 netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
 the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
 restore checks expect the full CSR list. The table gives the runs on the
-390,787-cell netlist of the current RTL (section 3), made on the loaded
+388,440-cell netlist of the current RTL (section 3), made on the loaded
 machine with the commands
 
 .. code-block:: sh
@@ -1159,8 +1159,8 @@ machine with the commands
    make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
    make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
 
-Both also passed on the netlists of two earlier RTL versions (383,509 and
-381,182 cells).
+Both also passed on the netlists of three earlier RTL versions (390,787,
+383,509 and 381,182 cells).
 
 .. list-table:: Gate-level results, reduced sizes
    :header-rows: 1
@@ -1188,8 +1188,8 @@ Both also passed on the netlists of two earlier RTL versions (383,509 and
      - None
      - 4 and 3 (limit 4)
    * - Wall time, build included
-     - 4 minutes
-     - 19 minutes
+     - 3 minutes
+     - 16 minutes
 
 To show that both checks can fail, each was run on a copy of the netlist with
 one planted fault. The table gives the faults and the first errors reported.
