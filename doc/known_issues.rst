@@ -258,19 +258,15 @@ been run or not been met, and what the tests cannot observe.
        that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. The last ``make synth`` of the whole design meets the
-       clock before placement with +372.5 ps and no failing endpoint, with
-       ideal clocks and no wire parasitics (physical design, section 3). The
-       whole design has not been laid out.
-   * - Setup timing of the reduced design
-     - Not checked on the current RTL. ``make synth SIZES="SB_ENTRIES=32
-       AXI_OUTSTANDING=4"`` of the RTL before the instret mirror's split
-       missed the clock by 22.6 ps on the mirror's 64-bit step (25 levels
-       of logic, ``instret_q[0]`` to ``instret_q[63]``), which the full
-       design met with +166.7 ps. The step is now added in halves with a
-       registered carry, as the mcycle count is, and ``kun_ckpt_mirror``
-       alone meets the clock with +127.1 ps on another path, but the
-       reduced design has not been synthesized again. The gate-level runs
-       use its netlist from before the split.
+       clock before placement with +48.3 ps and no failing endpoint, with
+       ideal clocks and no wire parasitics, and the reduced design with
+       +220.3 ps (physical design, section 3). The worst path is the
+       policy's retirement count, which ABC mapped in that run as a ripple
+       of OR gates 29 cells deep, against +389.3 ps in the run before with
+       the same policy RTL, so the margin left for wires is small. Splitting
+       that count's carry with a registered flag, as the counter mirrors do,
+       is the likely fix. It has not been made. The whole design has
+       not been laid out.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
