@@ -294,20 +294,25 @@ been run or not been met, and what the tests cannot observe.
        draining halt rises instead.
    * - ``make pnr`` of every unit
      - Missed. The finished layouts with every net routed, no router DRC
-       violation and no negative slack at either corner are ``kun_policy``
-       and ``kun_io`` on the current RTL, the own logic of ``kun_shadow`` and
-       of ``kun_dcls_top``, and ``kun_compare`` and ``kun_rollback_seq`` from
-       an earlier session (physical design, section 5). ``kun_ingress`` and
-       ``kun_ckpt_banks`` have rows of their own below. ``kun_signature``
-       (``CORE_UTILIZATION=30``) was placed and stopped in global routing,
-       and ``kun_bus`` (``AXI_OUTSTANDING=2``) and ``kun_ckpt_restore``
-       (``SHADOW_CSRS=3``) were stopped in floorplan and placement, so that
-       the runs nearer their end could finish within the session.
-       ``kun_control``, ``kun_ckpt_mirror``, the shadow array slices, the
-       store buffer (planned whole at ``DEPTH=8 AXI_OUTSTANDING=2``, 44,134
-       cells in synthesis) and the checkpoint's own logic were not started.
-       Section 5.3 of the physical design document gives every module and
-       its layout. The whole design is past one layout.
+       violation and no negative slack at either corner are ``kun_policy``,
+       ``kun_io`` and ``kun_control`` on the current RTL, the own logic of
+       ``kun_shadow`` and of ``kun_dcls_top``, and ``kun_compare`` and
+       ``kun_rollback_seq`` from an earlier session (physical design,
+       section 5). ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their
+       own below. The store buffer (whole at ``DEPTH=8
+       AXI_OUTSTANDING=2``, 45,703 cells after global routing) met setup
+       with +64.8 ps and hold after global routing, and was stopped in the
+       second pass of detailed routing with about 12,400 violations, so that
+       the last runs of the session could finish. ``kun_bus``
+       (``AXI_OUTSTANDING=2``) and ``kun_ckpt_mirror`` were stopped at the
+       start of detailed routing when the machine ran short of memory beside
+       the store buffer's router, which took 15 GB. ``kun_signature`` was
+       placed on an earlier RTL and has not been run on the final one,
+       because the machine holds one layout past 30,000 cells at a time.
+       ``kun_ckpt_restore``, the shadow array slices and the checkpoint's
+       own logic have no layout. Section 5.3 of the physical design document
+       gives every module and its layout. The whole design is past one
+       layout.
    * - ``make pnr`` of ``kun_ckpt_banks``
      - Missed. The four runs with the check bits in ``fakeram_512x8``
        failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
@@ -332,17 +337,18 @@ been run or not been met, and what the tests cannot observe.
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
-     - Missed. On the current RTL at ``CORE_UTILIZATION=15`` the unit was
-       placed, both clock trees were built and hold was met at the fast
-       corner, but global routing left -246.1 ps of setup (-267.4 ps after
-       clock-tree synthesis) on the path from ``cfg_i`` (the device-range
-       registers) through the first-stage bound compares to
-       ``cmp_lead_dreq_device_o``. That path runs from port to port, so it
-       takes both 520 ps port budgets of the unit run, while in the whole
-       design both of its ends are registers of other units. Detailed
-       routing was stopped unfinished at the end of the session. Registering
-       the compare result in ingress, or a timing exception on the device
-       ranges with its reason, is the next step.
+     - Missed after two runs. The first, on the current RTL at
+       ``CORE_UTILIZATION=15``, left -246.1 ps of setup after global
+       routing on the path from ``cfg_i`` through the device-range compares
+       to ``cmp_lead_dreq_device_o``, which took both 520 ps port budgets.
+       ``cfg_i`` is now timed as the register output it is (physical
+       design, section 2). The second, at ``SHADOW_CSRS=3`` and 12, met hold
+       and left -247.0 ps after global routing on a path from a
+       checking-clock register to ``chk_valid_o``, where the 334 ps
+       insertion delay of the checking tree, which a unit run builds alone,
+       counts against the output budget. Both runs were stopped in detailed
+       routing. An output delay that allows for the checking tree's
+       insertion delay is the next step.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make
        test`` listed. A listed run that wrote no file, such as a simulation
