@@ -681,6 +681,16 @@ with -373.4 ps on ``stall_o`` and hold repair at the buffer limit.
 ``CORE_UTILIZATION=25``, because their port bits (2,131 and 2,346) need a
 longer die edge, and were run again at 15 and 7.
 
+The store buffer was run whole at ``DEPTH=8 AXI_OUTSTANDING=2`` and
+``CORE_UTILIZATION=30`` (section 5.3) with ``NUM_CORES=3``. It was placed in
+22 minutes, hold repair after clock-tree synthesis inserted 2,383 buffers
+and met hold, and global routing, which took 25 minutes, left +64.8 ps of
+setup and no hold violation, with 45,703 cells. Detailed routing grew to
+15 GB. Its first pass took 59 minutes and ended with 7,342 violations, and
+the second pass had 12,434 at a tenth of its work when the run was stopped,
+1 hour 1 minute into routing, so that the smaller layouts could finish
+before the session's last CI run. The run gives no routed figures.
+
 ``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
 hold repair after clock-tree synthesis inserted 5,545 buffers and met hold.
 Its run was stopped at the start of detailed routing for the same shortage
@@ -1079,7 +1089,8 @@ own logic of ``kun_dcls_top``.
    * - ``kun_store_buffer``
      - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in
        synthesis), ``CORE_UTILIZATION=30``
-     - Not started
+     - Setup +64.8 ps and hold met after global routing, stopped in detailed
+       routing
    * - ``kun_checkpoint``
      - Own logic with the banks, mirror and restore cut
      - Not started
