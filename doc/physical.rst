@@ -683,12 +683,12 @@ longer die edge, and were run again at 15 and 7.
 
 The store buffer was run whole at ``DEPTH=8 AXI_OUTSTANDING=2`` and
 ``CORE_UTILIZATION=30`` (section 5.3) with ``NUM_CORES=3``. It was placed in
-22 minutes, hold repair after clock-tree synthesis inserted 2,383 buffers
+19 minutes, hold repair after clock-tree synthesis inserted 2,383 buffers
 and met hold, and global routing, which took 25 minutes, left +64.8 ps of
 setup and no hold violation, with 45,703 cells. Detailed routing grew to
-15 GB. Its first pass took 59 minutes and ended with 7,342 violations, and
-the second pass had 12,434 at a tenth of its work when the run was stopped,
-1 hour 1 minute into routing, so that the smaller layouts could finish
+15 GB. Its first pass took about 70 minutes and ended with 7,342
+violations, and the second pass had 12,434 at a tenth of its work when the
+run was stopped, 80 minutes into routing, so that the smaller layouts could finish
 before the session's last CI run. The run gives no routed figures.
 
 ``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
