@@ -369,11 +369,13 @@ been run or not been met, and what the tests cannot observe.
        bank before the forced boundary is covered in simulation only.
    * - Campaigns on the final RTL
      - ``make test-top`` and a whole ``make test-targets`` were not run on
-       the final RTL, because the session's machine time went to the
-       layouts. Their per-landing subsets pass in ``make test``. The stall
-       figures of the cross-check table in the README are from the RTL
-       before the device-store drop, which adds one cycle to the drain of a
-       lone device store.
+       the final RTL. A ``make test-targets`` run was started and stopped
+       after a few minutes, so that the injection campaign, the rollback
+       campaign, both syntheses and the gate-level runs could finish on the
+       final RTL beside the layouts. Their per-landing subsets pass in
+       ``make test``. The stall figures of the cross-check table in the
+       README are from the RTL before the device-store drop, which adds one
+       cycle to the drain of a lone device store.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's register

@@ -149,7 +149,7 @@ data-path change, and have not been run again.
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, final RTL | met | `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 99.9% of 1,060 fired injections over 64 runs (548 recovered, 511 masked, 0 escalated, 1 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, final RTL. The one silent corruption is a hang after an upset of the leading core's `last` record bit, listed in the known issues | figure met, one hang listed | `make inject` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, final RTL. The upset of the leading core's `last` record bit that hung the run before now rolls back in 71 cycles | met | `make inject` |
 | Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | at most 1.73% (store_loop at skew 1) over the five full-rate runs of `make test` in the final `.ci/run`; the other programs were last run at full rate on the earlier RTL, at most 0.88% (memcpy) | met | `make test`, `make test-targets` |
 | The same with each ready lowered in 30% of cycles | not a target | store_loop 3.84% at skew 1 and 5.20% at skew 4 on the earlier RTL (expected failures, listed in the known issues) | for comparison | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in the 31 error-free mode 2 runs of the final `.ci/run` (lowest: store_loop at skew 1, full rate) | met | `make test` |
@@ -162,8 +162,8 @@ data-path change, and have not been run again.
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
 | Unit and top-level tests | pass | 124 unit tests and 280 top-level tests pass in the final `.ci/run`, and 2 are expected failures (store_loop with backpressure) | met | `make test` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 30.6 minutes (1,838 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, in the one-graph `make ci` (33 minutes before it) | missed by 38 s (half an hour) | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 454,484 cells, 71,742 um^2, 32 RAM macros, worst setup slack +386.6 ps, total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 390,787 cells, +372.9 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,439.0 ps, removal +219.2 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 459,224 cells, 72,061 um^2, 32 RAM macros, worst setup slack +48.3 ps (the policy's count, listed in the known issues), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 388,440 cells, +220.3 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast) and `kun_io` (+268.9 ps, +39.6 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` -246.1 ps setup after global routing; `kun_ckpt_banks` hold repair at the buffer limit; `kun_signature`, `kun_bus` and `kun_ckpt_restore` stopped unfinished; `kun_control`, `kun_ckpt_mirror`, the shadow slices, the store buffer and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
 | Gate-level rollback against Spike | passes | passes within the 3,000-cycle limit at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the final RTL, recovery 60 cycles; the full-size netlist is not simulated | met | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
