@@ -295,7 +295,8 @@ been run or not been met, and what the tests cannot observe.
    * - ``make pnr`` of every unit
      - Missed. The finished layouts with every net routed, no router DRC
        violation and no negative slack at either corner are ``kun_policy``,
-       ``kun_io`` and ``kun_control`` on the current RTL, the own logic of
+       ``kun_io``, ``kun_control`` and ``kun_ckpt_mirror`` on the current
+       RTL, the own logic of
        ``kun_shadow`` and of ``kun_dcls_top``, and ``kun_compare`` and
        ``kun_rollback_seq`` from an earlier session (physical design,
        section 5). ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their
@@ -304,13 +305,15 @@ been run or not been met, and what the tests cannot observe.
        with +64.8 ps and hold after global routing, and was stopped in the
        second pass of detailed routing with about 12,400 violations, so that
        the last runs of the session could finish. ``kun_bus``
-       (``AXI_OUTSTANDING=2``) and ``kun_ckpt_mirror`` were stopped at the
-       start of detailed routing when the machine ran short of memory beside
-       the store buffer's router, which took 15 GB. ``kun_signature`` was
+       (``AXI_OUTSTANDING=2``) was stopped at the start of detailed routing
+       when the machine ran short of memory beside the store buffer's
+       router, which took 15 GB. The first shadow array slice met setup
+       (+499.8 ps) and hold after global routing and was stopped in detailed
+       routing with 10,892 violations, for the session's last CI run. ``kun_signature`` was
        placed on an earlier RTL and has not been run on the final one,
        because the machine holds one layout past 30,000 cells at a time.
-       ``kun_ckpt_restore``, the shadow array slices and the checkpoint's
-       own logic have no layout. Section 5.3 of the physical design document
+       ``kun_ckpt_restore``, the other two slices and the checkpoint's own
+       logic have no layout. Section 5.3 of the physical design document
        gives every module and its layout. The whole design is past one
        layout.
    * - ``make pnr`` of ``kun_ckpt_banks``

@@ -594,6 +594,14 @@ not been measured.
      - +30.6 ps (fast)
      - 0
      - +883.7 ps, +42.0 ps
+   * - ``kun_ckpt_mirror``, per corner
+     - 40
+     - 12,756
+     - 1,614 um^2, 44.0%
+     - +51.3 ps (slow)
+     - +37.7 ps (fast)
+     - 0
+     - +849.5 ps, +35.7 ps
 
 The ``kun_policy`` row is a second layout of the unit, run on the current RTL
 with the per-corner report. It gives the cell count, area, setup slack and
@@ -647,7 +655,15 @@ interrupt synchronizers, reset by the reset synchronizer's register.
 
 ``kun_control`` was run whole on the final RTL with ``NUM_CORES=3`` beside
 three other layouts. It took 1 hour 30 minutes, of which detailed routing
-took 65 minutes, in at most 6.2 GB.
+took 65 minutes, in at most 6.2 GB. ``kun_ckpt_mirror`` took 45 minutes with
+``NUM_CORES=3`` (detailed routing 28 minutes) in at most 4.5 GB, after a
+first run was stopped at the start of detailed routing for memory.
+
+The first shadow array slice (bits 0 to 23, ``SHADOW_CSRS=3``,
+``CORE_UTILIZATION=40``) was placed and routed globally with +499.8 ps of
+setup and hold met (21,602 cells). Its detailed routing was stopped in the
+first pass with 10,892 violations at four fifths of the work, to free the
+machine for the session's last CI run.
 
 ``kun_ingress`` has no finished layout. Its first run on the current RTL
 (``CORE_UTILIZATION=15``, ``NUM_CORES=3``) placed the unit and built both
@@ -1070,7 +1086,8 @@ own logic of ``kun_dcls_top``.
      - Finished, no violation
    * - ``kun_shadow_array``
      - Three slices, ``SHADOW_CSRS=3``
-     - Not started
+     - First slice stopped in detailed routing (section 5), the other two
+       not started
    * - ``kun_ingress``
      - Whole, ``CORE_UTILIZATION=15``, then ``SHADOW_CSRS=3`` at 12
      - Missed after two runs: setup -246.1 ps and -247.0 ps after global
@@ -1102,7 +1119,7 @@ own logic of ``kun_dcls_top``.
      - Stopped in placement
    * - ``kun_ckpt_mirror``
      - Whole, ``CORE_UTILIZATION=40``
-     - Not started
+     - Finished on the final RTL, no violation
 
 The store buffer at 8 entries keeps every part of the unit and its own
 logic in one layout below 50,000 cells, so it replaces the split of the

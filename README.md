@@ -142,9 +142,10 @@ campaigns (`make test-top` and a whole `make test-targets`) have not been
 run on the final RTL. Each such check is listed in `doc/known_issues.rst`
 with its reason and best figure. The testbench memory answers after 40
 cycles in every simulation below. "Final RTL" is the RTL of this repository.
-Rows that name an earlier RTL were run before the device-store drop and the
-stop of io at an escalation (design review, section 6) or before the lockstep
-data-path change, and have not been run again.
+Rows that name an earlier RTL were run before the signature's count-order
+check, the device-store drop and the stop of io at an escalation (design
+review, section 6) or before the lockstep data-path change, and have not been
+run again.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
@@ -164,7 +165,7 @@ data-path change, and have not been run again.
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 30.6 minutes (1,838 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, in the one-graph `make ci` (33 minutes before it) | missed by 38 s (half an hour) | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 459,224 cells, 72,061 um^2, 32 RAM macros, worst setup slack +48.3 ps (the policy's count, listed in the known issues), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 388,440 cells, +220.3 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
-| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast) and `kun_io` (+268.9 ps, +39.6 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` -246.1 ps setup after global routing; `kun_ckpt_banks` hold repair at the buffer limit; `kun_signature`, `kun_bus` and `kun_ckpt_restore` stopped unfinished; `kun_control`, `kun_ckpt_mirror`, the shadow slices, the store buffer and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast), `kun_io` (+268.9 ps, +39.6 ps), `kun_control` (+449.2 ps, +30.6 ps) and `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` missed after two runs (setup -246.1 ps and -247.0 ps after global routing); `kun_ckpt_banks` hold repair at the buffer limit; the store buffer (whole at 8 entries) +64.8 ps with hold met after global routing, stopped in detailed routing; `kun_bus` stopped at detailed routing for memory; the first shadow array slice (3 CSRs) +499.8 ps with hold met after global routing, stopped in detailed routing; `kun_signature` not run on the final RTL; `kun_ckpt_restore` and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
 | Gate-level rollback against Spike | passes | passes within the 3,000-cycle limit at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the final RTL, recovery 60 cycles; the full-size netlist is not simulated | met | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 
