@@ -771,8 +771,9 @@ defaults, and the cells are those of ``make synth UNIT=<module>
 SIZES="..."`` of the current RTL. ``CORE_UTILIZATION`` is lowered below the
 default of 40 where the core would otherwise leave a port bit less than about
 0.11 um of its perimeter, the pin spacing of the ``kun_ingress`` layout. These
-values are estimates from the synthesized area. Of these layouts only
-``kun_ckpt_banks`` has been run (section 5).
+values are estimates from the synthesized area. Of these layouts
+``kun_ckpt_banks``, ``kun_ckpt_mirror`` and the first shadow slice have been
+run (section 5).
 
 ``kun_ckpt_banks`` holds the check bits of each undo RAM in a
 ``fakeram7_256x32`` macro (section 1). Its 32 macros are 16
