@@ -477,11 +477,13 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Above the half-hour aim by 38 s. The final ``.ci/run``, from a fresh
-       clone with an empty ``HOME`` on the 8-core machine with nothing else
-       running, took 1,838 s and passed. The top-level models were ready
-       7.5 minutes into the run, and the top-level runs then took about 25
-       minutes, so they are the tail of the run.
+     - Within the half-hour aim and above the ten-minute aim. The final
+       ``.ci/run``, from a fresh clone with an empty ``HOME`` on the 8-core
+       machine with nothing else running, took 1,485 s and passed. The
+       top-level runs are its tail (24.5 minutes with the model builds).
+       The split-mode latency run of the atomics and lock programs and the
+       memcpy run with B responses 200 cycles late were moved to
+       ``make test-top`` for it.
 
 4 Cover Points Not Reached
 ==========================

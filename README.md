@@ -156,13 +156,13 @@ run again.
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in the 31 error-free mode 2 runs of the final `.ci/run` (lowest: store_loop at skew 1, full rate) | met | `make test` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run, earlier RTL | met on the earlier RTL | `make test-targets` |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
-| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,777 of 3,784), 99.4% of branches (1,311 of 1,319), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
 | Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run of the final `.ci/run` or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` is reached only by `make test-top`, not run on the final RTL) | met, with two points listed | `make test`, `make test-top` |
-| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,093 s, checkpoint stack and restore target (740 s), split carries, the store-buffer cover, and the checkpoint cover in two tasks (498 s and 669 s) | met | `make formal-ci` (every run of `make formal`) |
+| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,022 s, checkpoint stack and restore target (635 s), split carries, the store-buffer cover, and the checkpoint cover in two tasks (419 s and 572 s) | met | `make formal-ci` (every run of `make formal`) |
 | Murphi models | no error, each run within five minutes | six runs, no error, on the loaded machine: `kun_rollback_safety_irq` 151 s, `kun_rollback_safety_mode` 29 s, `kun_rollback_live_irq` 279 s, `kun_rollback_live_mode` 40 s, `kun_rollback_retry` 70 s and `kun_store_gate` 188 s (two earlier tries stopped `kun_rollback_live_irq` at the 300 s limit under a heavier load) | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
 | Unit and top-level tests | pass | 124 unit tests and 280 top-level tests pass in the final `.ci/run`, and 2 are expected failures (store_loop with backpressure) | met | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 30.6 minutes (1,838 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, in the one-graph `make ci` (33 minutes before it) | missed by 38 s (half an hour) | `.ci/run` (`make ci JOBS=8`) |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 24.8 minutes (1,485 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 459,224 cells, 72,061 um^2, 32 RAM macros, worst setup slack +48.3 ps (the policy's count, listed in the known issues), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 388,440 cells, +220.3 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast), `kun_io` (+268.9 ps, +39.6 ps), `kun_control` (+449.2 ps, +30.6 ps) and `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` missed after two runs (setup -246.1 ps and -247.0 ps after global routing); `kun_ckpt_banks` hold repair at the buffer limit; the store buffer (whole at 8 entries) +64.8 ps with hold met after global routing, stopped in detailed routing; `kun_bus` stopped at detailed routing for memory; the first shadow array slice (3 CSRs) +499.8 ps with hold met after global routing, stopped in detailed routing; `kun_signature` not run on the final RTL; `kun_ckpt_restore` and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
