@@ -451,6 +451,30 @@ section 2.12 lists the others. The table lists them by feature.
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
        error beats to both cores, cause 13 logged without escalation
      - Exists
+   * - Error log and its clears
+     - ErrorLogClears: four store write errors in split mode, two from each
+       core, at addresses with bits above 31 set. ERR_INFO and ERR_ADDR keep
+       the first error since reset or ERR_CLR, BUS_ERR_ADDR the latest, and
+       ERR_COUNT counts each. ERR_CLR, BUSERR_CLR and CNT_CLR each clear
+       only their own registers, and a CTRL write without byte 0 strobed
+       clears nothing.
+     - Exists, passes
+   * - Comparator self-test without a fault
+     - SelfTestSplit: two self-tests in split mode while both cores fetch,
+       with the checking clock opened for them (CNT_GATED). SelfTestLive:
+       two self-tests during the stores program in mode 1 and in mode 2,
+       which runs as in LockProgram. Each self-test ends without
+       SELFTEST_FAIL, error or escalation.
+     - Exists, passes
+   * - Registers after an escalation
+     - EscalationHold: core 1 withholds the invalidate acknowledge of a
+       lockstep entry at START or on a change from split mode, so the
+       block escalates with cause 11. MODE_BUSY falls, RUNNING shows
+       whether the cores had been released, MODE and SKEW writes only
+       store their value, START is ignored, ERR_CLR and CNT_CLR leave
+       ESCALATED and the fault pair, and a reset clears the escalation.
+     - Exists. The change from split mode at skew 4 fails on the design and
+       is an expected failure (Known Issues, section 2).
    * - Atomics without an exclusive monitor in lockstep
      - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
        in a plain write
@@ -1407,11 +1431,11 @@ on any failing test. The targets and what they run are given in the table.
      - Every unit test in ``dv/unit``, 123 tests
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 280 tests, and
+     - Every top-level test not marked ``full``, 289 tests, and
        the cover-point merge of those runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 394 tests, and the cover-point merge
+     - Every top-level test, 405 tests, and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4, at full rate and

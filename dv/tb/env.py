@@ -118,7 +118,8 @@ class IdleCore(uvm_component):
     an inv_ack pulse and records every restore-port event. After a resume
     it can fetch a list of lines, up to four at a time, from the first
     cycle on, to check that the port accepts requests at once. With
-    acknowledge cleared it never raises halt_ack again once it falls.
+    acknowledge cleared it never raises halt_ack again once it falls, and
+    with invalidate cleared it never answers inv_req.
     """
 
     def build_phase(self):
@@ -126,6 +127,7 @@ class IdleCore(uvm_component):
         self.core = self.index
         self.fetch_lines = []
         self.acknowledge = True
+        self.invalidate = True
         self.clear()
 
     def clear(self):
@@ -175,7 +177,7 @@ class IdleCore(uvm_component):
                 continue
             fields = kt.RESTORE.unpack(int(word))
             halt = fields["halt_req"]
-            inv_ack.value = fields["inv_req"]
+            inv_ack.value = fields["inv_req"] if self.invalidate else 0
             if fields["pc_load"]:
                 self.pc = fields["pc"]
             if fields["pc_load"] or fields["inv_req"] or any(w["valid"] for w in fields["wr"]) \

@@ -686,22 +686,26 @@ class StallModel:
         if s.apb_write:
             if s.apb_error:
                 return
+            # MODE and CTRL sit in byte 0, which an unstrobed write leaves alone
+            wdata = s.apb_wdata & strb_mask(s.apb_strb)
             if 0x080 <= addr < 0x100:
                 key = ((addr - 0x080) // 16, (addr & 0xF) // 4)
                 mask = strb_mask(s.apb_strb)
                 old = self.devices.get(key, 0)
                 self.devices[key] = (old & ~mask) | (s.apb_wdata & mask)
             elif addr == REG_MODE:
-                value = s.apb_wdata & 0x3
+                if not s.apb_strb & 1:
+                    return
+                value = wdata & 0x3
                 if not self.started:
                     self.mode_reg = value
                 elif self.window is None:
                     self.open_window(self.mode, value)
             elif addr == REG_CTRL:
-                if s.apb_wdata & CTRL_START and not self.started:
+                if wdata & CTRL_START and not self.started:
                     self.started = True
                     self.open_window(None, self.mode_reg)
-                if s.apb_wdata & CTRL_CNT_CLR:
+                if wdata & CTRL_CNT_CLR:
                     self.clear()
             return
         if addr == REG_STATUS:
