@@ -13,8 +13,7 @@ cores. It runs the cores split or in delayed lockstep with a skew of 1 to 4
 cycles, checks each epoch with a retirement signature and field-wise request
 comparison, gates stores until their epoch verifies, and in rollback mode
 restores both cores to the last verified checkpoint after a transient mismatch.
-Split mode and detection-only lockstep are built. The rollback sequence is not
-built yet.
+All three modes are built: split, detection-only lockstep and rollback.
 
 The documents are listed in the table.
 

@@ -103,6 +103,134 @@ expect, or from a review finding that is still open.
        fold matrices and the shadow's code word). Every type in a unit
        package carries the ``kun_<unit>_`` prefix of its package.
 
+A design review read every RTL file of the block against the Units document
+and the Interface specification. Its findings that were fixed are in the
+Design Review document. The table lists those left open, each from reading
+the code unless it says otherwise. None has a failing test.
+
+.. list-table:: Review findings left open
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Finding
+     - State and reason
+   * - STORE_THRESH lowered in an open epoch
+     - The store hold of ``kun_policy`` uses the smaller of the live
+       STORE_THRESH and the open epoch's copy, while the threshold boundary
+       uses the copy fixed when the epoch opened (Interface, section 5.9).
+       Lowered mid-epoch, the hold stops taking stores at the new St while
+       the boundary still waits for the old St in retired stores, so the
+       epoch ends only on its STORE_AGE trigger, up to 65,535 cycles later.
+       It is a stall once per such write, not a hang. Holding on the epoch's
+       copy alone is the fix; it lies on the policy's tightest path and was
+       not made.
+   * - No time limit on the restore walk
+     - The rollback sequencer waits in the restore without a limit for every
+       dirty undo bank to wake and for ``restore_done``. A bank whose power
+       switch never reports would leave both cores halted. The banks are
+       the flop or macro models of ``kun_sram``, which always wake in 8
+       cycles, so only a hardware fault outside the model reaches it. An
+       ACK_TIMEOUT count in the restore state with its own escalation cause
+       is the fix.
+   * - Unit outputs on the checking clock read on the free-running clock
+     - The error reports of the compare, signature, shadow, io, checkpoint
+       and store buffer, and ``ecc_corrected_o`` of the shadow, hold their
+       last value while the checking clock is gated in split mode, and
+       ``kun_control`` reads them on ``clk_i``. The enable is registered, so
+       the gated units see one edge in the first split cycle, and a strobe
+       raised on that edge would stay high through split mode, counting in
+       ERR_COUNT or CNT_ECC in every cycle. Only a correctable upset found
+       by the shadow scrub in that one cycle raises one. Qualifying those
+       strobes with a registered copy of the enable in the top level is the
+       fix.
+   * - Retired stores with a trap
+     - The policy counts a store on every final record with ``store`` set,
+       trapping records included, while the store buffer and compare count
+       stores presented on the data port. A core model that set ``store``
+       on a faulting store would make the boundary's store count run ahead
+       of the taken count, and epochs would stop verifying. The testbench's
+       core model sets ``store`` only on a store that made its access, and
+       the Interface specification, section 3.2, does not state the rule.
+   * - Load taken in the detection cycle
+     - ``ld_ready_o`` of the store-buffer lookup is not qualified by its
+       flush or read stop, while its accept is, so a load handed over in
+       the cycle of a detection, or after an escalation, is dropped without
+       a slot or a response. Each such case is followed by a halt without
+       drain, so no core waits for the load. An assertion or the qualified
+       ready is the fix.
+   * - Escalation in the last cycle of a mode 2 exit
+     - The sequencer cannot roll back in SEQ_EXIT_LOAD, so a mismatch in
+       that one cycle escalates, while the Interface specification, section
+       5.8, says a mismatch during a mode 2 exit starts a rollback.
+   * - FENCE ordering of device stores in split mode
+     - In lockstep a FENCE waits for every older store when ``pred.w`` or
+       ``pred.o`` is set, and in split mode only for ``pred.w`` or a
+       FENCE.I, so a split-mode ``fence o,i`` does not wait for an older
+       device store's write response. The Interface specification, section
+       9.1, names ``pred.w`` only.
+   * - LR/SC in split mode without an exclusive monitor
+     - Each AXI set keeps its own reservation. When the slave answers an LR
+       with OKAY, as one without an exclusive monitor does, a store of the
+       other core to the reserved address does not clear it, and the SC
+       succeeds. Atomicity across the two split cores then depends on the
+       interconnect.
+   * - Self-test under continuous traffic
+     - The compare injects self-test steps in idle cycles only, so a lockstep
+       stream without an idle cycle keeps SELFTEST_BUSY set with no limit
+       and no report.
+   * - Halt acknowledge into the port readies
+     - ``core<N>_halt_ack_i`` reaches the same core's request readies and
+       response valids in ``kun_ingress`` with no register between them. A
+       core that forms its acknowledge from one of those signals would
+       close a combinational loop. The Interface specification, section 3.6,
+       does not require the acknowledge to come from a register.
+   * - Error log contents of some causes
+     - The Interface specification, section 7.6, does not say what ERR_ADDR
+       and the epoch field hold for causes 1, 2 and 9. Compare errors log
+       epoch 0, and shadow ECC errors log the epoch of the last record
+       written, which after a restore need not be the poisoned entry's.
+   * - Deep combinational paths
+     - Read, not timed: in ``kun_ingress`` the queue head, the eight device
+       range compares, the route and the store-buffer and io readies back
+       to the queue pop form one path, and in ``kun_bus_split`` the sixteen
+       same-word compares of the write table, the hazard and the load
+       handshake back to the read queue. The second store's join of the
+       drain (``kun_sb_drain``) follows the first through a 34-bit compare.
+       The policy's store hold chains a minimum on ``cfg_i``, a 32-bit add
+       and two subtracts, +124.6 ps in an earlier synthesis (physical
+       design, section 3).
+   * - Code kept for checks only
+     - ``issued_q`` (64 flops) and the 32-bit ``corrected_count_q`` of
+       ``kun_store_buffer`` are read only by assertions and by the
+       testbench, and are synthesized. Wide data registers of the compare,
+       the ingress record format and the signature delay line take the
+       asynchronous reset that only their valid bits need, which loads the
+       reset tree.
+   * - Style points
+     - ``verible-verilog-format --verify`` fails on ``kun_bus_lane_extract``,
+       ``kun_bus_read``, ``kun_sb_lookup`` and ``kun_policy``, and no make
+       target checks formatting. A few lines exceed 100 characters. Some
+       widths are literals rather than named (the compare's field-diff
+       masks, the ingress format's destination index, the atomic engine's
+       lane pick, register fields of ``kun_control_regs``, the size masks of
+       ``kun_pkg``, the lookup's lane pick and the drain's word index).
+       ``kun_sb_wait`` has a cover and no assertion. ``kun_dcls_top`` is
+       1,045 lines, most of them ports and instances. ``kun_io`` keeps
+       ``cfg_i`` and ``req_device_i`` and ``kun_control`` keeps ``skew_i``
+       unread, and the waiver's reason for ``cfg_i`` of io names a check io
+       does not have. ``rtl/ingress/kun_ingress.f`` leaves out the device
+       matcher it uses, which its unit test adds.
+   * - Policy epoch numbering and the checkpoint's slot count
+     - ``kun_policy`` numbers epochs modulo eight, while ``kun_checkpoint``
+       wraps at its ``SLOTS`` parameter. The top level always builds eight
+       slots; only the formal harness builds four, with its own epoch
+       source.
+   * - Restore busy flag
+     - ``busy_o`` of ``kun_ckpt_restore`` looks at the valid flags of lane 0
+       only. When lane 0's last word is dropped as uncorrectable, busy falls
+       while lane 1 may still write. That error escalates and freezes the
+       checkpoint, so no commit follows.
+
 2 Failing and Expected-to-Fail Tests
 ====================================
 

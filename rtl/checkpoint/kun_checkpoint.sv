@@ -690,8 +690,8 @@ module kun_checkpoint
 
   `KUN_COVER(commit_with_boundary, commit && allocate, clk_i, rst_ni)
 
-  // Target, restore and verification order. The stack proof in
-  // dv/unit/checkpoint/formal holds the same properties.
+  // Target, restore and verification order. The checkpoint stack proof
+  // (Verification Plan, section 6) holds the same properties.
   `KUN_ASSERT(
       target_after_last_verified,
       (running_q && last_verified_valid_q) |-> (!free_vec[head_q] && (target_o.epoch == next_epoch(

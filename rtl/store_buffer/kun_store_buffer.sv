@@ -609,8 +609,8 @@ module kun_store_buffer
   `undef KUN_SB_PROVE
 `endif
 
-  // Store gate, drain order and squash. The gate proof in dv/formal holds
-  // the same properties against a reference model.
+  // Store gate, drain order and squash. The store-gate proof (Verification
+  // Plan, section 6) holds the same properties against a reference model.
   logic [DEPTH-1:0] freed;
   logic [DEPTH-1:0] live_run;
 

@@ -48,9 +48,10 @@ The table gives each feature and its state in this repository.
 | Lockstep with rollback: halt, quiesce, squash of unverified stores, parallel restore from the undo banks with SEC-DED, counter mirrors for minstret and mcycle, resume with the skew, forced post-rollback boundary, retry counting and escalation, device replay, interrupt hold, the bank of every free slot kept in retention, no AXI read issued after detection, switch between the lockstep modes at a boundary | Built, tested at the top level at skews 1 to 4 |
 | Scan test mode input that holds the checking clock gate open | Built, tested at the top level with the input high from reset (scan shift not simulated) |
 
-The interface is specified in `doc/interface.rst`, the design in
-`doc/architecture.rst` and `doc/units.rst`, the protocol models in
-`doc/model_checking.rst`, and the open items in `doc/known_issues.rst`.
+The documents are in `doc/`: the Interface specification, the Architecture
+and Units documents for the design, Model Checking for the protocol models,
+Physical Design, the Verification Plan, the Design Review, and Known Issues
+for the open items.
 
 ## Repository
 
@@ -89,14 +90,14 @@ run compile the Verilator runtime library.
 
 `make test` is the per-landing set: every unit test and every top-level test
 not marked `full`, the last two of which merge the cover points of the
-session's runs. The tests marked `full` are the long sweeps and the lock
+runs of the same pytest run. The tests marked `full` are the long sweeps and the lock
 program in split mode, and they run in `make test-top` and in the sweep
 targets below. A per-landing run lists them at its end and in
 `build/top/full_only.txt`, and section 2.12 of the verification plan gives
 each one with its reason. `JOBS` (4 by default) sets
 the simulations, unit test workers and mutants run at once. Every top-level
 run writes its simulated cycles, wall time and CPU time to `timing.json` in its
-run folder, and each session writes them, with the time of the top-level
+run folder, and each pytest run writes them, with the time of the top-level
 build, to `build/top/timing.txt`. Every unit and top-level model is built
 with Verilator line coverage, and every run writes its coverage file into its
 own folder for `make coverage`.
@@ -115,7 +116,7 @@ The table lists the make targets.
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), side by side; `make test-top-landing` builds them itself |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
 | `make test-top` | Every top-level test, 405 tests, with the cover-point merge of every mode, outside CI |
-| `make test-targets` | Every team program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (139 runs), outside CI; `make test` runs 41 of them, five of the full-rate runs among them |
+| `make test-targets` | Every test program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (139 runs), outside CI; `make test` runs 41 of them, five of the full-rate runs among them |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests, outside CI; `make test` runs eight programs, one skew each |
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
@@ -123,7 +124,7 @@ The table lists the make targets.
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, the checkpoint cover in two tasks; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
 | `make formal-ci` | Every run of `make formal`, the two checkpoint cover tasks among them; part of `make ci` |
-| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about 40 minutes) |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about an hour for the whole design) |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports |
 | `make pnr-corners` | Times a finished layout of `UNIT` in `PNR_BUILD` at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
 | `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing report or figure, or a per-corner report of another run, fails it |
