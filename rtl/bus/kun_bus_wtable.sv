@@ -33,6 +33,8 @@ module kun_bus_wtable
   localparam int unsigned DEPTH = AXI_OUTSTANDING;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned OUT_CNT_W = $clog2(DEPTH + 1);
+  localparam bit POW2 = DEPTH == 2 ** PTR_W;
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
   kun_wr_burst_t [    DEPTH-1:0] entry_q;
   logic          [    DEPTH-1:0] valid_q;
@@ -54,7 +56,7 @@ module kun_bus_wtable
   // Push, issue and pop
   // ---------------------------------------------------------------------------
 
-  // A write held by the atomic engine takes one of the 16 places
+  // A write held by the atomic engine takes one of the places
   assign limit = reserve_i ? OUT_CNT_W'(DEPTH - 1) : OUT_CNT_W'(DEPTH);
   // No push is taken before the first cycle after reset
   assign push_ready_o = live_q && (count_q < limit);
@@ -102,14 +104,16 @@ module kun_bus_wtable
       valid_q    <= valid_d;
       count_q    <= count_d;
       unissued_q <= unissued_d;
+      // The pointers wrap after entry DEPTH - 1. At a power-of-two depth the
+      // compare is constant false and the plain increment wraps by itself.
       if (push) begin
-        tail_q <= tail_q + 1'b1;
+        tail_q <= (!POW2 && (tail_q == LAST)) ? '0 : tail_q + 1'b1;
       end
       if (issue) begin
-        issue_q <= issue_q + 1'b1;
+        issue_q <= (!POW2 && (issue_q == LAST)) ? '0 : issue_q + 1'b1;
       end
       if (pop_i) begin
-        head_q <= head_q + 1'b1;
+        head_q <= (!POW2 && (head_q == LAST)) ? '0 : head_q + 1'b1;
       end
     end
   end
@@ -139,6 +143,10 @@ module kun_bus_wtable
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(count_bounded, count_q <= OUT_CNT_W'(DEPTH), clk_i, rst_ni)
+
+  `KUN_ASSERT(pointers_in_range,
+              (32'(tail_q) < DEPTH) && (32'(issue_q) < DEPTH) && (32'(head_q) < DEPTH), clk_i,
+              rst_ni)
 
   `KUN_ASSERT(issued_before_popped, unissued_q <= count_q, clk_i, rst_ni)
 
