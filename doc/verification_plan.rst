@@ -335,7 +335,10 @@ one of them runs in CI. The table lists them.
        device fetch, reset, and a run against the cocotbext-axi RAM. Directed
        cases cover the reservation across a mode change, zero data with an
        error, a FENCE with and without pred.w, a write error and a refusal
-       around a mode change, and the payloads during reset.
+       around a mode change, and the payloads during reset. Lockstep bursts
+       and split stores go round the write table three times, and every AW
+       is checked in order, with the W beats of each burst. The set runs at
+       ``AXI_OUTSTANDING`` of 16 and of 12.
      - Exists
    * - ``control``
      - Every register against the C header, unmapped and read-only

@@ -3,6 +3,7 @@
 # Core-side drivers, checkers and reference model
 # =============================================================================
 
+import os
 import random
 
 import cocotb
@@ -19,7 +20,7 @@ from bus_types import (AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU,
                        cfg_with_devices)
 
 MASK64 = (1 << 64) - 1
-AXI_OUTSTANDING = 16
+AXI_OUTSTANDING = int(os.environ.get("AXI_OUTSTANDING", "16"))
 NEEDS_RSP = (DOP_LOAD, DOP_AMO, DOP_LR, DOP_SC, DOP_FENCE, DOP_FENCE_I)
 
 

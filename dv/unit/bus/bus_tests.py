@@ -9,8 +9,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from axi_model import Memory
-from bus_env import (BusEnv, FetchDriver, LockDriver, SplitDriver, make_burst,
-                     random_access)
+from bus_env import (AXI_OUTSTANDING, BusEnv, FetchDriver, LockDriver, SplitDriver,
+                     make_burst, random_access)
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
                        DOP_SC, DOP_STORE, FREQ, LD_REQ, LD_RSP, MODE_DETECT, MODE_ROLLBACK,
@@ -113,15 +113,16 @@ async def fetch_bursts_errors_and_limit(dut):
         drv.start()
     await env.wait_until(lambda: all(d.lines_done == 40 for d in drivers), 20000, "fetch lines")
 
-    # Sixteen lines in flight on set 0 with a slow slave
+    # Every line allowed in flight on set 0 with a slow slave
     env.set_backpressure(1.0, 0.0)
     env.set_latency((80, 90), (2, 6))
     drivers[0].gap_prob = 0.0
     drivers[0].queue.extend(FETCH_BASE[0] + 64 * i for i in range(24))
     await env.wait_until(lambda: drivers[0].lines_done == 64, 20000, "slow fetch lines")
-    env.check(env.slaves["m0f_axi"].max_reads_out == 16,
+    env.check(env.slaves["m0f_axi"].max_reads_out == AXI_OUTSTANDING,
               f"fetch outstanding peak {env.slaves['m0f_axi'].max_reads_out}")
-    env.check(drivers[0].ready_low_seen, "fetch ready never dropped at 16 outstanding")
+    env.check(drivers[0].ready_low_seen,
+              f"fetch ready never dropped at {AXI_OUTSTANDING} outstanding")
 
     # Lockstep: set 0 fetches, set 1 is refused
     env.set_latency((2, 6), (2, 6))
@@ -287,7 +288,7 @@ async def split_outstanding_limits(dut):
     for i in range(12):
         drv.queue.append({"op": DOP_LOAD, "addr": base + 0x100 + 8 * i, "size": 3})
     await wait_idle(env, [drv])
-    env.check(slave.max_writes_out == 16, f"write peak {slave.max_writes_out}")
+    env.check(slave.max_writes_out == AXI_OUTSTANDING, f"write peak {slave.max_writes_out}")
     env.check(slave.max_reads_out == 8, f"read peak {slave.max_reads_out}")
     compare_memory(env, [(base, 0x200)])
     finish(env)
@@ -444,19 +445,96 @@ async def lockstep_sources(dut):
     for name in ("m1d_axi", "m1f_axi"):
         env.check(not env.slaves[name].ar_log, f"{name} read in lockstep")
     env.check(not env.slaves["m1d_axi"].aw_log, "set 1 wrote in lockstep")
-    env.check(slave.max_writes_out <= 16, "write peak over 16")
+    env.check(slave.max_writes_out <= AXI_OUTSTANDING, f"write peak {slave.max_writes_out}")
 
-    # Sixteen bursts outstanding
+    # Every burst allowed outstanding
     env.set_backpressure(1.0, 0.0)
     env.set_latency((2, 4), (80, 90))
     slave.max_writes_out = 0
     for i in range(24):
         drv.bursts.append(make_burst(rng, LOCK_WRITE_BASE + 64 * (i % 8), i))
     await wait_idle(env, [drv], 20000)
-    env.check(slave.max_writes_out == 16, f"lockstep write peak {slave.max_writes_out}")
+    env.check(slave.max_writes_out == AXI_OUTSTANDING,
+              f"lockstep write peak {slave.max_writes_out}")
     env.check(env.hold_cycles and env.limit_cycles,
               f"drain hold flags never set: {env.hold_cycles} and {env.limit_cycles} cycles")
     compare_memory(env, [(LOCK_WRITE_BASE, 512)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Write table wrap
+# -----------------------------------------------------------------------------
+
+def check_plain_writes(env, slave, expected, tag):
+    """Plain AWs of the slave, in order, against (addr, len, size, beats)."""
+    plain = [rec for rec in slave.aw_log if rec["id"] == 0]
+    env.check(len(plain) == len(expected), f"{tag}: {len(plain)} plain AWs, "
+              f"expected {len(expected)}")
+    for n, (rec, (addr, length, size, beats)) in enumerate(zip(plain, expected)):
+        env.check((rec["addr"], rec["len"], rec["size"]) == (addr, length, size),
+                  f"{tag}: AW {n} {rec['addr']:#x} len {rec['len']} size {rec['size']}, "
+                  f"expected {addr:#x} len {length} size {size}")
+        if beats is not None:
+            env.check(rec.get("beats") == beats, f"{tag}: W beats of write {n}")
+
+
+@cocotb.test()
+async def write_table_wraps(dut):
+    """Set 0's writes go round its write table at least three times in each
+    of three phases: lockstep bursts with B held back, so the table stays
+    full, lockstep bursts with random backpressure, and split stores with B
+    held back. Every plain AW carries the address, length and size of the
+    write taken in the same place in order, with that write's W beats."""
+    env = BusEnv(dut, seed=131)
+    env.set_latency((2, 4), (40, 50))
+    dut.mode_i.value = MODE_ROLLBACK
+    await env.start()
+    rng = env.rng
+    slave = env.slaves["m0d_axi"]
+    count = 3 * AXI_OUTSTANDING + 5
+    blocks = 32
+
+    # Lockstep, table full
+    drv = LockDriver(env)
+    drv.start()
+    bursts = [make_burst(rng, LOCK_WRITE_BASE + 64 * (i % blocks), i) for i in range(count)]
+    drv.bursts.extend(bursts)
+    await wait_idle(env, [drv], 20000)
+    env.check(slave.max_writes_out == AXI_OUTSTANDING, f"write peak {slave.max_writes_out}")
+
+    # Lockstep, random backpressure
+    env.set_backpressure(0.5, 0.3)
+    env.set_latency((2, 4), (1, 12))
+    more = [make_burst(rng, LOCK_WRITE_BASE + 64 * (i % blocks), i) for i in range(count)]
+    drv.bursts.extend(more)
+    await wait_idle(env, [drv], 20000)
+    env.check(drv.done_count == 2 * count, f"wr_done count {drv.done_count}")
+    check_plain_writes(env, slave,
+                       [(b["addr"], b["beats_m1"], b["size"], b["beats"]) for b in bursts + more],
+                       "lockstep")
+    compare_memory(env, [(LOCK_WRITE_BASE, 64 * blocks)])
+
+    # Split stores, table full
+    dut.mode_i.value = MODE_SPLIT
+    env.set_backpressure(1.0, 0.0)
+    env.set_latency((2, 4), (40, 50))
+    await ClockCycles(dut.clk_i, 4)
+    slave.aw_log.clear()
+    slave.max_writes_out = 0
+    split = SplitDriver(env, 0)
+    split.start()
+    base = DATA_BASE[0] + 0x800
+    stores = []
+    for i in range(count):
+        addr, size = random_access(rng, base, 0x100)
+        split.queue.append({"op": DOP_STORE, "addr": addr, "size": size,
+                            "data": rng.getrandbits(64)})
+        stores.append((addr, 0, size, None))
+    await wait_idle(env, [split], 20000)
+    env.check(slave.max_writes_out == AXI_OUTSTANDING, f"split write peak {slave.max_writes_out}")
+    check_plain_writes(env, slave, stores, "split")
+    compare_memory(env, [(base, 0x100)])
     finish(env)
 
 

@@ -5,7 +5,9 @@
 
 module kun_bus_tb
   import kun_pkg::*;
-(
+#(
+    parameter int unsigned AXI_OUTSTANDING = AXI_MAX_OUTSTAND
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  kun_cfg_t                       cfg_i,
@@ -149,7 +151,9 @@ module kun_bus_tb
     output logic                           m1d_axi_rready
 );
 
-  kun_bus u_dut (
+  kun_bus #(
+      .AXI_OUTSTANDING(AXI_OUTSTANDING)
+  ) u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),

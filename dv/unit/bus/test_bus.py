@@ -5,11 +5,15 @@
 
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "bus"
+
+# The shipped size and one that is not a power of two
+OUTSTANDING = [16, 12]
 
 
 def sources():
@@ -24,13 +28,20 @@ def sources():
     return files
 
 
-def test_bus():
+def build_dir(outstanding):
+    return BUILD if outstanding == 16 else BUILD.with_name(f"bus_out{outstanding}")
+
+
+@pytest.mark.parametrize("outstanding", OUTSTANDING, ids=[f"out{n}" for n in OUTSTANDING])
+def test_bus(outstanding):
+    build = build_dir(outstanding)
     runner = get_runner("verilator")
     runner.build(
         sources=sources(),
         includes=[ROOT / "rtl" / "lib"],
         hdl_toplevel="kun_bus_tb",
-        build_dir=BUILD,
+        parameters={"AXI_OUTSTANDING": outstanding},
+        build_dir=build,
         build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
                     "-O2"],
         always=True,
@@ -39,12 +50,13 @@ def test_bus():
         hdl_toplevel="kun_bus_tb",
         test_module="bus_tests",
         test_dir=HERE,
-        build_dir=BUILD,
+        build_dir=build,
         seed=1,
-        results_xml=str(BUILD / "results.xml"),
-        extra_env={"PYTHONPATH": str(HERE)},
+        results_xml=str(build / "results.xml"),
+        extra_env={"PYTHONPATH": str(HERE), "AXI_OUTSTANDING": str(outstanding)},
     )
 
 
 if __name__ == "__main__":
-    test_bus()
+    for size in OUTSTANDING:
+        test_bus(size)
