@@ -131,6 +131,8 @@ goes to set 0, no response reaches either core (responses already in the
 trailing delay line included), and the compare feeds carry no request. Both
 ready flags toward the leading core are low until it acknowledges the halt,
 and from then on a request it still presents is taken and discarded. A
+discarded request enters neither the request queue nor the leading request
+line, so none of them reaches the compare unit after the resume. A
 trailing-core request taken while that core acknowledges a halt is not
 compared. The readies still enter
 the trailing delay line, so the trailing core stops taking requests at the

@@ -290,7 +290,10 @@ one of them runs in CI. The table lists them.
      - Exists
    * - ``ingress``
      - Lockstep routing and skew lines at every skew, trailing requests kept
-       local, split routing, flush, reset and the first cycle after it
+       local, split routing, flush, reset and the first cycle after it, a
+       rollback window under traffic, and a fetch and a data request held
+       through the leading core's halt at skews 1 and 4 that never reach the
+       compare feeds after the resume
      - Exists
    * - ``shadow``
      - Undo writes against a model, a boundary between dependent lanes,

@@ -282,7 +282,12 @@ module kun_ingress
   logic                   trail_dreq_accept;
   logic                   trail_fetch_accept;
 
-  assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && lead_fetch_ready;
+  // A fetch discarded during a halt stays out of the line, as a discarded data
+  // request does. The line is flushed with the squash, well before the resume,
+  // so a discard written after the flush would reach the comparator with no
+  // trailing counterpart once rollback_i falls.
+  assign lead_fetch_accept = lockstep && core_freq_valid_i[LEAD] && fetch_ready_i[LEAD] &&
+      ports_live_q && !rollback_i;
   assign lead_seen = '{
           dreq_valid: lead_accept,
           dreq: core_dreq_i[LEAD],
@@ -517,6 +522,8 @@ module kun_ingress
   `KUN_ASSERT(discard_only_when_acknowledged,
               (rollback_i && rollback_taken) |-> core_halt_ack_i[LEAD], clk_i, rst_ni)
   `KUN_ASSERT(no_response_in_rollback, rollback_i |-> !rollback_answers, clk_i, rst_ni)
+  `KUN_ASSERT(discard_not_compared, rollback_i |-> !(lead_seen.dreq_valid || lead_seen.freq_valid),
+              clk_i, rst_ni)
   `KUN_ASSERT(one_stall_cause, $onehot0(stall_d), clk_i, rst_ni)
   `KUN_ASSERT(stall_cause_registered, lead_held |=> (stall_o != '0), clk_i, rst_ni)
 

@@ -10,7 +10,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from tb.kun_types import DOP_AMO, DOP_STORE, DREQ, FREQ  # noqa: E402
+from tb.kun_types import DOP_AMO, DOP_LOAD, DOP_STORE, DREQ, FREQ  # noqa: E402
 from ingress_model import (  # noqa: E402
     DREQ_CORES,
     DRSP,
@@ -36,6 +36,7 @@ from tb_ingress import (  # noqa: E402
     core_dreq_ready,
     core_dreq_valid,
     core_freq_ready,
+    core_freq_valid,
     open_bench,
     port_transfers,
     random_dreq,
@@ -280,3 +281,104 @@ async def stall_causes_by_slot(dut):
         for what, expect, inputs in cases:
             await stall_case(bench, f"mode {mode} {what}", "drain point", expect, **inputs)
         bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Requests held through the halt
+# -----------------------------------------------------------------------------
+
+
+def lead_request_at(cycle, begin, end):
+    """The leading core's fetch and data request in a cycle. Before the
+    rollback it hands over a new pair every other cycle. It keeps one pair
+    valid from detection to its resume, frozen by the halt, and hands over
+    a fresh pair in each of the six cycles from the resume."""
+    if cycle < begin:
+        if cycle % 2:
+            return None, None
+        tag = cycle
+    elif cycle < end:
+        tag = 0x7F
+    elif cycle < end + 6:
+        tag = 0x100 + cycle
+    else:
+        return None, None
+    freq = {"id": tag & 3, "addr": 0x8000_0000 + 64 * (tag & 0x1FF)}
+    dreq = DREQ.unpack(DREQ.pack({"op": DOP_LOAD, "id": tag & 7, "size": 3,
+                                  "addr": 0x8000_4000 + 8 * (tag & 0x1FF), "pc": tag}))
+    return freq, dreq
+
+
+def check_held_through_halt(bench, history, skew, end, what):
+    """No request the leading core presented during its halt reaches the
+    compare feeds after the resume. Each feed carries exactly the requests
+    handed over from the resume on, SKEW cycles later, and the leading and
+    trailing feeds agree cycle by cycle from the resume."""
+    feeds = (("freq", FREQ, accepted_freqs), ("dreq", DREQ, accepted_dreqs))
+    for kind, layout, accepted in feeds:
+        handed = [(t + skew, req) for t, req in accepted(history, 0) if t >= end]
+        seen = [(t, req) for t, req in port_transfers(history, f"cmp_lead_{kind}_valid_o",
+                                                      None, f"cmp_lead_{kind}_o", layout)
+                if t >= end]
+        if handed != seen:
+            bench.error(f"{what} cmp_lead_{kind}: handed over after the resume at "
+                        f"{[t for t, _ in handed]}, compared at {[t for t, _ in seen]}")
+        for t in range(end, len(history)):
+            s = history[t]
+            lead = s[f"cmp_lead_{kind}_valid_o"]
+            trail = s[f"cmp_trail_{kind}_valid_o"]
+            if lead != trail or (lead and layout.unpack(s[f"cmp_lead_{kind}_o"])
+                                 != layout.unpack(s[f"cmp_trail_{kind}_o"])):
+                bench.error(f"{what} cycle {t}: compare {kind} feeds differ after the resume "
+                            f"(leading valid {lead}, trailing valid {trail})")
+                break
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def request_held_through_halt(dut):
+    """A leading core that keeps a fetch and a data request valid from
+    detection through its halt acknowledge until the resume has them taken
+    and discarded, and none of them reaches the comparator after
+    rollback_i falls. The flush comes well before the resume, as the
+    sequencer gives it with the squash."""
+    bench = Bench(dut, SEED + 120)
+    await bench.start_clocks()
+    for skew in (1, 4):
+        mode = MODE_ROLLBACK
+        bench.inputs = {name: 0 for name in INPUTS}
+        bench.inputs.update(cfg_i=make_cfg(mode, skew), mode_i=mode, skew_i=skew,
+                            fetch_ready_i=1, ld_ready_i=1, st_ready_i=1, chk_ready_i=1)
+        await bench.reset()
+        begin = 20
+        ack_at = begin + 2
+        end = begin + 30
+        flush_at = end - 8
+        lead_log = []
+        for cycle in range(end + 6 + 2 * skew + 8):
+            lead_log.append(lead_request_at(cycle, begin, end))
+            freq, dreq = lead_log[cycle]
+            trail_freq, trail_dreq = lead_log[cycle - skew] if cycle >= skew else (None, None)
+            inputs = bench.inputs
+            inputs["core_freq_valid_i"] = (int(freq is not None) |
+                                           (int(trail_freq is not None) << 1))
+            inputs["core_freq_i"] = FREQ_CORES.pack([freq or 0, trail_freq or 0])
+            inputs["core_dreq_valid_i"] = (int(dreq is not None) |
+                                           (int(trail_dreq is not None) << 1))
+            inputs["core_dreq_i"] = DREQ_CORES.pack([dreq or 0, trail_dreq or 0])
+            inputs["rollback_i"] = int(begin <= cycle < end)
+            lead_ack = ack_at <= cycle < end
+            trail_ack = ack_at + skew <= cycle < end + skew
+            inputs["core_halt_ack_i"] = int(lead_ack) | (int(trail_ack) << 1)
+            inputs["flush_i"] = int(cycle == flush_at)
+            await bench.step()
+
+        what = f"skew {skew}"
+        history = bench.history
+        held = sum(1 for t in range(ack_at, end) if core_freq_valid(history[t], 0)
+                   and core_freq_ready(history[t], 0))
+        if held != end - ack_at:
+            bench.error(f"{what}: {held} held fetches taken during the halt, expected "
+                        f"{end - ack_at}")
+        check_held_through_halt(bench, history, skew, end, what)
+        dut._log.info(f"{what}: {held} held fetches discarded during the halt")
+    bench.finish()
