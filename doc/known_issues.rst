@@ -491,6 +491,12 @@ been run or not been met, and what the tests cannot observe.
        entry or undo word to be corrected, written again or freed. An upset
        still present at a later restore is charged to the fault that caused
        that restore.
+   * - A request held through the rollback halt at the top level
+     - Not run. The core model of the top-level tests withdraws a held data
+       request at its halt acknowledge and holds no fetch, so no top-level
+       run keeps a request valid from the acknowledge to the resume, which
+       the ingress unit allows. Only the ingress unit test
+       ``request_held_through_halt`` does, at skews 1 and 4.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
