@@ -52,11 +52,15 @@ values come from the model or from Spike. The table lists its components.
      - Replays a trace into the retirement, data and fetch ports, answers the
        restore port, checks every load value, and can inject a fault into one
        core's records or requests. It retires a store only while fewer than
-       14 retired stores wait to transfer, as the data port allows. Two
+       14 retired stores wait to transfer, as the data port allows. Four
        settings, each used by some runs, present normal loads behind a drain
-       point that the port has taken (``KUN_PAST_DRAIN``), and keep a data
+       point that the port has taken (``KUN_PAST_DRAIN``), keep a data
        request presented through a halt without drain until the acknowledge
-       (``KUN_HOLD_AT_HALT``). A test can name loads that the memory answers
+       (``KUN_HOLD_AT_HALT``), and keep a fetch or a data request presented
+       through such a halt until it is taken or the core resumes
+       (``KUN_FETCH_THROUGH_HALT``, ``KUN_DATA_THROUGH_HALT``). A request
+       taken so is expected to be discarded, and the model then waits for
+       no response to it. A test can name loads that the memory answers
        with a read error although Spike completes them. The model then
        requires ``err`` with zero data and retires the load as Spike did
      - Exists
@@ -1562,10 +1566,11 @@ load average.
 ------------------------
 
 The tests of ``dv/top/test_mode2.py`` reach mode 2 cases that the tests
-above leave out, the acknowledge limit with a held request, and the scan
-test mode. The program ``drain_behind`` runs six rounds of two bursts of 72
-stores, each store in its own 64-byte block so that every B response frees
-one store-buffer entry. Between the bursts it presents AMOs with normal loads
+above leave out, the acknowledge limit with a held request, a request that
+a core keeps presenting through a rollback's halt, and the scan test mode.
+The program ``drain_behind`` runs six rounds of two bursts of 72 stores,
+each store in its own 64-byte block so that every B response frees one
+store-buffer entry. Between the bursts it presents AMOs with normal loads
 behind them, a read-only fence, a device store and load, and a full fence
 followed by two more AMOs. The cases are given in the table. Each runs once,
 on the seed and skew named in the test file.
@@ -1623,12 +1628,33 @@ on the seed and skew named in the test file.
      - The exit's draining halt waits 400 cycles on the leading core's held
        store, more than ACK_TIMEOUT of them with no transaction outstanding.
        Fault pair 01, the exit completes and both programs end as in Spike.
+   * - HeldThroughHalt
+     - ``stores`` with ``KUN_FETCH_THROUGH_HALT`` on both cores at skews 1
+       and 4, and with ``KUN_DATA_THROUGH_HALT`` at skew 2, RETRY_LIMIT 7,
+       and the fetch-address fault of RollbackMismatch. While either core
+       has kept no request through a halt, another such fault is placed on
+       the trailing core's next fetch after the resume, up to six faults.
+       In the fetch runs both cores then prefetch a line in the cycle in
+       which their halt is due, from the previous rollback's delay between
+       the fault and the halt.
+     - Each core keeps a request through some rollback's halt, and every
+       kept request is taken before the resume. One rollback per fault and
+       no other, fault pair 01, no escalation, and the program's end,
+       stores and memory against Spike.
    * - SplitTestMode, RollbackTestMode
      - ``stores`` and ``atomics`` in split mode, and the store-data mismatch
        of RollbackMismatch, each run with ``test_mode_i`` low and high from
        before reset
      - The same memory image, registers, counters and restores in both
        runs apart from CNT_GATED, and CNT_GATED zero with the input high
+
+In the HeldThroughHalt runs, both fetch runs kept a fetch on each core at
+the second rollback, and the data run kept a store at the third. Every kept
+request was taken in the first cycle with ``halt_ack_i`` high, and each run
+passed (``pytest dv/top/test_mode2.py -k HeldThroughHalt``, 12 to 16 s
+of wall time per run). A data request pending at the halt rests on the
+program's timing, so a change of timing can leave that run without one, and
+it then fails as not reached.
 
 Every run of RollbackStalls and DrainBehindStores reads the stall counters
 at the end with only mode 2 in force since reset. A mismatch found in

@@ -58,6 +58,24 @@ API
     drain rises, and withdraws it only with ``halt_ack``. ``held_at_halt``
     counts the halts at which a request was held so.
 
+``model.fetch_through_halt`` and ``model.data_through_halt`` (bool, default
+False)
+    Keep presenting a fetch or data request that was not taken when a halt
+    without drain rises, through the acknowledge, until it is taken or the
+    core resumes. The block takes such a request from the acknowledge on and
+    discards it, so the model expects no response to it and keeps nothing
+    of it. ``fetches_held`` and ``data_held`` count the halts at which a
+    request was kept so, ``fetches_discarded`` and ``data_discarded`` those
+    taken while halted, and ``fetches_withdrawn`` and ``data_withdrawn``
+    those still presented when the core saw the resume.
+
+``model.prefetch_cycles`` (set of cycle numbers)
+    At each of these values of ``cycles`` the model decides, when its fetch
+    port is idle and an id is free, a fetch of the first line after the
+    head step's line that is neither cached nor in flight, as a next-line
+    prefetcher would. The request is presented in the next cycle. Tests use
+    it to have a fetch pending in a chosen cycle.
+
 Counters: ``count`` (retirement count, records with last set, absolute as
 the block sees it), ``records`` (valid records), ``cycles``, and
 ``stalls``: cycles per cause, keys ``dreq_ready`` (request held by ready
@@ -200,6 +218,15 @@ class CoreModel:
         self.read_errors: set[int] = set()
         self.read_errors_seen: list[int] = []
         self.held_at_halt = 0
+        self.fetch_through_halt = False
+        self.data_through_halt = False
+        self.fetches_held = 0
+        self.fetches_discarded = 0
+        self.fetches_withdrawn = 0
+        self.data_held = 0
+        self.data_discarded = 0
+        self.data_withdrawn = 0
+        self.prefetch_cycles: set[int] = set()
 
         self.errors: list[str] = []
         self.cycles = 0
@@ -266,6 +293,7 @@ class CoreModel:
         self.halt_position = 0
         self.halt_time = None
         self.halt_cycle = 0
+        self.ack_cycle = None
         self.mcycle = 0
         self.mcycle_at_halt = 0
         self.mcycle_at_count = [0]
@@ -281,11 +309,13 @@ class CoreModel:
         self.fetch_gen = 0
         self.fetch_out: dict[int, dict] = {}
         self.fetch_req = None
+        self.fetch_kept = False
 
         self.data_out: dict[int, int] = {}
         self.results: dict[int, tuple[int, int]] = {}
         self.dreq = None
         self.dreq_step = None
+        self.dreq_kept = False
         self.last_irq = 0
 
     def _drive_idle(self) -> None:
@@ -340,12 +370,16 @@ class CoreModel:
 
         # Handshakes of the requests driven in the last cycle
         if self.dreq is not None:
-            if dreq_ready:
+            if dreq_ready and self.dreq_kept:
+                self._kept_taken("data")
+            elif dreq_ready:
                 self._dreq_accepted()
             else:
                 self.stalls["dreq_ready"] += 1
         if self.fetch_req is not None:
-            if freq_ready:
+            if freq_ready and self.fetch_kept:
+                self._kept_taken("fetch")
+            elif freq_ready:
                 fid, addr = self.fetch_req
                 self.fetch_out[fid] = {"addr": addr, "beats": [], "gen": self.fetch_gen}
                 self.fetch_req = None
@@ -428,6 +462,8 @@ class CoreModel:
             self.halt_cycle = self.cycles
             self.mcycle_at_halt = self.mcycle
             self.ack_timer = None
+            if not self.halt_drain:
+                self._keep_through_halt()
             if self.dreq is not None and not self._holds_request() \
                     and (not self.halt_drain or self.dreq["op"] != kt.DOP_STORE):
                 self.dreq = None
@@ -478,14 +514,47 @@ class CoreModel:
         self.data_out.clear()
         self.results = kept
         self.fetch_out.clear()
-        self.fetch_req = None
+        if not self.fetch_kept:
+            self.fetch_req = None
         if self.dreq is not None and self.dreq["op"] != kt.DOP_STORE and not self._holds_request():
             self.dreq = None
             self.dreq_step = None
         self.issue_ptr = min(self.issue_ptr, self.count)
 
     def _holds_request(self) -> bool:
+        if self.dreq_kept:
+            return True
         return self.hold_at_halt and self.state == HALTING and not self.halt_drain
+
+    def _keep_through_halt(self) -> None:
+        """Marks the requests that stay presented through a halt without
+        drain until they are taken or the core resumes."""
+        if self.fetch_through_halt and self.fetch_req is not None:
+            self.fetch_kept = True
+            self.fetches_held += 1
+        if self.data_through_halt and self.dreq is not None:
+            self.dreq_kept = True
+            self.data_held += 1
+
+    def _kept_taken(self, kind: str) -> None:
+        """A request kept through a halt was taken. The block discards it, so
+        it is neither outstanding nor a transferred store."""
+        where = f"halted, in cycle {self.cycles - self.ack_cycle} of halt_ack high" \
+            if self.state == HALTED else "halting, before halt_ack"
+        if kind == "fetch":
+            fid, addr = self.fetch_req
+            self.fetches_discarded += 1
+            self.log.info(f"{self.name} cycle {self.cycles}: kept fetch id {fid} line 0x{addr:x} "
+                          f"taken while {where}")
+            self.fetch_req = None
+            self.fetch_kept = False
+        else:
+            self.data_discarded += 1
+            self.log.info(f"{self.name} cycle {self.cycles}: kept data request of count "
+                          f"{self.dreq_step} (op {self.dreq['op']}) taken while {where}")
+            self.dreq = None
+            self.dreq_step = None
+            self.dreq_kept = False
 
     def _invalidate(self) -> None:
         self.icache_tag = [None] * ICACHE_LINES
@@ -551,6 +620,12 @@ class CoreModel:
         self.data_out.clear()
         self.results.clear()
         self.fetch_out.clear()
+        if self.fetch_kept:
+            self.fetches_withdrawn += 1
+        if self.dreq_kept:
+            self.data_withdrawn += 1
+        self.fetch_kept = False
+        self.dreq_kept = False
         self.fetch_req = None
         self.dreq = None
         self.dreq_step = None
@@ -703,13 +778,14 @@ class CoreModel:
             return
         self.ack_timer -= 1
         if self.ack_timer <= 0:
-            if self.dreq is not None and self._holds_request():
+            if self.dreq is not None and self._holds_request() and not self.dreq_kept:
                 self.held_at_halt += 1
                 self.dreq = None
                 self.dreq_step = None
                 self.issue_ptr = min(self.issue_ptr, self.count)
             self.state = HALTED
             self.halt_ack = 1
+            self.ack_cycle = self.cycles
 
     def _store_waiting(self) -> bool:
         """A retired store has not been presented yet."""
@@ -1031,6 +1107,27 @@ class CoreModel:
             return
         if len(self.fetch_out) >= kt.MAX_FETCHES:
             return
+        self._demand_fetch()
+        if self.fetch_req is None and self.cycles in self.prefetch_cycles:
+            self._prefetch()
+
+    def _prefetch(self) -> None:
+        step = self._step()
+        if step is None:
+            return
+        in_flight = {entry["addr"] for entry in self.fetch_out.values()}
+        line = step.pc - step.pc % LINE
+        for _ in range(FETCH_WINDOW):
+            line += LINE
+            slot = (line // LINE) % ICACHE_LINES
+            if self.icache_tag[slot] == line or line in in_flight:
+                continue
+            used = set(self.fetch_out)
+            fid = next(i for i in range(kt.MAX_FETCHES) if i not in used)
+            self.fetch_req = (fid, line)
+            return
+
+    def _demand_fetch(self) -> None:
         in_flight = {entry["addr"] for entry in self.fetch_out.values() if entry["gen"] == self.fetch_gen}
         claimed: dict[int, int] = {}
         for offset in range(FETCH_WINDOW):

@@ -285,6 +285,8 @@ class ProgramCore(uvm_component):
                                device_ranges=device, name=f"core{self.index}:{self.program}")
         self.model.loads_past_drain = os.environ.get("KUN_PAST_DRAIN", "0") == "1"
         self.model.hold_at_halt = os.environ.get("KUN_HOLD_AT_HALT", "0") == "1"
+        self.model.fetch_through_halt = os.environ.get("KUN_FETCH_THROUGH_HALT", "0") == "1"
+        self.model.data_through_halt = os.environ.get("KUN_DATA_THROUGH_HALT", "0") == "1"
 
     def load(self, image):
         for addr, data in self.segments:

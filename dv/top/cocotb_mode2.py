@@ -18,7 +18,7 @@ from cocotb.utils import get_sim_time
 from cocotb_lockstep import IDLE_CYCLES, LockstepExit, env_int
 from cocotb_policy import FaultPlan, PolicyTest
 from cocotb_programs import ProgramTest
-from cocotb_rollback import TEST_CYCLES, RollbackMismatch
+from cocotb_rollback import CASES, TEST_CYCLES, RollbackMismatch
 from dv.tb import kun_types as kt
 from dv.tb.counterexamples import TransientFault
 from dv.tb.cover import RESTORE_LANE_VALID
@@ -26,6 +26,7 @@ from dv.tb.env import CLOCK_PERIOD_PS
 from dv.tb.lockstep import RESTORE_DRAIN, RESTORE_HALT
 from dv.tb.policy_ref import EPOCH_IDS
 from dv.tb.ref_model import CTRL_ERR_CLR, FAULT_HEALTHY, STATUS_MODE, STATUS_MODE_BUSY
+from dv.tb.rollback import OneShot
 from dv.tb.rollback_corners import BANK_ACTIVE, BANK_OFF, UNDO_BANKS, bank_states
 
 ROLLBACK_LOG = 0x118
@@ -216,6 +217,113 @@ class RollbackStalls(RollbackMismatch):
             self.errors.append("no load was presented behind a drain point")
         if self.lead.hold_at_halt and not self.lead.held_at_halt:
             self.errors.append("no data request was held through a rollback's halt")
+
+
+# -----------------------------------------------------------------------------
+# Requests kept through a rollback's halt
+# -----------------------------------------------------------------------------
+
+
+@top_test
+class HeldThroughHalt(RollbackMismatch):
+    """Both core models keep a fetch request (KUN_FETCH_THROUGH_HALT) or a
+    data request (KUN_DATA_THROUGH_HALT) that was not taken when the
+    rollback's halt rose, from the halt until the resume. The block must
+    take each such request from the acknowledge on and discard it, so it is
+    never handed over or compared after the resume.
+
+    A trailing-core fetch address fault rolls back. A request is pending
+    in the halt's first cycle only when the core presented it just before,
+    so while either core has kept none, another such fault is placed on
+    the trailing core's next fetch after the resume, up to max_trials
+    faults. With fetches kept, both cores are also made to prefetch a line
+    in the cycle in which their halt is due, which is the new fault's cycle
+    plus the last rollback's delay from its fault to the halt, in the core
+    models' cycles. A data request is left to the program's timing.
+    RETRY_LIMIT is raised above max_trials, because the faults come
+    without progress in between. The run must recover from every fault,
+    with one rollback per fault fired and no other, no escalation, every
+    kept request taken during its halt, and the program run to its end
+    against Spike."""
+
+    case = "fetch_addr"
+    max_trials = 6
+
+    def setup(self):
+        super().setup()
+        self.policy = dict(self.policy, RETRY_LIMIT=self.max_trials + 1)
+
+    def arm(self):
+        _, kind, name, change, cause, field, source, share = CASES[self.case]
+        self.expected = (cause, field, source)
+        self.fetch_fault(self.target(share))
+        cocotb.start_soon(self.rearm())
+        return True
+
+    def fetch_fault(self, after_step):
+        """A fetch address fault on the trailing core, timed in its own
+        cycles."""
+        fault = OneShot(self.trail, lambda: self.trail.cycles)
+        _, _, name, change, _, _, _, _ = CASES[self.case]
+        fault.freq_field(after_step, name, change)
+        self.faults.append(fault)
+        return fault
+
+    def kept(self):
+        return [model.fetches_held + model.data_held for model in (self.lead, self.trail)]
+
+    async def rearm(self):
+        dut = cocotb.top
+        seen = 0
+        while True:
+            await ClockCycles(dut.clk_i, 1)
+            resumed = [entry for entry in self.trail.restores if entry["kind"] == "rollback"]
+            if len(resumed) == seen:
+                continue
+            seen = len(resumed)
+            kept = self.kept()
+            fired = self.faults[-1].fired_cycle
+            delay = None if fired is None else self.lead.halt_cycle - fired
+            self.env.logger.info(f"rollback {seen} resumed, halt {delay} cycles after the fault, "
+                                 f"requests kept through halts {kept} (core0, core1)")
+            if all(kept) or len(self.faults) >= self.max_trials or delay is None:
+                return
+            fault = self.fetch_fault(0)
+            while fault.fired_cycle is None:
+                await ClockCycles(dut.clk_i, 1)
+            if not self.lead.fetch_through_halt:
+                continue
+            decide = fault.fired_cycle + delay - 1
+            self.lead.prefetch_cycles.add(decide)
+            self.trail.prefetch_cycles.add(decide + self.skew)
+            self.env.logger.info(f"fault {len(self.faults)} at cycle {fault.fired_cycle}, "
+                                 f"prefetch decided at cycle {decide} on core0 and "
+                                 f"{decide + self.skew} on core1")
+
+    async def rollback_checks(self, finished, stores):
+        self.expected_rollbacks = sum(fault.fired_cycle is not None for fault in self.faults)
+        await super().rollback_checks(finished, stores)
+        errors = self.errors
+        for model in (self.lead, self.trail):
+            self.env.logger.info(
+                f"{model.name}: fetches kept {model.fetches_held}, taken while halted "
+                f"{model.fetches_discarded}, withdrawn at the resume {model.fetches_withdrawn}; "
+                f"data requests kept {model.data_held}, taken while halted "
+                f"{model.data_discarded}, withdrawn at the resume {model.data_withdrawn}")
+        if not any(model.fetch_through_halt or model.data_through_halt
+                   for model in (self.lead, self.trail)):
+            errors.append("neither KUN_FETCH_THROUGH_HALT nor KUN_DATA_THROUGH_HALT is set")
+        for model in (self.lead, self.trail):
+            held = model.fetches_held + model.data_held
+            if not held:
+                errors.append(f"{model.name} kept no request through any of "
+                              f"{self.expected_rollbacks} rollback halts, so the case was not "
+                              f"reached")
+            withdrawn = model.fetches_withdrawn + model.data_withdrawn
+            if withdrawn:
+                errors.append(f"{model.name}: {withdrawn} requests kept through a halt were "
+                              f"never taken before the resume, the block must take and discard "
+                              f"them from the acknowledge on")
 
 
 # -----------------------------------------------------------------------------

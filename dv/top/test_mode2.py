@@ -27,6 +27,9 @@ CASES = [
     ("DrainBehindStores", 128, 2, {"KUN_SKEW": 2, "KUN_STALL": 0.8, "KUN_SHARE": 0.7,
                                    "KUN_HOLD_AT_HALT": 1, "KUN_NEED_STALL": "4"}),
     ("AckTimeoutHeld",    129, 2, {"KUN_SKEW": 3}),
+    ("HeldThroughHalt",   132, 1, {"KUN_SKEW": 1, "KUN_FETCH_THROUGH_HALT": 1}),
+    ("HeldThroughHalt",   133, 1, {"KUN_SKEW": 4, "KUN_FETCH_THROUGH_HALT": 1}),
+    ("HeldThroughHalt",   134, 1, {"KUN_SKEW": 2, "KUN_DATA_THROUGH_HALT": 1}),
 ]
 
 # Runs with test_mode_i low and high that must give the same results
