@@ -146,7 +146,8 @@ class MemImage:
     """Memory shared by the fetch and data master of one AXI set.
 
     RAM is a flat byte array. The device model, when given, serves its own
-    range. Every other address answers SLVERR. With exclusive_fail, that
+    range. Every other address answers decode_resp, SLVERR unless a test
+    sets DECERR. With exclusive_fail, that
     share of exclusive writes fail as if another master had written the
     word, which a program without SC can absorb.
     """
@@ -161,6 +162,7 @@ class MemImage:
         self.exclusive_monitor = exclusive_monitor
         self.exclusive_fail = exclusive_fail
         self.random = random.Random(seed)
+        self.decode_resp = AxiResp.SLVERR
         self.read_error_ranges = []
         self.write_error_ranges = []
         self.pending_write_errors = []
@@ -209,6 +211,12 @@ class MemImage:
         """resp for count read bursts that touch addr, after skip."""
         self.pending_read_errors.append([addr, count, skip, resp])
 
+    def _error_resp(self, addresses, length):
+        """decode_resp when an address has no memory behind it, else SLVERR."""
+        if any(not (self.in_ram(a, length) or self.in_device(a, length)) for a in addresses):
+            return self.decode_resp
+        return AxiResp.SLVERR
+
     def _decode_error(self, addr, length, ranges):
         if any(low <= addr + length - 1 and addr <= high for low, high in ranges):
             return True
@@ -240,7 +248,7 @@ class MemImage:
         if error is None and (any(self._decode_error(a, length, self.read_error_ranges)
                                   for a in addresses)
                               or fetch and self.in_device(low, high - low + 1)):
-            error = AxiResp.SLVERR
+            error = self._error_resp(addresses, length)
         beats = []
         if error is not None:
             resp = error
@@ -272,7 +280,7 @@ class MemImage:
         error = self._take_pending(self.pending_write_errors, low, high)
         if error is None and any(self._decode_error(a, length, self.write_error_ranges)
                                  for a in addresses):
-            error = AxiResp.SLVERR
+            error = self._error_resp(addresses, length)
         perform = error is None
         if error is not None:
             resp = error
@@ -337,6 +345,14 @@ class AxiSlavePort:
     in b_gate holds the B of every write that covers it until the cycle
     given there, which None leaves open, and b_cycles keeps the cycle of
     each such B handshake by word.
+
+    Two settings reorder responses as AXI4 allows between IDs. With
+    b_reorder set, the B of the oldest ready write of each ID can pass the
+    writes of other IDs ahead of it, and write_latency_by_id gives an ID
+    its own B latency. With interleave set, each R beat is taken from any
+    ready read that is the oldest of its ID, so the beats of bursts of
+    different IDs interleave. b_reordered and r_interleaved count the
+    responses that went out so.
     """
 
     def __init__(self, dut, prefix, image, clock, seed=1, latency=LATENCY,
@@ -348,6 +364,13 @@ class AxiSlavePort:
         self.clock = clock
         self.latency = latency
         self.write_latency = None
+        self.write_latency_by_id = {}
+        self.b_reorder = False
+        self.interleave = False
+        self.b_reordered = 0
+        self.r_interleaved = 0
+        self._b_write = None
+        self._r_last = None
         self.write_hold = False
         self.b_hold = False
         self.stale_reads = False
@@ -432,6 +455,8 @@ class AxiSlavePort:
         self.writes.clear()
         self.w_beats.clear()
         self.b_queue.clear()
+        self._b_write = None
+        self._r_last = None
         self.undo = None
         self.open_words.clear()
         self.open_device_writes = 0
@@ -665,6 +690,11 @@ class AxiSlavePort:
             read = self.current_read
             read.data.pop(0)
             self._r_valid = 0
+            self._r_last = read
+            if read.data and self.interleave:
+                # Back to the head of the queue, still the oldest of its ID
+                self.reads.appendleft(read)
+                self.current_read = None
             if not read.data:
                 self.current_read = None
                 if read.arid == 0b1000:
@@ -673,6 +703,8 @@ class AxiSlavePort:
                     callback(read)
 
     def _pick_read(self):
+        if self.interleave:
+            return self._pick_interleaved()
         for index, read in enumerate(self.reads):
             if read.ready_cycle > self.cycle or read.addr & ~(BEAT_BYTES - 1) in self.r_hold:
                 if not self.reorder:
@@ -683,6 +715,24 @@ class AxiSlavePort:
             del self.reads[index]
             return read
         return None
+
+    def _pick_interleaved(self):
+        candidates = []
+        seen = set()
+        for read in self.reads:
+            if read.arid in seen:
+                continue
+            seen.add(read.arid)
+            if read.ready_cycle <= self.cycle and read.addr & ~(BEAT_BYTES - 1) not in self.r_hold:
+                candidates.append(read)
+        if not candidates:
+            return None
+        read = self.random.choice(candidates)
+        last = self._r_last
+        if last is not None and last is not read and any(entry is last for entry in self.reads):
+            self.r_interleaved += 1
+        del self.reads[next(index for index, entry in enumerate(self.reads) if entry is read)]
+        return read
 
     def _drive_r(self):
         if self._r_valid:
@@ -762,6 +812,7 @@ class AxiSlavePort:
                     self.protocol_errors.append(f"{self.prefix} W {write.addr:#x}: WSTRB "
                                                 f"{beats[0][1]:08b}, expected {expected:08b}")
             latency = self.latency if self.write_latency is None else self.write_latency
+            latency = self.write_latency_by_id.get(write.awid, latency)
             write.ready_cycle = max(write.accept_cycle + latency, beats[-1][3] + 1)
             self.b_queue.append(write)
 
@@ -778,7 +829,12 @@ class AxiSlavePort:
 
     def _sample_b(self):
         if self._b_valid and self.bready.value:
-            write = self.b_queue.popleft()
+            write = self._b_write
+            if write is not self.b_queue[0]:
+                self.b_reordered += 1
+            del self.b_queue[next(index for index, entry in enumerate(self.b_queue)
+                                  if entry is write)]
+            self._b_write = None
             self._b_valid = 0
             self.undo = None
             for word in [word for word in self.b_gate if self._covers(write, word)]:
@@ -801,7 +857,7 @@ class AxiSlavePort:
                 self._reported_bready = True
                 self.protocol_errors.append(f"{self.prefix}: BREADY low outside reset")
             return
-        head = self.b_queue[0] if self.b_queue else None
+        head = self._next_b()
         held, placed = self._race_b_held(head) if head is not None else (False, False)
         release = self._release_cycle(head) if head is not None else None
         if release is not None:
@@ -823,3 +879,19 @@ class AxiSlavePort:
         self.b["bresp"].value = int(head.resp)
         self.b["bvalid"].value = 1
         self._b_valid = self._b_signal = 1
+        self._b_write = head
+
+    def _next_b(self):
+        """The write whose B goes next: the head of the queue, or with
+        b_reorder the first ready write that is the oldest of its ID."""
+        if not self.b_queue:
+            return None
+        if self.b_reorder:
+            seen = set()
+            for write in self.b_queue:
+                if write.awid in seen:
+                    continue
+                seen.add(write.awid)
+                if write.ready_cycle <= self.cycle:
+                    return write
+        return self.b_queue[0]
