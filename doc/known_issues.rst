@@ -285,6 +285,28 @@ been run or not been met, and what the tests cannot observe.
        product holds up to eight, one per checkpoint slot, and the start
        table of the store buffer has eight rows. The proof therefore never
        has more than three rows pending and never fills the table.
+   * - Error log and reservation after an atomic's bus error
+     - Not specified, so not checked. The interface, section 6.3, makes a
+       read or write error on an atomic its response's ``err`` flag and
+       not a bus-error interrupt, but does not say whether ERR_INFO logs
+       it, or whether an LR answered with an error sets the local
+       reservation. The AtomicError runs read ERR_INFO 0 after the
+       error and leave it unchecked, and no test presents an SC after a
+       failed LR.
+   * - Responses reordered between IDs
+     - Reached by three runs only. The AXI memory of the testbench answers
+       every B in AW order and every read burst whole unless a test sets
+       its reorder settings, which only the ReorderedResponses runs of
+       ``dv/top/test_axi_side.py`` do (verification plan, section 2.15).
+       Every other run leaves the atomic's B behind older store writes and
+       never interleaves fetch beats. In split mode no B can pass another,
+       because an atomic waits for every older write's B.
+   * - SIZE of lockstep stores in the interface
+     - The transactions table of the interface, section 6.2, gives
+       lockstep stores LEN 0 to 7 and SIZE 3, while the text below it
+       writes a store that stands alone with its own size. WriteShapeLock
+       checks the text, which the RTL follows. The table row needs the
+       same wording.
    * - Response to the leading core between the two resumes (RB-10)
      - Not reached at the ports. The invalidate clears the leading core's
        I-cache, and its first fetch beat after a resume arrives 7 cycles

@@ -67,7 +67,11 @@ values come from the model or from Spike. The table lists its components.
        test control it serves a read accepted up to the cycle of a write's
        B handshake from the memory before that write, holds the R or the B
        of chosen words, and places a read's AR a set number of cycles before
-       or after the B of the write to its word (section 2.14)
+       or after the B of the write to its word (section 2.14). It can also
+       answer a write's B ahead of older writes of another ID, with a B
+       latency per ID, interleave the R beats of reads of different IDs,
+       and answer DECERR rather than SLVERR outside its memory
+       (section 2.15)
      - Exists
    * - Device model
      - Device range with counted reads, so a second read of one access is
@@ -576,6 +580,14 @@ section 2.12 lists the others. The table lists them by feature.
    * - Scan test mode
      - SplitTestMode and RollbackTestMode (section 2.13): the same runs with
        ``test_mode_i`` low and high from reset
+     - Exists, passes
+   * - AXI side toward the SoC
+     - AtomicErrorSplit, AtomicErrorLock, DecodeErrorSplit,
+       DecodeErrorLock, ReorderedResponsesSplit, ReorderedResponsesLock,
+       WriteShapeLock and DeviceReadErrorReplay (section 2.15): error
+       responses on atomics, DECERR on fetches and loads, responses
+       reordered between IDs, the lockstep store writes, and a device read
+       error replayed across a rollback
      - Exists, passes
 
 2.3 Corner Cases
@@ -1694,6 +1706,82 @@ are given in the table. Each uses the seed named in the test file.
      - The first load's AR before the halt and its R after it, no response
        to it across the rollback, and the re-executed load answered with
        its own read. One rollback, ERR_INFO cause 2 field 4.
+
+2.15 AXI Side Tests
+-------------------
+
+The tests of ``dv/top/test_axi_side.py`` check rules of the AXI4 masters
+(Interface, sections 6.2 to 6.4, and the device rows of section 9.2) that
+the tests above do not reach. The AMO cases fail the first AMO of the
+``atomics`` program that stores the value it reads (an ``amomin.d`` that
+leaves its word unchanged), so memory ends as Spike has it whether the
+write lands or not, and the core models require ``err`` with zero data on
+that AMO and then retire it as Spike did. Every run also has the checks of
+LockProgram or SplitPrograms, and fails when its stimulus was not applied.
+The cases are given in the table. Each runs once, on the seed and skew
+named in the test file.
+
+.. list-table:: AXI side cases
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - AtomicErrorSplit
+     - SLVERR on the exclusive write of the AMO on core 0, DECERR on core
+       1, and DECERR on its exclusive read on core 0, in split mode
+     - ``err`` on the AMO, one read and one write for a write error, one
+       read and no write for a read error. No STATUS.BUS_ERR, BUS_ERR_ADDR
+       or bus-error interrupt, fault pair 01
+   * - AtomicErrorLock
+     - SLVERR on the write in mode 1, DECERR on the write in mode 2, and
+       SLVERR on the read in mode 1
+     - The same, with ``err`` to both cores SKEW cycles apart, and no
+       mismatch, rollback or escalation
+   * - DecodeErrorSplit
+     - Every access outside memory answered DECERR: ``traps`` (two load
+       access faults) on core 0 and ``fetch_fault`` (one line) on core 1
+     - Both programs against Spike, which takes an access fault on each,
+       and no STATUS.BUS_ERR
+   * - DecodeErrorLock
+     - The same memory with ``traps`` in mode 1 and ``fetch_fault`` in
+       mode 2
+     - The program against Spike and a healthy run
+   * - ReorderedResponsesSplit
+     - ``atomics`` on both cores, stores answered 200 cycles after AW and
+       atomic writes 10 cycles after, the B of the oldest ready write of
+       each ID first and every R beat from a random read that is the
+       oldest of its ID
+     - Both programs against Spike with the split-mode ordering checks of
+       the slave, and at least one fetch beat interleaved on each set. The
+       split bus issues an atomic only after every older write has its B,
+       so no B can pass another here
+   * - ReorderedResponsesLock
+     - The same slave on set 0 in mode 1 at skew 1 and mode 2 at skew 4
+     - The program against Spike, a healthy run, at least one atomic's B
+       ahead of an older store write and one fetch beat interleaved
+   * - WriteShapeLock
+     - ``device`` and ``stores`` in mode 1
+     - Every AWID 0 write against the stores it carries: a one-beat write
+       with its store's own address, size and strobes, a longer burst with
+       AWSIZE 3 from its first store's word, within one 64-byte block, one
+       store per ascending word, and no device store in any burst
+   * - DeviceReadErrorReplay
+     - DeviceReadReplay (section 2.8) with the device load's read answered
+       SLVERR (skew 2) or DECERR (skew 4)
+     - Both cores get ``err`` on the load at its issue and again from the
+       replay buffer after the rollback, one read of the address as in
+       Spike, CNT_REPLAY 1, and the interrupt held until the replayed load
+       completes
+
+The 16 runs were last made together on the default build, two at a time,
+by pytest on ``dv/top/test_axi_side.py`` alone, and every one passed. They
+show that the block takes an atomic's error as its ``err`` flag alone,
+keeps the ``err`` of a device load in the replay buffer, and writes a lone
+lockstep store with its own size. The transactions table of the interface,
+section 6.2, gives lockstep stores SIZE 3 in its summary row, which holds
+only for bursts of more than one beat.
 
 3 Cover Points
 ==============

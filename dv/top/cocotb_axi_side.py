@@ -1,6 +1,6 @@
 # =============================================================================
 # cocotb_axi_side.py
-# Atomic write errors, reordered responses, errored device replay
+# AXI errors, reordered responses and store write shape
 # =============================================================================
 
 import os
@@ -49,7 +49,7 @@ def unchanging_amo(trace):
             word = access.addr & ~7
             if access.op == kt.DOP_AMO and word not in written \
                     and not in_ranges(access.addr, DEVICE_RANGES):
-                writes = [data for addr, data, _ in step.mems if data is not None]
+                writes = [data for _, data, _ in step.mems if data is not None]
                 mask = (1 << (8 << access.size)) - 1
                 if writes and access.expected is not None \
                         and writes[0] & mask == access.expected & mask:
@@ -99,7 +99,7 @@ def atomic_write_log(image, addr):
 
 
 class BusErrorWatch:
-    """Records every cycle in which either core's irq_o[3] is high."""
+    """Records the first cycles in which either core's irq_o[3] is high."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -125,15 +125,14 @@ async def no_bus_error_registers(read):
     errors = []
     status = await read("STATUS")
     if status & (STATUS_BUS_ERR | STATUS_ESCALATED):
-        errors.append(f"STATUS {status:#x}: BUS_ERR or ESCALATED set by an atomic's write error")
+        errors.append(f"STATUS {status:#x}: BUS_ERR or ESCALATED set by an atomic's error")
     low = await read("BUS_ERR_ADDR_LO")
     high = await read("BUS_ERR_ADDR_HI")
     if low or high & 0xFF:
-        errors.append(f"BUS_ERR_ADDR {high & 0xFF:#x}_{low:08x} written by an atomic's write "
-                      f"error")
+        errors.append(f"BUS_ERR_ADDR {high & 0xFF:#x}_{low:08x} written by an atomic's error")
     escalations = await read("CNT_ESCALATE")
     if escalations:
-        errors.append(f"CNT_ESCALATE {escalations} after an atomic's write error")
+        errors.append(f"CNT_ESCALATE {escalations} after an atomic's error")
     return errors
 
 
@@ -161,12 +160,12 @@ def atomic_error_errors(image, addr, step, resp, models, part):
 
 
 # -----------------------------------------------------------------------------
-# Atomic write error in split mode
+# Atomic errors in split mode
 # -----------------------------------------------------------------------------
 
 
 @axi_test
-class AtomicWriteErrorSplit(ProgramTest):
+class AtomicErrorSplit(ProgramTest):
     """The exclusive write (KUN_PART write) or read (read) of an AMO on
     core KUN_CORE's set answered SLVERR or DECERR in split mode. The AMO is
     answered with err and zero data, the failed access is not repeated, a
@@ -202,12 +201,12 @@ class AtomicWriteErrorSplit(ProgramTest):
 
 
 # -----------------------------------------------------------------------------
-# Atomic write error in lockstep
+# Atomic errors in lockstep
 # -----------------------------------------------------------------------------
 
 
 @axi_test
-class AtomicWriteErrorLock(CounterexampleTest):
+class AtomicErrorLock(CounterexampleTest):
     """The same errors on set 0 in mode KUN_MODE. The leading core gets err
     with zero data and the trailing core the same SKEW cycles later, the
     fault pair stays 01 and nothing escalates, rolls back or raises the
@@ -240,7 +239,7 @@ class AtomicWriteErrorLock(CounterexampleTest):
         for name in ("CNT_MISMATCH", "CNT_ROLLBACK"):
             value = await self.read(name)
             if value:
-                errors.append(f"{name} {value} after an atomic's write error")
+                errors.append(f"{name} {value} after an atomic's error")
         if not finished:
             errors.append("the program did not finish")
             return
