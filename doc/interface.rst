@@ -948,7 +948,9 @@ equal and unequal request pairs to the comparator and checks every verdict.
 STATUS.SELFTEST_BUSY is set while it runs. A wrong verdict sets
 STATUS.SELFTEST_FAIL and escalates. The self-test can be started in any mode
 after START, runs with the checking clock enabled and does not disturb the
-comparison of live requests.
+comparison of live requests. A rollback or an escalation drops no self-test
+verdict, so a self-test started after an escalation checks every step and
+sets STATUS.SELFTEST_FAIL on a wrong verdict as at any other time.
 
 5.3 Epochs and Signatures
 -------------------------
@@ -1946,6 +1948,11 @@ The cause codes of ERR_INFO[3:0] are given in the table.
      - ERR_FETCH_DEVICE
      - Fetch to a device range in lockstep, answered with the fetch error
        flag
+
+For causes 1 and 2 ERR_ADDR holds the address of the request that differed,
+the fetch address for cause 1 and the data address for cause 2. It is the
+leading core's address, or the trailing core's when only the trailing
+request is valid.
 
 The field codes of ERR_INFO[7:4] are given in the table. For causes 1 and 2
 they name the request field that differed. FLD_SIGNATURE is used for ERR_CRC

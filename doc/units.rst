@@ -180,9 +180,16 @@ sequence count and the self-test counter.
 ``flush_i`` clears the valid bits of the capture and difference stages and
 drops the verdict of its own cycle, so no mismatch, ``drain_ok_o`` or store
 count comes from a request pair presented up to two cycles before the flush.
-A verdict already registered in the flush cycle is still reported.
+A verdict already registered in the flush cycle is still reported. Self-test
+steps are not flushed, because the flush stays high from an escalation until
+reset and a dropped step would end the self-test as a pass.
 ``count_load_i`` sets the store sequence count to ``target_i.store_seq`` and
 takes priority over a store compared in the same cycle.
+
+The difference stage registers both the data and the fetch address, each
+from the leading side when its request is valid and from the trailing side
+otherwise. The verdict stage logs the fetch address for a fetch cause and the
+data address for a data cause.
 
 3 Signature
 ===========

@@ -276,7 +276,9 @@ one of them runs in CI. The table lists them.
    * - ``compare``
      - Equal streams with store counts and drain release, every field
        reported, self-test around traffic and with a stuck comparator, split
-       mode, count load
+       mode, count load, self-test with the flush held high and through a
+       squash of one to four cycles, the logged address of each cause with
+       one or both sides valid
      - Exists
    * - ``signature``
      - Healthy pairs against the CRC model, a boundary between lanes, a

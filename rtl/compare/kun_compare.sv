@@ -119,7 +119,7 @@ module kun_compare
       lead_q          <= lead_vec;
       trail_q         <= trail_vec;
       lead_device_q   <= lead_dreq_device_i;
-      stage0_valid_q  <= !flush_i && ((lockstep && traffic) || test_inject);
+      stage0_valid_q  <= (!flush_i && lockstep && traffic) || test_inject;
       stage0_test_q   <= test_inject;
       stage0_expect_q <= test_expect_diff;
     end
@@ -138,7 +138,8 @@ module kun_compare
   logic                                  both_freq_q;
   logic                                  store_q;
   logic                                  drain_q;
-  logic                    [PADDR_W-1:0] addr_q;
+  logic                    [PADDR_W-1:0] dreq_addr_q;
+  logic                    [PADDR_W-1:0] freq_addr_q;
 
   always_comb begin
     raw_diff.dreq_valid = lead_q.dreq_valid ^ trail_q.dreq_valid;
@@ -166,17 +167,21 @@ module kun_compare
       both_freq_q     <= 1'b0;
       store_q         <= 1'b0;
       drain_q         <= 1'b0;
-      addr_q          <= '0;
+      dreq_addr_q     <= '0;
+      freq_addr_q     <= '0;
     end else begin
       diff_q <= raw_diff;
-      stage1_valid_q <= stage0_valid_q && !flush_i;
+      stage1_valid_q <= stage0_valid_q && (!flush_i || stage0_test_q);
       stage1_test_q <= stage0_test_q;
       stage1_expect_q <= stage0_expect_q;
       both_dreq_q <= lead_q.dreq_valid && trail_q.dreq_valid;
       both_freq_q <= lead_q.freq_valid && trail_q.freq_valid;
       store_q <= (lead_q.dreq.op == DOP_STORE);
       drain_q <= (lead_q.dreq.op != DOP_STORE) && ((lead_q.dreq.op != DOP_LOAD) || lead_device_q);
-      addr_q <= lead_q.dreq_valid ? lead_q.dreq.addr : lead_q.freq.addr;
+      // Both log addresses are kept, because the cause is known only in the
+      // verdict stage. Each comes from the leading side when it is valid.
+      dreq_addr_q <= lead_q.dreq_valid ? lead_q.dreq.addr : trail_q.dreq.addr;
+      freq_addr_q <= lead_q.freq_valid ? lead_q.freq.addr : trail_q.freq.addr;
     end
   end
 
@@ -258,7 +263,7 @@ module kun_compare
         err_q.valid <= 1'b1;
         err_q.cause <= fetch_only ? ERR_REQ_FETCH : ERR_REQ_DATA;
         err_q.field <= first_field;
-        err_q.addr  <= addr_q;
+        err_q.addr  <= fetch_only ? freq_addr_q : dreq_addr_q;
       end else if (test_fail_now) begin
         err_q.valid <= 1'b1;
         err_q.cause <= ERR_SELFTEST;
@@ -276,7 +281,9 @@ module kun_compare
   // ---------------------------------------------------------------------------
 
   // The verdict of an injected step arrives two cycles after injection, so
-  // the step counter only moves on when a step was actually injected.
+  // the step counter only moves on when a step was actually injected. A flush
+  // is left out of the step valids, because it stays high from an escalation
+  // until reset and a dropped step would let the self-test end as a pass.
   assign test_fail_now = stage1_valid_q && stage1_test_q && (test_diff != stage1_expect_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,6 +319,7 @@ module kun_compare
               clk_i, rst_ni)
   `KUN_ASSERT(test_step_bounded, test_step_q <= STEP_W'(2 * VEC_W + 2), clk_i, rst_ni)
   `KUN_ASSERT(test_only_when_idle, test_inject |-> !traffic, clk_i, rst_ni)
+  `KUN_ASSERT(test_step_checked, stage0_test_q |-> stage0_valid_q ##1 stage1_valid_q, clk_i, rst_ni)
 
   // Rollback
   `KUN_ASSERT(

@@ -319,3 +319,154 @@ async def count_load_after_flush(dut):
         await bench.idle(4)
         assert int(dut.store_seq_o.value) == 303 + gap
     assert bench.errors == []
+
+
+async def start_selftest(dut):
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.selftest_start_i.value = 0
+
+
+@cocotb.test()
+async def selftest_after_escalation_checks_every_step(dut):
+    """With the flush held high, as after an escalation, a self-test still
+    checks its verdicts: a healthy comparator passes and a stuck one fails."""
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk_i)
+    dut.flush_i.value = 1
+    await start_selftest(dut)
+    for _ in range(1500):
+        await FallingEdge(dut.clk_i)
+        if not int(dut.selftest_busy_o.value):
+            break
+    assert not int(dut.selftest_busy_o.value), "self-test did not finish"
+    assert int(dut.selftest_fail_o.value) == 0
+    assert bench.errors == [], bench.errors
+
+    await start_selftest(dut)
+    for _ in range(1500):
+        await FallingEdge(dut.clk_i)
+        dut.diff_q.value = 0
+        if not int(dut.selftest_busy_o.value):
+            break
+    await bench.idle(4)
+    assert int(dut.selftest_fail_o.value) == 1, "stuck comparator passed the self-test"
+    assert bench.errors and bench.errors[0][0] == ERR_SELFTEST, bench.errors
+
+
+@cocotb.test()
+async def selftest_step_kept_through_squash(dut):
+    """A flush of one to four cycles in the middle of a self-test, as in a
+    rollback's squash, drops no step. The comparator is made to fail only in
+    the verdicts of the steps that the flush meets, so a dropped step shows
+    as a pass."""
+    bench = Bench(dut)
+    await bench.start()
+    dropped = []
+    for length in range(1, 5):
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 2)
+        dut.rst_ni.value = 1
+        bench.errors.clear()
+        await start_selftest(dut)
+        await ClockCycles(dut.clk_i, 20 + 7 * length)
+
+        # The flush is high at `length` clock edges. The verdicts that the
+        # old unit dropped are those of the next length + 1 cycles.
+        await FallingEdge(dut.clk_i)
+        dut.flush_i.value = 1
+        for cycle in range(length + 1):
+            await FallingEdge(dut.clk_i)
+            if cycle == length - 1:
+                dut.flush_i.value = 0
+            dut.diff_q.value = 0
+        for _ in range(1500):
+            await FallingEdge(dut.clk_i)
+            if not int(dut.selftest_busy_o.value):
+                break
+        await bench.idle(4)
+        if not (int(dut.selftest_fail_o.value) == 1 and bench.errors
+                and bench.errors[0][0] == ERR_SELFTEST):
+            dropped.append(length)
+    assert dropped == [], f"steps dropped by flushes of {dropped} cycles"
+
+
+async def drive_stale_lead(dut, dreq, fetch):
+    """Leaves the leading port fields at old values with valid low."""
+    await FallingEdge(dut.clk_i)
+    dut.lead_dreq_i.value = pack(DREQ_FIELDS, dreq)
+    dut.lead_freq_i.value = pack(FREQ_FIELDS, fetch)
+
+
+@cocotb.test()
+async def error_address_of_mismatched_request(dut):
+    """ERR_ADDR takes the fetch address for a fetch cause and the data
+    address for a data cause, from the valid side when only one is valid."""
+    rng = random.Random(8)
+    bench = Bench(dut)
+    await bench.start()
+    wrong = []
+
+    def fetch():
+        return {"id": rng.getrandbits(2), "addr": rng.getrandbits(40)}
+
+    async def check(expected_cause, expected_field, expected_addr, label):
+        await bench.idle(5)
+        expected = [(expected_cause, expected_field, expected_addr)]
+        if bench.errors != expected:
+            wrong.append((label, [(c, f, hex(a)) for c, f, a in bench.errors], hex(expected_addr)))
+        bench.errors.clear()
+
+    # Fetch address differs beside an equal data pair
+    req = random_dreq(rng, op=OP_LOAD)
+    lead_fetch = fetch()
+    trail_fetch = dict(lead_fetch, addr=lead_fetch["addr"] ^ 0x40)
+    await bench.present(req, dict(req), 0, lead_fetch, trail_fetch)
+    await check(ERR_REQ_FETCH, FIELD_CODE["faddr"], lead_fetch["addr"], "fetch beside data")
+
+    # Fetch id differs beside an equal data pair
+    req = random_dreq(rng, op=OP_STORE)
+    lead_fetch = fetch()
+    trail_fetch = dict(lead_fetch, id=lead_fetch["id"] ^ 1)
+    await bench.present(req, dict(req), 0, lead_fetch, trail_fetch)
+    await check(ERR_REQ_FETCH, FIELD_CODE["fid"], lead_fetch["addr"], "fetch id beside data")
+
+    # Data differs beside an equal fetch pair
+    lead = random_dreq(rng, op=OP_STORE)
+    trail = dict(lead, data=lead["data"] ^ 1)
+    lead_fetch = fetch()
+    await bench.present(lead, trail, 0, lead_fetch, dict(lead_fetch))
+    await check(ERR_REQ_DATA, FIELD_CODE["data"], lead["addr"], "data beside fetch")
+
+    # Trailing data request alone, stale leading port fields
+    await drive_stale_lead(dut, random_dreq(rng), fetch())
+    trail = random_dreq(rng, op=OP_LOAD)
+    await FallingEdge(dut.clk_i)
+    dut.trail_dreq_valid_i.value = 1
+    dut.trail_dreq_i.value = pack(DREQ_FIELDS, trail)
+    await check(ERR_REQ_DATA, FIELD_CODE["valid"], trail["addr"], "trailing data alone")
+
+    # Trailing fetch alone, stale leading port fields
+    await drive_stale_lead(dut, random_dreq(rng), fetch())
+    trail_fetch = fetch()
+    await FallingEdge(dut.clk_i)
+    dut.trail_freq_valid_i.value = 1
+    dut.trail_freq_i.value = pack(FREQ_FIELDS, trail_fetch)
+    await check(ERR_REQ_FETCH, FIELD_CODE["fvalid"], trail_fetch["addr"], "trailing fetch alone")
+
+    # Trailing fetch alone beside an equal data pair
+    req = random_dreq(rng, op=OP_LOAD)
+    trail_fetch = fetch()
+    await bench.present(req, dict(req), 0, None, trail_fetch)
+    await check(ERR_REQ_FETCH, FIELD_CODE["fvalid"], trail_fetch["addr"],
+                "trailing fetch beside data")
+
+    # Leading data request alone beside an equal fetch pair
+    lead = random_dreq(rng, op=OP_LOAD)
+    lead_fetch = fetch()
+    await bench.present(lead, None, 0, lead_fetch, dict(lead_fetch))
+    await check(ERR_REQ_DATA, FIELD_CODE["valid"], lead["addr"], "leading data alone")
+    assert wrong == [], "; ".join(str(item) for item in wrong)
