@@ -234,24 +234,6 @@ runs in CI without failing it. The table names each one.
        beside the lookup it reaches AR in 3, and the full-rate pairs fall to
        1.030 and 1.030 for alu_branch and 0.977 and 0.978 for memcpy
        (``make test-targets``).
-   * - ``dv/top/test_error_log.py`` EscalationHold with ``KUN_PHASE=change``
-       at skew 4
-     - Fails on the design. Split mode is started with SKEW at 4 and MODE
-       is then written to 1, with idle cores that raise ``halt_ack_i`` one
-       cycle after their ``halt_req``. Both ``halt_req`` rise with
-       ``halt_drain`` set in one cycle, and both cores acknowledge in the
-       next. Three cycles after the rise, core 1's ``halt_req`` falls for
-       one cycle, which is a resume, and in the cycle after it the first
-       register writes of the entry reach both cores while core 1's
-       ``halt_ack_i`` is low. The sequencer's assertion
-       ``writes_only_when_halted`` stops the run there. Register writes are
-       allowed only while ``halt_req`` and ``halt_ack_i`` are both high, and
-       only after both cores have acknowledged (Interface, sections 3.6 and
-       4.4). The same entry with the same idle cores ran without the fault
-       at skews 1 to 3 in a probe run that is not part of the repository.
-       ModeSwitch, whose program cores take longer to acknowledge, enters
-       from split mode at skew 4 in ``make test`` and is not an expected
-       failure.
 
 3 Checks Not Yet Run
 ====================

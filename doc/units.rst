@@ -781,14 +781,22 @@ by the second ``verified_i`` after a resume. A switch between modes 1 and 2
 waits in lockstep operation for ``mode_switch_i``, and the exit waits while
 ``replay_pending_i`` is set.
 
-Escalation overrides every state and clears ``halt_drain``. From the next
+Escalation overrides every state and clears ``halt_drain``. It ends a start
+or mode change in progress, so in the escalation cycle the mode in force is
+kept and no ``pc_load``, ``inv_req``, ``shadow_init_o``, ``epoch_entry_o`` or
+``count_load_o`` is issued. From the next
 cycle it holds ``freeze_o``, with one ``squash_o`` pulse in that cycle, so a
 compare result registered with the escalating error still commits. A mismatch
 found with the retry count spent is reported again on ``err_o`` with cause 12
 three cycles after detection, once the target is taken, and that report
 carries the target's epoch. The trailing core's ``halt_req`` and
 ``halt_drain`` come from a delay line of depth 4 tapped at the skew in both
-lockstep modes, and equal the leading core's in split mode.
+lockstep modes, and equal the leading core's in split mode. An entry from
+split mode changes the mode only once the delay line holds the new halt on
+every tap up to the skew, because the trailing core's ``halt_req`` moves to
+the line with the mode. Cores that acknowledge in one cycle reach the end of
+the entry's drain wait three cycles after the halt rose, which is one cycle
+short of a full line at SKEW 4.
 
 Each core has its own acknowledge timer, which starts at that core's own
 ``halt_req`` of the current halt and is cleared by every change of state. In

@@ -473,8 +473,7 @@ section 2.12 lists the others. The table lists them by feature.
        whether the cores had been released, MODE and SKEW writes only
        store their value, START is ignored, ERR_CLR and CNT_CLR leave
        ESCALATED and the fault pair, and a reset clears the escalation.
-     - Exists. The change from split mode at skew 4 fails on the design and
-       is an expected failure (Known Issues, section 2).
+     - Exists.
    * - Atomics without an exclusive monitor in lockstep
      - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
        in a plain write

@@ -21,12 +21,7 @@ CASES = [
 ]
 
 # Cases that fail on a design failure, with the reason (Known Issues, section 2)
-XFAIL = {
-    "EscalationHold-phasechange-skew4-s95":
-        "lockstep entry from split mode at SKEW 4 with cores that acknowledge the draining "
-        "halt in one cycle drops core 1's halt_req for a cycle and writes its registers while "
-        "its halt_ack is low",
-}
+XFAIL = {}
 
 
 def job_id(job):

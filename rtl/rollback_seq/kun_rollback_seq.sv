@@ -172,6 +172,7 @@ module kun_rollback_seq
   logic                 wait_restart;
   logic [NUM_CORES-1:0] halt_acked;
   logic [NUM_CORES-1:0] ack_expired;
+  logic                 halt_line_full;
 
   assign bus_idle = &bus_rd_idle_i && &bus_wr_idle_i;
   assign wait_restart = (state_d != state_q);
@@ -270,8 +271,11 @@ module kun_rollback_seq
         end
       end
 
+      // From split mode the trailing halt_req moves to the skew line with the
+      // mode, so the line must hold SKEW cycles of the new halt by then. Cores
+      // that acknowledge at once get here before that at SKEW 4.
       SEQ_ENTRY_DRAIN: begin
-        if (bus_idle) begin
+        if (bus_idle && halt_line_full) begin
           mode_d        = cfg_i.mode_req;
           shadow_init_d = 1'b1;
           epoch_entry_d = 1'b1;
@@ -436,9 +440,10 @@ module kun_rollback_seq
       pc_exit_d       = 1'b0;
       pc_restore_d    = 1'b0;
       inv_d           = 1'b0;
-      if (rolling_back) begin
-        count_load_d = 1'b0;
-      end
+      mode_d          = mode_q;
+      shadow_init_d   = 1'b0;
+      epoch_entry_d   = 1'b0;
+      count_load_d    = 1'b0;
     end
 
     // An epoch opened in mode 1 can only leave the live set before the target
@@ -554,34 +559,35 @@ module kun_rollback_seq
   kun_rollback_seq_port #(
       .SHADOW_CSRS(SHADOW_CSRS)
   ) u_port (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
-      .mode_i         (mode_q),
-      .skew_i         (skew_q),
-      .halt_i         (halt_q),
-      .drain_i        (drain_q),
-      .inv_i          (inv_q),
-      .pc_split_i     (pc_split_q),
-      .pc_lock_i      (pc_lock_q),
-      .pc_exit_i      (pc_exit_q),
-      .pc_restore_i   (pc_restore_q),
-      .entry_write_i  (entry_write),
-      .entry_step_i   (step_q),
-      .restore_write_i(restore_write),
-      .rest_wr_i      (rest_wr_i),
-      .shadow_pc_i    (shadow_pc_i),
-      .target_pc_i    (target_i.start_pc),
-      .core_halt_ack_i(core_halt_ack_i),
-      .core_held_i    (core_held_i),
-      .halt_wait_i    (halt_wait),
-      .inv_wait_i     (inv_wait),
-      .inv_seen_i     (inv_seen_q),
-      .wait_restart_i (wait_restart),
-      .bus_idle_i     (bus_idle),
-      .core_restore_o (core_restore_o),
-      .halt_acked_o   (halt_acked),
-      .ack_expired_o  (ack_expired)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .mode_i          (mode_q),
+      .skew_i          (skew_q),
+      .halt_i          (halt_q),
+      .drain_i         (drain_q),
+      .inv_i           (inv_q),
+      .pc_split_i      (pc_split_q),
+      .pc_lock_i       (pc_lock_q),
+      .pc_exit_i       (pc_exit_q),
+      .pc_restore_i    (pc_restore_q),
+      .entry_write_i   (entry_write),
+      .entry_step_i    (step_q),
+      .restore_write_i (restore_write),
+      .rest_wr_i       (rest_wr_i),
+      .shadow_pc_i     (shadow_pc_i),
+      .target_pc_i     (target_i.start_pc),
+      .core_halt_ack_i (core_halt_ack_i),
+      .core_held_i     (core_held_i),
+      .halt_wait_i     (halt_wait),
+      .inv_wait_i      (inv_wait),
+      .inv_seen_i      (inv_seen_q),
+      .wait_restart_i  (wait_restart),
+      .bus_idle_i      (bus_idle),
+      .core_restore_o  (core_restore_o),
+      .halt_acked_o    (halt_acked),
+      .halt_line_full_o(halt_line_full),
+      .ack_expired_o   (ack_expired)
   );
 
   always_comb begin

@@ -38,6 +38,7 @@ module kun_rollback_seq_port
     input  logic                               bus_idle_i,
     output kun_restore_t       [NUM_CORES-1:0] core_restore_o,
     output logic               [NUM_CORES-1:0] halt_acked_o,
+    output logic                               halt_line_full_o,
     output logic               [NUM_CORES-1:0] ack_expired_o
 );
 
@@ -196,6 +197,10 @@ module kun_rollback_seq_port
 
   assign halt_acked_o = core_halt_ack_i & halt_current;
 
+  // The trailing halt_req moves to the line at a change from split mode, so
+  // the change waits until the line holds the current halt on every tap.
+  assign halt_line_full_o = &halt_span;
+
   // ---------------------------------------------------------------------------
   // Acknowledge timers
   // ---------------------------------------------------------------------------
@@ -230,6 +235,9 @@ module kun_rollback_seq_port
         rst_ni)
   end
 
+  `KUN_ASSERT(trail_halt_kept_at_entry,
+              ((mode_i != MODE_SPLIT) && $past(mode_i == MODE_SPLIT)) |-> (port_halt[TRAIL] && $past
+              (port_halt[TRAIL]) && (port_drain[TRAIL] == $past(port_drain[TRAIL]))), clk_i, rst_ni)
   `KUN_ASSERT(one_pc_source, $onehot0({pc_split_i, pc_lock_i, pc_exit_i, pc_restore_i}), clk_i,
               rst_ni)
   `KUN_ASSERT(one_write_source, !(entry_write_i && restore_write_i), clk_i, rst_ni)

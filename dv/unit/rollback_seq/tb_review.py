@@ -10,11 +10,21 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from seq_bench import SEED, cycles_where, first, halt  # noqa: E402
+from seq_bench import (  # noqa: E402
+    SEED,
+    cycles_where,
+    first,
+    halt,
+    open_bench,
+    start_split,
+)
 from seq_model import (  # noqa: E402
+    CAUSE_SOURCE,
     ERR_ACK_TIMEOUT,
     ERR_CRC,
     ERR_SB_ECC,
+    ERR_SELFTEST,
+    MODE_DETECT,
     MODE_ROLLBACK,
     MODE_SPLIT,
     make_cfg,
@@ -213,4 +223,143 @@ async def exit_pc_load_in_rollback(dut):
     loads = pc_loads(bench, detect, resume if resume is not None else bench.now)
     if len(loads) != 1:
         bench.error(f"pc_load at {loads} during the rollback, expected one")
+    bench.finish()
+
+
+# -----------------------------------------------------------------------------
+# Escalation in a cycle that ends a mode change
+# -----------------------------------------------------------------------------
+
+SEQ_ENTRY_DRAIN = 5
+SEQ_ENTRY_INIT = 6
+SEQ_RUN_LOCK = 9
+SEQ_EXIT_LOAD = 13
+SEQ_RB_LOAD = 16
+CHANGE_STROBES = ("shadow_init_o", "epoch_entry_o", "count_load_o")
+
+
+async def run_to_state(bench, state, limit=200):
+    """Steps until the sequencer's next state is the one given."""
+    for _ in range(limit):
+        await bench.step()
+        if int(bench.dut.state_d.value) == state:
+            return True
+    bench.error(f"state {state} not reached within {limit} cycles")
+    return False
+
+
+async def escalate_in_state(bench, state, cause):
+    """Raises the error for one cycle and checks that the sequencer was in
+    the given state in that cycle. Returns the error cycle."""
+    source = CAUSE_SOURCE[cause]
+    bench.err[source] = {"valid": 1, "cause": cause, "addr": 0x40}
+    error = bench.now
+    await bench.step()
+    seen = int(bench.dut.state_q.value)
+    bench.err[source] = {}
+    if seen != state:
+        bench.error(f"error at {error} in state {seen}, expected state {state}")
+    await bench.run(40)
+    return error
+
+
+def check_change_ended(bench, error, what):
+    """Interface 4.2: the escalation ends the change. mode_o keeps its
+    value from the error cycle, and no shadow_init_o, epoch_entry_o or
+    count_load_o follows."""
+    history = bench.history
+    escalate = first(history, error, bench.now, lambda s: s["escalate_o"])
+    if escalate != error + 1:
+        bench.error(f"{what}: escalate_o at {escalate}, expected {error + 1}")
+    mode = history[error]["mode_o"]
+    for t in range(error + 1, bench.now):
+        s = history[t]
+        strobes = [name for name in CHANGE_STROBES if s[name]]
+        if strobes or s["mode_o"] != mode:
+            bench.error(f"{what}: at {t} mode_o {s['mode_o']} (was {mode}) and {strobes} after "
+                        f"the error at {error}")
+            return
+
+
+async def split_to_entry_drain(dut, seed, mode):
+    """Split mode, then a change to the given lockstep mode with a write
+    outstanding past both acknowledges, so the entry waits in its drain."""
+    bench = await open_bench(dut, seed)
+    await start_split(bench, "split start")
+    await bench.run(10)
+    bench.wr_idle = [1, 0]
+    bench.cfg = make_cfg(mode, 2, CFG_TIMEOUT)
+    if await run_to_state(bench, SEQ_ENTRY_DRAIN, 60):
+        await bench.run(12)
+    return bench
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def escalation_at_entry_drain_end(dut):
+    """A self-test failure in the cycle in which the bus goes idle and the
+    entry from split mode would load the shadow and change the mode. The
+    mode stays split and no entry strobe is given."""
+    for number, cause in enumerate((ERR_SELFTEST,)):
+        bench = await split_to_entry_drain(dut, SEED + 960 + number, MODE_ROLLBACK)
+        bench.wr_idle = [1, 1]
+        error = await escalate_in_state(bench, SEQ_ENTRY_DRAIN, cause)
+        check_change_ended(bench, error, f"cause {cause} at the end of the entry drain")
+        if bench.history[error + 1]["mode_o"] != MODE_SPLIT:
+            bench.error(f"mode_o {bench.history[error + 1]['mode_o']} after the escalation, "
+                        f"expected split")
+        bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def escalation_at_entry_init(dut):
+    """An escalating error in the cycle after the shadow load of an entry,
+    in which the retirement counts would be set. No count_load_o follows."""
+    for number, cause in enumerate((ERR_SELFTEST, ERR_SB_ECC)):
+        bench = await split_to_entry_drain(dut, SEED + 965 + number, MODE_DETECT)
+        bench.wr_idle = [1, 1]
+        if await run_to_state(bench, SEQ_ENTRY_INIT, 4):
+            error = await escalate_in_state(bench, SEQ_ENTRY_INIT, cause)
+            check_change_ended(bench, error, f"cause {cause} in the entry's count load cycle")
+        bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def escalation_at_lockstep_switch(dut):
+    """An escalating error at the boundary at which a switch between modes 1
+    and 2 takes effect. The old mode stays in force."""
+    cases = [(MODE_ROLLBACK, MODE_DETECT, ERR_SELFTEST), (MODE_ROLLBACK, MODE_DETECT, ERR_SB_ECC),
+             (MODE_DETECT, MODE_ROLLBACK, ERR_SELFTEST), (MODE_DETECT, MODE_ROLLBACK, ERR_CRC)]
+    for number, (old, new, cause) in enumerate(cases):
+        bench = await lockstep_bench(dut, SEED + 970 + number, 2, mode=old, clock=(number == 0))
+        bench.cfg = make_cfg(new, 2, CFG_TIMEOUT)
+        await bench.run(10)
+        bench.mode_switch = 1
+        error = await escalate_in_state(bench, SEQ_RUN_LOCK, cause)
+        bench.mode_switch = 0
+        check_change_ended(bench, error, f"cause {cause} at the switch from mode {old} to {new}")
+        bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def escalation_at_exit_load(dut):
+    """An escalating error in the cycle after the exit's pc_load, in which
+    split mode would take effect. The lockstep mode stays in force."""
+    for number, cause in enumerate((ERR_SELFTEST, ERR_SB_ECC)):
+        bench = await lockstep_bench(dut, SEED + 980 + number, 2, clock=(number == 0))
+        bench.cfg = make_cfg(MODE_SPLIT, 2, CFG_TIMEOUT)
+        if await run_to_state(bench, SEQ_EXIT_LOAD, 200):
+            error = await escalate_in_state(bench, SEQ_EXIT_LOAD, cause)
+            check_change_ended(bench, error, f"cause {cause} in the exit's load cycle")
+        bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def escalation_at_rollback_load(dut):
+    """Reference case: an escalating error in the rollback's count load
+    cycle, which already dropped count_load_o."""
+    bench = await lockstep_bench(dut, SEED + 985, 2)
+    await mismatch(bench, ERR_CRC)
+    if await run_to_state(bench, SEQ_RB_LOAD, 200):
+        error = await escalate_in_state(bench, SEQ_RB_LOAD, ERR_SELFTEST)
+        check_change_ended(bench, error, "self-test failure in the rollback's count load cycle")
     bench.finish()
