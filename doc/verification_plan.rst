@@ -326,7 +326,11 @@ one of them runs in CI. The table lists them.
      - Exists
    * - ``rollback_seq``
      - Start in split and lockstep at every skew, split to lockstep, lockstep
-       exit, escalation causes in each mode, reset, acknowledge timeouts
+       exit, escalation causes in each mode, reset, acknowledge timeouts,
+       split to lockstep at every skew and a re-entry just after an exit with
+       cores that acknowledge in one cycle, and an escalating error in each
+       cycle that ends an entry drain, loads the counts, switches between
+       the lockstep modes or ends an exit
      - Exists
    * - ``bus``
      - Fetch bursts and errors, split traffic of every size and offset,
