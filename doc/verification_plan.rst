@@ -339,7 +339,11 @@ one of them runs in CI. The table lists them.
      - Exists
    * - ``rollback_seq``
      - Start in split and lockstep at every skew, split to lockstep, lockstep
-       exit, escalation causes in each mode, reset, acknowledge timeouts
+       exit, escalation causes in each mode, reset, acknowledge timeouts,
+       split to lockstep at every skew and a re-entry just after an exit with
+       cores that acknowledge in one cycle, and an escalating error in each
+       cycle that ends an entry drain, loads the counts, switches between
+       the lockstep modes or ends an exit
      - Exists
    * - ``bus``
      - Fetch bursts and errors, split traffic of every size and offset,
@@ -489,8 +493,7 @@ section 2.12 lists the others. The table lists them by feature.
        whether the cores had been released, MODE and SKEW writes only
        store their value, START is ignored, ERR_CLR and CNT_CLR leave
        ESCALATED and the fault pair, and a reset clears the escalation.
-     - Exists. The change from split mode at skew 4 fails on the design and
-       is an expected failure (Known Issues, section 2).
+     - Exists.
    * - Atomics without an exclusive monitor in lockstep
      - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
        in a plain write
