@@ -138,8 +138,8 @@ checking-clock registers therefore take the inputs from ``clk_check``, 50 ps
 plus ``check_insertion`` (350 ps) after its edge, and the hold checks from the
 ``clk`` input delays to those registers are false paths. This bounds the
 insertion delay the checking tree can take before hold repair adds buffers.
-The 350 ps is a budget, about a fifth of the clock period, and no layout has
-yet been run with it. Setup checks, and the checks at registers on ``clk_i``,
+The 350 ps is a budget, about a fifth of the clock period. The
+``kun_ingress`` runs of section 5 met hold with it. Setup checks, and the checks at registers on ``clk_i``,
 keep the ``clk`` input delays.
 
 Every unit's ``cfg_i`` is the configuration register of ``kun_control``
@@ -397,7 +397,8 @@ of the last whole-design run of ``make synth``, with the unit of the end
 point. Those 50 paths start at five registers. Depth counts the cells between
 the start and end points. In the run before, the worst path from a core port
 ran from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
-(15 cells, +518.9 ps), and it was not measured in the last run.
+(15 cells, +518.9 ps). The last run did not list that path among its 50
+worst.
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -506,10 +507,9 @@ of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
 ``kun_shadow`` and ``kun_checkpoint``). The smallest sizes a layout can use
 are 32 store-buffer entries, 3 shadow CSRs and 2 outstanding transactions. The
 whole design with 32 store-buffer entries, 4 outstanding transactions and every
-CSR in the shadow was last synthesized on the RTL before the instret mirror's
-split (section 3), with 381,182 cells and a worst setup slack of -22.6 ps on
-that mirror's step (``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
-(47,561 cells) does not depend on these parameters, and the checkpoint unit
+CSR in the shadow is the reduced row of section 3
+(``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
+(47,801 cells in section 4) does not depend on these parameters, and the checkpoint unit
 keeps 56,550 cells at 3 shadow CSRs, so even the smallest reduced design stays
 past 40,000 cells and is laid out unit by unit. The parameters shrink the
 store buffer, the shadow, the checkpoint
@@ -1042,8 +1042,8 @@ worst slack printed for that corner, or when the worse of the two corners
 does not match the final report, because the two reports are then of
 different runs.
 
-No finished layout has been reported with these targets yet. They were run
-on a stand-in, the clock-tree database of a ``kun_control`` run with
+Before the first finished layout was reported with them, these targets were
+run on a stand-in, the clock-tree database of a ``kun_control`` run with
 parasitics estimated from placement in place of the extracted ones, where
 they printed the figures of both corners. ``make pnr-report`` failed there
 when the per-corner report was missing, when one corner's worst slack was
