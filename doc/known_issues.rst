@@ -185,10 +185,11 @@ the code unless it says otherwise. None has a failing test.
        close a combinational loop. The Interface specification, section 3.6,
        does not require the acknowledge to come from a register.
    * - Error log contents of some causes
-     - The Interface specification, section 7.6, does not say what ERR_ADDR
-       and the epoch field hold for causes 1, 2 and 9. Compare errors log
-       epoch 0, and shadow ECC errors log the epoch of the last record
-       written, which after a restore need not be the poisoned entry's.
+     - The Interface specification, section 7.6, gives ERR_ADDR for causes
+       1 and 2, but not what the epoch field holds for them, nor either
+       field for cause 9. Compare errors log epoch 0, and shadow ECC errors
+       log the epoch of the last record written, which after a restore need
+       not be the poisoned entry's.
    * - Deep combinational paths
      - Read, not timed: in ``kun_ingress`` the queue head, the eight device
        range compares, the route and the store-buffer and io readies back
