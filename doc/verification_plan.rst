@@ -245,16 +245,17 @@ SoC in cause 0 or one not held in cause 6 fails the run. A failure names the
 set of causes and the first three cycles that cannot fall in it, with the AXI
 signals of each.
 
-The check was run against the RTL before the full-buffer stall was split. On
-store_loop at skew 1 in mode 2 (seed 226) the counters put 926 cycles in
-cause 0, where at most 635 of the 1,147 stall cycles may fall, and the first
-cycles named were full-buffer cycles in which the head left the queue. On the
-RTL with the split, the same run reads 634 cycles of cause 0 and 511 of cause
-6, within the bounds of 361 to 635 and 372 to 518, and the 64 RollbackTargets
-and SplitTargets runs of ``make test-targets`` with backpressure pass the
-check. So do the full-rate runs and the ten backpressure pairs run with the
-counter timing of the registered stall cause, every one but the split-mode
-runs of lock.
+The figures below come from ``make test-targets`` on earlier RTL. On the
+RTL before the full-buffer stall was split, the store_loop run with
+backpressure at skew 1 in mode 2 (seed 226) put 926 cycles in cause 0, where
+at most 635 of the 1,147 stall cycles may fall, and the first cycles named
+were full-buffer cycles in which the head left the queue. With the split, the
+same run read 634 cycles of cause 0 and 511 of cause 6, within the bounds of
+361 to 635 and 372 to 518, and the 64 RollbackTargets and SplitTargets runs
+with backpressure passed the check. So did the full-rate runs and the ten
+backpressure pairs run with the counter timing of the registered stall
+cause, every one but the split-mode runs of lock. Every top-level run of
+``make test`` applies the check.
 
 2 Tests
 =======
@@ -465,7 +466,8 @@ section 2.12 lists the others. The table lists them by feature.
        full and AW or W held by the SoC on a store, and 364 have it full with
        the drain held by the subsystem. Cause 0 may hold 364 to 1,220 cycles
        and reads 917, and cause 6 may hold 10,995 to 17,449 and reads
-       17,205. Both runs pass.
+       17,205. These figures come from ``make test`` on an earlier RTL. Both
+       runs are in ``make test`` and pass.
      - Exists
    * - Device fetch
      - DeviceFetch: fetch into a device range in mode 1, no AXI read, eight
@@ -533,10 +535,10 @@ section 2.12 lists the others. The table lists them by feature.
      - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6),
        the counterexample tests (section 2.4) and the rollback tests
        (section 2.8): one-shot faults in requests and records, restored
-       state and memory against Spike, recovery time. Injection into shadow
-       state is planned.
-     - Exists. The runs of sections 2.4, 2.6 and 2.8 pass except as listed
-       in the Known Issues, section 2.
+       state and memory against Spike, recovery time. Shadow entries are
+       upset by the ECC tests (section 2.9) and the injection campaign
+       (section 2.11).
+     - Exists, passes
    * - Retry and escalation
      - RetryLimit: a fault after every resume, escalation after exactly
        RETRY_LIMIT rollbacks (1 and 2) with cause 12 in ERR_INFO and two
@@ -548,8 +550,10 @@ section 2.12 lists the others. The table lists them by feature.
        read counts. RollbackReplay covers a re-executed device load that
        differs from its replay entry, RB-3, RB-4, RB-8 and DeviceReadReplay
        a fault at a device load or AMO on the bus or completed.
-     - Exists for device loads and AMOs, which pass. Fences and LR/SC
-       planned.
+     - Exists for device loads and AMOs, which pass. Fences and LR/SC are
+       rolled back over in atomic-epochs (section 2.10), RollbackStalls
+       (section 2.13) and PolicyReplay (section 2.9), which pass, but not
+       with a mismatch at each step.
    * - Second fault and reset in a rollback
      - SecondFault: an invalidate acknowledge withheld during the restore,
        and a second mismatch after the resume. ResetInRollback: reset in
@@ -561,9 +565,10 @@ section 2.12 lists the others. The table lists them by feature.
        minstret equal to Spike's when the discarded epoch holds a trap and a
        write to minstret. Every rollback test checks the first part and
        minstret against the instret mirror, and the tests of sections 2.4
-       and 2.8 also mcycle against the cycles since lockstep entry. No
-       program writes minstret.
-     - Exists in part, passes
+       and 2.8 also mcycle against the cycles since lockstep entry.
+       trap-counters (section 2.10) rolls back over an epoch with two traps
+       and writes of minstret and mcycle.
+     - Exists, passes
    * - Fetch mismatch beside a data request
      - FetchBesideData: mode 1, the trailing core drops its fetch valid in
        a cycle with an equal data request, ERR_INFO cause 1 with
@@ -579,29 +584,29 @@ section 2.12 lists the others. The table lists them by feature.
      - RollbackTargets: every program at skews 1 and 4 in mode 2 with no
        fault, at full rate and with backpressure, with the stall and
        undo-bank figures of section 5
-     - Exists. store_loop misses the stall target and is an expected
-       failure at both skews and both rates (Known Issues, section 2).
+     - Exists. The store_loop runs with backpressure at skews 1 and 4 are
+       above 3% and are marked as expected failures (Known Issues, section
+       2). The full-rate runs, which give the target figure, pass.
    * - Request latency
      - SplitLatency and LockLatency: the device, atomics and load_path
        programs in split mode and modes 1 and 2 with ARREADY never stalled,
        each run's shortest port-to-AR count of every request kind against
        the interface, section 6.5, and of the lockstep normal load and
        fetch against their bounds of 4 and 2 cycles
-     - Exists. The four LockLatency runs fail the bounds and are expected
-       failures (Known Issues, section 2).
+     - Exists, passes
    * - Lockstep load path
      - LoadPath, ForwardedReadError, RaceBAgainstAr, RaceBAgainstLookup and
        FlushInGap on the load_path program (section 2.14)
-     - Exists. Every run fails on the current RTL and is an expected
-       failure (Known Issues, section 2).
+     - Exists, passes
    * - Boundary policy in mode 2
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
      - Exists
    * - ECC in mode 2
-     - Single and double upsets in shadow entries, buffered bytes and undo
-       words, and the shadow scrub (section 2.9)
-     - Exists. The address and strobe cases cannot inject and fail.
+     - Single and double upsets in shadow entries, buffered bytes, store
+       addresses and undo words, single upsets of each strobe copy, and the
+       shadow scrub (section 2.9)
+     - Exists, passes
    * - Interrupts in mode 2
      - InterruptBoundaries and InterruptReplay (section 2.9)
      - Exists
@@ -898,9 +903,13 @@ cycling through 1 to 4, and n split pairs from twice that base on.
 ``gen_random.py SEED`` writes one program, and ``build.py --random SEED``
 also builds it and runs Spike.
 
-The runs made with the generator as committed are given in the table. Every
-failure among them is one of the two store-buffer issues of the Known Issues
-document, section 2. Split mode showed no failure.
+The runs recorded with the generator as committed are given in the table.
+They were made by pytest on ``dv/top/test_random.py``, the added seeds with
+``KUN_RANDOM_SEEDS`` and ``KUN_RANDOM_BASE`` as ``make test-random`` passes
+them, on an earlier RTL. Every lockstep failure among them was one of the
+two store-buffer faults that the Design Review, section 4, gives with their
+fixes. Split mode showed no failure. No random run is marked as an expected
+failure now, and the eight fixed seeds of ``make test`` pass.
 
 .. list-table:: Random program runs
    :header-rows: 1
@@ -909,8 +918,8 @@ document, section 2. Split mode showed no failure.
    * - Run
      - Result
    * - ``test_random.py``: 5 split pairs and 14 lockstep runs
-     - 11 pass and 8 expected failures, 338 s of CPU time (152 s wall time
-       on 8 threads of a machine shared with other work)
+     - 11 pass and 8 fail on the store-buffer faults, 338 s of CPU time
+       (152 s wall time on 8 threads of a machine shared with other work)
    * - Lockstep seeds 1000 to 1059, skews 1 to 4
      - 44 pass, 16 fail on ``verified_run_from_head``
    * - Lockstep seeds 1100 to 1119, skews 1 to 4, store runs of at most 50
@@ -927,8 +936,9 @@ trailing core and runs the program to its end. The cases are listed in the
 table. ``fetch_addr``, ``addr``, ``crc_wdata`` and ``watchdog`` run at skews 1
 to 4 in ``make test``, the replay case at skews 1 and 4 and every other case at
 one skew, 33 runs in all, which ``make test-top`` runs as well. ``make
-test-rollback`` runs every case at every skew, 80 runs, which all passed with a
-worst recovery time of 71 and a mean of 63.2 cycles over 92 rollbacks.
+test-rollback`` runs every case at every skew, 80 runs. Its last run passed,
+and its worst and mean recovery times are given in the release status table
+of the README.
 
 .. list-table:: Directed mismatches in mode 2
    :header-rows: 1
@@ -976,8 +986,8 @@ at the ports, so it is taken as the cycle before ``halt_req`` rises, as the
 interface specification, section 10, places the halt. The cycles from the one
 after ``halt_req`` rises to the first restore event in which AXI set 0 owes a
 read or an atomic's write response are subtracted. A rollback over 200 cycles fails its
-run. Each run logs the worst and mean, and the last test writes one README row
-per run and one for the session to ``build/top/recovery.txt``.
+run. Each run logs the worst and mean, and the last test writes one row per
+run and one for the whole pytest run to ``build/top/recovery.txt``.
 
 2.7 Injection Sites
 -------------------
@@ -1095,10 +1105,10 @@ through 1 to 4 and memory latency 40. Every case passes.
        outstanding, after ten restore writes, between ``inv_req`` and
        ``inv_ack_i``, or between the two cores' resumes
 
-The undo words are reached by a hierarchical path with ``{bank}`` and
-``{lane}`` in place of the slot and retirement lane, held in
-``dv/tb/rollback_corners.py`` or given in ``KUN_UNDO_PATH``. The checkpoint
-unit's path and word layout are not listed yet.
+The undo words are reached by the path and word layout of the undo-word
+site of section 2.7, with ``{bank}`` and ``{lane}`` in place of the slot and
+retirement lane, held in ``dv/tb/rollback_corners.py`` or given in
+``KUN_UNDO_PATH``.
 
 2.9 Policy, ECC and Interrupt Tests
 -----------------------------------
@@ -1172,9 +1182,10 @@ The policy tests are given in the table.
        the stall cover points
 
 The ECC tests, with two other escalations of a rollback, are given in the
-table. Corrected upsets must be counted in
-CNT_ECC, logged nowhere, and leave the load values, restored registers and
-memory equal to Spike's. No test upsets two strobe copies of one byte,
+table. The store-buffer address and strobe upsets are written at the sites
+of section 2.7 (``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` can name
+others). Corrected upsets must be counted in CNT_ECC, logged nowhere, and
+leave the load values, restored registers and memory equal to Spike's. No test upsets two strobe copies of one byte,
 because the interface gives no outcome for it.
 
 .. list-table:: ECC and escalation tests
@@ -1204,10 +1215,18 @@ because the interface gives no outcome for it.
      - Two bits of a1's undo word at the halt, ERR_CLR in the halt
      - Escalation with cause 8 from the checkpoint unit during the restore,
        no restore write, ``pc_load`` or resume after it
-   * - EccAddressSingle, EccAddressDouble, EccStrobeSingle (copies 0 to 2)
-     - Address code word, one strobe copy
-     - Not injected: the sites are not listed in section 2.7.
-       ``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` give them.
+   * - EccAddressSingle
+     - One bit of the address code word of a buffered store that a later
+       load reads
+     - Corrected, the load still forwarded from the entry
+   * - EccStrobeSingle (copies 0 to 2)
+     - One copy of the strobe of byte 0 of a buffered store, each copy in
+       its own run
+     - Outvoted, the store and the loads as in Spike. CNT_ECC need not
+       count it, because a vote is not an ECC correction.
+   * - EccAddressDouble
+     - Two bits of the address code word
+     - Escalation with cause 7, no rollback
    * - WriteErrorRollback
      - SLVERR on the write of the fifth store of a burst
      - Escalation with cause 10, no rollback, STATUS.BUS_ERR, the stores of
@@ -1258,8 +1277,9 @@ labels place the faults. Each run that recovers is held to the checks of
 section 2.8, and the one that escalates to the escalation checks of the same
 section, with memory built from the writes that were kept.
 
-The cases are given in the table. Each runs once, on the seed and skew named
-in the test file, and the four take about two CPU minutes.
+The cases are given in the table. Each runs once in ``make test``, on the
+seed and skew named in the test file. The four took about two CPU minutes
+on an earlier RTL.
 
 .. list-table:: Rollback gap cases
    :header-rows: 1
@@ -1296,9 +1316,8 @@ in the test file, and the four take about two CPU minutes.
 CNT_EPOCHS growing by 8 from a read taken with mode 2 in force means that
 every epoch opened in mode 1 has verified, because at most eight epochs are
 live. In switch-early the change took effect about 530 cycles after the write,
-at the first boundary that fell due. switch-early, switch-late and
-atomic-epochs pass. trap-counters has no expected-failure mark now. The mcycle check of
-trap-counters is stricter than the watcher's of section 2.8, which also
+at the first boundary that fell due. The four cases pass. The mcycle check
+of trap-counters is stricter than the watcher's of section 2.8, which also
 accepts a count that stops while the leading core is halted.
 
 No fault is placed between an LR and its SC. A rollback clears the
@@ -1432,9 +1451,9 @@ campaigns are given in the table.
      - Every program at every skew, 1,088 faults, seeds 5000 to 5063. The
        long programs get fewer faults (lock 2, alu_branch and memcpy 3 per
        run), because a fault that escalates starts the program again. The
-       run also fails with fewer than 1,000 faults fired. It took 9,763 s of
-       CPU time, two runs at a time on a machine shared with other work,
-       and its longest run (lock at skew 3) took 1,049 s.
+       run also fails with fewer than 1,000 faults fired. On an earlier RTL
+       it took 9,763 s of CPU time, two runs at a time on a machine shared
+       with other work, and its longest run (lock at skew 3) took 1,049 s.
 
 2.12 Test Sets
 --------------
@@ -1446,6 +1465,9 @@ of the per-landing test stage, or when it needs the whole set. A per-landing
 run prints the tests it leaves out, with their reasons, and writes them to
 ``build/top/full_only.txt``, so every deselection is shown. Each target fails
 on any failing test. The targets and what they run are given in the table.
+The number of tests of each target is pytest's collection, which each run
+prints at its start, and the counts of the final per-landing run are given
+in the release status table of the README.
 
 .. list-table:: Test sets
    :header-rows: 1
@@ -1455,26 +1477,27 @@ on any failing test. The targets and what they run are given in the table.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``, 123 tests
+     - Every unit test in ``dv/unit``
      - CI
    * - ``make test-top-landing``
-     - Every top-level test not marked ``full``, 289 tests, and
-       the cover-point merge of those runs
+     - Every top-level test not marked ``full``, and the cover-point merge
+       of those runs
      - CI
    * - ``make test-top``
-     - Every top-level test, 405 tests, and the cover-point merge
+     - Every top-level test and the cover-point merge
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4, at full rate and
-       with backpressure, SplitTargets on the same 64 seeds, and the 10
-       gating runs of SplitPrograms, with the target summary and the
-       cross-check table
+       with backpressure (64 runs), SplitTargets on the same 64 seeds, and
+       the gating check of the 10 SplitPrograms runs, 138 runs, then the
+       target summary with the cross-check table, 139 tests in all
      - Outside CI
    * - ``make test-random``
      - Every fixed random seed, 19 runs, and ``RANDOM_SEEDS`` added seeds
      - Outside CI
    * - ``make test-lockstep``
-     - ``test_lockstep.py`` with every program at every skew, 79 runs
+     - ``test_lockstep.py`` with every program at every skew (56
+       LockProgram runs) and its 24 other runs, 80 runs
      - Outside CI
    * - ``make test-rollback``
      - ``test_rollback.py`` with every case at every skew, 80 runs
@@ -1497,7 +1520,15 @@ of them runs in ``make test-top`` as well as in the target named.
        an exclusive monitor and lock-muldiv with refused exclusive writes,
        ResetMidProgram memcpy-lock, and the three gating checks of
        ``test_targets.py`` on the same runs
-     - The lock program runs 98,000 to 117,000 cycles in split mode
+     - The lock program ran 98,000 to 117,000 cycles in split mode on an
+       earlier RTL
+     - ``make test-top``
+   * - ``test_latency.py``: SplitLatency of the atomics and lock programs
+     - The lock program in split mode, about 97,000 cycles
+     - ``make test-top``
+   * - ``test_errors.py``: SlowWriteResponses on memcpy with B responses
+       200 cycles late
+     - About 34,000 cycles
      - ``make test-top``
    * - ``test_targets.py``: alu_branch, lock and memcpy at skews 1 and 4
        with backpressure
@@ -1527,7 +1558,7 @@ and the 48 faults of the injection subset. Skews 1 to 4 and modes 0, 1 and
 2 are each run. The lock program runs only outside it.
 
 Every top-level run writes its simulated cycles and its wall and CPU time to
-``timing.json`` in its run folder, and each session lists them, longest
+``timing.json`` in its run folder, and each pytest run lists them, longest
 first, with the time of the top-level build, in ``build/top/timing.txt``.
 
 ``make ci`` runs as one graph of concurrent targets. Lint, elaboration, the
@@ -1542,48 +1573,14 @@ by the ``cost`` of each top-level job and by folder for the unit tests.
 Make keeps going past a failed target. ``.ci/run`` adds its installation
 to the graph (``CI_INSTALL=ci-install``), so the packages go in beside the
 formal runs, lint and elaboration, and the mutants and tests wait for it.
-The run measured below used the earlier schedule of two stages (lint,
-elaboration, mutants and top-level builds first, then the formal runs beside
-``make test``), and the one-graph schedule has not been timed.
 
-The last ``.ci/run`` (``make ci JOBS=8``) was run from a fresh clone with an
-empty ``HOME`` on the shared 8-core machine while layouts and a synthesis ran.
-It passed. Its measured times are given in the table, with the one-minute
-load average.
-
-.. list-table:: Measured ``.ci/run`` on a shared machine
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Part
-     - Wall time (s)
-     - Load average
-     - Result
-   * - Installation, then the first stage: lint, elaboration, mutants and
-       top-level builds
-     - 720
-     - 11 to 33
-     - Passed, 30 mutant rows
-   * - ``make formal-ci``
-     - 754
-     - 20 to 38
-     - Passed, five runs
-   * - ``make test-unit``, 120 tests
-     - 1,003
-     - 20 to 38
-     - Passed
-   * - ``make test-top-landing``, 261 tests
-     - 2,338
-     - 11 to 38
-     - 259 passed, 2 expected failures, cover points merged
-   * - Coverage merge
-     - under 60
-     - 11 to 20
-     - Passed
-   * - Whole ``.ci/run``
-     - 3,078
-     - 11 to 38
-     - Passed
+The final ``.ci/run`` (``make ci JOBS=8``) on this schedule ran from a fresh
+clone with an empty ``HOME`` on the 8-core machine with nothing else
+running, and passed. It ran every target above, the seven runs of ``make
+formal-ci`` among them. Its time, test counts, mutant results, formal times
+and coverage are given in the release status table of the README. It ran on
+the RTL before the fixes of the Design Review, section 7, and ``.ci/run`` has
+not been run since those fixes.
 
 2.13 Mode 2 Corner Tests
 ------------------------
@@ -1689,7 +1686,7 @@ failed on it as it must. The RollbackEpochs runs restore 4, 5 and 6
 epochs at every rollback with DIST 8, 6 and 5, and 7 or 8 with DIST 1, as
 ROLLBACK_LOG shows. The policy tests, which read ROLLBACK_LOG in each halt
 too, restore 1 to 3. The cover points of mode 2 that these cases add are
-given in the table, from the session of section 3.3.
+given in the table, from the pytest run of section 3.3.
 
 .. list-table:: Cover points reached by the mode 2 corner tests
    :header-rows: 1
@@ -1698,9 +1695,10 @@ given in the table, from the session of section 3.3.
    * - Cover point
      - Run
    * - ``rollback.epochs.4`` to ``.8``
-     - RollbackEpochs, and no other run of the session
+     - RollbackEpochs, and no other run of that pytest run
    * - ``bank.at_detection.off``
-     - SwitchRollback, in its first trial, and no other run of the session
+     - SwitchRollback, in its first trial, and no other run of that pytest
+       run
    * - ``stall.4``
      - DrainBehindStores. SwitchRollback counts cause 4 as well, but mode 1
        was in force since reset there.
@@ -1708,7 +1706,7 @@ given in the table, from the session of section 3.3.
      - DrainBehindStores and RollbackStalls on ``drain_behind``, beside
        the policy tests
    * - ``stall.1``, ``stall.3``
-     - None. No run of the session reads CNT_STALL1 above zero with only
+     - None. No run of that pytest run reads CNT_STALL1 above zero with only
        mode 2 since the last clear, or CNT_STALL3 above zero at all (Known
        Issues, section 4).
 
@@ -1840,16 +1838,14 @@ The 16 runs were last made together on the default build, two at a time,
 by pytest on ``dv/top/test_axi_side.py`` alone, and every one passed. They
 show that the block takes an atomic's error as its ``err`` flag alone,
 keeps the ``err`` of a device load in the replay buffer, and writes a lone
-lockstep store with its own size. The transactions table of the interface,
-section 6.2, gives lockstep stores SIZE 3 in its summary row, which holds
-only for bursts of more than one beat.
+lockstep store with its own size, as the interface, section 6.2, gives.
 
 3 Cover Points
 ==============
 
 The cover points below must all be hit at the top level. Those of every mode
-are collected in every top-level run. The last two tests of a session
-(``test_cover_points.py``) merge the passing runs of that session, in the
+are collected in every top-level run. The last two tests of a pytest run
+(``test_cover_points.py``) merge the passing runs of that pytest run, in the
 per-landing set of ``make test`` and in ``make test-top``. A merge fails for
 a point that no passing run reaches, unless the known issues, section 4, list
 it with its reason as never reached or, in the per-landing set only, as
@@ -1905,14 +1901,14 @@ in a leading-core cycle whose lane 0 ends an instruction and whose lane 1 is
 valid, because the policy then places its boundary after lane 0 whenever a
 slot is free.
 
-The last tests of a top-level session, in ``test_cover_points.py``, wait for
-every run of the session, merge the files of the passing runs, print the table
+The last tests of a top-level pytest run, in ``test_cover_points.py``, wait
+for every run of it, merge the files of the passing runs, print the table
 of points and write it to ``build/top/cover_points.txt`` for modes 0 and 1 and
 to ``build/top/cover_points_mode2.txt`` for mode 2. A failing run's hits are
 not counted. Each test fails for every point of its modes that no passing run
 hit unless the Known Issues document, section 4, lists it with its reason, and
-also for a listed point that was hit. In a per-landing session the points
-listed there as left to the full set are accepted as well, and in a session
+also for a listed point that was hit. In a per-landing run the points
+listed there as left to the full set are accepted as well, and in a run
 that runs every test each of them must be hit. How each point of modes 0 and
 1 is recorded is given in the table, and those of mode 2 in section 3.3.
 
@@ -2084,14 +2080,14 @@ can judge, such as a trigger whose boundary it saw as a restored count.
      - InterruptReplay and EccScrub passing their checks
 
 The tests whose passing runs reach each point of mode 2 are given in the
-table. They come from one ``pytest`` session of ``test_mode2.py``,
+table. They come from one ``pytest`` run of ``test_mode2.py``,
 ``test_policy.py``, ``test_ecc.py``, ``test_cover.py``,
 ``test_rollback_corners.py`` and the two InterruptAtBoundary runs, 64 runs
 merged by ``test_cover_points_rollback``, which passed. The other top-level
 files were not part of it, and the merge of ``make test-top`` was not run
-with these tests. SwitchRollback was changed after that session to time
+with these tests. SwitchRollback was changed after that run to time
 its mismatch from the change to mode 2. The rows that name it come from a
-later session of it with ModeChanges and StoreHold. The merge of those three
+later pytest run of it with ModeChanges and StoreHold. The merge of those three
 runs reached every bank point and failed on the points that only the other
 tests reach.
 
@@ -2214,7 +2210,7 @@ The invariants and the checks that hold them are given in the table.
 5 Targets
 =========
 
-The targets are the requirements' figures, measured on the team's programs
+The targets are the requirements' figures, measured on the test programs
 with the testbench memory at 40 cycles of latency. ``test_targets.py`` runs
 every program at skews 1 and 4 in mode 2 with no fault (RollbackTargets) in
 ``make test-targets`` and ``make test-top``, once at full rate, with every
@@ -2229,7 +2225,9 @@ once STATUS shows the cores running and reads them in the cycle after both
 core models finish, so each figure covers one program's run. Each run fails
 on its own figure, and the last test prints one line per figure and writes
 them to ``build/top/targets.txt``. The gating figure is the one that
-SplitPrograms measures, read from its runs. The recovery time is measured by
+SplitPrograms measures, read from its logs by the gating check of
+``test_targets.py``, on all ten SplitPrograms runs in ``make test-targets``
+and on the seven without the lock program in ``make test``. The recovery time is measured by
 the rollback tests (section 2.6) and the injection campaign. How each target
 is measured is given in the table.
 
@@ -2244,8 +2242,7 @@ is measured is given in the table.
      - 200 cycles
      - Per rollback, as defined in the interface specification, section 10,
        excluding cycles waiting for AXI responses (section 2.6). The
-       maximum over the campaign is reported. The 33 runs of ``make test``
-       gave a worst of 71 and a mean of 63.4 cycles over 37 rollbacks.
+       maximum over the campaign is reported.
    * - Subsystem-caused core stall, error-free rollback mode, default
        thresholds
      - 3%
@@ -2318,8 +2315,10 @@ It writes every pair's sums to ``build/top/crosscheck.txt``.
 A stall cycle is one in which the leading core holds a data request that is
 not taken (Interface, Counters), so the cycles in which a core waits for the
 answer to a drain point are not counted. The lock program spends most of its
-cycles so and shows no stall cycle. The figures measured are given in the
-table.
+cycles so and shows no stall cycle. The figures of the final per-landing
+run are those of the README (Release Status), and the table gives the state
+of each target with what earlier runs measured, each with its make target
+and RTL.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -2328,31 +2327,34 @@ table.
    * - Target
      - Result
    * - Recovery time
-     - Met. Worst 73 cycles over the rollbacks of the 547 recovered faults
-       of ``make inject``, and 71 in the rollback tests (row above)
+     - Met. The worst and mean of ``make test-rollback`` and the longest
+       recovery of ``make inject`` are given in the README (Release Status).
    * - Stall, error-free mode 2, full rate
      - Met at the reset STORE_THRESH of 16. store_loop, the program nearest
-       the limit, reaches 1.73% of CNT_CYCLES at skews 1 and 4, all cause 2
-       (one cycle per threshold boundary), and the other twelve programs of
-       the per-landing set stay at or below 0.15% (traps). At the former
-       reset value of 32 store_loop reached 9.54% and 10.17%, nearly all
-       cause 0 (Known Issues, section 2). The full-rate runs of ``make
-       test-targets``, each passing the stall check of section 1.1.
-       alu_branch, lock and memcpy were last run at St 32, before the drain
-       read two entries a cycle, with no stall cycle in alu_branch and lock
-       and at most 0.88% in memcpy.
+       the limit, gives the highest figure of the five full-rate runs of
+       ``make test``, all cause 2 (one cycle per threshold boundary), which
+       the README gives (Release Status). In the full-rate runs of ``make
+       test-targets`` on an earlier RTL, each passing the stall check of
+       section 1.1, the
+       other twelve programs that ``make test`` runs with backpressure
+       stayed at or below 0.15% (traps). At the former reset value of 32
+       store_loop reached 9.54% and 10.17%, nearly all cause 0 (Known
+       Issues, section 2). alu_branch, lock and memcpy were last run at
+       St 32, before the drain read two entries a cycle, with no stall cycle
+       in alu_branch and lock and at most 0.88% in memcpy.
    * - Stall, error-free mode 2, backpressure
-     - Not the target figure. store_loop reaches 3.84% at skew 1 and 5.20%
+     - Not the target figure. store_loop reached 3.84% at skew 1 and 5.20%
        at skew 4 at St 16 (6.64% and 7.14% at St 32) in the store_loop runs
-       of ``make test-targets`` with each ready lowered in 30% of cycles,
-       because a full-buffer cycle in which the SoC takes a W beat is cause
+       of ``make test-targets`` on an earlier RTL with each ready lowered in
+       30% of cycles, because a full-buffer cycle in which the SoC takes a W beat is cause
        0 (Known Issues, section 2). The other programs were last run with
        backpressure before the lockstep load read moved beside the lookup,
        and stayed at or below 0.57% (memcpy at skew 4).
    * - Mode 2 against split mode
-     - At full rate, 9 of the 30 pairs measured are more than 3% apart, at
-       most 25.4% (device at skew 4). With backpressure, 8 of the 10 pairs
-       run before the drain read two entries a cycle are, at most 24.8%
+     - From ``make test-targets`` on earlier RTLs. At full rate, 9 of the
+       30 pairs measured are more than 3% apart, at most 25.4% (device at
+       skew 4). With backpressure, 8 of the 10 pairs run before the drain
+       read two entries a cycle are, at most 24.8%
        (device at skew 4). Every such pair is listed in the known issues,
        section 2, with the request class that the port accounts measure as
        its cause: fences (cover, fences, outstanding), device loads
@@ -2362,18 +2364,21 @@ table.
        atomics, cover, device, fences and outstanding were not run on the
        RTL with the load read beside the lookup.
    * - Undo banks out of the active state
-     - Met, at least 84.12% of bank-cycles at full rate (traps at skew 1)
-       in the full-rate runs of ``make test-targets``. With backpressure, at
-       least 84.98% (csr at skew 1). The csr and stores runs at skew 1 were
-       repeated after every free bank was held in retention, and the other
-       30 runs were measured before it.
+     - Met. The lowest figure of the error-free mode 2 runs of ``make test``
+       is given in the README (Release Status). On an earlier RTL the
+       full-rate runs of ``make test-targets`` gave at least 84.12% of bank-cycles (traps at
+       skew 1), and its runs with backpressure at least 84.98% (csr at
+       skew 1). The csr and stores runs at skew 1 were repeated after every
+       free bank was held in retention, and the other 30 runs were measured
+       before it.
    * - Gating in split mode
-     - Met, every cycle gated in each of the 10 SplitPrograms runs
+     - Met, every cycle gated in each of the 10 SplitPrograms runs of
+       ``make test-targets`` on an earlier RTL. ``make test`` checks the
+       limit on the seven runs without the lock program.
    * - Single transient injections
-     - Met. ``make inject``: 1,060 faults fired, 100.0% recovered (547
-       recovered, 513 masked, none escalated, no silent corruption), 28 not
-       fired. ``make test``: 48 faults, 100.0% recovered (19 recovered, 29
-       masked), 300 s of CPU time.
+     - Met. The figures of ``make inject`` are given in the README
+       (Release Status). The 48 faults of ``make test`` were 100.0% recovered (19 recovered, 29
+       masked) in 300 s of CPU time on an earlier RTL.
 
 6 Formal
 ========
@@ -2416,7 +2421,7 @@ other constant is the product's.
        ``open_on_top``, ``commit_in_order``, ``no_commit_while_frozen``,
        ``restore_reopens_target``, ``slot_ready_after_restore``,
        ``forced_boundary_above_target``
-     - Proved, 419 s
+     - Proved
    * - Checkpoint ``ghost``
      - The target is the start (epoch, retirement count, PC, store number)
        of the oldest unverified epoch of a reference list of live epochs.
@@ -2426,18 +2431,18 @@ other constant is the product's.
        task's properties as assumptions
      - ``target_after_last_verified``, ``head_start_copied``,
        ``commit_from_head``, ``verified_in_order``, ``verify_after_close``
-     - Proved, 158 s
+     - Proved
    * - Checkpoint ``cover``
      - A full slot table that commits
      - smtbmc with yices, depth 16
      - ``buffer_full``, ``commit_with_boundary`` (cover)
-     - Reached at step 6, 159 s
+     - Reached at step 6
    * - Checkpoint ``cover_restore``
      - The forced boundary placed after a restore in rollback mode, on tied
        inputs and with the undo RAM outputs cut (see below)
      - smtbmc with yices, depth 64, assertions checked on the trace
      - None
-     - Reached at step 58, 309 s
+     - Reached at step 58
    * - Store buffer ``gate``
      - No store is read for the drain before its epoch has verified, and
        the second read of a cycle takes the next store, verified too. The
@@ -2462,7 +2467,7 @@ other constant is the product's.
        ``no_verify_of_retagged`` (``kun_store_buffer``), ``header_room``,
        ``beat_room``, ``beat_behind_header``, ``drop_never_written``,
        ``bad_beat_no_strobe``, ``device_after_beat`` (``kun_sb_drain``)
-     - Proved, 1,369 s
+     - Proved
    * - Store buffer ``cover``
      - A drain read during a retag, a squash with verified and unverified
        entries, a drain read in the cycle that rebuilds the tail, a freed
@@ -2473,7 +2478,7 @@ other constant is the product's.
        store
      - smtbmc with yices, depth 16
      - None, the unit and top-level cover points reach the same cases
-     - All reached within 11 steps, 111 s
+     - All reached within 11 steps
    * - Split carry
      - The instret and mcycle mirrors, the free-running count, the mcycle
        value sent to the restore walk and the restored instret in the
@@ -2489,31 +2494,18 @@ other constant is the product's.
        ``mcycle_count_whole``, ``sent_whole``,
        ``restore_instret_whole``, ``*_step_max`` (``kun_ckpt_mirror``),
        ``count_low_ones_exact``, ``count_step_whole`` (``kun_sig_engine``)
-     - Proved, 3 s
+     - Proved
 
-The results are wall-clock times on the shared 8-core machine while other
-simulations and layouts ran. The checkpoint and split-carry results come from
-one ``make formal JOBS=2`` at a one-minute load average of 12 to 18, in which
-every run passed and the whole run took 887 s. The drain was reworked after
-that run, with its header path ahead of the beat reads, so the two
-store-buffer tasks were run again on the current RTL, ``make formal-sb_gate``
-and ``make formal-sb_cover`` with ``JOBS=2``, each beside one other formal
-run at a one-minute load average of 12 to 24. The store-gate proof passed in
-1,079 s and 1,133 s in two such runs. Once a device store's address waited
-for its beat, the two tasks were run once more with ``nice``, side by side
-and beside a synthesis of the drain, a lint, a mutant run and other
-simulations, at a one-minute load average of 19 to 25. The proof passed in 1,369 s and the
-cover task in 111 s. A whole ``make formal`` has not been run on this RTL. Earlier runs of the store-gate proof, on the RTL before
-the load read beside the lookup, took 381 s and 573 s alone and 12 minutes in
-``.ci/run``, where every run of ``make formal-ci`` of the time passed. The two
-checkpoint cover tasks joined ``make formal-ci`` after that ``.ci/run`` and
-have not been run in it. ``make ci`` starts every formal run at once on 8
-cores, at the start of the run, so the store-gate proof, the longest run,
-sets the length of ``make formal-ci``. With the reworked drain that target
-grows from about 10 to about 19 minutes at the load above, well inside the
-3,000 s time-out. The two
-checkpoint cover tasks take a core each from the tests beside them, for 159 s
-and 309 s in the run above.
+Every run of ``make formal-ci``, the two checkpoint cover tasks among them,
+proved its properties or reached its covers in the final ``.ci/run``
+(section 2.12). ``make ci`` starts the seven runs at once at the start of
+the run, beside the other targets, so the store-gate proof, the longest run,
+sets the length of ``make formal-ci``. The wall times of that run, on the
+8-core machine with nothing else running, are given in the release status
+table of the README, all well inside the 3,000 s time-out. The steps given
+in the table come from earlier runs of the same tasks. The RTL changes made
+after that run (Design Review, section 7) touch none of the modules that
+the harnesses read, and no formal run has been made since.
 
 The forced boundary comes only after a restore walk, which reads the 95
 shadow entries two at a time, so its cover needs 58 steps. In a single cover
@@ -2645,8 +2637,10 @@ signature row changes an arm that a constant never selects. The original unit
 and the mutant copy are read with ``SYNTHESIS`` defined, and Yosys proves the
 two flattened views equal with ``equiv_simple`` and ``equiv_induct``. eqy runs
 only for a signal that this leaves unproved. One row carries a written waiver,
-a compare reset value that no output can show. The results of one ``make ci
-JOBS=3`` run are given in the table.
+a compare reset value that no output can show. The rows of the final
+``.ci/run`` are given in the table (README, Release Status). The times in
+the notes come from an earlier ``make ci JOBS=3`` run, which gave the same
+result for every row.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -2674,7 +2668,7 @@ JOBS=3`` run are given in the table.
 ``make coverage`` must reach 90% of the lines and 90% of the branches of the
 RTL, with every exclusion given its reason, and every cover point of section
 3 must be hit or listed in the known issues. The cover points are merged by
-the last tests of each top-level session (section 3.1).
+the last tests of each top-level pytest run (section 3.1).
 
 Every model that ``make test`` builds, unit and top level, is built with
 Verilator's line coverage on, and every run writes its own coverage file
@@ -2699,166 +2693,40 @@ the files, a pattern of the source text (one line, or a region from one
 pattern to another) and its reason, so an exclusion follows its lines when
 the RTL above them changes. A reachable line that the tests miss is never
 excluded. It is listed in the known issues, section 5, until a test reaches
-it. The five exclusions are given in the table, with the coverage points
-that each takes out.
+it. The five exclusions are given in the table.
 
 .. list-table:: Coverage exclusions
    :header-rows: 1
-   :widths: 22 24 10 44
+   :widths: 22 26 52
 
    * - Kind
      - Where
-     - Points
      - Reason
    * - Whole files
      - ``rtl/lib/macros``
-     - 10
      - Simulation models of the RAM macros of the PDK, which the macros
        replace in the layout
    * - Region
      - ``fold_one_matrix`` and ``fold_two_matrix`` in the signature engine
-     - 12
      - Constant functions that build ``FOLD_ONE`` and ``FOLD_TWO``. The
        compiler evaluates them and no run executes them.
    * - Line
      - Early returns of the code table checks in ``kun_ecc_pkg``
-     - 12
      - Elaboration checks of constant tables (``KUN_ASSERT_INIT``), taken
        only for a bad table
    * - Line
      - Case arms whose statement is a return (the size masks of
        ``kun_sb_lookup``)
-     - 4
      - Verilator 5.052 places the count of such an arm after its return, so
        it is never counted. These arms are not measured, and the calls of
        the function are counted instead.
    * - Line
      - Default arm of the restore walk state in ``kun_ckpt_restore``
-     - 1
      - The walk state has four codes and an arm for each, so the default
        arm, kept for lint, is never taken
 
-The figures are those of the unit and top-level runs of the last ``.ci/run``
-(section 2.12), merged by the report of ``make coverage``. The figures per
-``rtl/`` folder are given in the table.
-
-.. list-table:: Line and branch coverage of ``rtl/``
-   :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
-
-   * - Folder
-     - Lines
-     - Reached
-     - Lines (%)
-     - Branches
-     - Reached
-     - Branches (%)
-   * - ``bus``
-     - 560
-     - 560
-     - 100.0
-     - 234
-     - 234
-     - 100.0
-   * - ``checkpoint``
-     - 511
-     - 506
-     - 99.0
-     - 182
-     - 180
-     - 98.9
-   * - ``compare``
-     - 131
-     - 131
-     - 100.0
-     - 47
-     - 47
-     - 100.0
-   * - ``control``
-     - 383
-     - 383
-     - 100.0
-     - 150
-     - 150
-     - 100.0
-   * - ``ingress``
-     - 154
-     - 154
-     - 100.0
-     - 54
-     - 54
-     - 100.0
-   * - ``io``
-     - 169
-     - 169
-     - 100.0
-     - 73
-     - 73
-     - 100.0
-   * - ``lib``
-     - 175
-     - 175
-     - 100.0
-     - 55
-     - 55
-     - 100.0
-   * - ``pkg``
-     - 22
-     - 22
-     - 100.0
-     - 7
-     - 7
-     - 100.0
-   * - ``policy``
-     - 294
-     - 294
-     - 100.0
-     - 104
-     - 103
-     - 99.0
-   * - ``rollback_seq``
-     - 375
-     - 375
-     - 100.0
-     - 127
-     - 127
-     - 100.0
-   * - ``shadow``
-     - 166
-     - 166
-     - 100.0
-     - 53
-     - 53
-     - 100.0
-   * - ``signature``
-     - 159
-     - 159
-     - 100.0
-     - 43
-     - 43
-     - 100.0
-   * - ``store_buffer``
-     - 549
-     - 549
-     - 100.0
-     - 152
-     - 152
-     - 100.0
-   * - ``top``
-     - 30
-     - 30
-     - 100.0
-     - 8
-     - 7
-     - 87.5
-   * - Whole RTL
-     - 3,678
-     - 3,673
-     - 99.9
-     - 1,289
-     - 1,285
-     - 99.7
-
-The exclusions take out 47 lines and 29 branches. The five lines and four
-branches not reached are listed in the known issues, section 5. The cover
-points of the same run are given in section 3.
+The line and branch figures of the whole RTL in the final ``.ci/run``,
+merged from its unit and top-level runs, are given in the release status
+table of the README with the lines and branches that the exclusions took
+out. The lines and branches not reached are listed in the known issues,
+section 5.
