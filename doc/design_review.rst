@@ -11,13 +11,12 @@ Kununurra-DCLS Design Review
 1 First Review
 ==============
 
-The plan was reviewed before design work by reviewers who had no part in it and
-worked concrete cases through it. Each finding below was checked against the
-plan, and the plan was changed as stated. The table gives the failing case, its
-severity, the fix and the unit or top-level test that covers it in the
-repository now. The top-level rollback tests named below run on the rollback
-sequence now on the main branch, and detection-only lockstep is covered where
-the finding applies to it.
+The design was reviewed before the RTL was written, by working concrete cases
+through its rules. Each finding below was checked against those rules, and
+the rules were changed as the fix states. The table gives the failing case,
+its severity, the fix and the unit or top-level test that covers it in the
+repository. Detection-only lockstep is covered where the finding applies to
+it.
 
 .. list-table:: First review findings
    :header-rows: 1
@@ -106,17 +105,17 @@ the finding applies to it.
      - Drain points wait for older epochs to verify and only for the older
        stores they must follow. A store-age trigger closes epochs with waiting
        stores.
-     - The lockstep tests print the stall counts, but the stall target is
-       not measured yet.
+     - The stall target, measured by RollbackTargets at full rate in
+       ``make test`` and ``make test-targets`` (Verification Plan, section
+       5), and met in the final per-landing run (README, Release Status).
    * - 9
      - Single-beat drain writes 16 stores per 40-cycle round trip, so a 4 KB
        memset takes about 1,200 cycles instead of 512.
      - Serious
      - Ascending stores within one 64-byte block of normal memory drain as one
        burst of up to 8 beats.
-     - Burst combining in unit test ``dv/unit/store_buffer``. The lockstep
-       tests print the stall counts, but the stall target is not measured
-       yet.
+     - Burst combining in unit test ``dv/unit/store_buffer``. The stall
+       target, as for finding 8.
    * - 10
      - An AMO's exclusive write is still on AXI when a mismatch quiesces.
        Quiesce waited only for reads, so the re-executed AMO updates the
@@ -160,18 +159,20 @@ the finding applies to it.
        device check runs one stage ahead of the policy.
      - Top-level test ``dv/top/cocotb_lockstep.py`` BracketedDeviceStore.
    * - 14
-     - Each 96-by-72 undo array needs a 128x64 and a 512x8 macro, 32 macros in
-       all.
+     - Each 96-by-72 undo array needs two macros, 32 in all.
      - Minor
-     - Accepted and recorded in the plan.
+     - Accepted. Each array is tiled from a ``fakeram7_128x64`` and a
+       ``fakeram7_256x32`` macro. The latter replaced the ``fakeram_512x8``
+       of the first tiling for the power grid (section 6, finding 4, and Physical Design,
+       section 1).
      - ``make synth`` of the whole design maps the 32 macros. The undo banks
-       have not been laid out.
+       have no finished layout (Known Issues, section 3).
 
 2 Second Review
 ===============
 
-A second review of the revised plan found six further failing cases. The rules
-that fix them are stated in the interface specification. The table uses the
+A second review of the revised rules found six further failing cases. The
+rules that fix them are stated in the interface specification. The table uses the
 same columns.
 
 .. list-table:: Second review findings
@@ -465,10 +466,9 @@ request queue, which was a test fault.
 
 A change that issues the leading core's normal loads beside the store-buffer
 lookup, keeps bursts whole under W backpressure and measures the stall target
-with every ready of the testbench memory high was reviewed before design work
-by a reviewer who had no part in it and was given the requirements, the plan
-and the change. The table gives each finding, its fix and the tests that cover
-it now.
+with every ready of the testbench memory high was reviewed against the
+requirements before its RTL was written. The table gives each finding, its
+fix and the tests that cover it now.
 
 .. list-table:: Data-path review findings
    :header-rows: 1
@@ -534,17 +534,20 @@ covered by ``dv/unit/store_buffer`` b_against_ar_full and
 b_against_ar_partial and by the top-level RaceBAgainstAr and
 RaceBAgainstLookup at skews 1 and 4.
 
-6 Review of the Data-Path Landing
-=================================
+6 Review of the Data-Path RTL
+=============================
 
-The RTL and tests of the lockstep data-path change were read after they
-landed. The RTL was found sound, and four faults were found: two in the
-tests, one in the device-store rule and one in the undo-bank macro. A fifth
-was found by the top-level test of the device-store fix, and a sixth by the
-fault-injection campaign on the final RTL. The table gives each finding, its
+The RTL and tests of the lockstep data-path change of section 5 were read
+once they were written: the load read beside the lookup, the read slots, the
+response merge, the burst and beat rules of the drain, and the load path,
+target and escalation tests. The reading found no fault in the load path, and
+four faults elsewhere: two in the tests, one in the device-store rule and one
+in the undo-bank macro. A fifth was found by the top-level test of the
+device-store fix, and a sixth by the fault-injection campaign on the final
+RTL. The table gives each finding, its
 fix and the tests that cover it now.
 
-.. list-table:: Data-path landing findings
+.. list-table:: Data-path RTL findings
    :header-rows: 1
    :widths: 5 30 9 32 24
 
@@ -646,3 +649,89 @@ fix and the tests that cover it now.
        (skews 1 to 4) and discard_before_count_order_error, and the
        top-level cases ``dv/top/test_lockstep.py`` lead_late at skew 1 and
        ``dv/top/test_inject.py`` atomics-skew4-s5007-fault5.
+
+7 Review of the Final RTL
+=========================
+
+Every RTL file of the block was read against the Units document and the
+Interface specification after the final per-landing run (README, Release
+Status), and the top-level tests of the error log, the self-test and the
+escalation hold were added beside the reading. The findings fixed in the RTL
+are given in the table, each with its fix and the tests that cover it. The
+findings left open are listed in the Known Issues, section 1. The figures of
+the release status table come from the RTL before these fixes.
+
+.. list-table:: Final RTL findings
+   :header-rows: 1
+   :widths: 5 30 9 32 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The tail, issue and head pointers of the write table
+       (``kun_bus_wtable``) wrapped only at a power of two, while
+       AXI_OUTSTANDING may be 2 to 16. At a depth such as 12 they ran past
+       the last entry.
+     - Serious (sizes other than 2, 4, 8 and 16)
+     - Each pointer wraps at the last entry. The wrap compare folds away at
+       a power-of-two depth, so the logic there is unchanged, which Yosys
+       ``equiv_simple`` and ``equiv_induct`` showed at depths 2 and 16 in a
+       check run by hand, outside any make target. An assertion keeps every
+       pointer inside the table.
+     - ``dv/unit/bus`` write_table_wraps, and the whole bus set, at
+       AXI_OUTSTANDING 12 and 16
+   * - 2
+     - A fetch that the leading core still presented while it acknowledged
+       a rollback's halt was taken and discarded, but also entered the
+       compare skew line. A discard written after the flush reached the
+       comparator after the resume with no trailing partner and raised a
+       false fetch mismatch.
+     - Serious
+     - ``kun_ingress`` puts into the line only the fetches passed on to set
+       0, as it already did for data requests. An assertion holds that
+       nothing enters the line during a rollback.
+     - ``dv/unit/ingress`` request_held_through_halt (a fetch and a data
+       request held through the halt at skews 1 and 4), top-level
+       HeldThroughHalt (Verification Plan, section 2.13)
+   * - 3
+     - A flush dropped the self-test verdicts. The flush stays high from an
+       escalation to reset, so a self-test started after an escalation
+       walked every step, checked none and ended as a pass, and a
+       rollback's squash skipped a step. The comparator also logged the data
+       address for a fetch mismatch, and the stale leading port when only
+       the trailing side was valid.
+     - Serious
+     - In ``kun_compare`` the self-test steps bypass the flush. The
+       difference stage registers the data and the fetch address, each from
+       the valid side, and the verdict stage picks one by cause.
+     - ``dv/unit/compare`` selftest_after_escalation_checks_every_step,
+       selftest_step_kept_through_squash and
+       error_address_of_mismatched_request
+   * - 4
+     - At skew 4 with cores that acknowledge in one cycle, a lockstep entry
+       from split mode reached the end of its drain wait before the skew
+       line held the halt on every tap. Core 1's ``halt_req`` fell for one
+       cycle, and the entry's register writes reached a core that had
+       dropped its acknowledge.
+     - Serious
+     - The entry's drain wait in ``kun_rollback_seq`` also waits until the
+       line holds the halt on every tap.
+     - ``dv/unit/rollback_seq`` split_to_lockstep_fast_acknowledge and
+       reentry_after_exit_fast_acknowledge, top-level EscalationHold on a
+       change from split mode at skew 4, which is no longer an expected
+       failure
+   * - 5
+     - An escalation in the cycle that ends an entry drain, loads the
+       counts, switches between the lockstep modes or ends an exit still
+       changed the mode and issued ``shadow_init``, ``epoch_entry`` or
+       ``count_load``.
+     - Serious
+     - The escalation ends the change. The mode is kept and those strobes
+       are dropped.
+     - ``dv/unit/rollback_seq`` escalation_at_entry_drain_end,
+       escalation_at_entry_init, escalation_at_lockstep_switch and
+       escalation_at_exit_load, beside the reference case
+       escalation_at_rollback_load
