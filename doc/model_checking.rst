@@ -33,9 +33,11 @@ The rollback model is run in five configurations (section 5), because a pass
 over every environment event at once runs past the limit.
 
 Every rule that the models showed to be needed is held in a constant named
-``RULE_*`` at the top of each model. ``make -C dv/model counterexamples``
-builds one copy of the model per rule with that constant set false and
-expects an error trace from each. Section 7 lists what each trace shows.
+``RULE_*`` at the top of each model. The ``counterexamples`` target of the
+Makefile in ``dv/model`` (``make -C dv/model counterexamples``), which the
+top-level Makefile does not have, builds one copy of the model per rule with
+that constant set false and expects an error trace from each. Section 7
+lists what each trace shows.
 
 2 Rollback Handshake Model
 ==========================
@@ -273,8 +275,9 @@ compared, a B response only for a write outstanding). The table lists them.
 3.3 Timing
 ----------
 
-The model holds the stalls that the plan states (full buffer, boundary
-waiting for a free slot), the two that rules M11 and M12 add, and no bypass.
+The model holds the stalls of the design (a full buffer, and a boundary
+waiting for a free slot, Architecture, sections 5 and 9), the two that rules
+M11 and M12 add, and no bypass.
 In one cycle the following happens, all from registered values:
 
 - The verify stage commits the bottom slot when it is closed, its trailing
@@ -351,12 +354,17 @@ satisfy it from a state that is in fact stuck.
 
 The models were run with rumur v2025.02.02 (Debian package 2025.02.02-1) and
 gcc 12.4 on an 8-core machine that other jobs were loading at the same time
-(load average about 30), so the times are an upper figure. The command is
-``make model`` from the repository root. The verifier uses 2 threads for the
-search and one for the liveness pass that follows it. The configurations of
-the rollback model differ only in which environment events of section 2.3
-are enabled, which the Makefile sets on a copy of the source. The table gives
-the result of each run.
+(load average about 30). The command is ``make model`` from the repository
+root. The verifier uses 2 threads for the search and one for the liveness
+pass that follows it. The configurations of the rollback model differ only
+in which environment events of section 2.3 are enabled, which the Makefile
+sets on a copy of the source. The table gives the result of each run in an
+earlier ``make model`` of the models in their present form. The ``make
+model`` that the README gives (Release Status), of the same models on a
+loaded machine, also ended with no error and took 151 s, 29 s, 279 s, 40 s,
+70 s and 188 s in the order of the table. Two tries before it stopped
+``kun_rollback_live_irq`` at the 300 s limit under a heavier load, so the
+wall times depend on the load of the machine.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -408,8 +416,9 @@ the result of each run.
 Every run ended with no error. The rollback model with every event enabled
 and no liveness pass explored 32,850,864 states without error, but took
 325 s on two threads, past the limit, so the interrupt and the mode change are
-now taken in separate safety runs as well. ``make -C dv/model
-counterexamples`` gave an error trace for each of the 16 rule switches.
+now taken in separate safety runs as well. The ``counterexamples`` target
+of the Makefile in ``dv/model`` gave an error trace for each of the 16 rule
+switches.
 
 6 Rules Decided While Modeling
 ==============================
@@ -521,8 +530,10 @@ in section 7 were shown necessary by a trace.
 7 Counterexamples
 =================
 
-Each counterexample below was found by a model run and is reproduced by
-``make -C dv/model counterexamples`` with its rule switched off. The search
+Each counterexample below was found by a model run and is reproduced by the
+``counterexamples`` target of the Makefile in ``dv/model`` (``make -C
+dv/model counterexamples``, not a target of the top-level Makefile) with its
+rule switched off. The search
 is multi-threaded, so the trace found, and its length (4 to 71 steps so
 far), can change from one run to the next. The summaries give the case that
 the traces of several runs share. The table also names the rule that fixes
