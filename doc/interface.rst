@@ -1392,7 +1392,7 @@ The table gives every kind of transaction the masters issue.
      - One beat per store. WSTRB covers the store's bytes.
    * - Store, lockstep
      - 0
-     - 0 to 7, 3
+     - Lone store: 0, request size. Burst: 1 to 7, 3
      - 0
      - 000
      - See below
