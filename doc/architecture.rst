@@ -86,8 +86,9 @@ each unit and its job.
        lockstep entry and exit
    * - bus
      - ``kun_bus``
-     - Two sets of AXI4 fetch and data masters, 16 outstanding per direction,
-       atomic engine, split-mode ordering, error mapping
+     - Two sets of AXI4 fetch and data masters, AXI_OUTSTANDING (16 by
+       default) outstanding per direction, atomic engine, split-mode
+       ordering, error mapping
    * - control
      - ``kun_control``
      - APB4 registers, clock enable, error logs, counters, fault pair
@@ -112,8 +113,11 @@ once, and splits its data requests three ways: stores to the store buffer,
 normal loads to the store buffer's lookup (which issues the AXI read), and
 drain points (device loads, atomics, fences and any request to a device range)
 to the io unit. Both cores' requests go to compare, the leading core's through
-a delay line of skew cycles. Both cores' records go to the signature unit, and
-the leading core's records go through the policy to the shadow. Every response
+a delay line of skew cycles. Only the requests that ingress passes on enter
+that line, so a request that the leading core presents while it acknowledges
+a rollback's halt, which ingress takes and discards, never reaches the
+compare. Both cores' records go to the signature unit, and the leading
+core's records go through the policy to the shadow. Every response
 and ready toward the trailing core comes from a delay line of skew cycles fed
 by what the leading core received. Set 1 is idle.
 
@@ -193,10 +197,13 @@ neither gains nor loses a forward. Distance 2 is an uncorrectable error.
 Every entry has a verified bit set by the checkpoint unit's broadcast. The
 drain gate and the squash read that bit, and the epoch tag is never looked up
 among the live epochs for this purpose, because a tag can alias a younger live
-epoch once the slot ring wraps while a verified store waits for AXI. Stores drain in
-order with one AXI identifier and up to 16 writes outstanding. Consecutive
-stores to ascending words of one 64-byte block of normal memory form one INCR
-burst of up to 8 beats, so sequential stores drain at one beat per cycle.
+epoch once the slot ring wraps while a verified store waits for AXI. Stores
+drain in order with one AXI identifier and up to AXI_OUTSTANDING writes
+outstanding, 16 by default. The bus keeps them in a write table of that
+depth, whose pointers wrap at its last entry, so the depth need not be a
+power of two. Consecutive stores to ascending words of one 64-byte block of
+normal memory form one INCR burst of up to 8 beats, so sequential stores
+drain at one beat per cycle.
 Device stores are never combined. An entry is freed by its B response and can
 be allocated again in the next cycle at the earliest. A load taken in the cycle
 of the B response or the one before it delays the reuse by up to two cycles
@@ -213,8 +220,9 @@ delays the stall causes by one cycle to meet them.
 
 On rollback the entries without their verified bit are dropped from the tail.
 Verified entries keep draining throughout. A write error response cannot be
-precise, because up to 15 younger stores are already on AXI when it returns, so
-it is logged, raises the bus-error interrupt and, in lockstep, escalates.
+precise, because up to AXI_OUTSTANDING - 1 younger stores are already on AXI
+when it returns, so it is logged, raises the bus-error interrupt and, in
+lockstep, escalates.
 
 The store threshold forces a boundary when the open epoch holds St stores, with
 St at most 48. This follows the store-count trigger of Checkpoint Allocation
@@ -426,13 +434,18 @@ delay line in the sequencer that runs in every state, escalation included.
 Entering lockstep halts both cores, waits for their transactions, loads the
 shadow with the entry state, writes it to both cores, invalidates both and
 resumes them with the skew, because the cores' caches and predictors would
-otherwise differ and a healthy pair would mismatch. Leaving lockstep first
+otherwise differ and a healthy pair would mismatch. An entry from split mode
+moves core 1's halt request onto the delay line, so its drain wait also
+waits until the halt has reached every tap of the line, and core 1's
+request never falls before the release. Leaving lockstep first
 halts both cores, then asks the policy to close the last epoch at the count
 where they stopped, waits until it has verified and drained, loads core 1's PC
 from its split entry register and resumes both, core 0 continuing at the
 shadow PC. Halting first means the closed epoch holds every instruction the
-cores completed. A switch between the two lockstep modes needs no halt and takes effect at a
-boundary.
+cores completed. A switch between the two lockstep modes needs no halt and
+takes effect at a boundary. An escalation ends a change in progress. The mode
+in force is kept, and the shadow load, epoch entry and count load of the
+change are not issued.
 
 11 Timing and Area Plan
 =======================
@@ -440,7 +453,7 @@ boundary.
 At 575 MHz a cycle is 1.74 ns and a 32-bit add takes about 1.1 ns at the slow
 corner, about ten gate levels per cycle. The paths below are pipelined in the
 RTL as given in the table. The worst paths after synthesis are listed in the
-Kununurra-DCLS Physical Design document.
+Kununurra-DCLS Physical Design document, section 4.
 
 .. list-table:: Pipelining
    :header-rows: 1
@@ -483,4 +496,4 @@ The undo RAMs are sixteen 96-by-72 arrays behind ``kun_sram``, each tiled from
 a 128x64 and a 256x32 macro on ASAP7, 32 macros in all. The shadow (about 7,000
 flops) and the store buffer (about 10,000 flops) are flop arrays. These figures
 are estimates. The synthesized cell and flop counts are given in the
-Kununurra-DCLS Physical Design document.
+Kununurra-DCLS Physical Design document, section 3.
