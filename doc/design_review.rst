@@ -162,9 +162,9 @@ it.
      - Each 96-by-72 undo array needs two macros, 32 in all.
      - Minor
      - Accepted. Each array is tiled from a ``fakeram7_128x64`` and a
-       ``fakeram7_256x32`` macro. The latter replaced the ``fakeram_512x8``
-       of the first tiling for the power grid (section 6, finding 4, and Physical Design,
-       section 1).
+       ``fakeram7_256x32`` macro. The latter replaced the ``fakeram_512x8`` of
+       the first tiling for the power grid (section 6, finding 4, and Physical
+       Design, section 1).
      - ``make synth`` of the whole design maps the 32 macros. The undo banks
        have no finished layout (Known Issues, section 3).
 
@@ -172,8 +172,8 @@ it.
 ===============
 
 A second review of the revised rules found six further failing cases. The
-rules that fix them are stated in the interface specification. The table uses the
-same columns.
+rules that fix them are stated in the interface specification. The table uses
+the same columns.
 
 .. list-table:: Second review findings
    :header-rows: 1

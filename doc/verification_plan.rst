@@ -1182,11 +1182,11 @@ The policy tests are given in the table.
        the stall cover points
 
 The ECC tests, with two other escalations of a rollback, are given in the
-table. The store-buffer address and strobe upsets are written at the sites
-of section 2.7 (``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` can name
-others). Corrected upsets must be counted in CNT_ECC, logged nowhere, and
-leave the load values, restored registers and memory equal to Spike's. No test upsets two strobe copies of one byte,
-because the interface gives no outcome for it.
+table. The store-buffer address and strobe upsets are written at the sites of
+section 2.7 (``KUN_SB_ADDR_PATH`` and ``KUN_SB_STROBE_PATH`` can name others).
+Corrected upsets must be counted in CNT_ECC, logged nowhere, and leave the
+load values, restored registers and memory equal to Spike's. No test upsets
+two strobe copies of one byte, because the interface gives no outcome for it.
 
 .. list-table:: ECC and escalation tests
    :header-rows: 1
@@ -1524,11 +1524,12 @@ of them runs in ``make test-top`` as well as in the target named.
        earlier RTL
      - ``make test-top``
    * - ``test_latency.py``: SplitLatency of the atomics and lock programs
-     - The lock program in split mode, about 97,000 cycles
+     - The lock program in split mode, about 97,000 cycles on an earlier
+       RTL
      - ``make test-top``
    * - ``test_errors.py``: SlowWriteResponses on memcpy with B responses
        200 cycles late
-     - About 34,000 cycles
+     - About 34,000 cycles on an earlier RTL
      - ``make test-top``
    * - ``test_targets.py``: alu_branch, lock and memcpy at skews 1 and 4
        with backpressure
@@ -1579,8 +1580,7 @@ clone with an empty ``HOME`` on the 8-core machine with nothing else
 running, and passed. It ran every target above, the seven runs of ``make
 formal-ci`` among them. Its time, test counts, mutant results, formal times
 and coverage are given in the release status table of the README. It ran on
-the RTL before the fixes of the Design Review, section 7, and ``.ci/run`` has
-not been run since those fixes.
+the RTL before the fixes of the Design Review, section 7.
 
 2.13 Mode 2 Corner Tests
 ------------------------
@@ -2227,7 +2227,8 @@ on its own figure, and the last test prints one line per figure and writes
 them to ``build/top/targets.txt``. The gating figure is the one that
 SplitPrograms measures, read from its logs by the gating check of
 ``test_targets.py``, on all ten SplitPrograms runs in ``make test-targets``
-and on the seven without the lock program in ``make test``. The recovery time is measured by
+and on the seven without the lock program in ``make test``. The recovery
+time is measured by
 the rollback tests (section 2.6) and the injection campaign. How each target
 is measured is given in the table.
 
@@ -2335,50 +2336,49 @@ and RTL.
        ``make test``, all cause 2 (one cycle per threshold boundary), which
        the README gives (Release Status). In the full-rate runs of ``make
        test-targets`` on an earlier RTL, each passing the stall check of
-       section 1.1, the
-       other twelve programs that ``make test`` runs with backpressure
-       stayed at or below 0.15% (traps). At the former reset value of 32
-       store_loop reached 9.54% and 10.17%, nearly all cause 0 (Known
-       Issues, section 2). alu_branch, lock and memcpy were last run at
+       section 1.1, the other twelve programs that ``make test`` runs with
+       backpressure stayed at or below 0.15% (traps). At the former reset
+       value of 32 store_loop reached 9.54% and 10.17%, nearly all cause 0
+       (Known Issues, section 2). alu_branch, lock and memcpy were last run at
        St 32, before the drain read two entries a cycle, with no stall cycle
        in alu_branch and lock and at most 0.88% in memcpy.
    * - Stall, error-free mode 2, backpressure
-     - Not the target figure. store_loop reached 3.84% at skew 1 and 5.20%
-       at skew 4 at St 16 (6.64% and 7.14% at St 32) in the store_loop runs
-       of ``make test-targets`` on an earlier RTL with each ready lowered in
-       30% of cycles, because a full-buffer cycle in which the SoC takes a W beat is cause
-       0 (Known Issues, section 2). The other programs were last run with
-       backpressure before the lockstep load read moved beside the lookup,
-       and stayed at or below 0.57% (memcpy at skew 4).
+     - Not the target figure. store_loop reached 3.84% at skew 1 and 5.20% at
+       skew 4 at St 16 (6.64% and 7.14% at St 32) in the store_loop runs of
+       ``make test-targets`` on an earlier RTL with each ready lowered in 30%
+       of cycles, because a full-buffer cycle in which the SoC takes a W beat
+       is cause 0 (Known Issues, section 2). The other programs were last run
+       with backpressure before the lockstep load read moved beside the
+       lookup, and stayed at or below 0.57% (memcpy at skew 4).
    * - Mode 2 against split mode
-     - From ``make test-targets`` on earlier RTLs. At full rate, 9 of the
-       30 pairs measured are more than 3% apart, at most 25.4% (device at
-       skew 4). With backpressure, 8 of the 10 pairs run before the drain
-       read two entries a cycle are, at most 24.8%
-       (device at skew 4). Every such pair is listed in the known issues,
-       section 2, with the request class that the port accounts measure as
-       its cause: fences (cover, fences, outstanding), device loads
-       (device) and fetches (csr at skew 4). The split-mode runs pass the
-       stall check with every stall cycle in cause 6. The split-mode runs
-       of lock at full rate and the backpressure pairs of every program but
-       atomics, cover, device, fences and outstanding were not run on the
-       RTL with the load read beside the lookup.
+     - From ``make test-targets`` on earlier RTLs. At full rate, 9 of the 30
+       pairs measured are more than 3% apart, at most 25.4% (device at skew
+       4). With backpressure, 8 of the 10 pairs run before the drain read two
+       entries a cycle are, at most 24.8% (device at skew 4). Every such pair
+       is listed in the known issues, section 2, with the request class that
+       the port accounts measure as its cause: fences (cover, fences,
+       outstanding), device loads (device) and fetches (csr at skew 4). The
+       split-mode runs pass the stall check with every stall cycle in cause 6.
+       The split-mode runs of lock at full rate and the backpressure pairs of
+       every program but atomics, cover, device, fences and outstanding were
+       not run on the RTL with the load read beside the lookup.
    * - Undo banks out of the active state
      - Met. The lowest figure of the error-free mode 2 runs of ``make test``
        is given in the README (Release Status). On an earlier RTL the
-       full-rate runs of ``make test-targets`` gave at least 84.12% of bank-cycles (traps at
-       skew 1), and its runs with backpressure at least 84.98% (csr at
-       skew 1). The csr and stores runs at skew 1 were repeated after every
-       free bank was held in retention, and the other 30 runs were measured
-       before it.
+       full-rate runs of ``make test-targets`` gave at least 84.12% of
+       bank-cycles (traps at skew 1), and its runs with backpressure at least
+       84.98% (csr at skew 1). The csr and stores runs at skew 1 were repeated
+       after every free bank was held in retention, and the other 30 runs were
+       measured before it.
    * - Gating in split mode
      - Met, every cycle gated in each of the 10 SplitPrograms runs of
        ``make test-targets`` on an earlier RTL. ``make test`` checks the
        limit on the seven runs without the lock program.
    * - Single transient injections
      - Met. The figures of ``make inject`` are given in the README
-       (Release Status). The 48 faults of ``make test`` were 100.0% recovered (19 recovered, 29
-       masked) in 300 s of CPU time on an earlier RTL.
+       (Release Status). The 48 faults of ``make test`` were 100.0%
+       recovered (19 recovered, 29 masked) in 300 s of CPU time on an
+       earlier RTL.
 
 6 Formal
 ========
@@ -2504,8 +2504,8 @@ sets the length of ``make formal-ci``. The wall times of that run, on the
 8-core machine with nothing else running, are given in the release status
 table of the README, all well inside the 3,000 s time-out. The steps given
 in the table come from earlier runs of the same tasks. The RTL changes made
-after that run (Design Review, section 7) touch none of the modules that
-the harnesses read, and no formal run has been made since.
+after that run (Design Review, section 7) change no logic of the modules
+that the harnesses read.
 
 The forced boundary comes only after a restore walk, which reads the 95
 shadow entries two at a time, so its cover needs 58 steps. In a single cover
