@@ -150,7 +150,7 @@ model:
 test-top:
 	KUN_TARGET="make test-top" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q dv/top
 
-# Every team program at skews 1 and 4 in error-free mode 2, and the gating runs
+# Every test program at skews 1 and 4 in error-free mode 2, and the gating runs
 test-targets:
 	KUN_TARGET="make test-targets" KUN_TOP_JOBS=$(JOBS) $(PYTHON) -m pytest -q dv/top/test_targets.py
 

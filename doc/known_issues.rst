@@ -430,12 +430,6 @@ been run or not been met, and what the tests cannot observe.
        Every other run leaves the atomic's B behind older store writes and
        never interleaves fetch beats. In split mode no B can pass another,
        because an atomic waits for every older write's B.
-   * - SIZE of lockstep stores in the interface
-     - The transactions table of the interface, section 6.2, gives
-       lockstep stores LEN 0 to 7 and SIZE 3, while the text below it
-       writes a store that stands alone with its own size. WriteShapeLock
-       checks the text, which the RTL follows. The table row needs the
-       same wording.
    * - Response to the leading core between the two resumes (RB-10)
      - Not reached at the ports. The invalidate clears the leading core's
        I-cache, and its first fetch beat after a resume arrives 7 cycles
@@ -625,11 +619,14 @@ been run or not been met, and what the tests cannot observe.
        still present at a later restore is charged to the fault that caused
        that restore.
    * - A request held through the rollback halt at the top level
-     - Not run. The core model of the top-level tests withdraws a held data
-       request at its halt acknowledge and holds no fetch, so no top-level
-       run keeps a request valid from the acknowledge to the resume, which
-       the ingress unit allows. Only the ingress unit test
-       ``request_held_through_halt`` does, at skews 1 and 4.
+     - Reached in part. HeldThroughHalt of ``dv/top/test_mode2.py`` has a
+       core keep its fetch or data request valid at the halt, and the block
+       takes and discards it in the first cycle of the acknowledge, so the
+       core presents nothing more before the resume. No top-level run
+       presents requests in the last cycles before the resume, where the
+       discarded fetches once entered the compare line (Design Review,
+       section 7). Only the ingress unit test ``request_held_through_halt``
+       does, at skews 1 and 4.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.

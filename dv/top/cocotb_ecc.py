@@ -279,8 +279,8 @@ class ListedSiteTest(CorrectedTest):
 
     def arm(self):
         if self.path is None:
-            self.errors.append(f"the {self.site} is not listed among the injection sites of "
-                               f"the verification plan, so no upset can be injected")
+            self.errors.append(f"the {self.site} has no injection path in the testbench, "
+                               f"so no upset can be injected")
             return False
         return super().arm()
 
