@@ -421,6 +421,17 @@ been run or not been met, and what the tests cannot observe.
        reservation. The AtomicError runs read ERR_INFO 0 after the
        error and leave it unchecked, and no test presents an SC after a
        failed LR.
+   * - Mode shown after an escalation in a mode change
+     - Not specified, so not checked. The interface, section 4.2, says
+       that an escalation ends a mode change and clears MODE_BUSY, and
+       section 4.6 that a switch between modes 1 and 2 shows the old mode
+       until its boundary, but no section says what STATUS[1:0] shows once
+       an escalation has ended a lockstep entry or exit. The
+       ChangeEscalation runs log it (verification plan, section 2.16). It
+       read 0 when the entry's draining halt timed out and 2 when its
+       invalidate timed out, although the cores were never released in
+       mode 2, and 2 after an exit from mode 2 timed out. The source unit
+       of a cause 11 error is not named either, and read 7.
    * - Responses reordered between IDs
      - Reached by three runs only. The AXI memory of the testbench answers
        every B in AW order and every read burst whole unless a test sets

@@ -529,6 +529,12 @@ section 2.12 lists the others. The table lists them by feature.
        mode 1 and of the exit from it, escalation with cause 11 once
        ACK_TIMEOUT cycles have passed from core 1's own halt_req
      - Exists
+   * - Escalation in a mode change
+     - ChangeEscalation and SwitchBoundaryEscalation (section 2.16): an
+       escalation during an entry to mode 2, a pending switch between
+       modes 1 and 2, and an exit from mode 2, with STATUS, the error log,
+       the restore ports and a reset after it
+     - Exists, passes
    * - Rollback
      - RollbackMismatch, RollbackReplay and RollbackSeries (section 2.6),
        the counterexample tests (section 2.4) and the rollback tests
@@ -1843,6 +1849,81 @@ keeps the ``err`` of a device load in the replay buffer, and writes a lone
 lockstep store with its own size. The transactions table of the interface,
 section 6.2, gives lockstep stores SIZE 3 in its summary row, which holds
 only for bursts of more than one beat.
+
+2.16 Mode Change Escalation Tests
+---------------------------------
+
+The tests of ``dv/top/test_mode_escalation.py`` raise an escalation while a
+mode change is in progress and check the state that the interface gives for
+it (sections 3.6, 4.2, 4.6, 5.8, 7 and 8). ChangeEscalation runs with idle
+cores, which answer the restore port and retire nothing, so a switch
+between the lockstep modes waits for a boundary that never comes. The core
+that withholds its acknowledge is the leading one in one run of each change
+and the trailing one in the other. The cases are given in the table. Each
+runs at skews 1 and 4, on the seeds named in the test file, with
+ACK_TIMEOUT 64.
+
+.. list-table:: Mode change escalation cases
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ChangeEscalation, entry_halt
+     - Split mode, then MODE 2, with one core never acknowledging the
+       draining halt
+     - Fault pair 10 within 4 cycles of ACK_TIMEOUT after that core's own
+       halt_req, cause 11 and field 0 in ERR_INFO, no restore write,
+       ``pc_load`` or ``inv_req`` after the MODE write
+   * - ChangeEscalation, entry_inv
+     - The same change with one core never answering ``inv_req``
+     - The same, timed from ``inv_req``, and no restore event after the
+       escalation
+   * - ChangeEscalation, switch_up
+     - Mode 1 from START, MODE 2 pending (MODE_BUSY read set), then a fetch
+       of the leading core alone
+     - Cause 1, FLD_FETCH_VLD and source 0, CNT_MISMATCH, no rollback
+       logged, STATUS[1:0] still 1
+   * - ChangeEscalation, switch_down
+     - Mode 2 from START, MODE 1 pending, the same fetch, and one core
+       never acknowledging the rollback halt
+     - Escalation ACK_TIMEOUT counted cycles after that core's halt_req,
+       with the cycles of an outstanding AXI read left out, ERR_INFO of the
+       fetch mismatch, ERR_COUNT at least 2, CNT_ROLLBACK 1 and
+       ROLLBACK_LOG valid, STATUS[1:0] still 2
+   * - ChangeEscalation, exit
+     - Mode 2 from START, then MODE 0, with one core never acknowledging
+       the draining halt
+     - As entry_halt, with the skew rule on the halt lines checked through
+       the escalation
+   * - SwitchBoundaryEscalation
+     - The ``stores`` program in mode 1. After the first verified epoch
+       MODE is set to 2 and the trailing core presents a spurious fetch as
+       soon as the write has completed
+     - The checks of LockMismatch (section 2.2), no rollback logged, no
+       restore event after the escalation, and STATUS[1:0] still 1 when
+       the fault pair rose within 8 cycles of the write taking effect,
+       before any bank could reach retention
+
+Every ChangeEscalation run also requires, after the escalation, STATUS
+with ESCALATED and RUNNING set and MODE_BUSY clear, CNT_ESCALATE 1, both
+cores held halted with ``halt_drain`` clear and no resume, and a MODE write
+that is taken without PSLVERR, reads back and leaves STATUS unchanged. A
+reset then returns STATUS, MODE, SKEW, ACK_TIMEOUT, the error log and the
+rollback and escalation counts to their reset values with the fault pair
+at 01, and a START in mode 2 gives each core one ``pc_load`` with LOCK_PC,
+one ``inv_req`` and the register writes, and resumes core 1 SKEW cycles
+after core 0.
+
+The interface does not say what STATUS[1:0] shows once an escalation has
+ended an entry or an exit, so those runs only log it. It read 0 when the
+entry's draining halt was not acknowledged, and 2 when the entry's
+invalidate or the exit's draining halt was not. The 12 runs were last made
+one at a time on the default build, by pytest on
+``dv/top/test_mode_escalation.py`` alone, and every one passed. In both
+switch_down runs the escalation came at the last cycle that the 4-cycle
+allowance accepts, 68 cycles after the halt not counting the read.
 
 3 Cover Points
 ==============
