@@ -24,17 +24,21 @@ module kun_policy_count
 
   // Positions in a cycle: 0 ahead of lane 0, 1 after lane 0, 2 after lane 1
   localparam int unsigned NUM_POS = NUM_LANES + 1;
+  localparam int unsigned HALF = RET_CNT_W / 2;
 
   // ---------------------------------------------------------------------------
   // Running counts
   // ---------------------------------------------------------------------------
 
   logic [  RET_CNT_W-1:0]                  retired_q;
+  logic                                    retired_ones_q;
   logic [STORE_SEQ_W-1:0]                  stored_q;
   logic                                    at_end_q;
   logic [       XLEN-1:0]                  last_pc_q;
 
   logic [  RET_CNT_W-1:0]                  retired_base;
+  logic                                    retired_ones;
+  logic [    NUM_POS-1:1]                  retired_carry;
   logic [STORE_SEQ_W-1:0]                  stored_base;
   logic                                    at_end_base;
   logic [       XLEN-1:0]                  last_pc_base;
@@ -62,9 +66,24 @@ module kun_policy_count
     end
   end
 
+  // The high half of the retirement count takes its carry from a flag of a
+  // low half that is all ones above bit 0, registered with the count or taken
+  // from the loaded target, so no carry chain spans the whole count. Mapped as
+  // one 64-bit add behind the load's select, the chain missed setup.
+  assign retired_ones = count_load_i ? &target_i.count[HALF-1:1] : retired_ones_q;
+  assign retired_carry[1] = retired_ones && retired_base[0] && retire[0];
+  assign retired_carry[2] = retired_ones &&
+      ((retire[0] && retire[1]) || ((retire[0] ^ retire[1]) && retired_base[0]));
+
   assign count_d = {
-    retired_base + RET_CNT_W'(retire[0]) + RET_CNT_W'(retire[1]),
-    retired_base + RET_CNT_W'(retire[0]),
+    {
+      retired_base[RET_CNT_W-1:HALF] + HALF'(retired_carry[2]),
+      retired_base[HALF-1:0] + HALF'(retire[0]) + HALF'(retire[1])
+    },
+    {
+      retired_base[RET_CNT_W-1:HALF] + HALF'(retired_carry[1]),
+      retired_base[HALF-1:0] + HALF'(retire[0])
+    },
     retired_base
   };
   assign store_seq_d = {
@@ -89,13 +108,15 @@ module kun_policy_count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired_q <= '0;
-      stored_q  <= '0;
-      at_end_q  <= 1'b1;
+      retired_ones_q <= 1'b0;
+      stored_q <= '0;
+      at_end_q <= 1'b1;
       last_pc_q <= '0;
     end else begin
       retired_q <= count_d[NUM_POS-1];
-      stored_q  <= store_seq_d[NUM_POS-1];
-      at_end_q  <= at_end_d;
+      retired_ones_q <= &count_d[NUM_POS-1][HALF-1:1];
+      stored_q <= store_seq_d[NUM_POS-1];
+      at_end_q <= at_end_d;
       last_pc_q <= last_pc_d;
     end
   end
@@ -145,5 +166,6 @@ module kun_policy_count
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(lane1_follows_lane0, rec_i[1].valid |-> rec_i[0].valid, clk_i, rst_ni)
+  `KUN_ASSERT(ones_flag_tracks_count, retired_ones_q == (&retired_q[HALF-1:1]), clk_i, rst_ni)
 
 endmodule
