@@ -735,3 +735,20 @@ the release status table come from the RTL before these fixes.
        escalation_at_entry_init, escalation_at_lockstep_switch and
        escalation_at_exit_load, beside the reference case
        escalation_at_rollback_load
+   * - 6
+     - With fixes 1 to 5 in, ``make synth`` of the whole design missed
+       setup by 8.2 ps before placement, and of the reduced design by
+       28.0 ps, on the policy's retirement count: from the sequencer's
+       ``count_load_o`` register through the count's load select into a
+       64-bit add, which ABC mapped as one long chain.
+     - Timing
+     - ``kun_policy_count`` takes the carry into the count's high half from
+       a flag of a low half that is all ones above bit 0, registered with
+       the count or taken from the loaded target, as the counter mirrors of
+       the checkpoint do. Yosys ``equiv_simple`` and ``equiv_induct`` proved
+       the module equivalent to its earlier form (asynchronous reset
+       modelled as synchronous), in a check run by hand, outside any make
+       target; the same check fails on a carry with one term left out. An
+       assertion ties the flag to the count.
+     - ``dv/unit/policy``, ``make synth`` at both sizes (README, Release
+       Status)
