@@ -433,6 +433,26 @@ been run or not been met, and what the tests cannot observe.
        invalidate timed out, although the cores were never released in
        mode 2, and 2 after an exit from mode 2 timed out. The source unit
        of a cause 11 error is not named either, and read 7.
+   * - Register behaviour the specification leaves open
+     - Not checked. STATUS[1:0] reads 1 after an escalation that ends a
+       START in mode 1, although the cores were never released. Whether
+       ERR_CLR or BUSERR_CLR clears BUS_ERR_ADDR is not stated (ERR_CLR was
+       seen to leave it), nor which unit is the source of a write error
+       (the bus, 6, was seen). The ErrorLogClears runs of
+       ``dv/top/test_error_log.py`` accept either. No test saturates
+       ERR_COUNT or wraps an event counter, times ERR_CLR against the rule
+       of section 9.4, or writes BUSERR_CLR in the cycle of a new write
+       error.
+   * - Escalation sources during a mode change
+     - Reached in part. The ChangeEscalation runs raise the escalation with
+       an acknowledge time-out or a fetch mismatch only, with no write or
+       ECC error, and with no stores in flight at an exit. No run
+       escalates just after a switch between modes 1 and 2 has taken
+       effect, because the idle cores never reach the switch's boundary
+       and the program case escalates before it. Both switch_down runs
+       escalate at the last cycle of the testbench's 4-cycle allowance
+       after ACK_TIMEOUT, so a one-cycle change of the design or of the
+       testbench's count of bus-busy cycles would fail them.
    * - Responses reordered between IDs
      - Reached by three runs only. The AXI memory of the testbench answers
        every B in AW order and every read burst whole unless a test sets
