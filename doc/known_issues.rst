@@ -433,6 +433,25 @@ been run or not been met, and what the tests cannot observe.
        invalidate timed out, although the cores were never released in
        mode 2, and 2 after an exit from mode 2 timed out. The source unit
        of a cause 11 error is not named either, and read 7.
+   * - Trailing ``halt_drain`` when an escalation ends a lockstep entry
+       from split mode
+     - Bounded only. The interface, section 3.6, drives both cores in the
+       same cycle in split mode, has the trailing core's halt lines follow
+       the leading core's by SKEW in the lockstep modes, and clears the
+       trailing ``halt_drain`` SKEW cycles after the leading one when a
+       draining halt is ended, but does not say which rule holds during a
+       lockstep entry from split mode. The lockstep monitor therefore lets
+       the trailing ``halt_drain`` stay set for at most SKEW cycles after
+       the leading one falls, and its skew rule checks the exact cycle only
+       once it is armed, after the entry. With the halt lines logged around
+       the fault pair (a probe not kept in the repository, on the runs of
+       ``dv/top/test_errors.py``, ``test_error_log.py`` and
+       ``test_mode_escalation.py``), the leading ``halt_drain`` fell one
+       cycle before the fault pair rose in every run. The trailing one fell
+       in the same cycle as the leading one when the entry's draining halt
+       timed out (AckTimeout in mode 0, ChangeEscalation entry_halt), and
+       SKEW cycles later when the entry's invalidate or an exit's draining
+       halt timed out.
    * - Responses reordered between IDs
      - Reached by three runs only. The AXI memory of the testbench answers
        every B in AW order and every read burst whole unless a test sets

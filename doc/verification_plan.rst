@@ -94,6 +94,18 @@ values come from the model or from Spike. The table lists its components.
        once and in order on AXI, the lockstep port skew, and after an
        escalation only a verified prefix of the stores on AXI
      - Exists
+   * - Lockstep monitor
+     - ``LockstepMonitor`` in ``dv/tb/lockstep.py``: the fault pair, the
+       stores each core presented, the set 0 write addresses and, while
+       armed, the skew rule on the trailing core's inputs. From the cycle
+       the fault pair rises both cores must stay halted. The leading core's
+       ``halt_drain`` must be clear from that cycle, and the trailing
+       core's may be set only in a cycle in which the leading core's was
+       set SKEW cycles earlier. An escalation that ends a draining halt
+       therefore leaves the trailing ``halt_drain`` set for at most SKEW
+       cycles after the leading one falls (Interface, section 3.6). While
+       armed, the skew rule also requires it to fall in exactly that cycle
+     - Exists
    * - Boundary policy model
      - ``dv/tb/policy_ref.py``: the boundaries of a trace in retirement-count
        space for the distance with its marks and the utilization raise, the
@@ -374,7 +386,12 @@ one of them runs in CI. The table lists them.
        The rollback monitor, store invariants and instret mirror on scripted
        inputs. The stall check of section 1.1 on scripted ports, where a
        full-buffer cycle held on AW or W by the SoC counted in cause 0, or
-       one with the drain idle counted in cause 6, must fail.
+       one with the drain idle counted in cause 6, must fail. The lockstep
+       monitor's escalation halt on scripted ports at skews 1 to 4, where a
+       trailing ``halt_drain`` that falls SKEW cycles after the leading
+       core's must pass, and one a cycle later, a leading one still set as
+       the fault pair rises, one set with no draining halt before, and a
+       resume must fail.
      - Exists
 
 2.2 Top-Level Tests
@@ -495,6 +512,7 @@ section 2.12 lists the others. The table lists them by feature.
        whether the cores had been released, MODE and SKEW writes only
        store their value, START is ignored, ERR_CLR and CNT_CLR leave
        ESCALATED and the fault pair, and a reset clears the escalation.
+       The lockstep monitor checks the escalation halt (section 1).
      - Exists.
    * - Atomics without an exclusive monitor in lockstep
      - LockNoMonitor: the atomics program in mode 1, each AMO and SC ending
@@ -529,7 +547,8 @@ section 2.12 lists the others. The table lists them by feature.
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
        mode 1 and of the exit from it, escalation with cause 11 once
-       ACK_TIMEOUT cycles have passed from core 1's own halt_req
+       ACK_TIMEOUT cycles have passed from core 1's own halt_req, and the
+       escalation halt checked by the lockstep monitor (section 1)
      - Exists
    * - Escalation in a mode change
      - ChangeEscalation and SwitchBoundaryEscalation (section 2.16): an
@@ -1904,7 +1923,8 @@ ACK_TIMEOUT 64.
 
 Every ChangeEscalation run also requires, after the escalation, STATUS
 with ESCALATED and RUNNING set and MODE_BUSY clear, CNT_ESCALATE 1, both
-cores held halted with ``halt_drain`` clear and no resume, and a MODE write
+cores held halted with no resume and ``halt_drain`` cleared within the
+lockstep monitor's bound of section 1, and a MODE write
 that is taken without PSLVERR, reads back and leaves STATUS unchanged. A
 reset then returns STATUS, MODE, SKEW, ACK_TIMEOUT, the error log and the
 rollback and escalation counts to their reset values with the fault pair

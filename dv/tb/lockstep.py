@@ -175,6 +175,7 @@ class LockstepMonitor:
         self.restore_events = ([], [])
         self.halt_falls = ([], [])
         self.halt_rises = ([], [])
+        self.previous_halt = [1, 1]
         self.first_skew_error = None
         self.halt_cycle = None
 
@@ -232,82 +233,103 @@ class LockstepMonitor:
         return values
 
     async def _run(self):
-        dut = self.dut
         self._handles()
-        previous_halt = [1, 1]
         while True:
-            await RisingEdge(dut.clk_i)
-            if not int(dut.rst_ni.value):
-                continue
-            self.cycle += 1
-            now = self._sample()
+            await RisingEdge(self.dut.clk_i)
+            self.sample()
 
-            # Fault pair
-            fault = dut.fault_o.value
-            if not fault.is_resolvable or int(fault) not in (FAULT_HEALTHY, FAULT_ESCALATED):
-                self.errors.append(f"cycle {self.cycle}: fault_o {fault}, only 01 and 10 are allowed")
-            else:
-                value = int(fault)
-                self.fault_values.add(value)
-                if value == FAULT_ESCALATED and self.escalation.cycle is None:
-                    self.escalation.cycle = self.cycle
-                elif value == FAULT_HEALTHY and self.escalation.cycle is not None:
-                    self.errors.append(f"cycle {self.cycle}: fault_o fell back to 01 after escalation")
+    def sample(self):
+        """Checks and records one cycle of the ports."""
+        dut = self.dut
+        if not int(dut.rst_ni.value):
+            return
+        self.cycle += 1
+        now = self._sample()
+        previous_halt = self.previous_halt
 
-            # Restore port events and resumes
-            for core in range(2):
-                raw = now[core][7]
-                if raw & RESTORE_EVENTS:
-                    restore = kt.RESTORE.unpack(raw)
-                    lanes = [lane for lane in restore["wr"] if lane["valid"]]
-                    self.restore_events[core].append((self.cycle, len(lanes), restore["pc_load"],
-                                                      restore["pc"], restore["inv_req"]))
-                halt = now[core][5]
-                if previous_halt[core] and not halt:
-                    self.halt_falls[core].append(self.cycle)
-                if halt and not previous_halt[core]:
-                    self.halt_rises[core].append(self.cycle)
-                previous_halt[core] = halt
+        # Fault pair
+        fault = dut.fault_o.value
+        if not fault.is_resolvable or int(fault) not in (FAULT_HEALTHY, FAULT_ESCALATED):
+            self.errors.append(f"cycle {self.cycle}: fault_o {fault}, only 01 and 10 are allowed")
+        else:
+            value = int(fault)
+            self.fault_values.add(value)
+            if value == FAULT_ESCALATED and self.escalation.cycle is None:
+                self.escalation.cycle = self.cycle
+            elif value == FAULT_HEALTHY and self.escalation.cycle is not None:
+                self.errors.append(f"cycle {self.cycle}: fault_o fell back to 01 after escalation")
 
-            # Store handshakes and lane cover
-            for core in range(2):
-                ports = self.ports[core]
-                if now[core][0] and int(ports["dreq_valid_i"].value):
-                    raw = int(ports["dreq_i"].value)
-                    if raw >> DREQ_OP & 7 == kt.DOP_STORE:
-                        fields = kt.DREQ.unpack(raw)
-                        width = 1 << fields["size"]
-                        self.stores[core].append((self.cycle, fields["addr"], width,
-                                                  fields["data"] & ((1 << (8 * width)) - 1)))
-            lead = int(self.ports[0]["retire_i"].value)
-            if lead >> LANE1_VALID & 1 and lead >> LANE0_VALID & 1:
-                self._pair_cover(kt.RETIRE_LANES.unpack(lead))
+        # Restore port events and resumes
+        for core in range(2):
+            raw = now[core][7]
+            if raw & RESTORE_EVENTS:
+                restore = kt.RESTORE.unpack(raw)
+                lanes = [lane for lane in restore["wr"] if lane["valid"]]
+                self.restore_events[core].append((self.cycle, len(lanes), restore["pc_load"],
+                                                  restore["pc"], restore["inv_req"]))
+            halt = now[core][5]
+            if previous_halt[core] and not halt:
+                self.halt_falls[core].append(self.cycle)
+            if halt and not previous_halt[core]:
+                self.halt_rises[core].append(self.cycle)
+            previous_halt[core] = halt
 
-            # Set 0 write addresses, set 1 activity
-            if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value):
-                self.aw.append(AwRecord(self.cycle, int(dut.m0d_axi_awid_o.value),
-                                        int(dut.m0d_axi_awaddr_o.value),
-                                        int(dut.m0d_axi_awlen_o.value) + 1,
-                                        int(dut.m0d_axi_awsize_o.value)))
-            if self.lockstep_window:
-                busy = [handle._name for handle in self.set1 if int(handle.value)]
-                if busy and len(self.set1_active) < 5:
-                    self.set1_active.append((self.cycle, busy))
+        # Store handshakes and lane cover
+        for core in range(2):
+            ports = self.ports[core]
+            if now[core][0] and int(ports["dreq_valid_i"].value):
+                raw = int(ports["dreq_i"].value)
+                if raw >> DREQ_OP & 7 == kt.DOP_STORE:
+                    fields = kt.DREQ.unpack(raw)
+                    width = 1 << fields["size"]
+                    self.stores[core].append((self.cycle, fields["addr"], width,
+                                              fields["data"] & ((1 << (8 * width)) - 1)))
+        lead = int(self.ports[0]["retire_i"].value)
+        if lead >> LANE1_VALID & 1 and lead >> LANE0_VALID & 1:
+            self._pair_cover(kt.RETIRE_LANES.unpack(lead))
 
-            # Escalation halt
-            if self.escalation.cycle is not None:
-                for core, attr in ((0, "lead_halt_cycle"), (1, "trail_halt_cycle")):
-                    if now[core][5]:
-                        if getattr(self.escalation, attr) is None:
-                            setattr(self.escalation, attr, self.cycle)
-                        if now[core][6] and len(self.escalation.halt_drops) < 5:
-                            self.escalation.halt_drops.append(
-                                f"cycle {self.cycle}: core{core} halt_drain set in the escalation halt")
-                    elif getattr(self.escalation, attr) is not None and len(self.escalation.halt_drops) < 5:
-                        self.escalation.halt_drops.append(
-                            f"cycle {self.cycle}: core{core} halt_req fell after escalation")
+        # Set 0 write addresses, set 1 activity
+        if int(dut.m0d_axi_awvalid_o.value) and int(dut.m0d_axi_awready_i.value):
+            self.aw.append(AwRecord(self.cycle, int(dut.m0d_axi_awid_o.value),
+                                    int(dut.m0d_axi_awaddr_o.value),
+                                    int(dut.m0d_axi_awlen_o.value) + 1,
+                                    int(dut.m0d_axi_awsize_o.value)))
+        if self.lockstep_window:
+            busy = [handle._name for handle in self.set1 if int(handle.value)]
+            if busy and len(self.set1_active) < 5:
+                self.set1_active.append((self.cycle, busy))
 
-            self._skew_rule(now)
+        if self.escalation.cycle is not None:
+            self._escalation_halt(now)
+        self._skew_rule(now)
+
+    def _escalation_halt(self, now):
+        """From the cycle the fault pair rises, both cores are held halted
+        without drain. The trailing core's halt lines are the leading
+        core's delayed by SKEW (Interface, Restore Port), so where the
+        escalation ends a draining halt its halt_drain falls SKEW cycles
+        after the leading core's. It may therefore be set only in a cycle
+        in which the leading core's was set SKEW cycles earlier. While the
+        monitor is armed, the skew rule checks the exact cycle of the
+        fall."""
+        escalation = self.escalation
+        earlier = self.history[-self.skew][0] if len(self.history) >= self.skew else None
+        lead_draining = earlier is not None and earlier[5] and earlier[6]
+        for core, attr in ((0, "lead_halt_cycle"), (1, "trail_halt_cycle")):
+            halt, drain = now[core][5], now[core][6]
+            message = None
+            if halt:
+                if getattr(escalation, attr) is None:
+                    setattr(escalation, attr, self.cycle)
+                if drain and not (core == 1 and lead_draining):
+                    message = f"core{core} halt_drain set in the escalation halt"
+                    if core == 1:
+                        message += (f" {self.cycle - escalation.cycle} cycles after the fault pair "
+                                    f"rose, with core0's clear {self.skew} cycles earlier")
+            elif getattr(escalation, attr) is not None:
+                message = f"core{core} halt_req fell after escalation"
+            if message and len(escalation.halt_drops) < 5:
+                escalation.halt_drops.append(f"cycle {self.cycle}: {message}")
 
     def _pair_cover(self, lanes):
         """Lane 0 ends an instruction that writes an integer register and

@@ -517,9 +517,7 @@ class EscalationHold(SplitIdleTest):
                 {FAULT_HEALTHY, FAULT_ESCALATED}:
             errors.append(f"fault_o {dut.fault_o.value} after the clears, values "
                           f"{sorted(monitor.fault_values)}, expected 10 held until reset")
-        # halt_drain of a draining halt may fall on the trailing core SKEW
-        # cycles after the escalation, so only its final value is checked
-        errors += monitor.errors[:8]
+        errors += monitor.escalation.halt_drops + monitor.errors[:8]
         monitor._task.cancel()
 
         # Reset clears the escalation

@@ -1129,11 +1129,11 @@ class AckTimeout(KunTest):
         monitor.start()
         await self.program_device_range()
         await apb.write_reg("ACK_TIMEOUT", ACK_TIMEOUT)
+        await apb.write_reg("SKEW", skew)
         if start_mode == 0:
             await self.start_split((RAM_BASE, RAM_BASE))
         else:
             await apb.write_pc("LOCK_PC", RAM_BASE)
-            await apb.write_reg("SKEW", skew)
             await apb.write_reg("MODE", 1)
             monitor.expect_entry(skew)
             await apb.write_reg("CTRL", 1)
@@ -1193,7 +1193,7 @@ class AckTimeout(KunTest):
             errors += core.errors
         if int(dut.fault_o.value) != FAULT_ESCALATED:
             errors.append(f"fault_o {dut.fault_o.value} at the end, expected 10")
-        errors += monitor.errors[:8] + monitor.skew_summary()
+        errors += monitor.escalation.halt_drops + monitor.errors[:8] + monitor.skew_summary()
         self.env.logger.info(f"ERR_INFO {info:#010x} ERR_COUNT {values['ERR_COUNT']}")
 
 

@@ -337,11 +337,7 @@ class ChangeEscalation(KunTest):
         escalation_halt = monitor.escalation
         if escalation_halt.lead_halt_cycle is None or escalation_halt.trail_halt_cycle is None:
             self.errors.append("halt_req not high on both cores after the escalation")
-        # The draining halt of an entry or exit keeps halt_drain for a few
-        # cycles of the escalation, on the trailing core SKEW cycles longer,
-        # so only its final value is checked there
-        if self.change in SWITCHES:
-            self.errors += escalation_halt.halt_drops
+        self.errors += escalation_halt.halt_drops
 
     # -------------------------------------------------------------------------
     # Reset and a clean start
