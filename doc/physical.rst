@@ -546,30 +546,30 @@ not been measured.
      - +19.4 ps (fast)
      - 0
      - +893.1 ps, +44.9 ps
-   * - ``kun_compare``
+   * - ``kun_compare``, per corner
      - 25
-     - 4,203
-     - 527 um^2, 30.0%
-     - +695.8 ps (slow)
-     - +23.6 ps (slow)
+     - 4,483
+     - 574 um^2, 29.9%
+     - +731.6 ps (slow)
+     - +30.5 ps (fast)
      - 0
-     - +903.1 ps, +30.5 ps
-   * - ``kun_io``
+     - +890.9 ps, +35.1 ps
+   * - ``kun_io``, per corner
      - 15
-     - 4,735
-     - 542 um^2, 18.2%
-     - +212.8 ps (slow)
+     - 4,717
+     - 543 um^2, 18.2%
+     - +268.9 ps (slow)
      - +39.6 ps (fast)
      - 0
-     - +860.4 ps, +41.0 ps
-   * - ``kun_rollback_seq``
+     - +831.7 ps, +280.9 ps
+   * - ``kun_rollback_seq``, per corner
      - 7
-     - 3,496
-     - 302 um^2, 9.3%
-     - +162.2 ps (slow)
-     - +28.3 ps (fast)
+     - 3,561
+     - 310 um^2, 9.2%
+     - +111.2 ps (slow)
+     - +29.8 ps (fast)
      - 0
-     - +972.9 ps, +75.6 ps
+     - +1061.0 ps, +76.7 ps
    * - ``kun_shadow``, own logic, per corner
      - 40
      - 7,207
