@@ -658,8 +658,8 @@ Interface specification after the final per-landing run (README, Release
 Status), and the top-level tests of the error log, the self-test and the
 escalation hold were added beside the reading. The findings fixed in the RTL
 are given in the table, each with its fix and the tests that cover it. The
-findings left open are listed in the Known Issues, section 1. The figures of
-the release status table come from the RTL before these fixes.
+findings left open are listed in the Known Issues, section 1. The release
+status table of the README says which RTL each of its figures comes from.
 
 .. list-table:: Final RTL findings
    :header-rows: 1

@@ -198,8 +198,8 @@ the code unless it says otherwise. None has a failing test.
        handshake back to the read queue. The second store's join of the
        drain (``kun_sb_drain``) follows the first through a 34-bit compare.
        The policy's store hold chains a minimum on ``cfg_i``, a 32-bit add
-       and two subtracts, +124.6 ps in an earlier synthesis (physical
-       design, section 3).
+       and two subtracts, 33 cells with +117.6 ps in the last synthesis
+       (physical design, section 4).
    * - Code kept for checks only
      - ``issued_q`` (64 flops) and the 32-bit ``corrected_count_q`` of
        ``kun_store_buffer`` are read only by assertions and by the
@@ -387,15 +387,13 @@ been run or not been met, and what the tests cannot observe.
        that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. The last ``make synth`` of the whole design meets the
-       clock before placement with +48.3 ps and no failing endpoint, with
+       clock before placement with +63.2 ps and no failing endpoint, with
        ideal clocks and no wire parasitics, and the reduced design with
-       +220.3 ps (physical design, section 3). The worst path is the
-       policy's retirement count, which ABC mapped in that run as a ripple
-       of OR gates 29 cells deep, against +389.3 ps in the run before with
-       the same policy RTL, so the margin left for wires is small. Splitting
-       that count's carry with a registered flag, as the counter mirrors do,
-       is the likely fix. It has not been made. The whole design has
-       not been laid out.
+       +234.8 ps (physical design, section 3). The run before it missed by
+       8.2 ps on the policy's retirement count, which now carries into its
+       high half from a registered flag. The worst path, from the policy's
+       boundary register into the instret mirror, leaves little margin for
+       wires. The whole design has not been laid out.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -489,28 +487,30 @@ been run or not been met, and what the tests cannot observe.
        draining halt rises instead.
    * - ``make pnr`` of every unit
      - Missed. The finished layouts with every net routed, no router DRC
-       violation and no negative slack at either corner are ``kun_policy``,
-       ``kun_io``, ``kun_control`` and ``kun_ckpt_mirror`` on the current
-       RTL, the own logic of
-       ``kun_shadow`` and of ``kun_dcls_top``, and ``kun_compare`` and
-       ``kun_rollback_seq`` from an earlier session (physical design,
-       section 5). ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their
-       own below. The store buffer (whole at ``DEPTH=8
-       AXI_OUTSTANDING=2``, 45,703 cells after global routing) met setup
-       with +64.8 ps and hold after global routing, and was stopped in the
-       second pass of detailed routing with about 12,400 violations, so that
-       the last runs of the session could finish. ``kun_bus``
-       (``AXI_OUTSTANDING=2``) was stopped at the start of detailed routing
-       when the machine ran short of memory beside the store buffer's
-       router, which took 15 GB. The first shadow array slice met setup
-       (+499.8 ps) and hold after global routing and was stopped in detailed
-       routing with 10,892 violations, for the session's last CI run. ``kun_signature`` was
-       placed on an earlier RTL and has not been run on the final one,
-       because the machine holds one layout past 30,000 cells at a time.
-       ``kun_ckpt_restore``, the other two slices and the checkpoint's own
-       logic have no layout. Section 5.3 of the physical design document
-       gives every module and its layout. The whole design is past one
-       layout.
+       violation and no negative slack at either corner are ``kun_compare``,
+       ``kun_rollback_seq``, ``kun_io``, ``kun_control`` and
+       ``kun_ckpt_mirror`` on the final RTL, the own logic of ``kun_shadow``
+       and of ``kun_dcls_top``, and ``kun_policy`` on the RTL before the
+       retirement count's carry split (physical design, section 5).
+       ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their own below.
+       The other units are missed with these best figures, each after global
+       routing and stopped in detailed routing: ``kun_bus``
+       (``AXI_OUTSTANDING=2``) in two runs, +159.2 ps setup and +28.3 ps
+       hold, both runs stopped when the machine ran short of memory (15 GB
+       in the router); the store buffer whole at ``DEPTH=8
+       AXI_OUTSTANDING=2`` in one run, +64.8 ps and hold met, stopped in its
+       second pass with about 12,400 violations; the first shadow array
+       slice in two runs, +499.8 ps and hold met; ``kun_ckpt_restore`` in two
+       runs, +30.2 ps and +16.0 ps, the first stopped in placement; the
+       checkpoint's own logic in one run, +96.6 ps and +25.6 ps. Each was
+       stopped for memory or for a CI run, never for a timing failure.
+       ``kun_signature`` has two runs on an earlier RTL, stopped in global
+       routing and in the router for memory, and none on the final RTL,
+       because the machine holds one layout past 30,000 cells at a time. The
+       other two shadow slices differ from the first only in the constant
+       that init loads and were not run. Section 5.3 of the physical design
+       document gives every module and its layout. The whole design is past
+       one layout.
    * - ``make pnr`` of ``kun_ckpt_banks``
      - Missed. The four runs with the check bits in ``fakeram_512x8``
        failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
@@ -557,23 +557,24 @@ been run or not been met, and what the tests cannot observe.
      - ``make pnr-corners`` reads each corner's worst slack with
        ``sta::worst_slack -scene``, an internal command of OpenROAD 26Q2,
        because ``report_worst_slack`` has no corner option there. It was run
-       on the finished layouts of ``kun_policy``, ``kun_io`` and the own
-       logic of ``kun_shadow`` and ``kun_dcls_top``. The ``kun_compare`` and
-       ``kun_rollback_seq`` layouts of an earlier session give no fast-corner
-       hold figure of their own.
+       on every finished layout of the physical design document, section 5.
    * - Forced boundary after a restore, formal cover
      - The ``ckpt_cover_restore`` task ties off undo writes, so its trace
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
    * - Campaigns on the final RTL
-     - ``make test-top`` and a whole ``make test-targets`` were not run on
-       the final RTL. A ``make test-targets`` run was started and stopped
-       after a few minutes, so that the injection campaign, the rollback
-       campaign, both syntheses and the gate-level runs could finish on the
-       final RTL beside the layouts. Their per-landing subsets pass in
-       ``make test``. The stall figures of the cross-check table in the
-       README are from the RTL before the device-store drop, which adds one
-       cycle to the drain of a lone device store.
+     - ``make test-top``, a whole ``make test-targets`` and ``make inject``
+       were not run on the final RTL. ``make inject`` was started on the
+       RTL with the review fixes and stopped after 7 of its 64 runs, because
+       it could not finish beside the layouts before the session's CI run; a
+       ``make test-top`` started on the RTL before the fixes was stopped for
+       the fixes. Their per-landing subsets pass in ``make test``. The
+       injection figures of the README are of the RTL before the review
+       fixes (design review, section 7), and ``make test-rollback`` ran on
+       the RTL with the fixes but before the policy count's carry split,
+       which Yosys proves equivalent. The stall figures of the cross-check
+       table in the README are from the RTL before the device-store drop,
+       which adds one cycle to the drain of a lone device store.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's register
@@ -582,12 +583,21 @@ been run or not been met, and what the tests cannot observe.
        The reset tree of the whole design after layout is not checked,
        because the whole design is not laid out.
    * - Gate-level simulation
-     - Run at reduced sizes only, on the netlist of
-       ``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``, in Icarus at
-       zero delay (physical design, section 6). The full-size netlist was
-       not simulated, and the Verilator build of the netlist was stopped
-       unfinished. ``make gate-reset`` drives every input to 0 from time 0,
-       so X on inputs and a reset in mid-run are not tried.
+     - Failed on the final RTL. ``make gate-sim`` on the reduced netlist of
+       the final RTL stops at 509.8 ns, before the fault, on an unknown
+       ``AWLEN`` of core 0's first store burst. The unknown reaches it from
+       the open-burst registers of ``kun_sb_drain`` (``open_beats_q`` and
+       its neighbours), which are not reset and are read in the RTL only
+       while the reset ``open_q`` is set. The netlist of the RTL before the
+       policy count's carry split, which Yosys proves equivalent, passed
+       with a recovery of 60 cycles. The cell-level path of the unknown was
+       not traced (physical design, section 6). Resetting those registers is
+       the likely fix and has not been made. ``make gate-reset`` passes on
+       the final netlist. Both run at reduced sizes only, in Icarus at zero
+       delay. The full-size netlist was not simulated, and the Verilator
+       build of the netlist was stopped unfinished. ``make gate-reset``
+       drives every input to 0 from time 0, so X on inputs and a reset in
+       mid-run are not tried.
    * - Scan test mode
      - Scan shift and capture are not simulated. SplitTestMode and
        RollbackTestMode hold ``test_mode_i`` high from reset and compare

@@ -178,17 +178,17 @@ gate-level runs of section 6 take.
      - Default sizes
      - Reduced sizes
    * - Standard cells and macros
-     - 459,224
-     - 388,440
+     - 458,687
+     - 393,272
    * - Design area, macros included
-     - 72,061 um^2
-     - 63,504 um^2
+     - 72,034 um^2
+     - 63,639 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram7_256x32``)
      - 32
    * - Worst slack at the slow corner (setup)
-     - +48.3 ps
-     - +220.3 ps
+     - +63.2 ps
+     - +234.8 ps
    * - Total negative slack at the slow corner (setup)
      - 0 ps
      - 0 ps
@@ -196,18 +196,30 @@ gate-level runs of section 6 take.
      - 0
      - 0
    * - Wall time on the loaded machine
-     - 1 hour 1 minute
-     - 53 minutes
+     - 55 minutes
+     - 49 minutes
 
-The run before, on the RTL before the signature's two-way watchdog and
+The last run's worst path runs from the policy's ``boundary_o`` register to
+the instret mirror's ``save_low_q`` in the checkpoint (+63.2 ps), and the
+policy's store hold from the configuration register follows (+117.6 ps).
+At the reduced sizes the worst path ends in the signature's ``gap_q``
+(+234.8 ps). The run before it, on the RTL with the review fixes of the
+design review, section 7, but before the policy count's carry split, missed
+setup by 8.2 ps (total -22.6 ps, 459,756 cells) and by 28.0 ps at the
+reduced sizes, on the policy's retirement count: from the sequencer's
+``count_load_o`` register through the count's load select into one 64-bit
+add. That count now carries into its high half from a registered flag, as
+the counter mirrors below do.
+
+The run before those two, on the RTL before the review fixes, gave 459,224
+cells, 72,061 um^2 and +48.3 ps, with the retirement count as its worst path.
+The run before that, on the RTL before the signature's two-way watchdog and
 count-order check (design review, section 6), gave 454,484 cells,
 71,742 um^2 and +386.6 ps, and 390,787 cells and +372.9 ps at the reduced
-sizes. The worst path of the last run is the policy's retirement count
-(section 4), which ABC now maps as a ripple of OR gates 29 cells deep with
-+48.3 ps, against 23 cells and +389.3 ps in the run before, although the
-policy's RTL did not change. This is the failure mode of the 64-bit counts
-described below, and the cone that moved ABC's depth target has not been
-found. The run before that, on the RTL before the lockstep data-path change,
+sizes. In the +48.3 ps run ABC mapped the retirement count as a ripple of
+OR gates 29 cells deep, against 23 cells and +389.3 ps in the run before it,
+although the policy's RTL had not changed. This is the failure mode of the
+64-bit counts described below. The run before that, on the RTL before the lockstep data-path change,
 gave 441,697 cells, 67,516 um^2 and +372.5 ps. About 2,700 um^2 of the growth is the
 check-bit macros, each of twice the area of the ``fakeram_512x8`` it replaces
 (section 1). The growth in cells was not broken down by unit.
@@ -395,8 +407,8 @@ its reset at the 520 ps input delay with an ideal net.
 The table lists the worst path of each start point among the 50 worst paths
 of the last whole-design run of ``make synth``, with the unit of the end
 point. Those 50 paths start at five registers. Depth counts the cells between
-the start and end points. In the run before, the worst path from a core port
-ran from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
+the start and end points. In an earlier run, the worst path from a core
+port ran from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
 (15 cells, +518.9 ps). The last run did not list that path among its 50
 worst.
 
@@ -409,36 +421,40 @@ worst.
      - End point
      - Depth
      - Slack
+   * - checkpoint
+     - ``u_policy.boundary_o[161]``
+     - ``u_checkpoint.u_mirror.save_low_q[32]``
+     - 32
+     - +63.2 ps
    * - policy
-     - ``u_ingress.u_lead_format.rec_o[256]``
-     - ``u_policy.u_count.count_o[190]``
-     - 29
-     - +48.3 ps
-   * - policy
-     - ``u_control.u_regs.cfg_o[707]``
+     - ``u_control.u_regs.cfg_o[709]``
      - ``u_policy.store_hold_o``
      - 33
-     - +124.6 ps
-   * - checkpoint
-     - ``u_policy.boundary_o[162]``
-     - ``u_checkpoint.u_mirror.save_low_q[30]``
-     - 31
-     - +205.6 ps
-   * - store buffer
-     - ``u_ingress.u_lead_queue.mem_q[144]``
-     - ``u_store_buffer.u_lookup.state_q[0]``
-     - 29
-     - +206.0 ps
+     - +117.6 ps
    * - bus
-     - ``u_control.u_regs.cfg_o[521]``
+     - ``u_bus.u_fetch0.refused_addr_o[0]``
      - ``u_bus.u_fetch0.u_ar_slice.out_data_o[23]``
-     - 30
-     - +207.9 ps
+     - 33
+     - +144.7 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.free_run_q``
+     - ``u_checkpoint.u_mirror.restore_low_q[31]``
+     - 31
+     - +173.0 ps
+   * - checkpoint
+     - ``u_checkpoint.head_q[1]``
+     - ``u_checkpoint.head_seq_q[0]``
+     - 32
+     - +199.6 ps
 
-Every path is deeper than in the run before, where the ten worst ran 21 to
-27 cells with +386.6 ps to +466.6 ps, through the counter mirrors' carry
-flags, the policy's count and store hold and the signature engines' counts.
-The policy's count runs through a ripple of OR gates (section 3).
+In the run before the policy count's carry split (section 3) the worst path
+ran from ``u_rollback_seq.count_load_o`` into ``u_policy.u_count.count_o``
+with -8.2 ps, and in the run before the review fixes from
+``u_ingress.u_lead_format.rec_o[256]`` into the same count, through a ripple
+of OR gates 29 cells deep, with +48.3 ps. Two runs earlier the ten worst ran
+21 to 27 cells with +386.6 ps to +466.6 ps, through the counter mirrors'
+carry flags, the policy's count and store hold and the signature engines'
+counts.
 
 In an earlier run, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
@@ -517,8 +533,11 @@ and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
 ``CORE_UTILIZATION`` is lowered on the command line for it. The table gives
-every finished layout of the current RTL and constraints, as printed by
-``make pnr-report``. The rows marked *per corner* were reported from the
+every finished layout, as printed by ``make pnr-report``. Each is of the
+final RTL of its unit except ``kun_policy``, whose layout is of the RTL
+before the retirement count's carry split (section 3). The layouts of
+``kun_policy`` and ``kun_io`` took the 520 ps input delay on ``cfg_i`` that
+section 2 has since replaced, which is the stricter constraint. The rows marked *per corner* were reported from the
 per-corner report of section 5.2, so their setup slack is at the slow corner
 and their hold slack at the fast corner. The other rows were printed before
 that report existed, so each of their slacks is the worst of its kind over
@@ -610,8 +629,11 @@ reset figures of the earlier layout, and its fast-corner hold slack of
 It took 2 hours 24 minutes with ``NUM_CORES=2`` on the loaded machine (detailed
 routing 1 hour 27 minutes) in at most 4.4 GB. In the earlier layout the
 clock tree's smallest insertion delay at the fast corner was 101 ps and hold
-repair inserted 1,221 buffers. ``kun_compare`` took 24 minutes,
-``kun_io`` 21 minutes and ``kun_rollback_seq`` 17 minutes.
+repair inserted 1,221 buffers. The ``kun_compare`` and ``kun_rollback_seq``
+rows are of the RTL with the review fixes (design review, section 7). Their
+runs took 31 and 24 minutes with ``NUM_CORES=2``, the first resumed after
+the memory guard below had stopped it in clock-tree synthesis. ``kun_io``
+took 21 minutes.
 
 The two own-logic rows (section 5.1) were printed by ``make pnr-report`` with
 the per-corner report, so their setup slack is at the slow corner and their
@@ -663,9 +685,21 @@ The first shadow array slice (bits 0 to 23, ``SHADOW_CSRS=3``,
 ``CORE_UTILIZATION=40``) was placed and routed globally with +499.8 ps of
 setup and hold met (21,602 cells). Its detailed routing was stopped in the
 first pass with 10,892 violations at four fifths of the work, to free the
-machine for the session's last CI run.
+machine for a CI run. A second run resumed detailed routing from the same
+global routing. It was stopped once by the memory guard at two fifths of the
+first pass, and again by hand at three tenths of it (3,277 violations), when
+it could no longer finish before the CI run, so the slice has no routed
+figures.
 
-``kun_ingress`` has no finished layout. Its first run on the current RTL
+The layout runs share the machine through a memory guard, a shell loop
+outside the repository that stops the named runs, the smallest first, when
+less than about 2 GB is free. With ``kun_bus`` routing in 15 GB beside two
+syntheses and a top-level test build, it stopped five smaller runs in one
+minute, and later ``kun_bus`` itself.
+
+``kun_ingress`` has no finished layout. Both its runs are of the RTL before
+the fix of the discarded fetches (design review, section 7), which changes
+one term of the leading fetch accept. Its first run
 (``CORE_UTILIZATION=15``, ``NUM_CORES=3``) placed the unit and built both
 clock trees. Hold repair inserted 74 buffers and met hold at the fast corner,
 so the bound on the checking tree's insertion delay (section 2) did its job.
@@ -710,7 +744,27 @@ before the session's last CI run. The run gives no routed figures.
 ``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
 hold repair after clock-tree synthesis inserted 5,545 buffers and met hold.
 Its run was stopped at the start of detailed routing for the same shortage
-of memory, so it gives no figures.
+of memory. Global routing left +159.2 ps of setup and +28.3 ps of hold, each
+the worst over both corners, with 44,713 cells in 5,732 um^2 (28%). The
+second run resumed detailed routing from that global routing, because the
+only change to the bus since, the write table's wrap (design review,
+section 7), leaves the logic at a power-of-two depth as it was. Its first
+pass ended with 8,403 violations after about 37 minutes, and the second pass
+had 6,744 at seven tenths of its work when the memory guard stopped the
+run at 15 GB. The unit has no routed figures.
+
+``kun_ckpt_restore`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``) was run
+again on the final RTL. Global routing left +30.2 ps of setup and +16.0 ps
+of hold over both corners, with 25,591 cells in 2,828 um^2 (38%), and the
+first pass of detailed routing ended with 4,752 violations. The second pass
+had 5,310 at half its work when the run was stopped by hand for the CI run.
+The checkpoint's own logic (``CUT`` of the banks, the mirror and the
+restore, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``) has 2,969 port bits
+after the cut (163 input and 1,163 output bits added, 11 ports removed) and
+2,213 um^2 of cells in synthesis. Its first run left +96.6 ps and +25.6 ps
+after global routing, with 20,410 cells in 2,560 um^2 (35%), and was stopped
+by hand in the first pass of detailed routing (814 violations at half its
+work) for the CI run.
 
 ``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) was synthesized,
 placed (global placement alone took 22 minutes) and stopped in global
@@ -720,8 +774,8 @@ nearer their end. An earlier run of ``kun_signature`` at 25 was stopped by
 the machine running out of memory at 11.3 GB in the router while other jobs
 ran. Both runs were of the RTL before the two-way watchdog and the
 retirement count-order check (design review, section 6), and the unit has
-not been laid out since, because the store buffer took the one layout past
-30,000 cells that the machine holds at a time.
+not been laid out since, because the store buffer and then ``kun_bus`` took
+the one layout past 30,000 cells that the machine holds at a time.
 
 ``kun_ckpt_banks`` was run at ``CORE_UTILIZATION=30`` with its check bits in
 ``fakeram7_256x32`` macros (section 1). The power grid joined all 32 macros
@@ -1067,18 +1121,17 @@ own logic of ``kun_dcls_top``.
      - State
    * - ``kun_policy``
      - Whole, default sizes, ``CORE_UTILIZATION=30``
-     - Finished on the current RTL, no violation (section 5)
+     - Finished, no violation (section 5), on the RTL before the retirement
+       count's carry split
    * - ``kun_io``
      - Whole, ``CORE_UTILIZATION=15``
-     - Finished on the current RTL, no violation
+     - Finished on the final RTL, no violation
    * - ``kun_compare``
      - Whole, ``CORE_UTILIZATION=25``
-     - Finished in an earlier session, no violation, worst over both
-       corners
+     - Finished on the final RTL, no violation
    * - ``kun_rollback_seq``
      - Whole, ``CORE_UTILIZATION=7``
-     - Finished in an earlier session, no violation, worst over both
-       corners
+     - Finished on the final RTL, no violation
    * - ``kun_dcls_top``
      - Own logic, every unit cut (``CUT``)
      - Finished, no violation
@@ -1087,37 +1140,41 @@ own logic of ``kun_dcls_top``.
      - Finished, no violation
    * - ``kun_shadow_array``
      - Three slices, ``SHADOW_CSRS=3``
-     - First slice stopped in detailed routing (section 5), the other two
-       not started
+     - First slice stopped twice in detailed routing (section 5), the
+       other two not started
    * - ``kun_ingress``
      - Whole, ``CORE_UTILIZATION=15``, then ``SHADOW_CSRS=3`` at 12
-     - Missed after two runs: setup -246.1 ps and -247.0 ps after global
-       routing, hold met, both stopped in detailed routing (section 5)
+     - Missed after two runs on the RTL before the discarded-fetch fix:
+       setup -246.1 ps and -247.0 ps after global routing, hold met, both
+       stopped in detailed routing (section 5)
    * - ``kun_signature``
      - Whole, ``CORE_UTILIZATION=30``
      - Placed on an earlier RTL, stopped in global routing. Not run on the
        final RTL
    * - ``kun_bus``
      - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
-     - Hold met after clock-tree synthesis, stopped at the start of detailed
-       routing for memory
+     - Two runs stopped in detailed routing for memory: +159.2 ps setup
+       and +28.3 ps hold after global routing
    * - ``kun_control``
      - Whole, ``CORE_UTILIZATION=30``
      - Finished on the final RTL, no violation
    * - ``kun_store_buffer``
      - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in
        synthesis), ``CORE_UTILIZATION=30``
-     - Setup +64.8 ps and hold met after global routing, stopped in detailed
-       routing
+     - One run: setup +64.8 ps and hold met after global routing, stopped
+       in detailed routing
    * - ``kun_checkpoint``
-     - Own logic with the banks, mirror and restore cut
-     - Not started
+     - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``,
+       ``CORE_UTILIZATION=30``
+     - One run: +96.6 ps setup and +25.6 ps hold after global routing,
+       stopped in detailed routing
    * - ``kun_ckpt_banks``
      - Whole, ``CORE_UTILIZATION=30``
      - Hold repair at the buffer limit in clock-tree synthesis (section 5)
    * - ``kun_ckpt_restore``
      - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
-     - Stopped in placement
+     - Two runs: the first stopped in placement, the second +30.2 ps setup
+       and +16.0 ps hold after global routing, stopped in detailed routing
    * - ``kun_ckpt_mirror``
      - Whole, ``CORE_UTILIZATION=40``
      - Finished on the final RTL, no violation
@@ -1179,8 +1236,8 @@ The full-size netlist is not simulated, so the runs below take the reduced
 netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
 the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
 restore checks expect the full CSR list. The table gives the runs on the
-388,440-cell netlist of the current RTL (section 3), made on the loaded
-machine with the commands
+netlists of the final RTL and of the RTL before the policy count's carry
+split, made on the loaded machine with the commands
 
 .. code-block:: sh
 
@@ -1193,32 +1250,54 @@ Both also passed on the netlists of three earlier RTL versions (390,787,
 
 .. list-table:: Gate-level results, reduced sizes
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 28 24 24 24
 
    * - Figure
-     - ``make gate-reset``
-     - ``make gate-sim``
+     - ``make gate-reset``, final RTL
+     - ``make gate-sim``, final RTL
+     - ``make gate-sim``, before the count split
    * - Result
      - Pass, no control bit unknown
+     - Fail: X on ``AWLEN`` at a store burst
      - Pass, within the cycle limit
    * - Simulated time
      - 363.7 ns (8 cycles of reset, 200 after)
+     - 509.8 ns
      - 3,690.5 ns
    * - Fault injected
      - None
+     - Not reached
      - Store data of step 203, cycle 356
    * - Halt request, restore writes
      - None
+     - Not reached
      - Cycle 362, 95 writes from cycle 421 to 469
    * - Resume
      - None
+     - Not reached
      - Cycles 470 to 473 at step 171, recovery latency 60 cycles
    * - Peak writes and fetches outstanding
      - None
+     - Not reached
      - 4 and 3 (limit 4)
-   * - Wall time, build included
-     - 3 minutes
-     - 16 minutes
+
+The final-RTL netlist is that of the last reduced run of section 3
+(393,272 cells). Its ``make gate-sim`` run stopped in the testbench memory
+at 509.8 ns, in the program before the fault, on the first store burst of
+core 0's data master: ``AWLEN`` read ``00000xx1`` at the handshake and
+``WLAST`` was X two cycles later. A dump of the top level's nets from 470 ns
+to 512 ns (a probe module added by hand to the simulation, not kept) showed
+no unknown net of the policy, and in ``kun_sb_drain``, besides unwritten
+words of its queues, the two bits of ``open_beats_q`` unknown before the
+burst.
+``open_beats_q`` and the other open-burst registers are not reset, and the
+RTL reads them only while ``open_q``, which is reset, is set. The netlist of
+the RTL before the policy count's carry split, which Yosys proves
+equivalent (design review, section 7), passed. Whether this netlist lets
+the unknown through by the pessimism of the cell models alone, or reads
+the registers in another cycle, was not traced. Resetting the open-burst
+registers would keep them known in any mapping; it has not been made.
+``make gate-reset`` on the final netlist passed.
 
 To show that both checks can fail, each was run on a copy of the netlist with
 one planted fault. The table gives the faults and the first errors reported.
