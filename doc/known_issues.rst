@@ -691,13 +691,17 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Within the half-hour aim and above the ten-minute aim. The final
+     - Within the half-hour aim and above the ten-minute aim. The last
        ``.ci/run``, from a fresh clone with an empty ``HOME`` on the 8-core
-       machine with nothing else running, took 1,485 s and passed. The
-       top-level runs are its tail (24.5 minutes with the model builds).
-       The split-mode latency run of the atomics and lock programs and the
-       memcpy run with B responses 200 cycles late were moved to
-       ``make test-top`` for it.
+       machine with nothing else running, took 1,593 s and failed at its
+       cover-point check, on a point that this list still gave as left to
+       ``make test-top`` (section 4) and that a new per-landing run reached.
+       The list was corrected after it, and the run was not repeated before
+       the session ended. The run before it, on the RTL before the review
+       fixes, passed in 1,485 s. The top-level runs are its tail (26.5
+       minutes with the model builds). The split-mode latency run of the
+       atomics and lock programs and the memcpy run with B responses 200
+       cycles late were moved to ``make test-top`` for it.
 
 4 Cover Points Not Reached
 ==========================
@@ -729,20 +733,10 @@ point that no passing run hits.
      - As for ``outstanding.m0d.read``.
 
 The per-landing set of ``make test`` leaves out the tests marked ``full``.
-The points that only those tests reach are listed in the table, and the
-per-landing merge accepts them. ``make test-top`` fails if one of them is not
-reached.
-
-.. list-table:: Cover points not reached in modes 0 and 1 left to the full set
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Cover point
-     - Reason
-   * - ``amo.no_monitor@0``
-     - Reached only by SplitPrograms lock-atomics without an exclusive
-       monitor, a run of the lock program in split mode that runs in
-       ``make test-top`` alone.
+No point of modes 0 and 1 is left to them. ``amo.no_monitor@0``, which only
+the lock program in split mode reached before, is reached in the per-landing
+set by an AtomicErrorSplit run of ``dv/top/test_axi_side.py``, in which the
+read of an atomic in split mode is answered with DECERR.
 
 The points of mode 2 are listed from one session of ``dv/top/test_mode2.py``,
 ``dv/top/test_policy.py``, ``dv/top/test_ecc.py``, ``dv/top/test_cover.py``

@@ -112,10 +112,10 @@ The table lists the make targets.
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
 | `make coverage` | `make test`, then merges with `verilator_coverage` the coverage files that the runs of that `make test` listed under its run name in `build/coverage/runs/`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; a missing or empty list fails it; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 289 tests, with the cover-point merge of those runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 320 tests, with the cover-point merge of those runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), side by side; `make test-top-landing` builds them itself |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 405 tests, with the cover-point merge of every mode, outside CI |
+| `make test-top` | Every top-level test, 436 tests, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every test program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (138 runs and a summary test), outside CI; `make test` runs 41 of them, five of the full-rate runs among them |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests (80 runs in all), outside CI; `make test` runs eight programs, one skew each |
@@ -138,37 +138,37 @@ Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
 
 This repository is not release 1.0. The RTL is complete, and every target and
 sign-off check of the requirements is given below with its figure and the
-make target that measured it, but the layout of several units and two
-campaigns (`make test-top` and a whole `make test-targets`) have not been
-run on the final RTL. Each such check is listed in `doc/known_issues.rst`
-with its reason and best figure. The testbench memory answers after 40
-cycles in every simulation below. "Final RTL" is the RTL of this repository.
-Rows that name an earlier RTL were run before the signature's count-order
-check, the device-store drop and the stop of io at an escalation (design
-review, section 6) or before the lockstep data-path change, and have not been
-run again.
+make target that measured it, but `make test-top`, a whole `make
+test-targets` and `make inject` have not been run on the final RTL, the
+gate-level rollback test fails on the final netlist, and several units have
+no finished layout. Each such check is listed in the Known Issues with its
+reason and best figure. The testbench memory answers after 40 cycles in
+every simulation below. "Final RTL" is the RTL of this repository, which
+includes the fixes of the design review, section 7. Rows that name an
+earlier RTL were run before those fixes, or before earlier changes that the
+Known Issues name, and have not been run again.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, final RTL | met | `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, final RTL. The upset of the leading core's `last` record bit that hung the run before now rolls back in 71 cycles | met | `make inject` |
-| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | at most 1.73% (store_loop at skew 1) over the five full-rate runs of `make test` in the final `.ci/run`; the other programs were last run at full rate on the earlier RTL, at most 0.88% (memcpy) | met | `make test`, `make test-targets` |
-| The same with each ready lowered in 30% of cycles | not a target | store_loop 3.84% at skew 1 and 5.20% at skew 4 on the earlier RTL (expected failures, listed in the known issues) | for comparison | `make test-targets` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the final RTL but for the policy count's carry split, which Yosys proves equivalent | met | `make test-rollback` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, on the RTL before the review fixes; on the final RTL only the per-landing subset of `make test` ran (48 injections over 4 runs, 100.0% recovered: 19 recovered, 29 masked, 0 escalated, 0 silent corruption, longest recovery 72 cycles) | met on the earlier RTL | `make inject` |
+| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | at most 1.73% (store_loop at skew 1) over the five full-rate runs of `make test` in the final `.ci/run`; the other programs were last run at full rate on an earlier RTL, at most 0.88% (memcpy) | met | `make test`, `make test-targets` |
+| The same with each ready lowered in 30% of cycles | not a target | at most 5.20% (store_loop at skew 4) over the 26 error-free mode 2 runs of `make test` in the final `.ci/run`; the store_loop runs at skews 1 and 4 pass 3% and are the expected failures listed in the Known Issues | for comparison | `make test` |
 | Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in the 31 error-free mode 2 runs of the final `.ci/run` (lowest: store_loop at skew 1, full rate) | met | `make test` |
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in every split program run, earlier RTL | met on the earlier RTL | `make test-targets` |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in the 7 split-mode program runs of the final `.ci/run` | met | `make test` |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
-| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
-| Cover points of the verification plan | every point reached or listed with its reason | every point of the plan reached by a passing run of the final `.ci/run` or listed with its reason (`stall.1@2`, `stall.3@2`; `amo.no_monitor@0` is reached only by `make test-top`, not run on the final RTL) | met, with two points listed | `make test`, `make test-top` |
-| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,022 s, checkpoint stack and restore target (635 s), split carries, the store-buffer cover, and the checkpoint cover in two tasks (419 s and 572 s) | met | `make formal-ci` (every run of `make formal`) |
-| Murphi models | no error, each run within five minutes | six runs, no error, on the loaded machine: `kun_rollback_safety_irq` 151 s, `kun_rollback_safety_mode` 29 s, `kun_rollback_live_irq` 279 s, `kun_rollback_live_mode` 40 s, `kun_rollback_retry` 70 s and `kun_store_gate` 188 s (two earlier tries stopped `kun_rollback_live_irq` at the 300 s limit under a heavier load) | met | `make model` |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the last `.ci/run` on the RTL before the review fixes; the final `.ci/run` did not reach its merge, because its cover-point test failed first (row below) | met on the earlier RTL | `make coverage` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point reached by a passing run of the final `.ci/run` or listed with its reason (the four `outstanding.*.read` points of modes 0 and 1, `stall.1@2`, `stall.3@2`); `amo.no_monitor@0`, which the Known Issues still listed as left to `make test-top`, was reached by a new per-landing run and failed the check, and the list was corrected after the run | failed on a stale list, corrected, not run again | `make test`, `make test-top` |
+| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,009 s, checkpoint stack and restore target 652 s and ghost 470 s, the checkpoint cover in two tasks (476 s and 616 s), the store-buffer cover 108 s and the split carries 4 s | met | `make formal-ci` (every run of `make formal`) |
+| Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
-| Unit and top-level tests | pass | 124 unit tests and 280 top-level tests pass in the final `.ci/run`, and 2 are expected failures (store_loop with backpressure) | met | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 24.8 minutes (1,485 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 459,224 cells, 72,061 um^2, 32 RAM macros, worst setup slack +48.3 ps (the policy's count, listed in the known issues), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 388,440 cells, +220.3 ps | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,438.9 ps, removal +220.4 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth` |
-| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation: `kun_policy` (setup +207.6 ps slow, hold +19.4 ps fast), `kun_io` (+268.9 ps, +39.6 ps), `kun_control` (+449.2 ps, +30.6 ps) and `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) on the final RTL, the own logic of `kun_shadow` and `kun_dcls_top`, and `kun_compare` and `kun_rollback_seq` from an earlier session; `kun_ingress` missed after two runs (setup -246.1 ps and -247.0 ps after global routing); `kun_ckpt_banks` hold repair at the buffer limit; the store buffer (whole at 8 entries) +64.8 ps with hold met after global routing, stopped in detailed routing; `kun_bus` stopped at detailed routing for memory; the first shadow array slice (3 CSRs) +499.8 ps with hold met after global routing, stopped in detailed routing; `kun_signature` not run on the final RTL; `kun_ckpt_restore` and the checkpoint's own logic not started (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
-| Gate-level rollback against Spike | passes | passes within the 3,000-cycle limit at reduced sizes (32 store-buffer entries, 4 outstanding) on the netlist of the final RTL, recovery 60 cycles; the full-size netlist is not simulated | met | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, same netlist | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Unit and top-level tests | pass | 139 unit tests pass; of the 320 top-level tests of the per-landing set, 317 pass, 2 are expected failures (store_loop with backpressure) and 1, the cover-point check, failed on the stale known-issues entry of the row above, corrected after the run; the corrected set was not run again before the session ended | failed on a stale list, corrected, not run again | `make test` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 26.6 minutes (1,593 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which failed at the cover-point check (rows above) and so skipped the coverage merge | half an hour met, ten minutes missed; the run failed | `.ci/run` (`make ci JOBS=8`) |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 458,687 cells, 72,034 um^2, 32 RAM macros, worst setup slack +63.2 ps (policy boundary register into the instret mirror), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 393,272 cells, +234.8 ps. The run before the policy count's carry split missed by 8.2 ps (reduced: 28.0 ps) | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,407.5 ps, removal +248.7 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner: `kun_compare` (+731.6 ps, +30.5 ps), `kun_rollback_seq` (+111.2 ps, +29.8 ps), `kun_io` (+268.9 ps, +39.6 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps), the own logic of `kun_shadow` (+290.4 ps, +34.3 ps) and of `kun_dcls_top` (+77.3 ps, +30.7 ps) on the final RTL, and `kun_policy` (+207.6 ps, +19.4 ps) on the RTL before the count split. Missed: `kun_ingress` after two runs (-246.1 ps and -247.0 ps after global routing, earlier RTL), `kun_ckpt_banks` after two runs (hold repair at the buffer limit at the macro clock pins); stopped in detailed routing for memory or for a CI run, with the best figures after global routing: `kun_bus` (two runs, +159.2 ps, hold +28.3 ps), the store buffer whole at 8 entries (one run, +64.8 ps, hold met), the first shadow array slice (two runs, +499.8 ps, hold met), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the checkpoint's own logic (one run, +96.6 ps, +25.6 ps); `kun_signature` not run on the final RTL (two runs on an earlier RTL, stopped) (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Gate-level rollback against Spike | passes | fails on the reduced netlist of the final RTL at 509.8 ns: an unknown `AWLEN` on the first store burst, from the drain's open-burst registers, which are not reset (listed in the Known Issues); the netlist of the RTL before the policy count's carry split passed within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | missed | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, reduced netlist of the final RTL | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 
 The layouts take the design unit by unit from one `syn/config.mk` and
 `syn/constraint.sdc`, each unit whole at its default sizes or at the reduced
