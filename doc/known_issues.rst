@@ -566,7 +566,7 @@ been run or not been met, and what the tests cannot observe.
      - ``make test-top``, a whole ``make test-targets`` and ``make inject``
        were not run on the final RTL. ``make inject`` was started on the
        RTL with the review fixes and stopped after 7 of its 64 runs, because
-       it could not finish beside the layouts before the session's CI run; a
+       it could not finish beside the layouts before the next CI run; a
        ``make test-top`` started on the RTL before the fixes was stopped for
        the fixes. Their per-landing subsets pass in ``make test``. The
        injection figures of the README are of the RTL before the review
@@ -696,8 +696,7 @@ been run or not been met, and what the tests cannot observe.
        machine with nothing else running, took 1,593 s and failed at its
        cover-point check, on a point that this list still gave as left to
        ``make test-top`` (section 4) and that a new per-landing run reached.
-       The list was corrected after it, and the run was not repeated before
-       the session ended. The run before it, on the RTL before the review
+       The list was corrected after it, and the run was not repeated. The run before it, on the RTL before the review
        fixes, passed in 1,485 s. The top-level runs are its tail (26.5
        minutes with the model builds). The split-mode latency run of the
        atomics and lock programs and the memcpy run with B responses 200

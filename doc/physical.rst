@@ -708,8 +708,7 @@ global routing, on the path from ``cfg_i[47]`` through the bound compares of
 the delay line's first stage to ``cmp_lead_dreq_device_o``, the worst path of
 an earlier synthesis of the unit (+47.1 ps, section 4). It runs from port to
 port, so it takes both 520 ps budgets before the wires of a die sized for
-5,791 port bits are added. Detailed routing was stopped unfinished at the end of the
-session. The second run took the configuration delay of section 2 and
+5,791 port bits are added. Detailed routing was stopped unfinished. The second run took the configuration delay of section 2 and
 ``SHADOW_CSRS=3`` (25,200 cells in ``make synth``, against 32,469 at the
 shipped 32 CSRs), so that it stayed below 30,000 cells, at
 ``CORE_UTILIZATION=12`` for the same port bits. The configuration path no
@@ -739,7 +738,7 @@ setup and no hold violation, with 45,703 cells. Detailed routing grew to
 15 GB. Its first pass took about 70 minutes and ended with 7,342
 violations, and the second pass had 12,434 at a tenth of its work when the
 run was stopped, 80 minutes into routing, so that the smaller layouts could finish
-before the session's last CI run. The run gives no routed figures.
+before a CI run. The run gives no routed figures.
 
 ``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
 hold repair after clock-tree synthesis inserted 5,545 buffers and met hold.

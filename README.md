@@ -162,7 +162,7 @@ Known Issues name, and have not been run again.
 | Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,009 s, checkpoint stack and restore target 652 s and ghost 470 s, the checkpoint cover in two tasks (476 s and 616 s), the store-buffer cover 108 s and the split carries 4 s | met | `make formal-ci` (every run of `make formal`) |
 | Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
-| Unit and top-level tests | pass | 139 unit tests pass; of the 320 top-level tests of the per-landing set, 317 pass, 2 are expected failures (store_loop with backpressure) and 1, the cover-point check, failed on the stale known-issues entry of the row above, corrected after the run; the corrected set was not run again before the session ended | failed on a stale list, corrected, not run again | `make test` |
+| Unit and top-level tests | pass | 139 unit tests pass; of the 320 top-level tests of the per-landing set, 317 pass, 2 are expected failures (store_loop with backpressure) and 1, the cover-point check, failed on the stale known-issues entry of the row above, corrected after the run; the corrected set was not run again | failed on a stale list, corrected, not run again | `make test` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 26.6 minutes (1,593 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which failed at the cover-point check (rows above) and so skipped the coverage merge | half an hour met, ten minutes missed; the run failed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 458,687 cells, 72,034 um^2, 32 RAM macros, worst setup slack +63.2 ps (policy boundary register into the instret mirror), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 393,272 cells, +234.8 ps. The run before the policy count's carry split missed by 8.2 ps (reduced: 28.0 ps) | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,407.5 ps, removal +248.7 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
