@@ -261,8 +261,10 @@ stores that the access must follow have drained, then waits for the compare
 unit to report the trailing copy equal, and only then issues the access or
 answers it from the replay buffer. The result is kept in the replay buffer,
 tagged with the epoch, and the epoch is closed again after the access's
-instruction completes. Waiting for verification costs about skew plus six
-cycles. Because a drain point waits for every older epoch, at most one
+instruction completes. Closing and verifying an open epoch that holds
+retired instructions adds a few cycles to the access's latency, the same at
+every skew, as section 6.5 of the Kununurra-DCLS Interface document gives.
+Because a drain point waits for every older epoch, at most one
 drain-point access is unverified at a time, and a rollback that reaches it
 restarts exactly at it. A replay entry is freed when its epoch verifies.
 
@@ -354,7 +356,11 @@ detection. The sequencer steps through the states below. Detection also starts
 the wake of every unverified bank.
 
 1. Halt. Freeze verification and commit, raise halt to both cores (the trailing
-   one skew cycles later), stop the policy and issue no new reads.
+   one skew cycles later) and stop the policy. No fetch or normal load is
+   presented on AR for the first time after the detection cycle, and no
+   device load or atomic read starts on AXI after it. An atomic whose read
+   was on AXI before detection runs to its end, its exclusive write and any
+   repeated read included.
 2. Quiesce. Wait for both halt acknowledges, every outstanding read, and an
    issued device load or atomic. Load and fetch responses are dropped. The
    result of an issued device load or atomic goes to the replay buffer and
@@ -369,8 +375,8 @@ the wake of every unverified bank.
    forces a boundary after the first completed instruction.
 
 When the target is taken, two cycles after detection, control records it in
-ROLLBACK_LOG with the epoch open at the halt and the number of epochs
-restored, which it reads from the checkpoint unit's live-slot count.
+ROLLBACK_LOG with the epoch open in the policy in that cycle and the number
+of epochs restored, which it reads from the checkpoint unit's live-slot count.
 
 The policy places no boundary while the sequencer halts the cores. The forced
 post-rollback boundary waits for a slot that is free and whose verified
@@ -417,6 +423,8 @@ The distance D adapts with the rollback-history scheme of Checkpoint Allocation
 and Release, section 4 (Adaptive Checkpoint Allocation Policy). A count of
 checkpoints since the last rollback sets D to Dmin until it reaches Mark 1, to
 Max/2 until Mark 2, and to Max after that, and a rollback clears the count.
+The lockstep entry counts as the first checkpoint, and every boundary adds
+one.
 While the checkpoint buffer and the store buffer are both above their
 utilization marks, D is at least Max/2, after the resource-aware part of the
 same scheme. Every value is a register with a reset default. A new epoch needs

@@ -154,8 +154,12 @@ below and no port accepts a transfer.
 
 Data fields of outputs whose valid is low are zero during reset and undefined
 otherwise. Every register returns to its reset value, the first-error log and
-counters are cleared, and an escalation is cleared. A response to an AXI
-transaction issued before the reset is never delivered to a core.
+counters are cleared, and an escalation is cleared.
+
+The four AXI masters have no reset of their own. AXI resets the master and
+the slave of an interface together, so the interconnect and the slaves on
+the four masters must be reset with the block. No AXI transaction is then
+outstanding when the reset ends.
 
 A transfer can start in the first cycle after reset ends. The APB slave accepts
 a setup phase in that cycle. Every ready output toward the cores and every AXI
@@ -264,7 +268,10 @@ table.
      - Final record of the instruction
    * - ``store``
      - [245]
-     - The instruction is a store (integer or FP). Not set for AMO, LR or SC.
+     - The instruction is a store (integer or FP). Set only on the record of
+       a store that made its access, never on a record with ``trap`` set,
+       and not for AMO, LR or SC. The policy counts stores on these records,
+       and an epoch waits for every counted store before it verifies.
    * - ``pc``
      - [244:181]
      - PC of the instruction
@@ -573,9 +580,13 @@ The data port follows the rules below.
   (section 5.4).
 * A device load (a load whose address is in an enabled device range), an AMO,
   LR, SC, FENCE or FENCE.I is presented only when every older instruction has
-  completed, and no younger instruction completes before its response. Loads
-  to device ranges are never speculative.
+  completed, and no younger instruction completes before its response. A
+  store counts as completed once it has transferred on the data port, so
+  every older store is presented before such a request. Loads to device
+  ranges are never speculative.
 * Normal loads may be speculative and may be presented ahead of older stores.
+* Only a normal load may be withdrawn (valid falling before ready). Every
+  other request stays valid and unchanged until it is taken.
 
 3.5 Fetch Port
 --------------
@@ -713,11 +724,14 @@ The restore port follows the rules below.
   later), so a core that is still draining stops at once instead of waiting
   for an access that will no longer be issued.
 * From the cycle a core acknowledges a halt until it is resumed, no data or
-  fetch response is delivered to it, and the delay line toward the trailing
-  core is cleared at its acknowledge. The gate is the acknowledge and not the
+  fetch response is delivered to it. The gate is the acknowledge and not the
   core's halted state, because the trailing core resumes SKEW cycles after the
   leading core and must still receive what the leading core received after
   its own resume.
+* In the lockstep modes the trailing core's delay line is cleared at the
+  trailing core's acknowledge. Its readies and responses are low for SKEW
+  cycles from then, and after that follow the leading core's of SKEW cycles
+  earlier.
 * ``halt_ack_i`` is a level, high while the core is halted, and falls within
   one cycle after ``halt_req`` falls. The block takes it as the acknowledge
   of a halt only from the second cycle of that core's ``halt_req``, so an
@@ -746,17 +760,19 @@ The block waits at most ACK_TIMEOUT cycles for each core's ``halt_ack_i`` after
 that core's own ``halt_req`` rises, and for its ``inv_ack_i`` after ``inv_req``.
 In lockstep the trailing core's time therefore starts SKEW cycles after the
 leading core's, also for a halt that rises within SKEW cycles of a release,
-while the trailing core's previous halt is still high. Cycles in which an AXI
-transaction of the block is outstanding are not counted, nor cycles of a
-draining halt in which that core's data request is held by ``dreq_ready_o``
-low. During a halt with ``halt_drain``
-clear the held cycles are counted, because that halt itself holds the request
-until the acknowledge (section 10). ACK_TIMEOUT must be set above
-the acknowledge time of a healthy core without bus waits, so that only a core
-that never answers reaches it. A new value applies to a wait in progress, and
-a value at or below the cycles that wait has already counted expires it at
-once. Expiry escalates (section 8), and the escalation neither restores nor
-resumes the cores.
+while the trailing core's previous halt is still high. Cycles in which the bus
+unit holds any access are not counted, and neither are cycles of a draining
+halt in which that core's data request is held by ``dreq_ready_o`` low. The
+bus unit holds an access from a request's handshake at the core port, or a
+store's entry into the write path, to its answer, including an atomic's
+cycles between its read and its write and after its B response. During a
+halt with ``halt_drain`` clear the held cycles are counted, because that halt
+itself holds the request until the acknowledge (section 10). ACK_TIMEOUT must
+be set above the acknowledge time of a healthy core without bus waits, so
+that only a core that never answers reaches it. A new value applies to a wait
+in progress, and a value at or below the cycles that wait has already counted
+expires it at once. Expiry escalates (section 8), and the escalation neither
+restores nor resumes the cores.
 
 3.7 Interrupt Outputs
 ---------------------
@@ -785,10 +801,12 @@ given in the table.
      - STATUS.BUS_ERR and IRQ_EN[0]
 
 The interrupt inputs ``irq0_i`` and ``irq1_i`` (3 bits each) are asynchronous
-levels. In split mode core *N* sees ``irq<N>_i``. In the lockstep modes both
-cores see ``irq0_i`` and the bus-error bit, the trailing core exactly SKEW
-cycles after the leading core, and ``irq1_i`` is ignored. Bit 3 is the same
-signal for both cores in split mode.
+levels. In split mode core *N* sees ``irq<N>_i``, and bits [2:0] of its
+``irq_o`` follow the input after two cycles. In the lockstep modes both cores
+see ``irq0_i`` and the bus-error bit, and ``irq1_i`` is ignored. Bits [2:0] of
+the leading core's ``irq_o`` then follow ``irq0_i`` after three cycles, and
+the trailing core's follow SKEW cycles later. Bit 3 is the same signal for
+both cores in split mode.
 
 4 Modes
 =======
@@ -904,7 +922,9 @@ boundaries keep the epochs of the stores presented during the halt within St.
 4.6 Switch Between the Lockstep Modes
 -------------------------------------
 
-A change between modes 1 and 2 needs no halt and takes effect at a boundary.
+A change between modes 1 and 2 needs no halt and takes effect at a boundary
+that the policy places, so it does not complete while the leading core
+retires nothing.
 A change from mode 1 to mode 2 takes effect at the first boundary whose new
 checkpoint slot's undo bank has reached retention. While the change is
 pending, the bank of every free slot is raised from off to retention, which
@@ -931,9 +951,12 @@ Core 0 leads and core 1 trails by SKEW cycles (1 to 4). Only the leading
 core's fetch and data requests reach AXI set 0. Every input that the leading
 core receives in cycle *t* is given to the trailing core in cycle *t* + SKEW.
 This covers ``dreq_ready_o``, ``freq_ready_o``, ``drsp_o``, ``frsp_o``,
-``irq_o``, and ``halt_req`` with ``halt_drain``, so the resume too. Register
-writes, ``pc_load`` and ``inv_req`` are given to both cores in the same cycles
-(section 3.6). The trailing core's requests are accepted but not issued.
+``irq_o``, and ``halt_req`` with ``halt_drain``, so the resume too. The one
+exception is the clear of the trailing core's delay line at its halt
+acknowledge, after which its readies and responses are low for SKEW cycles
+(section 3.6). Register writes, ``pc_load`` and ``inv_req`` are given to both
+cores in the same cycles (section 3.6). The trailing core's requests are
+accepted but not issued.
 
 5.2 Request Comparison
 ----------------------
@@ -1117,8 +1140,10 @@ none is answered, from the replay buffer either, because a device read can act
 on the device (a FIFO pop or a clear-on-read register). A drain point that is
 still waiting for older epochs, older stores or its compare is dropped. A
 device load behind a device store that the drain dropped for an uncorrectable
-address or written byte therefore never reaches the device. An access already
-taken by the bus runs to its end, and its result goes to no core.
+address or written byte therefore never reaches the device. No device load or
+atomic read starts on AXI after the detection cycle. An atomic whose read was
+on AXI before detection runs to its end, its exclusive write and any repeated
+read included, and its result goes to no core.
 
 5.8 Rollback
 ------------
@@ -1128,12 +1153,13 @@ timing of an escalation (section 5.7), so an epoch that verifies no later than
 the cycle after detection stays verified and its stores are written. The
 target is the oldest epoch not verified once verification has stopped, and it
 is taken two cycles after detection. Every younger epoch is rolled back with
-it. No fetch, normal load, device load or atomic of the leading core is
-started on AXI after the detection cycle, so every AR presented for the first
-time after it belongs to an atomic that the block had taken before detection.
-Verified stores keep draining. The sequence seen at the ports is given in
-section 10. A rollback is in progress from its detection cycle until
-``halt_req`` falls for the leading core. A mismatch reported in that time
+it. No device load or atomic read starts on AXI after the detection cycle, and
+no fetch or normal load is presented on AR for the first time after it
+(section 9.2). An atomic whose read was on AXI before detection runs to its
+end, its exclusive write and any repeated read included. Verified stores keep
+draining. The sequence seen at the ports is given in section 10. A rollback
+is in progress from its detection cycle until ``halt_req`` falls for the
+leading core. A mismatch reported in that time
 joins the rollback, and no second rollback is started for it. A mismatch
 found after the leading core's resume starts a new rollback. A mismatch
 during a lockstep exit in mode 2 also starts a rollback, and the exit starts
@@ -1451,15 +1477,17 @@ Atomics are issued on the data master with ID 1000, one at a time.
   plain write (AWLOCK 0) follows without repetition. The response is the value
   read by the last read.
 * An LR is an exclusive read and sets a local reservation on its address and
-  size. The response is the value read.
+  size. The response is the value read. An LR answered with an error sets no
+  reservation.
 * An SC with no matching local reservation fails without an AXI access. With
   a matching reservation it is an exclusive write, or a plain write if the LR's
   read was answered OKAY. It succeeds when the exclusive write is answered
   EXOKAY or the plain write OKAY, and fails when the exclusive write is
   answered OKAY, in which case memory is unchanged. Every SC clears the
-  reservation, and so do a rollback and every mode change.
+  reservation, and so do a write of the same AXI set to the reserved 8-byte
+  word, a rollback and every mode change.
 * A read or write error on an atomic becomes the response's ``err`` flag. It
-  is not a bus-error interrupt.
+  is not a bus-error interrupt and is not logged in ERR_INFO or ERR_COUNT.
 
 6.4 Error Responses
 -------------------
@@ -1475,9 +1503,12 @@ the AWADDR of the transaction and, in lockstep, the store's epoch. It sets
 STATUS.BUS_ERR, which raises bit 3 of both cores' interrupt lines while
 IRQ_EN[0] is set. In the lockstep modes a write error also escalates (fault
 pair 10, cause ERR_BUS_WRITE), because the store cannot be repeated and memory
-would otherwise differ silently from the program. In split mode a write error
-is logged and interrupts only. There ERR_ADDR holds the AWADDR, the epoch
-and field of ERR_INFO are 0, and ERR_COUNT counts the error like any other.
+would otherwise differ silently from the program. ERR_ADDR then holds the
+AWADDR and the epoch field of ERR_INFO the store's epoch. The error is
+registered, which is its detection, three cycles after its B handshake. In
+split mode a write error is logged and interrupts only. There ERR_ADDR holds
+the AWADDR, the epoch and field of ERR_INFO are 0, and ERR_COUNT counts the
+error like any other.
 
 6.5 Request Latency
 -------------------
@@ -1486,12 +1517,13 @@ A request that finds nothing ahead of it reaches AR a fixed number of cycles
 after its handshake at the core port, as given in the table. The count runs
 from the cycle in which valid and ready are both high at the port to the AR
 handshake, with ARREADY high. A drain point counts from an idle io unit, with
-every older epoch verified and no older store waiting. A full queue, an older
-access, a wait of section 5.6 or a low ARREADY adds to these figures. They are
-the same for every skew, because the trailing copy's comparison ends before
-the other waits of a drain point. The leading core's requests enter the
-request queue as presented and take their device-range check in the queue, so
-no cycle of the table is spent on the check.
+the open epoch empty and every older epoch verified. Closing and verifying an
+open epoch that holds retired instructions adds to its figure. A full queue,
+an older access, another wait of section 5.6 or a low ARREADY adds to every
+figure. The figures are the same for every skew, because the trailing copy's
+comparison ends before the other waits of a drain point. The leading core's
+requests enter the request queue as presented and take their device-range
+check in the queue, so no cycle of the table is spent on the check.
 
 .. list-table:: Port to AR handshake, leading core or split mode
    :header-rows: 1
@@ -1512,10 +1544,10 @@ no cycle of the table is spent on the check.
    * - Lockstep, normal load
      - 3
      - Ingress queue, store-buffer read register, AR slice
-   * - Lockstep, device load or LR
-     - 18
+   * - Lockstep, device load
+     - 15
      - Ingress queue, io drain point, atomic engine
-   * - Lockstep, AMO
+   * - Lockstep, AMO or LR
      - 17
      - Ingress queue, io drain point, atomic engine
    * - Lockstep, fetch
@@ -1659,7 +1691,11 @@ The control and status registers are listed in the table.
      - STATUS
      - RO
      - 0
-     - [1:0] current mode. [2] MODE_BUSY, a mode change or start in progress.
+     - [1:0] current mode. During a lockstep entry it shows the new mode
+       from the end of step 2 of section 4.4 (both acknowledges in and no
+       AXI transaction outstanding), and during an exit the old mode until
+       the cores are released. An escalation leaves it as it stands.
+       [2] MODE_BUSY, a mode change or start in progress.
        [3] RUNNING, cores released. [4] ESCALATED, fault pair is 10.
        [5] SELFTEST_BUSY. [6] SELFTEST_FAIL, sticky until reset. [7] BUS_ERR,
        a write error response was received, cleared by CTRL.BUSERR_CLR.
@@ -1803,8 +1839,10 @@ policy threshold takes effect is given in section 5.9.
 Eight device ranges are programmed at offset 0x080 + 16 *n* for *n* = 0 to 7.
 An address is in range *n* when ENABLE is set and BASE <= address <= LIMIT,
 both bounds inclusive and 40 bits wide. A change takes effect at once, so
-software must change a range only while no access to it is in flight. The
-registers of range *n* are listed in the table.
+software must change a range only while no access to it is in flight. A
+lockstep fetch is checked on its line address, so the BASE of a range that
+lockstep fetches can reach must be a multiple of 64. The registers of range
+*n* are listed in the table.
 
 .. list-table:: Device range registers
    :header-rows: 1
@@ -1841,9 +1879,11 @@ registers of range *n* are listed in the table.
 
 The error log registers are listed in the table. ERR_INFO, ERR_ADDR and the
 epoch fields hold the first error reported after reset or ERR_CLR, and later
-errors only increment ERR_COUNT. ROLLBACK_LOG is written when each rollback
-takes its target, two cycles after detection, and is cleared by reset and
-ERR_CLR. A detection that escalates does not write it.
+errors only increment ERR_COUNT. BUS_ERR_ADDR and its epoch keep the latest
+write error until reset, and neither ERR_CLR nor BUSERR_CLR changes them.
+ROLLBACK_LOG is written when each rollback takes its target, two cycles after
+detection, and is cleared by reset and ERR_CLR. A detection that escalates
+does not write it.
 
 .. list-table:: Error log registers
    :header-rows: 1
@@ -1891,9 +1931,10 @@ ERR_CLR. A detection that escalates does not write it.
      - RO
      - 0
      - Latest rollback. [31] VALID. [3:0] target epoch, wrap bit in [3] and
-       slot in [2:0]. [7:4] open epoch at the halt, the youngest epoch
-       restored. [11:8] EPOCHS, the number of epochs restored, from the
-       target to the open epoch, 1 to 8.
+       slot in [2:0]. [7:4] open epoch, the epoch open in the policy when
+       the target is taken and the youngest epoch restored. Records still in
+       the policy's stages then open no epoch. [11:8] EPOCHS, the number of
+       epochs restored, from the target to the open epoch, 1 to 8.
 
 The cause codes of ERR_INFO[3:0] are given in the table.
 
@@ -1952,7 +1993,7 @@ The cause codes of ERR_INFO[3:0] are given in the table.
 For causes 1 and 2 ERR_ADDR holds the address of the request that differed,
 the fetch address for cause 1 and the data address for cause 2. It is the
 leading core's address, or the trailing core's when only the trailing
-request is valid.
+request is valid. For cause 13 ERR_ADDR holds the fetch's line address.
 
 The field codes of ERR_INFO[7:4] are given in the table. For causes 1 and 2
 they name the request field that differed. FLD_SIGNATURE is used for ERR_CRC
@@ -2026,6 +2067,10 @@ The source unit index of ERR_INFO[15:12] is given in the table.
      - checkpoint
      - 7
      - rollback sequencer
+
+The source unit is 6 (bus) for a write error in split mode and for cause 13,
+4 (store buffer) for a write error in lockstep, and 7 (rollback sequencer)
+for cause 11.
 
 7.7 Counters
 ------------
@@ -2317,7 +2362,7 @@ The outcomes for accesses that meet on one address are given in the table.
    * - Fetch and an older store to the same line
      - Any
      - Order free. Software orders them with FENCE.I.
-   * - Fetch to a device range
+   * - Fetch whose line address is in a device range (section 7.5)
      - Lockstep
      - Answered with 8 beats with ``err`` set and zero data, and no AXI read,
        because a fetch is not compared before it is issued. Logged with cause
@@ -2422,9 +2467,10 @@ rules below make this hold.
   trailing core SKEW cycles after the leading core, like every other input, so
   both cores take it on the same instruction.
 * After a resume, while the replay buffer holds an entry for an access not yet
-  re-executed, bits [3:0] of both cores' ``irq_o`` are held at 0 until that
-  access's instruction completes. A handler's own device accesses therefore
-  never come before the replayed one.
+  re-executed, bits [3:0] of both cores' ``irq_o`` are held at 0. The hold
+  ends six cycles after the leading core's last record of that access's
+  instruction, and SKEW cycles later for the trailing core. A handler's own
+  device accesses therefore never come before the replayed one.
 
 9.4 Registers and Mode Changes
 ------------------------------
@@ -2459,6 +2505,10 @@ in the table.
      - The clear takes effect in the first access cycle of the write. An error
        reported in either access cycle is logged and counted as the first
        error after the clear. One reported in the setup cycle is cleared.
+   * - CTRL.BUSERR_CLR while a write error arrives
+     - STATUS.BUS_ERR is cleared in the first access cycle of the write. A
+       write error whose B handshake is no more than two cycles before that
+       cycle, or later, leaves it set.
 
 10 Rollback Sequence at the Ports
 =================================
@@ -2473,9 +2523,10 @@ detection, the cycle in which the mismatch is registered.
    ``dreq_ready_o`` and ``freq_ready_o`` of the leading core are low until
    its ``halt_ack_i``, and from then on a request it still presents is
    taken and discarded. From the detection cycle a fetch or normal load
-   whose AR has not been presented is dropped, and a device load or atomic
-   not yet taken by the bus is not issued. An AR already presented
-   completes (section 9.2).
+   whose AR has not been presented is dropped. No device load or atomic read
+   starts on AXI after the detection cycle, and an atomic whose read was on
+   AXI before detection runs to its end, its exclusive write and any
+   repeated read included. An AR already presented completes (section 9.2).
 2. The block waits for both ``halt_ack_i``, for every outstanding AXI read of
    set 0 and for an issued device load or atomic. Verified stores keep
    draining. The wait also lasts at least 10 cycles and ends no earlier than
@@ -2520,15 +2571,16 @@ mirrors that follow the privileged architecture's rules.
        from the target slot.
    * - mcycle
      - Zero at lockstep entry. Incremented in every cycle in which the
-       leading core is not halted, and loaded with ``wdata`` by a record that
-       writes CSR 0xB00. At every boundary the slot keeps the mirror's
-       offset against a free-running cycle count, and a restore writes that
-       offset plus the free-running count of at most four cycles before the
-       write, so time moves on across a rollback and a write in a discarded
-       epoch is undone. The mirror takes the value written. The
-       free-running count is zero, like the mirror, in the cycle in which
-       the leading core is released at the end of the lockstep entry, so a
-       restore to the first epoch gives the cycles since that release.
+       leading core is not halted. A record that writes CSR 0xB00 loads it
+       with ``wdata`` four cycles after the record's cycle. At every
+       boundary the slot keeps the mirror's offset against a free-running
+       cycle count, and a restore writes that offset plus the free-running
+       count of at most four cycles before the write, so time moves on
+       across a rollback and a write in a discarded epoch is undone. The
+       mirror takes the value written. The free-running count is zero, like
+       the mirror, in the cycle in which the leading core is released at the
+       end of the lockstep entry, so a restore to the first epoch gives the
+       cycles since that release.
 
 The shadow entries of minstret and mcycle (indices 1 and 2) are not sent on a
 restore. The mirrors take their place.
