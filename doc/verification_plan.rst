@@ -613,11 +613,22 @@ section 2.12 lists the others. The table lists them by feature.
        above 3% and are marked as expected failures (Known Issues, section
        2). The full-rate runs, which give the target figure, pass.
    * - Request latency
-     - SplitLatency and LockLatency: the device, atomics and load_path
-       programs in split mode and modes 1 and 2 with ARREADY never stalled,
-       each run's shortest port-to-AR count of every request kind against
-       the interface, section 6.5, and of the lockstep normal load and
-       fetch against their bounds of 4 and 2 cycles
+     - SplitLatency and LockLatency: the device, atomics, load_path and
+       drain_epochs programs in split mode and modes 1 and 2 with ARREADY
+       never stalled. The shortest port-to-AR count of every split-mode
+       request kind and of the lockstep normal load and fetch is checked
+       against the interface, section 6.5, and the lockstep normal load and
+       fetch against their bounds of 4 and 2 cycles. Each lockstep device
+       load, AMO and LR is sorted by what the ports show at its handshake.
+       With no instruction retired since the last drain point or device
+       store, every earlier request answered, every store acknowledged and
+       the trailing core past that boundary for 32 cycles, it must take
+       exactly its figure. With retired instructions in the open epoch,
+       fewer than any policy trigger needs, it must take more than its
+       figure, and the interface gives no upper bound. Any other must take
+       at least its figure. The drain_epochs runs, at skews 1 and 4,
+       must show every kind in both cases, behind a FENCE.I and behind ALU
+       instructions and stores.
      - Exists, passes
    * - Lockstep load path
      - LoadPath, ForwardedReadError, RaceBAgainstAr, RaceBAgainstLookup and

@@ -9,7 +9,9 @@ from top_build import Job, program_cost
 
 MODULE = "cocotb_latency"
 
-# ARREADY never stalls, so the shortest count of each kind is the table's
+# ARREADY never stalls, so the shortest count of each normal load and fetch
+# kind is the table's. The drain_epochs runs give every drain-point kind
+# with the open epoch empty at skews 1 and 4.
 JOBS = [
     Job(MODULE, "SplitLatency", seed=300, cost=program_cost("device", "memcpy"),
         env={"KUN_PROG0": "device", "KUN_PROG1": "memcpy", "KUN_STALL": 0}),
@@ -23,6 +25,10 @@ JOBS = [
         env={"KUN_PROG": "atomics", "KUN_MODE": 2, "KUN_SKEW": 2, "KUN_STALL": 0}),
     Job(MODULE, "LockLatency", seed=305,
         env={"KUN_PROG": "load_path", "KUN_MODE": 1, "KUN_SKEW": 3, "KUN_STALL": 0}),
+    Job(MODULE, "LockLatency", seed=306,
+        env={"KUN_PROG": "drain_epochs", "KUN_MODE": 1, "KUN_SKEW": 1, "KUN_STALL": 0}),
+    Job(MODULE, "LockLatency", seed=307,
+        env={"KUN_PROG": "drain_epochs", "KUN_MODE": 2, "KUN_SKEW": 4, "KUN_STALL": 0}),
 ]
 
 XFAIL = {}
