@@ -132,12 +132,15 @@ trailing delay line included), and the compare feeds carry no request. Both
 ready flags toward the leading core are low until it acknowledges the halt,
 and from then on a request it still presents is taken and discarded. A
 discarded request enters neither the request queue nor the leading request
-line, so none of them reaches the compare unit after the resume. A
-trailing-core request taken while that core acknowledges a halt is not
-compared. The readies still enter
-the trailing delay line, so the trailing core stops taking requests at the
-same point of its stream. The flush with the squash empties the request queue
-and the leading request line.
+line, so none of them reaches the compare unit after the resume. The
+readies still enter the trailing delay line, so the trailing core stops
+taking requests at the same point of its stream. A one-bit line beside it
+marks the discarding readies, and a trailing-core request taken by one of
+them is not compared. Such a request is taken SKEW cycles after its leading
+counterpart, before the trailing core's own resume. A request taken by an
+ordinary ready is compared, also in the first cycle after the resume, in
+which the core can still hold its halt acknowledge high. The flush with the
+squash empties the request queue and the leading request line.
 
 2 Compare
 =========

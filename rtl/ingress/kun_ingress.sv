@@ -251,6 +251,22 @@ module kun_ingress
       .data_o (trail_inputs)
   );
 
+  // Marks the readies that take a request only to discard it, so the
+  // trailing core's counterpart is dropped SKEW cycles later too.
+  logic trail_discard;
+
+  kun_skew_line #(
+      .WIDTH(1)
+  ) u_trail_discard (
+      .clk_i  (clk_check_i),
+      .rst_ni (rst_ni),
+      .flush_i(split || trail_ack_rise),
+      .skew_i (skew_i),
+      .data_i (lead_discard),
+      .first_o(),
+      .data_o (trail_discard)
+  );
+
   // Interrupt lines have their own line, which a halt does not clear, so the
   // trailing core sees every change SKEW cycles after the leading core across
   // a rollback too.
@@ -310,12 +326,12 @@ module kun_ingress
   // Comparison pauses during a rollback. The trailing core still presents
   // requests until its own halt, SKEW cycles after the leading core's, and
   // without the responses it would have had, so they can differ. A request
-  // the trailing core hands over while it acknowledges a halt is the
-  // counterpart of one the leading core had discarded, so it is not
-  // compared either.
+  // taken by a discarding ready is not compared either. The acknowledge
+  // cannot stand in for that mark, because a core can still hold it high in
+  // the first cycle after its release, in which its first request is taken.
   logic trail_compared;
 
-  assign trail_compared         = !rollback_i && !core_halt_ack_i[TRAIL];
+  assign trail_compared         = !rollback_i && !trail_discard;
   assign trail_dreq_accept      = lockstep && core_dreq_valid_i[TRAIL] && trail_inputs.dreq_ready;
   assign trail_fetch_accept     = lockstep && core_freq_valid_i[TRAIL] && trail_inputs.freq_ready;
 
@@ -571,6 +587,13 @@ module kun_ingress
   `KUN_ASSERT(device_line_matches_address,
               device_settled |-> (cmp_lead_dreq_device_o == delayed_device), clk_check_i, rst_ni)
 `endif
+
+  // Trailing discards only while the trailing core is still held
+  for (genvar delay = 1; delay <= MAX_SKEW; delay++) begin : g_trail_discard
+    `KUN_ASSERT(discard_follows_rollback,
+                ((skew_i == SKEW_W'(delay)) && trail_discard) |-> $past(rollback_i, delay),
+                clk_check_i, rst_ni)
+  end
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_ack_gate
     `KUN_ASSERT(no_response_after_ack,

@@ -36,7 +36,7 @@ def test_ingress():
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
-        test_module=["tb_ingress", "tb_ingress_rollback"],
+        test_module=["tb_ingress", "tb_ingress_rollback", "tb_ingress_release"],
         hdl_toplevel="kun_ingress",
         test_dir=Path(__file__).parent,
         build_dir=BUILD,
