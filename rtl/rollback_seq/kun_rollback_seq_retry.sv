@@ -107,10 +107,12 @@ module kun_rollback_seq_retry
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(retry_below_limit, detect_i |-> !retry_spent_o, clk_i, rst_ni)
+
+  // A verify that clears the count in the detection cycle or the cycle after it leaves it at 1
   `KUN_ASSERT(retry_steps, (retry_q != $past(retry_q)) |-> ((retry_q == '0) || ((retry_q == $past
                            (retry_q)
                            + RETRY_W'(1)) && detected_i) || ((retry_q == RETRY_W'(1)) && $past
-                           (detected_i))), clk_i, rst_ni)
+                           (progress_clear && (detect_i || detected_i)))), clk_i, rst_ni)
   `KUN_ASSERT(no_detect_at_entry, !(entry_i && (detect_i || detected_i)), clk_i, rst_ni)
 
 endmodule

@@ -58,7 +58,8 @@ def test_rollback_seq_review():
 
 # In these cases one of the sequencer's own assertions would fire, and
 # Verilator stops the simulation there, so each case runs alone.
-@pytest.mark.parametrize("module", ["tb_review_switch", "tb_review_exit", "tb_review_entry"])
+@pytest.mark.parametrize("module", ["tb_review_switch", "tb_review_exit", "tb_review_entry",
+                                    "tb_review_retry"])
 def test_rollback_seq_review_assertion(module):
     tests, failed = run(module)
     assert tests > 0
