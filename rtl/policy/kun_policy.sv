@@ -100,6 +100,8 @@ module kun_policy
       .cb_used_i   (cb_used_i),
       .sb_used_i   (sb_used_i),
       .placed_i    (placed),
+      .count_load_i(count_load_i),
+      .reopen_i    (load_q),
       .resumed_i   (resumed_q),
       .distance_o  (distance),
       .store_left_o(store_left),

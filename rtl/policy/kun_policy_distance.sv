@@ -14,6 +14,8 @@ module kun_policy_distance
     input  logic     [         SLOT_W:0]      cb_used_i,
     input  logic     [       SB_IDX_W:0]      sb_used_i,
     input  logic                              placed_i,
+    input  logic                              count_load_i,
+    input  logic                              reopen_i,
     input  logic                              resumed_i,
     output logic     [        CNT_W-1:0]      distance_o,
     output logic     [      NUM_LANES:0][5:0] store_left_o,
@@ -92,6 +94,12 @@ module kun_policy_distance
   // The count is kept as count + 1 and count + 2, so the mark compares for
   // the next boundary come from flops and the decision only picks a result.
   // MARK2 below MARK1 is read as MARK2 equal to MARK1.
+  //
+  // The epoch a count load reopens is the first checkpoint, so the count is
+  // 1 after it. Its flags are set to count 1 in the count load's own cycle,
+  // because the reopen takes D in the next one. A resume clears the count
+  // after the decision of its own cycle, so the forced post-rollback
+  // boundary is the first checkpoint after a rollback.
 
   logic [CNT_W-1:0] since_plus1_q;
   logic [CNT_W-1:0] since_plus2_q;
@@ -101,6 +109,15 @@ module kun_policy_distance
   logic             top_q;
   logic             half_d;
   logic             top_d;
+
+  logic [CNT_W-1:0] stay_plus1;
+  logic [CNT_W-1:0] stay_plus2;
+  logic             stay_half;
+  logic             stay_top;
+  logic [CNT_W-1:0] step_plus1;
+  logic [CNT_W-1:0] step_plus2;
+  logic             step_half;
+  logic             step_top;
 
   function automatic logic [CNT_W-1:0] saturating_inc(input logic [CNT_W-1:0] value);
     return (value == '1) ? value : value + 1'b1;
@@ -116,25 +133,48 @@ module kun_policy_distance
     return (value >= mark1) && (value >= mark2);
   endfunction
 
-  // A resume clears the count after the decision of its own cycle
+  // Both outcomes of the boundary decision are formed from flops and early
+  // pulses, so placed_i, which arrives late, only selects one of them.
   always_comb begin
+    stay_plus1 = since_plus1_q;
+    stay_plus2 = since_plus2_q;
+    stay_half  = reaches_mark1(since_plus1_q, cfg_i.mark1);
+    stay_top   = reaches_mark2(since_plus1_q, cfg_i.mark1, cfg_i.mark2);
+    step_plus1 = since_plus2_q;
+    step_plus2 = saturating_inc(since_plus2_q);
+    step_half  = reaches_mark1(since_plus2_q, cfg_i.mark1);
+    step_top   = reaches_mark2(since_plus2_q, cfg_i.mark1, cfg_i.mark2);
+
+    if (reopen_i) begin
+      stay_plus1 = CNT_W'(2);
+      stay_plus2 = CNT_W'(3);
+      stay_half  = reaches_mark1(CNT_W'(2), cfg_i.mark1);
+      stay_top   = reaches_mark2(CNT_W'(2), cfg_i.mark1, cfg_i.mark2);
+    end
+
     if (resumed_i) begin
-      since_plus1_d = CNT_W'(1);
-      since_plus2_d = CNT_W'(2);
-      half_d        = reaches_mark1(CNT_W'(1), cfg_i.mark1);
-      top_d         = reaches_mark2(CNT_W'(1), cfg_i.mark1, cfg_i.mark2);
-    end else if (placed_i) begin
-      since_plus1_d = since_plus2_q;
-      since_plus2_d = saturating_inc(since_plus2_q);
-      half_d        = reaches_mark1(since_plus2_q, cfg_i.mark1);
-      top_d         = reaches_mark2(since_plus2_q, cfg_i.mark1, cfg_i.mark2);
-    end else begin
-      since_plus1_d = since_plus1_q;
-      since_plus2_d = since_plus2_q;
-      half_d        = reaches_mark1(since_plus1_q, cfg_i.mark1);
-      top_d         = reaches_mark2(since_plus1_q, cfg_i.mark1, cfg_i.mark2);
+      stay_plus1 = CNT_W'(1);
+      stay_plus2 = CNT_W'(2);
+      stay_half  = reaches_mark1(CNT_W'(1), cfg_i.mark1);
+      stay_top   = reaches_mark2(CNT_W'(1), cfg_i.mark1, cfg_i.mark2);
+      step_plus1 = stay_plus1;
+      step_plus2 = stay_plus2;
+      step_half  = stay_half;
+      step_top   = stay_top;
+    end
+
+    if (count_load_i) begin
+      stay_half = reaches_mark1(CNT_W'(1), cfg_i.mark1);
+      stay_top  = reaches_mark2(CNT_W'(1), cfg_i.mark1, cfg_i.mark2);
+      step_half = stay_half;
+      step_top  = stay_top;
     end
   end
+
+  assign since_plus1_d = placed_i ? step_plus1 : stay_plus1;
+  assign since_plus2_d = placed_i ? step_plus2 : stay_plus2;
+  assign half_d        = placed_i ? step_half : stay_half;
+  assign top_d         = placed_i ? step_top : stay_top;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,5 +220,6 @@ module kun_policy_distance
 
   `KUN_ASSERT(mark2_implies_mark1, top_q |-> half_q, clk_i, rst_ni)
   `KUN_ASSERT(since_steps_by_one, since_plus2_q == saturating_inc(since_plus1_q), clk_i, rst_ni)
+  `KUN_ASSERT(no_boundary_at_reopen, reopen_i |-> !placed_i, clk_i, rst_ni)
 
 endmodule

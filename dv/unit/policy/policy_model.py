@@ -234,7 +234,8 @@ class PolicyModel:
         if restart:
             if stage["load"]:
                 self.epoch = stage["load_epoch"]
-            self.dist = distance(cfg, min(self.since_rollback + 1, CNT_MAX), busy)
+            first = 1 if stage["load"] else min(self.since_rollback + 1, CNT_MAX)
+            self.dist = distance(cfg, first, busy)
             self.store_limit = store_threshold(cfg)
             self.insns = 0
             self.stores = 0
@@ -336,6 +337,10 @@ class PolicyModel:
             self.stores += store[0] + store[1]
             self.nonempty = self.nonempty or valid[0]
 
+        # The epoch a count load reopens is the first checkpoint, and a resume
+        # clears the count after the decision of its own cycle
+        if stage["load"]:
+            self.since_rollback = 1
         if stage["resumed"]:
             self.since_rollback = 0
         if self.init:

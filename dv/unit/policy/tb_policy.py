@@ -781,6 +781,64 @@ async def adaptive_distance(dut):
     assert after_rollback(bench, before)[:3] == [8, 8, 16]
 
 
+async def lockstep_entry(bench, count, pc):
+    """START or a switch from split mode as the sequencer drives it: a count
+    load while halted and stopped, the entry writes, then the release."""
+    await bench.idle(4, stop=1, mode=MODE_SPLIT)
+    target = {"epoch": 0, "count": count, "start_pc": pc, "store_seq": 0}
+    await bench.cycle_in(bench.inputs(stop=1, count_load=1, target=target))
+    await bench.idle(8, stop=1)
+
+
+def lengths_from(bench, first, start):
+    counts = [start] + counts_of(bench)[first:]
+    return [b - a for a, b in zip(counts, counts[1:])]
+
+
+@cocotb.test()
+async def entry_counts_as_first_checkpoint(dut):
+    """The lockstep entry is the first checkpoint and every boundary adds
+    one. With DIST_MIN 26, DIST_MAX 62, MARK1 1 and MARK2 3 the epochs after
+    a START take D from counts 1, 2 and 3, so a fault at step 100 restores
+    step 62. The forced boundary after that rollback is again the first
+    checkpoint, and a later entry starts the count over."""
+    rng = random.Random(27)
+    bench = await make_bench(dut, **dict(QUIET, dist_min=26, dist_max=62, mark1=1, mark2=3))
+    prog = Program()
+    await lockstep_entry(bench, 0, prog.pc)
+    records = [r for _ in range(200) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    first = lengths_from(bench, 0, 0)
+    assert first[:4] == [31, 31, 62, 62], first
+    restored = [b for b in bench.boundaries if b["count"] <= 100][-1]
+    assert restored["count"] == 62, bench.boundaries
+
+    # Rollback to the epoch that holds step 100
+    placed = len(bench.boundaries)
+    await bench.idle(14, stop=1)
+    target = {"epoch": restored["epoch"], "count": 62, "start_pc": restored["start_pc"],
+              "store_seq": 0}
+    await bench.cycle_in(bench.inputs(count_load=1, target=target, stop=1))
+    await bench.idle(20, stop=1)
+    await bench.cycle_in(bench.inputs(resumed=1))
+    await bench.idle(3)
+    prog.pc = restored["start_pc"]
+    records = [r for _ in range(200) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    assert after_rollback(bench, placed)[:3] == [31, 31, 62], after_rollback(bench, placed)
+
+    # Exit to split mode and enter again
+    await bench.idle(4, stop=1)
+    entry = 262
+    placed = len(bench.boundaries)
+    await lockstep_entry(bench, entry, prog.pc)
+    records = [r for _ in range(200) for r in prog.insn()]
+    await bench.run_records(records, rng)
+    await bench.finish()
+    again = lengths_from(bench, placed, entry)
+    assert again[:3] == [31, 31, 62], again
+
+
 @cocotb.test()
 async def count_load_and_stop(dut):
     """Count loads set the frame, and stop holds every boundary back."""
