@@ -10,6 +10,8 @@ trace, places a boundary for each trigger that the instruction stream alone
 decides, and follows rollbacks: the target epoch restarts, every younger
 one is dropped, the count of checkpoints since the last rollback is
 cleared and a boundary follows the first instruction after the resume.
+The lockstep entry counts as the first checkpoint and every boundary adds
+one, so the epoch that the entry opens takes its distance at a count of 1.
 
 A boundary at count b closes the epoch that ends with the b-th completed
 instruction. The model assumes that a checkpoint slot is ready for every
@@ -23,6 +25,9 @@ from dataclasses import dataclass, field
 from . import kun_types as kt
 
 EPOCH_IDS = 16
+
+# Checkpoint count of the epoch that the lockstep entry opens
+ENTRY_CHECKPOINTS = 1
 
 INSTRUCTION = "instruction"
 STORE_THRESHOLD = "store_threshold"
@@ -187,7 +192,7 @@ class PolicyModel:
         self.epochs = []
         self.rollbacks = []
         self.position = 0
-        self.checkpoints = 0
+        self.checkpoints = ENTRY_CHECKPOINTS
         self.post_rollback = False
         self.open_epoch(0, 0)
 

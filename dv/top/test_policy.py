@@ -85,7 +85,7 @@ def test_distance_marks():
     model = PolicyModel(trace(600), regs)
     model.finish()
     starts = [epoch.start for epoch in model.epochs]
-    assert starts[:7] == [0, 10, 20, 70, 120, 220, 320]
+    assert starts[:7] == [0, 10, 60, 110, 210, 310, 410]
     assert model.boundaries()[0] == (10, (INSTRUCTION,))
 
 
@@ -93,13 +93,13 @@ def test_rollback_clears_the_count():
     regs = PolicyRegs(dist_min=10, dist_max=100, mark1=2, mark2=4)
     model = PolicyModel(trace(600), regs)
     epoch = model.epoch_of(150)
-    assert (epoch.start, epoch.end, epoch.ident) == (120, 220, 4)
-    model.rollback(120)
+    assert (epoch.start, epoch.end, epoch.ident) == (110, 210, 3)
+    model.rollback(110)
     model.advance(200)
-    assert [(epoch.start, epoch.end) for epoch in model.epochs[4:7]] == [
-        (120, 121), (121, 131), (131, 181)]
-    assert model.epochs[4].triggers == (POST_ROLLBACK,)
-    assert [epoch.ident for epoch in model.epochs[4:7]] == [4, 5, 6]
+    assert [(epoch.start, epoch.end) for epoch in model.epochs[3:6]] == [
+        (110, 111), (111, 121), (121, 171)]
+    assert model.epochs[3].triggers == (POST_ROLLBACK,)
+    assert [epoch.ident for epoch in model.epochs[3:6]] == [3, 4, 5]
 
 
 def test_raised_distance():
