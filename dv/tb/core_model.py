@@ -69,6 +69,13 @@ False)
     taken while halted, and ``fetches_withdrawn`` and ``data_withdrawn``
     those still presented when the core saw the resume.
 
+``model.expected_results`` (dict of trace step index to value, default empty)
+    Response data that the step's data request must get in place of
+    Spike's value, for an access whose outcome the block decides
+    differently from Spike, such as an SC that fails after a rollback has
+    cleared its reservation. The record carries the value of the response,
+    as for every load.
+
 ``model.prefetch_cycles`` (set of cycle numbers)
     At each of these values of ``cycles`` the model decides, when its fetch
     port is idle and an id is free, a fetch of the first line after the
@@ -227,6 +234,7 @@ class CoreModel:
         self.data_discarded = 0
         self.data_withdrawn = 0
         self.prefetch_cycles: set[int] = set()
+        self.expected_results: dict[int, int] = {}
 
         self.errors: list[str] = []
         self.cycles = 0
@@ -946,18 +954,19 @@ class CoreModel:
             if data:
                 self._error(f"{where}: fence answered with data 0x{data:x}")
             return
-        if access.expected is None:
+        expected = self.expected_results.get(step.index, access.expected)
+        if expected is None:
             return
         value = self._extend(access, data)
-        expected = access.expected
         if access.op != kt.DOP_SC:
             mask = _mask(access.size)
             value &= mask
             expected &= mask
         if value != expected:
+            source = "expected" if step.index in self.expected_results else "Spike has"
             self._error(
                 f"{where}: {('load', 'store', 'AMO', 'LR', 'SC')[min(access.op, 4)]} at 0x{access.addr:x} "
-                f"returned 0x{value:x}, Spike has 0x{expected:x}"
+                f"returned 0x{value:x}, {source} 0x{expected:x}"
             )
 
     def _check_done(self) -> None:
