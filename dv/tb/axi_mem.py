@@ -346,6 +346,9 @@ class AxiSlavePort:
     given there, which None leaves open, and b_cycles keeps the cycle of
     each such B handshake by word.
 
+    With ar_pattern set, ARREADY follows that sequence of 0 and 1, repeated
+    by cycle, instead of stall, and the other channels keep stall.
+
     Two settings reorder responses as AXI4 allows between IDs. With
     b_reorder set, the B of the oldest ready write of each ID can pass the
     writes of other IDs ahead of it, and write_latency_by_id gives an ID
@@ -381,6 +384,7 @@ class AxiSlavePort:
         self.finished_races = []
         self.undo = None
         self.stall = stall
+        self.ar_pattern = None
         self.has_write = write
         self.fetch = fetch
         self.max_outstanding = max_outstanding
@@ -597,8 +601,13 @@ class AxiSlavePort:
             self.protocol_errors.append(f"{self.prefix} AR {addr:#x}: device load issued while an "
                                         f"older device write has no B response")
 
+    def _ar_go(self):
+        if self.ar_pattern is None:
+            return self._go()
+        return self.ar_pattern[self.cycle % len(self.ar_pattern)]
+
     def _drive_ar(self):
-        ready = int(self.outstanding_reads < self.max_outstanding and self._go())
+        ready = int(self.outstanding_reads < self.max_outstanding and self._ar_go())
         if self.races:
             ready = self._race_ar_ready() and ready
         if ready != self._ar_ready:

@@ -69,6 +69,12 @@ False)
     taken while halted, and ``fetches_withdrawn`` and ``data_withdrawn``
     those still presented when the core saw the resume.
 
+``model.ack_from_register`` (bool, default False)
+    Drives ``halt_ack`` from a register, so that it falls one cycle after
+    the core sees ``halt_req`` low, as the restore port allows. The core
+    runs from that first cycle and may already present a fetch or data
+    request in it with ``halt_ack`` still high.
+
 ``model.prefetch_cycles`` (set of cycle numbers)
     At each of these values of ``cycles`` the model decides, when its fetch
     port is idle and an id is free, a fetch of the first line after the
@@ -227,6 +233,7 @@ class CoreModel:
         self.data_discarded = 0
         self.data_withdrawn = 0
         self.prefetch_cycles: set[int] = set()
+        self.ack_from_register = False
 
         self.errors: list[str] = []
         self.cycles = 0
@@ -283,6 +290,7 @@ class CoreModel:
         self.halt_drain = False
         self.ack_timer = HALT_ACK_DELAY
         self.halt_ack = 0
+        self.ack_release = 0
         self.inv_timer = 0
         self.inv_ack = 0
         self.restore_writes: list[tuple[int, int, int]] = []
@@ -569,7 +577,8 @@ class CoreModel:
         if self.inv_timer:
             self._error("halt_req fell before the inv_ack pulse")
         self.state = RUNNING
-        self.halt_ack = 0
+        self.halt_ack = int(self.ack_from_register)
+        self.ack_release = 2 if self.ack_from_register else 0
         self.ack_timer = None
         self.response_gate = False
 
@@ -752,6 +761,11 @@ class CoreModel:
         self._drive(lanes)
 
     def _halt_progress(self) -> None:
+        # Registered acknowledge: still high in the first running cycle
+        if self.ack_release:
+            self.ack_release -= 1
+            if not self.ack_release:
+                self.halt_ack = 0
         if self.state != HALTED:
             self.mcycle = (self.mcycle + 1) & MASK64
         elif self.halt_ack and self.halt_drain:

@@ -1,0 +1,130 @@
+# =============================================================================
+# test_port_faults.py
+# Registered halt acknowledge, RREADY and drain points at detection
+# =============================================================================
+
+import json
+
+import pytest
+
+import top_build
+from cocotb_port_faults import RESULT_FILE
+from top_build import Job
+
+MODULE = "cocotb_port_faults"
+
+# Reasons of the runs that fail on the design (Known Issues, section 2)
+ACK_REASON = ("Known Issues, section 2: a trailing request presented while the trailing "
+              "halt_ack_i is still high after its release is dropped from the compare")
+READY_REASON = ("Known Issues, section 2: m0d_axi_rready_o falls for one cycle when a load "
+                "in the AR skid entry is dropped at a rollback's detection")
+DRAIN_REASON = ("Known Issues, section 2: a device load, AMO or LR handed to the atomic "
+                "engine up to three cycles before detection still starts on AXI after it")
+
+
+# -----------------------------------------------------------------------------
+# Registered halt acknowledge
+# -----------------------------------------------------------------------------
+
+# name, test case, seed, settings, reason when known to fail
+ACK_CASES = [
+    ("split",         "RegisteredAckSplit", 71, {"KUN_PROG0": "stores", "KUN_PROG1": "stores"},
+     None),
+    ("mode1-skew1",   "RegisteredAck",      72, {"KUN_MODE": 1, "KUN_SKEW": 1}, ACK_REASON),
+    ("mode1-skew4",   "RegisteredAck",      73, {"KUN_MODE": 1, "KUN_SKEW": 4}, ACK_REASON),
+    ("mode2-skew1",   "RegisteredAck",      74, {"KUN_MODE": 2, "KUN_SKEW": 1}, ACK_REASON),
+    ("mode2-skew4",   "RegisteredAck",      75, {"KUN_MODE": 2, "KUN_SKEW": 4}, ACK_REASON),
+]
+
+
+def ack_params():
+    result = []
+    for name, testcase, seed, env, reason in ACK_CASES:
+        job = Job(MODULE, testcase, seed=seed, cost=2, env=dict(env))
+        marks = [pytest.mark.sim(job)]
+        if reason:
+            marks.append(pytest.mark.xfail(strict=False, reason=reason))
+        result.append(pytest.param(job, marks=marks, id=name))
+    return result
+
+
+@pytest.mark.parametrize("job", ack_params())
+def test_registered_ack(sim, job):
+    sim(job)
+
+
+# -----------------------------------------------------------------------------
+# RREADY at a rollback's detection
+# -----------------------------------------------------------------------------
+
+READY_JOBS = [Job(MODULE, "ReadyAtDetection", seed=76 + skew, cost=2, env={"KUN_SKEW": skew})
+              for skew in (1, 4)]
+
+
+@pytest.mark.parametrize("job", [
+    pytest.param(job, id=f"skew{job.env['KUN_SKEW']}",
+                 marks=[pytest.mark.sim(job), pytest.mark.xfail(strict=False,
+                                                                reason=READY_REASON)])
+    for job in READY_JOBS])
+def test_rready_at_detection(sim, job):
+    sim(job)
+
+
+# -----------------------------------------------------------------------------
+# Drain points at detection
+# -----------------------------------------------------------------------------
+
+# Cycles from detection to the cycle in which the drain point would have
+# been issued, each run aimed at one. At 0 its read is on AXI by detection
+# and runs to its end.
+AIMS = (0, 1, 2, 3)
+
+# part, mode
+DRAIN_CASES = [("device", 1), ("amo", 1), ("lr", 1), ("device", 2)]
+
+
+def drain_jobs(part, mode, skew):
+    return [Job(MODULE, "DrainAfterDetection", seed=80 + 10 * mode + skew, cost=1,
+                env={"KUN_PART": part, "KUN_MODE": mode, "KUN_SKEW": skew, "KUN_AIM": aim})
+            for aim in AIMS]
+
+
+def drain_params():
+    result = []
+    for part, mode in DRAIN_CASES:
+        for skew in (1, 4):
+            jobs = drain_jobs(part, mode, skew)
+            marks = [pytest.mark.sim(job) for job in jobs]
+            marks.append(pytest.mark.xfail(strict=False, reason=DRAIN_REASON))
+            result.append(pytest.param(jobs, marks=marks, id=f"{part}-mode{mode}-skew{skew}"))
+    return result
+
+
+def drain_record(job):
+    path = top_build.RUN_DIR / job.name / RESULT_FILE
+    return json.loads(path.read_text()) if path.exists() else None
+
+
+@pytest.mark.parametrize("jobs", drain_params())
+def test_drain_at_detection(sim_pool, sim, jobs):
+    """Every run passes on its own, and together the runs detect the fault
+    0 to 3 cycles before the drain point would have been issued."""
+    for job in jobs:
+        sim_pool.submit(job)
+    failures = []
+    for job in jobs:
+        try:
+            sim(job)
+        except BaseException as error:
+            failures.append(f"{job.name}: {error}")
+    records = [drain_record(job) for job in jobs]
+    lines = [f"aim {r['aim']}: detection {r['before']} cycles before the drain point would have "
+             f"been issued, ARVALID of ID 1000 at {r['reads']} cycles from detection"
+             for r in records if r]
+    reached = {r["before"] for r in records if r}
+    if not set(AIMS) <= reached:
+        failures.append(f"the runs detected the fault {sorted(reached)} cycles before the "
+                        f"drain point would have been issued, not each of {list(AIMS)}")
+    if failures:
+        pytest.fail("\n".join(failures + lines), pytrace=False)
+    print("\n".join(lines))
