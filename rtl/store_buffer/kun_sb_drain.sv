@@ -324,22 +324,29 @@ module kun_sb_drain
     end
   end
 
+  // The open burst's fields hold their value from cycle to cycle, so they are
+  // reset with open_q. A netlist started at X would otherwise carry X into
+  // the first burst's header.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
+      open_q        <= 1'b0;
+      open_addr_q   <= '0;
+      open_last_q   <= '0;
+      open_beats_q  <= '0;
+      open_size_q   <= SIZE_B;
+      open_device_q <= 1'b0;
+      open_drop_q   <= 1'b0;
+      open_epoch_q  <= '0;
     end else begin
-      open_q <= open_d;
+      open_q        <= open_d;
+      open_addr_q   <= open_addr_d;
+      open_last_q   <= open_last_d;
+      open_beats_q  <= open_beats_d;
+      open_size_q   <= open_size_d;
+      open_device_q <= open_device_d;
+      open_drop_q   <= open_drop_d;
+      open_epoch_q  <= open_epoch_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    open_addr_q   <= open_addr_d;
-    open_last_q   <= open_last_d;
-    open_beats_q  <= open_beats_d;
-    open_size_q   <= open_size_d;
-    open_device_q <= open_device_d;
-    open_drop_q   <= open_drop_d;
-    open_epoch_q  <= open_epoch_d;
   end
 
   // ---------------------------------------------------------------------------
