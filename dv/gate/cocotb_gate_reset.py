@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dv.tb import kun_types as kt
-from dv.tb.env import RESET_CYCLES, drive_inputs_idle, release_reset, start_clock
+from dv.tb.env import RESET_CYCLES, drive_inputs_idle, release_reset, start_in_reset
 
 CHECK_CYCLES = 200
 
@@ -82,7 +82,7 @@ async def control_known_after_reset(dut):
     drive_inputs_idle(dut)
     drive_bus_idle(dut)
     bits = control_bits(dut)
-    await start_clock(dut)
+    await start_in_reset(dut)
 
     await ClockCycles(dut.clk_i, RESET_CYCLES)
     await ReadOnly()

@@ -65,6 +65,16 @@ async def start_clock(dut):
     cocotb.start_soon(Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
 
 
+async def start_in_reset(dut):
+    """Lowers rst_ni, high from time zero, and then starts the clock. The
+    falling edge runs the asynchronous reset of every flop before the first
+    clock edge."""
+    await Timer(1, unit="ps")
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ps")
+    await start_clock(dut)
+
+
 async def assert_reset(dut):
     """Asserts rst_ni between clock edges, as an asynchronous reset may."""
     await FallingEdge(dut.clk_i)
@@ -95,9 +105,10 @@ def drive_core_idle(dut, core):
 
 
 def drive_inputs_idle(dut):
-    """Drives every input before the first evaluation, with reset asserted,
-    so that only the block's own state starts random."""
-    dut.rst_ni.value = Immediate(0)
+    """Drives every input before the first evaluation, so that only the
+    block's own state starts random. rst_ni starts high, and start_in_reset
+    lowers it."""
+    dut.rst_ni.value = Immediate(1)
     dut.clk_i.value = Immediate(0)
     dut.test_mode_i.value = Immediate(0)
     for core in range(2):
@@ -537,7 +548,7 @@ class KunTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         dut = cocotb.top
-        await start_clock(dut)
+        await start_in_reset(dut)
         for axi_set in self.env.sets:
             axi_set.start()
         await ClockCycles(dut.clk_i, 2)

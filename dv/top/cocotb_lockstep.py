@@ -7,7 +7,7 @@ import os
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
@@ -105,22 +105,6 @@ class LockstepTest(KunTest):
     def build_phase(self):
         super().build_phase()
         self.skew = env_int("KUN_SKEW", 2)
-
-    async def run_phase(self):
-        # Give rst_ni a falling edge before the first clock edge. Its
-        # initial value is random, and without an edge the asynchronous
-        # reset of the flops never runs, so assertions see random state at
-        # the first edge.
-        self.raise_objection()
-        dut = cocotb.top
-        dut.rst_ni.value = 1
-        await Timer(1, unit="ps")
-        dut.rst_ni.value = 0
-        await Timer(1, unit="ps")
-        try:
-            await super().run_phase()
-        finally:
-            self.drop_objection()
 
     @property
     def lead(self):

@@ -25,19 +25,18 @@ module kun_reset_sync (
     end
   end
 
-  // The input is also ANDed in, so the output is low from the first moment
-  // of a reset even where the flops saw no falling edge, as at the start of a
-  // simulation that begins in reset.
-  assign rst_no = sync_q && rst_ni;
+  // The output comes from the flop alone, without the input ANDed in, so every
+  // release that reaches the reset tree is timed to clk_i. A short low pulse
+  // on the input would otherwise pass straight into the tree and release it
+  // untimed.
+  assign rst_no = sync_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // These checks watch the reset itself, so they are never disabled. A reset
-  // that is already low when simulation starts gives no falling edge, so the
-  // output is checked from the second edge of a reset on.
-  `KUN_ASSERT(assert_follows_input, (!rst_ni && $past(!rst_ni)) |-> !rst_no, clk_i, 1'b1)
+  // These checks watch the reset itself, so they are never disabled
+  `KUN_ASSERT(assert_follows_input, !rst_ni |-> !rst_no, clk_i, 1'b1)
 
   `KUN_ASSERT(release_after_two_edges, $rose(rst_no) |-> ($past(rst_ni) && $past(rst_ni, 2)),
               clk_i, 1'b1)

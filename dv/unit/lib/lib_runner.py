@@ -5,7 +5,7 @@
 
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD = REPO / "build" / "lib"
@@ -23,8 +23,11 @@ SEED = 20261
 def build(name, toplevel, sources, parameters=None, defines=None):
     """Build one configuration into build/lib/<name>."""
     runner = get_runner("verilator")
+    # The runner takes the language of the last source, so control files go first
+    controls = [VerilatorControlFile(REPO / source) for source in sources
+                if source.endswith(".vlt")]
     runner.build(
-        sources=[REPO / source for source in sources],
+        sources=[*controls, *(REPO / source for source in sources if not source.endswith(".vlt"))],
         includes=[REPO / "rtl" / "lib"],
         hdl_toplevel=toplevel,
         parameters=parameters or {},

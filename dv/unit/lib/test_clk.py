@@ -11,6 +11,7 @@ SOURCES = [
     "rtl/lib/kun_sync.sv",
     "rtl/lib/kun_reset_sync.sv",
     "dv/unit/lib/kun_clk_tb.sv",
+    "dv/unit/lib/kun_clk_tb.vlt",
 ]
 
 
