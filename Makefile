@@ -183,13 +183,23 @@ FLOW       = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIG
 FLOW_OUT   = asap7/$(UNIT)/base
 METRICS    = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|tns)
 
+# make synth fails unless the summary gives the setup (wns), recovery and
+# removal slack once each, as a number, and none of them is negative.
+SYNTH_CHECK = awk '$$1 ~ /^(wns|recovery|removal)$$/ && $$NF == "ps" { \
+	    seen[$$1]++; \
+	    if ($$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/) { print "synth check failed: " $$1 " figure " $$2; bad = 1 } \
+	    else if ($$2 < 0) { print "synth check failed: " $$1 " slack " $$2 " ps"; bad = 1 } } \
+	  END { split("wns recovery removal", names); \
+	    for (i = 1; i <= 3; i++) if (seen[names[i]] != 1) { \
+	      print "synth check failed: " seen[names[i]] + 0 " " names[i] " figures"; bad = 1 } \
+	    exit bad }'
+
 synth:
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/synth CORNERS= RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  RUN_LOG_NAME_STEM=timing run
 	cat $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
-	test $$(grep -c -E '^(recovery|removal) +-?[0-9]+\.[0-9] ps$$' \
-	  $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt) -eq 2
+	$(SYNTH_CHECK) $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
 
 # The flow's final report gives each slack over both corners. pnr-corners
 # times the final database and parasitics again at each corner alone, into
@@ -214,13 +224,16 @@ endif
 	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(CORNER_RUN)
 	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
 	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 
 pnr-corners:
 	$(FLOW) WORK_HOME=$(abspath $(PNR_BUILD)) $(CORNER_RUN)
 
 # One table of the finished layouts of UNITS (UNIT by default) in the flow's
 # work folder PNR_BUILD, setup at the slow corner and hold at the fast one
-# first. A missing report or figure fails the target.
+# first. A missing report or figure fails the target, and so does a negative
+# setup, hold, recovery or removal slack at either corner or a router DRC
+# count above zero. make pnr ends with the same check of its layout.
 UNITS     ?= $(UNIT)
 
 pnr-report:

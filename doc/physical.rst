@@ -58,7 +58,8 @@ and constraints as the whole design. Reports are written under ``build/``.
      - Reports
    * - ``make synth``
      - Flow synthesis (Yosys, ABC speed script), then OpenROAD timing of the
-       netlist at the slow corner before placement
+       netlist at the slow corner before placement. Fails on a negative
+       setup, recovery or removal slack.
      - ``build/synth/reports/asap7/<UNIT>/base/``: ``synth_summary.txt``,
        ``synth_paths.rpt``, ``synth_endpoints.txt``, ``synth_recovery.rpt``,
        ``synth_stat.txt``
@@ -66,12 +67,14 @@ and constraints as the whole design. Reports are written under ``build/``.
      - Flow from synthesis to finish: floorplan, placement, clock tree,
        global and detailed routing, extraction and final timing at the slow
        (WC) and fast (BC) corners. With ``CUT``, from floorplan on a netlist
-       with the named submodules cut out (section 5.1).
+       with the named submodules cut out (section 5.1). Ends with the checks
+       of ``make pnr-report`` on the layout.
      - ``build/pnr/reports/asap7/<UNIT>/base/6_finish.rpt`` and the stage
        logs in ``build/pnr/logs/asap7/<UNIT>/base/``
    * - ``make pnr-report``
      - One line of figures per finished layout of ``UNITS`` (``UNIT`` unless
-       set) in the flow folder ``PNR_BUILD`` (``build/pnr`` unless set)
+       set) in the flow folder ``PNR_BUILD`` (``build/pnr`` unless set).
+       Fails on a missed sign-off check (section 5.2).
      - Printed only
    * - ``make gate-sim``
      - A mode 2 rollback on the synthesized netlist in Icarus, against
@@ -367,10 +370,11 @@ again on the current RTL, at their default sizes. The table gives the results.
      - +194.2 ps
 
 The synchronized reset is timed last, for recovery and removal at the slow
-corner, and ``make synth`` fails unless ``synth_summary.txt`` gives both
-figures. A unit run times them from ``rst_ni``. In the whole design they are
-timed from the synchronizer's register, whose output reaches every reset pin
-on one unbuffered net before placement. ``repair_design`` therefore buffers
+corner. ``make synth`` fails unless ``synth_summary.txt`` gives both
+figures and the setup slack as numbers, and fails when any of the three is
+negative. A unit run times them from ``rst_ni``. In the whole design they
+are timed from the synchronizer's register, whose output reaches every reset
+pin on one unbuffered net before placement. ``repair_design`` therefore buffers
 the netlist in memory ahead of these two checks, as placement will. The setup
 figures are taken before that repair, and nothing is written after it. The
 table gives the runs made with this check.
@@ -1089,11 +1093,15 @@ columns.
      - Slack of the reset, the worst over both corners with the corner it was
        found at (``6_finish.rpt``)
 
-The target fails when a file, a metric or a report section is missing. It
-also fails when a corner's worst path in ``6_corners.rpt`` does not match the
-worst slack printed for that corner, or when the worse of the two corners
-does not match the final report, because the two reports are then of
-different runs.
+The target fails when a file, a metric or a report section is missing or
+cannot be read. It also fails when a corner's worst path in
+``6_corners.rpt`` does not match the worst slack printed for that corner, or
+when the worse of the two corners does not match the final report, because
+the two reports are then of different runs. A layout fails the sign-off
+checks on a negative setup or hold slack at either corner, a negative or
+missing recovery or removal slack, or a router DRC count above zero, and the
+target prints each check that failed with its figure. ``make pnr`` ends with
+the same checks.
 
 Before the first finished layout was reported with them, these targets were
 run on a stand-in, the clock-tree database of a ``kun_control`` run with

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # pnr_report.py
-# Figures of finished unit layouts in one table
+# Figures and sign-off checks of finished unit layouts
 # =============================================================================
 
 import json
@@ -116,6 +116,25 @@ def worst(groups, clocked):
     return min(chosen) if chosen else None
 
 
+def failed_checks(per_corner, late, early, drc):
+    """The sign-off checks that a layout misses, each with its figure."""
+    failed = []
+    for name, corner, delay in (("setup", SLOW, "max"), ("setup", FAST, "max"),
+                                ("hold", FAST, "min"), ("hold", SLOW, "min")):
+        value = worst(per_corner[(corner, delay)], True)[0]
+        if value < 0:
+            failed.append(f"{name} slack {value:+.2f} ps at {corner}")
+    for name, groups in (("recovery", late), ("removal", early)):
+        value = worst(groups, False)
+        if value is None:
+            failed.append(f"no {name} path in the final report")
+        elif value[0] < 0:
+            failed.append(f"{name} slack {value[0]:+.2f} ps at {value[1]}")
+    if drc > 0:
+        failed.append(f"{drc} router DRC violations")
+    return failed
+
+
 # The final report gives each group's worst path over both corners, so a
 # figure from it is shown with the corner it was found at.
 def shown(value):
@@ -173,6 +192,8 @@ def unit_figures(work, unit):
     # reports the design area only after that check has passed.
     route_path = logs / "5_2_route.json"
     drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+    if not isinstance(drc, int) or isinstance(drc, bool):
+        raise ReportError(f"the DRC count {drc!r} of {route_path} is not a number")
     route_log_path = logs / "5_2_route.log"
     route_log = read(route_log_path)
     counts = VIOLATIONS.findall(route_log)
@@ -183,7 +204,7 @@ def unit_figures(work, unit):
     if "Design has unrouted nets" in route_log or not DESIGN_AREA.search(after_route):
         raise ReportError(f"{route_log_path} does not pass the routed-design check")
 
-    return {
+    row = {
         "unit": unit,
         "cells": f"{cells:,}" + (f" + {macros} macros" if macros else ""),
         "area": f"{area:,.0f} ({usage * 100:.1f}%)",
@@ -196,6 +217,7 @@ def unit_figures(work, unit):
         "recovery": shown(worst(late, False)),
         "removal": shown(worst(early, False)),
     }
+    return row, failed_checks(per_corner, late, early, drc)
 
 
 # -----------------------------------------------------------------------------
@@ -226,9 +248,12 @@ def main(argv):
     rows, errors = [], []
     for unit in argv[2:]:
         try:
-            rows.append(unit_figures(work, unit))
+            row, failed = unit_figures(work, unit)
         except (ReportError, ValueError, TypeError) as error:
             errors.append(f"{unit}: {error}")
+            continue
+        rows.append(row)
+        errors += [f"{unit}: check failed: {check}" for check in failed]
 
     widths = {key: max([len(title)] + [len(row[key]) for row in rows]) for key, title in COLUMNS}
     print("  ".join(title.ljust(widths[key]) for key, title in COLUMNS).rstrip())

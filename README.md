@@ -124,10 +124,10 @@ The table lists the make targets.
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, the checkpoint cover in two tasks; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
 | `make formal-ci` | Every run of `make formal`, the two checkpoint cover tasks among them; part of `make ci` |
-| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about an hour for the whole design) |
-| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about an hour for the whole design); it fails on a negative, missing or unreadable setup, recovery or removal slack |
+| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports; it ends with the checks of `make pnr-report` on its layout |
 | `make pnr-corners` | Times a finished layout of `UNIT` in `PNR_BUILD` at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
-| `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing report or figure, or a per-corner report of another run, fails it |
+| `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing or unreadable report or figure, a per-corner report of another run, a negative setup or hold slack at either corner, a negative recovery or removal slack, or a router DRC count above zero fails it, and each failed check is printed |
 | `make gate-sim` | The netlist of `make synth` (built with the same `SIZES`) runs a mode 2 store-data mismatch with rollback against Spike in Icarus under a 3,000-cycle limit, outside CI |
 | `make gate-reset` | The same netlist starts from X in Icarus and must leave reset with every control output known, outside CI |
 
