@@ -15,7 +15,7 @@ Kununurra-DCLS connects two RV64GC cores to an SoC. Each core attaches through
 its own retirement, data, fetch and restore ports and receives its own
 interrupt lines. Toward the SoC the block has two sets of AXI4 masters (a fetch
 master and a data master per set), an APB4 register slave, three interrupt
-lines per core and a two-rail fault pair.
+lines per core, a two-rail fault pair and the power states of its undo banks.
 
 The block runs in one of three modes, selected through the MODE register.
 
@@ -151,6 +151,8 @@ below and no port accepts a transfer.
      - 0
    * - ``fault_o``
      - 01
+   * - ``undo_pwr_o``
+     - 0 in every slot (off)
 
 Data fields of outputs whose valid is low are zero during reset and undefined
 otherwise. Every register returns to its reset value, the first-error log and
@@ -166,6 +168,34 @@ accepted no earlier than the second cycle. Both cores are still halted then
 has released the cores. Once the cores run in split mode, ``core<N>_dreq_ready_o`` and
 ``core<N>_freq_ready_o`` depend only on the capacity of the core's own AXI set,
 and a request can be accepted in the first cycle after ``halt_req`` falls.
+
+2.1 Undo Bank Power
+-------------------
+
+Each checkpoint slot has an undo bank, and the power state of every bank is
+given on one output, listed in the table below, for the SoC's power switches
+and the retention control of the RAMs.
+
+.. list-table:: Undo bank power
+   :header-rows: 1
+   :widths: 15 10 10 65
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``undo_pwr_o``
+     - out
+     - 16
+     - ``kun_pwr_e`` of the bank of slot *s* at [2\ *s*\ +1:2\ *s*\ ]: 0 off,
+       1 retention, 2 active. Driven by each bank's state register without
+       logic, so it is the state the bank is in during that cycle.
+
+An active bank is powered and can be read and written. A bank in retention
+must keep its contents and is not accessed. An off bank may have its power
+removed and loses its contents. The block accesses a bank only while it is
+active, and raises a bank one state at a time, leaving off only after at
+least 8 cycles there (section 5.9) and retention only after at least 4.
 
 3 Core Ports
 ============
@@ -2182,7 +2212,7 @@ mode 2 every bank is off and the next slot never waits for one, so cause 3
 is counted in mode 2 only.
 
 The undo bank power states of BANK_STATE are 0 off, 1 retention and 2 active
-(``kun_pwr_e``).
+(``kun_pwr_e``), as on ``undo_pwr_o`` (section 2.1).
 
 8 Fault Pair
 ============

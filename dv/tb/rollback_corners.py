@@ -1,12 +1,14 @@
 # =============================================================================
 # rollback_corners.py
-# Undo-word upsets and bank-state polling for rollback tests
+# Undo-word upsets and bank-state checks for rollback tests
 # =============================================================================
 
 import os
 import re
+from bisect import bisect_left, bisect_right
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from . import kun_types as kt
 
@@ -111,6 +113,66 @@ class BankPoll:
 
     def between(self, first, last):
         return [(read, states) for read, states in self.samples if first <= read <= last]
+
+
+# Fewest cycles a bank spends in a state before it is raised out of it
+# (Interface, Undo Bank Power)
+LEAST_DWELL = {BANK_OFF: 8, BANK_RETENTION: 4}
+
+# A BANK_STATE read of BankPoll is known only by the cycle in which it was
+# asked for, and it waits for other transfers on the APB port. Its value is
+# looked for in undo_pwr_o from that cycle to the next read's, or to
+# LAST_READ_CYCLES later for the last one, with one cycle of slack on either
+# side for the order in which coroutines wake at an edge.
+LAST_READ_CYCLES = 32
+
+
+class UndoPowerWatch:
+    """Samples undo_pwr_o at every clock edge and keeps (cycle, states).
+    A bank may be raised only one state at a time and only after its least
+    dwell in the state it leaves, and every BANK_STATE read must give states
+    that the port showed while the read was pending."""
+
+    def __init__(self, dut, now):
+        self.dut = dut
+        self.now = now
+        self.samples = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.rst_ni.value):
+                self.samples.append((self.now(), bank_states(int(self.dut.undo_pwr_o.value))))
+
+    def errors(self, reads=()):
+        found = []
+        since = [0] * UNDO_BANKS
+        for index in range(1, len(self.samples)):
+            cycle, states = self.samples[index]
+            previous = self.samples[index - 1][1]
+            for slot in range(UNDO_BANKS):
+                old, new = previous[slot], states[slot]
+                since[slot] += 1
+                if new not in (BANK_OFF, BANK_RETENTION, BANK_ACTIVE):
+                    found.append(f"cycle {cycle}: undo_pwr_o slot {slot} is {new}")
+                elif new > old and (new != old + 1 or since[slot] < LEAST_DWELL[old]):
+                    found.append(f"cycle {cycle}: undo_pwr_o slot {slot} rose from {old} to "
+                                 f"{new} after {since[slot]} cycles")
+                if new != old:
+                    since[slot] = 0
+        reads = list(reads)
+        cycles = [at for at, _ in self.samples]
+        for index, (cycle, states) in enumerate(reads):
+            end = reads[index + 1][0] if index + 1 < len(reads) else cycle + LAST_READ_CYCLES
+            shown = [seen for _, seen in self.samples[bisect_left(cycles, cycle - 1):
+                                                      bisect_right(cycles, end + 1)]]
+            if shown and states not in shown:
+                found.append(f"BANK_STATE {states} read from cycle {cycle} to {end}, never "
+                             f"on undo_pwr_o")
+        if not self.samples:
+            found.append("undo_pwr_o never sampled out of reset")
+        return found[:10]
 
 
 # -----------------------------------------------------------------------------

@@ -21,7 +21,7 @@ from dv.tb.policy_ref import (DEVICE, DRAIN, EPOCH_IDS, INSTRUCTION, INTERRUPT, 
                               STORE_AGE, STORE_THRESHOLD, PolicyModel, PolicyRegs)
 from dv.tb.ref_model import CTRL_ERR_CLR, ERR_INFO_VALID, STATUS_ESCALATED, STATUS_MODE_BUSY
 from dv.tb.rollback import OneShot
-from dv.tb.rollback_corners import BankPoll
+from dv.tb.rollback_corners import BankPoll, UndoPowerWatch
 
 # Instructions the trailing core can complete between the boundary that
 # closes a mismatching epoch and its own halt: the signature pipeline, the
@@ -175,6 +175,7 @@ class PolicyTest(RollbackTest):
         super().setup()
         self.banks = BankPoll(self.env.apb, self.now)
         self.banks.start()
+        self.power = UndoPowerWatch(cocotb.top, self.now)
         self.regs = PolicyRegs.from_writes(self.policy)
         self.model = PolicyModel(self.trace, self.regs, self.device_ranges())
         self.logged = []
@@ -184,6 +185,12 @@ class PolicyTest(RollbackTest):
 
     def device_ranges(self):
         return DEVICE_RANGES
+
+    def extra_checks(self):
+        errors = super().extra_checks()
+        if hasattr(self, "power"):
+            errors += self.power.errors(self.banks.samples)
+        return errors
 
     def arm_plans(self, plans):
         self.plans = plans

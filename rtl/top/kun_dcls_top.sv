@@ -183,7 +183,12 @@ module kun_dcls_top
     // -------------------------------------------------------------------------
     // Two-rail fault pair: 01 healthy, 10 escalated
     // -------------------------------------------------------------------------
-    output logic [1:0] fault_o
+    output logic [1:0] fault_o,
+
+    // -------------------------------------------------------------------------
+    // Power state of each undo bank, by checkpoint slot
+    // -------------------------------------------------------------------------
+    output kun_pwr_e [NUM_SLOTS-1:0] undo_pwr_o
 );
 
   `include "kun_assert.svh"
@@ -730,6 +735,9 @@ module kun_dcls_top
       .ecc_corrected_o (ckpt_ecc_corrected)
   );
 
+  // The state registers of the RAM wrappers, without logic
+  assign undo_pwr_o = bank_pwr;
+
   // ---------------------------------------------------------------------------
   // Store buffer
   // ---------------------------------------------------------------------------
@@ -1032,6 +1040,10 @@ module kun_dcls_top
   // ---------------------------------------------------------------------------
 
   `KUN_ASSERT(fault_pair_complementary, fault_o[1] ^ fault_o[0], clk_i, rst_n)
+
+  // The banks fall to off on the edge after the change to split mode
+  `KUN_ASSERT(undo_off_in_split, ((mode == MODE_SPLIT) && $past(mode == MODE_SPLIT)) |-> (
+              undo_pwr_o == {NUM_SLOTS{PWR_OFF}}), clk_i, rst_n)
 
   // Sizes. St must reach 1 with room for the 16 stores held outside the
   // buffer, the mirrors need minstret and mcycle in the shadow, and the write
