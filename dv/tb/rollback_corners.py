@@ -116,7 +116,7 @@ class BankPoll:
 
 
 # Fewest cycles a bank spends in a state before it is raised out of it
-# (Interface, Undo Bank Power)
+# (Interface, section 2.1)
 LEAST_DWELL = {BANK_OFF: 8, BANK_RETENTION: 4}
 
 # A BANK_STATE read of BankPoll is known only by the cycle in which it was

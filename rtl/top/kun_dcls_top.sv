@@ -1042,8 +1042,8 @@ module kun_dcls_top
   `KUN_ASSERT(fault_pair_complementary, fault_o[1] ^ fault_o[0], clk_i, rst_n)
 
   // The banks fall to off on the edge after the change to split mode
-  `KUN_ASSERT(undo_off_in_split, ((mode == MODE_SPLIT) && $past(mode == MODE_SPLIT)) |-> (
-              undo_pwr_o == {NUM_SLOTS{PWR_OFF}}), clk_i, rst_n)
+  `KUN_ASSERT(undo_off_in_split, ((mode == MODE_SPLIT) && $past(mode == MODE_SPLIT)
+                                 ) |-> (undo_pwr_o == {NUM_SLOTS{PWR_OFF}}), clk_i, rst_n)
 
   // Sizes. St must reach 1 with room for the 16 stores held outside the
   // buffer, the mirrors need minstret and mcycle in the shadow, and the write
