@@ -185,13 +185,14 @@ METRICS    = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|
 
 # make synth fails unless the summary gives the setup (wns), recovery and
 # removal slack once each, as a number, and none of them is negative.
-SYNTH_CHECK = awk '$$1 ~ /^(wns|recovery|removal)$$/ && $$NF == "ps" { \
+SYNTH_CHECK = awk 'BEGIN { fail = "synth check failed: " } \
+	  $$1 ~ /^(wns|recovery|removal)$$/ && $$NF == "ps" { \
 	    seen[$$1]++; \
-	    if ($$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/) { print "synth check failed: " $$1 " figure " $$2; bad = 1 } \
-	    else if ($$2 < 0) { print "synth check failed: " $$1 " slack " $$2 " ps"; bad = 1 } } \
+	    if ($$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/) { print fail $$1 " figure " $$2; bad = 1 } \
+	    else if ($$2 < 0) { print fail $$1 " slack " $$2 " ps"; bad = 1 } } \
 	  END { split("wns recovery removal", names); \
 	    for (i = 1; i <= 3; i++) if (seen[names[i]] != 1) { \
-	      print "synth check failed: " seen[names[i]] + 0 " " names[i] " figures"; bad = 1 } \
+	      print fail seen[names[i]] + 0 " " names[i] " figures"; bad = 1 } \
 	    exit bad }'
 
 synth:
