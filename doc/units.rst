@@ -676,7 +676,8 @@ From the first cycle of ``quiesce_i`` (or of ``squash_i`` without a quiesce,
 as on an escalation) until ``resumed_i``, the unit takes no request, gives no
 response, issues no access and gives no ``close_after_o``. ``read_stop_i``
 withholds ``chk_valid_o`` from the detection cycle, one cycle before the
-quiesce, so no access starts on the bus after detection. The drain point in
+quiesce or the escalation, so no access is handed to the bus after
+detection. The drain point in
 progress is handled by its state, as given in the table. A dropped point is
 presented again by the re-executed instruction, and its compare verdict is
 cleared with it.
@@ -695,6 +696,11 @@ cleared with it.
    * - Access on the bus
      - Runs to its end. ``idle_o`` is low until the result arrives, which is
        kept by the rule of section 8.1 and given to no core.
+   * - Access taken by the bus whose read was not on AR by the detection
+       cycle
+     - Dropped by the bus, which pulses ``chk_drop_i`` in place of a result
+       in the first stopped cycle. The unit goes idle, keeps no entry and
+       issues the access again when it is re-executed.
    * - Answered, response not yet taken
      - The response is withdrawn. A result from the bus stays in the entry.
 
@@ -771,8 +777,10 @@ after that check when the oldest epoch at detection was opened in mode 1.
 It follows the error decode in the
 detection cycle of a mode 2 mismatch and stays set through the rollback
 states, so the store buffer's lookup and set 0 drop every read not yet
-presented on AR and io issues no access. A mismatch that then escalates
-raises it for the detection cycle alone.
+presented on AR and io issues no access. Every error that escalates from
+lockstep operation or from the exit, a mismatch at the retry limit
+included, raises it for the detection cycle alone, and io is stopped by the
+escalation from the next cycle.
 
 A rollback takes three states. The quiesce state holds ``quiesce_o``,
 ``wake_all_o`` and ``rollback_o`` and waits for both halt acknowledges, set 0
@@ -896,10 +904,21 @@ lockstep load. The fetch master drops the line taken in that cycle, the
 line in its request register and the one in the skid entry of its AR slice.
 The read half takes no load from the store buffer, and drops a load waiting
 in the skid entry of its AR slice, answering it on ``ld_rsp_o`` with an
-error and zero data, which reaches no core. An AR already presented stays
-valid until it is accepted, and an atomic read in the skid entry is issued
-as usual. The outstanding counts and idle flags leave out every dropped
-read. The
+error and zero data, which reaches no core, in the first cycle without a
+load beat. An AR already presented stays valid until it is accepted. The
+atomic engine drops a device load, AMO or LR whose first read has not
+entered the AR slice, and pulses ``chk_drop_o`` in the next cycle in place
+of a response. Such a read enters the slice only while the slice is empty,
+so it is on AR in the next cycle and never waits in the skid entry. A read
+that entered the slice before the stop runs to its end with its write and
+any repeated read, and an SC runs as taken. The read stop also clears the
+reservation of set 0. The outstanding counts and idle flags count a
+dropped load until its answer and leave out every other dropped read.
+
+The R slice's output never waits, so RREADY stays high from the first cycle
+after reset. A load beat takes the response port first. The atomic engine
+holds its split-mode response and a split-mode fence waits while a load
+beat is answered. The
 atomic engine splits its add and compare into 32-bit
 halves over two cycles. State is the outstanding tables
 per direction (16 each), the atomic engine and the local reservation.

@@ -42,6 +42,7 @@ module kun_bus
     output logic                           chk_ready_o,
     input  kun_chk_req_t                   chk_req_i,
     output kun_chk_rsp_t                   chk_rsp_o,
+    output logic                           chk_drop_o,
     // Status
     output logic          [ NUM_CORES-1:0] rd_idle_o,
     output logic          [ NUM_CORES-1:0] wr_idle_o,
@@ -167,6 +168,7 @@ module kun_bus
   logic                         lock_q;
   kun_mode_e                    mode_q;
   logic                         mode_change;
+  logic                         set0_resv_clear;
   logic         [NUM_CORES-1:0] fetch_idle;
   logic         [NUM_CORES-1:0] data_rd_idle;
   logic         [NUM_CORES-1:0] data_wr_idle;
@@ -209,8 +211,10 @@ module kun_bus
   assign split = split_q;
   assign lock = lock_q;
 
-  // Every mode change drops the local reservations of both sets
+  // Every mode change drops the local reservations of both sets. The read
+  // stop drops that of set 0 too, so a rollback leaves none.
   assign mode_change = mode_i != mode_q;
+  assign set0_resv_clear = mode_change || read_stop_i;
 
   // ---------------------------------------------------------------------------
   // Fetch masters
@@ -302,7 +306,7 @@ module kun_bus
       .split_i         (split),
       .lock_i          (lock),
       .read_stop_i     (read_stop_i),
-      .resv_clear_i    (mode_change),
+      .resv_clear_i    (set0_resv_clear),
       .dev_enable_i    (cfg_i.dev_enable),
       .dev_base_i      (cfg_i.dev_base),
       .dev_limit_i     (cfg_i.dev_limit),
@@ -325,6 +329,7 @@ module kun_bus
       .chk_ready_o     (chk_ready_o),
       .chk_req_i       (chk_req_i),
       .chk_rsp_o       (chk_rsp_o),
+      .chk_drop_o      (chk_drop_o),
       .rd_idle_o       (data_rd_idle[0]),
       .wr_idle_o       (data_wr_idle[0]),
       .wr_soc_hold_o   (wr_soc_hold_o),
@@ -401,6 +406,7 @@ module kun_bus
       .chk_ready_o     (set1_chk_ready),
       .chk_req_i       ('0),
       .chk_rsp_o       (set1_chk_rsp),
+      .chk_drop_o      (),
       .rd_idle_o       (data_rd_idle[1]),
       .wr_idle_o       (data_wr_idle[1]),
       .wr_soc_hold_o   (),

@@ -10,6 +10,7 @@ module kun_bus_atomic
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           resv_clear_i,
+    input  logic                                           stop_i,
     input  logic         [NUM_DEV_RANGES-1:0]              dev_enable_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_base_i,
     input  logic         [NUM_DEV_RANGES-1:0][PADDR_W-1:0] dev_limit_i,
@@ -19,6 +20,8 @@ module kun_bus_atomic
     input  logic         [     DATA_ID_W-1:0]              req_id_i,
     output kun_chk_rsp_t                                   rsp_o,
     output logic         [     DATA_ID_W-1:0]              rsp_id_o,
+    input  logic                                           rsp_ready_i,
+    output logic                                           drop_o,
     output logic                                           busy_o,
     output logic                                           write_busy_o,
     output logic                                           ar_valid_o,
@@ -27,6 +30,7 @@ module kun_bus_atomic
     output kun_size_e                                      ar_size_o,
     output logic                                           ar_lock_o,
     output logic                                           ar_device_o,
+    output logic                                           ar_first_o,
     input  logic                                           r_valid_i,
     input  logic         [    AXI_DATA_W-1:0]              r_data_i,
     input  logic         [               1:0]              r_resp_i,
@@ -66,6 +70,11 @@ module kun_bus_atomic
   logic                                   device_q;
   logic                                   device_hit;
   logic                                   word;
+
+  // Read of the current access gone to the AR slice, and a dropped access
+  logic                                   read_sent_q;
+  logic                                   drop;
+  logic                                   drop_q;
 
   // Exclusive status of the current write
   logic                                   excl_q;
@@ -243,6 +252,34 @@ module kun_bus_atomic
   end
 
   // ---------------------------------------------------------------------------
+  // Read stop
+  // ---------------------------------------------------------------------------
+
+  // A stop drops an access whose first read has not gone to the AR slice,
+  // so no device or atomic read starts on AXI after detection. The read
+  // unit withholds that read in the same cycle. A read once sent runs to
+  // its end with its write and any repeated read, and an SC, which has no
+  // read, runs as taken.
+  assign drop = stop_i && !read_sent_q &&
+      (((state_q == AT_DECODE) && (req_q.op != CHK_SC)) || (state_q == AT_READ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_sent_q <= 1'b0;
+      drop_q      <= 1'b0;
+    end else begin
+      drop_q <= drop;
+      if (req_valid_i && req_ready_o) begin
+        read_sent_q <= 1'b0;
+      end else if (ar_valid_o && ar_ready_i) begin
+        read_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  assign drop_o = drop_q;
+
+  // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
@@ -355,13 +392,19 @@ module kun_bus_atomic
       end
 
       AT_DONE: begin
-        state_d = AT_IDLE;
+        if (rsp_ready_i) begin
+          state_d = AT_IDLE;
+        end
       end
 
       default: begin
         state_d = AT_IDLE;
       end
     endcase
+
+    if (drop) begin
+      state_d = AT_IDLE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,6 +436,7 @@ module kun_bus_atomic
   assign ar_size_o   = req_q.size;
   assign ar_lock_o   = (req_q.op != CHK_DEV_LOAD);
   assign ar_device_o = device_q;
+  assign ar_first_o  = !read_sent_q;
 
   assign aw_valid_o  = (state_q == AT_WRITE);
   assign aw_addr_o   = req_q.addr;
@@ -435,8 +479,28 @@ module kun_bus_atomic
 
   `KUN_ASSERT(error_without_data, (rsp_o.valid && rsp_o.err) |-> (rsp_o.data == '0), clk_i, rst_ni)
 
-  `KUN_ASSERT(response_one_cycle, rsp_o.valid |=> !rsp_o.valid, clk_i, rst_ni)
+  `KUN_ASSERT(response_held, (rsp_o.valid && !rsp_ready_i) |=> (rsp_o.valid && $stable(rsp_o)),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(response_once, (rsp_o.valid && rsp_ready_i) |=> !rsp_o.valid, clk_i, rst_ni)
+
+  // Read stop
+  `KUN_ASSERT(no_access_taken_while_stopped, stop_i |-> !(req_valid_i && req_ready_o), clk_i,
+              rst_ni)
+
+  `KUN_ASSERT(no_first_read_while_stopped, (ar_valid_o && ar_ready_i) |-> !(stop_i && ar_first_o),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(dropped_access_unanswered, drop |=> (state_q == AT_IDLE) && !rsp_o.valid, clk_i,
+              rst_ni)
 
   `KUN_COVER(amo_retried, amo_retry, clk_i, rst_ni)
+
+  `KUN_COVER(access_dropped_in_decode, drop && (state_q == AT_DECODE), clk_i, rst_ni)
+
+  `KUN_COVER(access_dropped_in_read, drop && (state_q == AT_READ), clk_i, rst_ni)
+
+  `KUN_COVER(repeated_read_while_stopped, stop_i && (state_q == AT_READ) && read_sent_q, clk_i,
+             rst_ni)
 
 endmodule

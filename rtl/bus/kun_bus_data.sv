@@ -41,6 +41,7 @@ module kun_bus_data
     output logic                                            chk_ready_o,
     input  kun_chk_req_t                                    chk_req_i,
     output kun_chk_rsp_t                                    chk_rsp_o,
+    output logic                                            chk_drop_o,
     // Status and errors
     output logic                                            rd_idle_o,
     output logic                                            wr_idle_o,
@@ -124,6 +125,8 @@ module kun_bus_data
   logic           [ DATA_ID_W-1:0] at_req_id;
   kun_chk_rsp_t                    at_rsp;
   logic           [ DATA_ID_W-1:0] at_rsp_id;
+  logic                            at_rsp_ready;
+  logic                            at_drop;
   logic                            at_busy;
   logic                            at_write_busy;
   logic                            at_ar_valid;
@@ -132,6 +135,7 @@ module kun_bus_data
   kun_size_e                       at_ar_size;
   logic                            at_ar_lock;
   logic                            at_ar_device;
+  logic                            at_ar_first;
   logic                            at_r_valid;
   logic           [AXI_DATA_W-1:0] at_r_data;
   logic           [           1:0] at_r_resp;
@@ -238,6 +242,7 @@ module kun_bus_data
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .resv_clear_i    (resv_clear_i),
+      .stop_i          (read_stop_i),
       .dev_enable_i    (dev_enable_i),
       .dev_base_i      (dev_base_i),
       .dev_limit_i     (dev_limit_i),
@@ -247,6 +252,8 @@ module kun_bus_data
       .req_id_i        (at_req_id),
       .rsp_o           (at_rsp),
       .rsp_id_o        (at_rsp_id),
+      .rsp_ready_i     (at_rsp_ready),
+      .drop_o          (at_drop),
       .busy_o          (at_busy),
       .write_busy_o    (at_write_busy),
       .ar_valid_o      (at_ar_valid),
@@ -255,6 +262,7 @@ module kun_bus_data
       .ar_size_o       (at_ar_size),
       .ar_lock_o       (at_ar_lock),
       .ar_device_o     (at_ar_device),
+      .ar_first_o      (at_ar_first),
       .r_valid_i       (at_r_valid),
       .r_data_i        (at_r_data),
       .r_resp_i        (at_r_resp),
@@ -281,6 +289,9 @@ module kun_bus_data
           err: at_rsp.err,
           wrote: at_rsp.wrote
       };
+
+  // A checked access dropped by the read stop gets no response
+  assign chk_drop_o = at_drop && lock_i;
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -314,11 +325,13 @@ module kun_bus_data
       .at_ar_size_i    (at_ar_size),
       .at_ar_lock_i    (at_ar_lock),
       .at_ar_device_i  (at_ar_device),
+      .at_ar_first_i   (at_ar_first),
       .at_r_valid_o    (at_r_valid),
       .at_r_data_o     (at_r_data),
       .at_r_resp_o     (at_r_resp),
       .at_rsp_i        (at_rsp),
       .at_rsp_id_i     (at_rsp_id),
+      .at_rsp_ready_o  (at_rsp_ready),
       .ar_valid_o      (axi_arvalid_o),
       .ar_ready_i      (axi_arready_i),
       .ar_o            (ar_out),
@@ -438,7 +451,35 @@ module kun_bus_data
 
   `KUN_ASSERT(w_payload_stable, (axi_wvalid_o && !axi_wready_i) |=> $stable(w_out), clk_i, rst_ni)
 
+  `KUN_ASSERT(r_ready_held, live_q |-> axi_rready_o, clk_i, rst_ni)
+
   `KUN_ASSERT(atomic_read_taken, at_r_valid |-> at_busy, clk_i, rst_ni)
+
+  // A device or atomic read of an access that met a stop before its read was
+  // on AR is never presented. A repeated read of an AMO is not a first one.
+  logic at_take;
+  logic at_ar_shown;
+  logic at_shown_q;
+  logic at_stopped_q;
+
+  assign at_take     = at_req_valid && at_req_ready;
+  assign at_ar_shown = axi_arvalid_o && (axi_arid_o == ATOMIC_ID);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_shown_q   <= 1'b0;
+      at_stopped_q <= 1'b0;
+    end else if (at_take) begin
+      at_shown_q   <= 1'b0;
+      at_stopped_q <= 1'b0;
+    end else begin
+      at_shown_q   <= at_shown_q || at_ar_shown;
+      at_stopped_q <= at_stopped_q || (read_stop_i && at_busy && !at_shown_q && !at_ar_shown);
+    end
+  end
+
+  `KUN_ASSERT(no_atomic_read_after_stop, (at_ar_shown && !at_shown_q) |-> !at_stopped_q, clk_i,
+              rst_ni)
 
   `KUN_ASSERT(modes_exclusive, !(split_i && lock_i), clk_i, rst_ni)
 

@@ -35,11 +35,13 @@ module kun_bus_read
     input  kun_size_e                       at_ar_size_i,
     input  logic                            at_ar_lock_i,
     input  logic                            at_ar_device_i,
+    input  logic                            at_ar_first_i,
     output logic                            at_r_valid_o,
     output logic           [AXI_DATA_W-1:0] at_r_data_o,
     output logic           [           1:0] at_r_resp_o,
     input  kun_chk_rsp_t                    at_rsp_i,
     input  logic           [ DATA_ID_W-1:0] at_rsp_id_i,
+    output logic                            at_rsp_ready_o,
     // Read channels
     output logic                            ar_valid_o,
     input  logic                            ar_ready_i,
@@ -78,8 +80,8 @@ module kun_bus_read
   logic                                             ar_in_valid;
   logic                                             ar_in_ready;
   kun_bus_addr_t                                    ar_in;
+  logic                                             at_ar_go;
   logic                                             r_out_valid;
-  logic                                             r_out_ready;
   kun_bus_rbeat_t                                   r_out;
   logic                                             r_load;
   logic                                             ar_skid_valid;
@@ -88,6 +90,9 @@ module kun_bus_read
   kun_bus_addr_t                                    ar_skid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             skid_drop;
+  logic                                             drop_rsp_q;
+  logic               [ DATA_ID_W-1:0]              drop_id_q;
+  logic                                             drop_rsp_send;
 
   // Responses
   logic                                             drsp_valid_q;
@@ -114,17 +119,23 @@ module kun_bus_read
   end
 
   // The engine has at most one read in flight and then waits a full round
-  // trip, so giving it priority never starves the loads.
-  assign load_room     = load_count_q != LOAD_CNT_W'(MAX_LOADS);
-  assign at_ar_ready_o = ar_in_ready;
+  // trip, so giving it priority never starves the loads. No load is taken
+  // while a dropped load still owes its answer.
+  assign load_room     = (load_count_q != LOAD_CNT_W'(MAX_LOADS)) && !drop_rsp_q;
   assign load_ready    = ar_in_ready && !at_ar_valid_i && load_room;
   assign load_fire     = load_valid && load_ready;
   assign sp_ld_ready_o = split_i && load_ready;
   assign ld_ready_o    = lock_i && load_ready && !stop_i;
 
+  // An atomic read enters only an empty slice, so it is on AR in the next
+  // cycle and never waits in the skid entry. A first read is withheld while
+  // the reads stop, and the engine drops its access in that cycle.
+  assign at_ar_go      = !ar_valid_o && !(stop_i && at_ar_first_i);
+  assign at_ar_ready_o = ar_in_ready && at_ar_go;
+
   // Valid is only raised while the slice is ready, so a request is never
   // withdrawn from the slice input.
-  assign ar_in_valid   = ar_in_ready && (at_ar_valid_i || (load_valid && load_room));
+  assign ar_in_valid   = ar_in_ready && (at_ar_valid_i ? at_ar_go : (load_valid && load_room));
 
   always_comb begin
     if (at_ar_valid_i) begin
@@ -149,9 +160,8 @@ module kun_bus_read
   end
 
   // A lockstep load still in the skid entry when the reads stop was never
-  // presented, so it is dropped and answered with an error that no core
-  // sees. An atomic read in the skid entry goes out as usual.
-  assign skid_drop = stop_i && ar_skid_valid && !ar_skid.id[AXI_ID_W-1];
+  // presented, so it is dropped.
+  assign skid_drop = stop_i && ar_skid_valid;
 
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_addr_t))
@@ -173,6 +183,9 @@ module kun_bus_read
   // Read data
   // ---------------------------------------------------------------------------
 
+  // Every beat leaves the slice in the cycle it reaches the output, so the
+  // skid entry stays empty and RREADY stays high from the first cycle after
+  // reset. Other responses that meet a load beat wait instead.
   kun_axi_slice #(
       .WIDTH($bits(kun_bus_rbeat_t))
   ) u_r_slice (
@@ -182,22 +195,18 @@ module kun_bus_read
       .in_ready_o  (r_ready_o),
       .in_data_i   (r_i),
       .out_valid_o (r_out_valid),
-      .out_ready_i (r_out_ready),
+      .out_ready_i (1'b1),
       .out_data_o  (r_out),
       .drop_i      (1'b0),
       .skid_valid_o(),
       .skid_data_o ()
   );
 
-  // Atomic and fence responses go out first on the split response port, and
-  // a load beat waits in the slice for that cycle.
   assign at_r_valid_o = r_out_valid && r_out.id[AXI_ID_W-1];
   assign at_r_data_o  = r_out.data;
   assign at_r_resp_o  = r_out.resp;
   assign r_load       = r_out_valid && !r_out.id[AXI_ID_W-1];
-  assign r_out_ready  = r_out.id[AXI_ID_W-1] ||
-      !((split_i && (at_rsp_i.valid || sp_fence_valid_i)) || skid_drop);
-  assign load_done    = r_load && r_out_ready;
+  assign load_done    = r_load;
 
   always_ff @(posedge clk_i) begin
     if (load_fire) begin
@@ -219,8 +228,8 @@ module kun_bus_read
     if (load_done) begin
       load_pending_d[r_out.id[DATA_ID_W-1:0]] = 1'b0;
     end
-    if (skid_drop) begin
-      load_pending_d[ar_skid.id[DATA_ID_W-1:0]] = 1'b0;
+    if (drop_rsp_send) begin
+      load_pending_d[drop_id_q] = 1'b0;
     end
     if (load_fire) begin
       load_pending_d[load_req.id] = 1'b1;
@@ -252,7 +261,7 @@ module kun_bus_read
 
   always_comb begin
     load_count_d = load_count_q + LOAD_CNT_W'(load_fire) - LOAD_CNT_W'(load_done) -
-        LOAD_CNT_W'(skid_drop);
+        LOAD_CNT_W'(drop_rsp_send);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,20 +274,49 @@ module kun_bus_read
 
   assign idle_o = load_count_q == '0;
 
+  // The dropped load is answered with an error that no core sees, in the
+  // first cycle without a load beat. It counts as in flight until then.
+  assign drop_rsp_send = drop_rsp_q && !load_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_rsp_q <= 1'b0;
+    end else if (skid_drop) begin
+      drop_rsp_q <= 1'b1;
+    end else if (drop_rsp_send) begin
+      drop_rsp_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_drop) begin
+      drop_id_q <= ar_skid.id[DATA_ID_W-1:0];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Core responses
   // ---------------------------------------------------------------------------
 
-  assign sp_fence_ready_o = split_i && !at_rsp_i.valid;
+  // A load beat takes the split response port first. The atomic engine holds
+  // its response and a fence waits, which ends because nothing passes an
+  // atomic or a fence, so only older loads can still return.
+  assign at_rsp_ready_o   = !(split_i && r_load);
+  assign sp_fence_ready_o = split_i && !at_rsp_i.valid && !r_load;
 
   always_comb begin
     drsp_d = '0;
-    if (split_i && at_rsp_i.valid) begin
+    if (split_i && load_done) begin
+      drsp_d = '{
+          valid: 1'b1,
+          id: r_out.id[DATA_ID_W-1:0],
+          data: load_value,
+          err: r_out.resp[1]
+      };
+    end else if (split_i && at_rsp_i.valid) begin
       drsp_d = '{valid: 1'b1, id: at_rsp_id_i, data: at_rsp_i.data, err: at_rsp_i.err};
     end else if (sp_fence_valid_i && sp_fence_ready_o) begin
       drsp_d = '{valid: 1'b1, id: sp_fence_id_i, data: '0, err: 1'b0};
-    end else if (split_i && load_done) begin
-      drsp_d = '{valid: 1'b1, id: r_out.id[DATA_ID_W-1:0], data: load_value, err: r_out.resp[1]};
     end
   end
 
@@ -289,8 +327,8 @@ module kun_bus_read
         data: load_value,
         err: r_out.resp[1]
     };
-    if (skid_drop) begin
-      ld_rsp_d = '{valid: 1'b1, id: ar_skid.id[DATA_ID_W-1:0], data: '0, err: 1'b1};
+    if (drop_rsp_send) begin
+      ld_rsp_d = '{valid: 1'b1, id: drop_id_q, data: '0, err: 1'b1};
     end
   end
 
@@ -331,16 +369,33 @@ module kun_bus_read
 
   `KUN_ASSERT(load_pending_count, $countones(load_pending_q) == 32'(load_count_q), clk_i, rst_ni)
 
-  `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp_i.valid,
+  `KUN_ASSERT(one_response_source, $onehot0({split_i && at_rsp_i.valid && at_rsp_ready_o,
                                              sp_fence_valid_i && sp_fence_ready_o,
                                              split_i && load_done}), clk_i, rst_ni)
 
   `KUN_ASSERT(drop_only_in_lockstep, skid_drop |-> lock_i, clk_i, rst_ni)
 
-  `KUN_ASSERT(no_load_beat_with_drop, skid_drop |-> !load_done, clk_i, rst_ni)
+  `KUN_ASSERT(one_dropped_load, skid_drop |-> !drop_rsp_q, clk_i, rst_ni)
+
+  `KUN_ASSERT(drop_answer_alone, drop_rsp_send |-> !load_done, clk_i, rst_ni)
+
+  // Atomic reads
+  `KUN_ASSERT(atomic_read_never_in_skid, ar_skid_valid |-> !ar_skid.id[AXI_ID_W-1], clk_i, rst_ni)
+
+  `KUN_ASSERT(
+      atomic_read_on_ar_next,
+      (ar_in_valid && ar_in_ready && at_ar_valid_i) |=> (ar_valid_o && ar_o.id == ATOMIC_ID),
+      clk_i, rst_ni)
+
+  `KUN_ASSERT(no_first_atomic_read_while_stopped,
+              (stop_i && at_ar_first_i) |-> !(at_ar_valid_i && ar_in_valid), clk_i, rst_ni)
 
   `KUN_COVER(load_dropped_from_skid, skid_drop, clk_i, rst_ni)
 
-  `KUN_COVER(load_waits_for_atomic_response, r_load && split_i && at_rsp_i.valid, clk_i, rst_ni)
+  `KUN_COVER(drop_answer_waits_for_load_beat, drop_rsp_q && load_done, clk_i, rst_ni)
+
+  `KUN_COVER(atomic_response_waits_for_load, split_i && at_rsp_i.valid && r_load, clk_i, rst_ni)
+
+  `KUN_COVER(atomic_read_waits_for_empty_slice, at_ar_valid_i && ar_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -31,6 +31,7 @@ module kun_io
     input  logic                            chk_ready_i,
     output kun_chk_req_t                    chk_req_o,
     input  kun_chk_rsp_t                    chk_rsp_i,
+    input  logic                            chk_drop_i,
     input  logic                            quiesce_i,
     input  logic                            read_stop_i,
     input  logic                            squash_i,
@@ -249,10 +250,12 @@ module kun_io
     end else begin
       // The drain point is dropped with its compare verdict and presented
       // again by the re-executed instruction. An access on the bus is
-      // waited for, and its result goes to no core.
+      // waited for, and its result goes to no core. The bus drops an access
+      // whose read had not started by the detection cycle, and that access
+      // leaves no replay entry.
       cmp_seen_d  = 1'b0;
       rsp_d.valid = 1'b0;
-      if ((state_q != IO_ACCESS) || result) begin
+      if ((state_q != IO_ACCESS) || result || chk_drop_i) begin
         state_d = IO_IDLE;
       end
     end
@@ -375,8 +378,8 @@ module kun_io
 
   // An access not yet taken by the bus is withdrawn by a quiesce, because
   // its write or read has not started. The read stop withholds it already in
-  // the detection cycle, the cycle before the quiesce, so that no device or
-  // atomic read starts after detection.
+  // the detection cycle, the cycle before the quiesce or the escalation
+  // reaches io, so that no device or atomic read starts after detection.
   assign chk_valid_o = (state_q == IO_ISSUE) && !stop && !read_stop_i;
 
   // ---------------------------------------------------------------------------
@@ -407,6 +410,9 @@ module kun_io
   `KUN_ASSERT(one_response, rsp_o.valid |-> (state_q == IO_RESPOND), clk_check_i, rst_ni)
   `KUN_ASSERT(access_only_when_busy, chk_rsp_i.valid |-> (state_q == IO_ACCESS), clk_check_i,
               rst_ni)
+  `KUN_ASSERT(drop_only_when_stopped, chk_drop_i |-> (stop && (state_q == IO_ACCESS)), clk_check_i,
+              rst_ni)
+  `KUN_ASSERT(drop_or_result, !(chk_drop_i && chk_rsp_i.valid), clk_check_i, rst_ni)
 
   // Rollback and replay
   `KUN_ASSERT(no_issue_while_stopped, stop |-> !chk_valid_o, clk_check_i, rst_ni)
@@ -433,5 +439,6 @@ module kun_io
   `KUN_COVER(replay_hit, replay_hit_o, clk_check_i, rst_ni)
   `KUN_COVER(escalate_on_wait, escalate_i && (state_q == IO_WAIT), clk_check_i, rst_ni)
   `KUN_COVER(escalate_on_access, escalate_i && (state_q == IO_ACCESS), clk_check_i, rst_ni)
+  `KUN_COVER(access_dropped, chk_drop_i, clk_check_i, rst_ni)
 
 endmodule

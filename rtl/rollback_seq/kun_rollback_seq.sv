@@ -658,10 +658,17 @@ module kun_rollback_seq
   assign rollback_o = rolling_back;
 
   // Leading-core reads not yet on AR are dropped from the detection cycle,
-  // decoded here without a register, to the resume. A mismatch that
-  // escalates instead stops them for that cycle only, which is harmless
-  // because the cores stay halted.
-  assign read_stop_o = rolling_back || (mismatch && can_roll_back && !escalate_q);
+  // decoded here without a register, to the resume. Every error that
+  // escalates from lockstep operation or an exit stops them in its detection
+  // cycle too, so no device load or atomic is handed to the bus there and
+  // the bus drops one whose read has not started. From the next cycle io is
+  // stopped by the escalation itself, and the cores stay halted.
+  logic checking;
+
+  assign checking = lockstep && ((state_q == SEQ_RUN_LOCK) || (state_q == SEQ_EXIT_HALT) ||
+                                 (state_q == SEQ_EXIT_CLOSE) || (state_q == SEQ_EXIT_DRAIN));
+  assign read_stop_o = rolling_back ||
+      (checking && (mismatch || fatal_any || fatal_lockstep || (|ack_expired)) && !escalate_q);
   assign rollback_start_o = rollback_start_q;
 
   // ---------------------------------------------------------------------------
@@ -695,6 +702,9 @@ module kun_rollback_seq
                                     (done_seen_q && inv_given_q && &inv_seen_q) && !halt_q[LEAD]),
               clk_i, rst_ni)
   `KUN_ASSERT(reads_stop_with_halt, (rolling_back && !escalate_q) |-> read_stop_o, clk_i, rst_ni)
+  `KUN_ASSERT(reads_stop_at_escalation, (escalate_d && !escalate_q && checking) |-> read_stop_o,
+              clk_i, rst_ni)
+  `KUN_ASSERT(reads_stop_in_lockstep, read_stop_o |-> lockstep, clk_i, rst_ni)
   `KUN_ASSERT(one_rollback_in_flight, detect_q |-> !$past(rolling_back), clk_i, rst_ni)
   logic quiesced;
 

@@ -412,6 +412,7 @@ module kun_dcls_top
   logic                                                   chk_ready;
   kun_chk_req_t                                           chk_req;
   kun_chk_rsp_t                                           chk_rsp;
+  logic                                                   chk_drop;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -807,6 +808,7 @@ module kun_dcls_top
       .chk_ready_i     (chk_ready),
       .chk_req_o       (chk_req),
       .chk_rsp_i       (chk_rsp),
+      .chk_drop_i      (chk_drop),
       .quiesce_i       (quiesce),
       .read_stop_i     (read_stop),
       .squash_i        (squash),
@@ -856,6 +858,7 @@ module kun_dcls_top
       .chk_ready_o      (chk_ready),
       .chk_req_i        (chk_req),
       .chk_rsp_o        (chk_rsp),
+      .chk_drop_o       (chk_drop),
       .rd_idle_o        (bus_rd_idle),
       .wr_idle_o        (bus_wr_idle),
       .wr_soc_hold_o    (bus_wr_soc_hold),

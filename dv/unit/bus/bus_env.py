@@ -142,6 +142,7 @@ class BusEnv:
             slave.start(self.dut.clk_i)
         cocotb.start_soon(self.watch())
         cocotb.start_soon(self.watch_drain_hold())
+        cocotb.start_soon(self.watch_rready())
         await self.reset()
 
     async def reset(self, cycles=5):
@@ -199,6 +200,23 @@ class BusEnv:
                         int(outstanding == AXI_OUTSTANDING))
             outstanding += int(aw_valid and aw_ready) - int(b_taken)
             self.check(0 <= outstanding <= AXI_OUTSTANDING, f"{outstanding} writes outstanding")
+
+    async def watch_rready(self):
+        """RREADY of every master is high from the second cycle after reset
+        (Interface, section 6.1), so a slave may rely on it and never hold a beat."""
+        dut = self.dut
+        since = 0
+        self.rready_low = []
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            since = since + 1 if int(dut.rst_ni.value) else 0
+            if since < 2:
+                continue
+            for prefix in ("m0f_axi", "m0d_axi", "m1f_axi", "m1d_axi"):
+                if not int(getattr(dut, f"{prefix}_rready").value):
+                    self.rready_low.append((self.cycle, prefix))
+                    self.check(False, f"{prefix}_rready low {since} cycles after reset")
 
     def set_devices(self, ranges):
         self.dev_ranges = ranges

@@ -6,12 +6,12 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from axi_model import Memory
 from bus_env import (AXI_OUTSTANDING, BusEnv, FetchDriver, LockDriver, SplitDriver,
-                     make_burst, random_access)
-from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_SC, FRSP,
+                     amo_result, make_burst, random_access)
+from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_REQ, CHK_RSP, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
                        DOP_SC, DOP_STORE, FREQ, LD_REQ, LD_RSP, MODE_DETECT, MODE_ROLLBACK,
                        MODE_SPLIT, RESP_DECERR, RESP_SLVERR)
@@ -1059,4 +1059,305 @@ async def read_stop_drops_unissued_reads(dut):
               f"fetch beats after the release {beats}")
     env.check([rsp["id"] for rsp in responses] == [5] and not responses[0]["err"],
               f"load responses after the release {responses}")
+    finish(env)
+
+
+
+# -----------------------------------------------------------------------------
+# RREADY while other responses meet load beats
+# -----------------------------------------------------------------------------
+
+def read_unit(dut):
+    return dut.u_dut.u_data0.u_read
+
+
+@cocotb.test()
+async def rready_held_at_drop_and_responses(dut):
+    """RREADY of the data master stays high in the cycle in which the reads
+    stop with a load in the AR skid entry while load beats arrive in that
+    cycle and the one before (mode 2, eight back-to-back loads, ARREADY low
+    about half the time, read data within a few cycles). The stop is raised
+    in exactly such cycles, a few times over. Every load is answered once,
+    a dropped one with an error. In split mode the same holds while atomic
+    responses and fence answers meet load beats on the response port."""
+    env = BusEnv(dut, seed=141)
+    env.set_backpressure(0.5, 0.0)
+    env.set_latency((1, 3), (2, 6))
+    dut.mode_i.value = MODE_ROLLBACK
+    await env.start()
+    read = read_unit(dut)
+    rng = env.rng
+    hits = 0
+    for trial in range(200):
+        if hits >= 4:
+            break
+        loads = [{"id": n, "addr": LOCK_LOAD_BASE + 8 * rng.randrange(64), "size": 3}
+                 for n in range(8)]
+        taken, answered = [], {}
+        stop_left = 0
+        armed = True
+        for _ in range(150):
+            await FallingEdge(dut.clk_i)
+            # A load in the skid entry, a load beat at the slice output and a
+            # new beat arriving: the stop is raised in this cycle
+            if (armed and int(read.ar_skid_valid.value) and int(read.r_load.value)
+                    and int(dut.m0d_axi_rvalid.value)):
+                hits += 1
+                armed = False
+                stop_left = 20
+            dut.read_stop_i.value = int(stop_left > 0)
+            stop_left = max(stop_left - 1, 0)
+            dut.ld_valid_i.value = int(bool(loads))
+            if loads:
+                dut.ld_req_i.value = LD_REQ.pack(**loads[0])
+            await ReadOnly()
+            if loads and int(dut.ld_ready_o.value):
+                taken.append(loads.pop(0))
+            rsp = LD_RSP.unpack(dut.ld_rsp_o.value)
+            if rsp["valid"]:
+                env.check(rsp["id"] not in answered, f"load {rsp['id']} answered twice")
+                answered[rsp["id"]] = rsp
+            if not loads and not stop_left and len(answered) == len(taken):
+                break
+        await FallingEdge(dut.clk_i)
+        dut.read_stop_i.value = 0
+        dut.ld_valid_i.value = 0
+        env.check(sorted(answered) == sorted(ld["id"] for ld in taken),
+                  f"trial {trial}: answered {sorted(answered)}, taken "
+                  f"{[ld['id'] for ld in taken]}")
+        for ld in taken:
+            rsp = answered.get(ld["id"])
+            if rsp is not None and not rsp["err"]:
+                env.check(rsp["data"] == env.ref.read(ld["addr"], 8),
+                          f"trial {trial}: load {ld['id']} data {rsp['data']:#x}")
+            elif rsp is not None:
+                env.check(rsp["data"] == 0, f"trial {trial}: dropped load with data")
+        await env.wait_until(lambda: int(dut.rd_idle_o.value) & 1, 200, "reads idle")
+        await ClockCycles(dut.clk_i, 2)
+    env.check(hits >= 4, f"stop with a load in the skid entry and beats arriving: {hits} times")
+
+    # Split mode: atomics and fences answered while older loads return
+    dut.mode_i.value = MODE_SPLIT
+    env.set_latency((1, 8), (2, 6))
+    env.set_backpressure(0.8, 0.0)
+    await ClockCycles(dut.clk_i, 4)
+    drv = SplitDriver(env, 0)
+    drv.start()
+    base = DATA_BASE[0] + 0x2000
+    met = {"atomic": 0, "fence": 0}
+    for group in range(60):
+        for _ in range(6):
+            drv.queue.append({"op": DOP_LOAD, "addr": base + 8 * rng.randrange(32), "size": 3})
+        pick = group % 3
+        if pick == 0:
+            drv.queue.append({"op": DOP_AMO, "addr": base + 0x100 + 8 * rng.randrange(8),
+                              "size": 3, "amo": rng.choice(AMO_ALL), "data": rng.getrandbits(64)})
+        elif pick == 1:
+            drv.queue.append({"op": DOP_LR, "addr": base + 0x100 + 8 * rng.randrange(8),
+                              "size": 3})
+        else:
+            drv.queue.append({"op": DOP_FENCE, "addr": 0, "pred": 0b0010})
+    for _ in range(20000):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(read.r_load.value):
+            met["atomic"] += (int(read.at_rsp_i.value) >> 66) & 1
+            met["fence"] += int(read.sp_fence_valid_i.value)
+        if not drv.busy():
+            break
+    await wait_idle(env, [drv])
+    env.check(met["atomic"] > 0 and met["fence"] > 0, f"responses meeting a load beat: {met}")
+    compare_memory(env, [(base, 0x140)])
+    env.check(not env.rready_low, f"RREADY low in {len(env.rready_low)} cycles")
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Reservation at a rollback
+# -----------------------------------------------------------------------------
+
+async def stop_for(dut, cycles):
+    await FallingEdge(dut.clk_i)
+    dut.read_stop_i.value = 1
+    await ClockCycles(dut.clk_i, cycles, rising=False)
+    dut.read_stop_i.value = 0
+
+
+@cocotb.test()
+async def rollback_clears_reservation(dut):
+    """A rollback clears the reservation of set 0 (Interface, section 6.3).
+    An SC to the address of an LR that completed before the rollback, or
+    whose read was on AXI when it started, fails without an AXI access."""
+    env = BusEnv(dut, seed=151)
+    env.set_latency((20, 20), (2, 6))
+    dut.mode_i.value = MODE_ROLLBACK
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    lock = LockDriver(env)
+    lock.start()
+    addr = LOCK_CHK_BASE + 0x300
+
+    # LR completed before the rollback
+    lock.chks.append({"op": CHK_LR, "addr": addr, "size": 3})
+    await wait_idle(env, [lock])
+    await stop_for(dut, 20)
+    lock.resv = None
+    slave.aw_log.clear()
+    lock.chks.append({"op": CHK_SC, "addr": addr, "size": 3, "data": 0x7171})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 2, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC after a rollback wrote {slave.aw_log}")
+
+    # LR whose read is on AXI when the rollback starts and returns during it
+    lock.chks.append({"op": CHK_LR, "addr": addr + 8, "size": 3})
+    await env.wait_until(lambda: int(dut.m0d_axi_arvalid.value) and
+                         int(dut.m0d_axi_arid.value) == 8, 200, "LR on AR")
+    await stop_for(dut, 40)
+    env.check(lock.chk_done == 3, f"LR not answered across the rollback: {lock.chk_done} done")
+    lock.resv = None
+    lock.chks.append({"op": CHK_SC, "addr": addr + 8, "size": 3, "data": 0x7272})
+    await wait_idle(env, [lock])
+    env.check(lock.chk_done == 4, f"checked accesses {lock.chk_done}")
+    env.check(not slave.aw_log, f"SC after a rollback wrote {slave.aw_log}")
+
+    # A new LR after the rollback reserves again
+    lock.chks += [{"op": CHK_LR, "addr": addr + 16, "size": 3},
+                  {"op": CHK_SC, "addr": addr + 16, "size": 3, "data": 0x7373}]
+    await wait_idle(env, [lock])
+    env.check(len(slave.aw_log) == 1 and slave.aw_log[0]["lock"] == 1,
+              f"SC after a new LR: {slave.aw_log}")
+    compare_memory(env, [(addr, 24)])
+    finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Checked accesses at the read stop
+# -----------------------------------------------------------------------------
+
+async def checked_at_stop(env, chk, offset, hold, block_ar=False, excl_fail=0):
+    """Hands one checked access to set 0 in cycle h and raises read_stop_i
+    in cycle h + offset for hold cycles. With block_ar, a load waits on AR
+    with ARREADY low from before the hand-over until after the stop.
+    Returns the samples of every cycle from h on, with rel = cycle - h."""
+    dut = env.dut
+    slave = env.slaves["m0d_axi"]
+    slave.excl_fail_next = excl_fail
+    if block_ar:
+        slave.ar_ready_prob = 0.0
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.ld_req_i.value = LD_REQ.pack(id=3, addr=LOCK_LOAD_BASE + 0x80, size=3)
+            dut.ld_valid_i.value = 1
+            await ReadOnly()
+            if int(dut.ld_ready_o.value):
+                break
+        await FallingEdge(dut.clk_i)
+        dut.ld_valid_i.value = 0
+        await ClockCycles(dut.clk_i, 2)
+    samples = []
+    taken = None
+    for cycle in range(300):
+        await FallingEdge(dut.clk_i)
+        if taken is None:
+            dut.chk_req_i.value = CHK_REQ.pack(op=chk["op"], addr=chk["addr"], size=chk["size"],
+                                               data=chk.get("data", 0), amo=chk.get("amo", 0))
+            dut.chk_valid_i.value = 1
+            rel = None
+        else:
+            dut.chk_valid_i.value = 0
+            rel = cycle - taken
+            dut.read_stop_i.value = int(offset <= rel < offset + hold)
+            if block_ar and rel == offset + hold + 2:
+                slave.ar_ready_prob = 1.0
+            if rel > offset + hold + 60:
+                break
+        await ReadOnly()
+        if taken is None and int(dut.chk_ready_o.value):
+            taken = cycle
+            rel = 0
+        if rel is not None:
+            samples.append({"rel": rel,
+                            "arvalid": int(dut.m0d_axi_arvalid.value),
+                            "arid": int(dut.m0d_axi_arid.value),
+                            "stop": int(dut.read_stop_i.value),
+                            "drop": int(dut.chk_drop_o.value),
+                            "rsp": CHK_RSP.unpack(dut.chk_rsp_o.value),
+                            "ld_rsp": LD_RSP.unpack(dut.ld_rsp_o.value)})
+    await FallingEdge(dut.clk_i)
+    dut.read_stop_i.value = 0
+    slave.ar_ready_prob = 1.0
+    return samples
+
+
+@cocotb.test()
+async def read_stop_drops_unread_checked_access(dut):
+    """A device load, AMO or LR handed to set 0 just before detection starts
+    no read on AXI after the detection cycle (Interface, sections 5.7 and
+    5.8). Taken in cycle h, its read is on AR from h + 3 at the earliest.
+    A stop in cycle h + 1 or h + 2, or while the read waits behind a load
+    on AR, drops the access: no AR, no response and one chk_drop_o pulse in
+    the cycle after the stop. A stop from h + 3 on, with the read on AR,
+    lets the access run to its end, and an AMO whose exclusive write is
+    refused repeats its read during the stop. The stop lasts 30 cycles in
+    mode 2, as in a rollback, and one cycle in mode 1, as at an escalation."""
+    env = BusEnv(dut, seed=161)
+    env.set_devices([(DEV_BASE, DEV_LIMIT)])
+    env.set_latency((3, 6), (3, 6))
+    await env.start()
+    rng = env.rng
+    slave = env.slaves["m0d_axi"]
+
+    def make_chk(op):
+        if op == CHK_DEV_LOAD:
+            return {"op": op, "addr": DEV_BASE + 8 * rng.randrange(16), "size": 3}
+        chk = {"op": op, "addr": LOCK_CHK_BASE + 0x400 + 8 * rng.randrange(16), "size": 3}
+        if op == CHK_AMO:
+            chk.update(amo=AMO_ALL[1], data=rng.getrandbits(32))
+        return chk
+
+    for mode, hold in ((MODE_ROLLBACK, 30), (MODE_DETECT, 1)):
+        dut.mode_i.value = mode
+        await ClockCycles(dut.clk_i, 3)
+        cases = []
+        for op in (CHK_DEV_LOAD, CHK_AMO, CHK_LR):
+            cases += [(op, offset, False, 0) for offset in (1, 2, 3, 4)]
+            cases.append((op, 6, True, 0))
+        cases.append((CHK_AMO, 4, False, 1))
+        for op, offset, block_ar, excl_fail in cases:
+            name = f"mode {mode} op {op} stop at h+{offset}, AR blocked {block_ar}"
+            chk = make_chk(op)
+            old = env.ref.read(chk["addr"], 8)
+            reads_before = len([r for r in slave.ar_log if r["id"] == 8])
+            samples = await checked_at_stop(env, chk, offset, hold, block_ar, excl_fail)
+            stop = next((s["rel"] for s in samples if s["stop"]), None)
+            first_ar = next((s["rel"] for s in samples if s["arvalid"] and s["arid"] == 8), None)
+            drops = [s["rel"] for s in samples if s["drop"]]
+            rsps = [s["rsp"] for s in samples if s["rsp"]["valid"]]
+            env.check(stop == offset, f"{name}: stop at h+{stop}")
+            if offset < 3 or block_ar:
+                env.check(first_ar is None, f"{name}: atomic AR at h+{first_ar} after the stop")
+                env.check(drops == [offset + 1], f"{name}: chk_drop_o at {drops}")
+                env.check(not rsps, f"{name}: answered {rsps}")
+                env.check(env.mem.read(chk["addr"], 8) == old, f"{name}: memory changed")
+            else:
+                env.check(first_ar is not None and first_ar <= offset,
+                          f"{name}: atomic AR first at h+{first_ar}")
+                env.check(not drops, f"{name}: chk_drop_o at {drops}")
+                env.check(len(rsps) == 1, f"{name}: {len(rsps)} responses")
+                if rsps:
+                    env.check(rsps[0]["data"] == old and not rsps[0]["err"],
+                              f"{name}: response {rsps[0]}, expected data {old:#x}")
+                if op == CHK_AMO:
+                    env.ref.write(chk["addr"], 8, amo_result(chk["amo"], old, chk["data"], 3))
+                    env.check(bool(rsps) and rsps[0]["wrote"] == 1, f"{name}: AMO not written")
+                    reads = len([r for r in slave.ar_log if r["id"] == 8]) - reads_before
+                    env.check(reads == 1 + excl_fail, f"{name}: {reads} atomic reads")
+            if block_ar:
+                loads = [s["ld_rsp"] for s in samples if s["ld_rsp"]["valid"]]
+                env.check(len(loads) == 1 and not loads[0]["err"],
+                          f"{name}: the load on AR answered {loads}")
+            await env.wait_until(lambda: int(dut.rd_idle_o.value) == 3 and
+                                 int(dut.wr_idle_o.value) == 3, 400, "bus idle")
+            await ClockCycles(dut.clk_i, 3)
+    compare_memory(env, [(LOCK_CHK_BASE + 0x400, 128)])
     finish(env)

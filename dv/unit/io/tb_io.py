@@ -56,8 +56,8 @@ OUTPUTS = ["req_ready_o", "rsp_o", "close_req_o", "close_after_o", "sb_wait_o", 
            "chk_req_o", "idle_o", "replay_hit_o", "replay_pending_o", "lead_irq_o", "err_o"]
 INPUTS = ["cfg_i", "mode_i", "req_valid_i", "req_i", "req_device_i", "rsp_ready_i", "rec_i",
           "close_ack_i", "all_verified_i", "verified_i", "sb_wait_clear_i", "drain_ok_i",
-          "chk_ready_i", "chk_rsp_i", "quiesce_i", "squash_i", "resumed_i", "escalate_i",
-          "irq_sync_i", "bus_err_irq_i", "read_stop_i"]
+          "chk_ready_i", "chk_rsp_i", "chk_drop_i", "quiesce_i", "squash_i", "resumed_i",
+          "escalate_i", "irq_sync_i", "bus_err_irq_i", "read_stop_i"]
 
 # -----------------------------------------------------------------------------
 # Requests
@@ -259,7 +259,7 @@ class Bench:
         for k in range(cycles):
             self.drive_irq()
             self.inputs.update(req_valid_i=0, close_ack_i=0, drain_ok_i=0, chk_rsp_i=0,
-                               rec_i=0, rsp_ready_i=self.rng.randrange(2),
+                               chk_drop_i=0, rec_i=0, rsp_ready_i=self.rng.randrange(2),
                                all_verified_i=self.rng.randrange(2),
                                sb_wait_clear_i=self.rng.randrange(2),
                                chk_ready_i=self.rng.randrange(2), verified_i=0, resumed_i=0,
@@ -343,7 +343,7 @@ class Bench:
         """One cycle of a halted block: only the given rollback pulses."""
         self.drive_irq()
         self.inputs.update(req_valid_i=0, quiesce_i=0, squash_i=0, resumed_i=0, verified_i=0,
-                           close_ack_i=0, drain_ok_i=0, chk_rsp_i=0, rec_i=0,
+                           close_ack_i=0, drain_ok_i=0, chk_rsp_i=0, chk_drop_i=0, rec_i=0,
                            rsp_ready_i=self.rng.randrange(2), chk_ready_i=self.rng.randrange(2))
         self.inputs.update(pulse)
         s = await self.step()
@@ -808,6 +808,83 @@ async def no_issue_from_detection(dut):
                         f"expected 1")
         await settle()
     bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def dropped_access_unanswered(dut):
+    """The bus drops a device load, AMO or LR handed over in the cycles just
+    before detection, because its read had not started. chk_drop_i comes in
+    the first stopped cycle, as the bus registers it. io goes idle at once,
+    answers no core and keeps no result. In mode 2 the re-executed access is
+    issued again after the resume. In mode 1 nothing is issued until reset."""
+    for mode in (MODE_ROLLBACK, MODE_DETECT):
+        bench = Bench(dut, SEED + 30 + mode, mode)
+        if mode == MODE_ROLLBACK:
+            await bench.start()
+        else:
+            await bench.reset()
+        await bench.idle(4)
+        for op in (DOP_LOAD, DOP_AMO, DOP_LR):
+            req = make_req(bench.rng, op)
+            if op == DOP_LOAD:
+                req["addr"] = 0x00_1000_0040
+            point = Point(req, wrote=1)
+            name = f"mode {mode} {req}"
+
+            def on_bus(a, s):
+                # The bus never answers the access
+                if a.chk_done == len(bench.history) - 1:
+                    a.chk_rsp_at = a.chk_done + POINT_WATCHDOG
+                return s["state"] == IO_ACCESS
+
+            async def drop(a):
+                s = await bench.quiet(read_stop_i=1)
+                if s["chk_valid_o"] or s["state"] != IO_ACCESS:
+                    bench.error(f"{name}: state {STATE_NAMES[s['state']]} in the detection "
+                                "cycle, expected the access on the bus")
+                bench.stopped = True
+                stop = {"quiesce_i": 1} if mode == MODE_ROLLBACK else {"escalate_i": 1}
+                bench.inputs.update(stop)
+                await bench.quiet(chk_drop_i=1, **stop)
+                for _ in range(4):
+                    s = await bench.quiet(**stop)
+                    if not s["idle_o"] or s["state"] != IO_IDLE:
+                        bench.error(f"{name}: io not idle after the drop")
+                        break
+                bench.inputs["read_stop_i"] = 0
+
+            caught = await bench.run([point], on_rollback=drop, rollback_when=on_bus)
+            if caught is None or point.chk_done is None:
+                bench.error(f"{name}: never reached the bus")
+                continue
+            if point.rsp_first is not None:
+                bench.error(f"{name}: answered to the core")
+            if mode == MODE_DETECT:
+                await bench.quiet(squash_i=1, escalate_i=1)
+                await escalated_quiet(bench, 20, other=make_req(bench.rng, DOP_LOAD))
+                if len(bench.accesses) != 1:
+                    bench.error(f"{name}: {len(bench.accesses)} bus accesses, expected the "
+                                "dropped one")
+                await end_escalation(bench)
+                continue
+            await bench.quiet(squash_i=1, quiesce_i=0)
+            bench.replay.squash()
+            if bench.history[-1]["replay_pending_o"]:
+                bench.error(f"{name}: a replay entry is pending for the dropped access")
+            await bench.quiet()
+            await bench.quiet(resumed_i=1)
+            bench.stopped = False
+            again = await replay_again(bench, req)
+            if again.chk_done is None or again.hit_seen is not None:
+                bench.error(f"{name}: not issued again after the resume")
+            if bench.accesses_to(req) != 2:
+                bench.error(f"{name}: {bench.accesses_to(req)} bus accesses, expected 2")
+            bench.accesses.clear()
+            await bench.idle(2)
+            await bench.verify()
+            bench.hold_from = bench.hold_until = None
+            await bench.idle(2)
+        bench.finish()
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
