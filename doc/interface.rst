@@ -176,7 +176,7 @@ and a request can be accepted in the first cycle after ``halt_req`` falls.
 2.1 Undo Bank Power
 -------------------
 
-Each checkpoint slot has an undo bank, and the power state of every bank is
+Each checkpoint slot has an undo bank, and the supply level of every bank is
 given on one output, listed in the table below, for the SoC's power switches
 and the retention control of the RAMs.
 
@@ -191,15 +191,20 @@ and the retention control of the RAMs.
    * - ``undo_pwr_o``
      - out
      - 16
-     - ``kun_pwr_e`` of the bank of slot *s* at [2\ *s*\ +1:2\ *s*\ ]: 0 off,
-       1 retention, 2 active. Driven by each bank's state register without
-       logic, so it is the state the bank is in during that cycle.
+     - ``kun_pwr_e`` of the bank of slot *s* at [2\ *s*\ +1:2\ *s*\ ]: the
+       supply the bank needs, 0 off, 1 retention, 2 active. Driven by a
+       register of each bank without logic.
 
 An active bank is powered and can be read and written. A bank in retention
 must keep its contents and is not accessed. An off bank may have its power
-removed and loses its contents. The block accesses a bank only while it is
-active, and raises a bank one state at a time, leaving off only after at
-least 8 cycles there (section 5.9) and retention only after at least 4.
+removed and loses its contents. The block raises a bank's supply one level at
+a time, at the start of the bank's wake (section 5.9), and lowers it in the
+cycle the bank leaves the higher level. A supply raised from off is shown 7
+cycles before the bank relies on retention, and a supply raised to active 4
+cycles before the bank's first access, so the power switch and the RAM's
+retention control have those cycles to settle. The block accesses a bank only
+while it is active. BANK_STATE (section 7.7) gives the state the bank has
+reached, which lags the supply by those cycles.
 
 3 Core Ports
 ============

@@ -115,9 +115,10 @@ class BankPoll:
         return [(read, states) for read, states in self.samples if first <= read <= last]
 
 
-# Fewest cycles a bank spends in a state before it is raised out of it
-# (Interface, section 2.1)
-LEAST_DWELL = {BANK_OFF: 8, BANK_RETENTION: 4}
+# Fewest cycles the supply of a bank is at retention, after a rise from off,
+# before it is raised to active: the wake from off less the cycle in which the
+# supply leads it (Interface, section 2.1)
+SUPPLY_LEAD_FROM_OFF = 7
 
 # A BANK_STATE read of BankPoll is known only by the cycle in which it was
 # asked for, and it waits for other transfers on the APB port. Its value is
@@ -128,10 +129,11 @@ LAST_READ_CYCLES = 32
 
 
 class UndoPowerWatch:
-    """Samples undo_pwr_o at every clock edge and keeps (cycle, states).
-    A bank may be raised only one state at a time and only after its least
-    dwell in the state it leaves, and every BANK_STATE read must give states
-    that the port showed while the read was pending."""
+    """Samples undo_pwr_o at every clock edge and keeps (cycle, levels).
+    The supply of a bank may be raised only one level at a time, and to
+    active only SUPPLY_LEAD_FROM_OFF cycles or more after a rise from off.
+    Every bank's state in a BANK_STATE read must be at or below the highest
+    supply that the port showed for it while the read was pending."""
 
     def __init__(self, dut, now):
         self.dut = dut
@@ -148,28 +150,37 @@ class UndoPowerWatch:
     def errors(self, reads=()):
         found = []
         since = [0] * UNDO_BANKS
+        from_off = [False] * UNDO_BANKS
         for index in range(1, len(self.samples)):
-            cycle, states = self.samples[index]
+            cycle, levels = self.samples[index]
             previous = self.samples[index - 1][1]
             for slot in range(UNDO_BANKS):
-                old, new = previous[slot], states[slot]
+                old, new = previous[slot], levels[slot]
                 since[slot] += 1
                 if new not in (BANK_OFF, BANK_RETENTION, BANK_ACTIVE):
                     found.append(f"cycle {cycle}: undo_pwr_o slot {slot} is {new}")
-                elif new > old and (new != old + 1 or since[slot] < LEAST_DWELL[old]):
+                elif new > old and (new != old + 1 or (
+                        new == BANK_ACTIVE and from_off[slot]
+                        and since[slot] < SUPPLY_LEAD_FROM_OFF)):
                     found.append(f"cycle {cycle}: undo_pwr_o slot {slot} rose from {old} to "
                                  f"{new} after {since[slot]} cycles")
                 if new != old:
                     since[slot] = 0
+                    from_off[slot] = old == BANK_OFF
         reads = list(reads)
         cycles = [at for at, _ in self.samples]
         for index, (cycle, states) in enumerate(reads):
             end = reads[index + 1][0] if index + 1 < len(reads) else cycle + LAST_READ_CYCLES
             shown = [seen for _, seen in self.samples[bisect_left(cycles, cycle - 1):
                                                       bisect_right(cycles, end + 1)]]
-            if shown and states not in shown:
-                found.append(f"BANK_STATE {states} read from cycle {cycle} to {end}, never "
-                             f"on undo_pwr_o")
+            if not shown:
+                continue
+            for slot in range(UNDO_BANKS):
+                highest = max(levels[slot] for levels in shown)
+                if states[slot] > highest:
+                    found.append(f"BANK_STATE slot {slot} read {states[slot]} from cycle "
+                                 f"{cycle} to {end}, above every supply level on undo_pwr_o "
+                                 f"({highest})")
         if not self.samples:
             found.append("undo_pwr_o never sampled out of reset")
         return found[:10]

@@ -39,6 +39,7 @@ module kun_checkpoint
     input  logic               [  NUM_LANES-1:0][  ECC_CODE_W-1:0] shadow_rd_code_i,
     output kun_rest_wr_lanes_t                                     rest_wr_o,
     output kun_pwr_e           [      SLOTS-1:0]                   bank_pwr_o,
+    output kun_pwr_e           [      SLOTS-1:0]                   bank_supply_o,
     output kun_err_t                                               err_o,
     output logic                                                   ecc_corrected_o
 );
@@ -460,6 +461,7 @@ module kun_checkpoint
       .rd_addr_i  (rd_addr),
       .rd_data_o  (rd_data),
       .pwr_o      (bank_pwr_o),
+      .supply_o   (bank_supply_o),
       .idle_o     (banks_idle)
   );
 

@@ -32,6 +32,7 @@ module kun_ckpt_banks
     input  logic     [    SLOTS-1:0][   NUM_LANES-1:0][SHADOW_IDX_W-1:0] rd_addr_i,
     output logic     [    SLOTS-1:0][   NUM_LANES-1:0][  ECC_CODE_W-1:0] rd_data_o,
     output kun_pwr_e [    SLOTS-1:0]                                     pwr_o,
+    output kun_pwr_e [    SLOTS-1:0]                                     supply_o,
     output logic                                                         idle_o
 );
 
@@ -47,6 +48,7 @@ module kun_ckpt_banks
   } queued_t;
 
   kun_pwr_e [SLOTS-1:0][NUM_LANES-1:0] ram_pwr;
+  kun_pwr_e [SLOTS-1:0][NUM_LANES-1:0] ram_supply;
 
   // ---------------------------------------------------------------------------
   // Wake queues
@@ -213,6 +215,7 @@ module kun_ckpt_banks
           .rst_ni      (rst_ni),
           .pwr_req_i   (pwr_req[slot]),
           .pwr_state_o (ram_pwr[slot][lane]),
+          .pwr_supply_o(ram_supply[slot][lane]),
           .req_i       (req),
           .we_i        (ram_write[slot][lane]),
           .addr_i      (addr),
@@ -223,9 +226,12 @@ module kun_ckpt_banks
 
     end
 
-    assign pwr_o[slot] = ram_pwr[slot][0];
+    assign pwr_o[slot]    = ram_pwr[slot][0];
+    assign supply_o[slot] = ram_supply[slot][0];
 
     `KUN_ASSERT(lanes_share_power, ram_pwr[slot][0] == ram_pwr[slot][NUM_LANES-1], clk_i, rst_ni)
+    `KUN_ASSERT(lanes_share_supply, ram_supply[slot][0] == ram_supply[slot][NUM_LANES-1], clk_i,
+                rst_ni)
   end
 
   // ---------------------------------------------------------------------------

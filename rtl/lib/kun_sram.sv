@@ -17,6 +17,7 @@ module kun_sram
     input  logic                         rst_ni,
     input  kun_pwr_e                     pwr_req_i,
     output kun_pwr_e                     pwr_state_o,
+    output kun_pwr_e                     pwr_supply_o,
     input  logic                         req_i,
     input  logic                         we_i,
     input  logic     [$clog2(WORDS)-1:0] addr_i,
@@ -77,8 +78,33 @@ module kun_sram
     end
   end
 
-  assign pwr_state_o  = pwr_state_q;
-  assign active       = pwr_state_q == PWR_ACTIVE;
+  assign pwr_state_o = pwr_state_q;
+  assign active      = pwr_state_q == PWR_ACTIVE;
+
+  // Supply level
+  // The supply is raised one level at the start of each wake step, so it has
+  // the whole wake to settle before the state follows, and it falls with the
+  // state.
+
+  kun_pwr_e pwr_supply_q;
+  kun_pwr_e pwr_supply_d;
+
+  always_comb begin
+    pwr_supply_d = pwr_state_d;
+    if (pwr_req_i > pwr_state_d) begin
+      pwr_supply_d = (pwr_state_d == PWR_OFF) ? PWR_RETENTION : PWR_ACTIVE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwr_supply_q <= PWR_OFF;
+    end else begin
+      pwr_supply_q <= pwr_supply_d;
+    end
+  end
+
+  assign pwr_supply_o = pwr_supply_q;
 
   // Access outside the active state
   assign access_err_o = req_i & ~active;
@@ -189,6 +215,15 @@ module kun_sram
 
   `KUN_ASSERT(wake_one_step,
               (pwr_state_d > pwr_state_q) |-> (pwr_state_d == kun_pwr_e'(pwr_state_q + 1'b1)),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(state_within_supply, pwr_state_q <= pwr_supply_q, clk_i, rst_ni)
+
+  `KUN_ASSERT(supply_one_step,
+              (pwr_supply_d > pwr_supply_q) |-> (pwr_supply_d == kun_pwr_e'(pwr_supply_q + 1'b1)),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(supply_before_wake, (pwr_state_d > pwr_state_q) |-> (pwr_supply_q == pwr_state_d),
               clk_i, rst_ni)
 
   `KUN_COVER(woke_from_off, (pwr_state_q == PWR_RETENTION) && ($past(pwr_state_q) == PWR_OFF),

@@ -366,6 +366,7 @@ module kun_dcls_top
   kun_target_t                                            target;
   kun_epoch_t                                             open_epoch;
   kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_pwr;
+  kun_pwr_e           [  NUM_SLOTS-1:0]                   bank_supply;
   logic               [  NUM_STALL-1:0]                   lead_stall;
   logic                                                   bus_wr_soc_hold;
   logic                                                   bus_wr_limit;
@@ -732,12 +733,13 @@ module kun_dcls_top
       .shadow_rd_code_i(shadow_rd_code),
       .rest_wr_o       (rest_wr),
       .bank_pwr_o      (bank_pwr),
+      .bank_supply_o   (bank_supply),
       .err_o           (err_src[ERR_SRC_CKPT]),
       .ecc_corrected_o (ckpt_ecc_corrected)
   );
 
-  // The state registers of the RAM wrappers, without logic
-  assign undo_pwr_o = bank_pwr;
+  // The supply registers of the RAM wrappers, without logic
+  assign undo_pwr_o = bank_supply;
 
   // ---------------------------------------------------------------------------
   // Store buffer

@@ -27,6 +27,7 @@ class SramModel:
 
     def reset(self):
         self.state = PWR_OFF
+        self.supply = PWR_OFF
         self.count = 0
 
     def access_err(self, req):
@@ -53,6 +54,8 @@ class SramModel:
                 self.count += 1
         else:
             self.count = 0
+        # The supply leads each wake step by the whole wake
+        self.supply = self.state + 1 if pwr_req > self.state else self.state
 
     def reset_edge(self):
         """A rising edge while reset is asserted."""

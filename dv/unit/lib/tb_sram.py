@@ -59,6 +59,8 @@ class Bench:
         dut = self.dut
         state = int(dut.pwr_state_o.value)
         assert state == self.model.state, f"power state {state}, model {self.model.state}"
+        supply = int(dut.pwr_supply_o.value)
+        assert supply == self.model.supply, f"supply {supply}, model {self.model.supply}"
         if self.read_pending and self.model.rdata is not None:
             rdata = int(dut.rdata_o.value)
             assert rdata == self.model.rdata, f"read data {rdata:x}, model {self.model.rdata:x}"
@@ -110,9 +112,12 @@ async def wake_latency(dut):
     await bench.start()
     assert bench.model.state == PWR_OFF
 
-    # Off to active climbs through retention
+    # Off to active climbs through retention, the supply a wake ahead
     bench.pwr_req = PWR_ACTIVE
-    to_retention = await bench.wait_state(PWR_RETENTION, 100)
+    await bench.cycle()
+    assert int(dut.pwr_supply_o.value) == PWR_RETENTION
+    to_retention = 1 + await bench.wait_state(PWR_RETENTION, 100)
+    assert int(dut.pwr_supply_o.value) == PWR_ACTIVE
     to_active = await bench.wait_state(PWR_ACTIVE, 100)
     dut._log.info(f"off to retention {to_retention} cycles, then active {to_active}")
     assert (to_retention, to_active) == (WAKE_OFF, WAKE_RET)
