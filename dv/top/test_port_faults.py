@@ -13,38 +13,25 @@ from top_build import Job
 
 MODULE = "cocotb_port_faults"
 
-# Reasons of the runs that fail on the design (Known Issues, section 2)
-ACK_REASON = ("Known Issues, section 2: a trailing request presented while the trailing "
-              "halt_ack_i is still high after its release is dropped from the compare")
-READY_REASON = ("Known Issues, section 2: m0d_axi_rready_o falls for one cycle when a load "
-                "in the AR skid entry is dropped at a rollback's detection")
-DRAIN_REASON = ("Known Issues, section 2: a device load, AMO or LR handed to the atomic "
-                "engine up to three cycles before detection still starts on AXI after it")
-
-
 # -----------------------------------------------------------------------------
 # Registered halt acknowledge
 # -----------------------------------------------------------------------------
 
-# name, test case, seed, settings, reason when known to fail
+# name, test case, seed, settings
 ACK_CASES = [
-    ("split",         "RegisteredAckSplit", 71, {"KUN_PROG0": "stores", "KUN_PROG1": "stores"},
-     None),
-    ("mode1-skew1",   "RegisteredAck",      72, {"KUN_MODE": 1, "KUN_SKEW": 1}, ACK_REASON),
-    ("mode1-skew4",   "RegisteredAck",      73, {"KUN_MODE": 1, "KUN_SKEW": 4}, ACK_REASON),
-    ("mode2-skew1",   "RegisteredAck",      74, {"KUN_MODE": 2, "KUN_SKEW": 1}, ACK_REASON),
-    ("mode2-skew4",   "RegisteredAck",      75, {"KUN_MODE": 2, "KUN_SKEW": 4}, ACK_REASON),
+    ("split",         "RegisteredAckSplit", 71, {"KUN_PROG0": "stores", "KUN_PROG1": "stores"}),
+    ("mode1-skew1",   "RegisteredAck",      72, {"KUN_MODE": 1, "KUN_SKEW": 1}),
+    ("mode1-skew4",   "RegisteredAck",      73, {"KUN_MODE": 1, "KUN_SKEW": 4}),
+    ("mode2-skew1",   "RegisteredAck",      74, {"KUN_MODE": 2, "KUN_SKEW": 1}),
+    ("mode2-skew4",   "RegisteredAck",      75, {"KUN_MODE": 2, "KUN_SKEW": 4}),
 ]
 
 
 def ack_params():
     result = []
-    for name, testcase, seed, env, reason in ACK_CASES:
+    for name, testcase, seed, env in ACK_CASES:
         job = Job(MODULE, testcase, seed=seed, cost=2, env=dict(env))
-        marks = [pytest.mark.sim(job)]
-        if reason:
-            marks.append(pytest.mark.xfail(strict=False, reason=reason))
-        result.append(pytest.param(job, marks=marks, id=name))
+        result.append(pytest.param(job, marks=[pytest.mark.sim(job)], id=name))
     return result
 
 
@@ -63,8 +50,7 @@ READY_JOBS = [Job(MODULE, "ReadyAtDetection", seed=76 + skew, cost=2, env={"KUN_
 
 @pytest.mark.parametrize("job", [
     pytest.param(job, id=f"skew{job.env['KUN_SKEW']}",
-                 marks=[pytest.mark.sim(job), pytest.mark.xfail(strict=False,
-                                                                reason=READY_REASON)])
+                 marks=[pytest.mark.sim(job)])
     for job in READY_JOBS])
 def test_rready_at_detection(sim, job):
     sim(job)
@@ -95,7 +81,6 @@ def drain_params():
         for skew in (1, 4):
             jobs = drain_jobs(part, mode, skew)
             marks = [pytest.mark.sim(job) for job in jobs]
-            marks.append(pytest.mark.xfail(strict=False, reason=DRAIN_REASON))
             result.append(pytest.param(jobs, marks=marks, id=f"{part}-mode{mode}-skew{skew}"))
     return result
 
