@@ -656,10 +656,11 @@ fix and the tests that cover it now.
 Every RTL file of the block was read against the Units document and the
 Interface specification after the final per-landing run (README, Release
 Status), and the top-level tests of the error log, the self-test and the
-escalation hold were added beside the reading. The findings fixed in the RTL
-are given in the table, each with its fix and the tests that cover it. The
-findings left open are listed in the Known Issues, section 1. The release
-status table of the README says which RTL each of its figures comes from.
+escalation hold were added beside the reading. Findings 7 to 15 were found
+after that reading. The findings fixed in the RTL are given in the table,
+each with its fix and the tests that cover it. The findings left open are
+listed in the Known Issues, section 1. The release status table of the
+README says which RTL each of its figures comes from.
 
 .. list-table:: Final RTL findings
    :header-rows: 1
@@ -752,3 +753,104 @@ status table of the README says which RTL each of its figures comes from.
        assertion ties the flag to the count.
      - ``dv/unit/policy``, ``make synth`` at both sizes (README, Release
        Status)
+   * - 7
+     - A core that drives ``halt_ack_i`` from a register still acknowledges
+       in the cycle after ``halt_req`` falls, in which it presents its first
+       request. ``kun_ingress`` dropped a trailing request from the compare
+       whenever the trailing acknowledge was high, so such cores escalated
+       at every lockstep start and resume (ERR_INFO 0x800000A1).
+     - Serious
+     - A one-bit skew line beside the trailing inputs carries the leading
+       discard. A trailing request is dropped only when the ready that took
+       it was the counterpart of a leading discard, and an assertion holds
+       that such a drop follows a rollback cycle by SKEW.
+     - ``dv/unit/ingress`` release_with_late_acknowledge (modes 1 and 2,
+       skews 1 to 4), top-level RegisteredAck in modes 1 and 2 at skews 1
+       and 4, and RegisteredAckSplit
+   * - 8
+     - A rollback left the reservation of set 0 set, so an SC re-executed
+       after a rollback past its LR was written and succeeded.
+     - Serious
+     - The read stop clears the reservation of set 0.
+     - ``dv/unit/bus`` rollback_clears_reservation, top-level
+       ReservationAfterRollback
+   * - 9
+     - The assertion ``retry_steps`` of ``kun_rollback_seq_retry`` rejected
+       the legal clear of the retry count to 1 by a verify in the detection
+       cycle itself and stopped the simulation. The counter was right.
+     - Minor (assertion)
+     - The assertion admits the clear in the detection cycle or the cycle
+       after it.
+     - ``dv/unit/rollback_seq``
+       retry_clear_from_count_in_detection_cycle, top-level
+       RetryClearAtDetection
+   * - 10
+     - RREADY of the set 0 data master fell for a cycle at a rollback's
+       detection when the answer of a load dropped from the AR skid entry
+       met arriving R beats. In split mode an atomic or fence answer could
+       hold a load beat in the same way.
+     - Serious
+     - The R slice output never waits. A load beat takes the response port
+       first, and the other answers wait for a cycle without one. An
+       assertion holds RREADY high.
+     - ``dv/unit/bus`` rready_held_at_drop_and_responses and an RREADY
+       watch on all four masters in every bus test, top-level
+       ReadyAtDetection at skews 1 and 4
+   * - 11
+     - A device load, AMO or LR still started on AXI up to three cycles
+       after detection. In mode 1 ``read_stop_o`` rose only for mismatches
+       that can roll back, and the atomic engine had no stop.
+     - Serious
+     - ``kun_rollback_seq`` raises ``read_stop_o`` in the detection cycle of
+       every error that escalates in lockstep operation or an exit. The
+       atomic engine drops an access whose first read has not entered the
+       AR slice and reports it to io on ``chk_drop``, and io leaves the
+       access with no replay entry. An atomic read enters only an empty AR
+       slice. An SC taken in the two cycles before detection still writes
+       (Known Issues, section 1).
+     - ``dv/unit/bus`` read_stop_drops_unread_checked_access, ``dv/unit/io``
+       dropped_access_unanswered, ``dv/unit/rollback_seq``
+       read_stop_at_escalation and read_stop_at_escalation_in_exit,
+       top-level DrainAfterDetection
+   * - 12
+     - The adaptive distance did not count the first boundary after a
+       lockstep entry. With DIST_MIN 26, DIST_MAX 62, MARK1 1 and MARK2 3
+       the epochs after a START were 31, 31, 31 and 62 instructions long
+       instead of 31, 31 and 62.
+     - Minor
+     - ``kun_policy_distance`` counts the lockstep entry as the first
+       checkpoint and every boundary adds one. A second entry starts again
+       at 1. After a rollback the count is 0 until the forced boundary. The
+       policy models of the unit and top-level tests follow the same rule.
+     - ``dv/unit/policy`` entry_counts_as_first_checkpoint, top-level
+       DistanceFromEntry
+   * - 13
+     - ``kun_reset_sync`` drove ``sync_q`` AND ``rst_ni``, so a low pulse
+       too short to clear the synchronizer reached the reset tree directly
+       and its release followed ``rst_ni``, untimed.
+     - Serious
+     - ``rst_no`` is ``sync_q`` alone. Every testbench holds ``rst_ni`` high
+       at time 0 and lowers it 1 ps later, so every flop sees a reset edge.
+     - ``dv/unit/lib`` reset_sync_short_pulse, top-level
+       ResetPulseMidTraffic (seeds 6 and 7)
+   * - 14
+     - The seven open-burst registers of ``kun_sb_drain`` had no reset. A
+       netlist starting from X carried the unknown into AWLEN of the first
+       store burst and the gate-level rollback run stopped.
+     - Minor (gate level)
+     - The registers are reset with ``open_q``.
+     - ``dv/unit/store_buffer/test_drain_reset.py``, a Yosys check that no
+       drain register other than the queue storage holds state without a
+       reset
+   * - 15
+     - No undo bank power signal left the block, so on the macro build the
+       bank power states switched no supply and saved no power.
+     - Serious
+     - The top-level output ``undo_pwr_o`` gives each bank's supply level
+       from a register of the RAM wrapper (``pwr_supply_o`` of
+       ``kun_sram``). The supply rises one level at the start of each wake
+       step, 7 cycles ahead of retention from off and 4 ahead of active, and
+       falls with the state (Interface, section 2.1). The assertion
+       ``undo_off_in_split`` holds every bank off in split mode.
+     - ``dv/unit/lib`` test_sram (supply against the cycle model, and its
+       lead), UndoPowerWatch of the policy tests

@@ -53,16 +53,21 @@ expect, or from a review finding that is still open.
        by an assertion in simulation only and is not part of the proof.
        A normal store with an uncorrectable written byte is still written
        with every strobe low, which changes no byte.
-   * - Device load behind a dropped device store
-     - The drain frees a store dropped for an uncorrectable written byte in
-       the cycle in which the store buffer's error report reaches the
-       rollback sequencer. io stops from the next cycle, which is the first
-       cycle in which the waiting device load could be issued, so the load
-       is held back with no cycle to spare. A drop made one cycle faster, or
-       a report one cycle slower, would let the load reach the device, and
-       no assertion ties the two paths together. DeviceStoreAlone of
-       ``dv/top/test_ecc.py`` is the only top-level check, and no top-level
-       test drops a device store for an uncorrectable address.
+   * - SC taken by the bus just before detection
+     - An SC that the bus takes in the two cycles before detection is still
+       written on AXI after it. The read stop drops only an access whose
+       first read has not entered the AR slice, an SC has no read, and any
+       other access taken by the bus runs to its end (Interface, section
+       5.7). Its result goes to no core. In mode 2 memory can therefore keep the write of an SC that
+       the rollback discards, and the re-executed SC finds no reservation.
+   * - Atomic read behind a waiting load
+     - The read of a device load, AMO or LR enters the AR slice of its data
+       master only while the slice is empty, so that it is on AR in the next
+       cycle and a read stop never finds it in the skid entry. When a normal
+       load already waits on AR with ARREADY low, the atomic read enters
+       only after that load's handshake and reaches AR one cycle later than
+       the skid entry would allow. The figures of the Interface, section
+       6.5, assume nothing ahead of the request, so they hold.
    * - Two uncorrectable store addresses in one drain cycle
      - The header path reads two entries a cycle. When both have an
        uncorrectable address, only the older is logged in ERR_ADDR and
@@ -82,8 +87,9 @@ expect, or from a review finding that is still open.
        Counted in generic gates, unit by unit with Yosys and added across
        unit boundaries, every other core input reaches a register within
        about 12 levels, the deepest being the halt acknowledge into the stall
-       counters. The last whole-design synthesis maps the path in 15 cells
-       with +450.4 ps of slack, the 520 ps input delay included. Registering
+       counters. The last whole-design synthesis, of an earlier RTL, maps
+       the path in 15 cells with +450.4 ps of slack, the 520 ps input delay
+       included. Registering
        the acknowledges would delay each halt wait of the interface, section
        10, or for the timers alone the ACK_TIMEOUT count of section 3.6, by
        one cycle, so the path is left as it is.
@@ -143,14 +149,6 @@ the code unless it says otherwise. None has a failing test.
        by the shadow scrub in that one cycle raises one. Qualifying those
        strobes with a registered copy of the enable in the top level is the
        fix.
-   * - Retired stores with a trap
-     - The policy counts a store on every final record with ``store`` set,
-       trapping records included, while the store buffer and compare count
-       stores presented on the data port. A core model that set ``store``
-       on a faulting store would make the boundary's store count run ahead
-       of the taken count, and epochs would stop verifying. The testbench's
-       core model sets ``store`` only on a store that made its access, and
-       the Interface specification, section 3.2, does not state the rule.
    * - Load taken in the detection cycle
      - ``ld_ready_o`` of the store-buffer lookup is not qualified by its
        flush or read stop, while its accept is, so a load handed over in
@@ -198,8 +196,8 @@ the code unless it says otherwise. None has a failing test.
        handshake back to the read queue. The second store's join of the
        drain (``kun_sb_drain``) follows the first through a 34-bit compare.
        The policy's store hold chains a minimum on ``cfg_i``, a 32-bit add
-       and two subtracts, 33 cells with +117.6 ps in the last synthesis
-       (physical design, section 4).
+       and two subtracts, 33 cells with +117.6 ps in the last synthesis, of
+       an earlier RTL (physical design, section 4).
    * - Code kept for checks only
      - ``issued_q`` (64 flops) and the 32-bit ``corrected_count_q`` of
        ``kun_store_buffer`` are read only by assertions and by the
@@ -209,14 +207,14 @@ the code unless it says otherwise. None has a failing test.
        reset tree.
    * - Style points
      - ``verible-verilog-format --verify`` fails on ``kun_bus_lane_extract``,
-       ``kun_bus_read``, ``kun_sb_lookup`` and ``kun_policy``, and no make
-       target checks formatting. A few lines exceed 100 characters. Some
+       ``kun_sb_lookup`` and ``kun_policy``, and no make target checks
+       formatting. A few lines exceed 100 characters. Some
        widths are literals rather than named (the compare's field-diff
        masks, the ingress format's destination index, the atomic engine's
        lane pick, register fields of ``kun_control_regs``, the size masks of
        ``kun_pkg``, the lookup's lane pick and the drain's word index).
        ``kun_sb_wait`` has a cover and no assertion. ``kun_dcls_top`` is
-       1,045 lines, most of them ports and instances. ``kun_io`` keeps
+       1,062 lines, most of them ports and instances. ``kun_io`` keeps
        ``cfg_i`` and ``req_device_i`` and ``kun_control`` keeps ``skew_i``
        unread, and the waiver's reason for ``cfg_i`` of io names a check io
        does not have. ``rtl/ingress/kun_ingress.f`` leaves out the device
@@ -385,15 +383,29 @@ been run or not been met, and what the tests cannot observe.
        passes through LOAD_BUSY in every lockstep load, so the arm is
        reached in every run with one. The lines and branches
        that the tests can reach and do not are listed in section 5.
+   * - Synthesis, gate-level runs and layouts of the final RTL
+     - Not run. The whole-design synthesis (``make synth`` at both sizes),
+       ``make gate-sim``, ``make gate-reset`` and the unit layouts (``make
+       pnr``) have not been run on the RTL of this repository. Every
+       synthesis, gate-level and layout figure of this document and of the
+       README is of an earlier RTL.
    * - Setup timing at 575 MHz of the whole design after layout
-     - Not checked. The last ``make synth`` of the whole design meets the
-       clock before placement with +63.2 ps and no failing endpoint, with
-       ideal clocks and no wire parasitics, and the reduced design with
-       +234.8 ps (physical design, section 3). The run before it missed by
-       8.2 ps on the policy's retirement count, which now carries into its
-       high half from a registered flag. The worst path, from the policy's
-       boundary register into the instret mirror, leaves little margin for
-       wires. The whole design has not been laid out.
+     - Not checked. The last ``make synth`` of the whole design, on an
+       earlier RTL, met the clock before placement with +63.2 ps and no
+       failing endpoint, with ideal clocks and no wire parasitics, and the
+       reduced design with +234.8 ps (physical design, section 3). The run
+       before it missed by 8.2 ps on the policy's retirement count, which
+       carries into its high half from a registered flag. The worst path,
+       from the policy's boundary register into the instret mirror, leaves
+       little margin for wires. The whole design has not been laid out.
+   * - Failure checks of the synthesis and layout targets
+     - Checked only on stand-in reports made by hand, which are not in the
+       repository. ``make synth`` fails on a negative or unreadable setup,
+       recovery or removal slack, ``make pnr`` ends with the checks of
+       ``make pnr-report``, and ``make pnr-report`` fails on a negative setup
+       or hold slack at either corner, a negative or missing recovery or
+       removal slack, or a router DRC count above zero. No synthesis or
+       layout has run with these checks.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -413,34 +425,32 @@ been run or not been met, and what the tests cannot observe.
        table of the store buffer has eight rows. The proof therefore never
        has more than three rows pending and never fills the table.
    * - Error log and reservation after an atomic's bus error
-     - Not specified, so not checked. The interface, section 6.3, makes a
-       read or write error on an atomic its response's ``err`` flag and
-       not a bus-error interrupt, but does not say whether ERR_INFO logs
-       it, or whether an LR answered with an error sets the local
-       reservation. The AtomicError runs read ERR_INFO 0 after the
-       error and leave it unchecked, and no test presents an SC after a
+     - Not checked. The interface, section 6.3, keeps a read or write error
+       on an atomic out of ERR_INFO and ERR_COUNT, and an LR answered with
+       an error sets no reservation. The AtomicError runs read ERR_INFO 0
+       after the error and only log it, and no test presents an SC after a
        failed LR.
    * - Mode shown after an escalation in a mode change
-     - Not specified, so not checked. The interface, section 4.2, says
-       that an escalation ends a mode change and clears MODE_BUSY, and
-       section 4.6 that a switch between modes 1 and 2 shows the old mode
-       until its boundary, but no section says what STATUS[1:0] shows once
-       an escalation has ended a lockstep entry or exit. The
-       ChangeEscalation runs log it (verification plan, section 2.16). It
-       read 0 when the entry's draining halt timed out and 2 when its
-       invalidate timed out, although the cores were never released in
-       mode 2, and 2 after an exit from mode 2 timed out. The source unit
-       of a cause 11 error is not named either, and read 7.
-   * - Register behaviour the specification leaves open
-     - Not checked. STATUS[1:0] reads 1 after an escalation that ends a
-       START in mode 1, although the cores were never released. Whether
-       ERR_CLR or BUSERR_CLR clears BUS_ERR_ADDR is not stated (ERR_CLR was
-       seen to leave it), nor which unit is the source of a write error
-       (the bus, 6, was seen). The ErrorLogClears runs of
-       ``dv/top/test_error_log.py`` accept either. No test saturates
-       ERR_COUNT or wraps an event counter, times ERR_CLR against the rule
-       of section 9.4, or writes BUSERR_CLR in the cycle of a new write
-       error.
+     - Not checked. The interface, section 7.2, leaves STATUS[1:0] as it
+       stands at an escalation, showing the new mode of a lockstep entry
+       from the end of its second step and the old mode of an exit until
+       the release, and section 7.6 names the rollback sequencer (7) as the
+       source of cause 11. The ChangeEscalation runs only log both
+       (verification plan, section 2.16). STATUS[1:0] read 0 when the
+       entry's draining halt timed out, 2 when its invalidate timed out and
+       2 after an exit from mode 2 timed out, and the source read 7, as the
+       interface gives.
+   * - Register behaviour the error log tests leave open
+     - Not checked. The interface, section 7.6, keeps BUS_ERR_ADDR through
+       ERR_CLR and BUSERR_CLR and names the bus (6) as the source of a
+       split-mode write error, but the ErrorLogClears runs of
+       ``dv/top/test_error_log.py`` accept BUS_ERR_ADDR cleared or kept and
+       any source. ERR_CLR was seen to leave BUS_ERR_ADDR, and the source
+       read 6. EscalationHold only logs STATUS[1:0], which reads 1 after an
+       escalation that ends a START in mode 1 at its invalidate, as section
+       7.2 gives. No test saturates ERR_COUNT or wraps an event counter,
+       times ERR_CLR against the rule of section 9.4, or writes BUSERR_CLR
+       in the cycle of a new write error.
    * - Escalation sources during a mode change
      - Reached in part. The ChangeEscalation runs raise the escalation with
        an acknowledge time-out or a fetch mismatch only, with no write or
@@ -486,11 +496,12 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of every unit
-     - Missed. The finished layouts with every net routed, no router DRC
-       violation and no negative slack at either corner are ``kun_compare``,
+     - Missed, and not run on the final RTL. The finished layouts with every
+       net routed, no router DRC violation and no negative slack at either
+       corner, all of earlier RTLs, are ``kun_compare``,
        ``kun_rollback_seq``, ``kun_io``, ``kun_control`` and
-       ``kun_ckpt_mirror`` on the final RTL, the own logic of ``kun_shadow``
-       and of ``kun_dcls_top``, and ``kun_policy`` on the RTL before the
+       ``kun_ckpt_mirror``, the own logic of ``kun_shadow`` and of
+       ``kun_dcls_top``, and ``kun_policy`` on the RTL before the
        retirement count's carry split (physical design, section 5).
        ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their own below.
        The other units are missed with these best figures, each after global
@@ -505,8 +516,8 @@ been run or not been met, and what the tests cannot observe.
        checkpoint's own logic in one run, +96.6 ps and +25.6 ps. Each was
        stopped for memory or for a CI run, never for a timing failure.
        ``kun_signature`` has two runs on an earlier RTL, stopped in global
-       routing and in the router for memory, and none on the final RTL,
-       because the machine holds one layout past 30,000 cells at a time. The
+       routing and in the router for memory, because the machine holds one
+       layout past 30,000 cells at a time. The
        other two shadow slices differ from the first only in the constant
        that init loads and were not run. Section 5.3 of the physical design
        document gives every module and its layout. The whole design is past
@@ -535,7 +546,7 @@ been run or not been met, and what the tests cannot observe.
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
-     - Missed after two runs. The first, on the current RTL at
+     - Missed after two runs on earlier RTLs. The first, at
        ``CORE_UTILIZATION=15``, left -246.1 ps of setup after global
        routing on the path from ``cfg_i`` through the device-range compares
        to ``cmp_lead_dreq_device_o``, which took both 520 ps port budgets.
@@ -563,46 +574,54 @@ been run or not been met, and what the tests cannot observe.
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
    * - Campaigns on the final RTL
-     - ``make test-top``, a whole ``make test-targets`` and ``make inject``
-       were not run on the final RTL. ``make inject`` was started on the
-       RTL with the review fixes and stopped after 7 of its 64 runs, because
-       it could not finish beside the layouts before the next CI run; a
-       ``make test-top`` started on the RTL before the fixes was stopped for
-       the fixes. Their per-landing subsets pass in ``make test``. The
-       injection figures of the README are of the RTL before the review
-       fixes (design review, section 7), and ``make test-rollback`` ran on
-       the RTL with the fixes but before the policy count's carry split,
-       which Yosys proves equivalent. The stall figures of the cross-check
+     - ``make test-top``, a whole ``make test-targets``, ``make inject``,
+       ``make test-rollback`` and a whole ``make test`` were not run on the
+       final RTL. On it the 49 tests of ``test_port_faults.py``,
+       ``test_rollback_fixes.py``, ``test_policy.py``,
+       ``test_reset_pulse.py``, ``test_latency.py`` and
+       ``test_startup_reset.py`` in ``dv/top`` were run together and
+       passed. ``make inject`` was started on the RTL with findings 1 to 5
+       of the design review, section 7, and stopped after 7 of its 64 runs,
+       because it could not finish beside the layouts before the next CI
+       run, and a ``make test-top`` started on the RTL before those fixes
+       was stopped for them. The injection figures of the README are of the
+       RTL before the fixes of the design review, section 7. ``make
+       test-rollback`` last ran on the RTL with findings 1 to 5 fixed, before
+       the policy count's carry split (finding 6, which Yosys proves
+       equivalent) and findings 7 to 15. The stall figures of the cross-check
        table in the README are from the RTL before the device-store drop,
        which adds one cycle to the drain of a lone device store.
    * - Recovery and removal of the synchronized reset
-     - Checked before placement and in the unit layouts only. ``make synth``
-       of the whole design times them from the reset synchronizer's register
-       at the slow corner with buffers but no wires, and a unit layout times
-       them from ``rst_ni`` at both corners (physical design, section 3).
-       The reset tree of the whole design after layout is not checked,
-       because the whole design is not laid out.
+     - Checked before placement and in the unit layouts only, on earlier
+       RTLs. ``make synth`` of the whole design times them from the reset
+       synchronizer's register at the slow corner with buffers but no
+       wires, and a unit layout times them from ``rst_ni`` at both corners
+       (physical design, section 3). The reset tree of the whole design
+       after layout is not checked, because the whole design is not laid
+       out.
    * - Gate-level simulation
-     - Failed on the final RTL. ``make gate-sim`` on the reduced netlist of
-       the final RTL stops at 509.8 ns, before the fault, on an unknown
-       ``AWLEN`` of core 0's first store burst. The unknown reaches it from
-       the open-burst registers of ``kun_sb_drain`` (``open_beats_q`` and
-       its neighbours), which are not reset and are read in the RTL only
-       while the reset ``open_q`` is set. The netlist of the RTL before the
-       policy count's carry split, which Yosys proves equivalent, passed
-       with a recovery of 60 cycles. The cell-level path of the unknown was
-       not traced (physical design, section 6). Resetting those registers is
-       the likely fix and has not been made. ``make gate-reset`` passes on
-       the final netlist. Both run at reduced sizes only, in Icarus at zero
-       delay. The full-size netlist was not simulated, and the Verilator
-       build of the netlist was stopped unfinished. ``make gate-reset``
-       drives every input to 0 from time 0, so X on inputs and a reset in
-       mid-run are not tried.
+     - Not run on the final RTL. On the reduced netlist of the RTL before
+       the open-burst registers of ``kun_sb_drain`` were reset (design
+       review, section 7, finding 14), ``make gate-sim`` stopped at
+       509.8 ns, before the fault, on an unknown ``AWLEN`` of core 0's first
+       store burst, and ``make gate-reset`` passed (physical design,
+       section 6). The netlist of the RTL before the policy count's carry
+       split, which Yosys proves equivalent, passed ``make gate-sim`` with a
+       recovery of 60 cycles. Both run at reduced sizes only, in Icarus at
+       zero delay. The full-size netlist was not simulated, and the
+       Verilator build of the netlist was stopped unfinished. ``make
+       gate-reset`` drives every input other than ``rst_ni`` to 0 from time
+       0, and ``rst_ni`` high at time 0 and low 1 ps later, so X on inputs
+       and a reset in mid-run are not tried.
    * - Scan test mode
      - Scan shift and capture are not simulated. SplitTestMode and
        RollbackTestMode hold ``test_mode_i`` high from reset and compare
        memory, registers and counters with the same runs made with it low
        (verification plan, section 2.13). Every other test ties it low.
+   * - Device store dropped for an uncorrectable address at the top level
+     - Not tested. DeviceStoreAlone and DeviceStoreBehindBurst of
+       ``dv/top/test_ecc.py`` drop a device store for an uncorrectable
+       written byte only.
    * - Compare verdict before io takes a drain point
      - Seen at the top level only through the port counts. DrainBehindStores
        finds a drain point whose trailing copy was taken, and stayed for 3
@@ -641,10 +660,11 @@ been run or not been met, and what the tests cannot observe.
    * - Two strobe copies of one buffered byte upset
      - Not tested. The interface gives the outcome of a single strobe upset
        only.
-   * - Rollback with an LR and its SC on either side of the target, and of a
-       completed FENCE
-     - Not tested at the top level. A rollback clears the reservation, so
-       the SC then fails, which the trace-replaying core model cannot follow.
+   * - Rollback with a completed FENCE on either side of the target
+     - Not tested at the top level. An LR and its SC on either side of the
+       target are tested by ReservationAfterRollback (verification plan,
+       section 2.9) at skew 3 only, with the SC's failure given to the core
+       models.
    * - Stall cycles of the drain-point waits
      - Not part of the stall target. A stall cycle is a cycle with a data
        request held by ``dreq_ready_o`` low, so a core that waits for the
@@ -683,24 +703,28 @@ been run or not been met, and what the tests cannot observe.
        core keep its fetch or data request valid at the halt, and the block
        takes and discards it in the first cycle of the acknowledge, so the
        core presents nothing more before the resume. No top-level run
-       presents requests in the last cycles before the resume, where the
-       discarded fetches once entered the compare line (Design Review,
-       section 7). Only the ingress unit test ``request_held_through_halt``
-       does, at skews 1 and 4.
+       presents requests in the last cycles before the resume, where a
+       discarded fetch must stay out of the compare line (Design Review,
+       section 7, finding 2). The ingress unit tests
+       ``request_held_through_halt``, at skews 1 and 4, and
+       ``release_with_late_acknowledge``, at skews 1 to 4, do.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Within the half-hour aim and above the ten-minute aim. The last
-       ``.ci/run``, from a fresh clone with an empty ``HOME`` on the 8-core
-       machine with nothing else running, took 1,593 s and failed at its
-       cover-point check, on a point that this list still gave as left to
-       ``make test-top`` (section 4) and that a new per-landing run reached.
-       The list was corrected after it, and the run was not repeated. The run before it, on the RTL before the review
-       fixes, passed in 1,485 s. The top-level runs are its tail (26.5
-       minutes with the model builds). The split-mode latency run of the
-       atomics and lock programs and the memcpy run with B responses 200
-       cycles late were moved to ``make test-top`` for it.
+     - Within the half-hour aim and above the ten-minute aim on an earlier
+       RTL, and not measured on the final RTL. The last ``.ci/run``, from a
+       fresh clone with an empty ``HOME`` on the 8-core machine with nothing
+       else running, took 1,593 s and failed at its cover-point check, on a
+       point that this list still gave as left to ``make test-top`` (section
+       4) and that a new per-landing run reached. The list was corrected
+       after it, and the run was not repeated. The run before it, on the RTL
+       before the fixes of the design review, section 7, passed in 1,485 s.
+       The top-level runs are its tail (26.5 minutes with the model builds).
+       The split-mode latency run of the atomics and lock programs and the
+       memcpy run with B responses 200 cycles late were moved to ``make
+       test-top`` for it. The last run had 320 top-level and 139 unit
+       tests, against the 342 and 146 of the final per-landing set.
 
 4 Cover Points Not Reached
 ==========================

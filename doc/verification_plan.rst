@@ -36,7 +36,7 @@ values come from the model or from Spike. The table lists its components.
      - Job
      - Status
    * - Test programs
-     - Twenty-three bare-metal C and assembly programs in ``dv/tests/cases``,
+     - Twenty-eight bare-metal C and assembly programs in ``dv/tests/cases``,
        built with gcc-riscv64-unknown-elf and run on Spike with
        ``--log-commits``
      - Exists
@@ -62,7 +62,12 @@ values come from the model or from Spike. The table lists its components.
        taken so is expected to be discarded, and the model then waits for
        no response to it. A test can name loads that the memory answers
        with a read error although Spike completes them. The model then
-       requires ``err`` with zero data and retires the load as Spike did
+       requires ``err`` with zero data and retires the load as Spike did.
+       A test can also give the response data of a step in place of
+       Spike's, as for an SC that fails after a rollback, and can have the
+       model drive ``halt_ack`` from a register, so that it falls one cycle
+       after ``halt_req`` and the first request after a resume is presented
+       with it still high
      - Exists
    * - AXI memory
      - Slave with 40-cycle latency, random backpressure on every channel,
@@ -75,7 +80,8 @@ values come from the model or from Spike. The table lists its components.
        answer a write's B ahead of older writes of another ID, with a B
        latency per ID, interleave the R beats of reads of different IDs,
        and answer DECERR rather than SLVERR outside its memory
-       (section 2.15)
+       (section 2.15). ARREADY can follow a fixed repeating pattern
+       (section 2.17)
      - Exists
    * - Device model
      - Device range with counted reads, so a second read of one access is
@@ -292,7 +298,10 @@ one of them runs in CI. The table lists them.
      - SEC-DED codes (every single error corrected, every double error
        detected, address match at distance 1), FIFO and register slice
        against a queue model, RAM wrapper in each power state with and
-       without the macro models, clock gate and synchronizers
+       without the macro models, its supply level against the cycle model
+       with the lead of each wake step, clock gate and synchronizers, and a
+       reset pulse shorter than a clock period, caught or missed by the
+       synchronizer's flops
      - Exists
    * - ``compare``
      - Equal streams with store counts and drain release, every field
@@ -316,7 +325,11 @@ one of them runs in CI. The table lists them.
        local, split routing, flush, reset and the first cycle after it, a
        rollback window under traffic, and a fetch and a data request held
        through the leading core's halt at skews 1 and 4 that never reach the
-       compare feeds after the resume
+       compare feeds after the resume. Cores that acknowledge from a
+       register present their first requests with ``halt_ack_i`` still
+       high, at the start in modes 1 and 2 and at each resume in mode 2, at
+       skews 1 to 4, and the trailing ones must be compared
+       (release_with_late_acknowledge)
      - Exists
    * - ``shadow``
      - Undo writes against a model, a boundary between dependent lanes,
@@ -340,15 +353,25 @@ one of them runs in CI. The table lists them.
        random traffic with and without squashes, reset, split mode, an entry
        freed during a lookup, zero data with an error, an uncorrectable store
        not written, a device store with an uncorrectable written byte
-       dropped alone and behind a burst that owes data, drain latency
+       dropped alone and behind a burst that owes data, drain latency.
+       ``test_drain_reset.py`` reads the drain into Yosys at eight entries
+       and fails on any register without a reset whose next value depends
+       on its own, other than the storage of the header queue and of the
+       three FIFOs
      - Exists
    * - ``policy``
      - Every trigger against a cycle model, adaptive distance, count load and
-       stop, reset, split mode, and random runs in both lockstep modes
+       stop, reset, split mode, and random runs in both lockstep modes. The
+       lockstep entry counts as the first checkpoint, and a rollback and a
+       second entry start the count again
+       (entry_counts_as_first_checkpoint)
      - Exists
    * - ``io``
      - Each drain-point kind, random order of the gate conditions, replay hit,
-       replay mismatch and release, interrupt delivery and hold, reset
+       replay mismatch and release, interrupt delivery and hold, reset, and
+       a device load, AMO and LR dropped by the bus at a read stop, in modes
+       1 and 2, which is answered to no core and leaves no replay entry
+       (dropped_access_unanswered)
      - Exists
    * - ``rollback_seq``
      - Start in split and lockstep at every skew, split to lockstep, lockstep
@@ -356,7 +379,11 @@ one of them runs in CI. The table lists them.
        split to lockstep at every skew and a re-entry just after an exit with
        cores that acknowledge in one cycle, and an escalating error in each
        cycle that ends an entry drain, loads the counts, switches between
-       the lockstep modes or ends an exit
+       the lockstep modes or ends an exit. The read stop in the detection
+       cycle of every error that escalates in lockstep operation or in an
+       exit (read_stop_at_escalation, read_stop_at_escalation_in_exit), and
+       a verify in the detection cycle that leaves the retry counter at 1
+       (retry_clear_from_count_in_detection_cycle)
      - Exists
    * - ``bus``
      - Fetch bursts and errors, split traffic of every size and offset,
@@ -367,7 +394,14 @@ one of them runs in CI. The table lists them.
        error, a FENCE with and without pred.w, a write error and a refusal
        around a mode change, and the payloads during reset. Lockstep bursts
        and split stores go round the write table three times, and every AW
-       is checked in order, with the W beats of each burst. The set runs at
+       is checked in order, with the W beats of each burst. A rollback
+       clears the reservation of set 0 (rollback_clears_reservation). RREADY
+       stays high while a load dropped from the AR skid entry, and in split
+       mode an atomic or fence answer, meets arriving load beats
+       (rready_held_at_drop_and_responses), and every bus test watches
+       RREADY of all four masters. A device load, AMO or LR handed over
+       just before a read stop is dropped unless its read is on AR
+       (read_stop_drops_unread_checked_access). The set runs at
        ``AXI_OUTSTANDING`` of 16 and of 12.
      - Exists
    * - ``control``
@@ -416,6 +450,12 @@ section 2.12 lists the others. The table lists them by feature.
        programs run to completion after a reset. ResetInLockstep: reset in
        mode 1 with writes and reads in flight, ready outputs in the first two
        cycles, registers back at reset values, two split programs after it.
+       ResetPulseMidTraffic: ``rst_ni`` low for half a clock period between
+       two rising edges in split mode with fetches and APB reads in flight,
+       on seeds 6 and 7 (``dv/top/test_reset_pulse.py``). Every output
+       holds its reset value and no port takes a transfer until the second
+       rising edge after the pulse, the registers are at their reset values
+       after it and a split START runs as after a full reset.
      - Exists
    * - Registers
      - RegResetValues, RegReadWrite, RegUnmapped, RegIllegalValues,
@@ -578,7 +618,8 @@ section 2.12 lists the others. The table lists them by feature.
      - Exists for device loads and AMOs, which pass. Fences and LR/SC are
        rolled back over in atomic-epochs (section 2.10), RollbackStalls
        (section 2.13) and PolicyReplay (section 2.9), which pass, but not
-       with a mismatch at each step.
+       with a mismatch at each step. ReservationAfterRollback (section 2.9)
+       rolls back between an LR and its SC.
    * - Second fault and reset in a rollback
      - SecondFault: an invalidate acknowledge withheld during the restore,
        and a second mismatch after the resume. ResetInRollback: reset in
@@ -638,6 +679,10 @@ section 2.12 lists the others. The table lists them by feature.
      - PolicyDistance, PolicyUtilization, PolicyTriggers, PolicyReplay,
        PolicyRetry and StoreHold (section 2.9)
      - Exists
+   * - Reservation, retry count and distance across rollbacks
+     - ReservationAfterRollback, RetryClearAtDetection and
+       DistanceFromEntry (section 2.9)
+     - Exists, passes
    * - ECC in mode 2
      - Single and double upsets in shadow entries, buffered bytes, store
        addresses and undo words, single upsets of each strobe copy, and the
@@ -668,6 +713,12 @@ section 2.12 lists the others. The table lists them by feature.
        responses on atomics, DECERR on fetches and loads, responses
        reordered between IDs, the lockstep store writes, and a device read
        error replayed across a rollback
+     - Exists, passes
+   * - Lockstep ports at release and detection
+     - RegisteredAck, RegisteredAckSplit, ReadyAtDetection and
+       DrainAfterDetection (section 2.17): cores that acknowledge from a
+       register, RREADY at a rollback's detection, and device loads and
+       atomics at detection
      - Exists, passes
 
 2.3 Corner Cases
@@ -1301,6 +1352,42 @@ stands for the instruction it would take it on.
      - irq_o 0 until the replayed load completes, then the same count on
        both cores
 
+The tests of ``dv/top/test_rollback_fixes.py`` check three rules that hold
+across rollbacks in mode 2: the reservation cleared by a rollback (Interface,
+section 6.3), the retry count cleared by a verify in the detection cycle
+(section 5.8), and the lockstep entry counted as the first checkpoint of the
+adaptive distance. Each runs once in ``make test``, on the seed and skew
+named in the test file, and is given in the table.
+
+.. list-table:: Rollback rule tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ReservationAfterRollback
+     - ``reservation``: an LR that completes and whose epoch verifies, then
+       a record fault on the trailing core four instructions later, so the
+       rollback restores the boundary just after the LR. The core models
+       expect the re-executed SC to fail.
+     - The SC answered 1 with no AXI access, the reserved word as the LR
+       read it, and every other value, the store stream and memory against
+       Spike without the SC's write
+   * - RetryClearAtDetection
+     - ``policy`` with DIST_MIN 6. Three rollbacks to one step without
+       progress, then a spurious trailing fetch moved a cycle per try until
+       a detection falls in the cycle in which the second epoch after the
+       resume verifies. RETRY_LIMIT is then set to 2.
+     - That rollback passes with no assertion, one more rollback follows,
+       and the next mismatch escalates with cause 12 from the rollback
+       sequencer, so the counter stood at 1
+   * - DistanceFromEntry
+     - ``policy`` from START in mode 2 with DIST_MIN 26, DIST_MAX 62,
+       MARK1 1 and MARK2 3, and a record fault on step 100
+     - Epochs of 31, 31 and 62 instructions in the policy model, the
+       rollback restoring count 62, and CNT_EPOCHS against the model
+
 2.10 Rollback Gap Tests
 -----------------------
 
@@ -1356,9 +1443,10 @@ at the first boundary that fell due. The four cases pass. The mcycle check
 of trap-counters is stricter than the watcher's of section 2.8, which also
 accepts a count that stops while the leading core is halted.
 
-No fault is placed between an LR and its SC. A rollback clears the
-reservation, so the SC then fails, as the interface allows, and the
-trace-replaying core model cannot follow a run that leaves Spike's path.
+No fault of these cases is placed between an LR and its SC, because the
+rollback clears the reservation and the re-executed SC then fails where
+Spike's succeeds. ReservationAfterRollback (section 2.9) makes that case,
+with the SC's result given to the core models.
 
 2.11 Injection Campaign
 -----------------------
@@ -1513,14 +1601,14 @@ in the release status table of the README.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``
+     - Every unit test in ``dv/unit``, 146 tests
      - CI
    * - ``make test-top-landing``
      - Every top-level test not marked ``full``, and the cover-point merge
-       of those runs
+       of those runs, 342 tests
      - CI
    * - ``make test-top``
-     - Every top-level test and the cover-point merge
+     - Every top-level test and the cover-point merge, 458 tests
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4, at full rate and
@@ -1943,14 +2031,75 @@ at 01, and a START in mode 2 gives each core one ``pc_load`` with LOCK_PC,
 one ``inv_req`` and the register writes, and resumes core 1 SKEW cycles
 after core 0.
 
-The interface does not say what STATUS[1:0] shows once an escalation has
-ended an entry or an exit, so those runs only log it. It read 0 when the
-entry's draining halt was not acknowledged, and 2 when the entry's
-invalidate or the exit's draining halt was not. The 12 runs were last made
+The interface, section 7.2, has STATUS[1:0] show the new mode of an entry
+from the end of its second step and the old mode of an exit until the
+release, and an escalation leaves it as it stands. The runs log STATUS[1:0]
+after an entry or an exit ended by an escalation and do not check it. It
+read 0 when the entry's draining halt was not acknowledged, and 2 when the
+entry's invalidate or the exit's draining halt was not, as that rule gives.
+The 12 runs were last made
 one at a time on the default build, by pytest on
 ``dv/top/test_mode_escalation.py`` alone, and every one passed. In both
 switch_down runs the escalation came at the last cycle that the 4-cycle
 allowance accepts, 68 cycles after the halt not counting the read.
+
+2.17 Port Fault Tests
+---------------------
+
+The tests of ``dv/top/test_port_faults.py`` check three port rules of the
+lockstep modes at a release and at a detection: a core may keep
+``halt_ack_i`` high for the cycle after ``halt_req`` falls and present its
+first request in it (Interface, section 3.6), RREADY and BREADY stay high
+from the second cycle after reset (section 6.1), and no device load or
+atomic read starts on AXI after the detection cycle (sections 5.7 and 5.8).
+The cases are given in the table, each on the seeds named in the test file.
+
+.. list-table:: Port fault cases
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - RegisteredAck
+     - ``stores`` with both core models driving ``halt_ack`` from a
+       register and set 0 answering fetches after a short latency, in
+       mode 1 and in mode 2 with one record fault of the trailing core, at
+       skews 1 and 4
+     - Every resume has a first fetch presented with ``halt_ack_i`` high on
+       each core. Fault pair 01, no mismatch in mode 1, and in mode 2 one
+       rollback with the signature mismatch of the fault in ERR_INFO. No
+       fetch seen on one side only, and memory against Spike.
+   * - RegisteredAckSplit
+     - ``stores`` on both cores in split mode, with the same acknowledge
+     - Both programs against Spike, fault pair 01
+   * - ReadyAtDetection
+     - ``load_burst``: blocks of eight back-to-back loads in mode 2 at skews
+       1 and 4, ARREADY of set 0 following 1, 1, 0, 0 and read data after 2
+       cycles. The trailing copy of the fifth to eighth load of each block
+       after the first, in turn, has one address bit flipped.
+     - RREADY of all four masters and both BREADY outputs high from the
+       second cycle after reset. One rollback per fault and no escalation,
+       memory against Spike, and some detection with R beats in that cycle
+       and the one before while loads wait behind a held AR.
+   * - DrainAfterDetection
+     - ``drain_wait``: six stores, then a device load, AMO or LR that waits
+       for their B responses, the last B held until the drain point waits
+       for it alone. The first such drain point times the path from that B
+       to ARVALID with ID 1000. At the second, a spurious trailing fetch is
+       detected 0 to 3 cycles before the drain point would have been
+       issued, one run per cycle. The device load, AMO and LR in mode 1 and
+       the device load in mode 2, each at skews 1 and 4.
+     - No ARVALID with ID 1000 first raised after detection before the
+       resume, and ERR_INFO of the fetch mismatch. In mode 1 the device
+       read counts and the AMO's exclusive writes match whether the read
+       was on AXI by detection, and in mode 2 the rollback checks. Each
+       test of four runs fails unless its runs detect the fault 0, 1, 2 and
+       3 cycles before the drain point would have been issued.
+
+In the runs that detect the fault in the cycle of the issue, the read is on
+AXI by detection and runs to its end, its exclusive write and any repeated
+read included, with its result going to no core.
 
 3 Cover Points
 ==============
