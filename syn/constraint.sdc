@@ -38,6 +38,14 @@ if {[llength $check_clock]} {
 # so hold repair does not pad every port register against a launch at the
 # ideal edge. The 520 ps maximum is a budget for the whole launching path, so
 # it is not raised.
+#
+# A unit whose registers all hang on the checking clock in the whole design
+# and whose own tree is deep takes the checking tree's bound instead
+# (LAUNCH_LATENCY=350 on the make command line), because the registers that
+# launch its inputs hang on that same tree.
+if {[info exists ::env(LAUNCH_LATENCY)]} {
+  set launch_latency $::env(LAUNCH_LATENCY)
+}
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
 
 set_input_delay  -clock clk -max $in_delay_max  $data_inputs
