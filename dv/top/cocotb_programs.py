@@ -15,6 +15,7 @@ from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS, FAULT_H
                              IRQ_BUS_ERR_BIT, STATUS_BUS_ERR)
 
 from cocotb_reset import release_reset_checked, reset_violations
+from cocotb_targets import SplitBanks
 
 
 def env_config():
@@ -51,8 +52,10 @@ class SplitPrograms(ProgramTest):
 
     async def body(self):
         cocotb.start_soon(self.watch_fault_pair(FAULT_HEALTHY))
+        banks = SplitBanks(cocotb.top)
         await self.run_programs()
         await self.measure_gating()
+        banks.report()
 
     async def measure_gating(self):
         """Split-mode target: checking units clock-gated for 99% of cycles."""

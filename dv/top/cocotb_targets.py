@@ -5,6 +5,7 @@
 
 import json
 import os
+from array import array
 from collections import deque
 from pathlib import Path
 
@@ -19,8 +20,8 @@ from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE
 from dv.tb.core_model import RUNNING
 from dv.tb.env import CLOCK_PERIOD_PS, KunTest, TbConfig, run_seed
 from dv.tb.lockstep import plain_stores
-from dv.tb.ref_model import (CTRL_CNT_CLR, FAULT_HEALTHY, MODE_ROLLBACK, MODE_SPLIT, STALL_BUS,
-                             STALL_CAUSES, STATUS_MODE)
+from dv.tb.ref_model import (CTRL_CNT_CLR, FAULT_HEALTHY, MODE_ROLLBACK, MODE_SPLIT, REG_BY_NAME,
+                             STALL_BUS, STALL_CAUSES, STATUS_MODE)
 
 TARGETS_FILE = "targets.json"
 
@@ -32,6 +33,17 @@ BANK_OUT_LIMIT = 0.70
 LATENCY = 40
 
 BANKS = 8
+
+# Undo bank power port, kun_pwr_e per slot, slot s at [2s+1:2s]
+BANK_PORT = "undo_pwr_o"
+PWR_OFF, PWR_RETENTION, PWR_ACTIVE = 0, 1, 2
+PWR_BITS = 2
+PWR_MASK = (1 << PWR_BITS) - 1
+
+# CNT_BANK has no latency in the Interface specification, so the port's
+# count is matched to it at any one pair of lags within this range, taken
+# at the clear and at the reads
+BANK_LAGS = range(-8, 9)
 
 
 def target_test(cls):
@@ -308,6 +320,176 @@ class PortAccounts:
 
 
 # -----------------------------------------------------------------------------
+# Undo bank power port
+# -----------------------------------------------------------------------------
+
+
+def bank_port(dut):
+    """The undo_pwr_o handle, or None and the reason it cannot be read."""
+    try:
+        handle = getattr(dut, BANK_PORT)
+    except AttributeError:
+        return None, f"the top level has no {BANK_PORT} port"
+    if len(handle) != BANKS * PWR_BITS:
+        return None, (f"{BANK_PORT} has {len(handle)} bits or elements, not the {BANKS * PWR_BITS} "
+                      f"bits of {BANKS} packed kun_pwr_e")
+    return handle, None
+
+
+def slot_states(value):
+    return [value >> PWR_BITS * slot & PWR_MASK for slot in range(BANKS)]
+
+
+class BankPort:
+    """The power state of every undo bank at undo_pwr_o, kept as the cycles
+    in which the port changes, and the cycles in which the APB transfers
+    that clear and read the counters enter their ACCESS phase. Cycles are
+    numbered from 1 at the first rising edge seen."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.port, self.problem = bank_port(dut)
+        self.cycle = 0
+        self.changes = []
+        self.clear = None
+        self.reads = {}
+        if self.port is not None:
+            cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        names = ("s_apb_psel_i", "s_apb_penable_i", "s_apb_pwrite_i", "s_apb_paddr_i",
+                 "s_apb_pwdata_i")
+        handles = {name: getattr(dut, name) for name in names}
+
+        def read(name):
+            value = handles[name].value
+            return int(value) if value.is_resolvable else 0
+
+        ctrl = REG_BY_NAME["CTRL"].offset
+        last = -1
+        in_access = False
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+
+            # Bank states, unknown as None
+            value = self.port.value
+            value = int(value) if value.is_resolvable else None
+            if value != last:
+                self.changes.append((self.cycle, value))
+                last = value
+
+            # First ACCESS cycle of each APB transfer
+            access = read("s_apb_psel_i") and read("s_apb_penable_i")
+            if access and not in_access:
+                address = read("s_apb_paddr_i")
+                if not read("s_apb_pwrite_i"):
+                    self.reads[address] = self.cycle
+                elif address == ctrl and read("s_apb_pwdata_i") & CTRL_CNT_CLR:
+                    self.clear = self.cycle
+            in_access = access
+
+    def running_counts(self):
+        """Per slot, the active and off cycles up to each cycle, and the
+        unknown cycles, each indexed by cycle from 0."""
+        active = [array("L", [0]) for _ in range(BANKS)]
+        off = [array("L", [0]) for _ in range(BANKS)]
+        unknown = array("L", [0])
+        ends = [cycle for cycle, _ in self.changes[1:]] + [self.cycle + 1]
+        for (start, value), end in zip(self.changes, ends):
+            states = slot_states(value) if value is not None else [None] * BANKS
+            for slot, state in enumerate(states):
+                for series, wanted in ((active[slot], PWR_ACTIVE), (off[slot], PWR_OFF)):
+                    step = int(state == wanted)
+                    base = series[-1]
+                    series.extend(base + step * (n + 1) for n in range(end - start))
+            base = unknown[-1]
+            unknown.extend(base + int(value is None) * (n + 1) for n in range(end - start))
+        return active, off, unknown
+
+    @staticmethod
+    def matching_lags(active, counts, clear, reads):
+        """Every pair of lags, at the clear and at the reads, at which the
+        port's active cycles of every slot equal its CNT_BANK value."""
+        last = len(active[0]) - 1
+        pairs = []
+        for clear_lag in BANK_LAGS:
+            for read_lag in BANK_LAGS:
+                start = clear + clear_lag
+                ends = [cycle + read_lag for cycle in reads]
+                if start < 0 or max(ends) > last:
+                    continue
+                if all(active[slot][end] - active[slot][start] == counts[slot]
+                       for slot, end in enumerate(ends)):
+                    pairs.append([clear_lag, read_lag])
+        return pairs
+
+    def figures(self, counts):
+        """Bank-cycles by state from the clear to the read of CNT_CYCLES, and
+        the check of CNT_BANK0 to CNT_BANK7 against the port."""
+        if self.port is None:
+            return {"port": False, "problem": self.problem}
+        cycles_read = self.reads.get(REG_BY_NAME["CNT_CYCLES"].offset)
+        bank_reads = [self.reads.get(REG_BY_NAME[f"CNT_BANK{slot}"].offset)
+                      for slot in range(BANKS)]
+        if not self.changes or self.clear is None or cycles_read is None or None in bank_reads:
+            return {"port": True, "window": None}
+        active, off, unknown = self.running_counts()
+        start, end = self.clear, cycles_read
+        span = end - start
+        active_cycles = [active[slot][end] - active[slot][start] for slot in range(BANKS)]
+        return {
+            "port": True,
+            "window": [start, end],
+            "active": active_cycles,
+            "off": [off[slot][end] - off[slot][start] for slot in range(BANKS)],
+            "unknown": unknown[end] - unknown[start],
+            "out_share": 1 - sum(active_cycles) / (BANKS * span) if span else None,
+            "lags": self.matching_lags(active, counts, start, bank_reads),
+            "at_reads": [active[slot][read] - active[slot][start]
+                         for slot, read in enumerate(bank_reads)],
+        }
+
+
+class SplitBanks:
+    """Cycles in which a slot of undo_pwr_o is not off, from the end of reset
+    to report(), for the split-mode program runs."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.port, self.problem = bank_port(dut)
+        self.cycles = 0
+        self.not_off = [0] * BANKS
+        self.first = None
+        if self.port is not None:
+            cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.cycles += 1
+            value = self.port.value
+            if value.is_resolvable and not int(value):
+                continue
+            states = slot_states(int(value)) if value.is_resolvable else [None] * BANKS
+            for slot, state in enumerate(states):
+                if state != PWR_OFF:
+                    self.not_off[slot] += 1
+            if self.first is None:
+                self.first = (self.cycles, str(value))
+
+    def report(self):
+        if self.port is None:
+            text = f"{self.problem}, off state not checked"
+        else:
+            text = f"{self.cycles} cycles, cycles not off by slot {self.not_off}"
+            if self.first is not None:
+                text += f", first in cycle {self.first[0]} ({BANK_PORT} {self.first[1]})"
+        cocotb.top._log.info(f"BANKS split mode: {text}")
+
+
+# -----------------------------------------------------------------------------
 # Lockstep in a chosen mode
 # -----------------------------------------------------------------------------
 
@@ -349,14 +531,17 @@ class RollbackTargets(ModeProgram):
     """One program on both cores in mode 2 with no fault. The counters are
     cleared once STATUS shows the cores running and read in the cycle the
     models finish, so the figures cover the program's run. Stall cycles of
-    every cause but STALL_BUS must stay at or below 3% of CNT_CYCLES, and
-    the undo banks
-    must be out of the active state for at least 70% of bank-cycles. The
-    run is then checked as LockProgram checks it."""
+    every cause but STALL_BUS must stay at or below 3% of CNT_CYCLES. The
+    undo banks must be out of the active state at undo_pwr_o for at least
+    70% of the bank-cycles from the clear to the read of CNT_CYCLES, and
+    each CNT_BANK value must equal its slot's active cycles at the port.
+    The run is then checked as LockProgram checks it. The share that the
+    subsystem adds over the split-mode run is judged by test_targets.py."""
 
     async def body(self):
         self.setup()
         self.accounts = PortAccounts(cocotb.top, self.lead)
+        self.banks = BankPort(cocotb.top)
         await self.start_lockstep()
         await self.write("CTRL", CTRL_CNT_CLR)
         self.accounts.start()
@@ -377,11 +562,14 @@ class RollbackTargets(ModeProgram):
 
     async def figures(self):
         """CNT_CYCLES is read first, in the cycle after both models finish.
-        Banks can only gain active cycles in the later reads, and the
-        finished models hold no request, so no stall cycle is added."""
+        The finished models hold no request, so no stall cycle is added in
+        the later reads. The port's bank figure ends at the CNT_CYCLES read,
+        and each CNT_BANK value is set against the port up to its own read."""
         cycles = await self.read("CNT_CYCLES")
         stalls = [await self.read(f"CNT_STALL{k}") for k in range(len(STALL_CAUSES))]
         banks = [await self.read(f"CNT_BANK{s}") for s in range(BANKS)]
+        await ClockCycles(cocotb.top.clk_i, max(BANK_LAGS) + 1)
+        port = self.banks.figures(banks)
         block = subsystem_stall(stalls)
         figures = {
             "mode": self.mode,
@@ -392,7 +580,9 @@ class RollbackTargets(ModeProgram):
             "stalls": stalls,
             "banks": banks,
             "stall_share": block / cycles if cycles else None,
-            "bank_out_share": 1 - sum(banks) / (BANKS * cycles) if cycles else None,
+            "bank_out_share": port.get("out_share"),
+            "bank_out_share_registers": 1 - sum(banks) / (BANKS * cycles) if cycles else None,
+            "bank_port": port,
             "model_bounds": stall_bounds(self.env),
             "accounts": self.accounts.figures(),
         }
@@ -408,20 +598,46 @@ class RollbackTargets(ModeProgram):
         shares = ", ".join(f"{k} {name} {100 * value / cycles:.2f}%"
                            for k, (name, value) in enumerate(zip(STALL_CAUSES, figures["stalls"])))
         stall = figures["stall_share"]
-        out = figures["bank_out_share"]
         self.env.logger.info(f"TARGET {label}: {cycles} cycles, stall share by cause {shares}; "
                              f"every cause but BUS {100 * stall:.2f}% (limit "
                              f"{100 * STALL_LIMIT:.0f}%); reference model bounds "
                              f"{figures['model_bounds']}")
-        self.env.logger.info(f"TARGET {label}: undo bank active cycles {figures['banks']}, "
-                             f"out of the active state {100 * out:.2f}% of bank-cycles "
-                             f"(limit {100 * BANK_OUT_LIMIT:.0f}%)")
         if stall > STALL_LIMIT:
             self.errors.append(f"stall cycles of every cause but BUS are {100 * stall:.2f}% of "
                                f"{cycles} cycles, above {100 * STALL_LIMIT:.0f}% ({shares})")
+        self.check_banks(label, figures)
+
+    def check_banks(self, label, figures):
+        port = figures["bank_port"]
+        registers = figures["banks"]
+        self.env.logger.info(f"TARGET {label}: CNT_BANK0-7 {registers}, out of the active "
+                             f"state {100 * figures['bank_out_share_registers']:.2f}% by the "
+                             f"registers")
+        if not port["port"]:
+            self.errors.append(f"{port['problem']}, so the undo bank figure and its check "
+                               f"against CNT_BANK0 to CNT_BANK7 were not run")
+            return
+        if port["window"] is None or port["out_share"] is None:
+            self.errors.append(f"the counter clear or reads were not seen on APB, so the undo "
+                               f"bank figure was not measured at {BANK_PORT}")
+            return
+        out = port["out_share"]
+        start, end = port["window"]
+        self.env.logger.info(f"TARGET {label}: {BANK_PORT} from cycle {start} to {end}, active "
+                             f"cycles {port['active']}, off cycles {port['off']}, out of the "
+                             f"active state {100 * out:.2f}% of bank-cycles (limit "
+                             f"{100 * BANK_OUT_LIMIT:.0f}%), CNT_BANK equal to the port at "
+                             f"lags {port['lags']}")
+        if port["unknown"]:
+            self.errors.append(f"{BANK_PORT} unknown in {port['unknown']} cycles of the run")
+        if not port["lags"]:
+            self.errors.append(f"CNT_BANK0-7 {registers} differ from the active cycles at "
+                               f"{BANK_PORT} up to each read, {port['at_reads']}, at every lag "
+                               f"from {BANK_LAGS.start} to {BANK_LAGS.stop - 1} cycles")
         if out < BANK_OUT_LIMIT:
-            self.errors.append(f"undo banks out of the active state for {100 * out:.2f}% of "
-                               f"bank-cycles, below {100 * BANK_OUT_LIMIT:.0f}%")
+            self.errors.append(f"undo banks out of the active state at {BANK_PORT} for "
+                               f"{100 * out:.2f}% of bank-cycles, below "
+                               f"{100 * BANK_OUT_LIMIT:.0f}%")
 
 
 # -----------------------------------------------------------------------------
