@@ -309,60 +309,56 @@ runs in CI without failing it. The table names each one.
        not place store-age boundaries, and the top-level tests that keep the
        reset STORE_AGE could then meet boundaries that the model does not
        predict.
-   * - ``dv/top/test_targets.py`` cross-check, fences: cover, fences and
-       outstanding at skews 1 and 4, full rate and backpressure
-     - Listed, not failing. At full rate mode 2 over split mode is 1.202
-       and 1.211 for cover, 1.211 and 1.230 for fences and 1.167 and 1.173
-       for outstanding (full-rate runs of ``make test-targets``). The port
-       accounts measure the cause. The cycles in which the core model
-       retires nothing while its head step waits for a fence grow most in
-       every pair: by 642 and 656 in cover, against 546 and 571 extra
-       cycles, by 117 and 125 in fences, against 129 and 140, and by 65 in
-       outstanding, against 79 and 82. A fence with ``pred.w`` is answered
-       once every older store is written and acknowledged (Interface,
-       section 9.1). In mode 2 those stores wait in the store buffer until
-       the epoch that the fence closes has verified, so each fence waits for
-       the verification, the drain and the 40-cycle B response. A cover
-       fence is answered 52 to 53 cycles after its handshake against 6 in
-       split mode, where the run's stores were acknowledged before it, a
-       fences fence 40 to 41 against 25, and the one FENCE of outstanding
-       68 against 3. The LR and SC of cover add 77 to 85 cycles, and loads
-       and fetches at most 8. With backpressure, run before the drain read
-       two entries a cycle, the pairs were 1.204 and 1.205, 1.222 and 1.244,
-       and 1.152 and 1.167, with the fences first in each.
-   * - ``dv/top/test_targets.py`` cross-check, device loads: device at
-       skews 1 and 4, full rate and backpressure
-     - Listed, not failing. Mode 2 over split mode is 1.227 and 1.254 at
-       full rate (full-rate runs of ``make test-targets``). The retirement
-       waits on the 82 device loads grow by 1,357 and 1,508 cycles, against
-       1,284 and 1,438 extra cycles. A device load reaches AR 32.2 and 34.1
-       cycles after its handshake in mode 2 against 16.7 in split mode. The
-       lockstep path of 18 cycles (Interface, section 6.5) and the
-       drain-point waits of section 5.6 make the difference, and the waits
-       grow with the skew. With backpressure, run before the drain read two
-       entries a cycle, the pairs were 1.221 and 1.248, with the device
-       loads first.
-   * - ``dv/top/test_targets.py`` cross-check, fetches: csr at skew 4, full
-       rate
-     - Listed, not failing. Mode 2 over split mode is 1.038, 243 cycles
-       against 234 (1.026 at skew 1) (``make test-targets``). The retirement
-       waits on fetches grow by 5 cycles, as a fetch reaches AR 2 cycles
-       after its handshake against 1 (Interface, section 6.5) on 7 fetches.
-       The other 4 cycles are the skew, because the counters are read once
-       both cores have finished, and the skew 1 run is 3 cycles shorter
-       with the same accounts.
-   * - ``dv/top/test_targets.py`` cross-check, normal loads: alu_branch and
-       memcpy at skews 1 and 4 with backpressure
-     - Listed, not run since the lockstep load read moved beside the
-       store-buffer lookup. Before it, mode 2 over split mode was 1.070 and
-       1.067 for alu_branch and 1.057 and 1.056 for memcpy with
-       backpressure, and 1.048 and 1.061 at full rate, where the port
-       accounts measured the cause: the retirement waits on normal loads
-       grew by 1,538 cycles in alu_branch and 3,398 in memcpy, as a load
-       reached AR 8 cycles after its handshake against 3. With the read
-       beside the lookup it reaches AR in 3, and the full-rate pairs fall to
-       1.030 and 1.030 for alu_branch and 0.977 and 0.978 for memcpy
-       (``make test-targets``).
+   * - ``dv/top/test_targets.py`` stall figure, fences: cover, fences and
+       outstanding at skews 1 and 4, at full rate (``test_rollback_targets``)
+       and with backpressure (``test_split_targets``)
+     - Missed. The counted share is 0.00% in every run, and the share of
+       cycles added over the split-mode pair is 16.82% and 17.46% for cover,
+       17.46% and 18.67% for fences and 14.29% and 14.75% for outstanding at
+       full rate, and 16.15% and 16.76%, 18.14% and 18.69%, and 12.56% and
+       13.71% with backpressure (``make test-targets``). The port accounts
+       measure the cause. The cycles in which the core model retires nothing
+       while its head step waits for a fence grow most in every pair: by 642
+       and 656 in cover, against 546 and 571 extra cycles, by 117 and 125 in
+       fences, against 129 and 140, and by 65 in outstanding, against 79 and
+       82. A fence with ``pred.w`` is answered once every older store is
+       written and acknowledged (Interface, section 9.1). In mode 2 those
+       stores wait in the store buffer until the epoch that the fence closes
+       has verified, so each fence waits for the verification, the drain and
+       the 40-cycle B response. A cover fence is answered 52 to 53 cycles
+       after its handshake against 6 in split mode, where the run's stores
+       were acknowledged before it, a fences fence 40 to 41 against 25, and
+       the one FENCE of outstanding 68 against 3. The SC waits of cover grow
+       by 51 and 57 cycles, and the load and fetch waits by at most 8. The
+       fence has been taken when it waits, so none of these cycles is a
+       stall cycle of the counters (Interface, section 7.7).
+   * - ``dv/top/test_targets.py`` stall figure, device loads: device at
+       skews 1 and 4, at full rate (``test_rollback_targets``) and with
+       backpressure (``test_split_targets``)
+     - Missed. The counted share is 0.00%, and the added share is 18.82%
+       and 20.57% at full rate and 18.45% and 19.99% with backpressure
+       (``make test-targets``). At full rate the retirement waits on the 82
+       device loads grow by 1,387 and 1,538 cycles, against 1,314 and 1,468
+       extra cycles. A device load reaches AR 32.6 and 34.5 cycles after its
+       handshake in mode 2 against 16.7 in split mode. The lockstep path of
+       18 cycles (Interface, section 6.5) and the drain-point waits of
+       section 5.6 make the difference, and the waits grow with the skew.
+   * - ``dv/top/test_targets.py`` stall figure, fetches: csr at skew 4, full
+       rate (``test_rollback_targets``)
+     - Missed. The added share is 3.70%, 243 cycles against 234, and 2.50%
+       at skew 1 (``make test-targets``). The retirement waits on fetches
+       grow by 5 cycles, as a fetch reaches AR 2 cycles after its handshake
+       against 1 (Interface, section 6.5) on 7 fetches. The other 4 cycles
+       are the skew, because the counters are read once both cores have
+       finished, and the skew 1 run is 3 cycles shorter with the same
+       accounts. With backpressure the pair adds 1.14% at skew 4.
+   * - ``dv/top/test_targets.py`` every RollbackTargets run, the split-mode
+       gating checks and the target summary
+     - Failing, not marked. The undo bank figure is counted at
+       ``undo_pwr_o``, which the final RTL does not have, so each of these
+       tests fails with a message that names the missing port. Their stall
+       and gating figures are still measured and printed. The bank figure
+       is listed in section 3.
 
 3 Checks Not Yet Run
 ====================
@@ -572,9 +568,7 @@ been run or not been met, and what the tests cannot observe.
        injection figures of the README are of the RTL before the review
        fixes (design review, section 7), and ``make test-rollback`` ran on
        the RTL with the fixes but before the policy count's carry split,
-       which Yosys proves equivalent. The stall figures of the cross-check
-       table in the README are from the RTL before the device-store drop,
-       which adds one cycle to the drain of a lone device store.
+       which Yosys proves equivalent.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's register
@@ -646,10 +640,28 @@ been run or not been met, and what the tests cannot observe.
      - Not tested at the top level. A rollback clears the reservation, so
        the SC then fails, which the trace-replaying core model cannot follow.
    * - Stall cycles of the drain-point waits
-     - Not part of the stall target. A stall cycle is a cycle with a data
-       request held by ``dreq_ready_o`` low, so a core that waits for the
-       answer to a drain point is not stalled by that definition. The lock
-       program waits so for most of its run and shows no stall cycle.
+     - Counted only through the added share. A stall cycle of the counters
+       is a cycle with a data request held by ``dreq_ready_o`` low, so a
+       core that waits for the answer to a drain point already taken is not
+       stalled by them. The stall figure of ``test_targets.py`` is therefore
+       the larger of the counted share and the share of cycles that a run
+       adds over its split-mode pair. That share is net, so a program that
+       finishes sooner in mode 2 (store_loop, stores, muldiv, smoke,
+       fetch_fault, traps and memcpy) hides any wait that the subsystem adds
+       to it unless the wait outweighs the gain. The lock program waits on
+       its AMOs for most of its run with no stall cycle counted, and adds
+       0.74% and 1.35% at skews 1 and 4.
+   * - Undo bank figure at ``undo_pwr_o``
+     - Not run. The figure is counted per slot at ``undo_pwr_o``, with
+       CNT_BANK0 to CNT_BANK7 checked against the port and every slot
+       checked off in the split-mode program runs, and the final RTL has no
+       such port (section 2). The only figure measured is that of
+       CNT_BANK0 to CNT_BANK7, at least 83.8% of bank-cycles (store_loop at
+       skew 1, full rate) in ``make test-targets``. Those counters count the
+       state register of the RAM wrapper. On the macro build, which the
+       ASAP7 flow takes, the fakeram macros have no power pins and no bank
+       power signal leaves the block, so all 32 undo macros stay powered in
+       every mode, split mode included, and the build saves no leakage.
    * - Stall causes that the ports do not decide
      - Bounded only. The stall check of the reference model (verification
        plan, section 1.1) and StallCauses cannot tell cause 1 from 2 or 3,

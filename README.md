@@ -152,9 +152,9 @@ Known Issues name, and have not been run again.
 |---|---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the final RTL but for the policy count's carry split, which Yosys proves equivalent | met | `make test-rollback` |
 | Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, on the RTL before the review fixes; on the final RTL only the per-landing subset of `make test` ran (48 injections over 4 runs, 100.0% recovered: 19 recovered, 29 masked, 0 escalated, 0 silent corruption, longest recovery 72 cycles) | met on the earlier RTL | `make inject` |
-| Subsystem-caused stall in error-free mode 2 (every cause but STALL_BUS over CNT_CYCLES), memory at full rate | 3% | at most 1.73% (store_loop at skew 1) over the five full-rate runs of `make test` in the final `.ci/run`; the other programs were last run at full rate on an earlier RTL, at most 0.88% (memcpy) | met | `make test`, `make test-targets` |
-| The same with each ready lowered in 30% of cycles | not a target | at most 5.20% (store_loop at skew 4) over the 26 error-free mode 2 runs of `make test` in the final `.ci/run`; the store_loop runs at skews 1 and 4 pass 3% and are the expected failures listed in the Known Issues | for comparison | `make test` |
-| Undo banks out of the active state in error-free mode 2 | 70% of bank-cycles | at least 83.8% in the 31 error-free mode 2 runs of the final `.ci/run` (lowest: store_loop at skew 1, full rate) | met | `make test` |
+| Subsystem-caused stall in error-free mode 2, memory at full rate: per run, the larger of the counted share (every cause but STALL_BUS over CNT_CYCLES) and the share of cycles added over the same program on core 0 alone in split mode | 3% | 9 of the 32 runs are above 3%, each on its added share: cover 16.82% and 17.46% (skews 1 and 4), device 18.82% and 20.57%, fences 17.46% and 18.67%, outstanding 14.29% and 14.75%, and csr 3.70% at skew 4; the other 23 are at most 2.87% (alu_branch), and the counted share is at most 1.73% (store_loop at both skews), on the final RTL without `undo_pwr_o` | missed on cover, device, fences, outstanding and csr at skew 4 | `make test-targets` (five of the runs and their pairs in `make test`) |
+| The same with each ready lowered in 30% of cycles, the counted share checked by the mode 2 run and the added share by its split-mode pair | not a target | 10 of the 32 runs are above 3%: store_loop 3.84% and 5.20% (skews 1 and 4) on its counted share, and cover 16.15% and 16.76%, device 18.45% and 19.99%, fences 18.14% and 18.69% and outstanding 12.56% and 13.71% on the added share; the other 22 are at most 2.82% (alu_branch at skew 4), on the final RTL without `undo_pwr_o`; each run above 3% is an expected failure listed in the Known Issues | for comparison | `make test-targets` |
+| Undo banks out of the active state in error-free mode 2, counted per slot at `undo_pwr_o` from the counter clear to the CNT_CYCLES read, with CNT_BANK0 to CNT_BANK7 checked against the port, and every slot off in the split-mode program runs | 70% of bank-cycles | not measured, because the final RTL has no `undo_pwr_o`, so every RollbackTargets run and every split-mode gating check fails on the missing port; CNT_BANK0 to CNT_BANK7 give at least 83.8% (store_loop at skew 1, full rate) in the 64 runs of `make test-targets`, but they count the RAM wrapper's state register, which on the macro build of the ASAP7 flow drives no macro power pin, so that build saves no leakage | not measured | `make test`, `make test-targets` |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in the 7 split-mode program runs of the final `.ci/run` | met | `make test` |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
 | Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the last `.ci/run` on the RTL before the review fixes; the final `.ci/run` did not reach its merge, because its cover-point test failed first (row below) | met on the earlier RTL | `make coverage` |
@@ -177,29 +177,32 @@ sizes given in the table above, and the own logic of `kun_shadow`,
 made ports (`make pnr UNIT=<module> CUT="<parts>"`). Section 5.3 of the
 physical design document gives every unit with its layout, sizes and state.
 
-The mode 2 runs of the stall target are compared with the same program run on
-core 0 alone in split mode, with the same memory model and seed, at full rate.
-The table gives the cycle counts, their ratio and, for a ratio above 1.03, the
-request class whose waits the port accounts of the runs measure as the cause
-(`make test-targets`). Every row was run at the former reset STORE_THRESH of
-32, and rows marked with an asterisk also before the drain read two entries a
-cycle. Each pair above 1.03 is listed in the known issues.
+The stall figure of each full-rate run is the larger of two shares. The
+counted share is every stall cause but STALL_BUS over CNT_CYCLES. The added
+share is 1 - split cycles / mode 2 cycles, where the split-mode run is the
+same program on core 0 alone with the same memory model and seed. It takes in
+the cycles in which a core waits for an answer that the subsystem delays,
+which the stall counters do not count. The table gives both shares of every
+program at full rate on the final RTL without `undo_pwr_o` (`make
+test-targets`), and for a figure above 3% the request class whose waits the
+port accounts measure as the cause. A negative added share is a program that
+finished in fewer cycles in mode 2 than in split mode.
 
-| Program | Mode 2 cycles, skew 1 / 4 | Split cycles | Mode 2 over split, skew 1 / 4 | Measured cause |
-|---|---|---|---|---|
-| alu_branch* | 33,013 / 33,016 | 32,067 | 1.030 / 1.030 | |
-| atomics | 5,448 / 5,516 | 5,370 | 1.015 / 1.027 | |
-| cover | 3,246 / 3,271 | 2,700 | 1.202 / 1.211 | fences, 52 to 53 cycles each against 6 |
-| csr | 240 / 243 | 234 | 1.026 / 1.038 | fetches, AR at 2 cycles against 1, and the skew |
-| device | 6,951 / 7,105 | 5,667 | 1.227 / 1.254 | device loads, AR at 32 to 34 cycles against 17 |
-| fences | 739 / 750 | 610 | 1.211 / 1.230 | fences, 40 to 41 cycles each against 25 |
-| fetch_fault | 274 / 277 | 306 | 0.895 / 0.905 | |
-| fp | 1,459 / 1,462 | 1,451 | 1.006 / 1.008 | |
-| lock* | 97,498 / 98,101 | not run | | |
-| memcpy* | 29,868 / 29,895 | 30,572 | 0.977 / 0.978 | |
-| muldiv | 7,581 / 7,584 | 9,261 | 0.819 / 0.819 | |
-| outstanding | 553 / 556 | 474 | 1.167 / 1.173 | its one FENCE, 68 cycles against 3 |
-| smoke | 170 / 173 | 208 | 0.817 / 0.832 | |
-| store_loop | 8,311 / 8,369 | 13,212 | 0.629 / 0.633 | |
-| stores | 1,320 / 1,323 | 2,111 | 0.625 / 0.627 | |
-| traps | 3,433 / 3,436 | 3,539 | 0.970 / 0.971 | |
+| Program | Mode 2 cycles, skew 1 / 4 | Split cycles | Counted share, skew 1 / 4 | Added share, skew 1 / 4 | Figure, skew 1 / 4 | Measured cause |
+|---|---|---|---|---|---|---|
+| alu_branch | 33,013 / 33,016 | 32,067 | 0.00% / 0.00% | 2.87% / 2.87% | 2.87% / 2.87% | |
+| atomics | 5,448 / 5,516 | 5,370 | 0.00% / 0.00% | 1.43% / 2.65% | 1.43% / 2.65% | |
+| cover | 3,246 / 3,271 | 2,700 | 0.00% / 0.00% | 16.82% / 17.46% | 16.82% / 17.46% | fences, answered 52 to 53 cycles after the handshake against 6 |
+| csr | 240 / 243 | 234 | 0.00% / 0.00% | 2.50% / 3.70% | 2.50% / 3.70% | fetches, AR at 2 cycles against 1, and the skew |
+| device | 6,981 / 7,135 | 5,667 | 0.00% / 0.00% | 18.82% / 20.57% | 18.82% / 20.57% | device loads, AR at 32.6 and 34.5 cycles against 16.7 |
+| fences | 739 / 750 | 610 | 0.00% / 0.00% | 17.46% / 18.67% | 17.46% / 18.67% | fences, 39.6 and 40.6 cycles each against 25.0 |
+| fetch_fault | 274 / 277 | 306 | 0.00% / 0.00% | -11.68% / -10.47% | 0.00% / 0.00% | |
+| fp | 1,459 / 1,462 | 1,451 | 0.00% / 0.00% | 0.55% / 0.75% | 0.55% / 0.75% | |
+| lock | 97,282 / 97,885 | 96,566 | 0.00% / 0.00% | 0.74% / 1.35% | 0.74% / 1.35% | |
+| memcpy | 29,768 / 29,795 | 30,572 | 0.28% / 0.37% | -2.70% / -2.61% | 0.28% / 0.37% | |
+| muldiv | 7,581 / 7,584 | 9,261 | 0.00% / 0.00% | -22.16% / -22.11% | 0.00% / 0.00% | |
+| outstanding | 553 / 556 | 474 | 0.00% / 0.00% | 14.29% / 14.75% | 14.29% / 14.75% | its one FENCE, 68 cycles against 3 |
+| smoke | 170 / 173 | 208 | 0.00% / 0.00% | -22.35% / -20.23% | 0.00% / 0.00% | |
+| store_loop | 8,311 / 8,314 | 13,212 | 1.73% / 1.73% | -58.97% / -58.91% | 1.73% / 1.73% | |
+| stores | 1,323 / 1,326 | 2,111 | 0.00% / 0.00% | -59.56% / -59.20% | 0.00% / 0.00% | |
+| traps | 3,433 / 3,436 | 3,539 | 0.15% / 0.15% | -3.09% / -3.00% | 0.15% / 0.15% | |
