@@ -45,6 +45,10 @@ PWR_MASK = (1 << PWR_BITS) - 1
 # at the clear and at the reads
 BANK_LAGS = range(-8, 9)
 
+# The port gives each bank's supply, which reaches active this many cycles
+# before the bank's state that CNT_BANK counts (Interface, section 2.1)
+SUPPLY_LEAD = 4
+
 
 def target_test(cls):
     """Registers a test with a simulation-time watchdog."""
@@ -408,10 +412,21 @@ class BankPort:
             unknown.extend(base + int(value is None) * (n + 1) for n in range(end - start))
         return active, off, unknown
 
-    @staticmethod
-    def matching_lags(active, counts, clear, reads):
-        """Every pair of lags, at the clear and at the reads, at which the
-        port's active cycles of every slot equal its CNT_BANK value."""
+    def rises(self, slot, start, end):
+        """Rises of the slot's supply to active from start to end."""
+        found = 0
+        previous = None
+        for cycle, value in self.changes:
+            state = slot_states(value)[slot] if value is not None else None
+            if start <= cycle <= end and state == PWR_ACTIVE and previous != PWR_ACTIVE:
+                found += 1
+            previous = state
+        return found
+
+    def matching_lags(self, active, counts, clear, reads):
+        """Every pair of lags, at the clear and at the reads, at which every
+        slot's CNT_BANK value is at most its active supply cycles at the port
+        and at least those less SUPPLY_LEAD for each rise to active."""
         last = len(active[0]) - 1
         pairs = []
         for clear_lag in BANK_LAGS:
@@ -420,7 +435,9 @@ class BankPort:
                 ends = [cycle + read_lag for cycle in reads]
                 if start < 0 or max(ends) > last:
                     continue
-                if all(active[slot][end] - active[slot][start] == counts[slot]
+                if all(active[slot][end] - active[slot][start]
+                       - SUPPLY_LEAD * (self.rises(slot, start, end) + 1)
+                       <= counts[slot] <= active[slot][end] - active[slot][start]
                        for slot, end in enumerate(ends)):
                     pairs.append([clear_lag, read_lag])
         return pairs
@@ -626,14 +643,15 @@ class RollbackTargets(ModeProgram):
         self.env.logger.info(f"TARGET {label}: {BANK_PORT} from cycle {start} to {end}, active "
                              f"cycles {port['active']}, off cycles {port['off']}, out of the "
                              f"active state {100 * out:.2f}% of bank-cycles (limit "
-                             f"{100 * BANK_OUT_LIMIT:.0f}%), CNT_BANK equal to the port at "
-                             f"lags {port['lags']}")
+                             f"{100 * BANK_OUT_LIMIT:.0f}%), CNT_BANK within the supply's "
+                             f"lead of the port at lags {port['lags']}")
         if port["unknown"]:
             self.errors.append(f"{BANK_PORT} unknown in {port['unknown']} cycles of the run")
         if not port["lags"]:
-            self.errors.append(f"CNT_BANK0-7 {registers} differ from the active cycles at "
-                               f"{BANK_PORT} up to each read, {port['at_reads']}, at every lag "
-                               f"from {BANK_LAGS.start} to {BANK_LAGS.stop - 1} cycles")
+            self.errors.append(f"CNT_BANK0-7 {registers} are not within the supply's lead of "
+                               f"the active cycles at {BANK_PORT} up to each read, "
+                               f"{port['at_reads']}, at every lag from {BANK_LAGS.start} to "
+                               f"{BANK_LAGS.stop - 1} cycles")
         if out < BANK_OUT_LIMIT:
             self.errors.append(f"undo banks out of the active state at {BANK_PORT} for "
                                f"{100 * out:.2f}% of bank-cycles, below "

@@ -429,8 +429,9 @@ def test_target_summary(sim_pool, capsys):
         lines.append(f"TARGET undo banks, {top_build.TARGET}: out of the active state at "
                      f"{BANK_PORT} for at least {100 * lowest[0]:.1f}% of bank-cycles "
                      f"({lowest[1]}), limit {100 * BANK_OUT_LIMIT:.0f}%, {len(banks)} error-free "
-                     f"mode 2 runs; CNT_BANK0 to CNT_BANK{BANKS - 1} equal to the port's active "
-                     f"cycles in every run at the lags (clear, read) {sorted(lags) or 'none'}")
+                     f"mode 2 runs; CNT_BANK0 to CNT_BANK{BANKS - 1} within the supply's lead of "
+                     f"the port's active cycles in every run at the lags (clear, read) "
+                     f"{sorted(lags) or 'none'}")
     if gating:
         lowest = min(gating)
         lines.append(f"TARGET gating, {top_build.TARGET}: checking clock gated for at least "
@@ -453,6 +454,6 @@ def test_target_summary(sim_pool, capsys):
         print(f"\n{text}\n")
     problems = [f"no figure from {missing}"] if missing else []
     if lags is not None and not lags:
-        problems.append(f"no one pair of lags makes CNT_BANK0 to CNT_BANK{BANKS - 1} equal to "
-                        f"the active cycles at {BANK_PORT} in every run")
+        problems.append(f"no one pair of lags puts CNT_BANK0 to CNT_BANK{BANKS - 1} within the "
+                        f"supply's lead of the active cycles at {BANK_PORT} in every run")
     fail_on(problems)
