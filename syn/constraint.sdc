@@ -91,3 +91,17 @@ if {[llength $check_clock]} {
     $port_inputs
   set_false_path -hold -from [get_clocks clk] -through $port_inputs -to [get_clocks clk_check]
 }
+
+# The registers that take a unit's outputs hang in the whole design on the
+# tree of the registers that launch them, so the insertion delay of a
+# checking register's launch is matched at the capture. A unit run builds the
+# checking tree alone and would count its whole insertion against the output
+# budget. Paths from checking registers to the ports are therefore checked
+# against the output budget less check_insertion, and not against clk.
+if {[llength $check_clock]} {
+  set port_outputs [all_outputs]
+  set_output_delay -clock clk_check -max [expr {$out_delay_max - $check_insertion}] -add_delay \
+    $port_outputs
+  set_output_delay -clock clk_check -min $out_delay_min -add_delay $port_outputs
+  set_false_path -setup -from [get_clocks clk_check] -through $port_outputs -to [get_clocks clk]
+}
