@@ -262,8 +262,8 @@ unit to report the trailing copy equal, and only then issues the access or
 answers it from the replay buffer. The result is kept in the replay buffer,
 tagged with the epoch, and the epoch is closed again after the access's
 instruction completes. Closing and verifying an open epoch that holds
-retired instructions adds a few cycles to the access's latency, the same at
-every skew, as section 6.5 of the Kununurra-DCLS Interface document gives.
+retired instructions adds a few cycles to the access's latency (Kununurra-DCLS
+Interface, section 6.5).
 Because a drain point waits for every older epoch, at most one
 drain-point access is unverified at a time, and a rollback that reaches it
 restarts exactly at it. A replay entry is freed when its epoch verifies.
