@@ -168,8 +168,8 @@ and removal checks of the unit's flops apply to it.
 
 The whole design was synthesized and timed by ``make synth``. The timing is
 taken before placement, with ideal clocks and without wire parasitics, so it
-bounds the logic delay only. The table gives the results of the last run,
-on the current RTL, and of the reduced design
+bounds the logic delay only. The table gives the results on the current RTL
+at the default sizes and at the reduced sizes
 (``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``), whose netlist the
 gate-level runs of section 6 take.
 
@@ -181,51 +181,32 @@ gate-level runs of section 6 take.
      - Default sizes
      - Reduced sizes
    * - Standard cells and macros
-     - 458,687
-     - 393,272
+     - 456,575
+     - 391,439
    * - Design area, macros included
-     - 72,034 um^2
-     - 63,639 um^2
+     - 71,970 um^2
+     - 63,487 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram7_256x32``)
      - 32
    * - Worst slack at the slow corner (setup)
-     - +63.2 ps
-     - +234.8 ps
+     - +282.5 ps
+     - +192.3 ps
    * - Total negative slack at the slow corner (setup)
      - 0 ps
      - 0 ps
-   * - Failing endpoints
-     - 0
-     - 0
-   * - Wall time on the loaded machine
-     - 55 minutes
-     - 49 minutes
+   * - Recovery and removal slack of the synchronized reset
+     - +1,463.1 ps, +198.5 ps
+     - +1,464.6 ps, +197.3 ps
+   * - Wall time, beside other runs
+     - 21 minutes
+     - 27 minutes
 
-The last run's worst path runs from the policy's ``boundary_o`` register to
-the instret mirror's ``save_low_q`` in the checkpoint (+63.2 ps), and the
-policy's store hold from the configuration register follows (+117.6 ps).
-At the reduced sizes the worst path ends in the signature's ``gap_q``
-(+234.8 ps). The run before it, on the RTL with the review fixes of the
-design review, section 7, but before the policy count's carry split, missed
-setup by 8.2 ps (total -22.6 ps, 459,756 cells) and by 28.0 ps at the
-reduced sizes, on the policy's retirement count: from the sequencer's
-``count_load_o`` register through the count's load select into one 64-bit
-add. That count now carries into its high half from a registered flag, as
-the counter mirrors below do.
-
-The run before those two, on the RTL before the review fixes, gave 459,224
-cells, 72,061 um^2 and +48.3 ps, with the retirement count as its worst path.
-The run before that, on the RTL before the signature's two-way watchdog and
-count-order check (design review, section 6), gave 454,484 cells,
-71,742 um^2 and +386.6 ps, and 390,787 cells and +372.9 ps at the reduced
-sizes. In the +48.3 ps run ABC mapped the retirement count as a ripple of
-OR gates 29 cells deep, against 23 cells and +389.3 ps in the run before it,
-although the policy's RTL had not changed. This is the failure mode of the
-64-bit counts described below. The run before that, on the RTL before the lockstep data-path change,
-gave 441,697 cells, 67,516 um^2 and +372.5 ps. About 2,700 um^2 of the growth is the
-check-bit macros, each of twice the area of the ``fakeram_512x8`` it replaces
-(section 1). The growth in cells was not broken down by unit.
+At the default sizes the worst path runs from the sequencer's
+``shadow_init_o`` register to the instret mirror's ``save_low_q`` in the
+checkpoint, 29 cells deep. At the reduced sizes it runs within the
+mirror, from ``free_run_q`` to ``restore_low_q``, followed by the policy's
+store hold from the configuration register (+192.5 ps).
 
 Earlier runs failed in the 64-bit counts that add a registered step of at
 most 2 every cycle: the counts of the checkpoint's counter mirrors (worst
@@ -389,32 +370,31 @@ table gives the runs made with this check.
      - Removal
    * - Whole design
      - ``u_reset_sync.sync_q``
-     - +1438.9 ps
-     - +220.4 ps
+     - +1463.1 ps
+     - +198.5 ps
    * - Whole design, ``SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``
      - ``u_reset_sync.sync_q``
-     - +1438.9 ps
-     - +220.4 ps
+     - +1464.6 ps
+     - +197.3 ps
    * - ``UNIT=kun_policy``
      - ``rst_ni``
      - +1231.5 ps
      - +107.2 ps
 
-In the whole design the reset reaches the worst recovery endpoint
-(``u_bus.u_data0.u_read.drsp_o[39]``) 319.0 ps after the clock edge, through
-the synchronizer's output gate and five levels of buffers. A unit run takes
-its reset at the 520 ps input delay with an ideal net.
+In the whole design the synchronizer's register drives the reset tree
+alone, and the reset reaches the worst recovery endpoint
+(``u_bus.u_data0.u_read.drsp_o[23]``) 294.8 ps after the clock edge,
+through an inverter and five levels of buffers. Yosys names that register
+after the output it drives (``u_reset_sync.rst_no``). A unit run takes its
+reset at the 520 ps input delay with an ideal net.
 
 4 Worst Paths
 =============
 
 The table lists the worst path of each start point among the 50 worst paths
-of the last whole-design run of ``make synth``, with the unit of the end
-point. Those 50 paths start at five registers. Depth counts the cells between
-the start and end points. In an earlier run, the worst path from a core
-port ran from ``core1_halt_ack_i`` into the sequencer's acknowledge timers
-(15 cells, +518.9 ps). The last run did not list that path among its 50
-worst.
+of the last whole-design run of ``make synth`` at the default sizes, with the
+unit of the end point. Those 50 paths start at eight registers. Depth counts
+the cells between the start and end points.
 
 .. list-table:: Worst paths at the slow corner before placement
    :header-rows: 1
@@ -426,39 +406,45 @@ worst.
      - Depth
      - Slack
    * - checkpoint
-     - ``u_policy.boundary_o[161]``
-     - ``u_checkpoint.u_mirror.save_low_q[32]``
-     - 32
-     - +63.2 ps
-   * - policy
-     - ``u_control.u_regs.cfg_o[709]``
-     - ``u_policy.store_hold_o``
-     - 33
-     - +117.6 ps
-   * - bus
-     - ``u_bus.u_fetch0.refused_addr_o[0]``
-     - ``u_bus.u_fetch0.u_ar_slice.out_data_o[23]``
-     - 33
-     - +144.7 ps
+     - ``u_rollback_seq.shadow_init_o``
+     - ``u_checkpoint.u_mirror.save_low_q[31]``
+     - 29
+     - +282.5 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.free_run_q``
-     - ``u_checkpoint.u_mirror.restore_low_q[31]``
-     - 31
-     - +173.0 ps
+     - ``u_checkpoint.u_mirror.restore_low_q[32]``
+     - 25
+     - +285.0 ps
+   * - signature
+     - ``u_signature.u_lead.count_o[3]``
+     - ``u_signature.gap_q[62]``
+     - 26
+     - +286.4 ps
+   * - policy
+     - ``u_control.u_regs.cfg_o[705]``
+     - ``u_policy.store_hold_o``
+     - 29
+     - +293.5 ps
    * - checkpoint
-     - ``u_checkpoint.head_q[1]``
-     - ``u_checkpoint.head_seq_q[0]``
-     - 32
-     - +199.6 ps
-
-In the run before the policy count's carry split (section 3) the worst path
-ran from ``u_rollback_seq.count_load_o`` into ``u_policy.u_count.count_o``
-with -8.2 ps, and in the run before the review fixes from
-``u_ingress.u_lead_format.rec_o[256]`` into the same count, through a ripple
-of OR gates 29 cells deep, with +48.3 ps. Two runs earlier the ten worst ran
-21 to 27 cells with +386.6 ps to +466.6 ps, through the counter mirrors'
-carry flags, the policy's count and store hold and the signature engines'
-counts.
+     - ``u_checkpoint.u_mirror.instret_step_q[0]``
+     - ``u_checkpoint.u_mirror.instret_low_ones_q``
+     - 26
+     - +316.9 ps
+   * - bus
+     - ``u_bus.u_data0.u_atomic.data_hi[0]``
+     - ``u_bus.u_data0.u_atomic.sum_q[63]``
+     - 26
+     - +334.1 ps
+   * - checkpoint
+     - ``u_checkpoint.u_mirror.mcycle_step_q``
+     - ``u_checkpoint.u_mirror.mcycle_q[63]``
+     - 26
+     - +337.8 ps
+   * - store buffer
+     - ``u_store_buffer.u_drain.open_addr_q[31]``
+     - ``u_store_buffer.u_drain.hq_mem_q[9]``
+     - 29
+     - +347.0 ps
 
 In an earlier run, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
@@ -1243,8 +1229,8 @@ The full-size netlist is not simulated, so the runs below take the reduced
 netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
 the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
 restore checks expect the full CSR list. The table gives the runs on the
-netlists of the final RTL and of the RTL before the policy count's carry
-split, made on the loaded machine with the commands
+netlist of the current RTL (391,439 cells, section 3), made beside layout
+runs with the commands
 
 .. code-block:: sh
 
@@ -1252,59 +1238,31 @@ split, made on the loaded machine with the commands
    make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
    make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"
 
-Both also passed on the netlists of three earlier RTL versions (390,787,
-383,509 and 381,182 cells).
-
 .. list-table:: Gate-level results, reduced sizes
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 34 33 33
 
    * - Figure
-     - ``make gate-reset``, final RTL
-     - ``make gate-sim``, final RTL
-     - ``make gate-sim``, before the count split
+     - ``make gate-reset``
+     - ``make gate-sim``
    * - Result
      - Pass, no control bit unknown
-     - Fail: X on ``AWLEN`` at a store burst
      - Pass, within the cycle limit
    * - Simulated time
      - 363.7 ns (8 cycles of reset, 200 after)
-     - 509.8 ns
      - 3,690.5 ns
    * - Fault injected
      - None
-     - Not reached
      - Store data of step 203, cycle 356
    * - Halt request, restore writes
      - None
-     - Not reached
      - Cycle 362, 95 writes from cycle 421 to 469
    * - Resume
      - None
-     - Not reached
      - Cycles 470 to 473 at step 171, recovery latency 60 cycles
-   * - Peak writes and fetches outstanding
-     - None
-     - Not reached
-     - 4 and 3 (limit 4)
-
-The final-RTL netlist is that of the last reduced run of section 3
-(393,272 cells). Its ``make gate-sim`` run stopped in the testbench memory
-at 509.8 ns, in the program before the fault, on the first store burst of
-core 0's data master: ``AWLEN`` read ``00000xx1`` at the handshake and
-``WLAST`` was X two cycles later. A dump of the top level's nets from 470 ns
-to 512 ns (a probe module added by hand to the simulation, not kept) showed
-no unknown net of the policy, and in ``kun_sb_drain``, besides unwritten
-words of its queues, the two bits of ``open_beats_q`` unknown before the
-burst.
-``open_beats_q`` and the other open-burst registers are not reset, and the
-RTL reads them only while ``open_q``, which is reset, is set. The netlist of
-the RTL before the policy count's carry split, which Yosys proves
-equivalent (design review, section 7), passed. Whether this netlist lets
-the unknown through by the pessimism of the cell models alone, or reads
-the registers in another cycle, was not traced. Resetting the open-burst
-registers would keep them known in any mapping; it has not been made.
-``make gate-reset`` on the final netlist passed.
+   * - Wall time
+     - 84 s
+     - 485 s
 
 To show that both checks can fail, each was run on a copy of the netlist with
 one planted fault. The table gives the faults and the first errors reported.

@@ -1605,7 +1605,7 @@ in the release status table of the README.
      - CI
    * - ``make test-top-landing``
      - Every top-level test not marked ``full``, and the cover-point merge
-       of those runs, 342 tests
+       of those runs, 347 tests
      - CI
    * - ``make test-top``
      - Every top-level test and the cover-point merge, 458 tests

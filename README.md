@@ -112,11 +112,11 @@ The table lists the make targets.
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
 | `make coverage` | `make test`, then merges with `verilator_coverage` the coverage files that the runs of that `make test` listed under its run name in `build/coverage/runs/`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; a missing or empty list fails it; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 320 tests, with the cover-point merge of those runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 347 tests, with the cover-point merge of those runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), side by side; `make test-top-landing` builds them itself |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 436 tests, with the cover-point merge of every mode, outside CI |
-| `make test-targets` | Every test program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (138 runs and a summary test), outside CI; `make test` runs 41 of them, five of the full-rate runs among them |
+| `make test-top` | Every top-level test, 458 tests, with the cover-point merge of every mode, outside CI |
+| `make test-targets` | Every test program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (138 runs and a summary test), outside CI; `make test` runs 46 of them, five of the full-rate runs among them |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests (80 runs in all), outside CI; `make test` runs eight programs, one skew each |
 | `make test-rollback` | Every directed mode 2 mismatch at every skew (80 top-level runs), outside CI; `make test` runs 33 of them |
@@ -124,7 +124,7 @@ The table lists the make targets.
 | `make model` | The Murphi models with rumur from Debian on two threads (outside CI, about fifteen minutes) |
 | `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, the checkpoint cover in two tasks; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
 | `make formal-ci` | Every run of `make formal`, the two checkpoint cover tasks among them; part of `make ci` |
-| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about an hour for the whole design); it fails on a negative, missing or unreadable setup, recovery or removal slack |
+| `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about half an hour for the whole design); it fails on a negative, missing or unreadable setup, recovery or removal slack |
 | `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports; it ends with the checks of `make pnr-report` on its layout |
 | `make pnr-corners` | Times a finished layout of `UNIT` in `PNR_BUILD` at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
 | `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing or unreadable report or figure, a per-corner report of another run, a negative setup or hold slack at either corner, a negative recovery or removal slack, or a router DRC count above zero fails it, and each failed check is printed |
