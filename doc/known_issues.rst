@@ -339,8 +339,10 @@ runs in CI without failing it. The table names each one.
        device loads grow by 1,387 and 1,538 cycles, against 1,314 and 1,468
        extra cycles. A device load reaches AR 32.6 and 34.5 cycles after its
        handshake in mode 2 against 16.7 in split mode. The lockstep path of
-       18 cycles (Interface, section 6.5) and the drain-point waits of
-       section 5.6 make the difference, and the waits grow with the skew.
+       15 cycles with the open epoch empty (Interface, section 6.5), the
+       close and verification of an open epoch that holds retired
+       instructions, and the drain-point waits of section 5.6 make the
+       difference, and the waits grow with the skew.
    * - ``dv/top/test_targets.py`` stall figure, fetches: csr at skew 4, full
        rate (``test_rollback_targets``)
      - Missed. The added share is 3.70%, 243 cycles against 234, and 2.50%
@@ -350,13 +352,6 @@ runs in CI without failing it. The table names each one.
        are the skew, because the counters are read once both cores have
        finished, and the skew 1 run is 3 cycles shorter with the same
        accounts. With backpressure the pair adds 1.14% at skew 4.
-   * - ``dv/top/test_targets.py`` every RollbackTargets run, the split-mode
-       gating checks and the target summary
-     - Failing, not marked. The undo bank figure is counted at
-       ``undo_pwr_o``, which the final RTL does not have, so each of these
-       tests fails with a message that names the missing port. Their stall
-       and gating figures are still measured and printed. The bank figure
-       is listed in section 3.
 
 3 Checks Not Yet Run
 ====================
@@ -671,17 +666,14 @@ been run or not been met, and what the tests cannot observe.
        to it unless the wait outweighs the gain. The lock program waits on
        its AMOs for most of its run with no stall cycle counted, and adds
        0.74% and 1.35% at skews 1 and 4.
-   * - Undo bank figure at ``undo_pwr_o``
-     - Not run. The figure is counted per slot at ``undo_pwr_o``, with
-       CNT_BANK0 to CNT_BANK7 checked against the port and every slot
-       checked off in the split-mode program runs, and the final RTL has no
-       such port (section 2). The only figure measured is that of
-       CNT_BANK0 to CNT_BANK7, at least 83.8% of bank-cycles (store_loop at
-       skew 1, full rate) in ``make test-targets``. Those counters count the
-       state register of the RAM wrapper. On the macro build, which the
-       ASAP7 flow takes, the fakeram macros have no power pins and no bank
-       power signal leaves the block, so all 32 undo macros stay powered in
-       every mode, split mode included, and the build saves no leakage.
+   * - Undo bank supply at the macros
+     - Not simulated. ``undo_pwr_o`` carries each bank's supply level out of
+       the block for the SoC's power switches and the RAMs' retention
+       control (Interface, section 2.1). The fakeram macros of the ASAP7
+       flow have no power or retention pins, so the layouts and the
+       gate-level runs keep all 32 macros powered, and no run shows a macro
+       losing or keeping its contents. The RAM wrapper's behavioural model
+       fills an off bank with all ones.
    * - Stall causes that the ports do not decide
      - Bounded only. The stall check of the reference model (verification
        plan, section 1.1) and StallCauses cannot tell cause 1 from 2 or 3,

@@ -152,10 +152,10 @@ Known Issues name, and have not been run again.
 |---|---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the final RTL but for the policy count's carry split, which Yosys proves equivalent | met | `make test-rollback` |
 | Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, on the RTL before the review fixes; on the final RTL only the per-landing subset of `make test` ran (48 injections over 4 runs, 100.0% recovered: 19 recovered, 29 masked, 0 escalated, 0 silent corruption, longest recovery 72 cycles) | met on the earlier RTL | `make inject` |
-| Subsystem-caused stall in error-free mode 2, memory at full rate: per run, the larger of the counted share (every cause but STALL_BUS over CNT_CYCLES) and the share of cycles added over the same program on core 0 alone in split mode | 3% | 9 of the 32 runs are above 3%, each on its added share: cover 16.82% and 17.46% (skews 1 and 4), device 18.82% and 20.57%, fences 17.46% and 18.67%, outstanding 14.29% and 14.75%, and csr 3.70% at skew 4; the other 23 are at most 2.87% (alu_branch), and the counted share is at most 1.73% (store_loop at both skews), on the final RTL without `undo_pwr_o` | missed on cover, device, fences, outstanding and csr at skew 4 | `make test-targets` (five of the runs and their pairs in `make test`) |
-| The same with each ready lowered in 30% of cycles, the counted share checked by the mode 2 run and the added share by its split-mode pair | not a target | 10 of the 32 runs are above 3%: store_loop 3.84% and 5.20% (skews 1 and 4) on its counted share, and cover 16.15% and 16.76%, device 18.45% and 19.99%, fences 18.14% and 18.69% and outstanding 12.56% and 13.71% on the added share; the other 22 are at most 2.82% (alu_branch at skew 4), on the final RTL without `undo_pwr_o`; each run above 3% is an expected failure listed in the Known Issues | for comparison | `make test-targets` |
-| Undo banks out of the active state in error-free mode 2, counted per slot at `undo_pwr_o` from the counter clear to the CNT_CYCLES read, with CNT_BANK0 to CNT_BANK7 checked against the port, and every slot off in the split-mode program runs | 70% of bank-cycles | not measured, because the final RTL has no `undo_pwr_o`, so every RollbackTargets run and every split-mode gating check fails on the missing port; CNT_BANK0 to CNT_BANK7 give at least 83.8% (store_loop at skew 1, full rate) in the 64 runs of `make test-targets`, but they count the RAM wrapper's state register, which on the macro build of the ASAP7 flow drives no macro power pin, so that build saves no leakage | not measured | `make test`, `make test-targets` |
-| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in the 7 split-mode program runs of the final `.ci/run` | met | `make test` |
+| Subsystem-caused stall in error-free mode 2, memory at full rate: per run, the larger of the counted share (every cause but STALL_BUS over CNT_CYCLES) and the share of cycles added over the same program on core 0 alone in split mode | 3% | 9 of the 32 runs are above 3%, each on its added share: cover 16.82% and 17.46% (skews 1 and 4), device 18.82% and 20.57%, fences 17.46% and 18.67%, outstanding 14.29% and 14.75%, and csr 3.70% at skew 4; the other 23 are at most 2.87% (alu_branch), and the counted share is at most 1.73% (store_loop at both skews), final RTL | missed on cover, device, fences, outstanding and csr at skew 4 | `make test-targets` (five of the runs and their pairs in `make test`) |
+| The same with each ready lowered in 30% of cycles, the counted share checked by the mode 2 run and the added share by its split-mode pair | not a target | 10 of the 32 runs are above 3%: store_loop 3.84% and 5.20% (skews 1 and 4) on its counted share, and cover 16.15% and 16.76%, device 18.45% and 19.99%, fences 18.14% and 18.69% and outstanding 12.56% and 13.71% on the added share; the other 22 are at most 2.82% (alu_branch at skew 4), final RTL; each run above 3% is an expected failure listed in the Known Issues | for comparison | `make test-targets` |
+| Undo banks out of the active state in error-free mode 2, counted per slot at `undo_pwr_o` (the supply each bank needs) from the counter clear to the CNT_CYCLES read, with CNT_BANK0 to CNT_BANK7 checked against the port, and every slot off in the split-mode program runs | 70% of bank-cycles | at least 82.6% of bank-cycles (store_loop at skew 1, full rate) in the 64 error-free mode 2 runs, CNT_BANK0 to CNT_BANK7 within the supply's lead of the port in every run, and every slot off in every cycle of the 10 split-mode program runs, final RTL | met | `make test-targets` (31 of the runs in `make test`) |
+| Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in the 10 split-mode program runs, final RTL | met | `make test-targets` (7 of the runs in `make test`) |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
 | Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the last `.ci/run` on the RTL before the review fixes; the final `.ci/run` did not reach its merge, because its cover-point test failed first (row below) | met on the earlier RTL | `make coverage` |
 | Cover points of the verification plan | every point reached or listed with its reason | every point reached by a passing run of the final `.ci/run` or listed with its reason (the four `outstanding.*.read` points of modes 0 and 1, `stall.1@2`, `stall.3@2`); `amo.no_monitor@0`, which the Known Issues still listed as left to `make test-top`, was reached by a new per-landing run and failed the check, and the list was corrected after the run | failed on a stale list, corrected, not run again | `make test`, `make test-top` |
@@ -183,7 +183,7 @@ share is 1 - split cycles / mode 2 cycles, where the split-mode run is the
 same program on core 0 alone with the same memory model and seed. It takes in
 the cycles in which a core waits for an answer that the subsystem delays,
 which the stall counters do not count. The table gives both shares of every
-program at full rate on the final RTL without `undo_pwr_o` (`make
+program at full rate on the final RTL (`make
 test-targets`), and for a figure above 3% the request class whose waits the
 port accounts measure as the cause. A negative added share is a program that
 finished in fewer cycles in mode 2 than in split mode.
