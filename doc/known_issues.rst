@@ -697,6 +697,15 @@ been run or not been met, and what the tests cannot observe.
        second try, because the program has no request, store or undo-word
        write left after the fault's share of it. They are reported and
        counted neither way.
+   * - Faults followed by a failed SC
+     - Not judged. A rollback that restores a point between an LR and its
+       SC clears the reservation, so the re-executed SC fails (Interface,
+       section 6.3) where Spike's succeeded. The core models replay Spike's
+       trace and cannot follow the program's retry of the LR, so the
+       injection campaign counts that fault and the later ones of its run
+       neither way and prints each with the SC that left the trace. In the
+       atomics and cover runs of ``make inject`` this takes the faults
+       listed in its summary.
    * - Shadow and undo-word upsets found late
      - The injection campaign waits at most 2,000 cycles for an upset shadow
        entry or undo word to be corrected, written again or freed. An upset

@@ -1547,6 +1547,12 @@ evidence against the fault whose window holds them.
    * - Silent corruption
      - The result differs from Spike's, or the program stops retiring, with
        the fault pair at 01
+   * - Not judged
+     - The fault's rollback restored a point between an LR and its SC, and
+       the re-executed SC failed where Spike's succeeded (Interface, section
+       6.3). The core models cannot follow the program's retry, so this
+       fault and the later ones of its run are counted neither way and
+       printed. A case of ``test_inject_case`` may end so.
 
 ``test_inject.py`` classifies the faults of its runs and fails below 99%
 recovered or masked, or on any silent corruption. It prints every fault that
@@ -1555,7 +1561,7 @@ also writes to ``build/top/inject.txt``. An AXI request that the slave
 models reject inside a fault's window is kept as a note of that fault.
 ``KUN_INJECT_ONLY`` runs chosen faults of a run's plan alone, and
 ``test_inject_case`` keeps such faults as regression tests, each of which
-must be recovered or masked. A fault run alone fires at its share of the
+must be recovered, masked or not judged. A fault run alone fires at its share of the
 program but on another instruction than in the campaign, so a case can
 replay every fault of the plan up to its own. A case can also name the cause
 (``KUN_INJECT_CAUSE``) that must detect its fault with a rollback. ERR_INFO

@@ -82,6 +82,12 @@ MASKED = "masked"
 ESCALATED = "escalated"
 SILENT = "silent corruption"
 NOT_FIRED = "not fired"
+# A rollback that restores a point between an LR and its SC clears the
+# reservation, so the re-executed SC fails (Interface, section 6.3) where
+# Spike's succeeded. The core models replay Spike's trace and cannot follow
+# the program's retry, so that injection and the later ones of its run are
+# not judged. Each is printed with the SC that left the trace.
+NOT_JUDGED = "not judged"
 OUTCOMES = (RECOVERED, MASKED, ESCALATED, SILENT)
 
 
@@ -173,6 +179,7 @@ def tally(injections):
 def summary_line(injections, target, runs):
     fired, counts, share, recovery = tally(injections)
     unfired = sum(1 for item in injections if item.outcome == NOT_FIRED)
+    unjudged = sum(1 for item in injections if item.outcome == NOT_JUDGED)
     faults = "injection" if len(fired) == 1 else "injections"
     plural = "s" if runs != 1 else ""
     text = (f"INJECT {target}: {len(fired):,} single transient {faults} in mode 2 over {runs} "
@@ -181,6 +188,8 @@ def summary_line(injections, target, runs):
             f"silent corruption)")
     if unfired:
         text += f", {unfired} not fired"
+    if unjudged:
+        text += f", {unjudged} not judged after a failed SC"
     if recovery is not None:
         text += f", longest recovery {recovery} cycles"
     return text

@@ -21,8 +21,8 @@ from cocotb_targets import ModeProgram
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, RESET_CYCLES, assert_reset, release_reset
-from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED, PORT_FIELDS,
-                          RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES, SB_LANE,
+from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED, NOT_JUDGED,
+                          PORT_FIELDS, RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES, SB_LANE,
                           SB_LANE_BITS, SB_LANES, SHADOW, STATE, UNDO, UNDO_BANKS,
                           UNDO_CODE_BITS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
                           now_cycle, record_errors, schedule, summary_line)
@@ -35,6 +35,9 @@ from dv.tb.rollback_corners import resolve
 from dv.tb.shadow_words import SHADOW_CODE_BITS, SHADOW_ENTRIES, ShadowWords
 
 INJECT_FILE = "inject.json"
+
+# A core model's report of an SC that failed where Spike's succeeded
+FAILED_SC = re.compile(r"SC at 0x[0-9a-f]+ returned 0x1, Spike has 0x0")
 
 # Cycle limits and settings of the windows
 POLL_CYCLES = 16
@@ -831,9 +834,19 @@ class InjectCampaign(ModeProgram):
                 owner.notes.append(f"no retirement for {PROGRESS_CYCLES} cycles up to cycle "
                                    f"{self.hung} with the fault pair at 01")
 
+        left_trace = None
         for injection in injections:
             corrupted = bool(evidence[id(injection)]) or injection.hang
             injection.notes += evidence[id(injection)]
+            if left_trace is None and injection.rollback and injection.outcome != ESCALATED \
+                    and evidence[id(injection)] and FAILED_SC.search(evidence[id(injection)][0]):
+                left_trace = injection
+            if left_trace is not None and injection.outcome != NOT_FIRED:
+                if injection is not left_trace:
+                    injection.notes.insert(0, f"after the failed SC of injection "
+                                              f"{left_trace.number}")
+                injection.outcome = NOT_JUDGED
+                continue
             injection.outcome = classify(injection.outcome == ESCALATED, injection.mismatch,
                                          corrupted)
 
@@ -861,7 +874,7 @@ class InjectCampaign(ModeProgram):
         if self.strict:
             self.run_errors += [f"{injection.outcome}: {injection.where()}, {injection.detail}; "
                                 + "; ".join(injection.notes[:4]) for injection in self.plan
-                                if injection.outcome not in (RECOVERED, MASKED)]
+                                if injection.outcome not in (RECOVERED, MASKED, NOT_JUDGED)]
         folder = os.environ.get("KUN_RUN_DIR")
         if folder:
             result = {"program": self.cfg.programs[0], "skew": self.skew, "seed": self.cfg.seed,
