@@ -116,6 +116,9 @@ The clock and every port but the clock are constrained as in the table.
    * - Output delay, maximum and minimum
      - 520 ps, -20 ps
      - Every output
+   * - Output delay, maximum, for setup from checking-clock registers
+     - 170 ps to ``clk_check``
+     - Every output, in a unit run that has ``clk_check_i``
    * - False path
      - every path
      - From ``rst_ni`` of the whole design
@@ -123,6 +126,9 @@ The clock and every port but the clock are constrained as in the table.
      - from ``clk`` to ``clk_check``
      - Through every input but the clocks, in a unit run that has
        ``clk_check_i``
+   * - False path, setup only
+     - from ``clk_check`` to ``clk``
+     - Through every output, in a unit run that has ``clk_check_i``
 
 The minimum input delay is 50 ps plus ``launch_latency`` (100 ps), because a
 unit's inputs are launched by registers of other units on the same clock tree,
@@ -142,8 +148,24 @@ plus ``check_insertion`` (350 ps) after its edge, and the hold checks from the
 ``clk`` input delays to those registers are false paths. This bounds the
 insertion delay the checking tree can take before hold repair adds buffers.
 The 350 ps is a budget, about a fifth of the clock period. The
-``kun_ingress`` runs of section 5 met hold with it. Setup checks, and the checks at registers on ``clk_i``,
-keep the ``clk`` input delays.
+``kun_ingress`` runs of section 5 met hold with it. Setup checks, and the
+checks at registers on ``clk_i``, keep the ``clk`` input delays.
+
+The outputs are the mirror case. The registers that take a unit's outputs
+hang on the tree of the registers that launch them, so in the whole design
+a checking register's insertion delay is matched at the capture. A unit run
+counts it in full against the output budget, which left ``kun_ingress``
+247 ps short on ``chk_valid_o``. Setup from checking-clock registers to the
+outputs is therefore checked against ``clk_check`` with the 520 ps budget
+less ``check_insertion``, and not against ``clk``.
+
+A unit whose registers all hang on the checking clock in the whole design,
+and whose own tree is deep, takes ``LAUNCH_LATENCY=350`` on the make command
+line, which gives its inputs the checking tree's bound in place of
+``launch_latency`` (the minimum input delay becomes 400 ps). Its inputs are
+launched by registers of the same tree. ``kun_signature``, whose 6,375
+registers made hold repair reach the buffer limit at the 150 ps minimum, is
+the one unit laid out so (section 5).
 
 Every unit's ``cfg_i`` is the configuration register of ``kun_control``
 (``cfg_q``), wired to the unit with no logic between. Its maximum input delay
@@ -523,141 +545,115 @@ and the bus, which are the units past 40,000 cells that depend on them.
 
 A unit with many port bits needs a larger die to place its pins, so
 ``CORE_UTILIZATION`` is lowered on the command line for it. The table gives
-every finished layout, as printed by ``make pnr-report``. Each is of the
-final RTL of its unit except ``kun_policy``, whose layout is of the RTL
-before the retirement count's carry split (section 3). The layouts of
-``kun_policy`` and ``kun_io`` took the 520 ps input delay on ``cfg_i`` that
-section 2 has since replaced, which is the stricter constraint. The rows marked *per corner* were reported from the
-per-corner report of section 5.2, so their setup slack is at the slow corner
-and their hold slack at the fast corner. The other rows were printed before
-that report existed, so each of their slacks is the worst of its kind over
-both corners, with the corner it was found at. Where such a hold slack was
-found at the slow corner, the fast-corner hold slack is no lower, and it has
-not been measured.
+every finished layout, as printed by ``make pnr-report`` from the per-corner
+report of section 5.2, so the setup slack is at the slow corner and the hold
+slack at the fast corner. Each passed the checks of ``make pnr-report``. The
+rows marked *earlier RTL* are of units whose RTL has not changed since,
+laid out before the current constraints gave ``cfg_i`` its 200 ps delay,
+which makes those runs the stricter.
 
 .. list-table:: Unit layouts, ``make pnr UNIT=<module> CORE_UTILIZATION=<n>``
    :header-rows: 1
-   :widths: 18 10 12 14 12 12 8 14
+   :widths: 20 10 11 15 11 11 7 15
 
    * - Module
      - ``CORE_UTILIZATION``
      - Cells
      - Area, utilization
-     - Setup slack
-     - Hold slack
+     - Setup slack, slow
+     - Hold slack, fast
      - DRC
      - Recovery, removal
-   * - ``kun_policy``, per corner
+   * - ``kun_policy``
      - 30
-     - 13,182
-     - 1,625 um^2, 38.6%
-     - +207.6 ps (slow)
-     - +19.4 ps (fast)
+     - 13,178
+     - 1,627 um^2, 38.6%
+     - +335.5 ps
+     - +17.6 ps
      - 0
-     - +893.1 ps, +44.9 ps
-   * - ``kun_compare``, per corner
+     - +839.5 ps, +28.6 ps
+   * - ``kun_io``
+     - 15
+     - 4,877
+     - 556 um^2, 18.1%
+     - +275.4 ps
+     - +39.5 ps
+     - 0
+     - +856.9 ps, +251.5 ps
+   * - ``kun_rollback_seq``
+     - 7
+     - 3,532
+     - 304 um^2, 9.2%
+     - +194.3 ps
+     - +30.8 ps
+     - 0
+     - +1,046.9 ps, +98.5 ps
+   * - ``kun_dcls_top``, own logic
+     - 10
+     - 1,417
+     - 117 um^2, 16.3%
+     - +108.6 ps
+     - +30.2 ps
+     - 0
+     - +1,601.5 ps, +41.1 ps
+   * - ``kun_compare``, earlier RTL
      - 25
      - 4,483
      - 574 um^2, 29.9%
-     - +731.6 ps (slow)
-     - +30.5 ps (fast)
+     - +731.6 ps
+     - +30.5 ps
      - 0
      - +890.9 ps, +35.1 ps
-   * - ``kun_io``, per corner
-     - 15
-     - 4,717
-     - 543 um^2, 18.2%
-     - +268.9 ps (slow)
-     - +39.6 ps (fast)
-     - 0
-     - +831.7 ps, +280.9 ps
-   * - ``kun_rollback_seq``, per corner
-     - 7
-     - 3,561
-     - 310 um^2, 9.2%
-     - +111.2 ps (slow)
-     - +29.8 ps (fast)
-     - 0
-     - +1061.0 ps, +76.7 ps
-   * - ``kun_shadow``, own logic, per corner
-     - 40
-     - 7,207
-     - 864 um^2, 47.8%
-     - +290.4 ps (slow)
-     - +34.3 ps (fast)
-     - 0
-     - +859.7 ps, +31.7 ps
-   * - ``kun_dcls_top``, own logic, per corner
-     - 10
-     - 1,418
-     - 117 um^2, 16.4%
-     - +77.3 ps (slow)
-     - +30.7 ps (fast)
-     - 0
-     - +1604.1 ps, +46.2 ps
-   * - ``kun_control``, per corner
+   * - ``kun_control``, earlier RTL
      - 30
      - 17,516
      - 2,055 um^2, 34.6%
-     - +449.2 ps (slow)
-     - +30.6 ps (fast)
+     - +449.2 ps
+     - +30.6 ps
      - 0
      - +883.7 ps, +42.0 ps
-   * - ``kun_ckpt_mirror``, per corner
+   * - ``kun_ckpt_mirror``, earlier RTL
      - 40
      - 12,756
      - 1,614 um^2, 44.0%
-     - +51.3 ps (slow)
-     - +37.7 ps (fast)
+     - +51.3 ps
+     - +37.7 ps
      - 0
      - +849.5 ps, +35.7 ps
+   * - ``kun_shadow``, own logic, earlier RTL
+     - 40
+     - 7,207
+     - 864 um^2, 47.8%
+     - +290.4 ps
+     - +34.3 ps
+     - 0
+     - +859.7 ps, +31.7 ps
 
-The ``kun_policy`` row is a second layout of the unit, run on the current RTL
-with the per-corner report. It gives the cell count, area, setup slack and
-reset figures of the earlier layout, and its fast-corner hold slack of
-+19.4 ps, which the earlier report hid behind +11.2 ps at the slow corner.
-It took 2 hours 24 minutes with ``NUM_CORES=2`` on the loaded machine (detailed
-routing 1 hour 27 minutes) in at most 4.4 GB. In the earlier layout the
-clock tree's smallest insertion delay at the fast corner was 101 ps and hold
-repair inserted 1,221 buffers. The ``kun_compare`` and ``kun_rollback_seq``
-rows are of the RTL with the review fixes (design review, section 7). Their
-runs took 31 and 24 minutes with ``NUM_CORES=2``, the first resumed after
-the memory guard below had stopped it in clock-tree synthesis. ``kun_io``
-took 21 minutes.
+The runs of the current RTL were made with ``NUM_CORES=2``, several at a
+time beside syntheses and simulations. The table gives their wall times.
 
-The two own-logic rows (section 5.1) were printed by ``make pnr-report`` with
-the per-corner report, so their setup slack is at the slow corner and their
-hold slack at the fast corner. Each was run alone with ``NUM_CORES=2`` while
-other layouts loaded the machine. The table gives the time and the peak
-resident memory of ``make pnr``.
-
-.. list-table:: Own-logic layout runs
+.. list-table:: Layout runs of the current RTL
    :header-rows: 1
-   :widths: 30 20 25 25
+   :widths: 40 30 30
 
    * - Module
      - Wall time
-     - Of it, detailed routing
      - Peak memory
-   * - ``kun_shadow``
-     - 59 minutes
-     - 41 minutes
-     - 2.8 GB
-   * - ``kun_dcls_top``
-     - 15 minutes
-     - 5 minutes
-     - 1.4 GB
-
-In ``kun_shadow`` the worst setup path runs from the valid bit of the
-second stage (``stage_q``, named ``lane_valid`` in the netlist) to
-``ecc_corrected_o``, and the worst hold path at the fast corner ends in the
-first-write flags (``written_q``). The port buffers (633 input and 541
-output), the tap cells and the clock tree take the layout from 5,127 cells
-to 7,207.
+   * - ``kun_policy``
+     - 23 minutes
+     - 4.3 GB
+   * - ``kun_io``
+     - 13 minutes
+     - 2.6 GB
+   * - ``kun_rollback_seq``
+     - 10 minutes
+     - 2.6 GB
+   * - ``kun_dcls_top``, own logic
+     - 7 minutes
+     - 1.9 GB
 
 In ``kun_dcls_top`` the worst setup path runs through the error glue from
-one cut port to another (``u_rollback_seq_retry_spent_o`` to
-``u_control_err_i[52]``), so it takes both port budgets of section 2. The
+one cut port to another, so it takes both port budgets of section 2. The
 worst hold path at the fast corner is the checking clock itself, from
 ``clk_i`` through the clock gate to its port ``u_checkpoint_clk_i``, which the
 constraints time as data against the minimum output delay. That check says
@@ -665,136 +661,81 @@ nothing about the clock, whose skew to the units' registers is not timed
 while the units are laid out apart. The reset figures are those of the
 interrupt synchronizers, reset by the reset synchronizer's register.
 
-``kun_control`` was run whole on the final RTL with ``NUM_CORES=3`` beside
-three other layouts. It took 1 hour 30 minutes, of which detailed routing
-took 65 minutes, in at most 6.2 GB. ``kun_ckpt_mirror`` took 45 minutes with
-``NUM_CORES=3`` (detailed routing 28 minutes) in at most 4.5 GB, after a
-first run was stopped at the start of detailed routing for memory.
+``kun_ingress`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``, ``NUM_CORES=2``)
+is on the current RTL, with the output constraint of section 2 for paths from
+checking registers. Hold repair after clock-tree synthesis inserted 809
+buffers, and global routing left +0.2 ps of setup and +18.4 ps of hold over
+both corners. Earlier runs without that constraint stopped 246 ps and 247 ps
+short of setup after global routing on the path from the leading request
+queue's read pointer, a checking register, to ``chk_valid_o``. INGRESS_DR
 
-The first shadow array slice (bits 0 to 23, ``SHADOW_CSRS=3``,
-``CORE_UTILIZATION=40``) was placed and routed globally with +499.8 ps of
-setup and hold met (21,602 cells). Its detailed routing was stopped in the
-first pass with 10,892 violations at four fifths of the work, to free the
-machine for a CI run. A second run resumed detailed routing from the same
-global routing. It was stopped once by the memory guard at two fifths of the
-first pass, and again by hand at three tenths of it (3,277 violations), when
-it could no longer finish before the CI run, so the slice has no routed
-figures.
+``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) is on the current
+RTL. Its first run stopped in clock-tree synthesis, where hold repair reached
+the flow's buffer limit after 11,276 buffers with -14.4 ps left. Before
+repair 3,606 endpoints failed hold, the worst by -253.0 ps, at the two engines'
+delay lines (``u_lead.delay_q``, ``u_trail.delay_q``), which are loaded
+from the ports. The unit's 6,375 registers all hang on the checking clock in
+the whole design, as do the registers that launch its inputs, while the unit
+run builds that deep tree alone from its clock port. The second run took
+``LAUNCH_LATENCY=350``, the checking tree's bound of section 2, on its
+inputs. Hold repair then inserted 22 buffers, and global routing left
++149.3 ps of setup and +20.2 ps of hold, each the worst over both corners,
+with 56,398 cells in 8,273 um^2 (32%). The first pass of detailed routing
+ended with 7,706 violations, and the run was stopped at a tenth of the second
+pass, at 18 GB, so that the whole-design syntheses could run. It gives no
+routed figures.
+
+The layouts below are unfinished. Each row gives the best figures reached.
+
+.. list-table:: Unfinished layouts
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Module
+     - RTL
+     - State
+   * - ``kun_bus`` (``AXI_OUTSTANDING=2``, 25)
+     - Earlier RTL
+     - Two runs stopped in detailed routing, at 15 GB. Global routing left
+       +159.2 ps of setup and +28.3 ps of hold over both corners, with
+       44,713 cells. The second pass had 6,744 violations at seven tenths
+       of its work.
+   * - ``kun_store_buffer`` (``DEPTH=8 AXI_OUTSTANDING=2``, 30)
+     - Earlier RTL
+     - One run: +64.8 ps of setup and hold met after global routing, with
+       45,703 cells. Detailed routing grew to 15 GB and had 12,434
+       violations at a tenth of its second pass when it was stopped.
+   * - First ``kun_shadow_array`` slice (``SHADOW_CSRS=3``, 40)
+     - Current RTL
+     - Two runs: +499.8 ps of setup and hold met after global routing, with
+       21,602 cells. Both stopped in the first pass of detailed routing.
+   * - ``kun_ckpt_restore`` (``SHADOW_CSRS=3``, 35)
+     - Current RTL
+     - Two runs: +30.2 ps of setup and +16.0 ps of hold after global
+       routing, with 25,591 cells. The second pass of detailed routing had
+       5,310 violations at half its work when it was stopped.
+   * - ``kun_checkpoint``, own logic (``SHADOW_CSRS=3``, 30)
+     - Earlier RTL
+     - One run: +96.6 ps of setup and +25.6 ps of hold after global
+       routing, with 20,410 cells, stopped in the first pass of detailed
+       routing. The current RTL adds the banks' supply outputs.
+   * - ``kun_ckpt_banks`` (30)
+     - Earlier RTL
+     - Missed after two runs. Hold repair in clock-tree synthesis reached
+       the buffer limit after 3,553 buffers with -166.9 ps left at an
+       address pin of a ``fakeram7_128x64``. The macro clock pins hang on
+       leaf wires of about 312 um, with an insertion delay of 460.8 ps at
+       the fast corner, against a read address that reaches the macro
+       through one gate after its 150 ps minimum input delay. A second run
+       with hold repair stopped at -200 ps passed clock-tree synthesis and
+       global routing with no setup violation, and its detailed routing was
+       stopped at half of the first pass. The current RTL adds the supply
+       registers of the RAM wrapper.
 
 The layout runs share the machine through a memory guard, a shell loop
-outside the repository that stops the named runs, the smallest first, when
-less than about 2 GB is free. With ``kun_bus`` routing in 15 GB beside two
-syntheses and a top-level test build, it stopped five smaller runs in one
-minute, and later ``kun_bus`` itself.
-
-``kun_ingress`` has no finished layout. Both its runs are of the RTL before
-the fix of the discarded fetches (design review, section 7), which changes
-one term of the leading fetch accept. Its first run
-(``CORE_UTILIZATION=15``, ``NUM_CORES=3``) placed the unit and built both
-clock trees. Hold repair inserted 74 buffers and met hold at the fast corner,
-so the bound on the checking tree's insertion delay (section 2) did its job.
-Setup repair left -267.4 ps after clock-tree synthesis and -246.1 ps after
-global routing, on the path from ``cfg_i[47]`` through the bound compares of
-the delay line's first stage to ``cmp_lead_dreq_device_o``, the worst path of
-an earlier synthesis of the unit (+47.1 ps, section 4). It runs from port to
-port, so it takes both 520 ps budgets before the wires of a die sized for
-5,791 port bits are added. Detailed routing was stopped unfinished. The second run took the configuration delay of section 2 and
-``SHADOW_CSRS=3`` (25,200 cells in ``make synth``, against 32,469 at the
-shipped 32 CSRs), so that it stayed below 30,000 cells, at
-``CORE_UTILIZATION=12`` for the same port bits. The configuration path no
-longer limits it. Hold was met at every stage (+12.8 ps over both corners
-after global routing), and setup repair left -290.5 ps after clock-tree
-synthesis and -247.0 ps after global routing on a path from a register of
-the leading request queue (``u_lead_queue.rd_ptr_q``) to ``chk_valid_o``.
-That register is on the checking clock, whose tree the unit run builds
-alone, so its 334 ps of insertion delay counts in full against the 520 ps
-output budget, while in the whole design the register that takes
-``chk_valid_o`` hangs on the same tree. The run was stopped at the start of
-detailed routing, where the layout machine ran short of memory beside the
-store buffer's routing. An output delay for checking-clock paths that allows
-for the checking tree's insertion delay, as ``check_insertion`` does for
-hold at the inputs, is the next step. An earlier run, with the stall cause decoded from the ports within
-the cycle and no bound on the checking tree, stopped in clock-tree synthesis
-with -373.4 ps on ``stall_o`` and hold repair at the buffer limit.
-``kun_io`` and ``kun_rollback_seq`` first stopped at pin placement at
-``CORE_UTILIZATION=25``, because their port bits (2,131 and 2,346) need a
-longer die edge, and were run again at 15 and 7.
-
-The store buffer was run whole at ``DEPTH=8 AXI_OUTSTANDING=2`` and
-``CORE_UTILIZATION=30`` (section 5.3) with ``NUM_CORES=3``. It was placed in
-19 minutes, hold repair after clock-tree synthesis inserted 2,383 buffers
-and met hold, and global routing, which took 25 minutes, left +64.8 ps of
-setup and no hold violation, with 45,703 cells. Detailed routing grew to
-15 GB. Its first pass took about 70 minutes and ended with 7,342
-violations, and the second pass had 12,434 at a tenth of its work when the
-run was stopped, 80 minutes into routing, so that the smaller layouts could finish
-before a CI run. The run gives no routed figures.
-
-``kun_bus`` (``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``) was placed, and
-hold repair after clock-tree synthesis inserted 5,545 buffers and met hold.
-Its run was stopped at the start of detailed routing for the same shortage
-of memory. Global routing left +159.2 ps of setup and +28.3 ps of hold, each
-the worst over both corners, with 44,713 cells in 5,732 um^2 (28%). The
-second run resumed detailed routing from that global routing, because the
-only change to the bus since, the write table's wrap (design review,
-section 7), leaves the logic at a power-of-two depth as it was. Its first
-pass ended with 8,403 violations after about 37 minutes, and the second pass
-had 6,744 at seven tenths of its work when the memory guard stopped the
-run at 15 GB. The unit has no routed figures.
-
-``kun_ckpt_restore`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``) was run
-again on the final RTL. Global routing left +30.2 ps of setup and +16.0 ps
-of hold over both corners, with 25,591 cells in 2,828 um^2 (38%), and the
-first pass of detailed routing ended with 4,752 violations. The second pass
-had 5,310 at half its work when the run was stopped by hand for the CI run.
-The checkpoint's own logic (``CUT`` of the banks, the mirror and the
-restore, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``) has 2,969 port bits
-after the cut (163 input and 1,163 output bits added, 11 ports removed) and
-2,213 um^2 of cells in synthesis. Its first run left +96.6 ps and +25.6 ps
-after global routing, with 20,410 cells in 2,560 um^2 (35%), and was stopped
-by hand in the first pass of detailed routing (814 violations at half its
-work) for the CI run.
-
-``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) was synthesized,
-placed (global placement alone took 22 minutes) and stopped in global
-routing after 1 hour 39 minutes, together with ``kun_bus`` and
-``kun_ckpt_restore``, which had just begun, to give the machine to the runs
-nearer their end. An earlier run of ``kun_signature`` at 25 was stopped by
-the machine running out of memory at 11.3 GB in the router while other jobs
-ran. Both runs were of the RTL before the two-way watchdog and the
-retirement count-order check (design review, section 6), and the unit has
-not been laid out since, because the store buffer and then ``kun_bus`` took
-the one layout past 30,000 cells that the machine holds at a time.
-
-``kun_ckpt_banks`` was run at ``CORE_UTILIZATION=30`` with its check bits in
-``fakeram7_256x32`` macros (section 1). The power grid joined all 32 macros
-and detailed placement placed every cell. The run then stopped in clock-tree
-synthesis, where hold repair reached the flow's buffer limit after 3,553
-buffers with -166.9 ps left at an address pin of a ``fakeram7_128x64``.
-Before repair 2,680 endpoints failed hold, the worst by -353.1 ps. The macro
-clock pins hang on leaf wires of about 312 um, so their insertion delay at
-the fast corner is 460.8 ps, with slews up to 356 ps. A read address
-(``rd_addr_i``) reaches the macro through one gate after its 150 ps minimum
-input delay, and the macro's hold time is 50 ps. The other failing
-endpoints were not broken down by start point. Shorter macro clock leaves
-(``CTS_CLUSTER_DIAMETER`` or ``CTS_BUF_DISTANCE``), or a launch delay for the
-inputs that matches the macro tree, are the next settings to try.
-
-A second run from the same placement took ``HOLD_SLACK_MARGIN=-200``, so hold
-repair stopped at -200 ps (279 buffers), to find out whether the unit routes
-with its 32 macros. It passed clock-tree synthesis and global routing, with
-no setup violation at either stage. Its detailed routing was stopped
-unfinished after 27 minutes, at half of the first pass with 818 violations
-and 8.9 GB, to free the shared machine's memory. It gives no layout figures,
-and its hold slack would not be a result in any case.
-
-The layouts of ``kun_control`` and ``kun_ingress`` from before the rollback
-sequence was built had no violation (+407.5 ps and +132.5 ps setup, +21.3 ps
-and +30.0 ps hold), on constraints that took the minimum input delay without
-``launch_latency`` and did not time the checking clock. An earlier layout of
-``kun_policy`` stopped in clock-tree synthesis with -114.3 ps of hold slack
-after hold repair reached the buffer limit, on registers loaded straight from
-input ports. ``launch_latency`` (section 2) is the fix of that failure.
+outside the repository that stops named runs when less than about 2 GB is
+free. Detailed routing of a unit of 45,000 to 56,000 cells takes 15 to
+18 GB, so one such run fills the 24 GB machine.
 
 5.1 Layout Plan
 ---------------
@@ -1114,63 +1055,52 @@ own logic of ``kun_dcls_top``.
      - State
    * - ``kun_policy``
      - Whole, default sizes, ``CORE_UTILIZATION=30``
-     - Finished, no violation (section 5), on the RTL before the retirement
-       count's carry split
+     - Finished on the current RTL, no violation
    * - ``kun_io``
      - Whole, ``CORE_UTILIZATION=15``
-     - Finished on the final RTL, no violation
+     - Finished on the current RTL, no violation
    * - ``kun_compare``
      - Whole, ``CORE_UTILIZATION=25``
-     - Finished on the final RTL, no violation
+     - Finished on an earlier RTL, unchanged since, no violation
    * - ``kun_rollback_seq``
      - Whole, ``CORE_UTILIZATION=7``
-     - Finished on the final RTL, no violation
+     - Finished on the current RTL, no violation
    * - ``kun_dcls_top``
      - Own logic, every unit cut (``CUT``)
-     - Finished, no violation
+     - Finished on the current RTL, no violation
    * - ``kun_shadow``
      - Own logic with ``kun_shadow_array`` cut, default sizes
-     - Finished, no violation
+     - Finished on an earlier RTL, unchanged since, no violation
    * - ``kun_shadow_array``
      - Three slices, ``SHADOW_CSRS=3``
-     - First slice stopped twice in detailed routing (section 5), the
-       other two not started
+     - First slice stopped twice in detailed routing (section 5), the other two not started
    * - ``kun_ingress``
-     - Whole, ``CORE_UTILIZATION=15``, then ``SHADOW_CSRS=3`` at 12
-     - Missed after two runs on the RTL before the discarded-fetch fix:
-       setup -246.1 ps and -247.0 ps after global routing, hold met, both
-       stopped in detailed routing (section 5)
+     - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``
+     - INGRESS_STATE
    * - ``kun_signature``
-     - Whole, ``CORE_UTILIZATION=30``
-     - Placed on an earlier RTL, stopped in global routing. Not run on the
-       final RTL
+     - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
+     - Current RTL: stopped in detailed routing for memory (section 5)
    * - ``kun_bus``
      - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
-     - Two runs stopped in detailed routing for memory: +159.2 ps setup
-       and +28.3 ps hold after global routing
+     - Earlier RTL: two runs stopped in detailed routing for memory. Not run on the current RTL
    * - ``kun_control``
      - Whole, ``CORE_UTILIZATION=30``
-     - Finished on the final RTL, no violation
+     - Finished on an earlier RTL, unchanged since, no violation
    * - ``kun_store_buffer``
-     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in
-       synthesis), ``CORE_UTILIZATION=30``
-     - One run: setup +64.8 ps and hold met after global routing, stopped
-       in detailed routing
+     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in synthesis), ``CORE_UTILIZATION=30``
+     - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
    * - ``kun_checkpoint``
-     - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``,
-       ``CORE_UTILIZATION=30``
-     - One run: +96.6 ps setup and +25.6 ps hold after global routing,
-       stopped in detailed routing
+     - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``
+     - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
    * - ``kun_ckpt_banks``
      - Whole, ``CORE_UTILIZATION=30``
-     - Hold repair at the buffer limit in clock-tree synthesis (section 5)
+     - Missed after two runs on an earlier RTL, hold repair at the buffer limit in clock-tree synthesis (section 5). Not run on the current RTL
    * - ``kun_ckpt_restore``
      - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
-     - Two runs: the first stopped in placement, the second +30.2 ps setup
-       and +16.0 ps hold after global routing, stopped in detailed routing
+     - Current RTL: two runs stopped in detailed routing (section 5)
    * - ``kun_ckpt_mirror``
      - Whole, ``CORE_UTILIZATION=40``
-     - Finished on the final RTL, no violation
+     - Finished on an earlier RTL, unchanged since, no violation
 
 The store buffer at 8 entries keeps every part of the unit and its own
 logic in one layout below 50,000 cells, so it replaces the split of the
