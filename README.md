@@ -45,7 +45,7 @@ The table gives each feature and its state in this repository.
 | APB4 registers, first-error log, event and stall counters, fault pair | Built, tested |
 | AXI4 masters with 16 outstanding per direction (a top-level parameter, with the store-buffer depth and the shadow CSR count), atomic engine, error mapping, lockstep refusal of device-range fetches | Built, tested |
 | Lockstep with detection only: skew lines, request compare with self-test, CRC-64 signatures, policy, shadow, checkpoint slots, gated store buffer with ECC and forwarding, drain points, mode entry and exit, escalation | Built, tested at the top level at skews 1 to 4 |
-| Lockstep with rollback: halt, quiesce, squash of unverified stores, parallel restore from the undo banks with SEC-DED, counter mirrors for minstret and mcycle, resume with the skew, forced post-rollback boundary, retry counting and escalation, device replay, interrupt hold, the bank of every free slot kept in retention, no AXI read issued after detection, switch between the lockstep modes at a boundary | Built, tested at the top level at skews 1 to 4 |
+| Lockstep with rollback: halt, quiesce, squash of unverified stores, parallel restore from the undo banks with SEC-DED, counter mirrors for minstret and mcycle, resume with the skew, forced post-rollback boundary, retry counting and escalation, device replay, interrupt hold, the bank of every free slot kept in retention, each bank's supply level on `undo_pwr_o` for the SoC's power switches, no AXI read issued after detection, switch between the lockstep modes at a boundary | Built, tested at the top level at skews 1 to 4 |
 | Scan test mode input that holds the checking clock gate open | Built, tested at the top level with the input high from reset (scan shift not simulated) |
 
 The documents are in `doc/`: the Interface specification, the Architecture
