@@ -87,9 +87,11 @@ expect, or from a review finding that is still open.
        Counted in generic gates, unit by unit with Yosys and added across
        unit boundaries, every other core input reaches a register within
        about 12 levels, the deepest being the halt acknowledge into the stall
-       counters. The last whole-design synthesis, of an earlier RTL, maps
-       the path in 15 cells with +450.4 ps of slack, the 520 ps input delay
-       included. Registering
+       counters. The whole-design synthesis of the final RTL lists no
+       acknowledge path into the timers among its 20,000 worst endpoints;
+       its worst path from a halt acknowledge runs from
+       ``core0_halt_ack_i`` into the data master's AR slice in 16 cells with
+       +538.8 ps of slack, the 520 ps input delay included. Registering
        the acknowledges would delay each halt wait of the interface, section
        10, or for the timers alone the ACK_TIMEOUT count of section 3.6, by
        one cycle, so the path is left as it is.
@@ -196,8 +198,8 @@ the code unless it says otherwise. None has a failing test.
        handshake back to the read queue. The second store's join of the
        drain (``kun_sb_drain``) follows the first through a 34-bit compare.
        The policy's store hold chains a minimum on ``cfg_i``, a 32-bit add
-       and two subtracts, 33 cells with +117.6 ps in the last synthesis, of
-       an earlier RTL (physical design, section 4).
+       and two subtracts, 29 cells with +293.5 ps in the synthesis of the
+       final RTL (physical design, section 4).
    * - Code kept for checks only
      - ``issued_q`` (64 flops) and the 32-bit ``corrected_count_q`` of
        ``kun_store_buffer`` are read only by assertions and by the
@@ -374,29 +376,20 @@ been run or not been met, and what the tests cannot observe.
        passes through LOAD_BUSY in every lockstep load, so the arm is
        reached in every run with one. The lines and branches
        that the tests can reach and do not are listed in section 5.
-   * - Synthesis, gate-level runs and layouts of the final RTL
-     - Not run. The whole-design synthesis (``make synth`` at both sizes),
-       ``make gate-sim``, ``make gate-reset`` and the unit layouts (``make
-       pnr``) have not been run on the RTL of this repository. Every
-       synthesis, gate-level and layout figure of this document and of the
-       README is of an earlier RTL.
    * - Setup timing at 575 MHz of the whole design after layout
-     - Not checked. The last ``make synth`` of the whole design, on an
-       earlier RTL, met the clock before placement with +63.2 ps and no
-       failing endpoint, with ideal clocks and no wire parasitics, and the
-       reduced design with +234.8 ps (physical design, section 3). The run
-       before it missed by 8.2 ps on the policy's retirement count, which
-       carries into its high half from a registered flag. The worst path,
-       from the policy's boundary register into the instret mirror, leaves
-       little margin for wires. The whole design has not been laid out.
+     - Not checked. ``make synth`` of the whole design meets the clock
+       before placement with +282.5 ps and no failing endpoint, with ideal
+       clocks and no wire parasitics, and the reduced design with +192.3 ps
+       (physical design, section 3). The whole design has not been laid
+       out.
    * - Failure checks of the synthesis and layout targets
-     - Checked only on stand-in reports made by hand, which are not in the
-       repository. ``make synth`` fails on a negative or unreadable setup,
-       recovery or removal slack, ``make pnr`` ends with the checks of
-       ``make pnr-report``, and ``make pnr-report`` fails on a negative setup
-       or hold slack at either corner, a negative or missing recovery or
-       removal slack, or a router DRC count above zero. No synthesis or
-       layout has run with these checks.
+     - Checked on stand-in reports made by hand, which are not in the
+       repository, and passed by the runs of the final RTL. ``make synth``
+       fails on a negative or unreadable setup, recovery or removal slack,
+       ``make pnr`` ends with the checks of ``make pnr-report``, and ``make
+       pnr-report`` fails on a negative setup or hold slack at either
+       corner, a negative or missing recovery or removal slack, or a router
+       DRC count above zero. No real synthesis or layout has failed them.
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -487,32 +480,32 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of every unit
-     - Missed, and not run on the final RTL. The finished layouts with every
-       net routed, no router DRC violation and no negative slack at either
-       corner, all of earlier RTLs, are ``kun_compare``,
-       ``kun_rollback_seq``, ``kun_io``, ``kun_control`` and
-       ``kun_ckpt_mirror``, the own logic of ``kun_shadow`` and of
-       ``kun_dcls_top``, and ``kun_policy`` on the RTL before the
-       retirement count's carry split (physical design, section 5).
-       ``kun_ingress`` and ``kun_ckpt_banks`` have rows of their own below.
-       The other units are missed with these best figures, each after global
-       routing and stopped in detailed routing: ``kun_bus``
-       (``AXI_OUTSTANDING=2``) in two runs, +159.2 ps setup and +28.3 ps
-       hold, both runs stopped when the machine ran short of memory (15 GB
-       in the router); the store buffer whole at ``DEPTH=8
-       AXI_OUTSTANDING=2`` in one run, +64.8 ps and hold met, stopped in its
-       second pass with about 12,400 violations; the first shadow array
-       slice in two runs, +499.8 ps and hold met; ``kun_ckpt_restore`` in two
-       runs, +30.2 ps and +16.0 ps, the first stopped in placement; the
-       checkpoint's own logic in one run, +96.6 ps and +25.6 ps. Each was
-       stopped for memory or for a CI run, never for a timing failure.
-       ``kun_signature`` has two runs on an earlier RTL, stopped in global
-       routing and in the router for memory, because the machine holds one
-       layout past 30,000 cells at a time. The
-       other two shadow slices differ from the first only in the constant
-       that init loads and were not run. Section 5.3 of the physical design
-       document gives every module and its layout. The whole design is past
-       one layout.
+     - Missed. The layouts with every net routed, no router DRC violation
+       and no negative slack at either corner are ``kun_policy``,
+       ``kun_io``, ``kun_rollback_seq`` and the own logic of
+       ``kun_dcls_top`` on the final RTL, and ``kun_compare``,
+       ``kun_control``, ``kun_ckpt_mirror`` and the own logic of
+       ``kun_shadow``, whose RTL has not changed since their layouts
+       (physical design, section 5). ``kun_ingress`` and ``kun_ckpt_banks``
+       have rows of their own below. The other units are missed with these
+       best figures, each after global routing and stopped in detailed
+       routing, never for a timing failure: ``kun_signature`` on the final
+       RTL, +149.3 ps setup and +20.2 ps hold over both corners, stopped at
+       18 GB to free the machine for the whole-design syntheses;
+       ``kun_bus`` (``AXI_OUTSTANDING=2``) in two runs on an earlier RTL,
+       +159.2 ps and +28.3 ps, stopped at 15 GB; the store buffer whole at
+       ``DEPTH=8 AXI_OUTSTANDING=2`` in one run on an earlier RTL, +64.8 ps
+       and hold met; the first shadow array slice in two runs, +499.8 ps
+       and hold met; ``kun_ckpt_restore`` in two runs, +30.2 ps and
+       +16.0 ps; the checkpoint's own logic in one run on an earlier RTL,
+       +96.6 ps and +25.6 ps. ``kun_bus``, the store buffer and the
+       checkpoint's own logic have not been run on the final RTL. A
+       detailed route of 45,000 to 56,000 cells takes 15 to 18 GB, so the
+       machine holds one at a time, and none has finished. The other two
+       shadow slices differ from the first only in the constant that init
+       loads and were not run. Section 5.3 of the physical design document
+       gives every module and its layout. The whole design is past one
+       layout.
    * - ``make pnr`` of ``kun_ckpt_banks``
      - Missed. The four runs with the check bits in ``fakeram_512x8``
        failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
@@ -537,18 +530,15 @@ been run or not been met, and what the tests cannot observe.
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
-     - Missed after two runs on earlier RTLs. The first, at
-       ``CORE_UTILIZATION=15``, left -246.1 ps of setup after global
-       routing on the path from ``cfg_i`` through the device-range compares
-       to ``cmp_lead_dreq_device_o``, which took both 520 ps port budgets.
-       ``cfg_i`` is now timed as the register output it is (physical
-       design, section 2). The second, at ``SHADOW_CSRS=3`` and 12, met hold
-       and left -247.0 ps after global routing on a path from a
-       checking-clock register to ``chk_valid_o``, where the 334 ps
-       insertion delay of the checking tree, which a unit run builds alone,
-       counts against the output budget. Both runs were stopped in detailed
-       routing. An output delay that allows for the checking tree's
-       insertion delay is the next step.
+     - Missed, unfinished on the final RTL. With the output constraint for
+       paths from checking registers (physical design, section 2), the run
+       at ``SHADOW_CSRS=3`` and ``CORE_UTILIZATION=12`` met hold after
+       clock-tree synthesis and left +0.2 ps of setup and +18.4 ps of hold
+       after global routing, each the worst over both corners. Its first
+       pass of detailed routing ended with 6,868 violations at 15 GB, and
+       the run was stopped at six tenths of the second pass (5,150
+       violations) for the final CI run. Two earlier runs without that
+       constraint left -246.1 ps and -247.0 ps after global routing.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make
        test`` listed. A listed run that wrote no file, such as a simulation
@@ -565,43 +555,25 @@ been run or not been met, and what the tests cannot observe.
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
    * - Campaigns on the final RTL
-     - ``make test-top``, a whole ``make test-targets``, ``make inject``,
-       ``make test-rollback`` and a whole ``make test`` were not run on the
-       final RTL. On it the 49 tests of ``test_port_faults.py``,
-       ``test_rollback_fixes.py``, ``test_policy.py``,
-       ``test_reset_pulse.py``, ``test_latency.py`` and
-       ``test_startup_reset.py`` in ``dv/top`` were run together and
-       passed. ``make inject`` was started on the RTL with findings 1 to 5
-       of the design review, section 7, and stopped after 7 of its 64 runs,
-       because it could not finish beside the layouts before the next CI
-       run, and a ``make test-top`` started on the RTL before those fixes
-       was stopped for them. The injection figures of the README are of the
-       RTL before the fixes of the design review, section 7. ``make
-       test-rollback`` last ran on the RTL with findings 1 to 5 fixed, before
-       the policy count's carry split (finding 6, which Yosys proves
-       equivalent) and findings 7 to 15.
+     - ``make test-top`` was not run on the final RTL. Its sweeps of
+       ``make test-targets``, ``make test-rollback`` and ``make inject`` were
+       run whole on it, and its other tests not marked ``full`` run in
+       ``make test``.
    * - Recovery and removal of the synchronized reset
-     - Checked before placement and in the unit layouts only, on earlier
-       RTLs. ``make synth`` of the whole design times them from the reset
-       synchronizer's register at the slow corner with buffers but no
-       wires, and a unit layout times them from ``rst_ni`` at both corners
-       (physical design, section 3). The reset tree of the whole design
-       after layout is not checked, because the whole design is not laid
-       out.
+     - Checked before placement and in the unit layouts only. ``make synth``
+       of the whole design times them from the reset synchronizer's
+       register at the slow corner with buffers but no wires, and a unit
+       layout times them from ``rst_ni`` at both corners (physical design,
+       section 3). The reset tree of the whole design after layout is not
+       checked, because the whole design is not laid out.
    * - Gate-level simulation
-     - Not run on the final RTL. On the reduced netlist of the RTL before
-       the open-burst registers of ``kun_sb_drain`` were reset (design
-       review, section 7, finding 14), ``make gate-sim`` stopped at
-       509.8 ns, before the fault, on an unknown ``AWLEN`` of core 0's first
-       store burst, and ``make gate-reset`` passed (physical design,
-       section 6). The netlist of the RTL before the policy count's carry
-       split, which Yosys proves equivalent, passed ``make gate-sim`` with a
-       recovery of 60 cycles. Both run at reduced sizes only, in Icarus at
-       zero delay. The full-size netlist was not simulated, and the
-       Verilator build of the netlist was stopped unfinished. ``make
-       gate-reset`` drives every input other than ``rst_ni`` to 0 from time
-       0, and ``rst_ni`` high at time 0 and low 1 ps later, so X on inputs
-       and a reset in mid-run are not tried.
+     - Reduced sizes only. ``make gate-sim`` and ``make gate-reset`` pass on
+       the reduced netlist of the final RTL, in Icarus at zero delay
+       (physical design, section 6). The full-size netlist was not
+       simulated, and the Verilator build of the netlist was stopped
+       unfinished. ``make gate-reset`` drives every input other than
+       ``rst_ni`` to 0 from time 0, and ``rst_ni`` high at time 0 and low
+       1 ps later, so X on inputs and a reset in mid-run are not tried.
    * - Scan test mode
      - Scan shift and capture are not simulated. SplitTestMode and
        RollbackTestMode hold ``test_mode_i`` high from reset and compare
