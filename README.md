@@ -138,36 +138,37 @@ Test programs are compiled with Debian's `gcc-riscv64-unknown-elf`.
 
 This repository is not release 1.0. The RTL is complete, and every target and
 sign-off check of the requirements is given below with its figure and the
-make target that measured it, but `make test-top`, a whole `make
-test-targets` and `make inject` have not been run on the final RTL, the
-gate-level rollback test fails on the final netlist, and several units have
-no finished layout. Each such check is listed in the Known Issues with its
-reason and best figure. The testbench memory answers after 40 cycles in
-every simulation below. "Final RTL" is the RTL of this repository, which
-includes the fixes of the design review, section 7. Rows that name an
-earlier RTL were run before those fixes, or before earlier changes that the
-Known Issues name, and have not been run again.
+make target that measured it. On the final RTL, which is the RTL of this
+repository, the whole-design synthesis at both sizes, both gate-level runs,
+`make test-targets`, `make test-rollback`, `make inject` and the per-landing
+run were made, and the layouts of `kun_policy`, `kun_io`, `kun_rollback_seq`
+and the top level's own logic finished. The subsystem-caused stall target
+is missed on five programs, `make test-top` was not run, and the layouts of
+`kun_ingress`, `kun_signature`, `kun_bus`, the store buffer and the
+checkpoint's parts are unfinished. Each such check is listed in the Known
+Issues with its reason and best figure. The testbench memory answers after
+40 cycles in every simulation below.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
-| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, on the final RTL but for the policy count's carry split, which Yosys proves equivalent | met | `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of 1,060 fired injections over 64 runs (549 recovered, 511 masked, 0 escalated, 0 silent corruption), 28 of the 1,088 drawn found no site and are counted neither way, longest recovery 81 cycles, every miss printed, on the RTL before the review fixes; on the final RTL only the per-landing subset of `make test` ran (48 injections over 4 runs, 100.0% recovered: 19 recovered, 29 masked, 0 escalated, 0 silent corruption, longest recovery 72 cycles) | met on the earlier RTL | `make inject` |
+| Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, final RTL | met | `make test-rollback` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of the 1,049 judged injections over 64 runs (542 recovered, 507 masked, 0 escalated, 0 silent corruption), longest recovery 81 cycles, final RTL; 28 of the 1,088 drawn found no site and 11 followed an SC that failed after their rollback, which the core models cannot follow (Known Issues), and each is printed and counted neither way | met | `make inject` |
 | Subsystem-caused stall in error-free mode 2, memory at full rate: per run, the larger of the counted share (every cause but STALL_BUS over CNT_CYCLES) and the share of cycles added over the same program on core 0 alone in split mode | 3% | 9 of the 32 runs are above 3%, each on its added share: cover 16.82% and 17.46% (skews 1 and 4), device 18.82% and 20.57%, fences 17.46% and 18.67%, outstanding 14.29% and 14.75%, and csr 3.70% at skew 4; the other 23 are at most 2.87% (alu_branch), and the counted share is at most 1.73% (store_loop at both skews), final RTL | missed on cover, device, fences, outstanding and csr at skew 4 | `make test-targets` (five of the runs and their pairs in `make test`) |
 | The same with each ready lowered in 30% of cycles, the counted share checked by the mode 2 run and the added share by its split-mode pair | not a target | 10 of the 32 runs are above 3%: store_loop 3.84% and 5.20% (skews 1 and 4) on its counted share, and cover 16.15% and 16.76%, device 18.45% and 19.99%, fences 18.14% and 18.69% and outstanding 12.56% and 13.71% on the added share; the other 22 are at most 2.82% (alu_branch at skew 4), final RTL; each run above 3% is an expected failure listed in the Known Issues | for comparison | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2, counted per slot at `undo_pwr_o` (the supply each bank needs) from the counter clear to the CNT_CYCLES read, with CNT_BANK0 to CNT_BANK7 checked against the port, and every slot off in the split-mode program runs | 70% of bank-cycles | at least 82.6% of bank-cycles (store_loop at skew 1, full rate) in the 64 error-free mode 2 runs, CNT_BANK0 to CNT_BANK7 within the supply's lead of the port in every run, and every slot off in every cycle of the 10 split-mode program runs, final RTL | met | `make test-targets` (31 of the runs in `make test`) |
 | Checking clock gated in split mode | 99% of cycles | 100.00% of cycles after reset in the 10 split-mode program runs, final RTL | met | `make test-targets` (7 of the runs in `make test`) |
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
-| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,814 of 3,821), 99.4% of branches (1,323 of 1,331), 50 lines and 36 branches excluded, merged from the 345 unit and top-level runs of the last `.ci/run` on the RTL before the review fixes; the final `.ci/run` did not reach its merge, because its cover-point test failed first (row below) | met on the earlier RTL | `make coverage` |
-| Cover points of the verification plan | every point reached or listed with its reason | every point reached by a passing run of the final `.ci/run` or listed with its reason (the four `outstanding.*.read` points of modes 0 and 1, `stall.1@2`, `stall.3@2`); `amo.no_monitor@0`, which the Known Issues still listed as left to `make test-top`, was reached by a new per-landing run and failed the check, and the list was corrected after the run | failed on a stale list, corrected, not run again | `make test`, `make test-top` |
-| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 1,009 s, checkpoint stack and restore target 652 s and ghost 470 s, the checkpoint cover in two tasks (476 s and 616 s), the store-buffer cover 108 s and the split carries 4 s | met | `make formal-ci` (every run of `make formal`) |
-| Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit | met | `make model` |
+| Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,889 of 3,896), 99.4% of branches (1,368 of 1,376), 50 lines and 36 branches excluded, merged from the 438 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
+| Cover points of the verification plan | every point reached or listed with its reason | every point reached by a passing run of the final `.ci/run` or listed with its reason (the four `outstanding.*.read` points of modes 0 and 1, `stall.1@2`, `stall.3@2`) | met | `make test`, `make test-top` |
+| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 553 s, checkpoint stack and restore 331 s and the restore target against its reference 186 s, the checkpoint cover in two tasks (199 s and 309 s), the store-buffer cover 45 s and the split carries 1 s | met | `make formal-ci` (every run of `make formal`) |
+| Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit; the models do not read the RTL and were not run again on the final RTL | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
-| Unit and top-level tests | pass | 139 unit tests pass; of the 320 top-level tests of the per-landing set, 317 pass, 2 are expected failures (store_loop with backpressure) and 1, the cover-point check, failed on the stale known-issues entry of the row above, corrected after the run; the corrected set was not run again | failed on a stale list, corrected, not run again | `make test` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 26.6 minutes (1,593 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which failed at the cover-point check (rows above) and so skipped the coverage merge | half an hour met, ten minutes missed; the run failed | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 458,687 cells, 72,034 um^2, 32 RAM macros, worst setup slack +63.2 ps (policy boundary register into the instret mirror), total negative slack 0 ps, final RTL; the reduced design (32 store-buffer entries, 4 outstanding) 393,272 cells, +234.8 ps. The run before the policy count's carry split missed by 8.2 ps (reduced: 28.0 ps) | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,407.5 ps, removal +248.7 ps from the reset synchronizer's register, with buffers and no wires, final RTL, at both sizes | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner: `kun_compare` (+731.6 ps, +30.5 ps), `kun_rollback_seq` (+111.2 ps, +29.8 ps), `kun_io` (+268.9 ps, +39.6 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps), the own logic of `kun_shadow` (+290.4 ps, +34.3 ps) and of `kun_dcls_top` (+77.3 ps, +30.7 ps) on the final RTL, and `kun_policy` (+207.6 ps, +19.4 ps) on the RTL before the count split. Missed: `kun_ingress` after two runs (-246.1 ps and -247.0 ps after global routing, earlier RTL), `kun_ckpt_banks` after two runs (hold repair at the buffer limit at the macro clock pins); stopped in detailed routing for memory or for a CI run, with the best figures after global routing: `kun_bus` (two runs, +159.2 ps, hold +28.3 ps), the store buffer whole at 8 entries (one run, +64.8 ps, hold met), the first shadow array slice (two runs, +499.8 ps, hold met), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the checkpoint's own logic (one run, +96.6 ps, +25.6 ps); `kun_signature` not run on the final RTL (two runs on an earlier RTL, stopped) (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
-| Gate-level rollback against Spike | passes | fails on the reduced netlist of the final RTL at 509.8 ns: an unknown `AWLEN` on the first store burst, from the drain's open-burst registers, which are not reset (listed in the Known Issues); the netlist of the RTL before the policy count's carry split passed within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | missed | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Unit and top-level tests | pass | final RTL: 146 unit tests pass; of the 347 top-level tests of the per-landing set, 342 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run; `make test-top` was not run | met for the sets that were run | `make test`, `make test-top`, `make test-targets` |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 13.6 minutes (818 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 456,575 cells, 71,970 um^2, 32 RAM macros, worst setup slack +282.5 ps (sequencer's `shadow_init_o` into the instret mirror), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 391,439 cells, +192.3 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner, on the final RTL: `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+275.4 ps, +39.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps); of units unchanged since: `kun_compare` (+731.6 ps, +30.5 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_shadow` (+290.4 ps, +34.3 ps). Unfinished, with the best figures after global routing over both corners: `kun_ingress` (final RTL, +0.2 ps, +18.4 ps, stopped in detailed routing for the CI run), `kun_signature` (final RTL, +149.3 ps, +20.2 ps, stopped in detailed routing at 18 GB), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the first shadow array slice (two runs, +499.8 ps, hold met); not run on the final RTL: `kun_bus` (two earlier runs, +159.2 ps, +28.3 ps), the store buffer whole at 8 entries (one earlier run, +64.8 ps, hold met), the checkpoint's own logic (one earlier run, +96.6 ps, +25.6 ps); missed: `kun_ckpt_banks` after two earlier runs (hold repair at the buffer limit at the macro clock pins) (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Gate-level rollback against Spike | passes | passes on the reduced netlist of the final RTL within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | met at reduced sizes | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, reduced netlist of the final RTL | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 
 The layouts take the design unit by unit from one `syn/config.mk` and
