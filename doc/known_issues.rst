@@ -697,31 +697,11 @@ been run or not been met, and what the tests cannot observe.
      - Not run in CI. Its default naming rule rejects the upper-case constant
        names of the house style.
    * - Per-landing CI time
-     - Within the half-hour aim and above the ten-minute aim on an earlier
-       RTL, and not measured on the final RTL. The last ``.ci/run``, from a
-       fresh clone with an empty ``HOME`` on the 8-core machine with nothing
-       else running, took 1,593 s and failed at its cover-point check, on a
-       point that this list still gave as left to ``make test-top`` (section
-       4) and that a new per-landing run reached. The list was corrected
-       after it, and the run was not repeated. The run before it, on the RTL
-       before the fixes of the design review, section 7, passed in 1,485 s.
-       The top-level runs are its tail (26.5 minutes with the model builds).
-       The split-mode latency run of the atomics and lock programs and the
-       memcpy run with B responses 200 cycles late were moved to ``make
-       test-top`` for it. The last run had 320 top-level and 139 unit
-       tests, against the 342 and 146 of the final per-landing set.
-
-4 Cover Points Not Reached
-==========================
-
-The cover points that no passing top-level run reaches are listed in the
-tables, each with the reason. The final top-level tests fail for any other
-point that no passing run hits.
-
-.. list-table:: Cover points not reached in modes 0 and 1
-   :header-rows: 1
-   :widths: 30 70
-
+     - Above the ten-minute aim, within the half-hour aim. The last
+       ``.ci/run`` of the final RTL, from a fresh clone with an empty
+       ``HOME`` on the 8-core machine with nothing else running, passed in
+       818 s. The store-gate proof (553 s) and the top-level runs (13.5
+       minutes with the model builds) are its longest parts.
    * - Cover point
      - Reason
    * - ``outstanding.m0f.read``
