@@ -702,6 +702,18 @@ been run or not been met, and what the tests cannot observe.
        ``HOME`` on the 8-core machine with nothing else running, passed in
        818 s. The store-gate proof (553 s) and the top-level runs (13.5
        minutes with the model builds) are its longest parts.
+
+4 Cover Points Not Reached
+==========================
+
+The cover points that no passing top-level run reaches are listed in the
+tables, each with the reason. The final top-level tests fail for any other
+point that no passing run hits.
+
+.. list-table:: Cover points not reached in modes 0 and 1
+   :header-rows: 1
+   :widths: 30 70
+
    * - Cover point
      - Reason
    * - ``outstanding.m0f.read``
