@@ -555,10 +555,12 @@ been run or not been met, and what the tests cannot observe.
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
    * - Campaigns on the final RTL
-     - ``make test-top`` was not run on the final RTL. Its sweeps of
-       ``make test-targets``, ``make test-rollback`` and ``make inject`` were
-       run whole on it, and its other tests not marked ``full`` run in
-       ``make test``.
+     - ``make test-top`` on the final RTL gave 438 passed, 19 expected
+       failures and one failure: its cover-point check of every mode found
+       the first table of section 4 cut from this document by an edit. The
+       table was restored as it was in the passing per-landing run, and
+       ``make test-top`` was not run again. ``make test-targets``, ``make
+       test-rollback`` and ``make inject`` were run whole on the final RTL.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's
