@@ -537,7 +537,9 @@ been run or not been met, and what the tests cannot observe.
        after global routing, each the worst over both corners. Its first
        pass of detailed routing ended with 6,868 violations at 15 GB, and
        the run was stopped at six tenths of the second pass (5,150
-       violations) for the final CI run. Two earlier runs without that
+       violations) for the final CI run. A second start of detailed
+       routing repeated the first pass with the same count and was stopped
+       at the start of the second. Two earlier runs without that
        constraint left -246.1 ps and -247.0 ps after global routing.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make

@@ -667,7 +667,12 @@ checking registers. Hold repair after clock-tree synthesis inserted 809
 buffers, and global routing left +0.2 ps of setup and +18.4 ps of hold over
 both corners. Earlier runs without that constraint stopped 246 ps and 247 ps
 short of setup after global routing on the path from the leading request
-queue's read pointer, a checking register, to ``chk_valid_o``. INGRESS_DR
+queue's read pointer, a checking register, to ``chk_valid_o``. The first
+pass of detailed routing ended with 6,868 violations at 15 GB, and the run
+was stopped at six tenths of the second pass (5,150 violations) for a CI
+run. A second start of detailed routing from the same global routing
+repeated the first pass with the same count and was stopped at the start of
+the second. The unit has no routed figures.
 
 ``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) is on the current
 RTL. Its first run stopped in clock-tree synthesis, where hold repair reached
@@ -1076,7 +1081,7 @@ own logic of ``kun_dcls_top``.
      - First slice stopped twice in detailed routing (section 5), the other two not started
    * - ``kun_ingress``
      - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``
-     - INGRESS_STATE
+     - Current RTL: +0.2 ps setup and +18.4 ps hold after global routing, stopped twice in detailed routing (section 5)
    * - ``kun_signature``
      - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
      - Current RTL: stopped in detailed routing for memory (section 5)
