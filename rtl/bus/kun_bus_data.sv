@@ -455,8 +455,10 @@ module kun_bus_data
 
   `KUN_ASSERT(atomic_read_taken, at_r_valid |-> at_busy, clk_i, rst_ni)
 
-  // A device or atomic read of an access that met a stop before its read was
-  // on AR is never presented. A repeated read of an AMO is not a first one.
+`ifndef SYNTHESIS
+  // Checker: a device or atomic read of an access that met a stop before its
+  // read was on AR is never presented. A repeated read of an AMO is not a
+  // first one.
   logic at_take;
   logic at_ar_shown;
   logic at_shown_q;
@@ -480,6 +482,7 @@ module kun_bus_data
 
   `KUN_ASSERT(no_atomic_read_after_stop, (at_ar_shown && !at_shown_q) |-> !at_stopped_q, clk_i,
               rst_ni)
+`endif
 
   `KUN_ASSERT(modes_exclusive, !(split_i && lock_i), clk_i, rst_ni)
 

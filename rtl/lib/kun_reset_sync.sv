@@ -25,17 +25,16 @@ module kun_reset_sync (
     end
   end
 
-  // The output comes from the flop alone, without the input ANDed in, so every
-  // release that reaches the reset tree is timed to clk_i. A short low pulse
-  // on the input would otherwise pass straight into the tree and release it
-  // untimed.
+  // The output is taken from the flop alone, so every release of the reset
+  // tree is timed to clk_i. A low pulse too short to clear the flops does not
+  // reach the tree.
   assign rst_no = sync_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // These checks watch the reset itself, so they are never disabled
+  // These checks watch the reset itself, so they are never disabled.
   `KUN_ASSERT(assert_follows_input, !rst_ni |-> !rst_no, clk_i, 1'b1)
 
   `KUN_ASSERT(release_after_two_edges, $rose(rst_no) |-> ($past(rst_ni) && $past(rst_ni, 2)),

@@ -68,8 +68,7 @@ module kun_policy_count
 
   // The high half of the retirement count takes its carry from a flag of a
   // low half that is all ones above bit 0, registered with the count or taken
-  // from the loaded target, so no carry chain spans the whole count. Mapped as
-  // one 64-bit add behind the load's select, the chain missed setup.
+  // from the loaded target, so no carry chain spans the whole count.
   assign retired_ones = count_load_i ? &target_i.count[HALF-1:1] : retired_ones_q;
   assign retired_carry[1] = retired_ones && retired_base[0] && retire[0];
   assign retired_carry[2] = retired_ones &&
@@ -107,17 +106,17 @@ module kun_policy_count
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retired_q <= '0;
+      retired_q      <= '0;
       retired_ones_q <= 1'b0;
-      stored_q <= '0;
-      at_end_q <= 1'b1;
-      last_pc_q <= '0;
+      stored_q       <= '0;
+      at_end_q       <= 1'b1;
+      last_pc_q      <= '0;
     end else begin
-      retired_q <= count_d[NUM_POS-1];
+      retired_q      <= count_d[NUM_POS-1];
       retired_ones_q <= &count_d[NUM_POS-1][HALF-1:1];
-      stored_q <= store_seq_d[NUM_POS-1];
-      at_end_q <= at_end_d;
-      last_pc_q <= last_pc_d;
+      stored_q       <= store_seq_d[NUM_POS-1];
+      at_end_q       <= at_end_d;
+      last_pc_q      <= last_pc_d;
     end
   end
 

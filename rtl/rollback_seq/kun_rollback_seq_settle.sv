@@ -17,7 +17,7 @@ module kun_rollback_seq_settle (
 
   // A leading-core record sets its dirty bit in the checkpoint unit seven
   // cycles after it is retired, so the quiesce ends no earlier than
-  // RECORD_DRAIN cycles after the last retirement. Reads no longer need the
+  // RECORD_DRAIN cycles after the last retirement. Reads do not need the
   // QUIESCE_MIN floor, because a read not on AR at detection is dropped, but
   // the floor is kept so that the recovery timing stays as budgeted.
   localparam int unsigned RECORD_DRAIN = 6;

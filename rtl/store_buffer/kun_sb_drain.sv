@@ -324,9 +324,9 @@ module kun_sb_drain
     end
   end
 
-  // The open burst's fields hold their value from cycle to cycle, so they are
-  // reset with open_q. A netlist started at X would otherwise carry X into
-  // the first burst's header.
+  // Open burst
+  // Its fields are reset with open_q, so a netlist that starts at X gives a
+  // known header for the first burst.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q        <= 1'b0;

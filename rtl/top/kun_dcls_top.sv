@@ -186,7 +186,7 @@ module kun_dcls_top
     output logic [1:0] fault_o,
 
     // -------------------------------------------------------------------------
-    // Power state of each undo bank, by checkpoint slot
+    // Supply level of each undo bank, by checkpoint slot
     // -------------------------------------------------------------------------
     output kun_pwr_e [NUM_SLOTS-1:0] undo_pwr_o
 );
