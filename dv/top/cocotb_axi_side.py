@@ -196,8 +196,8 @@ class AtomicErrorSplit(ProgramTest):
         if finished:
             self.errors += atomic_error_errors(image, addr, step, self.resp, [core.model], part)
         info = await self.env.apb.read_reg("ERR_INFO")
-        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error (not "
-                             f"specified, not checked)")
+        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error "
+                             f"(not checked)")
 
 
 # -----------------------------------------------------------------------------
@@ -247,8 +247,8 @@ class AtomicErrorLock(CounterexampleTest):
                                       part)
         errors += self.image_errors(self.trace, self.env.cores[0].segments, image)
         info = await self.read("ERR_INFO")
-        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error (not "
-                             f"specified, not checked)")
+        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error "
+                             f"(not checked)")
 
 
 # -----------------------------------------------------------------------------

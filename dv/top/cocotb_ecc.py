@@ -675,9 +675,9 @@ class WriteErrorRollback(Mode2Escalation):
     burst in mode 2: the write error escalates with cause 10, with no
     rollback, and STATUS.BUS_ERR is set. The stores on AXI are the
     program's in order, those of the failed write answered with the error,
-    and memory holds the others. The interface names no source unit for a
-    write error, so the store buffer and the bus are both accepted, as in
-    mode 1."""
+    and memory holds the others. The Interface (section 7.6) gives source
+    unit 4 (store buffer) for a write error in lockstep, and the check
+    accepts the bus (6) as well, as in mode 1."""
 
     default_program = "policy_util"
     cause = ERR_BUS_WRITE
@@ -711,7 +711,8 @@ class AckTimeoutRollback(Mode2Escalation):
     trailing core never acknowledges its halt. After ACK_TIMEOUT (100)
     counted cycles the rollback escalates with cause 11 and the cores get
     no restore write, pc_load or resume. ERR_CLR in the halt leaves cause
-    11 as the first error. The interface names no source unit for it."""
+    11 as the first error. Its source unit, 7 (rollback sequencer) in the
+    Interface (section 7.6), is not checked."""
 
     default_program = "policy"
     cause = ERR_ACK_TIMEOUT

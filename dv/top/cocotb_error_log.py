@@ -202,10 +202,12 @@ class ErrorLogClears(SplitIdleTest):
         return values
 
     def log_errors(self, when, values, first, count, latest, bus_err):
-        """first and latest are the expected ERR_ADDR and BUS_ERR_ADDR, or
-        None for a cleared log and a BUS_ERR_ADDR the specification leaves
-        open. The specification names no source unit for a write error,
-        so the bus unit and the store buffer are both accepted."""
+        """first and latest are the expected ERR_ADDR and BUS_ERR_ADDR.
+        first is None for a cleared log, and latest is None where
+        BUS_ERR_ADDR is not checked, although the Interface (section 7.6)
+        keeps the latest write error there through ERR_CLR and BUSERR_CLR.
+        The Interface gives source unit 6 (bus) for a write error in split
+        mode, and the check accepts the store buffer (4) as well."""
         errors = []
         shown = ", ".join(f"{name} {value:#x}" for name, value in values.items() if name != "irq")
         self.env.logger.info(f"{when}: {shown}, irq_o[3] {values['irq']}")
@@ -456,8 +458,9 @@ class EscalationHold(SplitIdleTest):
         if info & 0x8000_00FF != ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4:
             errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_ACK_TIMEOUT} and "
                           f"field 0")
-        # STATUS[1:0] is not checked. The specification does not say which
-        # mode it shows once an escalation has ended a lockstep entry.
+        # STATUS[1:0] is not checked. By the Interface (section 7.2) it shows
+        # mode 1, because the invalidate comes after step 2 of the entry and
+        # an escalation leaves the mode as it stands.
         status = values["STATUS"]
         running = STATUS_RUNNING if released else 0
         if status & (STATUS_ESCALATED | STATUS_MODE_BUSY | STATUS_RUNNING) != \

@@ -137,9 +137,8 @@ class ErrorTest(LockstepTest):
             errors.append(f"BUS_ERR_ADDR {bus_addr:#x}, expected the AWADDR {awaddr:#x}")
         if not first_error:
             return errors
-        # The specification names no source unit for a write error. The bus
-        # unit takes the response and the store buffer issued the write, so
-        # either index is accepted in lockstep.
+        # The Interface (section 7.6) gives source unit 4 (store buffer) for a
+        # write error in lockstep. The check below accepts 6 (bus) as well.
         info = values["ERR_INFO"]
         want = ERR_INFO_VALID | ERR_BUS_WRITE | FLD_NONE << 4
         if info & 0x8000_00FF != want or info >> 12 & 0xF not in (ERR_SRC_BUS, SRC_STORE_BUFFER):

@@ -247,15 +247,17 @@ class ChangeEscalation(KunTest):
                           f"RUNNING set and MODE_BUSY clear")
 
         # A switch takes effect only at a boundary, and idle cores give none.
-        # After an entry or exit the specification names no mode, so STATUS[1:0]
-        # is only logged.
+        # After an entry or exit STATUS[1:0] is only logged. The Interface
+        # (section 7.2) gives the new mode from the end of step 2 of an entry
+        # and the old mode through an exit, and an escalation leaves it as it
+        # stands.
         mode = status & STATUS_MODE
         if self.change in SWITCHES and mode != self.old:
             errors.append(f"STATUS[1:0] {mode} after the escalation of a pending switch from "
                           f"mode {self.old} to {self.new} with no boundary, expected {self.old}")
         elif self.change not in SWITCHES:
             self.env.logger.info(f"STATUS[1:0] {mode} after the escalation of the change from "
-                                 f"mode {self.old} to {self.new} (not specified)")
+                                 f"mode {self.old} to {self.new} (not checked)")
 
         # Error log: the first error
         info = values["ERR_INFO"]
