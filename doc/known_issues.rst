@@ -699,7 +699,11 @@ been run or not been met, and what the tests cannot observe.
        ``release_with_late_acknowledge``, at skews 1 to 4, do.
    * - verible-verilog-lint
      - Not run in CI. Its default naming rule rejects the upper-case constant
-       names of the house style.
+       names of the house style. It also reports six lines over 100
+       characters (``kun_compare``, ``kun_policy``, ``kun_sig_engine``,
+       ``kun_store_buffer``) and blocking assignments in an ``always_ff`` at
+       three lines of ``kun_checkpoint``, which are loop-local temporaries of
+       the store-count subtraction.
    * - Per-landing CI time
      - Above the ten-minute aim, within the half-hour aim. The last
        ``.ci/run`` of the final RTL, from a fresh clone with an empty
