@@ -168,6 +168,7 @@ class RegModel:
         self.mode_busy = False
         self.bus_err = False
         self.bus_err_addr = 0
+        self.bus_err_epoch = 0
         self.err_info = 0
         self.err_addr = 0
         self.err_count = 0
@@ -194,6 +195,10 @@ class RegModel:
             return self.status(), False
         if reg.name == "BUS_ERR_ADDR_LO":
             return self.bus_err_addr & 0xFFFF_FFFF, False
+        if reg.name == "BUS_ERR_ADDR_HI":
+            if self.bus_err_epoch is None:
+                return None, False
+            return (self.bus_err_addr >> 32) & 0xFF | self.bus_err_epoch << 8, False
         if reg.name == "ERR_INFO":
             return self.err_info, False
         if reg.name == "ERR_ADDR_LO":
@@ -241,6 +246,7 @@ class RegModel:
         """A B response with SLVERR on a store."""
         self.bus_err = True
         self.bus_err_addr = awaddr
+        self.bus_err_epoch = None if lockstep else 0
         if self.err_info & ERR_INFO_VALID == 0:
             self.err_info = ERR_INFO_VALID | ERR_BUS_WRITE | (ERR_SRC_BUS << 12)
             self.err_addr = awaddr

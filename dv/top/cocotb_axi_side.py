@@ -120,8 +120,9 @@ class BusErrorWatch:
 
 
 async def no_bus_error_registers(read):
-    """STATUS, BUS_ERR_ADDR and CNT_ESCALATE after an error that the
-    interface makes the atomic's err flag alone (AXI4 Masters, Atomics)."""
+    """STATUS, BUS_ERR_ADDR, CNT_ESCALATE and the error log after an error
+    that the interface makes the atomic's err flag alone (AXI4 Masters,
+    Atomics)."""
     errors = []
     status = await read("STATUS")
     if status & (STATUS_BUS_ERR | STATUS_ESCALATED):
@@ -133,6 +134,11 @@ async def no_bus_error_registers(read):
     escalations = await read("CNT_ESCALATE")
     if escalations:
         errors.append(f"CNT_ESCALATE {escalations} after an atomic's error")
+    info = await read("ERR_INFO")
+    count = await read("ERR_COUNT")
+    if info or count:
+        errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after an atomic's error, "
+                      f"which is not logged")
     return errors
 
 
@@ -170,10 +176,10 @@ class AtomicErrorSplit(ProgramTest):
     core KUN_CORE's set answered SLVERR or DECERR in split mode. The AMO is
     answered with err and zero data, the failed access is not repeated, a
     failed read is followed by no write, and the error raises neither
-    STATUS.BUS_ERR nor the bus-error interrupt, and writes no BUS_ERR_ADDR
-    (AXI4 Masters, Atomics). Both programs then run to their end against
-    Spike. The AMO chosen stores the value it reads, so memory is Spike's
-    either way."""
+    STATUS.BUS_ERR nor the bus-error interrupt, and writes no BUS_ERR_ADDR,
+    ERR_INFO or ERR_COUNT (AXI4 Masters, Atomics). Both programs then run
+    to their end against Spike. The AMO chosen stores the value it reads,
+    so memory is Spike's either way."""
 
     async def body(self):
         self.resp = env_int("KUN_RESP", RESP_SLVERR)
@@ -195,9 +201,6 @@ class AtomicErrorSplit(ProgramTest):
         self.errors += await no_bus_error_registers(self.env.apb.read_reg)
         if finished:
             self.errors += atomic_error_errors(image, addr, step, self.resp, [core.model], part)
-        info = await self.env.apb.read_reg("ERR_INFO")
-        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error "
-                             f"(not checked)")
 
 
 # -----------------------------------------------------------------------------
@@ -209,9 +212,9 @@ class AtomicErrorSplit(ProgramTest):
 class AtomicErrorLock(CounterexampleTest):
     """The same errors on set 0 in mode KUN_MODE. The leading core gets err
     with zero data and the trailing core the same SKEW cycles later, the
-    fault pair stays 01 and nothing escalates, rolls back or raises the
-    bus-error interrupt, because only a store's write error escalates
-    (AXI4 Masters, Atomics and Error Responses)."""
+    fault pair stays 01 and nothing escalates, rolls back, is logged or
+    raises the bus-error interrupt, because only a store's write error
+    escalates (AXI4 Masters, Atomics and Error Responses)."""
 
     program = "atomics"
     mode = 1
@@ -246,9 +249,6 @@ class AtomicErrorLock(CounterexampleTest):
         errors += atomic_error_errors(image, addr, step, self.resp, [self.lead, self.trail],
                                       part)
         errors += self.image_errors(self.trace, self.env.cores[0].segments, image)
-        info = await self.read("ERR_INFO")
-        self.env.logger.info(f"ERR_INFO {info:#010x} after the atomic's {part} error "
-                             f"(not checked)")
 
 
 # -----------------------------------------------------------------------------

@@ -20,8 +20,8 @@ from dv.tb.env import CLOCK_PERIOD_PS
 from dv.tb.lockstep import (FLD_NONE, RESTORE_DRAIN, RESTORE_HALT, axi_store_beats,
                             compare_stream, in_ranges, plain_stores)
 from dv.tb.policy_ref import INSTRUCTION, PolicyModel, PolicyRegs
-from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS,
-                             FAULT_ESCALATED, STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE)
+from dv.tb.ref_model import (CTRL_ERR_CLR, ERR_BUS_WRITE, ERR_INFO_VALID, FAULT_ESCALATED,
+                             STATUS_BUS_ERR, STATUS_ESCALATED, STATUS_MODE)
 from dv.tb.rollback_corners import resolve
 
 MODE_ROLLBACK = 2
@@ -47,6 +47,7 @@ ERR_UNDO_ECC = 8
 ERR_ACK_TIMEOUT = 11
 SRC_CHECKPOINT = 3
 SRC_STORE_BUFFER = 4
+SRC_SEQUENCER = 7
 
 # Shadow index of integer register x<n> is n - 1
 ENTRY_S0 = 7
@@ -675,13 +676,11 @@ class WriteErrorRollback(Mode2Escalation):
     burst in mode 2: the write error escalates with cause 10, with no
     rollback, and STATUS.BUS_ERR is set. The stores on AXI are the
     program's in order, those of the failed write answered with the error,
-    and memory holds the others. The Interface (section 7.6) gives source
-    unit 4 (store buffer) for a write error in lockstep, and the check
-    accepts the bus (6) as well, as in mode 1."""
+    and memory holds the others."""
 
     default_program = "policy_util"
     cause = ERR_BUS_WRITE
-    source = None
+    source = SRC_STORE_BUFFER
     STORE = 5
 
     async def inject(self):
@@ -693,10 +692,6 @@ class WriteErrorRollback(Mode2Escalation):
         status = values["STATUS"]
         if not status & STATUS_BUS_ERR:
             self.errors.append(f"STATUS {status:#x} without BUS_ERR after a write error")
-        if values["ERR_INFO"] >> 12 & 0xF not in (ERR_SRC_BUS, SRC_STORE_BUFFER):
-            self.errors.append(f"ERR_INFO {values['ERR_INFO']:#010x}: source "
-                               f"{values['ERR_INFO'] >> 12 & 0xF}, expected the store buffer or "
-                               f"the bus")
 
     def store_bound_errors(self):
         if self.failed is None:
@@ -709,14 +704,13 @@ class WriteErrorRollback(Mode2Escalation):
 class AckTimeoutRollback(Mode2Escalation):
     """A record fault in the register-only loop starts a rollback, and the
     trailing core never acknowledges its halt. After ACK_TIMEOUT (100)
-    counted cycles the rollback escalates with cause 11 and the cores get
-    no restore write, pc_load or resume. ERR_CLR in the halt leaves cause
-    11 as the first error. Its source unit, 7 (rollback sequencer) in the
-    Interface (section 7.6), is not checked."""
+    counted cycles the rollback escalates with cause 11 from the rollback
+    sequencer and the cores get no restore write, pc_load or resume.
+    ERR_CLR in the halt leaves cause 11 as the first error."""
 
     default_program = "policy"
     cause = ERR_ACK_TIMEOUT
-    source = None
+    source = SRC_SEQUENCER
     rollbacks = 1
     policy = {"ACK_TIMEOUT": 100}
 

@@ -9,7 +9,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from cocotb_errors import ERR_ACK_TIMEOUT, ESCALATE_SLACK, SRC_STORE_BUFFER, TEST_CYCLES
+from cocotb_errors import (ERR_ACK_TIMEOUT, ERR_INFO_CHECKED, ESCALATE_SLACK, SRC_SEQUENCER,
+                           TEST_CYCLES)
 from cocotb_lockstep import LockProgram, env_int
 from cocotb_startup import SPLIT_PCS, check_fetches, fill_pattern
 from dv.tb import kun_types as kt
@@ -39,7 +40,7 @@ THIRD_ADDR = 0x5A_8765_4320
 FOURTH_ADDR = 0x0F_F000_0008
 
 CTRL_CLEARS = CTRL_ERR_CLR | CTRL_CNT_CLR | CTRL_BUSERR_CLR
-ERR_INFO_NO_SOURCE = 0x8000_0FFF
+ERR_INFO_FIELDS = 0x8000_FFFF
 
 
 def log_test(cls):
@@ -115,7 +116,7 @@ class ErrorLogClears(SplitIdleTest):
         cycles = values["CNT_CYCLES"]
         await self.ctrl(CTRL_ERR_CLR)
         values = await self.log_values()
-        errors += self.log_errors("ERR_CLR", values, first=None, count=0, latest=None,
+        errors += self.log_errors("ERR_CLR", values, first=None, count=0, latest=SECOND_ADDR,
                                   bus_err=1)
         if values["ROLLBACK_LOG"]:
             errors.append(f"ROLLBACK_LOG {values['ROLLBACK_LOG']:#x} after ERR_CLR")
@@ -131,8 +132,8 @@ class ErrorLogClears(SplitIdleTest):
         # BUSERR_CLR leaves the error log
         await self.ctrl(CTRL_BUSERR_CLR)
         values = await self.log_values()
-        errors += self.log_errors("BUSERR_CLR", values, first=THIRD_ADDR, count=1, latest=None,
-                                  bus_err=0)
+        errors += self.log_errors("BUSERR_CLR", values, first=THIRD_ADDR, count=1,
+                                  latest=THIRD_ADDR, bus_err=0)
 
         # Fourth error, from core 1: BUS_ERR and the interrupt rise again
         await self.failing_store(1, FOURTH_ADDR, RESP_SLVERR)
@@ -202,12 +203,8 @@ class ErrorLogClears(SplitIdleTest):
         return values
 
     def log_errors(self, when, values, first, count, latest, bus_err):
-        """first and latest are the expected ERR_ADDR and BUS_ERR_ADDR.
-        first is None for a cleared log, and latest is None where
-        BUS_ERR_ADDR is not checked, although the Interface (section 7.6)
-        keeps the latest write error there through ERR_CLR and BUSERR_CLR.
-        The Interface gives source unit 6 (bus) for a write error in split
-        mode, and the check accepts the store buffer (4) as well."""
+        """first and latest are the expected ERR_ADDR and BUS_ERR_ADDR, and
+        first is None for a cleared log."""
         errors = []
         shown = ", ".join(f"{name} {value:#x}" for name, value in values.items() if name != "irq")
         self.env.logger.info(f"{when}: {shown}, irq_o[3] {values['irq']}")
@@ -218,22 +215,20 @@ class ErrorLogClears(SplitIdleTest):
                 errors.append(f"{when}: ERR_INFO {info:#010x} ERR_ADDR {err_addr:#x}, expected "
                               f"both cleared")
         else:
-            want = ERR_INFO_VALID | ERR_BUS_WRITE | FLD_NONE << 4
-            if info & ERR_INFO_NO_SOURCE != want or info >> 12 & 0xF not in (ERR_SRC_BUS,
-                                                                             SRC_STORE_BUFFER):
+            want = ERR_INFO_VALID | ERR_BUS_WRITE | FLD_NONE << 4 | ERR_SRC_BUS << 12
+            if info & ERR_INFO_FIELDS != want:
                 errors.append(f"{when}: ERR_INFO {info:#010x}, expected VALID, cause "
-                              f"{ERR_BUS_WRITE}, field and epoch 0")
+                              f"{ERR_BUS_WRITE}, field and epoch 0 and source {ERR_SRC_BUS}")
             if err_addr != first:
                 errors.append(f"{when}: ERR_ADDR {err_addr:#x}, expected the first error's "
                               f"AWADDR {first:#x}")
         if values["ERR_COUNT"] != count:
             errors.append(f"{when}: ERR_COUNT {values['ERR_COUNT']}, expected {count}")
-        if latest is not None:
-            bus_addr = values["BUS_ERR_ADDR_LO"] | (values["BUS_ERR_ADDR_HI"] & 0xFF) << 32
-            epoch = values["BUS_ERR_ADDR_HI"] >> 8 & 0xF
-            if bus_addr != latest or epoch:
-                errors.append(f"{when}: BUS_ERR_ADDR {bus_addr:#x} epoch {epoch}, expected the "
-                              f"latest error's AWADDR {latest:#x} and epoch 0")
+        bus_addr = values["BUS_ERR_ADDR_LO"] | (values["BUS_ERR_ADDR_HI"] & 0xFF) << 32
+        epoch = values["BUS_ERR_ADDR_HI"] >> 8 & 0xF
+        if bus_addr != latest or epoch:
+            errors.append(f"{when}: BUS_ERR_ADDR {bus_addr:#x} epoch {epoch}, expected the "
+                          f"latest error's AWADDR {latest:#x} and epoch 0")
         status = values["STATUS"]
         if bool(status & STATUS_BUS_ERR) != bool(bus_err):
             errors.append(f"{when}: STATUS {status:#x}, expected BUS_ERR {bus_err}")
@@ -455,18 +450,20 @@ class EscalationHold(SplitIdleTest):
                               f"ACK_TIMEOUT {ACK_TIMEOUT}")
         values = await self.registers("STATUS", "ERR_INFO", "ERR_COUNT", "CNT_ESCALATE")
         info = values["ERR_INFO"]
-        if info & 0x8000_00FF != ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4:
-            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_ACK_TIMEOUT} and "
-                          f"field 0")
-        # STATUS[1:0] is not checked. By the Interface (section 7.2) it shows
-        # mode 1, because the invalidate comes after step 2 of the entry and
-        # an escalation leaves the mode as it stands.
+        want = ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4 | SRC_SEQUENCER << 12
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_ACK_TIMEOUT}, "
+                          f"field 0 and source {SRC_SEQUENCER}")
+
+        # The invalidate comes after step 2 of the entry, so the new mode is
+        # shown and the escalation leaves it
         status = values["STATUS"]
         running = STATUS_RUNNING if released else 0
-        if status & (STATUS_ESCALATED | STATUS_MODE_BUSY | STATUS_RUNNING) != \
-                STATUS_ESCALATED | running:
-            errors.append(f"STATUS {status:#x} after the escalation, expected ESCALATED, "
-                          f"MODE_BUSY clear and RUNNING {int(released)}")
+        if status & (STATUS_MODE | STATUS_ESCALATED | STATUS_MODE_BUSY | STATUS_RUNNING) != \
+                MODE_DETECT | STATUS_ESCALATED | running:
+            errors.append(f"STATUS {status:#x} after the escalation, expected mode "
+                          f"{MODE_DETECT}, ESCALATED, MODE_BUSY clear and RUNNING "
+                          f"{int(released)}")
         if values["CNT_ESCALATE"] != 1:
             errors.append(f"CNT_ESCALATE {values['CNT_ESCALATE']}, expected 1")
         self.env.logger.info(f"after the escalation STATUS {status:#x} ERR_INFO {info:#010x} "

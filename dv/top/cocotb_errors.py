@@ -35,6 +35,7 @@ ERR_INFO_CHECKED = 0x8000_F0FF
 ERR_ACK_TIMEOUT = 11
 ERR_FETCH_DEVICE = 13
 SRC_STORE_BUFFER = 4
+SRC_SEQUENCER = 7
 RESP_NAMES = {RESP_SLVERR: "SLVERR", RESP_DECERR: "DECERR"}
 
 
@@ -137,14 +138,12 @@ class ErrorTest(LockstepTest):
             errors.append(f"BUS_ERR_ADDR {bus_addr:#x}, expected the AWADDR {awaddr:#x}")
         if not first_error:
             return errors
-        # The Interface (section 7.6) gives source unit 4 (store buffer) for a
-        # write error in lockstep. The check below accepts 6 (bus) as well.
         info = values["ERR_INFO"]
-        want = ERR_INFO_VALID | ERR_BUS_WRITE | FLD_NONE << 4
-        if info & 0x8000_00FF != want or info >> 12 & 0xF not in (ERR_SRC_BUS, SRC_STORE_BUFFER):
+        want = ERR_INFO_VALID | ERR_BUS_WRITE | FLD_NONE << 4 | SRC_STORE_BUFFER << 12
+        if info & ERR_INFO_CHECKED != want:
             errors.append(f"ERR_INFO {info:#010x}: cause {info & 0xF} field {info >> 4 & 0xF} "
                           f"source {info >> 12 & 0xF}, expected cause {ERR_BUS_WRITE} field 0 "
-                          f"source {SRC_STORE_BUFFER} or {ERR_SRC_BUS}")
+                          f"source {SRC_STORE_BUFFER}")
         if info >> 8 & 0xF != values["BUS_ERR_ADDR_HI"] >> 8 & 0xF:
             errors.append(f"ERR_INFO epoch {info >> 8 & 0xF} differs from the BUS_ERR_ADDR_HI "
                           f"epoch {values['BUS_ERR_ADDR_HI'] >> 8 & 0xF} of the same store")
@@ -1079,10 +1078,10 @@ class DeviceFetch(KunTest):
                   for name in ("ERR_INFO", "ERR_ADDR_LO", "ERR_COUNT", "STATUS",
                                "CNT_ESCALATE", "CNT_MISMATCH")}
         info = values["ERR_INFO"]
-        want = ERR_INFO_VALID | ERR_FETCH_DEVICE | FLD_NONE << 4
-        if info & 0x8000_00FF != want:
-            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_FETCH_DEVICE} and "
-                          f"field 0")
+        want = ERR_INFO_VALID | ERR_FETCH_DEVICE | FLD_NONE << 4 | ERR_SRC_BUS << 12
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_FETCH_DEVICE}, "
+                          f"field 0 and source {ERR_SRC_BUS}")
         if values["STATUS"] & STATUS_ESCALATED or values["CNT_ESCALATE"]:
             errors.append(f"STATUS {values['STATUS']:#x} CNT_ESCALATE {values['CNT_ESCALATE']} "
                           f"after a device fetch, which must not escalate")
@@ -1171,9 +1170,10 @@ class AckTimeout(KunTest):
         values = {name: await apb.read_reg(name)
                   for name in ("ERR_INFO", "STATUS", "CNT_ESCALATE", "ERR_COUNT")}
         info = values["ERR_INFO"]
-        if info & 0x8000_00FF != ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4:
-            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_ACK_TIMEOUT} and "
-                          f"field 0")
+        want = ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4 | SRC_SEQUENCER << 12
+        if info & ERR_INFO_CHECKED != want:
+            errors.append(f"ERR_INFO {info:#010x}, expected VALID, cause {ERR_ACK_TIMEOUT}, "
+                          f"field 0 and source {SRC_SEQUENCER}")
         if not values["STATUS"] & STATUS_ESCALATED or values["CNT_ESCALATE"] != 1:
             errors.append(f"STATUS {values['STATUS']:#x} CNT_ESCALATE {values['CNT_ESCALATE']}, "
                           f"expected ESCALATED and 1")

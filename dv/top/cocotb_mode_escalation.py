@@ -9,7 +9,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from cocotb_errors import ERR_ACK_TIMEOUT, ESCALATE_SLACK, TEST_CYCLES
+from cocotb_errors import ERR_ACK_TIMEOUT, ESCALATE_SLACK, SRC_SEQUENCER, TEST_CYCLES
 from cocotb_lockstep import MismatchTest, env_float, env_int
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import RAM_BASE
@@ -54,6 +54,16 @@ CHANGES = {
 }
 SWITCHES = {"switch_up", "switch_down"}
 WITHOUT_ROLLBACK = {"entry_halt", "entry_inv", "switch_up", "exit"}
+
+# STATUS[1:0] after the escalation. entry_halt stops in step 1 of the entry,
+# entry_inv in step 4.
+STATUS_AT_ESCALATION = {
+    "entry_halt":  MODE_SPLIT,
+    "entry_inv":   MODE_ROLLBACK,
+    "switch_up":   MODE_DETECT,
+    "switch_down": MODE_ROLLBACK,
+    "exit":        MODE_ROLLBACK,
+}
 
 
 def mode_test(cls):
@@ -103,7 +113,7 @@ class ChangeEscalation(KunTest):
     never acknowledges.
 
     After the escalation: fault pair 10, STATUS with ESCALATED and RUNNING
-    set and MODE_BUSY clear, the mode of a switch still the old one,
+    set and MODE_BUSY clear, STATUS[1:0] as it stood at the escalation,
     ERR_INFO with the first error, no restore write, pc_load, inv_req or
     resume on either core, both cores halted without drain, and a MODE
     write that only stores its value. A reset then clears the escalation
@@ -246,18 +256,14 @@ class ChangeEscalation(KunTest):
             errors.append(f"STATUS {status:#x} after the escalation, expected ESCALATED and "
                           f"RUNNING set and MODE_BUSY clear")
 
-        # A switch takes effect only at a boundary, and idle cores give none.
-        # After an entry or exit STATUS[1:0] is only logged. The Interface
-        # (section 7.2) gives the new mode from the end of step 2 of an entry
-        # and the old mode through an exit, and an escalation leaves it as it
-        # stands.
+        # The mode as it stood at the escalation. A switch with idle cores
+        # never reaches its boundary, an entry shows the new mode once step 2
+        # has ended, and an exit shows the old mode until the release.
         mode = status & STATUS_MODE
-        if self.change in SWITCHES and mode != self.old:
-            errors.append(f"STATUS[1:0] {mode} after the escalation of a pending switch from "
-                          f"mode {self.old} to {self.new} with no boundary, expected {self.old}")
-        elif self.change not in SWITCHES:
-            self.env.logger.info(f"STATUS[1:0] {mode} after the escalation of the change from "
-                                 f"mode {self.old} to {self.new} (not checked)")
+        want = STATUS_AT_ESCALATION[self.change]
+        if mode != want:
+            errors.append(f"STATUS[1:0] {mode} after the escalation of the change from mode "
+                          f"{self.old} to {self.new} ({self.change}), expected {want}")
 
         # Error log: the first error
         info = values["ERR_INFO"]
@@ -266,9 +272,9 @@ class ChangeEscalation(KunTest):
             mask = ERR_INFO_CHECKED
             text = f"cause {ERR_REQ_FETCH}, field {FLD_FETCH_VLD} and source {SRC_COMPARE}"
         else:
-            want = ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4
-            mask = 0x8000_00FF
-            text = f"cause {ERR_ACK_TIMEOUT} and field {FLD_NONE}"
+            want = ERR_INFO_VALID | ERR_ACK_TIMEOUT | FLD_NONE << 4 | SRC_SEQUENCER << 12
+            mask = ERR_INFO_CHECKED
+            text = f"cause {ERR_ACK_TIMEOUT}, field {FLD_NONE} and source {SRC_SEQUENCER}"
         if info & mask != want:
             errors.append(f"ERR_INFO {info:#010x}, expected VALID, {text}")
         least = 2 if self.change == "switch_down" else 1

@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dv.tb.env import KunTest, TbConfig, assert_reset, run_seed
 from dv.tb.ref_model import (ERR_BUS_WRITE, ERR_INFO_VALID, ERR_SRC_BUS, FAULT_HEALTHY,
-                             IRQ_BUS_ERR_BIT, STATUS_BUS_ERR)
+                             IRQ_BUS_ERR_BIT, REG_BY_NAME, STATUS_BUS_ERR)
 
 from cocotb_reset import release_reset_checked, reset_violations
 from cocotb_targets import SplitBanks
@@ -141,7 +141,6 @@ class WriteErrorTest(ProgramTest):
             self.errors.append(f"fault_o {dut.fault_o.value} in split mode after a write error")
 
     async def apb_write(self, name, value):
-        from dv.tb.ref_model import REG_BY_NAME
         await self.env.apb.write_reg(name, value)
         self.env.regs.write(REG_BY_NAME[name].offset, value)
 
@@ -152,10 +151,13 @@ class WriteErrorTest(ProgramTest):
         status = await apb.read_reg("STATUS")
         if not status & STATUS_BUS_ERR:
             self.errors.append(f"STATUS.BUS_ERR clear after a write error ({status:#x})")
-        low = await apb.read_reg("BUS_ERR_ADDR_LO")
-        high = await apb.read_reg("BUS_ERR_ADDR_HI")
-        if low != awaddr & 0xFFFF_FFFF or high != (awaddr >> 32) & 0xFF:
-            self.errors.append(f"BUS_ERR_ADDR {high:#x}_{low:08x}, expected {awaddr:#x} epoch 0")
+        for name in ("BUS_ERR_ADDR_LO", "BUS_ERR_ADDR_HI"):
+            value = await apb.read_reg(name)
+            want, _ = self.env.regs.read(REG_BY_NAME[name].offset)
+            if value != want:
+                shown = "no value" if want is None else f"{want:#x}"
+                self.errors.append(f"{name} {value:#x}, the register model gives {shown} for "
+                                   f"the write error at {awaddr:#x}")
         info = await apb.read_reg("ERR_INFO")
         want = ERR_INFO_VALID | ERR_BUS_WRITE | (ERR_SRC_BUS << 12)
         if info != want:

@@ -11,8 +11,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from cocotb_counterexamples import (EVENT_CYCLES, RUN_CYCLES, SLOW_LATENCY, CounterexampleTest,
                                     device_loads, store_beats)
-from cocotb_errors import (AXI_READY_OUTPUTS, READY_OUTPUTS, RESET_REGISTERS, InterruptAtBoundary,
-                           IrqWatch)
+from cocotb_errors import (AXI_READY_OUTPUTS, ERR_INFO_CHECKED, READY_OUTPUTS, RESET_REGISTERS,
+                           SRC_SEQUENCER, InterruptAtBoundary, IrqWatch)
 from cocotb_lockstep import IDLE_CYCLES, drop_abandoned_responses, env_int
 from cocotb_reset import release_reset_checked, reset_violations
 from dv.tb import kun_types as kt
@@ -695,8 +695,9 @@ class RetryLimit(CornerTest):
     found with the retry counter at RETRY_LIMIT (KUN_RETRY) escalates after
     exactly RETRY_LIMIT rollbacks, all to one step (Rollback). The log is
     cleared in each rollback halt, so ERR_INFO then holds the last mismatch
-    with cause 12 in place of its own and its own field, and ERR_COUNT
-    counts it and the sequencer's second cause 12 report."""
+    with cause 12 and source unit 7 (sequencer) in place of its own and its
+    own field, and ERR_COUNT counts it and the sequencer's second cause 12
+    report."""
 
     program = "device"
 
@@ -734,12 +735,12 @@ class RetryLimit(CornerTest):
             self.errors.append(f"CNT_MISMATCH {values['CNT_MISMATCH']}, expected at least "
                                f"{self.limit + 1}")
         info, count = values["ERR_INFO"], values["ERR_COUNT"]
-        want = ERR_INFO_VALID | ERR_RETRY_LIMIT | FLD_FETCH_VLD << 4
-        if info & 0x8000_00FF != want or count != 2:
+        want = ERR_INFO_VALID | ERR_RETRY_LIMIT | FLD_FETCH_VLD << 4 | SRC_SEQUENCER << 12
+        if info & ERR_INFO_CHECKED != want or count != 2:
             self.errors.append(f"ERR_INFO {info:#010x} ERR_COUNT {count} after the log was "
                                f"cleared in the last rollback halt: expected cause "
-                               f"{ERR_RETRY_LIMIT} with the fetch mismatch's field "
-                               f"{FLD_FETCH_VLD}, and a count of 2")
+                               f"{ERR_RETRY_LIMIT} and source {SRC_SEQUENCER} with the fetch "
+                               f"mismatch's field {FLD_FETCH_VLD}, and a count of 2")
 
     async def clear_at_halts(self):
         """ERR_CLR in every rollback halt, once the fault pair has stayed
