@@ -408,33 +408,19 @@ been run or not been met, and what the tests cannot observe.
        product holds up to eight, one per checkpoint slot, and the start
        table of the store buffer has eight rows. The proof therefore never
        has more than three rows pending and never fills the table.
-   * - Error log and reservation after an atomic's bus error
-     - Not checked. The interface, section 6.3, keeps a read or write error
-       on an atomic out of ERR_INFO and ERR_COUNT, and an LR answered with
-       an error sets no reservation. The AtomicError runs read ERR_INFO 0
-       after the error and only log it, and no test presents an SC after a
-       failed LR.
-   * - Mode shown after an escalation in a mode change
-     - Not checked. The interface, section 7.2, leaves STATUS[1:0] as it
-       stands at an escalation, showing the new mode of a lockstep entry
-       from the end of its second step and the old mode of an exit until
-       the release, and section 7.6 names the rollback sequencer (7) as the
-       source of cause 11. The ChangeEscalation runs only log both
-       (verification plan, section 2.16). STATUS[1:0] read 0 when the
-       entry's draining halt timed out, 2 when its invalidate timed out and
-       2 after an exit from mode 2 timed out, and the source read 7, as the
-       interface gives.
+   * - Reservation after an LR answered with an error
+     - Not checked. The interface, section 6.3, has an LR answered with an
+       error set no reservation, and no test presents an SC after a failed
+       LR.
    * - Register behaviour the error log tests leave open
-     - Not checked. The interface, section 7.6, keeps BUS_ERR_ADDR through
-       ERR_CLR and BUSERR_CLR and names the bus (6) as the source of a
-       split-mode write error, but the ErrorLogClears runs of
-       ``dv/top/test_error_log.py`` accept BUS_ERR_ADDR cleared or kept and
-       any source. ERR_CLR was seen to leave BUS_ERR_ADDR, and the source
-       read 6. EscalationHold only logs STATUS[1:0], which reads 1 after an
-       escalation that ends a START in mode 1 at its invalidate, as section
-       7.2 gives. No test saturates ERR_COUNT or wraps an event counter,
+     - Not checked. No test saturates ERR_COUNT or wraps an event counter,
        times ERR_CLR against the rule of section 9.4, or writes BUSERR_CLR
        in the cycle of a new write error.
+   * - Mode bits in the acknowledge time-out runs
+     - Not checked. The AckTimeout runs of ``dv/top/test_errors.py`` do not
+       read STATUS[1:0], which the interface, section 7.2, leaves at 0 in
+       split mode and 1 in mode 1, and the later check of EscalationHold
+       that STATUS holds leaves out the mode bits.
    * - Escalation sources during a mode change
      - Reached in part. The ChangeEscalation runs raise the escalation with
        an acknowledge time-out or a fetch mismatch only, with no write or

@@ -548,7 +548,8 @@ section 2.12 lists the others. The table lists them by feature.
    * - Registers after an escalation
      - EscalationHold: core 1 withholds the invalidate acknowledge of a
        lockstep entry at START or on a change from split mode, so the
-       block escalates with cause 11. MODE_BUSY falls, RUNNING shows
+       block escalates with cause 11 and source 7, STATUS[1:0] shows mode 1,
+       MODE_BUSY falls, RUNNING shows
        whether the cores had been released, MODE and SKEW writes only
        store their value, START is ignored, ERR_CLR and CNT_CLR leave
        ESCALATED and the fault pair, and a reset clears the escalation.
@@ -1316,12 +1317,13 @@ two strobe copies of one byte, because the interface gives no outcome for it.
      - Escalation with cause 7, no rollback
    * - WriteErrorRollback
      - SLVERR on the write of the fifth store of a burst
-     - Escalation with cause 10, no rollback, STATUS.BUS_ERR, the stores of
-       the failed write left out of memory
+     - Escalation with cause 10 and source 4, no rollback, STATUS.BUS_ERR,
+       the stores of the failed write left out of memory
    * - AckTimeoutRollback
      - The trailing core never acknowledges a rollback's halt, ACK_TIMEOUT
        100, ERR_CLR in the halt
-     - Escalation with cause 11, no restore write, ``pc_load`` or resume
+     - Escalation with cause 11 and source 7, no restore write,
+       ``pc_load`` or resume
    * - DeviceStoreAlone, DeviceStoreBehindBurst
      - Two bits of the first written byte lane of a device store's entry as
        the entry is written, the store alone or behind a burst whose write
@@ -1922,7 +1924,7 @@ named in the test file.
        1, and DECERR on its exclusive read on core 0, in split mode
      - ``err`` on the AMO, one read and one write for a write error, one
        read and no write for a read error. No STATUS.BUS_ERR, BUS_ERR_ADDR
-       or bus-error interrupt, fault pair 01
+       or bus-error interrupt, ERR_INFO and ERR_COUNT 0, fault pair 01
    * - AtomicErrorLock
      - SLVERR on the write in mode 1, DECERR on the write in mode 2, and
        SLVERR on the read in mode 1
@@ -1994,12 +1996,12 @@ ACK_TIMEOUT 64.
      - Split mode, then MODE 2, with one core never acknowledging the
        draining halt
      - Fault pair 10 within 4 cycles of ACK_TIMEOUT after that core's own
-       halt_req, cause 11 and field 0 in ERR_INFO, no restore write,
-       ``pc_load`` or ``inv_req`` after the MODE write
+       halt_req, cause 11, field 0 and source 7 in ERR_INFO, STATUS[1:0]
+       0, no restore write, ``pc_load`` or ``inv_req`` after the MODE write
    * - ChangeEscalation, entry_inv
      - The same change with one core never answering ``inv_req``
-     - The same, timed from ``inv_req``, and no restore event after the
-       escalation
+     - The same, timed from ``inv_req``, with STATUS[1:0] 2 and no restore
+       event after the escalation
    * - ChangeEscalation, switch_up
      - Mode 1 from START, MODE 2 pending (MODE_BUSY read set), then a fetch
        of the leading core alone
@@ -2015,8 +2017,8 @@ ACK_TIMEOUT 64.
    * - ChangeEscalation, exit
      - Mode 2 from START, then MODE 0, with one core never acknowledging
        the draining halt
-     - As entry_halt, with the skew rule on the halt lines checked through
-       the escalation
+     - As entry_halt with STATUS[1:0] 2, and the skew rule on the halt
+       lines checked through the escalation
    * - SwitchBoundaryEscalation
      - The ``stores`` program in mode 1. After the first verified epoch
        MODE is set to 2 and the trailing core presents a spurious fetch as
@@ -2037,15 +2039,8 @@ at 01, and a START in mode 2 gives each core one ``pc_load`` with LOCK_PC,
 one ``inv_req`` and the register writes, and resumes core 1 SKEW cycles
 after core 0.
 
-The interface, section 7.2, has STATUS[1:0] show the new mode of an entry
-from the end of its second step and the old mode of an exit until the
-release, and an escalation leaves it as it stands. The runs log STATUS[1:0]
-after an entry or an exit ended by an escalation and do not check it. It
-read 0 when the entry's draining halt was not acknowledged, and 2 when the
-entry's invalidate or the exit's draining halt was not, as that rule gives.
-The 12 runs were last made
-one at a time on the default build, by pytest on
-``dv/top/test_mode_escalation.py`` alone, and every one passed. In both
+The 10 ChangeEscalation runs were last made two at a time on the default build, by pytest
+on ``dv/top/test_mode_escalation.py`` alone, and every one passed. In both
 switch_down runs the escalation came at the last cycle that the 4-cycle
 allowance accepts, 68 cycles after the halt not counting the read.
 
