@@ -699,8 +699,8 @@ cleared with it.
    * - Access on the bus
      - Runs to its end. ``idle_o`` is low until the result arrives, which is
        kept by the rule of section 8.1 and given to no core.
-   * - Access taken by the bus whose read was not on AR by the detection
-       cycle
+   * - Access taken by the bus whose read, or for an SC whose write
+       address, had not entered its AR or AW slice by the detection cycle
      - Dropped by the bus, which pulses ``chk_drop_i`` in place of a result
        in the first stopped cycle. The unit goes idle, keeps no entry and
        issues the access again when it is re-executed.
@@ -910,11 +910,14 @@ in the skid entry of its AR slice, answering it on ``ld_rsp_o`` with an
 error and zero data, which reaches no core, in the first cycle without a
 load beat. An AR already presented stays valid until it is accepted. The
 atomic engine drops a device load, AMO or LR whose first read has not
-entered the AR slice, and pulses ``chk_drop_o`` in the next cycle in place
-of a response. Such a read enters the slice only while the slice is empty,
-so it is on AR in the next cycle and never waits in the skid entry. A read
-that entered the slice before the stop runs to its end with its write and
-any repeated read, and an SC runs as taken. The read stop also clears the
+entered the AR slice, and an SC whose write address has not entered the AW
+slice, and pulses ``chk_drop_o`` in the next cycle in place of a response.
+The read and write halves withhold that read or address while the stop is
+set. Such a read enters the slice only while the slice is empty, so it is on
+AR in the next cycle and never waits in the skid entry. A read that entered
+the slice before the stop runs to its end with its write and any repeated
+read. An SC whose address entered the slice runs to its response, which io
+keeps for replay when the write went through. The read stop also clears the
 reservation of set 0. The outstanding counts and idle flags count a
 dropped load until its answer and leave out every other dropped read.
 

@@ -40,6 +40,7 @@ module kun_bus_atomic
     output kun_size_e                                      aw_size_o,
     output logic                                           aw_lock_o,
     output logic                                           aw_device_o,
+    output logic                                           aw_first_o,
     output logic                                           w_valid_o,
     input  logic                                           w_ready_i,
     output logic         [    AXI_DATA_W-1:0]              w_data_o,
@@ -71,7 +72,8 @@ module kun_bus_atomic
   logic                                   device_hit;
   logic                                   word;
 
-  // Read of the current access gone to the AR slice, and a dropped access
+  // Read of the current access gone to the AR slice, and a dropped access.
+  // An SC never reads, so the flag stays clear for it.
   logic                                   read_sent_q;
   logic                                   drop;
   logic                                   drop_q;
@@ -255,13 +257,13 @@ module kun_bus_atomic
   // Read stop
   // ---------------------------------------------------------------------------
 
-  // A stop drops an access whose first read has not gone to the AR slice,
-  // so no device or atomic read starts on AXI after detection. The read
-  // unit withholds that read in the same cycle. A read once sent runs to
-  // its end with its write and any repeated read, and an SC, which has no
-  // read, runs as taken.
+  // A stop drops an access that has sent nothing to AXI: a device load,
+  // AMO or LR whose first read has not gone to the AR slice, or an SC whose
+  // address has not gone to the AW slice. The read and write units withhold
+  // that read or address in the same cycle. An access once sent runs to its
+  // end with its write and any repeated read.
   assign drop = stop_i && !read_sent_q &&
-      (((state_q == AT_DECODE) && (req_q.op != CHK_SC)) || (state_q == AT_READ));
+      ((state_q == AT_DECODE) || (state_q == AT_READ) || (state_q == AT_WRITE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,6 +445,7 @@ module kun_bus_atomic
   assign aw_size_o   = req_q.size;
   assign aw_lock_o   = excl_q;
   assign aw_device_o = device_q;
+  assign aw_first_o  = !read_sent_q;
 
   assign w_valid_o   = (state_q == AT_WDATA);
   assign w_data_o    = wdata_q;
@@ -491,6 +494,12 @@ module kun_bus_atomic
   `KUN_ASSERT(no_first_read_while_stopped, (ar_valid_o && ar_ready_i) |-> !(stop_i && ar_first_o),
               clk_i, rst_ni)
 
+  `KUN_ASSERT(no_first_write_while_stopped, (aw_valid_o && aw_ready_i) |-> !(stop_i && aw_first_o),
+              clk_i, rst_ni)
+
+  `KUN_ASSERT(only_sc_writes_unread, (aw_valid_o && aw_first_o) |-> (req_q.op == CHK_SC), clk_i,
+              rst_ni)
+
   `KUN_ASSERT(dropped_access_unanswered, drop |=> (state_q == AT_IDLE) && !rsp_o.valid, clk_i,
               rst_ni)
 
@@ -499,6 +508,12 @@ module kun_bus_atomic
   `KUN_COVER(access_dropped_in_decode, drop && (state_q == AT_DECODE), clk_i, rst_ni)
 
   `KUN_COVER(access_dropped_in_read, drop && (state_q == AT_READ), clk_i, rst_ni)
+
+  `KUN_COVER(sc_dropped_in_write, drop && (state_q == AT_WRITE), clk_i, rst_ni)
+
+  `KUN_COVER(sc_written_while_stopped,
+             stop_i && (req_q.op == CHK_SC) && ((state_q == AT_WDATA) || (state_q == AT_BWAIT)),
+             clk_i, rst_ni)
 
   `KUN_COVER(repeated_read_while_stopped, stop_i && (state_q == AT_READ) && read_sent_q, clk_i,
              rst_ni)

@@ -145,6 +145,7 @@ module kun_bus_data
   kun_size_e                       at_aw_size;
   logic                            at_aw_lock;
   logic                            at_aw_device;
+  logic                            at_aw_first;
   logic                            at_w_valid;
   logic                            at_w_ready;
   logic           [AXI_DATA_W-1:0] at_w_data;
@@ -272,6 +273,7 @@ module kun_bus_data
       .aw_size_o       (at_aw_size),
       .aw_lock_o       (at_aw_lock),
       .aw_device_o     (at_aw_device),
+      .aw_first_o      (at_aw_first),
       .w_valid_o       (at_w_valid),
       .w_ready_i       (at_w_ready),
       .w_data_o        (at_w_data),
@@ -365,6 +367,7 @@ module kun_bus_data
       .rst_ni          (rst_ni),
       .split_i         (split_i),
       .lock_i          (lock_i),
+      .stop_i          (read_stop_i),
       .sp_st_valid_i   (sp_st_valid),
       .sp_st_ready_o   (sp_st_ready),
       .sp_st_burst_i   (sp_st_burst),
@@ -386,6 +389,7 @@ module kun_bus_data
       .at_aw_size_i    (at_aw_size),
       .at_aw_lock_i    (at_aw_lock),
       .at_aw_device_i  (at_aw_device),
+      .at_aw_first_i   (at_aw_first),
       .at_w_valid_i    (at_w_valid),
       .at_w_ready_o    (at_w_ready),
       .at_w_data_i     (at_w_data),

@@ -13,6 +13,7 @@ module kun_bus_write
     input  logic                            rst_ni,
     input  logic                            split_i,
     input  logic                            lock_i,
+    input  logic                            stop_i,
     // Split-mode stores
     input  logic                            sp_st_valid_i,
     output logic                            sp_st_ready_o,
@@ -37,6 +38,7 @@ module kun_bus_write
     input  kun_size_e                       at_aw_size_i,
     input  logic                            at_aw_lock_i,
     input  logic                            at_aw_device_i,
+    input  logic                            at_aw_first_i,
     input  logic                            at_w_valid_i,
     output logic                            at_w_ready_o,
     input  logic           [AXI_DATA_W-1:0] at_w_data_i,
@@ -198,9 +200,12 @@ module kun_bus_write
 
   // The engine's address waits until every plain burst already addressed has
   // sent its data, so its single beat is next on W. Plain addresses are held
-  // back while the engine waits, so it cannot be starved.
+  // back while the engine waits, so it cannot be starved. The address of an
+  // SC is withheld while the reads stop, and the engine drops the SC in that
+  // cycle.
   assign wt_full = wt_count == OUT_CNT_W'(AXI_OUTSTANDING);
-  assign at_aw_ready_o = aw_in_ready && (w_credit_q == '0) && !wt_full;
+  assign at_aw_ready_o = aw_in_ready && (w_credit_q == '0) && !wt_full &&
+      !(stop_i && at_aw_first_i);
   assign wt_aw_ready = aw_in_ready && !at_aw_valid_i;
   assign aw_in_valid = at_aw_valid_i ? at_aw_ready_o : (wt_aw_valid && aw_in_ready);
 
@@ -439,6 +444,9 @@ module kun_bus_write
 
   `KUN_ASSERT(beat_queue_bounded, beat_queue_full |-> (32'(beat_queue_count) == BEAT_QUEUE_DEPTH),
               clk_i, rst_ni)
+
+  `KUN_ASSERT(no_first_atomic_write_while_stopped,
+              (stop_i && at_aw_first_i) |-> !(at_aw_valid_i && aw_in_valid), clk_i, rst_ni)
 
   `KUN_COVER(atomic_write_behind_plain, at_aw_valid_i && (w_credit_q != '0), clk_i, rst_ni)
 

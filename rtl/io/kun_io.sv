@@ -251,8 +251,8 @@ module kun_io
       // The drain point is dropped with its compare verdict and presented
       // again by the re-executed instruction. An access on the bus is
       // waited for, and its result goes to no core. The bus drops an access
-      // whose read had not started by the detection cycle, and that access
-      // leaves no replay entry.
+      // that had sent no read, or for an SC no write address, by the
+      // detection cycle, and that access leaves no replay entry.
       cmp_seen_d  = 1'b0;
       rsp_d.valid = 1'b0;
       if ((state_q != IO_ACCESS) || result || chk_drop_i) begin

@@ -14,7 +14,7 @@ from bus_env import (AXI_OUTSTANDING, BusEnv, FetchDriver, LockDriver, SplitDriv
 from bus_types import (AMO_ALL, CHK_AMO, CHK_DEV_LOAD, CHK_LR, CHK_REQ, CHK_RSP, CHK_SC, FRSP,
                        DOP_AMO, DOP_FENCE, DOP_FENCE_I, DOP_LOAD, DOP_LR,
                        DOP_SC, DOP_STORE, FREQ, LD_REQ, LD_RSP, MODE_DETECT, MODE_ROLLBACK,
-                       MODE_SPLIT, RESP_DECERR, RESP_SLVERR)
+                       MODE_SPLIT, RESP_DECERR, RESP_SLVERR, WR_BEAT, WR_BURST)
 
 # -----------------------------------------------------------------------------
 # Address map of the tests
@@ -1279,6 +1279,8 @@ async def checked_at_stop(env, chk, offset, hold, block_ar=False, excl_fail=0):
             samples.append({"rel": rel,
                             "arvalid": int(dut.m0d_axi_arvalid.value),
                             "arid": int(dut.m0d_axi_arid.value),
+                            "awvalid": int(dut.m0d_axi_awvalid.value),
+                            "awid": int(dut.m0d_axi_awid.value),
                             "stop": int(dut.read_stop_i.value),
                             "drop": int(dut.chk_drop_o.value),
                             "rsp": CHK_RSP.unpack(dut.chk_rsp_o.value),
@@ -1360,4 +1362,113 @@ async def read_stop_drops_unread_checked_access(dut):
                                  int(dut.wr_idle_o.value) == 3, 400, "bus idle")
             await ClockCycles(dut.clk_i, 3)
     compare_memory(env, [(LOCK_CHK_BASE + 0x400, 128)])
+    finish(env)
+
+
+async def plain_burst_without_data(env, addr):
+    """Hands a one-beat lockstep burst to set 0 and holds back its beat, so
+    its address goes ahead and an atomic address waits behind its data."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk_i)
+        dut.wr_burst_i.value = WR_BURST.pack(addr=addr, beats_m1=0, size=3, device=0, epoch=0)
+        dut.wr_burst_valid_i.value = 1
+        await ReadOnly()
+        if int(dut.wr_burst_ready_o.value):
+            break
+    await FallingEdge(dut.clk_i)
+    dut.wr_burst_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+
+
+async def beat_after_stop(env, data):
+    """Sends the held beat once read_stop_i has risen and fallen again."""
+    dut = env.dut
+    seen = False
+    while True:
+        await RisingEdge(dut.clk_i)
+        if int(dut.read_stop_i.value):
+            seen = True
+        elif seen:
+            break
+    while True:
+        await FallingEdge(dut.clk_i)
+        dut.wr_beat_i.value = WR_BEAT.pack(data=data, strb=0xFF, last=1)
+        dut.wr_beat_valid_i.value = 1
+        await ReadOnly()
+        if int(dut.wr_beat_ready_o.value):
+            break
+    await FallingEdge(dut.clk_i)
+    dut.wr_beat_valid_i.value = 0
+
+
+@cocotb.test()
+async def read_stop_drops_unwritten_sc(dut):
+    """An SC handed to set 0 just before detection, with its reservation
+    held, writes on AXI after the detection cycle only when its address had
+    entered the AW slice (Interface, sections 5.7 and 9.2). Taken in cycle
+    h, its address enters the slice in h + 2 at the earliest and is on AW in
+    h + 3. A stop in cycle h + 1 or h + 2, or while the address waits behind
+    the data of a plain burst, drops the SC: no AW, no response, memory
+    unchanged and one chk_drop_o pulse in the cycle after the stop. A stop
+    from h + 3 on lets the write finish, and the SC is answered 0 with wrote
+    set, or 1 with wrote clear when the slave refuses the exclusive write.
+    The stop lasts 30 cycles in mode 2 and one cycle in mode 1."""
+    env = BusEnv(dut, seed=171)
+    env.set_latency((3, 6), (3, 6))
+    await env.start()
+    slave = env.slaves["m0d_axi"]
+    base = LOCK_CHK_BASE + 0x600
+
+    for mode, hold in ((MODE_ROLLBACK, 30), (MODE_DETECT, 1)):
+        dut.mode_i.value = mode
+        await ClockCycles(dut.clk_i, 3)
+        cases = [(offset, False, 0) for offset in (1, 2, 3, 4)]
+        cases += [(6, True, 0), (3, False, 1)]
+        for number, (offset, behind, excl_fail) in enumerate(cases):
+            addr = base + 0x40 * mode + 8 * number
+            data = env.rng.getrandbits(64)
+            name = f"mode {mode} SC stop at h+{offset}, behind a burst {behind}, " \
+                   f"refused {excl_fail}"
+
+            lr = await checked_at_stop(env, {"op": CHK_LR, "addr": addr, "size": 3}, 0, 0)
+            lr_rsps = [s["rsp"] for s in lr if s["rsp"]["valid"]]
+            env.check(len(lr_rsps) == 1 and lr_rsps[0]["data"] == env.ref.read(addr, 8),
+                      f"{name}: LR answered {lr_rsps}")
+            old = env.ref.read(addr, 8)
+
+            if behind:
+                await plain_burst_without_data(env, LOCK_WRITE_BASE + 0x40)
+                env.ref.write(LOCK_WRITE_BASE + 0x40, 8, 0x5A5A)
+                cocotb.start_soon(beat_after_stop(env, 0x5A5A))
+            writes_before = len([w for w in slave.aw_log if w["id"] == 8])
+            sc = {"op": CHK_SC, "addr": addr, "size": 3, "data": data}
+            samples = await checked_at_stop(env, sc, offset, hold, excl_fail=excl_fail)
+            stop = next((s["rel"] for s in samples if s["stop"]), None)
+            first_aw = next((s["rel"] for s in samples if s["awvalid"] and s["awid"] == 8), None)
+            drops = [s["rel"] for s in samples if s["drop"]]
+            rsps = [s["rsp"] for s in samples if s["rsp"]["valid"]]
+            writes = len([w for w in slave.aw_log if w["id"] == 8]) - writes_before
+            env.check(stop == offset, f"{name}: stop at h+{stop}")
+            if offset < 3 or behind:
+                env.check(first_aw is None, f"{name}: atomic AW at h+{first_aw} after the stop")
+                env.check(writes == 0, f"{name}: {writes} atomic writes")
+                env.check(drops == [offset + 1], f"{name}: chk_drop_o at {drops}")
+                env.check(not rsps, f"{name}: answered {rsps}")
+                env.check(env.mem.read(addr, 8) == old, f"{name}: memory changed")
+            else:
+                env.check(first_aw is not None and first_aw <= offset,
+                          f"{name}: atomic AW first at h+{first_aw}")
+                env.check(writes == 1, f"{name}: {writes} atomic writes")
+                env.check(not drops, f"{name}: chk_drop_o at {drops}")
+                env.check(len(rsps) == 1, f"{name}: {len(rsps)} responses")
+                if rsps:
+                    env.check(rsps[0]["data"] == excl_fail and not rsps[0]["err"] and
+                              rsps[0]["wrote"] == 1 - excl_fail, f"{name}: response {rsps[0]}")
+                if not excl_fail:
+                    env.ref.write(addr, 8, data)
+            await env.wait_until(lambda: int(dut.rd_idle_o.value) == 3 and
+                                 int(dut.wr_idle_o.value) == 3, 400, "bus idle")
+            await ClockCycles(dut.clk_i, 3)
+    compare_memory(env, [(base + 0x40, 0x80), (LOCK_WRITE_BASE + 0x40, 8)])
     finish(env)

@@ -812,11 +812,12 @@ async def no_issue_from_detection(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def dropped_access_unanswered(dut):
-    """The bus drops a device load, AMO or LR handed over in the cycles just
-    before detection, because its read had not started. chk_drop_i comes in
-    the first stopped cycle, as the bus registers it. io goes idle at once,
-    answers no core and keeps no result. In mode 2 the re-executed access is
-    issued again after the resume. In mode 1 nothing is issued until reset."""
+    """The bus drops a device load, AMO, LR or SC handed over in the cycles
+    just before detection, because its read, or the SC's write, had not
+    started. chk_drop_i comes in the first stopped cycle, as the bus
+    registers it. io goes idle at once, answers no core and keeps no result.
+    In mode 2 the re-executed access is issued again after the resume. In
+    mode 1 nothing is issued until reset."""
     for mode in (MODE_ROLLBACK, MODE_DETECT):
         bench = Bench(dut, SEED + 30 + mode, mode)
         if mode == MODE_ROLLBACK:
@@ -824,7 +825,7 @@ async def dropped_access_unanswered(dut):
         else:
             await bench.reset()
         await bench.idle(4)
-        for op in (DOP_LOAD, DOP_AMO, DOP_LR):
+        for op in (DOP_LOAD, DOP_AMO, DOP_LR, DOP_SC):
             req = make_req(bench.rng, op)
             if op == DOP_LOAD:
                 req["addr"] = 0x00_1000_0040
