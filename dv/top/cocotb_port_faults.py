@@ -1,6 +1,6 @@
 # =============================================================================
 # cocotb_port_faults.py
-# Registered halt acknowledge, RREADY and drain points at detection
+# Registered halt acknowledge, RREADY, drain points and SCs at detection
 # =============================================================================
 
 import json
@@ -18,9 +18,9 @@ from cocotb_programs import ProgramTest
 from dv.tb import kun_types as kt
 from dv.tb.counterexamples import TransientFault
 from dv.tb.env import CLOCK_PERIOD_PS
-from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, FLD_ADDR, FLD_FETCH_VLD,
-                            RESTORE_HALT, in_ranges)
-from dv.tb.ref_model import ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY
+from dv.tb.lockstep import (ERR_CRC, ERR_REQ_DATA, ERR_REQ_FETCH, FLD_ADDR, FLD_FETCH_ADR,
+                            FLD_FETCH_VLD, RESTORE_HALT, RSP_VALID, in_ranges)
+from dv.tb.ref_model import ERR_INFO_VALID, FAULT_ESCALATED, FAULT_HEALTHY, RESP_EXOKAY
 
 ATOMIC_ID = 0b1000
 LOAD_IDS = 8
@@ -46,6 +46,13 @@ DETECT_DELAY = 5
 # Address bit flipped in the trailing core's copy of a load. It keeps the
 # load naturally aligned and inside RAM.
 ADDR_FLIP = 0x40
+
+# SC at detection: the round whose SC times the path from the LR handshake
+# to AWVALID, the round whose SC meets the fault, and the SC results
+TIMED_ROUND = 1
+FAULT_ROUND = 2
+SC_SUCCESS = 0
+SC_FAILED = 1
 
 
 def port_test(cls):
@@ -536,3 +543,293 @@ class DrainAfterDetection(CounterexampleTest):
         else:
             self.fault.fired_position = None
             await self.rollback_checks(finished)
+
+
+# -----------------------------------------------------------------------------
+# SC at detection
+# -----------------------------------------------------------------------------
+
+
+class ScLog:
+    """Samples the leading core's port, its halt and the write side of the
+    data master of set 0 once per cycle from the end of reset. It keeps the
+    LR and SC handshakes, each SC response with the lock word as memory
+    holds it in that cycle, every new AR and AW presentation and AW
+    handshake of ID 1000, and the B responses of ID 1000."""
+
+    def __init__(self, dut, image, word):
+        self.dut = dut
+        self.image = image
+        self.word = word
+        self.cycle = 0
+        self.rises = []
+        self.falls = []
+        self.lr = []
+        self.sc = []
+        self.responses = []
+        self.ar = []
+        self.aw = []
+        self.aw_taken = []
+        self.b = []
+
+    def start(self):
+        return cocotb.start_soon(self._run())
+
+    def memory_word(self):
+        offset = self.word - self.image.ram_base
+        return int.from_bytes(self.image.ram[offset:offset + 8], "little")
+
+    async def _run(self):
+        dut = self.dut
+        restore = dut.core0_restore_o
+        port = {name: getattr(dut, f"core0_{name}") for name in (
+            "dreq_valid_i", "dreq_ready_o", "dreq_i", "drsp_o")}
+        axi = {name: getattr(dut, f"m0d_axi_{name}") for name in (
+            "arvalid_o", "arready_i", "arid_o", "awvalid_o", "awready_i", "awid_o", "awaddr_o",
+            "awlock_o", "bvalid_i", "bready_o", "bid_i", "bresp_i")}
+        previous_halt = 1
+        held = read_held = False
+        waiting = set()
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                previous_halt = 1
+                continue
+            self.cycle += 1
+            cycle = self.cycle
+
+            # Halt and resume of the leading core
+            halt = int(restore.value) >> RESTORE_HALT & 1
+            if halt and not previous_halt:
+                self.rises.append(cycle)
+                waiting.clear()
+            if previous_halt and not halt:
+                self.falls.append(cycle)
+            previous_halt = halt
+
+            # SC responses, then LR and SC handshakes
+            raw = int(port["drsp_o"].value)
+            if raw >> RSP_VALID & 1:
+                response = kt.DRSP.unpack(raw)
+                if response["id"] in waiting:
+                    waiting.discard(response["id"])
+                    self.responses.append((cycle, response["data"], response["err"],
+                                           self.memory_word()))
+            if int(port["dreq_valid_i"].value) and int(port["dreq_ready_o"].value):
+                request = kt.DREQ.unpack(int(port["dreq_i"].value))
+                if request["op"] == kt.DOP_SC:
+                    self.sc.append(cycle)
+                    waiting.add(request["id"])
+                elif request["op"] == kt.DOP_LR:
+                    self.lr.append(cycle)
+
+            # AR, AW and B of the atomic ID
+            valid = int(axi["arvalid_o"].value) and int(axi["arid_o"].value) == ATOMIC_ID
+            if valid and not read_held:
+                self.ar.append(cycle)
+            read_held = bool(valid and not int(axi["arready_i"].value))
+            valid = int(axi["awvalid_o"].value) and int(axi["awid_o"].value) == ATOMIC_ID
+            accepted = valid and int(axi["awready_i"].value)
+            if valid and not held:
+                self.aw.append((cycle, int(axi["awaddr_o"].value), int(axi["awlock_o"].value)))
+            if accepted:
+                self.aw_taken.append(cycle)
+            held = bool(valid and not accepted)
+            if int(axi["bvalid_i"].value) and int(axi["bready_o"].value) \
+                    and int(axi["bid_i"].value) == ATOMIC_ID:
+                self.b.append((cycle, int(axi["bresp_i"].value)))
+
+
+class AimedFetch(TransientFault):
+    """A fetch fault of one core in the first cycle in which when() holds,
+    whatever its fetch port does then. A fetch the core presents in that
+    cycle has its line address moved by one line, and with no fetch of its
+    own a spurious fetch is presented, so the compare fails on the address
+    or on the valid bit."""
+
+    def __init__(self, model, now, when):
+        super().__init__(model, now)
+
+        def drive(lanes):
+            self._drive(lanes)
+            if self.fired_cycle is not None or not when():
+                return
+            if model.fetch_req is not None:
+                ident, addr = model.fetch_req
+                line = addr & ((1 << kt.PADDR_W) - 1)
+                model.freq_i.value = kt.FREQ.pack({"id": ident, "addr": line ^ kt.LINE_BYTES})
+                self._mark(f"fetch of line {line:#x} id {ident} moved by one line at step "
+                           f"{model.position}")
+                return
+            free = [ident for ident in range(kt.MAX_FETCHES) if ident not in model.fetch_out]
+            if not free:
+                return
+            line = model.trace.pc_at(min(model.position, len(model.trace.steps) - 1)) \
+                & ~(kt.LINE_BYTES - 1)
+            model.freq_valid_i.value = 1
+            model.freq_i.value = kt.FREQ.pack({"id": free[-1], "addr": line})
+            self._mark(f"spurious fetch of line {line:#x} id {free[-1]} at step {model.position}")
+        model._drive = drive
+
+
+@port_test
+class ScAtDetection(CounterexampleTest):
+    """A lock taken four times with LR, SC of 1 and a plain store of 0 to
+    release it, with memory answering after a fixed latency and no
+    backpressure. The SC of the second round times the path from the
+    LR handshake to AWVALID of ID 1000, and at the third a fetch fault of
+    the trailing core is detected KUN_AIM cycles before that SC's
+    AW would have been presented (a negative aim puts the detection after
+    it). The SC's exclusive write may reach AW at most once, and never
+    for the first time between detection and the resume. The re-executed
+    SC must succeed exactly when memory holds the 1 of one successful
+    exclusive write, and the program must end with Spike's memory. In
+    mode 1 the detection escalates, and no AW of the SC may be first
+    presented after the detection cycle. Each run writes what it reached
+    to RESULT_FILE."""
+
+    program = "lock_sc"
+    latency = 6
+    stall = 0.0
+
+    def round_steps(self, symbol):
+        pc = self.env.cores[0].symbols[symbol]
+        return [step.index for step in self.trace.steps if step.pc == pc]
+
+    async def body(self):
+        dut = cocotb.top
+        self.setup()
+        aim = env_int("KUN_AIM", 2)
+        self.lr_steps = self.round_steps("lock_lr")
+        self.sc_steps = self.round_steps("lock_sc")
+        self.word = self.trace.steps[self.sc_steps[0]].access.addr
+        self.log = log = ScLog(dut, self.env.sets[0].image, self.word)
+        log.start()
+
+        # Either result of the faulted SC is allowed, the checks tie it to memory
+        for model in (self.lead, self.trail):
+            model.expected_results[self.sc_steps[FAULT_ROUND]] = None
+        self.target = None
+        self.fault = AimedFetch(self.trail, lambda: log.cycle,
+                                lambda: self.target is not None and log.cycle >= self.target)
+        await self.start_lockstep()
+
+        # Path from the LR handshake to the SC's AWVALID
+        if not await self.until(lambda: len(log.aw) > TIMED_ROUND and len(log.lr) > TIMED_ROUND,
+                                EVENT_CYCLES, f"the SC of round {TIMED_ROUND} on AW"):
+            return
+        path = log.aw[TIMED_ROUND][0] - log.lr[TIMED_ROUND]
+
+        # The fault at the next round
+        if not await self.until(lambda: len(log.lr) > FAULT_ROUND, EVENT_CYCLES,
+                                f"the LR of round {FAULT_ROUND}"):
+            return
+        would = log.lr[FAULT_ROUND] + path
+        self.target = would - aim - DETECT_DELAY
+        if self.mode == 1:
+            if not await self.until(lambda: self.monitor.escalation.cycle is not None,
+                                    EVENT_CYCLES, "the escalation", healthy=False):
+                return
+            await ClockCycles(dut.clk_i, 300)
+            await self.wait_idle()
+            finished = False
+        else:
+            finished = await self.run_to_end()
+        await self.sc_checks(aim, path, would, finished)
+
+    async def sc_checks(self, aim, path, would, finished):
+        log = self.log
+        fired = self.fault.fired_cycle
+        if fired is None:
+            self.errors.append("the fetch fault was never presented")
+            return
+        rise = next((cycle for cycle in log.rises if cycle > fired), None)
+        if rise is None:
+            self.errors.append(f"no halt of the leading core after the fault at cycle {fired}")
+            return
+        detection = rise - 1
+        start = log.lr[FAULT_ROUND]
+        resume = next((cycle for cycle in log.falls if cycle > rise), None) \
+            if self.mode == 2 else None
+        answer = next((entry for entry in log.responses if resume is not None
+                       and entry[0] > resume), None)
+        end = answer[0] if answer is not None else None
+        writes = [entry for entry in log.aw if entry[0] >= start
+                  and (end is None or entry[0] <= end)]
+        late = [entry for entry in writes if entry[0] > detection
+                and (resume is None or entry[0] < resume)]
+        on_aw = [entry for entry in writes if entry[0] <= detection]
+        taken = [cycle for cycle in log.aw_taken if start <= cycle <= detection]
+        restored = [entry["position"] for entry in self.lead.restores
+                    if entry["kind"] == "rollback"]
+        record = {"mode": self.mode, "skew": self.skew, "aim": aim, "path": path,
+                  "fired": fired, "detection": detection, "would_issue": would,
+                  "before": would - detection,
+                  "lead_sc": [cycle - detection for cycle in log.sc if cycle >= start][:3],
+                  "aw": [entry[0] - detection for entry in writes],
+                  "ar": [cycle - detection for cycle in log.ar if cycle >= start][:3],
+                  "aw_taken_by_detection": bool(taken), "resume": resume,
+                  "restored": restored, "lr_step": self.lr_steps[FAULT_ROUND],
+                  "answer": answer[1:] if answer is not None else None,
+                  "fault": self.fault.description}
+        self.env.logger.info(f"SC {record}")
+        write_record(record)
+
+        # AW of the faulted SC
+        if len(writes) > 1:
+            self.errors.append(f"the SC of round {FAULT_ROUND} at {self.word:#x} was presented "
+                               f"on AW {len(writes)} times, at {[entry[0] for entry in writes]}, "
+                               f"detection at {detection}")
+        for cycle, addr, lock in late:
+            self.errors.append(f"AWVALID with ID 1000 (SC at {addr:#x}, AWLOCK {lock}) first "
+                               f"rose at cycle {cycle}, {cycle - detection} cycles after the "
+                               f"detection at {detection}")
+        info = await self.read("ERR_INFO")
+        fields = (FLD_FETCH_VLD, FLD_FETCH_ADR)
+        if info & 0x8000_000F != ERR_INFO_VALID | ERR_REQ_FETCH or info >> 4 & 0xF not in fields:
+            self.errors.append(f"ERR_INFO {info:#010x}, expected a fetch mismatch (cause "
+                               f"{ERR_REQ_FETCH}) on field {FLD_FETCH_VLD} or {FLD_FETCH_ADR}")
+        if self.mode == 1:
+            if self.monitor.fault_values != {FAULT_HEALTHY, FAULT_ESCALATED}:
+                self.errors.append(f"fault_o took {sorted(self.monitor.fault_values)}")
+            return
+
+        # The re-executed SC against memory
+        earlier = [entry for entry in log.aw if entry[0] < start]
+        if len(earlier) != FAULT_ROUND:
+            self.errors.append(f"{len(earlier)} SC writes on AW before round {FAULT_ROUND}, "
+                               f"expected one per round")
+        if answer is None:
+            self.errors.append(f"no response to the SC of round {FAULT_ROUND} after the resume "
+                               f"at {resume}")
+        else:
+            cycle, data, err, held = answer
+            successes = [entry for entry in log.b if start <= entry[0] <= cycle
+                         and entry[1] == RESP_EXOKAY]
+            state = f"AW {'on AXI' if on_aw else 'not on AXI'} by the detection at {detection}"
+            if err or data not in (SC_SUCCESS, SC_FAILED):
+                self.errors.append(f"re-executed SC answered data {data} err {err}")
+            elif data == SC_SUCCESS and (len(successes) != 1 or held != 1):
+                self.errors.append(f"re-executed SC answered success at cycle {cycle} with "
+                                   f"{len(successes)} EXOKAY writes of the round and the lock "
+                                   f"word at {held:#x}, {state}")
+            elif data == SC_FAILED and (successes or held != 0):
+                self.errors.append(f"re-executed SC answered failure at cycle {cycle} with "
+                                   f"{len(successes)} EXOKAY writes of the round and the lock "
+                                   f"word at {held:#x}, {state}")
+            if on_aw and data != SC_SUCCESS:
+                self.errors.append(f"re-executed SC answered {data}, its write was on AXI by "
+                                   f"detection and must be returned from the replay buffer")
+            past_lr = restored and restored[0] > self.lr_steps[FAULT_ROUND]
+            if past_lr and not on_aw and (data != SC_FAILED or writes):
+                self.errors.append(f"re-executed SC answered {data} with AW at "
+                                   f"{[entry[0] for entry in writes]}, but the SC was not on AXI "
+                                   f"by detection and the restore at step {restored[0]} follows "
+                                   f"the LR, so the SC must be abandoned and fail without AXI")
+        if finished:
+            later = [entry for entry in log.aw if end is not None and entry[0] > end]
+            if len(later) != len(self.sc_steps) - FAULT_ROUND - 1:
+                self.errors.append(f"{len(later)} SC writes on AW after round {FAULT_ROUND}, "
+                                   f"expected one per round")
+        self.fault.fired_position = None
+        await self.rollback_checks(finished)

@@ -1,6 +1,6 @@
 # =============================================================================
 # test_port_faults.py
-# Registered halt acknowledge, RREADY and drain points at detection
+# Registered halt acknowledge, RREADY, drain points and SCs at detection
 # =============================================================================
 
 import json
@@ -112,4 +112,72 @@ def test_drain_at_detection(sim_pool, sim, jobs):
                         f"drain point would have been issued, not each of {list(AIMS)}")
     if failures:
         pytest.fail("\n".join(failures + lines), pytrace=False)
+    print("\n".join(lines))
+
+
+# -----------------------------------------------------------------------------
+# SCs at detection
+# -----------------------------------------------------------------------------
+
+# Cycles from detection to the cycle in which the SC's AW would have been
+# presented, per mode, each run aimed at one. At 0 the AW is presented in
+# the detection cycle, and at -1 it was accepted in the cycle before. The
+# leading core presents the SC 18 (skew 1) or 20 (skew 4) cycles before
+# its AW, so the mode 2 sweep starts just ahead of that handshake.
+SC_AIMS = {2: tuple(range(-1, 22)), 1: (0, 1, 2, 3)}
+
+# Runs that fail on a design failure, with the reason (Known Issues, section 2)
+SC_LATE_AW = ("an SC handed to the bus in the two cycles before detection is first presented on "
+              "AW one or two cycles after it (Known Issues, section 2)")
+SC_XFAIL = {f"mode{mode}-skew{skew}-aim{aim}": SC_LATE_AW
+            for mode in (1, 2) for skew in (1, 4) for aim in (1, 2)}
+
+
+def sc_jobs(mode, skew):
+    return [Job(MODULE, "ScAtDetection", seed=110 + 10 * mode + skew, cost=1,
+                env={"KUN_MODE": mode, "KUN_SKEW": skew, "KUN_AIM": aim})
+            for aim in SC_AIMS[mode]]
+
+
+def sc_cases():
+    return [(mode, skew) for mode in (2, 1) for skew in (1, 4)]
+
+
+def sc_params():
+    result = []
+    for mode, skew in sc_cases():
+        for job in sc_jobs(mode, skew):
+            name = f"mode{mode}-skew{skew}-aim{job.env['KUN_AIM']}"
+            marks = [pytest.mark.sim(job)]
+            reason = SC_XFAIL.get(name)
+            if reason:
+                marks.append(pytest.mark.xfail(strict=False, reason=reason))
+            result.append(pytest.param(job, marks=marks, id=name))
+    return result
+
+
+@pytest.mark.parametrize("job", sc_params())
+def test_sc_at_detection(sim, job):
+    sim(job)
+
+
+@pytest.mark.parametrize("mode, skew", [pytest.param(mode, skew, id=f"mode{mode}-skew{skew}")
+                                        for mode, skew in sc_cases()])
+def test_sc_sweep(sim_pool, mode, skew):
+    """Together the runs of a case detect the fault at each cycle of the
+    sweep, whether or not each run passes its own checks."""
+    jobs = sc_jobs(mode, skew)
+    for job in jobs:
+        sim_pool.submit(job)
+    for job in jobs:
+        sim_pool.result(job)
+    records = [drain_record(job) for job in jobs]
+    lines = [f"aim {r['aim']}: detection {r['before']} cycles before the SC's AW would have "
+             f"been presented, AWVALID of ID 1000 at {r['aw']} cycles from detection, "
+             f"re-executed SC answered {r['answer']}" for r in records if r]
+    reached = {r["before"] for r in records if r}
+    if not set(SC_AIMS[mode]) <= reached:
+        pytest.fail("\n".join([f"the runs detected the fault {sorted(reached)} cycles before "
+                               f"the SC's AW would have been presented, not each of "
+                               f"{list(SC_AIMS[mode])}"] + lines), pytrace=False)
     print("\n".join(lines))
