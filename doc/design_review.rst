@@ -806,8 +806,7 @@ README says which RTL each of its figures comes from.
        atomic engine drops an access whose first read has not entered the
        AR slice and reports it to io on ``chk_drop``, and io leaves the
        access with no replay entry. An atomic read enters only an empty AR
-       slice. An SC taken in the two cycles before detection still writes
-       (Known Issues, section 1).
+       slice.
      - ``dv/unit/bus`` read_stop_drops_unread_checked_access, ``dv/unit/io``
        dropped_access_unanswered, ``dv/unit/rollback_seq``
        read_stop_at_escalation and read_stop_at_escalation_in_exit,
@@ -854,3 +853,18 @@ README says which RTL each of its figures comes from.
        ``undo_off_in_split`` holds every bank off in split mode.
      - ``dv/unit/lib`` test_sram (supply against the cycle model, and its
        lead), UndoPowerWatch of the policy tests
+   * - 16
+     - The read stop dropped only an access whose first read had not
+       entered the AR slice. An SC taken by the bus in the two cycles before
+       detection, or waiting behind the data of a plain burst, still put its
+       AW and W on AXI after detection.
+     - Serious
+     - The atomic engine drops every access that has sent nothing to AXI,
+       an SC in decode or waiting for its address included, and the write
+       half withholds the engine's first address while the stop is set. io
+       keeps no entry for the dropped SC. An SC whose address entered the
+       AW slice runs to its response, which io keeps when the write went
+       through. Assertions hold that no first atomic address enters the AW
+       slice while stopped and that only an SC writes without a read.
+     - ``dv/unit/bus`` read_stop_drops_unwritten_sc, ``dv/unit/io``
+       dropped_access_unanswered, top-level ScAtDetection

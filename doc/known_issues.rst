@@ -53,13 +53,15 @@ expect, or from a review finding that is still open.
        by an assertion in simulation only and is not part of the proof.
        A normal store with an uncorrectable written byte is still written
        with every strobe low, which changes no byte.
-   * - SC taken by the bus just before detection
-     - An SC that the bus takes in the two cycles before detection is still
-       written on AXI after it. The read stop drops only an access whose
-       first read has not entered the AR slice, an SC has no read, and any
-       other access taken by the bus runs to its end (Interface, section
-       5.7). Its result goes to no core. In mode 2 memory can therefore keep the write of an SC that
-       the rollback discards, and the re-executed SC finds no reservation.
+   * - SC address in the AW slice at detection
+     - An SC whose write address entered the AW slice of set 0 before the
+       detection cycle is presented on AW after it when an earlier address
+       still waits there with AWREADY low. The write runs to its response.
+       In mode 2 a write that went through is kept in the replay buffer and
+       a refused one leaves memory unchanged (Interface, section 9.2). In
+       mode 1 the write, which had compared equal behind verified epochs,
+       reaches memory. The Interface, section 5.7, gives no rule for when
+       the write of an SC issued before detection may appear on AW.
    * - Atomic read behind a waiting load
      - The read of a device load, AMO or LR enters the AR slice of its data
        master only while the slice is empty, so that it is on AR in the next

@@ -369,7 +369,7 @@ one of them runs in CI. The table lists them.
    * - ``io``
      - Each drain-point kind, random order of the gate conditions, replay hit,
        replay mismatch and release, interrupt delivery and hold, reset, and
-       a device load, AMO and LR dropped by the bus at a read stop, in modes
+       a device load, AMO, LR and SC dropped by the bus at a read stop, in modes
        1 and 2, which is answered to no core and leaves no replay entry
        (dropped_access_unanswered)
      - Exists
@@ -401,7 +401,11 @@ one of them runs in CI. The table lists them.
        (rready_held_at_drop_and_responses), and every bus test watches
        RREADY of all four masters. A device load, AMO or LR handed over
        just before a read stop is dropped unless its read is on AR
-       (read_stop_drops_unread_checked_access). The set runs at
+       (read_stop_drops_unread_checked_access). An SC handed over just
+       before a read stop is dropped unless its write address entered the
+       AW slice, and one whose address entered it is answered with its
+       result, in modes 1 and 2 (read_stop_drops_unwritten_sc). The set
+       runs at
        ``AXI_OUTSTANDING`` of 16 and of 12.
      - Exists
    * - ``control``
@@ -2097,6 +2101,23 @@ The cases are given in the table, each on the seeds named in the test file.
        was on AXI by detection, and in mode 2 the rollback checks. Each
        test of four runs fails unless its runs detect the fault 0, 1, 2 and
        3 cycles before the drain point would have been issued.
+   * - ScAtDetection
+     - ``lock_sc``: a spin lock taken four times (LR, retry while nonzero, SC
+       of 1, retry on failure) around a counter increment and a releasing
+       store. The second SC times the path from the LR handshake to its AW.
+       At the third, a trailing fetch fault is aimed at each cycle from just
+       before the leading core's SC handshake (21 cycles before its AW
+       would be presented) to the cycle after its AW handshake in mode 2,
+       and at 0 to 3 cycles before the AW in mode 1, one run per cycle, at
+       skews 1 and 4. ``test_sc_sweep`` checks that every aimed cycle was
+       reached.
+     - The SC is on AW at most once and never first presented between
+       detection and the resume. A success answer needs exactly one EXOKAY
+       write and the lock word at 1, a failure neither, and an SC whose AW
+       was out by detection is answered success. In mode 2 the program ends
+       with one rollback and Spike's memory, and in mode 1 the block
+       escalates. The core model follows Spike's trace after a failed SC,
+       so the lock loop's retry branch is not executed.
 
 In the runs that detect the fault in the cycle of the issue, the read is on
 AXI by detection and runs to its end, its exclusive write and any repeated
