@@ -126,12 +126,6 @@ def test_drain_at_detection(sim_pool, sim, jobs):
 # its AW, so the mode 2 sweep starts just ahead of that handshake.
 SC_AIMS = {2: tuple(range(-1, 22)), 1: (0, 1, 2, 3)}
 
-# Runs that fail on a design failure, with the reason (Known Issues, section 2)
-SC_LATE_AW = ("an SC handed to the bus in the two cycles before detection is first presented on "
-              "AW one or two cycles after it (Known Issues, section 2)")
-SC_XFAIL = {f"mode{mode}-skew{skew}-aim{aim}": SC_LATE_AW
-            for mode in (1, 2) for skew in (1, 4) for aim in (1, 2)}
-
 
 def sc_jobs(mode, skew):
     return [Job(MODULE, "ScAtDetection", seed=110 + 10 * mode + skew, cost=1,
@@ -148,11 +142,7 @@ def sc_params():
     for mode, skew in sc_cases():
         for job in sc_jobs(mode, skew):
             name = f"mode{mode}-skew{skew}-aim{job.env['KUN_AIM']}"
-            marks = [pytest.mark.sim(job)]
-            reason = SC_XFAIL.get(name)
-            if reason:
-                marks.append(pytest.mark.xfail(strict=False, reason=reason))
-            result.append(pytest.param(job, marks=marks, id=name))
+            result.append(pytest.param(job, marks=[pytest.mark.sim(job)], id=name))
     return result
 
 
