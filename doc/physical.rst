@@ -661,18 +661,32 @@ nothing about the clock, whose skew to the units' registers is not timed
 while the units are laid out apart. The reset figures are those of the
 interrupt synchronizers, reset by the reset synchronizer's register.
 
-``kun_ingress`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``, ``NUM_CORES=2``)
-is on the current RTL, with the output constraint of section 2 for paths from
-checking registers. Hold repair after clock-tree synthesis inserted 809
-buffers, and global routing left +0.2 ps of setup and +18.4 ps of hold over
-both corners. Earlier runs without that constraint stopped 246 ps and 247 ps
-short of setup after global routing on the path from the leading request
-queue's read pointer, a checking register, to ``chk_valid_o``. The first
-pass of detailed routing ended with 6,868 violations at 15 GB, and the run
-was stopped at six tenths of the second pass (5,150 violations) for a CI
-run. A second start of detailed routing from the same global routing
-repeated the first pass with the same count and was stopped at the start of
-the second. The unit has no routed figures.
+``kun_ingress`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``) is on the
+current RTL, with the output constraint of section 2 for paths from checking
+registers. Hold repair after clock-tree synthesis inserted 809 buffers, and
+global routing left +0.2 ps of setup and +18.4 ps of hold over both corners.
+Earlier runs without that constraint stopped 246 ps and 247 ps short of
+setup after global routing on the path from the leading request queue's read
+pointer, a checking register, to ``chk_valid_o``. The first pass of detailed
+routing ends with 9,107 violations and 367 mm of wire, and the router then
+holds about 20 GB. Three runs of detailed routing did not finish. Two, at
+``NUM_CORES=2``, were stopped for other runs, the first at six tenths of the
+second pass with 5,150 violations and the second at the start of that pass.
+The third, at ``NUM_CORES=6``, reached the same point with the same count
+and was ended by the kernel's out-of-memory handler at 20.3 GB when other
+runs started beside it. The unit has no routed figures.
+
+The router's memory follows the routed wire, at about 1 GB plus 45 MB per mm
+in every layout of this flow, and the thread count changes it little. The
+wire of ``kun_ingress`` is that of its 5,791 port bits. They fill the
+edges of the 175 um die at the default spacing of two tracks, they are
+placed against a first placement that has no pins, so the bits of one bus
+are spread over several edges, and the final placement then pulls the logic
+to the edges. The nets between a pin and its port buffer hold 69% of the
+placed wire length. In the runs that were stopped, the second pass had
+removed violations at the rate of the ``kun_policy`` layout, which finished.
+A smaller die with the pins at one-track spacing (``PLACE_PINS_ARGS``) and a
+lower ``PLACE_DENSITY``, which would shorten those nets, has not been run.
 
 ``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) is on the current
 RTL. Its first run stopped in clock-tree synthesis, where hold repair reached
@@ -686,8 +700,10 @@ run builds that deep tree alone from its clock port. The second run took
 inputs. Hold repair then inserted 22 buffers, and global routing left
 +149.3 ps of setup and +20.2 ps of hold, each the worst over both corners,
 with 56,398 cells in 8,273 um^2 (32%). The first pass of detailed routing
-ended with 7,706 violations, and the run was stopped at a tenth of the second
-pass, at 18 GB, so that the whole-design syntheses could run. It gives no
+ended with 10,812 violations at 18.2 GB, and the run was stopped at a tenth
+of the second pass so that the whole-design syntheses could run. Its wire
+lies inside the logic, with 51 mm of the 420 mm of global routing on port
+nets, so the pin placement is not its cause. It gives no
 routed figures.
 
 The layouts below are unfinished. Each row gives the best figures reached.
