@@ -596,6 +596,14 @@ which makes those runs the stricter.
      - +30.2 ps
      - 0
      - +1,601.5 ps, +41.1 ps
+   * - ``kun_ckpt_banks``, ``LAUNCH_LATENCY=350``
+     - 30
+     - 18,000 and 32 macros
+     - 13,208 um^2, 31.0%
+     - +133.5 ps
+     - +31.0 ps
+     - 0
+     - +1,088.9 ps, +136.2 ps
    * - ``kun_compare``, earlier RTL
      - 25
      - 4,483
@@ -651,6 +659,9 @@ time beside syntheses and simulations. The table gives their wall times.
    * - ``kun_dcls_top``, own logic
      - 7 minutes
      - 1.9 GB
+   * - ``kun_ckpt_banks``
+     - 48 minutes, of which 37 in detailed routing and after
+     - 11.9 GB
 
 In ``kun_dcls_top`` the worst setup path runs through the error glue from
 one cut port to another, so it takes both port budgets of section 2. The
@@ -706,6 +717,16 @@ lies inside the logic, with 51 mm of the 420 mm of global routing on port
 nets, so the pin placement is not its cause. It gives no
 routed figures.
 
+``kun_ckpt_banks`` takes ``LAUNCH_LATENCY=350``, as the unit runs on the
+checking clock. Two earlier runs at the default bound reached the buffer
+limit in hold repair at the address pins of the ``fakeram7_128x64`` macros,
+whose clock pins hang on leaf wires of about 312 um with 460.8 ps of
+insertion delay at the fast corner. With the bound, hold repair inserted 562
+buffers, and the worst hold paths run from the write stage to the macros'
+write-enable and data pins, across about 160 ps of skew between the
+register tree and the macro tree. Detailed routing ended with no violation
+after its fifth pass.
+
 The layouts below are unfinished. Each row gives the best figures reached.
 
 .. list-table:: Unfinished layouts
@@ -740,18 +761,6 @@ The layouts below are unfinished. Each row gives the best figures reached.
      - One run: +96.6 ps of setup and +25.6 ps of hold after global
        routing, with 20,410 cells, stopped in the first pass of detailed
        routing. The current RTL adds the banks' supply outputs.
-   * - ``kun_ckpt_banks`` (30)
-     - Earlier RTL
-     - Missed after two runs. Hold repair in clock-tree synthesis reached
-       the buffer limit after 3,553 buffers with -166.9 ps left at an
-       address pin of a ``fakeram7_128x64``. The macro clock pins hang on
-       leaf wires of about 312 um, with an insertion delay of 460.8 ps at
-       the fast corner, against a read address that reaches the macro
-       through one gate after its 150 ps minimum input delay. A second run
-       with hold repair stopped at -200 ps passed clock-tree synthesis and
-       global routing with no setup violation, and its detailed routing was
-       stopped at half of the first pass. The current RTL adds the supply
-       registers of the RAM wrapper.
 
 The layout runs share the machine through a memory guard, a shell loop
 outside the repository that stops named runs when less than about 2 GB is
@@ -1114,8 +1123,8 @@ own logic of ``kun_dcls_top``.
      - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``
      - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
    * - ``kun_ckpt_banks``
-     - Whole, ``CORE_UTILIZATION=30``
-     - Missed after two runs on an earlier RTL, hold repair at the buffer limit in clock-tree synthesis (section 5). Not run on the current RTL
+     - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
+     - Finished on the current RTL, no violation
    * - ``kun_ckpt_restore``
      - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
      - Current RTL: two runs stopped in detailed routing (section 5)
