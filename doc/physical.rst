@@ -727,6 +727,19 @@ write-enable and data pins, across about 160 ps of skew between the
 register tree and the macro tree. Detailed routing ended with no violation
 after its fifth pass.
 
+The fakeram libraries are characterized for input transitions from 9 ps to
+227 ps and give 227 ps only as a library default, which the timer applies to
+macro outputs, so no transition limit is checked at the macro clock,
+address, data or control pins. On the routed ``kun_ckpt_banks`` layout with
+extracted parasitics, three ``fakeram7_128x64`` macros on one clock leaf net
+see a clock transition above that range at the slow corner (up to 295 ps)
+and two at the fast corner (up to 279 ps). Their clock-to-output delay
+(218 ps) and setup and hold times (50 ps) are then taken from tables that are
+flat across the characterized range, so those figures are extrapolated.
+Every other macro pin measured at most 183 ps, and the worst slack of a path
+that starts or ends at a macro is +327.7 ps in setup at the slow corner and
++31.0 ps in hold at the fast corner.
+
 The layouts below are unfinished. Each row gives the best figures reached.
 
 .. list-table:: Unfinished layouts
