@@ -492,10 +492,10 @@ class EscalationHold(SplitIdleTest):
                 errors.append(f"core{core} halt_req {restore['halt_req']} halt_drain "
                               f"{restore['halt_drain']} after the escalation, expected 1 and 0")
         status = await self.read("STATUS")
-        if status & (STATUS_ESCALATED | STATUS_MODE_BUSY | STATUS_RUNNING) != \
-                STATUS_ESCALATED | running:
+        if status & (STATUS_MODE | STATUS_ESCALATED | STATUS_MODE_BUSY | STATUS_RUNNING) != \
+                MODE_DETECT | STATUS_ESCALATED | running:
             errors.append(f"STATUS {status:#x} after MODE, SKEW and START writes following the "
-                          f"escalation, expected it unchanged")
+                          f"escalation, expected it unchanged with mode {MODE_DETECT}")
 
         # ERR_CLR and CNT_CLR leave the escalation
         await apb.write_reg("CTRL", CTRL_ERR_CLR)

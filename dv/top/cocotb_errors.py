@@ -1111,8 +1111,9 @@ class AckTimeout(KunTest):
     """Core 1 never acknowledges the draining halt of a mode change, the
     entry to mode 1 from split mode (KUN_MODE=0) or the exit from mode 1
     (KUN_MODE=1), with no AXI traffic. ACK_TIMEOUT cycles after its
-    halt_req rose the block escalates with cause 11, clears halt_drain and
-    holds both cores halted with no restore write, pc_load or inv_req."""
+    halt_req rose the block escalates with cause 11, clears halt_drain,
+    holds both cores halted with no restore write, pc_load or inv_req, and
+    leaves STATUS[1:0] at the start mode."""
 
     def make_config(self):
         return TbConfig(seed=run_seed(), stall=0.3, latency=40)
@@ -1177,6 +1178,13 @@ class AckTimeout(KunTest):
         if not values["STATUS"] & STATUS_ESCALATED or values["CNT_ESCALATE"] != 1:
             errors.append(f"STATUS {values['STATUS']:#x} CNT_ESCALATE {values['CNT_ESCALATE']}, "
                           f"expected ESCALATED and 1")
+
+        # The entry stops in step 1, before the new mode is shown, and an
+        # exit shows the old mode until the release, so both keep the start mode
+        if values["STATUS"] & STATUS_MODE != start_mode:
+            errors.append(f"STATUS {values['STATUS']:#x} after the escalation, expected mode "
+                          f"{start_mode}, which the escalation leaves as it stands")
+
         for index, core in enumerate(cores):
             restore = kt.RESTORE.unpack(int(getattr(dut, f"core{index}_restore_o").value))
             if not restore["halt_req"] or restore["halt_drain"]:
@@ -1193,7 +1201,8 @@ class AckTimeout(KunTest):
         if int(dut.fault_o.value) != FAULT_ESCALATED:
             errors.append(f"fault_o {dut.fault_o.value} at the end, expected 10")
         errors += monitor.escalation.halt_drops + monitor.errors[:8] + monitor.skew_summary()
-        self.env.logger.info(f"ERR_INFO {info:#010x} ERR_COUNT {values['ERR_COUNT']}")
+        self.env.logger.info(f"STATUS {values['STATUS']:#x} ERR_INFO {info:#010x} "
+                             f"ERR_COUNT {values['ERR_COUNT']}")
 
 
 # -----------------------------------------------------------------------------
