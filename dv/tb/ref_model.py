@@ -18,6 +18,7 @@ FAULT_HEALTHY = 0b01
 FAULT_ESCALATED = 0b10
 
 ERR_BUS_WRITE = 10
+ERR_SRC_STORE_BUFFER = 4
 ERR_SRC_BUS = 6
 
 IRQ_BUS_ERR_BIT = 3
@@ -170,6 +171,7 @@ class RegModel:
         self.bus_err_addr = 0
         self.bus_err_epoch = 0
         self.err_info = 0
+        self.err_epoch = 0
         self.err_addr = 0
         self.err_count = 0
 
@@ -200,6 +202,8 @@ class RegModel:
                 return None, False
             return (self.bus_err_addr >> 32) & 0xFF | self.bus_err_epoch << 8, False
         if reg.name == "ERR_INFO":
+            if self.err_epoch is None:
+                return None, False
             return self.err_info, False
         if reg.name == "ERR_ADDR_LO":
             return self.err_addr & 0xFFFF_FFFF, False
@@ -238,17 +242,21 @@ class RegModel:
             self.started = True
             self.mode = self.values["MODE"]
         if bits & CTRL_ERR_CLR:
-            self.err_info = self.err_addr = self.err_count = 0
+            self.err_info = self.err_epoch = self.err_addr = self.err_count = 0
         if bits & CTRL_BUSERR_CLR:
             self.bus_err = False
 
     def write_error(self, awaddr, lockstep=False):
-        """A B response with SLVERR on a store."""
+        """A B response with SLVERR on a store. In lockstep the store
+        buffer logs it, and the model does not know the store's epoch, so
+        ERR_INFO and BUS_ERR_ADDR_HI read as unknown."""
         self.bus_err = True
         self.bus_err_addr = awaddr
         self.bus_err_epoch = None if lockstep else 0
         if self.err_info & ERR_INFO_VALID == 0:
-            self.err_info = ERR_INFO_VALID | ERR_BUS_WRITE | (ERR_SRC_BUS << 12)
+            source = ERR_SRC_STORE_BUFFER if lockstep else ERR_SRC_BUS
+            self.err_info = ERR_INFO_VALID | ERR_BUS_WRITE | (source << 12)
+            self.err_epoch = None if lockstep else 0
             self.err_addr = awaddr
         self.err_count = min(self.err_count + 1, 0xFFFF_FFFF)
 
