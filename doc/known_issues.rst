@@ -418,11 +418,6 @@ been run or not been met, and what the tests cannot observe.
      - Not checked. No test saturates ERR_COUNT or wraps an event counter,
        times ERR_CLR against the rule of section 9.4, or writes BUSERR_CLR
        in the cycle of a new write error.
-   * - Mode bits in the acknowledge time-out runs
-     - Not checked. The AckTimeout runs of ``dv/top/test_errors.py`` do not
-       read STATUS[1:0], which the interface, section 7.2, leaves at 0 in
-       split mode and 1 in mode 1, and the later check of EscalationHold
-       that STATUS holds leaves out the mode bits.
    * - Escalation sources during a mode change
      - Reached in part. The ChangeEscalation runs raise the escalation with
        an acknowledge time-out or a fetch mismatch only, with no write or

@@ -429,7 +429,9 @@ one of them runs in CI. The table lists them.
        trailing ``halt_drain`` that falls SKEW cycles after the leading
        core's must pass, and one a cycle later, a leading one still set as
        the fault pair rises, one set with no draining halt before, and a
-       resume must fail.
+       resume must fail. The register model's write-error source, 6 in
+       split mode and 4 in lockstep, with no ERR_INFO value for a lockstep
+       error until ERR_CLR.
      - Exists
 
 2.2 Top-Level Tests
@@ -555,7 +557,8 @@ section 2.12 lists the others. The table lists them by feature.
        block escalates with cause 11 and source 7, STATUS[1:0] shows mode 1,
        MODE_BUSY falls, RUNNING shows
        whether the cores had been released, MODE and SKEW writes only
-       store their value, START is ignored, ERR_CLR and CNT_CLR leave
+       store their value, START is ignored, STATUS[1:0] still shows mode 1
+       after those writes, ERR_CLR and CNT_CLR leave
        ESCALATED and the fault pair, and a reset clears the escalation.
        The lockstep monitor checks the escalation halt (section 1).
      - Exists.
@@ -592,7 +595,8 @@ section 2.12 lists the others. The table lists them by feature.
    * - Acknowledge timeout
      - AckTimeout: core 1 withholds the halt acknowledge of the entry to
        mode 1 and of the exit from it, escalation with cause 11 once
-       ACK_TIMEOUT cycles have passed from core 1's own halt_req, and the
+       ACK_TIMEOUT cycles have passed from core 1's own halt_req, STATUS[1:0]
+       left at the start mode (0 at the entry, 1 at the exit), and the
        escalation halt checked by the lockstep monitor (section 1)
      - Exists
    * - Escalation in a mode change
