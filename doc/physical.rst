@@ -596,6 +596,14 @@ which makes those runs the stricter.
      - +30.2 ps
      - 0
      - +1,601.5 ps, +41.1 ps
+   * - ``kun_bus``, ``AXI_OUTSTANDING=2``
+     - 25
+     - 46,995
+     - 5,688 um^2, 28.4%
+     - +283.5 ps
+     - +37.6 ps
+     - 0
+     - +837.5 ps, +77.8 ps
    * - ``kun_ckpt_banks``, ``LAUNCH_LATENCY=350``
      - 30
      - 18,000 and 32 macros
@@ -637,8 +645,9 @@ which makes those runs the stricter.
      - 0
      - +859.7 ps, +31.7 ps
 
-The runs of the current RTL were made with ``NUM_CORES=2``, several at a
-time beside syntheses and simulations. The table gives their wall times.
+The runs of the current RTL were made with ``NUM_CORES=2`` unless the table
+says otherwise, several at a time beside syntheses and simulations. The
+table gives their wall times.
 
 .. list-table:: Layout runs of the current RTL
    :header-rows: 1
@@ -659,6 +668,9 @@ time beside syntheses and simulations. The table gives their wall times.
    * - ``kun_dcls_top``, own logic
      - 7 minutes
      - 1.9 GB
+   * - ``kun_bus``
+     - 54 minutes at ``NUM_CORES=4``
+     - 16.8 GB
    * - ``kun_ckpt_banks``
      - 48 minutes, of which 37 in detailed routing and after
      - 11.9 GB
@@ -749,12 +761,6 @@ The layouts below are unfinished. Each row gives the best figures reached.
    * - Module
      - RTL
      - State
-   * - ``kun_bus`` (``AXI_OUTSTANDING=2``, 25)
-     - Earlier RTL
-     - Two runs stopped in detailed routing, at 15 GB. Global routing left
-       +159.2 ps of setup and +28.3 ps of hold over both corners, with
-       44,713 cells. The second pass had 6,744 violations at seven tenths
-       of its work.
    * - ``kun_store_buffer`` (``DEPTH=8 AXI_OUTSTANDING=2``, 30)
      - Earlier RTL
      - One run: +64.8 ps of setup and hold met after global routing, with
@@ -1125,7 +1131,7 @@ own logic of ``kun_dcls_top``.
      - Current RTL: stopped in detailed routing for memory (section 5)
    * - ``kun_bus``
      - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
-     - Earlier RTL: two runs stopped in detailed routing for memory. Not run on the current RTL
+     - Finished on the current RTL, no violation
    * - ``kun_control``
      - Whole, ``CORE_UTILIZATION=30``
      - Finished on an earlier RTL, unchanged since, no violation
