@@ -729,6 +729,10 @@ lies inside the logic, with 51 mm of the 420 mm of global routing on port
 nets, so the pin placement is not its cause. It gives no
 routed figures.
 
+The detailed routing of ``kun_bus`` ended the first pass with 11,542
+violations and none after the seventh, with the router at 16.8 GB, so it
+ran with no other layout in detailed routing beside it.
+
 ``kun_ckpt_banks`` takes ``LAUNCH_LATENCY=350``, as the unit runs on the
 checking clock. Two earlier runs at the default bound reached the buffer
 limit in hold repair at the address pins of the ``fakeram7_128x64`` macros,
