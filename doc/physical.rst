@@ -203,17 +203,17 @@ gate-level runs of section 6 take.
      - Default sizes
      - Reduced sizes
    * - Standard cells and macros
-     - 456,575
-     - 391,439
+     - 455,478
+     - 392,375
    * - Design area, macros included
-     - 71,970 um^2
-     - 63,487 um^2
+     - 71,832 um^2
+     - 63,674 um^2
    * - RAM macros
      - 32 (16 ``fakeram7_128x64``, 16 ``fakeram7_256x32``)
      - 32
    * - Worst slack at the slow corner (setup)
-     - +282.5 ps
-     - +192.3 ps
+     - +13.8 ps
+     - +297.8 ps
    * - Total negative slack at the slow corner (setup)
      - 0 ps
      - 0 ps
@@ -221,14 +221,18 @@ gate-level runs of section 6 take.
      - +1,463.1 ps, +198.5 ps
      - +1,464.6 ps, +197.3 ps
    * - Wall time, beside other runs
-     - 21 minutes
-     - 27 minutes
+     - 19 minutes
+     - 19 minutes
 
-At the default sizes the worst path runs from the sequencer's
-``shadow_init_o`` register to the instret mirror's ``save_low_q`` in the
-checkpoint, 29 cells deep. At the reduced sizes it runs within the
-mirror, from ``free_run_q`` to ``restore_low_q``, followed by the policy's
-store hold from the configuration register (+192.5 ps).
+At the default sizes the worst path runs from a bit of the configuration
+register through the policy's store-hold logic to ``store_hold_o``, 32
+cells deep. At the reduced sizes it runs within the mcycle mirror of the
+checkpoint, from ``mcycle_step_q`` to ``mcycle_q``, followed by the policy's
+store hold from its open-epoch sequence (+318.7 ps). The policy logic is the
+same in both, so the 305 ps between its two figures is the spread of ABC's
+mapping of the whole flattened design. A run of the default sizes before the
+last change of the bus, whose policy RTL was the same, gave that path
++293.5 ps and the design +282.5 ps.
 
 Earlier runs failed in the 64-bit counts that add a registered step of at
 most 2 every cycle: the counts of the checkpoint's counter mirrors (worst
@@ -415,7 +419,7 @@ reset at the 520 ps input delay with an ideal net.
 
 The table lists the worst path of each start point among the 50 worst paths
 of the last whole-design run of ``make synth`` at the default sizes, with the
-unit of the end point. Those 50 paths start at eight registers. Depth counts
+unit of the end point. Those 50 paths start at four registers. Depth counts
 the cells between the start and end points.
 
 .. list-table:: Worst paths at the slow corner before placement
@@ -427,46 +431,30 @@ the cells between the start and end points.
      - End point
      - Depth
      - Slack
-   * - checkpoint
-     - ``u_rollback_seq.shadow_init_o``
-     - ``u_checkpoint.u_mirror.save_low_q[31]``
+   * - policy
+     - ``u_control.u_regs.cfg_o[709]``
+     - ``u_policy.store_hold_o``
+     - 32
+     - +13.8 ps
+   * - signature
+     - ``u_signature.u_lead.count_o[0]``
+     - ``u_signature.gap_q[63]``
      - 29
-     - +282.5 ps
+     - +28.3 ps
    * - checkpoint
      - ``u_checkpoint.u_mirror.free_run_q``
      - ``u_checkpoint.u_mirror.restore_low_q[32]``
-     - 25
-     - +285.0 ps
-   * - signature
-     - ``u_signature.u_lead.count_o[3]``
-     - ``u_signature.gap_q[62]``
-     - 26
-     - +286.4 ps
-   * - policy
-     - ``u_control.u_regs.cfg_o[705]``
-     - ``u_policy.store_hold_o``
-     - 29
-     - +293.5 ps
+     - 32
+     - +88.3 ps
    * - checkpoint
-     - ``u_checkpoint.u_mirror.instret_step_q[0]``
-     - ``u_checkpoint.u_mirror.instret_low_ones_q``
-     - 26
-     - +316.9 ps
-   * - bus
-     - ``u_bus.u_data0.u_atomic.data_hi[0]``
-     - ``u_bus.u_data0.u_atomic.sum_q[63]``
-     - 26
-     - +334.1 ps
-   * - checkpoint
-     - ``u_checkpoint.u_mirror.mcycle_step_q``
-     - ``u_checkpoint.u_mirror.mcycle_q[63]``
-     - 26
-     - +337.8 ps
-   * - store buffer
-     - ``u_store_buffer.u_drain.open_addr_q[31]``
-     - ``u_store_buffer.u_drain.hq_mem_q[9]``
-     - 29
-     - +347.0 ps
+     - ``u_checkpoint.head_q[1]``
+     - ``u_checkpoint.u_mirror.restore_offset_high_q[29]``
+     - 28
+     - +114.3 ps
+
+The store-hold path is timed in the ``kun_policy`` layout (section 5) from
+``cfg_i`` with its 200 ps input delay, where the unit's worst setup slack is
++335.5 ps at the slow corner.
 
 In an earlier run, the two worst paths from a core port ran through the device-range compares of
 the leading core's data request. Those compares now run on the request queue
@@ -1212,7 +1200,7 @@ The full-size netlist is not simulated, so the runs below take the reduced
 netlist: 32 store-buffer entries, 4 outstanding transactions and every CSR in
 the shadow. ``SHADOW_CSRS`` stays at its default because the testbench's
 restore checks expect the full CSR list. The table gives the runs on the
-netlist of the current RTL (391,439 cells, section 3), made beside layout
+netlist of the current RTL (392,375 cells, section 3), made beside layout
 runs with the commands
 
 .. code-block:: sh
@@ -1244,8 +1232,8 @@ runs with the commands
      - None
      - Cycles 470 to 473 at step 171, recovery latency 60 cycles
    * - Wall time
-     - 84 s
-     - 485 s
+     - 73 s
+     - 478 s
 
 To show that both checks can fail, each was run on a copy of the netlist with
 one planted fault. The table gives the faults and the first errors reported.

@@ -167,7 +167,7 @@ Issues with its reason and best figure. The testbench memory answers after
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
 | Unit and top-level tests | pass | final RTL: 146 unit tests pass; of the 347 top-level tests of the per-landing set, 342 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run; `make test-top` gave 438 passed, 19 expected failures and 1 failure, its cover-point check of every mode, which found the first cover-point table of the Known Issues cut by a documentation edit; the table was restored after the run, and `make test-top` was not repeated | per-landing set met; `make test-top` failed on a cut list, restored, not run again | `make test`, `make test-top`, `make test-targets` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 13.6 minutes (818 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
-| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 456,575 cells, 71,970 um^2, 32 RAM macros, worst setup slack +282.5 ps (sequencer's `shadow_init_o` into the instret mirror), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 391,439 cells, +192.3 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
+| Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner, on the final RTL: `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+275.4 ps, +39.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps); of units unchanged since: `kun_compare` (+731.6 ps, +30.5 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_shadow` (+290.4 ps, +34.3 ps). Unfinished, with the best figures after global routing over both corners: `kun_ingress` (final RTL, +0.2 ps, +18.4 ps, stopped in detailed routing for the CI run), `kun_signature` (final RTL, +149.3 ps, +20.2 ps, stopped in detailed routing at 18 GB), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the first shadow array slice (two runs, +499.8 ps, hold met); not run on the final RTL: `kun_bus` (two earlier runs, +159.2 ps, +28.3 ps), the store buffer whole at 8 entries (one earlier run, +64.8 ps, hold met), the checkpoint's own logic (one earlier run, +96.6 ps, +25.6 ps); missed: `kun_ckpt_banks` after two earlier runs (hold repair at the buffer limit at the macro clock pins) (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
 | Gate-level rollback against Spike | passes | passes on the reduced netlist of the final RTL within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | met at reduced sizes | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
