@@ -380,10 +380,13 @@ been run or not been met, and what the tests cannot observe.
        that the tests can reach and do not are listed in section 5.
    * - Setup timing at 575 MHz of the whole design after layout
      - Not checked. ``make synth`` of the whole design meets the clock
-       before placement with +282.5 ps and no failing endpoint, with ideal
-       clocks and no wire parasitics, and the reduced design with +192.3 ps
-       (physical design, section 3). The whole design has not been laid
-       out.
+       before placement with +13.8 ps and no failing endpoint, with ideal
+       clocks and no wire parasitics, and the reduced design with +297.8 ps
+       (physical design, section 3). The worst path, through the policy's
+       store-hold logic, had +293.5 ps in the synthesis before the last bus
+       change with the same policy RTL, so the mapping of the flattened
+       design moves a path's slack by some 280 ps from run to run. The
+       whole design has not been laid out.
    * - Failure checks of the synthesis and layout targets
      - Checked on stand-in reports made by hand, which are not in the
        repository, and passed by the runs of the final RTL. ``make synth``
