@@ -592,6 +592,14 @@ which makes those runs the stricter.
      - +37.6 ps
      - 0
      - +837.5 ps, +77.8 ps
+   * - ``kun_checkpoint``, own logic
+     - 30
+     - 21,522
+     - 2,560 um^2, 34.9%
+     - +123.3 ps
+     - +37.5 ps
+     - 0
+     - +812.2 ps, +67.5 ps
    * - ``kun_ckpt_banks``, ``LAUNCH_LATENCY=350``
      - 30
      - 18,000 and 32 macros
@@ -659,6 +667,9 @@ table gives their wall times.
    * - ``kun_bus``
      - 54 minutes at ``NUM_CORES=4``
      - 16.8 GB
+   * - ``kun_checkpoint``, own logic
+     - 37 minutes
+     - 7.2 GB
    * - ``kun_ckpt_banks``
      - 48 minutes, of which 37 in detailed routing and after
      - 11.9 GB
@@ -767,16 +778,12 @@ The layouts below are unfinished. Each row gives the best figures reached.
      - Two runs: +30.2 ps of setup and +16.0 ps of hold after global
        routing, with 25,591 cells. The second pass of detailed routing had
        5,310 violations at half its work when it was stopped.
-   * - ``kun_checkpoint``, own logic (``SHADOW_CSRS=3``, 30)
-     - Earlier RTL
-     - One run: +96.6 ps of setup and +25.6 ps of hold after global
-       routing, with 20,410 cells, stopped in the first pass of detailed
-       routing. The current RTL adds the banks' supply outputs.
 
 The layout runs share the machine through a memory guard, a shell loop
 outside the repository that stops named runs when less than about 2 GB is
-free. Detailed routing of a unit of 45,000 to 56,000 cells takes 15 to
-18 GB, so one such run fills the 24 GB machine.
+free. A detailed route of some 300 mm of wire or more (``kun_bus``,
+``kun_ingress``, ``kun_signature``) takes 17 to 20 GB of the 24 GB machine,
+so such a run is made with no other detailed route beside it.
 
 5.1 Layout Plan
 ---------------
@@ -1132,7 +1139,7 @@ own logic of ``kun_dcls_top``.
      - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
    * - ``kun_checkpoint``
      - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``
-     - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
+     - Finished on the current RTL, no violation
    * - ``kun_ckpt_banks``
      - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
      - Finished on the current RTL, no violation
