@@ -492,20 +492,6 @@ been run or not been met, and what the tests cannot observe.
        loads and were not run. Section 5.3 of the physical design document
        gives every module and its layout. The whole design is past one
        layout.
-   * - ``make pnr`` of ``kun_ckpt_banks``
-     - Missed. The four runs with the check bits in ``fakeram_512x8``
-       failed: at ``CORE_UTILIZATION=30`` detailed placement left one cell
-       unplaced, and with a wider placement window one clock buffer of the
-       tree, and at 20, and at 25 with a macro halo of 6 um, the power grid
-       missed the pins of some ``fakeram_512x8`` macros (PDN-0233), which
-       are too narrow to always cross a pair of M5 straps (physical design,
-       section 1). With ``fakeram7_256x32`` in their place the grid and the
-       placement pass at 30, and the run stops in clock-tree synthesis, where
-       hold repair reaches the buffer limit with -166.9 ps left at the macro
-       address pins, because the macro clock pins take 460.8 ps of insertion
-       delay at the fast corner. A second run with hold repair stopped at
-       -200 ps passed global routing and was stopped unfinished in detailed
-       routing to free memory (physical design, section 5).
    * - Top-level tests on the macro build
      - Not run. The top-level models are built without ``KUN_SRAM_MACRO``,
        so every top-level test runs the undo RAMs on the wrapper's flop
@@ -516,17 +502,19 @@ been run or not been met, and what the tests cannot observe.
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
    * - ``make pnr`` of ``kun_ingress``
-     - Missed, unfinished on the final RTL. With the output constraint for
-       paths from checking registers (physical design, section 2), the run
-       at ``SHADOW_CSRS=3`` and ``CORE_UTILIZATION=12`` met hold after
+     - Missed after three runs on the final RTL. With the output constraint
+       for paths from checking registers (physical design, section 2), the
+       layout at ``SHADOW_CSRS=3`` and ``CORE_UTILIZATION=12`` met hold after
        clock-tree synthesis and left +0.2 ps of setup and +18.4 ps of hold
        after global routing, each the worst over both corners. Its first
-       pass of detailed routing ended with 6,868 violations at 15 GB, and
-       the run was stopped at six tenths of the second pass (5,150
-       violations) for the final CI run. A second start of detailed
-       routing repeated the first pass with the same count and was stopped
-       at the start of the second. Two earlier runs without that
-       constraint left -246.1 ps and -247.0 ps after global routing.
+       pass of detailed routing ends with 9,107 violations, and the router
+       then holds about 20 GB. Two runs were stopped in detailed routing for
+       other runs, and the third was ended by the kernel's out-of-memory
+       handler at 20.3 GB in the second pass, with 5,150 violations at six
+       tenths of it, when other runs started beside it. The wire that fills
+       the memory is that of the 5,791 port bits, spread over the die's
+       edges (physical design, section 5). A smaller die with denser pins
+       has not been run.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make
        test`` listed. A listed run that wrote no file, such as a simulation
@@ -542,13 +530,6 @@ been run or not been met, and what the tests cannot observe.
      - The ``ckpt_cover_restore`` task ties off undo writes, so its trace
        restores every entry from the shadow. A restore that reads an undo
        bank before the forced boundary is covered in simulation only.
-   * - Campaigns on the final RTL
-     - ``make test-top`` on the final RTL gave 438 passed, 19 expected
-       failures and one failure: its cover-point check of every mode found
-       the first table of section 4 cut from this document by an edit. The
-       table was restored as it was in the passing per-landing run, and
-       ``make test-top`` was not run again. ``make test-targets``, ``make
-       test-rollback`` and ``make inject`` were run whole on the final RTL.
    * - Recovery and removal of the synchronized reset
      - Checked before placement and in the unit layouts only. ``make synth``
        of the whole design times them from the reset synchronizer's

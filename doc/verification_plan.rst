@@ -1617,14 +1617,14 @@ in the release status table of the README.
      - Runs
      - Where
    * - ``make test-unit``
-     - Every unit test in ``dv/unit``, 146 tests
+     - Every unit test in ``dv/unit``, 151 tests
      - CI
    * - ``make test-top-landing``
      - Every top-level test not marked ``full``, and the cover-point merge
-       of those runs, 347 tests
+       of those runs, 405 tests
      - CI
    * - ``make test-top``
-     - Every top-level test and the cover-point merge, 458 tests
+     - Every top-level test and the cover-point merge, 516 tests
      - Outside CI
    * - ``make test-targets``
      - RollbackTargets on every program at skews 1 and 4, at full rate and

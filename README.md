@@ -112,10 +112,10 @@ The table lists the make targets.
 | `make test` | `make test-unit` and `make test-top-landing`, cocotb on Verilator with assertions and line coverage on and fixed seeds |
 | `make coverage` | `make test`, then merges with `verilator_coverage` the coverage files that the runs of that `make test` listed under its run name in `build/coverage/runs/`, prints the line and branch figures of each `rtl/` folder, and fails below 90% of the lines or of the branches of the whole RTL; a missing or empty list fails it; exclusions, each with its reason, in `dv/coverage/exclusions.txt`, unreached lines and branches in `build/coverage/unreached.txt` |
 | `make test-unit` | Every unit test (`dv/unit`) |
-| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 347 tests, with the cover-point merge of those runs |
+| `make test-top-landing` | The top-level tests (`dv/top`) not marked `full`: 405 tests, with the cover-point merge of those runs |
 | `make top-build` | The top-level Verilator models alone (default and reduced sizes), side by side; `make test-top-landing` builds them itself |
 | `make mutants` | The mutants of the units enabled in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test |
-| `make test-top` | Every top-level test, 458 tests, with the cover-point merge of every mode, outside CI |
+| `make test-top` | Every top-level test, 516 tests, with the cover-point merge of every mode, outside CI |
 | `make test-targets` | Every test program at skews 1 and 4 in error-free mode 2 with the testbench memory at full rate (every ready high) and with each ready lowered in 30% of cycles, each again on core 0 alone in split mode with the same seed, and the split-mode gating runs (138 runs and a summary test), outside CI; `make test` runs 46 of them, five of the full-rate runs among them |
 | `make test-random` | Every fixed seed of the random programs (19 runs), and `RANDOM_SEEDS=n` more lockstep seeds and split pairs, outside CI; `make test` runs 8 of the fixed seeds |
 | `make test-lockstep` | Every program at every skew in mode 1 (56 runs) with the other detection-only tests (80 runs in all), outside CI; `make test` runs eight programs, one skew each |
@@ -142,14 +142,13 @@ make target that measured it. On the final RTL, which is the RTL of this
 repository, the whole-design synthesis at both sizes, both gate-level runs,
 `make test-targets`, `make test-rollback`, `make inject`, `make test-top`
 and the per-landing run were made, and the layouts of `kun_policy`,
-`kun_io`, `kun_rollback_seq` and the top level's own logic finished. The
-subsystem-caused stall target is missed on five programs, the cover-point
-check of `make test-top` failed on a documentation slip that was corrected
-but not run again, and the layouts of
-`kun_ingress`, `kun_signature`, `kun_bus`, the store buffer and the
-checkpoint's parts are unfinished. Each such check is listed in the Known
-Issues with its reason and best figure. The testbench memory answers after
-40 cycles in every simulation below.
+`kun_io`, `kun_rollback_seq`, `kun_bus`, `kun_ckpt_banks` and the own logic
+of `kun_checkpoint` and of the top level finished. The subsystem-caused
+stall target is missed on five programs, and the layouts of `kun_ingress`,
+`kun_signature`, `kun_ckpt_restore` and the shadow array's slices are
+unfinished. Each such check is listed in the Known Issues with its reason
+and best figure. The testbench memory answers after 40 cycles in every
+simulation below.
 
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
@@ -165,7 +164,7 @@ Issues with its reason and best figure. The testbench memory answers after
 | Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 553 s, checkpoint stack and restore 331 s and the restore target against its reference 186 s, the checkpoint cover in two tasks (199 s and 309 s), the store-buffer cover 45 s and the split carries 1 s | met | `make formal-ci` (every run of `make formal`) |
 | Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit; the models do not read the RTL and were not run again on the final RTL | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
-| Unit and top-level tests | pass | final RTL: 146 unit tests pass; of the 347 top-level tests of the per-landing set, 342 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run; `make test-top` gave 438 passed, 19 expected failures and 1 failure, its cover-point check of every mode, which found the first cover-point table of the Known Issues cut by a documentation edit; the table was restored after the run, and `make test-top` was not repeated | per-landing set met; `make test-top` failed on a cut list, restored, not run again | `make test`, `make test-top`, `make test-targets` |
+| Unit and top-level tests | pass | final RTL: UNIT_COUNT unit tests pass; of the 405 top-level tests of the per-landing set, 400 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-top` (497 passed and 19 expected failures, its cover-point check of every mode among them), `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run | met | `make test`, `make test-top`, `make test-targets` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 13.6 minutes (818 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
