@@ -164,7 +164,7 @@ simulation below.
 | Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 553 s, checkpoint stack and restore 331 s and the restore target against its reference 186 s, the checkpoint cover in two tasks (199 s and 309 s), the store-buffer cover 45 s and the split carries 1 s | met | `make formal-ci` (every run of `make formal`) |
 | Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit; the models do not read the RTL and were not run again on the final RTL | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
-| Unit and top-level tests | pass | final RTL: UNIT_COUNT unit tests pass; of the 405 top-level tests of the per-landing set, 400 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-top` (497 passed and 19 expected failures, its cover-point check of every mode among them), `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run | met | `make test`, `make test-top`, `make test-targets` |
+| Unit and top-level tests | pass | final RTL: 151 unit tests pass; of the 405 top-level tests of the per-landing set, 400 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-top` (497 passed and 19 expected failures, its cover-point check of every mode among them), `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run | met | `make test`, `make test-top`, `make test-targets` |
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 13.6 minutes (818 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
