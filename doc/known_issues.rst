@@ -468,30 +468,23 @@ been run or not been met, and what the tests cannot observe.
    * - ``make pnr`` of every unit
      - Missed. The layouts with every net routed, no router DRC violation
        and no negative slack at either corner are ``kun_policy``,
-       ``kun_io``, ``kun_rollback_seq`` and the own logic of
-       ``kun_dcls_top`` on the final RTL, and ``kun_compare``,
-       ``kun_control``, ``kun_ckpt_mirror`` and the own logic of
-       ``kun_shadow``, whose RTL has not changed since their layouts
-       (physical design, section 5). ``kun_ingress`` and ``kun_ckpt_banks``
-       have rows of their own below. The other units are missed with these
-       best figures, each after global routing and stopped in detailed
-       routing, never for a timing failure: ``kun_signature`` on the final
-       RTL, +149.3 ps setup and +20.2 ps hold over both corners, stopped at
-       18 GB to free the machine for the whole-design syntheses;
-       ``kun_bus`` (``AXI_OUTSTANDING=2``) in two runs on an earlier RTL,
-       +159.2 ps and +28.3 ps, stopped at 15 GB; the store buffer whole at
-       ``DEPTH=8 AXI_OUTSTANDING=2`` in one run on an earlier RTL, +64.8 ps
-       and hold met; the first shadow array slice in two runs, +499.8 ps
-       and hold met; ``kun_ckpt_restore`` in two runs, +30.2 ps and
-       +16.0 ps; the checkpoint's own logic in one run on an earlier RTL,
-       +96.6 ps and +25.6 ps. ``kun_bus``, the store buffer and the
-       checkpoint's own logic have not been run on the final RTL. A
-       detailed route of 45,000 to 56,000 cells takes 15 to 18 GB, so the
-       machine holds one at a time, and none has finished. The other two
-       shadow slices differ from the first only in the constant that init
-       loads and were not run. Section 5.3 of the physical design document
-       gives every module and its layout. The whole design is past one
-       layout.
+       ``kun_io``, ``kun_rollback_seq``, ``kun_bus``, ``kun_ckpt_banks``,
+       the store buffer whole at ``DEPTH=8 AXI_OUTSTANDING=2`` and the
+       own logic of ``kun_checkpoint`` and of ``kun_dcls_top`` on the final
+       RTL, and ``kun_compare``, ``kun_control``, ``kun_ckpt_mirror`` and
+       the own logic of ``kun_shadow``, whose RTL has not changed since
+       their layouts (physical design, section 5). ``kun_ingress`` has a row
+       of its own below. The other units are missed with these best
+       figures, each after global routing and stopped in detailed routing,
+       never for a timing failure: ``kun_signature`` on the final RTL,
+       +149.3 ps setup and +20.2 ps hold over both corners, stopped at
+       18.2 GB to free the machine for the whole-design syntheses; the
+       first shadow array slice in two runs, +499.8 ps and hold met;
+       ``kun_ckpt_restore`` in two runs, +30.2 ps and +16.0 ps. The other
+       two shadow slices differ from the first only in the constant that
+       init loads and were not run. Section 5.3 of the physical design
+       document gives every module and its layout. The whole design is
+       past one layout.
    * - Top-level tests on the macro build
      - Not run. The top-level models are built without ``KUN_SRAM_MACRO``,
        so every top-level test runs the undo RAMs on the wrapper's flop

@@ -592,6 +592,14 @@ which makes those runs the stricter.
      - +37.6 ps
      - 0
      - +837.5 ps, +77.8 ps
+   * - ``kun_store_buffer``, ``DEPTH=8 AXI_OUTSTANDING=2``
+     - 30
+     - 47,213
+     - 6,380 um^2, 31.8%
+     - +53.2 ps
+     - +21.9 ps
+     - 0
+     - +794.7 ps, +100.6 ps
    * - ``kun_checkpoint``, own logic
      - 30
      - 21,522
@@ -667,6 +675,9 @@ table gives their wall times.
    * - ``kun_bus``
      - 54 minutes at ``NUM_CORES=4``
      - 16.8 GB
+   * - ``kun_store_buffer``
+     - 57 minutes at ``NUM_CORES=4``
+     - 16.4 GB
    * - ``kun_checkpoint``, own logic
      - 37 minutes
      - 7.2 GB
@@ -729,8 +740,9 @@ nets, so the pin placement is not its cause. It gives no
 routed figures.
 
 The detailed routing of ``kun_bus`` ended the first pass with 11,542
-violations and none after the seventh, with the router at 16.8 GB, so it
-ran with no other layout in detailed routing beside it.
+violations and none after the seventh, with the router at 16.8 GB, and that
+of the store buffer 13,754 and none after the eighth, at 16.0 GB. Each ran
+with no other layout in detailed routing beside it.
 
 ``kun_ckpt_banks`` takes ``LAUNCH_LATENCY=350``, as the unit runs on the
 checking clock. Two earlier runs at the default bound reached the buffer
@@ -764,11 +776,6 @@ The layouts below are unfinished. Each row gives the best figures reached.
    * - Module
      - RTL
      - State
-   * - ``kun_store_buffer`` (``DEPTH=8 AXI_OUTSTANDING=2``, 30)
-     - Earlier RTL
-     - One run: +64.8 ps of setup and hold met after global routing, with
-       45,703 cells. Detailed routing grew to 15 GB and had 12,434
-       violations at a tenth of its second pass when it was stopped.
    * - First ``kun_shadow_array`` slice (``SHADOW_CSRS=3``, 40)
      - Current RTL
      - Two runs: +499.8 ps of setup and hold met after global routing, with
@@ -1135,8 +1142,8 @@ own logic of ``kun_dcls_top``.
      - Whole, ``CORE_UTILIZATION=30``
      - Finished on an earlier RTL, unchanged since, no violation
    * - ``kun_store_buffer``
-     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (44,134 cells in synthesis), ``CORE_UTILIZATION=30``
-     - Earlier RTL: one run stopped in detailed routing. Not run on the current RTL
+     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (47,213 cells after layout), ``CORE_UTILIZATION=30``
+     - Finished on the current RTL, no violation
    * - ``kun_checkpoint``
      - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``
      - Finished on the current RTL, no violation
