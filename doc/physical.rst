@@ -538,7 +538,10 @@ report of section 5.2, so the setup slack is at the slow corner and the hold
 slack at the fast corner. Each passed the checks of ``make pnr-report``. The
 rows marked *earlier RTL* are of units whose RTL has not changed since,
 laid out before the current constraints gave ``cfg_i`` its 200 ps delay,
-which makes those runs the stricter.
+which makes those runs the stricter. The layouts of ``kun_policy``, ``kun_io``,
+``kun_rollback_seq``, ``kun_ckpt_banks`` and the top level's own logic were
+made before the last change of ``kun_bus``, and their RTL has changed since
+in comments and alignment only.
 
 .. list-table:: Unit layouts, ``make pnr UNIT=<module> CORE_UTILIZATION=<n>``
    :header-rows: 1

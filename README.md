@@ -168,7 +168,7 @@ simulation below.
 | Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 13.6 minutes (818 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
-| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner, on the final RTL: `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+275.4 ps, +39.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps), `kun_bus` (+283.5 ps, +37.6 ps), `kun_ckpt_banks` (+133.5 ps, +31.0 ps), the own logic of `kun_checkpoint` (+123.3 ps, +37.5 ps), the store buffer whole at 8 entries (+53.2 ps, +21.9 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps); of units unchanged since: `kun_compare` (+731.6 ps, +30.5 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_shadow` (+290.4 ps, +34.3 ps). Unfinished, with the best figures after global routing over both corners: `kun_ingress` (final RTL, +0.2 ps, +18.4 ps, missed after three runs, the router at about 20 GB), `kun_signature` (final RTL, +149.3 ps, +20.2 ps, stopped in detailed routing at 18.2 GB), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the first shadow array slice (two runs, +499.8 ps, hold met); the other two shadow slices were not run (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
+| Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner, on the final RTL (five of them on RTL that differs from it in comments only, physical design, section 5): `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+275.4 ps, +39.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps), `kun_bus` (+283.5 ps, +37.6 ps), `kun_ckpt_banks` (+133.5 ps, +31.0 ps), the own logic of `kun_checkpoint` (+123.3 ps, +37.5 ps), the store buffer whole at 8 entries (+53.2 ps, +21.9 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps); of units unchanged since: `kun_compare` (+731.6 ps, +30.5 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_shadow` (+290.4 ps, +34.3 ps). Unfinished, with the best figures after global routing over both corners: `kun_ingress` (final RTL, +0.2 ps, +18.4 ps, missed after three runs, the router at about 20 GB), `kun_signature` (final RTL, +149.3 ps, +20.2 ps, stopped in detailed routing at 18.2 GB), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the first shadow array slice (two runs, +499.8 ps, hold met); the other two shadow slices were not run (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
 | Gate-level rollback against Spike | passes | passes on the reduced netlist of the final RTL within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | met at reduced sizes | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, reduced netlist of the final RTL | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 
