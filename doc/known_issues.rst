@@ -62,6 +62,17 @@ expect, or from a review finding that is still open.
        mode 1 the write, which had compared equal behind verified epochs,
        reaches memory. The Interface, section 5.7, gives no rule for when
        the write of an SC issued before detection may appear on AW.
+   * - Logic depth left after the last fixes
+     - A reading of the last fixes found paths that are deeper than their
+       neighbours and were not shortened: the read stop now takes the
+       acknowledge time-out, which is decoded from ``core_halt_ack_i``
+       through the timer compare, and drives the AR and AW slices, the
+       load ready and the reservation clear in the same cycle; the policy's
+       ``retired_ones`` flag waits for the low half's sum; the compare's
+       error address is picked by a decode of the same stage; and the RAM
+       wrapper's supply compares ``pwr_req_i`` after the state's next value.
+       The whole-design synthesis and the unit layouts meet the clock with
+       them.
    * - Atomic read behind a waiting load
      - The read of a device load, AMO or LR enters the AR slice of its data
        master only while the slice is empty, so that it is on AR in the next
@@ -413,6 +424,18 @@ been run or not been met, and what the tests cannot observe.
        product holds up to eight, one per checkpoint slot, and the start
        table of the store buffer has eight rows. The proof therefore never
        has more than three rows pending and never fills the table.
+   * - Reservation of an LR answered from the replay buffer
+     - Not specified and not checked. When a rollback restores a point
+       before an LR whose read completed, the re-executed LR is answered
+       from the replay buffer without an AXI read, and the following SC
+       then fails without AXI, so the program retries. The interface does
+       not say whether such an LR sets a reservation. ScAtDetection sees
+       the failed SC and does not execute the retry, because the core
+       model follows Spike's trace.
+   * - Status after an acknowledge time-out
+     - Not checked. The AckTimeout runs check STATUS[1:0] and ERR_INFO but
+       not MODE_BUSY and RUNNING after the escalation, which EscalationHold
+       checks for its own cases.
    * - Reservation after an LR answered with an error
      - Not checked. The interface, section 6.3, has an LR answered with an
        error set no reservation, and no test presents an SC after a failed
