@@ -763,10 +763,11 @@ The restore port follows the rules below.
   core's halted state, because the trailing core resumes SKEW cycles after the
   leading core and must still receive what the leading core received after
   its own resume.
-* In the lockstep modes the trailing core's delay line is cleared at the
-  trailing core's acknowledge. Its readies and responses are low for SKEW
-  cycles from then, and after that follow the leading core's of SKEW cycles
-  earlier.
+* In the lockstep modes the trailing core's delay line is cleared when the
+  trailing core's ``halt_ack_i`` rises. Its readies and responses are low in
+  the SKEW cycles after the cycle of the rise, and otherwise follow the
+  leading core's of SKEW cycles earlier. An acknowledge left high from a
+  previous halt clears nothing.
 * ``halt_ack_i`` is a level, high while the core is halted, and falls within
   one cycle after ``halt_req`` falls. The block takes it as the acknowledge
   of a halt only from the second cycle of that core's ``halt_req``, so an
@@ -987,9 +988,9 @@ core's fetch and data requests reach AXI set 0. Every input that the leading
 core receives in cycle *t* is given to the trailing core in cycle *t* + SKEW.
 This covers ``dreq_ready_o``, ``freq_ready_o``, ``drsp_o``, ``frsp_o``,
 ``irq_o``, and ``halt_req`` with ``halt_drain``, so the resume too. The one
-exception is the clear of the trailing core's delay line at its halt
-acknowledge, after which its readies and responses are low for SKEW cycles
-(section 3.6). Register writes, ``pc_load`` and ``inv_req`` are given to both
+exception is the clear of the trailing core's delay line when its
+``halt_ack_i`` rises, after which its readies and responses are low for SKEW
+cycles (section 3.6). Register writes, ``pc_load`` and ``inv_req`` are given to both
 cores in the same cycles (section 3.6). The trailing core's requests are
 accepted but not issued.
 
@@ -1513,7 +1514,8 @@ Atomics are issued on the data master with ID 1000, one at a time.
   read by the last read.
 * An LR is an exclusive read and sets a local reservation on its address and
   size. The response is the value read. An LR answered with an error sets no
-  reservation.
+  reservation. An LR answered from the replay buffer (section 9.2) sets no
+  reservation, so the SC after it fails without an AXI access.
 * An SC with no matching local reservation fails without an AXI access. With
   a matching reservation it is an exclusive write, or a plain write if the LR's
   read was answered OKAY. It succeeds when the exclusive write is answered
@@ -2464,6 +2466,9 @@ given in the table.
        before the rollback
      - Kept in the replay buffer and returned on re-execution without a
        second AXI access.
+   * - LR whose read completed before the rollback
+     - Kept in the replay buffer and returned on re-execution without a
+       second AXI read. It sets no reservation (section 6.3).
    * - AMO or SC whose write never issued or was refused
      - Memory is unchanged. The access is abandoned and issued again when it
        is re-executed.

@@ -425,13 +425,11 @@ been run or not been met, and what the tests cannot observe.
        table of the store buffer has eight rows. The proof therefore never
        has more than three rows pending and never fills the table.
    * - Reservation of an LR answered from the replay buffer
-     - Not specified and not checked. When a rollback restores a point
-       before an LR whose read completed, the re-executed LR is answered
-       from the replay buffer without an AXI read, and the following SC
-       then fails without AXI, so the program retries. The interface does
-       not say whether such an LR sets a reservation. ScAtDetection sees
-       the failed SC and does not execute the retry, because the core
-       model follows Spike's trace.
+     - Checked in part. The io unit test ``replay_hit_after_resume`` has a
+       re-executed LR answered from the replay buffer with no second bus
+       access. No top-level test checks that the SC after it fails without
+       an AXI access (Interface, section 6.3). ScAtDetection allows either
+       result of its faulted SC.
    * - Status after an acknowledge time-out
      - Not checked. The AckTimeout runs check STATUS[1:0] and ERR_INFO but
        not MODE_BUSY and RUNNING after the escalation, which EscalationHold

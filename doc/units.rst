@@ -111,8 +111,8 @@ delay lines
 (``kun_skew_line``) are shift registers of depth 4 tapped at the skew. Every
 ready toward the cores is qualified by a flop that is clear in reset and in
 the first cycle after it. A halt without drain stops every response toward
-that core, and so does the core's halt acknowledge, which also clears the
-delay line when the trailing core gives it. A store is kept at the queue head
+that core, and so does the core's halt acknowledge. The rise of the trailing
+core's acknowledge clears the delay line. A store is kept at the queue head
 while the policy's store hold (``st_hold_i``) is set, so the ready toward both
 cores falls as it does for a full store buffer. ``stall_o`` names the cause of
 a leading-core stall cycle in the cycle after it. The cause is decoded from
