@@ -119,7 +119,8 @@ a rollback's halt, which ingress takes and discards, never reaches the
 compare. Both cores' records go to the signature unit, and the leading
 core's records go through the policy to the shadow. Every response
 and ready toward the trailing core comes from a delay line of skew cycles fed
-by what the leading core received. Set 1 is idle.
+by what the leading core received, which the rise of the trailing core's halt
+acknowledge clears (Interface, section 3.6). Set 1 is idle.
 
 4 Epochs and Checkpoints
 ========================

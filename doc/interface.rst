@@ -989,8 +989,8 @@ core receives in cycle *t* is given to the trailing core in cycle *t* + SKEW.
 This covers ``dreq_ready_o``, ``freq_ready_o``, ``drsp_o``, ``frsp_o``,
 ``irq_o``, and ``halt_req`` with ``halt_drain``, so the resume too. The one
 exception is the clear of the trailing core's delay line when its
-``halt_ack_i`` rises, after which its readies and responses are low for SKEW
-cycles (section 3.6). Register writes, ``pc_load`` and ``inv_req`` are given to both
+``halt_ack_i`` rises, after which its readies and responses are low in the
+SKEW cycles after the cycle of the rise (section 3.6). Register writes, ``pc_load`` and ``inv_req`` are given to both
 cores in the same cycles (section 3.6). The trailing core's requests are
 accepted but not issued.
 

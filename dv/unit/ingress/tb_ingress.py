@@ -792,7 +792,7 @@ def response_valids(s, n):
 async def responses_stop_at_acknowledge(dut):
     """No response reaches a core in a cycle in which it acknowledges a halt,
     in split mode and in lockstep, and the trailing line is cleared when the
-    trailing core acknowledges."""
+    trailing core's acknowledge rises."""
     skew = 3
     bench = await open_bench(dut, SEED + 6, MODE_SPLIT, skew=skew)
 
