@@ -655,14 +655,16 @@ been run or not been met, and what the tests cannot observe.
        write left after the fault's share of it. They are reported and
        counted neither way.
    * - Faults followed by a failed SC
-     - Not judged. A rollback that restores a point between an LR and its
-       SC clears the reservation, so the re-executed SC fails (Interface,
-       section 6.3) where Spike's succeeded. The core models replay Spike's
-       trace and cannot follow the program's retry of the LR, so the
-       injection campaign counts that fault and the later ones of its run
-       neither way and prints each with the SC that left the trace. In the
-       atomics and cover runs of ``make inject`` this takes the faults
-       listed in its summary.
+     - Not checked against Spike. After a rollback between an LR's read and
+       its SC, the re-executed SC fails (Interface, section 6.3) where
+       Spike's succeeded. The core models replay Spike's trace and cannot
+       follow the program's retry of the LR, so the injection campaign
+       classifies that fault and the later ones up to the next program
+       start by the ports alone and prints each. In ``make inject`` these
+       are 11 of the 1,060 faults that fired, in the atomics and cover runs,
+       and none of them escalated. The case atomics-skew4-s5007-fault5 of
+       ``test_inject_case`` classifies its faults 4 and 5 so, and still
+       checks the detection cause of fault 5.
    * - Shadow and undo-word upsets found late
      - The injection campaign waits at most 2,000 cycles for an upset shadow
        entry or undo word to be corrected, written again or freed. An upset

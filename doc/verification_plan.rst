@@ -1454,8 +1454,8 @@ of trap-counters is stricter than the watcher's of section 2.8, which also
 accepts a count that stops while the leading core is halted.
 
 No fault of these cases is placed between an LR and its SC, because the
-rollback clears the reservation and the re-executed SC then fails where
-Spike's succeeds. ReservationAfterRollback (section 2.9) makes that case,
+re-executed SC would then fail where Spike's succeeds (Interface, section
+6.3). ReservationAfterRollback (section 2.9) makes that case,
 with the SC's result given to the core models.
 
 2.11 Injection Campaign
@@ -1557,21 +1557,29 @@ evidence against the fault whose window holds them.
    * - Silent corruption
      - The result differs from Spike's, or the program stops retiring, with
        the fault pair at 01
-   * - Not judged
-     - The fault's rollback restored a point between an LR and its SC, and
-       the re-executed SC failed where Spike's succeeded (Interface, section
-       6.3). The core models cannot follow the program's retry, so this
-       fault and the later ones of its run are counted neither way and
-       printed. A case of ``test_inject_case`` may end so.
 
-``test_inject.py`` classifies the faults of its runs and fails below 99%
-recovered or masked, or on any silent corruption. It prints every fault that
-was neither, with its seed, site and cycle, and one summary line, which it
-also writes to ``build/top/inject.txt``. An AXI request that the slave
-models reject inside a fault's window is kept as a note of that fault.
+After a rollback between the completion of an LR's read and its SC, the
+re-executed SC fails where Spike's succeeded, because the rollback cleared
+the reservation and an LR answered from the replay buffer sets none
+(Interface, section 6.3). The core models replay Spike's trace and cannot
+follow the program's retry. That fault and the later ones up to the next
+program start are therefore classified by the ports alone, as escalated when
+the fault pair rose to 10, as silent corruption when the program stops
+retiring, and otherwise as recovered or masked by CNT_MISMATCH. Evidence
+against Spike dated before the failed SC still counts. The results are not
+checked against Spike, and each such fault is printed and counted in the
+summary.
+
+``test_inject.py`` classifies every fault of its runs that fired and fails
+below 99% recovered or masked, on any silent corruption, or on a fault left
+with no outcome. It prints every fault that was neither recovered nor masked,
+and every fault classified by the ports alone, with its seed, site and
+cycle, and one summary line, which it also writes to
+``build/top/inject.txt``. An AXI request that the slave models reject inside
+a fault's window is kept as a note of that fault.
 ``KUN_INJECT_ONLY`` runs chosen faults of a run's plan alone, and
 ``test_inject_case`` keeps such faults as regression tests, each of which
-must be recovered, masked or not judged. A fault run alone fires at its share of the
+must be recovered or masked. A fault run alone fires at its share of the
 program but on another instruction than in the campaign, so a case can
 replay every fault of the plan up to its own. A case can also name the cause
 (``KUN_INJECT_CAUSE``) that must detect its fault with a rollback. ERR_INFO
@@ -1591,9 +1599,9 @@ campaigns are given in the table.
      - Every program at every skew, 1,088 faults, seeds 5000 to 5063. The
        long programs get fewer faults (lock 2, alu_branch and memcpy 3 per
        run), because a fault that escalates starts the program again. The
-       run also fails with fewer than 1,000 faults fired. On an earlier RTL
-       it took 9,763 s of CPU time, two runs at a time on a machine shared
-       with other work, and its longest run (lock at skew 3) took 1,049 s.
+       run also fails with fewer than 1,000 faults fired. On the final RTL
+       it took 4,167 s of CPU time, seven runs at a time on the idle 8-core
+       machine, and its longest run (lock at skew 3) took 354 s.
 
 2.12 Test Sets
 --------------

@@ -3,6 +3,7 @@
 # Injection sites, port faults and outcome classes
 # =============================================================================
 
+import math
 import random
 from dataclasses import asdict, dataclass, field
 
@@ -82,12 +83,6 @@ MASKED = "masked"
 ESCALATED = "escalated"
 SILENT = "silent corruption"
 NOT_FIRED = "not fired"
-# A rollback that restores a point between an LR and its SC clears the
-# reservation, so the re-executed SC fails (Interface, section 6.3) where
-# Spike's succeeded. The core models replay Spike's trace and cannot follow
-# the program's retry, so that injection and the later ones of its run are
-# not judged. Each is printed with the SC that left the trace.
-NOT_JUDGED = "not judged"
 OUTCOMES = (RECOVERED, MASKED, ESCALATED, SILENT)
 
 
@@ -116,6 +111,13 @@ class Injection:
     mismatch: bool = False
     rollback: bool = False
     hang: bool = False
+    # After a rollback between an LR's read and its SC, the re-executed SC
+    # fails where Spike's succeeded (Interface, section 6.3). The core
+    # models replay Spike's trace and cannot follow the program's retry, so
+    # that fault and the later ones up to the next program start are
+    # classified by the ports alone: the fault pair, a program that stops
+    # retiring, and CNT_MISMATCH.
+    unchecked: bool = False
     recovery: int = None
     outcome: str = None
     notes: list = field(default_factory=list)
@@ -176,20 +178,32 @@ def tally(injections):
     return fired, counts, share, max(recoveries) if recoveries else None
 
 
+def unclassified_of(injections):
+    """Faults with neither an outcome nor the mark of one that never fired."""
+    return [item for item in injections if item.outcome not in OUTCOMES + (NOT_FIRED,)]
+
+
 def summary_line(injections, target, runs):
     fired, counts, share, recovery = tally(injections)
     unfired = sum(1 for item in injections if item.outcome == NOT_FIRED)
-    unjudged = sum(1 for item in injections if item.outcome == NOT_JUDGED)
+    unchecked = sum(1 for item in fired if item.unchecked)
+    unclassified = len(unclassified_of(injections))
     faults = "injection" if len(fired) == 1 else "injections"
     plural = "s" if runs != 1 else ""
+
+    # Rounded down, so that a share below the target never prints as it
+    percent = math.floor(1000 * share) / 10
     text = (f"INJECT {target}: {len(fired):,} single transient {faults} in mode 2 over {runs} "
-            f"run{plural}, {100 * share:.1f}% recovered ({counts[RECOVERED]:,} recovered, "
+            f"run{plural}, {percent:.1f}% recovered or masked ({counts[RECOVERED]:,} recovered, "
             f"{counts[MASKED]:,} masked, {counts[ESCALATED]:,} escalated, {counts[SILENT]:,} "
             f"silent corruption)")
     if unfired:
         text += f", {unfired} not fired"
-    if unjudged:
-        text += f", {unjudged} not judged after a failed SC"
+    if unclassified:
+        text += f", {unclassified} with no outcome"
+    if unchecked:
+        text += (f", {unchecked} of the {len(fired):,} classified by the ports alone after an SC "
+                 f"that failed where Spike's succeeded, not checked against Spike")
     if recovery is not None:
         text += f", longest recovery {recovery} cycles"
     return text

@@ -21,7 +21,7 @@ from cocotb_targets import ModeProgram
 from dv.tb import kun_types as kt
 from dv.tb.axi_mem import DEVICE_BASE, DEVICE_SIZE, RAM_BASE, RAM_SIZE
 from dv.tb.env import CLOCK_PERIOD_PS, RESET_CYCLES, assert_reset, release_reset
-from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED, NOT_JUDGED,
+from dv.tb.inject import (DATA_REQUEST, ESCALATED, FETCH_REQUEST, MASKED, NOT_FIRED,
                           PORT_FIELDS, RECORD, RECOVERED, SB_ADDRESS, SB_ADDRESS_BITS, SB_ENTRIES, SB_LANE,
                           SB_LANE_BITS, SB_LANES, SHADOW, STATE, UNDO, UNDO_BANKS,
                           UNDO_CODE_BITS, UNDO_LANES, UNDO_WORDS, PortFaults, classify,
@@ -38,6 +38,7 @@ INJECT_FILE = "inject.json"
 
 # A core model's report of an SC that failed where Spike's succeeded
 FAILED_SC = re.compile(r"SC at 0x[0-9a-f]+ returned 0x1, Spike has 0x0")
+EVIDENCE_CYCLE = re.compile(r"cycle (\d+): ")
 
 # Cycle limits and settings of the windows
 POLL_CYCLES = 16
@@ -357,6 +358,11 @@ class InjectCampaign(ModeProgram):
         while pending:
             injection = pending[0]
             if not await self.fire(injection):
+                if injection.cycle is not None:
+                    # Fired as the program stopped retiring
+                    pending.popleft()
+                    segment["injections"].append(injection)
+                    return
                 if self.hung is not None:
                     return
                 injection.tries += 1
@@ -836,19 +842,33 @@ class InjectCampaign(ModeProgram):
 
         left_trace = None
         for injection in injections:
-            corrupted = bool(evidence[id(injection)]) or injection.hang
-            injection.notes += evidence[id(injection)]
+            found = evidence[id(injection)]
+            corrupted = bool(found) or injection.hang
+            injection.notes += found
+            failed_sc = next((text for text in found if FAILED_SC.search(text)), None)
             if left_trace is None and injection.rollback and injection.outcome != ESCALATED \
-                    and evidence[id(injection)] and FAILED_SC.search(evidence[id(injection)][0]):
+                    and failed_sc is not None and not self.before(found, failed_sc):
                 left_trace = injection
+                injection.notes.remove(failed_sc)
+                injection.notes.insert(0, failed_sc)
             if left_trace is not None and injection.outcome != NOT_FIRED:
                 if injection is not left_trace:
                     injection.notes.insert(0, f"after the failed SC of injection "
                                               f"{left_trace.number}")
-                injection.outcome = NOT_JUDGED
+                injection.unchecked = True
+                injection.outcome = classify(injection.outcome == ESCALATED, injection.mismatch,
+                                             injection.hang)
                 continue
             injection.outcome = classify(injection.outcome == ESCALATED, injection.mismatch,
                                          corrupted)
+
+    @staticmethod
+    def before(found, failed_sc):
+        """Evidence that is not dated after the failed SC. A restore target
+        error carries no cycle and counts."""
+        sc_cycle = int(EVIDENCE_CYCLE.match(failed_sc).group(1))
+        dated = [EVIDENCE_CYCLE.match(text) for text in found if text is not failed_sc]
+        return [match for match in dated if match is None or int(match.group(1)) < sc_cycle]
 
     @staticmethod
     def owner(injections, cycle):
@@ -865,16 +885,20 @@ class InjectCampaign(ModeProgram):
         log = self.env.logger
         for injection in self.plan:
             line = f"{injection.outcome}: {injection.where()}, {injection.detail}"
-            if injection.outcome in (RECOVERED, MASKED):
+            if injection.outcome in (RECOVERED, MASKED) and not injection.unchecked:
                 log.info(line)
+            elif injection.outcome in (RECOVERED, MASKED):
+                log.warning(f"NOT CHECKED AGAINST SPIKE {line}; "
+                            + "; ".join(injection.notes[:4]))
             else:
-                log.warning(f"MISS {line}; " + "; ".join(injection.notes[:4]))
+                mark = ", not checked against Spike" if injection.unchecked else ""
+                log.warning(f"MISS {line}{mark}; " + "; ".join(injection.notes[:4]))
         log.info(summary_line(self.plan, f"{self.cfg.programs[0]} skew {self.skew} seed "
                               f"{self.cfg.seed}", 1))
         if self.strict:
             self.run_errors += [f"{injection.outcome}: {injection.where()}, {injection.detail}; "
                                 + "; ".join(injection.notes[:4]) for injection in self.plan
-                                if injection.outcome not in (RECOVERED, MASKED, NOT_JUDGED)]
+                                if injection.outcome not in (RECOVERED, MASKED)]
         folder = os.environ.get("KUN_RUN_DIR")
         if folder:
             result = {"program": self.cfg.programs[0], "skew": self.skew, "seed": self.cfg.seed,

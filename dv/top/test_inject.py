@@ -11,7 +11,7 @@ import pytest
 import top_build
 from cocotb_inject import INJECT_FILE
 from dv.tb.inject import (ESCALATED, MASKED, RECOVERED, SILENT, Injection,
-                          summary_line, tally)
+                          summary_line, tally, unclassified_of)
 from dv.tb.lockstep import ERR_CRC
 from top_build import Job
 
@@ -126,8 +126,8 @@ def test_inject_case(sim, job):
 
 @pytest.mark.merge_last
 def test_inject_campaign(sim_pool, capsys):
-    """Classifies every injection of the runs above and fails below 99%
-    recovered or masked, or on any silent corruption.
+    """Classifies every injection of the runs above that fired and fails
+    below 99% recovered or masked, or on any silent corruption.
 
     Several faults share one run, and their outcomes stay apart because the
     run arms a fault only after the window of the one before has closed.
@@ -138,7 +138,9 @@ def test_inject_campaign(sim_pool, capsys):
     fault has been answered, which proves that the epoch open at the fault
     has verified. Evidence against Spike (a core model message, the first
     wrong write on AXI, an extra device read, the final image) is given to
-    the latest fault that fired before it.
+    the latest fault that fired before it. A fault whose rollback left a
+    failed SC behind, and every later fault up to the next program start,
+    is classified by the ports alone and printed.
     """
     selected = {job.name for job in sim_pool.jobs}
     runs = [job for job in JOBS if job.name in selected]
@@ -151,9 +153,12 @@ def test_inject_campaign(sim_pool, capsys):
         else:
             injections += found
     fired, counts, share, _ = tally(injections)
-    lines = [f"{item.outcome}: {item.where()}, {item.detail}; {'; '.join(item.notes[:3])}"
-             for item in injections if item.outcome not in (RECOVERED, MASKED)]
+    lines = [f"{item.outcome}{', not checked against Spike' if item.unchecked else ''}: "
+             f"{item.where()}, {item.detail}; {'; '.join(item.notes[:3])}"
+             for item in injections if item.outcome not in (RECOVERED, MASKED) or item.unchecked]
     lines.append(summary_line(injections, TARGET, len(runs)))
+    if missing:
+        lines.append(f"runs that left no {INJECT_FILE}, whose faults are not counted: {missing}")
     text = "\n".join(lines)
     top_build.BUILD_DIR.mkdir(parents=True, exist_ok=True)
     SUMMARY_FILE.write_text(text + "\n")
@@ -165,6 +170,10 @@ def test_inject_campaign(sim_pool, capsys):
         problems.append(f"runs left no {INJECT_FILE}: {missing}")
     if not fired:
         problems.append("no injection fired")
+    unclassified = unclassified_of(injections)
+    if unclassified:
+        problems.append(f"{len(unclassified)} injections with no outcome, first "
+                        f"{unclassified[0].where()}")
     if counts[SILENT]:
         problems.append(f"{counts[SILENT]} silent corruptions")
     if share < RECOVERED_LIMIT:

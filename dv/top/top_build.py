@@ -17,7 +17,6 @@ import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 from dv.coverage import instrument
-from dv.tb.cover import COVER_FILE
 
 REPO = Path(__file__).resolve().parents[2]
 TOP = "kun_dcls_top"
@@ -269,8 +268,11 @@ def _run(job, runner):
     results = directory / "results.xml"
     log = directory / "sim.log"
     coverage = instrument.data_file(results, directory)
-    for stale in (results, directory / COVER_FILE, coverage):
-        if stale.exists():
+
+    # Every file of the folder is an output of the run, and one left from an
+    # earlier run would be read as this run's
+    for stale in directory.iterdir():
+        if stale.is_file():
             stale.unlink()
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{job.seed}"]
     if instrument.enabled():

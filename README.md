@@ -153,7 +153,7 @@ simulation below.
 | Target or check | Required | Measured | State | Run |
 |---|---|---|---|---|
 | Recovery time, detection to the first fetch at the restored PC, less AXI waits | 200 cycles | worst 71, mean 62.7 cycles over 92 rollbacks in 80 runs at skews 1 to 4, final RTL | met | `make test-rollback` |
-| Single transient injections recovered | 99%, every miss printed | 100.0% of the 1,049 judged injections over 64 runs (542 recovered, 507 masked, 0 escalated, 0 silent corruption), longest recovery 81 cycles, final RTL; 28 of the 1,088 drawn found no site and 11 followed an SC that failed after their rollback, which the core models cannot follow (Known Issues), and each is printed and counted neither way | met | `make inject` |
+| Single transient injections recovered | 99%, every miss printed | 100.0% of the 1,060 injections that fired over 64 runs recovered or masked (549 recovered, 511 masked, 0 escalated, 0 silent corruption), longest recovery 81 cycles, final RTL; 11 of the 1,060 were classified by the ports alone and not checked against Spike, because they followed an SC that failed after a rollback, whose retry the core models cannot follow (Known Issues); 28 of the 1,088 drawn found no site and never fired | met | `make inject` |
 | Subsystem-caused stall in error-free mode 2, memory at full rate: per run, the larger of the counted share (every cause but STALL_BUS over CNT_CYCLES) and the share of cycles added over the same program on core 0 alone in split mode | 3% | 9 of the 32 runs are above 3%, each on its added share: cover 16.82% and 17.46% (skews 1 and 4), device 18.82% and 20.57%, fences 17.46% and 18.67%, outstanding 14.29% and 14.75%, and csr 3.70% at skew 4; the other 23 are at most 2.87% (alu_branch), and the counted share is at most 1.73% (store_loop at both skews), final RTL | missed on cover, device, fences, outstanding and csr at skew 4 | `make test-targets` (five of the runs and their pairs in `make test`) |
 | The same with each ready lowered in 30% of cycles, the counted share checked by the mode 2 run and the added share by its split-mode pair | not a target | 10 of the 32 runs are above 3%: store_loop 3.84% and 5.20% (skews 1 and 4) on its counted share, and cover 16.15% and 16.76%, device 18.45% and 19.99%, fences 18.14% and 18.69% and outstanding 12.56% and 13.71% on the added share; the other 22 are at most 2.82% (alu_branch at skew 4), final RTL; each run above 3% is an expected failure listed in the Known Issues | for comparison | `make test-targets` |
 | Undo banks out of the active state in error-free mode 2, counted per slot at `undo_pwr_o` (the supply each bank needs) from the counter clear to the CNT_CYCLES read, with CNT_BANK0 to CNT_BANK7 checked against the port, and every slot off in the split-mode program runs | 70% of bank-cycles | at least 82.6% of bank-cycles (store_loop at skew 1, full rate) in the 64 error-free mode 2 runs, CNT_BANK0 to CNT_BANK7 within the supply's lead of the port in every run, and every slot off in every cycle of the 10 split-mode program runs, final RTL | met | `make test-targets` (31 of the runs in `make test`) |
