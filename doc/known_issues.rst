@@ -691,8 +691,8 @@ been run or not been met, and what the tests cannot observe.
      - Above the ten-minute aim, within the half-hour aim. The last
        ``.ci/run`` of the final RTL, from a fresh clone with an empty
        ``HOME`` on the 8-core machine with nothing else running, passed in
-       707 s. The top-level runs (11.6 minutes with the model builds) and
-       the store-gate proof (435 s) are its longest parts.
+       704 s. The top-level runs (11.6 minutes with the model builds) and
+       the store-gate proof (394 s) are its longest parts.
 
 4 Cover Points Not Reached
 ==========================

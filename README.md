@@ -161,11 +161,11 @@ simulation below.
 | Lockstep request latency, port handshake to AR | normal load 4 cycles, fetch 2 | normal load 3 cycles, fetch 2, as in split mode for the load (Interface, section 6.5), final RTL | met | `make test` (`dv/top/test_latency.py`) |
 | Line and branch coverage of `rtl/` | 90% of lines and of branches, exclusions with reasons | 99.8% of lines (3,889 of 3,896), 99.4% of branches (1,368 of 1,376), 50 lines and 36 branches excluded, merged from the 492 unit and top-level runs of the final `.ci/run` | met | `make coverage` |
 | Cover points of the verification plan | every point reached or listed with its reason | every point reached by a passing run of the final `.ci/run` or listed with its reason (the four `outstanding.*.read` points of modes 0 and 1, `stall.1@2`, `stall.3@2`) | met | `make test`, `make test-top` |
-| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 435 s, checkpoint stack and restore 268 s and the restore target against its reference 163 s, the checkpoint cover in two tasks (160 s and 249 s), the store-buffer cover 40 s and the split carries 2 s | met | `make formal-ci` (every run of `make formal`) |
+| Formal proofs | unbounded, no time-out | every proof proved and every cover reached in `make formal-ci` within the final `.ci/run`: store gate of a four-entry buffer by k-induction in 394 s, checkpoint stack and restore 253 s and the restore target against its reference 147 s, the checkpoint cover in two tasks (149 s and 238 s), the store-buffer cover 35 s and the split carries 1 s | met | `make formal-ci` (every run of `make formal`) |
 | Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit; the models do not read the RTL and were not run again on the final RTL | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
 | Unit and top-level tests | pass | final RTL: 151 unit tests pass; of the 405 top-level tests of the per-landing set, 400 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-top` (497 passed and 19 expected failures, its cover-point check of every mode among them), `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run | met | `make test`, `make test-top`, `make test-targets` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 11.8 minutes (707 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 11.7 minutes (704 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no violation, setup at the slow and hold at the fast corner, on the final RTL (five of them on RTL that differs from it in comments only, physical design, section 5): `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+275.4 ps, +39.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps), `kun_bus` (+283.5 ps, +37.6 ps), `kun_ckpt_banks` (+133.5 ps, +31.0 ps), the own logic of `kun_checkpoint` (+123.3 ps, +37.5 ps), the store buffer whole at 8 entries (+53.2 ps, +21.9 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps); of units unchanged since: `kun_compare` (+731.6 ps, +30.5 ps), `kun_control` (+449.2 ps, +30.6 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_shadow` (+290.4 ps, +34.3 ps). Unfinished, with the best figures after global routing over both corners: `kun_ingress` (final RTL, +0.2 ps, +18.4 ps, missed after three runs, the router at about 20 GB), `kun_signature` (final RTL, +149.3 ps, +20.2 ps, stopped in detailed routing at 18.2 GB), `kun_ckpt_restore` (two runs, +30.2 ps, +16.0 ps), the first shadow array slice (two runs, +499.8 ps, hold met); the other two shadow slices were not run (physical design, sections 5 and 5.3) | missed | `make pnr UNIT=<module>`, `make pnr-report` |
