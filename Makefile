@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, elaboration, tests, coverage, formal, models and mutants
+# Lint, tests, formal, mutants, synthesis and layout
 # =============================================================================
 
 TOP        := kun_dcls_top
@@ -177,11 +177,11 @@ inject:
 	  $(PYTHON) -m pytest -q dv/top/test_inject.py
 
 # The OpenROAD flow scripts are found through FLOW_HOME. UNIT picks the
-# module that synth and pnr take, the whole design by default.
+# module that synth takes, the whole design by default.
 UNIT      ?= $(TOP)
-FLOW       = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT)
+FLOW_MAKE  = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+FLOW       = $(FLOW_MAKE) DESIGN_NAME=$(UNIT)
 FLOW_OUT   = asap7/$(UNIT)/base
-METRICS    = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|tns)
 
 # make synth fails unless the summary gives the setup (wns), recovery and
 # removal slack once each, as a number, and none of them is negative.
@@ -202,43 +202,128 @@ synth:
 	cat $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
 	$(SYNTH_CHECK) $(BUILD)/synth/reports/$(FLOW_OUT)/synth_summary.txt
 
-# The flow's final report gives each slack over both corners. pnr-corners
-# times the final database and parasitics again at each corner alone, into
-# 6_corners.rpt of the layout's report folder, and can be run by itself on
-# a finished layout of UNIT in PNR_BUILD.
-PNR_BUILD ?= $(BUILD)/pnr
-CORNER_RUN = RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners run
+# -----------------------------------------------------------------------------
+# Layouts
+# -----------------------------------------------------------------------------
 
-# CUT names submodules that a layout of UNIT leaves out. UNIT is synthesized
-# with them as black boxes in build/cut, syn/cut.py removes their instances
-# and makes ports of the nets that joined them to the remaining logic, and
-# the layout starts from that netlist.
-CUT_OUT    = $(CURDIR)/$(BUILD)/cut/results/$(FLOW_OUT)
-PNR_FROM   = $(if $(CUT),SYNTH_NETLIST_FILES=$(CUT_OUT)/1_cut.v)
+# The whole design is past 40,000 cells, so make pnr lays it out unit by unit,
+# and a unit past 50,000 cells at reduced sizes or by its parts. A layout is
+# named after its module, or after the module and the slice it holds, and
+# the name also names its folders under build/pnr.
+LAYOUTS := kun_ingress kun_signature kun_bus kun_store_buffer kun_ckpt_banks \
+           kun_checkpoint kun_ckpt_restore kun_ckpt_mirror kun_shadow_array_0 \
+           kun_shadow_array_24 kun_shadow_array_48 kun_shadow kun_control \
+           kun_policy kun_compare kun_io kun_rollback_seq kun_dcls_top
 
-pnr:
-ifneq ($(CUT),)
-	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/cut SYNTH_BLACKBOXES="$(CUT)" $(CUT_OUT)/1_2_yosys.v
-	$(PYTHON) syn/cut.py $(CUT_OUT)/1_2_yosys.v $(CUT_OUT)/1_cut.v $(CUT)
+# Per-layout settings
+kun_ingress.SIZES            := SHADOW_CSRS=3
+kun_ingress.FLOW_VARS        := CORE_UTILIZATION=25 SETUP_SLACK_MARGIN=50 \
+                                PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+kun_signature.FLOW_VARS      := CORE_UTILIZATION=30 LAUNCH_LATENCY=350
+kun_bus.SIZES                := AXI_OUTSTANDING=2
+kun_bus.FLOW_VARS            := CORE_UTILIZATION=25
+kun_store_buffer.SIZES       := DEPTH=8 AXI_OUTSTANDING=2
+kun_store_buffer.FLOW_VARS   := CORE_UTILIZATION=30
+kun_ckpt_banks.FLOW_VARS     := CORE_UTILIZATION=30 LAUNCH_LATENCY=350
+kun_checkpoint.SIZES         := SHADOW_CSRS=3
+kun_checkpoint.CUT           := kun_ckpt_banks kun_ckpt_mirror kun_ckpt_restore
+kun_checkpoint.FLOW_VARS     := CORE_UTILIZATION=30
+kun_ckpt_restore.SIZES       := SHADOW_CSRS=3
+kun_ckpt_restore.FLOW_VARS   := CORE_UTILIZATION=35
+kun_ckpt_mirror.FLOW_VARS    := CORE_UTILIZATION=40
+kun_shadow_array_0.SIZES     := SHADOW_CSRS=3 SLICE_BASE=0
+kun_shadow_array_24.SIZES    := SHADOW_CSRS=3 SLICE_BASE=24
+kun_shadow_array_48.SIZES    := SHADOW_CSRS=3 SLICE_BASE=48
+kun_shadow_array.FLOW_VARS   := CORE_UTILIZATION=40
+kun_shadow.CUT               := kun_shadow_array
+kun_shadow.FLOW_VARS         := CORE_UTILIZATION=40
+kun_control.FLOW_VARS        := CORE_UTILIZATION=30
+kun_policy.FLOW_VARS         := CORE_UTILIZATION=30
+kun_compare.FLOW_VARS        := CORE_UTILIZATION=25
+kun_io.FLOW_VARS             := CORE_UTILIZATION=15
+kun_rollback_seq.FLOW_VARS   := CORE_UTILIZATION=7
+kun_dcls_top.CUT             := kun_control kun_rollback_seq kun_ingress kun_compare \
+                                kun_policy kun_signature kun_shadow kun_checkpoint \
+                                kun_store_buffer kun_io kun_bus
+kun_dcls_top.FLOW_VARS       := CORE_UTILIZATION=10
+
+# The table alone sets a layout. A value of these variables from the command
+# line or the environment would reach every layout through the flow's own
+# sub-makes, so it stops make pnr.
+LAYOUT_FIXED := UNIT CUT SIZES CORE_UTILIZATION PLACE_DENSITY PLACE_PINS_ARGS LAUNCH_LATENCY \
+                SETUP_SLACK_MARGIN HOLD_SLACK_MARGIN SDC_FILE SYNTH_NETLIST_FILES \
+                SYNTH_BLACKBOXES FLOW_VARIANT DESIGN_NAME DESIGN_NICKNAME DESIGN_CONFIG
+ifneq ($(filter pnr pnr-%,$(MAKECMDGOALS)),)
+$(foreach name,$(LAYOUT_FIXED),$(if $(filter command% environment%,$(origin $(name))), \
+  $(error $(name) is set per layout in the Makefile and cannot be given to make pnr)))
 endif
-	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_FROM) finish
-	$(FLOW) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(CORNER_RUN)
-	grep -h -E '"($(METRICS))"' $(BUILD)/pnr/logs/$(FLOW_OUT)/5_2_route.json \
-	  $(BUILD)/pnr/logs/$(FLOW_OUT)/6_report.json
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 
+# The shadow slices share their module and its flow variables
+layout_module = $(patsubst kun_shadow_array_%,kun_shadow_array,$(1))
+layout_vars   = DESIGN_NAME=$(call layout_module,$(1)) DESIGN_NICKNAME=$(1) \
+                SIZES="$($(1).SIZES)" $(or $($(1).FLOW_VARS),$($(call layout_module,$(1)).FLOW_VARS))
+layout_flow   = $(FLOW_MAKE) $(call layout_vars,$(1))
+
+PNR_JOBS     ?= 1
+PNR_BUILD    ?= $(BUILD)/pnr
+CUT_BUILD     = $(BUILD)/cut
+LAYOUT_DONE   = $(foreach layout,$(LAYOUTS),$(PNR_BUILD)/reports/asap7/$(layout)/base/6_corners.rpt)
+LAYOUT_INPUTS = $(shell find rtl -type f) syn/constraint.sdc syn/cut.py
+CORNER_RUN    = RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners run
+METRICS       = detailedroute__route__drc_errors|finish__timing__(setup|hold)__(ws|tns)
+
+.PHONY: $(addprefix pnr-,$(LAYOUTS)) $(addprefix pnr-corners-,$(LAYOUTS)) FORCE
+
+# Layouts run one at a time unless PNR_JOBS is raised, because the detailed
+# routing of the largest takes most of the 24 GB layout machine (physical
+# design, section 5). Make keeps going past a failed layout, and make pnr
+# fails unless every layout in LAYOUTS passes the sign-off checks.
+pnr:
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(LAYOUTS)); \
+	  status=$$?; \
+	  $(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(LAYOUTS) && exit $$status
+
+$(addprefix pnr-,$(LAYOUTS)): pnr-%: $(PNR_BUILD)/reports/asap7/%/base/6_corners.rpt
+	grep -h -E '"($(METRICS))"' $(PNR_BUILD)/logs/asap7/$*/base/5_2_route.json \
+	  $(PNR_BUILD)/logs/asap7/$*/base/6_report.json
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $*
+
+# Settings of each layout, rewritten only when they change. The flow does not
+# count its variables or syn/config.mk among its inputs, so a layout whose
+# folders were made with other settings is started again from nothing.
+$(PNR_BUILD)/settings/%.txt: FORCE
+	mkdir -p $(@D)
+	echo '$(call layout_vars,$*) CUT="$($*.CUT)" $(shell cksum < syn/config.mk)' > $@.new
+	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+# With CUT, the module is synthesized with those submodules as black boxes in
+# build/cut, syn/cut.py removes their instances and makes ports of the nets
+# that joined them to the remaining logic, and the layout starts from that
+# netlist. The flow's final report gives each slack over both corners, so
+# the finished layout is timed again at each corner alone.
+$(LAYOUT_DONE): $(PNR_BUILD)/reports/asap7/%/base/6_corners.rpt: $(PNR_BUILD)/settings/%.txt \
+  $(LAYOUT_INPUTS)
+	cmp -s $< $(PNR_BUILD)/settings/$*.run || rm -rf \
+	  $(foreach dir,results logs objects reports,$(PNR_BUILD)/$(dir)/asap7/$* $(CUT_BUILD)/$(dir)/asap7/$*)
+	cp $< $(PNR_BUILD)/settings/$*.run
+	$(if $($*.CUT),$(call layout_flow,$*) WORK_HOME=$(abspath $(CUT_BUILD)) \
+	  SYNTH_BLACKBOXES="$($*.CUT)" $(abspath $(CUT_BUILD))/results/asap7/$*/base/1_2_yosys.v)
+	$(if $($*.CUT),$(PYTHON) syn/cut.py $(CUT_BUILD)/results/asap7/$*/base/1_2_yosys.v \
+	  $(CUT_BUILD)/results/asap7/$*/base/1_cut.v $($*.CUT))
+	$(call layout_flow,$*) WORK_HOME=$(abspath $(PNR_BUILD)) \
+	  $(if $($*.CUT),SYNTH_NETLIST_FILES=$(abspath $(CUT_BUILD))/results/asap7/$*/base/1_cut.v) finish
+	$(call layout_flow,$*) WORK_HOME=$(abspath $(PNR_BUILD)) $(CORNER_RUN)
+
+# make pnr-corners times the finished layouts again at each corner alone, and
+# make pnr-report prints one table of them with the checks of make pnr.
 pnr-corners:
-	$(FLOW) WORK_HOME=$(abspath $(PNR_BUILD)) $(CORNER_RUN)
+	$(MAKE) --no-print-directory -k $(addprefix pnr-corners-,$(LAYOUTS))
 
-# One table of the finished layouts of UNITS (UNIT by default) in the flow's
-# work folder PNR_BUILD, setup at the slow corner and hold at the fast one
-# first. A missing report or figure fails the target, and so does a negative
-# setup, hold, recovery or removal slack at either corner or a router DRC
-# count above zero. make pnr ends with the same check of its layout.
-UNITS     ?= $(UNIT)
+$(addprefix pnr-corners-,$(LAYOUTS)): pnr-corners-%:
+	$(call layout_flow,$*) WORK_HOME=$(abspath $(PNR_BUILD)) $(CORNER_RUN)
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(UNITS)
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(LAYOUTS)
 
 # Gate-level runs of the whole-design netlist of make synth, or of NETLIST.
 # SIZES names the sizes it was synthesized at. GATE_SIM picks the simulator

@@ -125,9 +125,10 @@ The table lists the make targets.
 | `make formal` | SymbiYosys, `JOBS` runs at once: checkpoint stack, restore and forced boundary at four slots (abc pdr) and restore target against a reference (k-induction), store gate of a four-entry store buffer against a reference (k-induction), split carries of the counter mirrors and the signature retirement count (k-induction), all unbounded, with cover runs, the checkpoint cover in two tasks; a counterexample, an undecided proof, an error or a time-out of 3,000 s fails it |
 | `make formal-ci` | Every run of `make formal`, the two checkpoint cover tasks among them; part of `make ci` |
 | `make synth` | OpenROAD flow synthesis of the whole design (or of `UNIT=<module>`, at reduced sizes with `SIZES="NAME=VALUE ..."`) on ASAP7 and timing at the slow corner before placement, outside CI (about half an hour for the whole design); it fails on a negative, missing or unreadable setup, recovery or removal slack |
-| `make pnr` | OpenROAD flow from synthesis to routed layout of `UNIT=<module>`, timed at the slow and fast corners, then each corner alone into `6_corners.rpt`, outside CI; with `CUT="<module> ..."` the layout holds only the logic of `UNIT` outside those submodules, and the nets that joined them become its ports; it ends with the checks of `make pnr-report` on its layout |
-| `make pnr-corners` | Times a finished layout of `UNIT` in `PNR_BUILD` at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
-| `make pnr-report` | One line per finished layout of `UNITS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing or unreadable report or figure, a per-corner report of another run, a negative setup or hold slack at either corner, a negative recovery or removal slack, or a router DRC count above zero fails it, and each failed check is printed |
+| `make pnr` | The 18 unit layouts of the table in the `Makefile` (`LAYOUTS`), each by the OpenROAD flow from synthesis to routed layout, timed at the slow and fast corners, then at each corner alone into `6_corners.rpt`, outside CI; a layout with `CUT` holds only the logic of its module outside those submodules, whose nets become its ports; the layouts run one after another (`PNR_JOBS` runs more at once, memory permitting), a finished layout is not run again unless its RTL, constraints or settings changed, and the target fails unless every layout passes the checks of `make pnr-report` |
+| `make pnr-<layout>` | One layout of the table, with the same checks |
+| `make pnr-corners` | Times every finished layout in `PNR_BUILD` again at each corner alone from its final database and extracted parasitics, into `6_corners.rpt`, outside CI |
+| `make pnr-report` | One line per layout of `LAYOUTS` in `PNR_BUILD` (the `make pnr` work folder by default): cells, area, setup slack at the slow corner and hold slack at the fast corner, then setup at the fast and hold at the slow corner, router DRC count, unrouted nets, reset recovery and removal with their corners; a missing or unreadable report or figure, a per-corner report of another run, a negative setup or hold slack at either corner, a negative recovery or removal slack, or a router DRC count above zero fails it, and each failed check is printed |
 | `make gate-sim` | The netlist of `make synth` (built with the same `SIZES`) runs a mode 2 store-data mismatch with rollback against Spike in Icarus under a 3,000-cycle limit, outside CI |
 | `make gate-reset` | The same netlist starts from X in Icarus and must leave reset with every control output known, outside CI |
 
@@ -172,12 +173,14 @@ simulation below.
 | Gate-level rollback against Spike | passes | passes on the reduced netlist of the final RTL within the 3,000-cycle limit, recovery 60 cycles; the full-size netlist is not simulated | met at reduced sizes | `make gate-sim SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Gate-level reset from X | every control output known after reset | 45 control bits known in the last reset cycle and the 200 after it, reduced netlist of the final RTL | met | `make gate-reset SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 
-The layouts take the design unit by unit from one `syn/config.mk` and
-`syn/constraint.sdc`, each unit whole at its default sizes or at the reduced
-sizes given in the table above, and the own logic of `kun_shadow`,
-`kun_checkpoint` and `kun_dcls_top` with their parts cut out and their nets
-made ports (`make pnr UNIT=<module> CUT="<parts>"`). Section 5.3 of the
-physical design document gives every unit with its layout, sizes and state.
+The whole design is past 40,000 cells, so `make pnr` lays it out unit by
+unit from one `syn/config.mk` and `syn/constraint.sdc`. Each unit is laid out
+whole at its default sizes or at reduced sizes, the shadow array in three
+column slices, and the own logic of `kun_shadow`, `kun_checkpoint` and
+`kun_dcls_top` with their parts cut out and their nets made ports. The
+settings of the 18 layouts are the `LAYOUTS` table of the `Makefile`, and
+section 5.3 of the physical design document gives every unit with its
+layout, sizes and state.
 
 The stall figure of each full-rate run is the larger of two shares. The
 counted share is every stall cause but STALL_BUS over CNT_CYCLES. The added
