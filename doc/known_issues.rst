@@ -406,6 +406,8 @@ been run or not been met, and what the tests cannot observe.
        pnr-report`` fails on a negative setup or hold slack at either
        corner, a negative or missing recovery or removal slack, or a router
        DRC count above zero. No real synthesis or layout has failed them.
+       The refusal of ``make pnr`` to take a layout variable from the
+       command line was run once (``make -n pnr UNIT=x``).
    * - Reduced sizes
      - Two top-level runs take the reduced build of ``dv/top/top_build.py``
        (32 store-buffer entries, 4 outstanding): store_loop in mode 1 and a
@@ -487,25 +489,23 @@ been run or not been met, and what the tests cannot observe.
        check the delay line with the load's data there when the exit's
        draining halt rises instead.
    * - ``make pnr`` of every unit
-     - Missed. The layouts with every net routed, no router DRC violation
-       and no negative slack at either corner are ``kun_policy``,
-       ``kun_io``, ``kun_rollback_seq``, ``kun_bus``, ``kun_ckpt_banks``,
-       the store buffer whole at ``DEPTH=8 AXI_OUTSTANDING=2`` and the
-       own logic of ``kun_checkpoint`` and of ``kun_dcls_top`` on the final
-       RTL, and ``kun_compare``, ``kun_control``, ``kun_ckpt_mirror`` and
-       the own logic of ``kun_shadow``, whose RTL has not changed since
-       their layouts (physical design, section 5). ``kun_ingress`` has a row
-       of its own below. The other units are missed with these best
-       figures, each after global routing and stopped in detailed routing,
-       never for a timing failure: ``kun_signature`` on the final RTL,
-       +149.3 ps setup and +20.2 ps hold over both corners, stopped at
-       18.2 GB to free the machine for the whole-design syntheses; the
-       first shadow array slice in two runs, +499.8 ps and hold met;
-       ``kun_ckpt_restore`` in two runs, +30.2 ps and +16.0 ps. The other
-       two shadow slices differ from the first only in the constant that
-       init loads and were not run. Section 5.3 of the physical design
-       document gives every module and its layout. The whole design is
-       past one layout.
+     - Missed. ``make pnr`` was not run as a whole, and it fails until
+       ``kun_ckpt_restore`` and the shadow slices ``kun_shadow_array_24``
+       and ``kun_shadow_array_48`` finish. ``kun_ckpt_restore`` has +30.2 ps
+       of setup and +16.0 ps of hold over both corners after global routing
+       in two earlier runs, both stopped in detailed routing. The second
+       slice reached global routing in this release with +520.6 ps and
+       +28.4 ps and was stopped at the start of detailed routing, and the
+       third was not run. The first slice, which differs from them only in
+       the constant that init loads, finished with no violation. Of the
+       other 15 layouts, those of ``kun_ingress``, ``kun_signature``,
+       ``kun_policy``, ``kun_io``, ``kun_compare``, ``kun_rollback_seq`` and
+       the own logic of ``kun_dcls_top`` were made in this release, and
+       ``kun_bus``, ``kun_store_buffer``, ``kun_ckpt_banks``,
+       ``kun_control``, ``kun_ckpt_mirror`` and the own logic of
+       ``kun_checkpoint`` and ``kun_shadow`` were not run again after the
+       last change of the Makefile. Their figures are from earlier runs of
+       the same settings on RTL unchanged since (physical design, section 5).
    * - Top-level tests on the macro build
      - Not run. The top-level models are built without ``KUN_SRAM_MACRO``,
        so every top-level test runs the undo RAMs on the wrapper's flop
@@ -515,20 +515,6 @@ been run or not been met, and what the tests cannot observe.
        tests on the macro build. On that path the contents survive the off
        state, because the fakeram macros have no power pins, while the flop
        array reads all ones after it.
-   * - ``make pnr`` of ``kun_ingress``
-     - Missed after three runs on the final RTL. With the output constraint
-       for paths from checking registers (physical design, section 2), the
-       layout at ``SHADOW_CSRS=3`` and ``CORE_UTILIZATION=12`` met hold after
-       clock-tree synthesis and left +0.2 ps of setup and +18.4 ps of hold
-       after global routing, each the worst over both corners. Its first
-       pass of detailed routing ends with 9,107 violations, and the router
-       then holds about 20 GB. Two runs were stopped in detailed routing for
-       other runs, and the third was ended by the kernel's out-of-memory
-       handler at 20.3 GB in the second pass, with 5,150 violations at six
-       tenths of it, when other runs started beside it. The wire that fills
-       the memory is that of the 5,791 port bits, spread over the die's
-       edges (physical design, section 5). A smaller die with denser pins
-       has not been run.
    * - Coverage files of a crashed run
      - ``make coverage`` merges the files that the runs of its own ``make
        test`` listed. A listed run that wrote no file, such as a simulation

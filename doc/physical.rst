@@ -45,9 +45,10 @@ the synthesis step of ``make pnr``, past the 50,000 cells of one layout
 wider word would need the 256-bit ``fakeram7_64x256``, about three times the
 area of the two macros it would replace.
 
-The make variable ``UNIT`` names the module that a run takes. It is
-``kun_dcls_top`` unless set, and a unit is built from the same configuration
-and constraints as the whole design. Reports are written under ``build/``.
+The make variable ``UNIT`` names the module that ``make synth`` takes. It is
+``kun_dcls_top`` unless set. ``make pnr`` takes the layouts of the
+``LAYOUTS`` table of the Makefile (section 5). Reports are written under
+``build/``.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -64,17 +65,22 @@ and constraints as the whole design. Reports are written under ``build/``.
        ``synth_paths.rpt``, ``synth_endpoints.txt``, ``synth_recovery.rpt``,
        ``synth_stat.txt``
    * - ``make pnr``
-     - Flow from synthesis to finish: floorplan, placement, clock tree,
-       global and detailed routing, extraction and final timing at the slow
-       (WC) and fast (BC) corners. With ``CUT``, from floorplan on a netlist
-       with the named submodules cut out (section 5.1). Ends with the checks
-       of ``make pnr-report`` on the layout.
-     - ``build/pnr/reports/asap7/<UNIT>/base/6_finish.rpt`` and the stage
-       logs in ``build/pnr/logs/asap7/<UNIT>/base/``
+     - Every layout of ``LAYOUTS``, each by the flow from synthesis to
+       finish: floorplan, placement, clock tree, global and detailed routing,
+       extraction and final timing at the slow (WC) and fast (BC) corners,
+       then each corner alone. A layout with ``CUT`` starts from a netlist
+       with the named submodules cut out (section 5.1). Fails unless every
+       layout passes the checks of ``make pnr-report``.
+     - ``build/pnr/reports/asap7/<layout>/base/6_finish.rpt`` and
+       ``6_corners.rpt``, and the stage logs in
+       ``build/pnr/logs/asap7/<layout>/base/``
+   * - ``make pnr-<layout>``
+     - One layout of ``LAYOUTS``, with the same checks
+     - As ``make pnr``
    * - ``make pnr-report``
-     - One line of figures per finished layout of ``UNITS`` (``UNIT`` unless
-       set) in the flow folder ``PNR_BUILD`` (``build/pnr`` unless set).
-       Fails on a missed sign-off check (section 5.2).
+     - One line of figures per layout of ``LAYOUTS`` in the flow folder
+       ``PNR_BUILD`` (``build/pnr`` unless set). Fails on a missing layout
+       or a missed sign-off check (section 5.2).
      - Printed only
    * - ``make gate-sim``
      - A mode 2 rollback on the synthesized netlist in Icarus, against
@@ -164,8 +170,8 @@ and whose own tree is deep, takes ``LAUNCH_LATENCY=350`` on the make command
 line, which gives its inputs the checking tree's bound in place of
 ``launch_latency`` (the minimum input delay becomes 400 ps). Its inputs are
 launched by registers of the same tree. ``kun_signature``, whose 6,375
-registers made hold repair reach the buffer limit at the 150 ps minimum, is
-the one unit laid out so (section 5).
+registers made hold repair reach the buffer limit at the 150 ps minimum, and
+``kun_ckpt_banks`` are laid out so (section 5).
 
 Every unit's ``cfg_i`` is the configuration register of ``kun_control``
 (``cfg_q``), wired to the unit with no logic between. Its maximum input delay
@@ -173,10 +179,9 @@ is therefore the launching register's clock-to-output and route, taken as
 200 ps, and not the 520 ps budget of a launching path with logic. The
 ``kun_ingress`` layout missed setup by 246.1 ps after global routing on the
 520 ps budget (section 5), on a path from ``cfg_i`` through the device-range
-compare to ``cmp_lead_dreq_device_o``. The layouts of ``kun_policy``,
-``kun_io``, ``kun_rollback_seq``, ``kun_bus`` and ``kun_store_buffer`` were
-started before this change and time ``cfg_i`` at 520 ps, which is the
-stricter check.
+compare to ``cmp_lead_dreq_device_o``. The earlier layouts of ``kun_bus``
+and ``kun_store_buffer`` in section 5 were started before this change and
+time ``cfg_i`` at 520 ps, which is the stricter check.
 
 The reset input asserts every flop asynchronously, and its release reaches the
 flops only through the reset synchronizer. In the whole design the paths from
@@ -507,186 +512,246 @@ registers to the compare unit's input register.
 ========
 
 The whole design is past the 50,000 cells that one layout takes (section
-5.1), so ``make pnr`` takes it unit by unit. The units were
-chosen from the worst paths of section 4 among those under 40,000 cells
-(``kun_control``, ``kun_ingress`` and ``kun_policy``). ``kun_bus``, the other
-unit with paths in that list, is past 40,000 cells. Every unit port takes the
-input or output delay of section 2 in place of its real neighbour, so a unit's
-figures are not its timing within the whole design.
+5.1), so ``make pnr`` takes it unit by unit. A layout of the whole design at
+the default ``CORE_UTILIZATION`` stops at the power grid (PDN-0179, a VSS
+channel on M2 left unrepaired), and ``make pnr`` no longer starts one. The
+``LAYOUTS`` table of the Makefile names 18 layouts and gives each its module,
+its sizes (``SIZES``), the submodules it cuts out (``CUT``) and its flow
+variables, all with the one configuration and constraint file. Every unit
+port takes the input or output delay of section 2 in place of its real
+neighbour, so a unit's figures are not its timing within the whole design.
 
-The size parameters of the top level (Interface, section 1.1) build a
-reduced design, and the make variable ``SIZES`` passes them to the flow as
-top-level overrides, for example
-``make synth SIZES="SB_ENTRIES=32 SHADOW_CSRS=8 AXI_OUTSTANDING=4"``. A unit
-run takes the unit's own parameter names (``DEPTH`` and ``AXI_OUTSTANDING``
-of ``kun_store_buffer``, ``AXI_OUTSTANDING`` of ``kun_bus``, ``SHADOW_CSRS`` of
-``kun_shadow`` and ``kun_checkpoint``). The smallest sizes a layout can use
-are 32 store-buffer entries, 3 shadow CSRs and 2 outstanding transactions. The
-whole design with 32 store-buffer entries, 4 outstanding transactions and every
-CSR in the shadow is the reduced row of section 3
-(``make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"``). The signature unit
-(47,801 cells in section 4) does not depend on these parameters, and the checkpoint unit
-keeps 56,550 cells at 3 shadow CSRs, so even the smallest reduced design stays
-past 40,000 cells and is laid out unit by unit. The parameters shrink the
-store buffer, the shadow, the checkpoint
-and the bus, which are the units past 40,000 cells that depend on them.
+The layouts run one after another, because the detailed routing of the
+largest takes most of the 24 GB machine. ``PNR_JOBS`` runs more at once
+where memory allows. Make keeps going past a failed layout, and ``make pnr``
+fails unless every layout of the table passes the checks of section 5.2. The
+flow does not count its variables or ``syn/config.mk`` among its inputs, so
+each layout's settings, with a checksum of ``syn/config.mk``, are kept in
+``build/pnr/settings``. A layout whose settings changed is started again from
+nothing, and a layout that is newer than its settings, the RTL, the
+constraints and ``syn/cut.py`` is not run again. The variables that the table
+sets cannot be given to ``make pnr`` on the command line or in the
+environment, because the flow would pass them to every layout.
 
-A unit with many port bits needs a larger die to place its pins, so
-``CORE_UTILIZATION`` is lowered on the command line for it. The table gives
-every finished layout, as printed by ``make pnr-report`` from the per-corner
-report of section 5.2, so the setup slack is at the slow corner and the hold
-slack at the fast corner. Each passed the checks of ``make pnr-report``. The
-rows marked *earlier RTL* are of units whose RTL has not changed since,
-laid out before the current constraints gave ``cfg_i`` its 200 ps delay,
-which makes those runs the stricter. The layouts of ``kun_policy``, ``kun_io``,
-``kun_rollback_seq``, ``kun_ckpt_banks`` and the top level's own logic were
-made before the last change of ``kun_bus``, and their RTL has changed since
-in comments and alignment only.
+A unit with many port bits needs a larger die to place its pins, so its
+``CORE_UTILIZATION`` is lowered. The table gives every layout with its
+settings and its state. The figures are those of ``make pnr-report``, setup
+at the slow corner and hold at the fast corner. The layouts marked *this
+release* were made on the RTL, constraints and settings of this repository by
+``make pnr-<layout>`` in one work folder, several at a time. The others were
+not run again after the last change of the Makefile, and their figures are
+from earlier runs of the same settings, described in the notes below the
+table.
 
-.. list-table:: Unit layouts, ``make pnr UNIT=<module> CORE_UTILIZATION=<n>``
+.. list-table:: Layouts of ``make pnr``
    :header-rows: 1
-   :widths: 20 10 11 15 11 11 7 15
+   :widths: 20 26 12 10 10 22
 
-   * - Module
-     - ``CORE_UTILIZATION``
+   * - Layout
+     - Settings
      - Cells
-     - Area, utilization
-     - Setup slack, slow
-     - Hold slack, fast
-     - DRC
-     - Recovery, removal
+     - Setup, slow
+     - Hold, fast
+     - State
+   * - ``kun_ingress``
+     - ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=25``, pins one track apart,
+       ``SETUP_SLACK_MARGIN=50``
+     - 33,043
+     - +82.2 ps
+     - +4.7 ps
+     - This release, no violation
+   * - ``kun_signature``
+     - ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
+     - 56,398
+     - +198.3 ps
+     - +21.6 ps
+     - This release, no violation
+   * - ``kun_shadow_array_0``
+     - ``SHADOW_CSRS=3 SLICE_BASE=0``, ``CORE_UTILIZATION=40``
+     - 22,655
+     - +469.7 ps
+     - +48.5 ps
+     - This release, no violation
    * - ``kun_policy``
-     - 30
+     - ``CORE_UTILIZATION=30``
      - 13,178
-     - 1,627 um^2, 38.6%
      - +335.5 ps
      - +17.6 ps
-     - 0
-     - +839.5 ps, +28.6 ps
+     - This release, no violation
    * - ``kun_io``
-     - 15
-     - 4,877
-     - 556 um^2, 18.1%
-     - +275.4 ps
-     - +39.5 ps
-     - 0
-     - +856.9 ps, +251.5 ps
-   * - ``kun_rollback_seq``
-     - 7
-     - 3,532
-     - 304 um^2, 9.2%
-     - +194.3 ps
-     - +30.8 ps
-     - 0
-     - +1,046.9 ps, +98.5 ps
-   * - ``kun_dcls_top``, own logic
-     - 10
-     - 1,417
-     - 117 um^2, 16.3%
-     - +108.6 ps
-     - +30.2 ps
-     - 0
-     - +1,601.5 ps, +41.1 ps
-   * - ``kun_bus``, ``AXI_OUTSTANDING=2``
-     - 25
-     - 46,995
-     - 5,688 um^2, 28.4%
-     - +283.5 ps
-     - +37.6 ps
-     - 0
-     - +837.5 ps, +77.8 ps
-   * - ``kun_store_buffer``, ``DEPTH=8 AXI_OUTSTANDING=2``
-     - 30
-     - 47,213
-     - 6,380 um^2, 31.8%
-     - +53.2 ps
-     - +21.9 ps
-     - 0
-     - +794.7 ps, +100.6 ps
-   * - ``kun_checkpoint``, own logic
-     - 30
-     - 21,522
-     - 2,560 um^2, 34.9%
-     - +123.3 ps
-     - +37.5 ps
-     - 0
-     - +812.2 ps, +67.5 ps
-   * - ``kun_ckpt_banks``, ``LAUNCH_LATENCY=350``
-     - 30
-     - 18,000 and 32 macros
-     - 13,208 um^2, 31.0%
-     - +133.5 ps
-     - +31.0 ps
-     - 0
-     - +1,088.9 ps, +136.2 ps
-   * - ``kun_compare``, earlier RTL
-     - 25
+     - ``CORE_UTILIZATION=15``
+     - 4,882
+     - +305.3 ps
+     - +39.7 ps
+     - This release, no violation
+   * - ``kun_compare``
+     - ``CORE_UTILIZATION=25``
      - 4,483
-     - 574 um^2, 29.9%
      - +731.6 ps
      - +30.5 ps
-     - 0
-     - +890.9 ps, +35.1 ps
-   * - ``kun_control``, earlier RTL
-     - 30
+     - This release, no violation
+   * - ``kun_rollback_seq``
+     - ``CORE_UTILIZATION=7``
+     - 3,532
+     - +194.3 ps
+     - +30.8 ps
+     - This release, no violation
+   * - ``kun_dcls_top``, own logic
+     - every unit cut, ``CORE_UTILIZATION=10``
+     - 1,417
+     - +108.6 ps
+     - +30.2 ps
+     - This release, no violation
+   * - ``kun_bus``
+     - ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
+     - 46,995
+     - +283.5 ps
+     - +37.6 ps
+     - Earlier run on this RTL, no violation
+   * - ``kun_store_buffer``
+     - ``DEPTH=8 AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=30``
+     - 47,213
+     - +53.2 ps
+     - +21.9 ps
+     - Earlier run on this RTL, no violation
+   * - ``kun_ckpt_banks``
+     - ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
+     - 18,000 and 32 macros
+     - +133.5 ps
+     - +31.0 ps
+     - Earlier run on this RTL, no violation
+   * - ``kun_checkpoint``, own logic
+     - banks, mirror and restore cut, ``SHADOW_CSRS=3``,
+       ``CORE_UTILIZATION=30``
+     - 21,522
+     - +123.3 ps
+     - +37.5 ps
+     - Earlier run on this RTL, no violation
+   * - ``kun_control``
+     - ``CORE_UTILIZATION=30``
      - 17,516
-     - 2,055 um^2, 34.6%
      - +449.2 ps
      - +30.6 ps
-     - 0
-     - +883.7 ps, +42.0 ps
-   * - ``kun_ckpt_mirror``, earlier RTL
-     - 40
+     - Earlier run on RTL unchanged since, no violation
+   * - ``kun_ckpt_mirror``
+     - ``CORE_UTILIZATION=40``
      - 12,756
-     - 1,614 um^2, 44.0%
      - +51.3 ps
      - +37.7 ps
-     - 0
-     - +849.5 ps, +35.7 ps
-   * - ``kun_shadow``, own logic, earlier RTL
-     - 40
+     - Earlier run on RTL unchanged since, no violation
+   * - ``kun_shadow``, own logic
+     - ``kun_shadow_array`` cut, ``CORE_UTILIZATION=40``
      - 7,207
-     - 864 um^2, 47.8%
      - +290.4 ps
      - +34.3 ps
-     - 0
-     - +859.7 ps, +31.7 ps
+     - Earlier run on RTL unchanged since, no violation
+   * - ``kun_ckpt_restore``
+     - ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
+     - 25,591 after global routing
+     - +30.2 ps
+     - +16.0 ps
+     - Unfinished. Two earlier runs were stopped in detailed routing, and
+       the figures are over both corners after global routing.
+   * - ``kun_shadow_array_24``
+     - ``SHADOW_CSRS=3 SLICE_BASE=24``, ``CORE_UTILIZATION=40``
+     - none
+     - none
+     - none
+     - Unfinished. A run of this release reached global routing with
+       +520.6 ps of setup and +28.4 ps of hold over both corners and 22,605
+       cells, and was stopped at the start of detailed routing to leave the
+       machine to the per-landing run.
+   * - ``kun_shadow_array_48``
+     - ``SHADOW_CSRS=3 SLICE_BASE=48``, ``CORE_UTILIZATION=40``
+     - none
+     - none
+     - none
+     - Not run
 
-The runs of the current RTL were made with ``NUM_CORES=2`` unless the table
-says otherwise, several at a time beside syntheses and simulations. The
-table gives their wall times.
+Every finished layout had every net routed, no router DRC violation, no
+negative setup or hold slack at either corner, and positive recovery and
+removal slack. The earlier runs of ``kun_policy``, ``kun_io``,
+``kun_rollback_seq``, ``kun_bus`` and ``kun_store_buffer`` timed ``cfg_i``
+at the 520 ps budget, and those of ``kun_control``, ``kun_ckpt_mirror`` and
+the own logic of ``kun_shadow`` were made on earlier RTL and constraints,
+unchanged in those units since. Of these the four units of this release gave
+the same figures again, except ``kun_io`` (+275.4 ps in the earlier run). The
+earlier runs of ``kun_bus`` and ``kun_store_buffer`` took 54 and 57 minutes
+at ``NUM_CORES=4`` and 16.8 GB and 16.4 GB, and that of ``kun_ckpt_banks``
+48 minutes and 11.9 GB.
 
-.. list-table:: Layout runs of the current RTL
+The table gives the wall time and peak memory of the runs of this release,
+each beside other layout runs.
+
+.. list-table:: Layout runs of this release
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
-   * - Module
+   * - Layout
+     - ``NUM_CORES``
      - Wall time
      - Peak memory
+   * - ``kun_ingress``
+     - 8 to global routing, then 6
+     - 86 minutes
+     - 13.2 GB
+   * - ``kun_signature``
+     - 6
+     - 95 minutes
+     - 21.5 GB
+   * - ``kun_shadow_array_0``
+     - 2
+     - 183 minutes
+     - 9.3 GB
    * - ``kun_policy``
-     - 23 minutes
-     - 4.3 GB
+     - 2
+     - 40 minutes
+     - 4.5 GB
    * - ``kun_io``
-     - 13 minutes
-     - 2.6 GB
+     - 2
+     - 28 minutes
+     - 2.7 GB
+   * - ``kun_compare``
+     - 2
+     - 21 minutes
+     - 2.3 GB
    * - ``kun_rollback_seq``
-     - 10 minutes
-     - 2.6 GB
+     - 2
+     - 20 minutes
+     - 2.9 GB
    * - ``kun_dcls_top``, own logic
-     - 7 minutes
-     - 1.9 GB
-   * - ``kun_bus``
-     - 54 minutes at ``NUM_CORES=4``
-     - 16.8 GB
-   * - ``kun_store_buffer``
-     - 57 minutes at ``NUM_CORES=4``
-     - 16.4 GB
-   * - ``kun_checkpoint``, own logic
-     - 37 minutes
-     - 7.2 GB
-   * - ``kun_ckpt_banks``
-     - 48 minutes, of which 37 in detailed routing and after
-     - 11.9 GB
+     - 2
+     - 13 minutes
+     - 2.0 GB
+
+The router's memory follows the routed wire, at about 1 GB plus 45 MB per mm
+in every layout of this flow, and the thread count changes it little. The
+earlier ``kun_ingress`` layouts, at ``CORE_UTILIZATION=12`` with the pins two
+tracks apart, had 367 mm of wire after global routing, of which the nets
+between a pin and its port buffer were 69%. The 5,791 port bits filled the
+edges of the 175 um die, the final placement pulled the logic to them, and
+the router reached 20 GB, more than the machine could hold beside anything
+else. Hold repair inserted 809 buffers and setup had +0.2 ps after global
+routing. The layout now takes a die of about 120 um at 25% with the pins one
+track apart, which gives 10,036 pin slots for the 5,791 bits. Two runs to
+global routing without the margin, at 25% and 35%, gave 257 mm and 251 mm of
+wire and +9.9 ps and +3.2 ps of setup, with about ten hold buffers each. The
+worst path in both runs from ``u_lead_queue.rd_ptr_q``, a checking register,
+through the head's device-range compare to ``chk_valid_o``. With
+``SETUP_SLACK_MARGIN=50`` the repair after the clock tree and after global
+routing works to 50 ps above the clock instead of 0 ps, which left +54.0 ps
+after global routing and +82.2 ps after detailed routing. No constraint is
+changed by it. Detailed routing ended with no violation, and hold at the
+fast corner is +4.7 ps.
+
+``kun_signature`` took ``LAUNCH_LATENCY=350`` (section 2), as in its earlier
+runs, because its 6,375 registers and the registers that launch its inputs
+all hang on the checking tree in the whole design. An earlier run at the
+default bound stopped in clock-tree synthesis at the flow's buffer limit
+with -14.4 ps of hold left. Its earlier runs with the bound were stopped in
+detailed routing for other runs. This release's run had no other detailed
+route beside it, and the router peaked at 21.5 GB with 419 mm of wire after
+global routing.
 
 In ``kun_dcls_top`` the worst setup path runs through the error glue from
 one cut port to another, so it takes both port budgets of section 2. The
@@ -697,56 +762,6 @@ nothing about the clock, whose skew to the units' registers is not timed
 while the units are laid out apart. The reset figures are those of the
 interrupt synchronizers, reset by the reset synchronizer's register.
 
-``kun_ingress`` (``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``) is on the
-current RTL, with the output constraint of section 2 for paths from checking
-registers. Hold repair after clock-tree synthesis inserted 809 buffers, and
-global routing left +0.2 ps of setup and +18.4 ps of hold over both corners.
-Earlier runs without that constraint stopped 246 ps and 247 ps short of
-setup after global routing on the path from the leading request queue's read
-pointer, a checking register, to ``chk_valid_o``. The first pass of detailed
-routing ends with 9,107 violations and 367 mm of wire, and the router then
-holds about 20 GB. Three runs of detailed routing did not finish. Two, at
-``NUM_CORES=2``, were stopped for other runs, the first at six tenths of the
-second pass with 5,150 violations and the second at the start of that pass.
-The third, at ``NUM_CORES=6``, reached the same point with the same count
-and was ended by the kernel's out-of-memory handler at 20.3 GB when other
-runs started beside it. The unit has no routed figures.
-
-The router's memory follows the routed wire, at about 1 GB plus 45 MB per mm
-in every layout of this flow, and the thread count changes it little. The
-wire of ``kun_ingress`` is that of its 5,791 port bits. They fill the
-edges of the 175 um die at the default spacing of two tracks, they are
-placed against a first placement that has no pins, so the bits of one bus
-are spread over several edges, and the final placement then pulls the logic
-to the edges. The nets between a pin and its port buffer hold 69% of the
-placed wire length. In the runs that were stopped, the second pass had
-removed violations at the rate of the ``kun_policy`` layout, which finished.
-A smaller die with the pins at one-track spacing (``PLACE_PINS_ARGS``) and a
-lower ``PLACE_DENSITY``, which would shorten those nets, has not been run.
-
-``kun_signature`` (``CORE_UTILIZATION=30``, ``NUM_CORES=4``) is on the current
-RTL. Its first run stopped in clock-tree synthesis, where hold repair reached
-the flow's buffer limit after 11,276 buffers with -14.4 ps left. Before
-repair 3,606 endpoints failed hold, the worst by -253.0 ps, at the two engines'
-delay lines (``u_lead.delay_q``, ``u_trail.delay_q``), which are loaded
-from the ports. The unit's 6,375 registers all hang on the checking clock in
-the whole design, as do the registers that launch its inputs, while the unit
-run builds that deep tree alone from its clock port. The second run took
-``LAUNCH_LATENCY=350``, the checking tree's bound of section 2, on its
-inputs. Hold repair then inserted 22 buffers, and global routing left
-+149.3 ps of setup and +20.2 ps of hold, each the worst over both corners,
-with 56,398 cells in 8,273 um^2 (32%). The first pass of detailed routing
-ended with 10,812 violations at 18.2 GB, and the run was stopped at a tenth
-of the second pass so that the whole-design syntheses could run. Its wire
-lies inside the logic, with 51 mm of the 420 mm of global routing on port
-nets, so the pin placement is not its cause. It gives no
-routed figures.
-
-The detailed routing of ``kun_bus`` ended the first pass with 11,542
-violations and none after the seventh, with the router at 16.8 GB, and that
-of the store buffer 13,754 and none after the eighth, at 16.0 GB. Each ran
-with no other layout in detailed routing beside it.
-
 ``kun_ckpt_banks`` takes ``LAUNCH_LATENCY=350``, as the unit runs on the
 checking clock. Two earlier runs at the default bound reached the buffer
 limit in hold repair at the address pins of the ``fakeram7_128x64`` macros,
@@ -754,8 +769,7 @@ whose clock pins hang on leaf wires of about 312 um with 460.8 ps of
 insertion delay at the fast corner. With the bound, hold repair inserted 562
 buffers, and the worst hold paths run from the write stage to the macros'
 write-enable and data pins, across about 160 ps of skew between the
-register tree and the macro tree. Detailed routing ended with no violation
-after its fifth pass.
+register tree and the macro tree.
 
 The fakeram libraries are characterized for input transitions from 9 ps to
 227 ps and give 227 ps only as a library default, which the timer applies to
@@ -770,30 +784,9 @@ Every other macro pin measured at most 183 ps, and the worst slack of a path
 that starts or ends at a macro is +327.7 ps in setup at the slow corner and
 +31.0 ps in hold at the fast corner.
 
-The layouts below are unfinished. Each row gives the best figures reached.
-
-.. list-table:: Unfinished layouts
-   :header-rows: 1
-   :widths: 24 18 58
-
-   * - Module
-     - RTL
-     - State
-   * - First ``kun_shadow_array`` slice (``SHADOW_CSRS=3``, 40)
-     - Current RTL
-     - Two runs: +499.8 ps of setup and hold met after global routing, with
-       21,602 cells. Both stopped in the first pass of detailed routing.
-   * - ``kun_ckpt_restore`` (``SHADOW_CSRS=3``, 35)
-     - Current RTL
-     - Two runs: +30.2 ps of setup and +16.0 ps of hold after global
-       routing, with 25,591 cells. The second pass of detailed routing had
-       5,310 violations at half its work when it was stopped.
-
-The layout runs share the machine through a memory guard, a shell loop
-outside the repository that stops named runs when less than about 2 GB is
-free. A detailed route of some 300 mm of wire or more (``kun_bus``,
-``kun_ingress``, ``kun_signature``) takes 17 to 20 GB of the 24 GB machine,
-so such a run is made with no other detailed route beside it.
+``make pnr`` as a whole was not run in this release, and it fails until
+``kun_ckpt_restore`` and the last two shadow slices have finished. The two
+slices differ from the first only in the constant that init loads.
 
 5.1 Layout Plan
 ---------------
@@ -813,9 +806,10 @@ defaults, and the cells are those of ``make synth UNIT=<module>
 SIZES="..."`` of the current RTL. ``CORE_UTILIZATION`` is lowered below the
 default of 40 where the core would otherwise leave a port bit less than about
 0.11 um of its perimeter, the pin spacing of the ``kun_ingress`` layout. These
-values are estimates from the synthesized area. Of these layouts
-``kun_ckpt_banks``, ``kun_ckpt_mirror`` and the first shadow slice have been
-run (section 5).
+values are estimates from the synthesized area. The layouts of ``make pnr``
+(section 5) differ from the plan for the store buffer, which is laid out
+whole at 8 entries, for ``kun_ckpt_restore`` (35) and for ``kun_ingress``,
+whose pins are placed one track apart.
 
 ``kun_ckpt_banks`` holds the check bits of each undo RAM in a
 ``fakeram7_256x32`` macro (section 1). Its 32 macros are 16
@@ -824,13 +818,10 @@ the synthesis in its ``make pnr`` run. The ``fakeram_512x8`` it replaces
 cannot be joined to the power grid, and check bits in flops would have taken
 the unit to 53,375 cells, past the 50,000 cells of one layout.
 
-The flow does not count a change of ``SIZES`` as a change of its inputs, so a
-second run of the same module with other ``SIZES`` reuses the first run's
-netlist. The module's folders under ``build/pnr`` (``results``, ``logs``,
-``objects`` and ``reports``, each at ``asap7/<UNIT>/base``) must be removed
-between such runs, for example between the three slices of the shadow.
+Each shadow slice is a layout of its own name (``kun_shadow_array_0``,
+``_24`` and ``_48``) with its own folders, so the three share no netlist.
 
-.. list-table:: Layout plan, ``make pnr UNIT=<module> SIZES="..."``
+.. list-table:: Layout plan, ``make synth UNIT=<module> SIZES="..."``
    :header-rows: 1
    :widths: 24 34 14 12 16
 
@@ -955,7 +946,7 @@ Yosys induction proof (``equiv_induct``) of the two at 3 CSRs did not finish
 within 40 minutes, so the equivalence is not proved.
 
 The own logic of ``kun_shadow`` and of ``kun_dcls_top`` is laid out with its
-submodules cut out, by ``make pnr UNIT=<module> CUT="<submodule> ..."``.
+submodules cut out, by the ``CUT`` setting of their layouts.
 The module is first synthesized in ``build/cut`` with the submodules named by
 ``CUT`` as black boxes (``SYNTH_BLACKBOXES``). ``syn/cut.py`` then deletes
 their instances from that netlist and makes ports of the nets that joined
@@ -988,10 +979,9 @@ port, named after the first instance in name order, so the checking clock of
 ``kun_dcls_top`` leaves on ``u_checkpoint_clk_i`` and the synchronized reset
 on ``u_bus_rst_ni``. The script takes a pin's direction from its ``_i`` or
 ``_o`` suffix, which the house style gives every port, and it stops on a pin
-named otherwise. As with ``SIZES``, the flow does not count a change of
-``CUT`` as a change of its inputs, so the module's folders under
-``build/cut`` and ``build/pnr`` must be removed before a run with other
-submodules cut.
+named otherwise. A change of ``CUT`` is a change of the layout's settings,
+so ``make pnr`` removes the layout's folders under ``build/cut`` and
+``build/pnr`` and starts it again.
 
 This cut was chosen over placing each submodule's abstract as a macro
 (``generate_abstract``) because an abstract needs a finished layout of the
@@ -1006,7 +996,7 @@ The table gives the two layouts. ``CORE_UTILIZATION`` is chosen from the
 synthesized area so that the die perimeter leaves each port bit about
 0.11 um. The ``kun_shadow`` layout is at the shipped 32 shadow CSRs.
 
-.. list-table:: Own-logic layouts, ``make pnr UNIT=<module> CUT="..."``
+.. list-table:: Own-logic layouts of ``make pnr``
    :header-rows: 1
    :widths: 18 30 14 12 12 14
 
@@ -1049,9 +1039,9 @@ script loads the final database, its constraints and its extracted
 parasitics as the final report does, and writes the worst setup and hold
 slack and the worst path of each group at each corner alone to
 ``6_corners.rpt`` in the layout's report folder. ``make pnr-corners`` runs
-the same step by itself on a finished layout of ``UNIT`` in ``PNR_BUILD``.
+the same step by itself on every finished layout in ``PNR_BUILD``.
 
-``make pnr-report`` prints one line per finished layout. The table lists its
+``make pnr-report`` prints one line per layout of ``LAYOUTS``. The table lists its
 columns.
 
 .. list-table:: Columns of ``make pnr-report``
@@ -1106,59 +1096,59 @@ own logic of ``kun_dcls_top``.
 
 .. list-table:: Layout of each unit, ``make pnr``
    :header-rows: 1
-   :widths: 22 40 38
+   :widths: 22 44 34
 
    * - Unit
-     - Layout and sizes
-     - State
+     - Layouts of ``LAYOUTS``
+     - State (section 5)
    * - ``kun_policy``
-     - Whole, default sizes, ``CORE_UTILIZATION=30``
-     - Finished on the current RTL, no violation
+     - ``kun_policy``
+     - Finished in this release
    * - ``kun_io``
-     - Whole, ``CORE_UTILIZATION=15``
-     - Finished on the current RTL, no violation
+     - ``kun_io``
+     - Finished in this release
    * - ``kun_compare``
-     - Whole, ``CORE_UTILIZATION=25``
-     - Finished on an earlier RTL, unchanged since, no violation
+     - ``kun_compare``
+     - Finished in this release
    * - ``kun_rollback_seq``
-     - Whole, ``CORE_UTILIZATION=7``
-     - Finished on the current RTL, no violation
+     - ``kun_rollback_seq``
+     - Finished in this release
    * - ``kun_dcls_top``
-     - Own logic, every unit cut (``CUT``)
-     - Finished on the current RTL, no violation
-   * - ``kun_shadow``
-     - Own logic with ``kun_shadow_array`` cut, default sizes
-     - Finished on an earlier RTL, unchanged since, no violation
-   * - ``kun_shadow_array``
-     - Three slices, ``SHADOW_CSRS=3``
-     - First slice stopped twice in detailed routing (section 5), the other two not started
+     - ``kun_dcls_top``, own logic with every unit cut
+     - Finished in this release
    * - ``kun_ingress``
-     - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=12``
-     - Current RTL: +0.2 ps setup and +18.4 ps hold after global routing, stopped twice in detailed routing (section 5)
+     - ``kun_ingress``
+     - Finished in this release
    * - ``kun_signature``
-     - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
-     - Current RTL: stopped in detailed routing for memory (section 5)
+     - ``kun_signature``
+     - Finished in this release
+   * - ``kun_shadow``
+     - ``kun_shadow``, own logic with ``kun_shadow_array`` cut
+     - Finished in an earlier run
+   * - ``kun_shadow_array``
+     - ``kun_shadow_array_0``, ``_24`` and ``_48``, one column slice each
+     - First slice finished in this release, the second stopped in detailed routing, the third not run
    * - ``kun_bus``
-     - Whole, ``AXI_OUTSTANDING=2``, ``CORE_UTILIZATION=25``
-     - Finished on the current RTL, no violation
+     - ``kun_bus``
+     - Finished in an earlier run
    * - ``kun_control``
-     - Whole, ``CORE_UTILIZATION=30``
-     - Finished on an earlier RTL, unchanged since, no violation
+     - ``kun_control``
+     - Finished in an earlier run
    * - ``kun_store_buffer``
-     - Whole with its parts, ``DEPTH=8 AXI_OUTSTANDING=2`` (47,213 cells after layout), ``CORE_UTILIZATION=30``
-     - Finished on the current RTL, no violation
+     - ``kun_store_buffer``, whole with its parts at 8 entries
+     - Finished in an earlier run
    * - ``kun_checkpoint``
-     - Own logic with the banks, mirror and restore cut, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=30``
-     - Finished on the current RTL, no violation
+     - ``kun_checkpoint``, own logic with the banks, mirror and restore cut
+     - Finished in an earlier run
    * - ``kun_ckpt_banks``
-     - Whole, ``CORE_UTILIZATION=30``, ``LAUNCH_LATENCY=350``
-     - Finished on the current RTL, no violation
+     - ``kun_ckpt_banks``
+     - Finished in an earlier run
    * - ``kun_ckpt_restore``
-     - Whole, ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
-     - Current RTL: two runs stopped in detailed routing (section 5)
+     - ``kun_ckpt_restore``
+     - Unfinished, stopped twice in detailed routing
    * - ``kun_ckpt_mirror``
-     - Whole, ``CORE_UTILIZATION=40``
-     - Finished on an earlier RTL, unchanged since, no violation
+     - ``kun_ckpt_mirror``
+     - Finished in an earlier run
 
 The store buffer at 8 entries keeps every part of the unit and its own
 logic in one layout below 50,000 cells, so it replaces the split of the
