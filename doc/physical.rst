@@ -644,7 +644,7 @@ table.
      - 7,207
      - +290.4 ps
      - +34.3 ps
-     - Earlier run on RTL unchanged since, no violation
+     - This release, no violation
    * - ``kun_ckpt_restore``
      - ``SHADOW_CSRS=3``, ``CORE_UTILIZATION=35``
      - 25,591 after global routing
@@ -674,8 +674,9 @@ removal slack. The earlier runs of ``kun_policy``, ``kun_io``,
 ``kun_rollback_seq``, ``kun_bus`` and ``kun_store_buffer`` timed ``cfg_i``
 at the 520 ps budget, and those of ``kun_control``, ``kun_ckpt_mirror`` and
 the own logic of ``kun_shadow`` were made on earlier RTL and constraints,
-unchanged in those units since. Of these the four units of this release gave
-the same figures again, except ``kun_io`` (+275.4 ps in the earlier run). The
+unchanged in those units since. Of these the five layouts of this release
+gave the same figures again, except ``kun_io`` (+275.4 ps in the earlier
+run). The
 earlier runs of ``kun_bus`` and ``kun_store_buffer`` took 54 and 57 minutes
 at ``NUM_CORES=4`` and 16.8 GB and 16.4 GB, and that of ``kun_ckpt_banks``
 48 minutes and 11.9 GB.
@@ -723,6 +724,10 @@ each beside other layout runs.
      - 2
      - 13 minutes
      - 2.0 GB
+   * - ``kun_shadow``, own logic
+     - 3
+     - 20 minutes
+     - 3.0 GB
 
 The router's memory follows the routed wire, at about 1 GB plus 45 MB per mm
 in every layout of this flow, and the thread count changes it little. The
@@ -1124,7 +1129,7 @@ own logic of ``kun_dcls_top``.
      - Finished in this release
    * - ``kun_shadow``
      - ``kun_shadow``, own logic with ``kun_shadow_array`` cut
-     - Finished in an earlier run
+     - Finished in this release
    * - ``kun_shadow_array``
      - ``kun_shadow_array_0``, ``_24`` and ``_48``, one column slice each
      - First slice finished in this release, the second stopped in detailed routing, the third not run
