@@ -499,11 +499,11 @@ been run or not been met, and what the tests cannot observe.
        third was not run. The first slice, which differs from them only in
        the constant that init loads, finished with no violation. Of the
        other 15 layouts, those of ``kun_ingress``, ``kun_signature``,
-       ``kun_policy``, ``kun_io``, ``kun_compare``, ``kun_rollback_seq`` and
-       the own logic of ``kun_dcls_top`` and ``kun_shadow`` were made in this
-       release, and ``kun_bus``, ``kun_store_buffer``, ``kun_ckpt_banks``,
-       ``kun_control``, ``kun_ckpt_mirror`` and the own logic of
-       ``kun_checkpoint`` were not run again after the
+       ``kun_policy``, ``kun_io``, ``kun_compare``, ``kun_rollback_seq``,
+       ``kun_ckpt_mirror`` and the own logic of ``kun_dcls_top`` and
+       ``kun_shadow`` were made in this release, and ``kun_bus``,
+       ``kun_store_buffer``, ``kun_ckpt_banks``, ``kun_control`` and the own
+       logic of ``kun_checkpoint`` were not run again to the end after the
        last change of the Makefile. Their figures are from earlier runs of
        the same settings on RTL unchanged since (physical design, section 5).
    * - Top-level tests on the macro build

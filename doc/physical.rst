@@ -632,13 +632,15 @@ table.
      - 17,516
      - +449.2 ps
      - +30.6 ps
-     - Earlier run on RTL unchanged since, no violation
+     - Earlier run on RTL unchanged since, no violation. A run of this
+       release was stopped in the second pass of detailed routing to leave
+       the machine to the per-landing run.
    * - ``kun_ckpt_mirror``
      - ``CORE_UTILIZATION=40``
      - 12,756
      - +51.3 ps
      - +37.7 ps
-     - Earlier run on RTL unchanged since, no violation
+     - This release, no violation
    * - ``kun_shadow``, own logic
      - ``kun_shadow_array`` cut, ``CORE_UTILIZATION=40``
      - 7,207
@@ -674,7 +676,7 @@ removal slack. The earlier runs of ``kun_policy``, ``kun_io``,
 ``kun_rollback_seq``, ``kun_bus`` and ``kun_store_buffer`` timed ``cfg_i``
 at the 520 ps budget, and those of ``kun_control``, ``kun_ckpt_mirror`` and
 the own logic of ``kun_shadow`` were made on earlier RTL and constraints,
-unchanged in those units since. Of these the five layouts of this release
+unchanged in those units since. Of these the six layouts of this release
 gave the same figures again, except ``kun_io`` (+275.4 ps in the earlier
 run). The
 earlier runs of ``kun_bus`` and ``kun_store_buffer`` took 54 and 57 minutes
@@ -728,6 +730,10 @@ each beside other layout runs.
      - 3
      - 20 minutes
      - 3.0 GB
+   * - ``kun_ckpt_mirror``
+     - 3
+     - 33 minutes
+     - 4.3 GB
 
 The router's memory follows the routed wire, at about 1 GB plus 45 MB per mm
 in every layout of this flow, and the thread count changes it little. The
@@ -1153,7 +1159,7 @@ own logic of ``kun_dcls_top``.
      - Unfinished, stopped twice in detailed routing
    * - ``kun_ckpt_mirror``
      - ``kun_ckpt_mirror``
-     - Finished in an earlier run
+     - Finished in this release
 
 The store buffer at 8 entries keeps every part of the unit and its own
 logic in one layout below 50,000 cells, so it replaces the split of the
