@@ -674,11 +674,13 @@ been run or not been met, and what the tests cannot observe.
        three lines of ``kun_checkpoint``, which are loop-local temporaries of
        the store-count subtraction.
    * - Per-landing CI time
-     - Above the ten-minute aim, within the half-hour aim. The last
-       ``.ci/run`` of the final RTL, from a fresh clone with an empty
-       ``HOME`` on the 8-core machine with nothing else running, passed in
-       704 s. The top-level runs (11.6 minutes with the model builds) and
-       the store-gate proof (394 s) are its longest parts.
+     - Above the ten-minute aim, within the half-hour aim.
+       The last ``.ci/run`` of the final RTL, from a fresh clone with an
+       empty ``HOME`` on the 8-core machine with nothing else running,
+       passed in 1,423 s, of which the top-level tests took 1,406 s and the
+       store-gate proof 607 s. The run before it, on the same RTL, passed in
+       704 s with 11.6 minutes of top-level runs. The cause of the
+       difference was not found.
 
 4 Cover Points Not Reached
 ==========================

@@ -164,7 +164,7 @@ simulation below.
 | Murphi models | no error, each run within five minutes | six runs, no error, on the idle machine: `kun_rollback_safety_irq` 95 s, `kun_rollback_safety_mode` 20 s, `kun_rollback_live_irq` 201 s, `kun_rollback_live_mode` 36 s, `kun_rollback_retry` 52 s and `kun_store_gate` 155 s; two earlier tries of the same models on the loaded machine stopped `kun_rollback_live_irq` at the 300 s limit; the models do not read the RTL and were not run again on the final RTL | met | `make model` |
 | Mutants | 30 rows, every one caught, proved equivalent or waived (at most two) | 31 rows: 27 caught by their tests, 3 proved equivalent by Yosys `equiv_simple` and `equiv_induct`, 1 waived with its reason, in the final `.ci/run` | met | `make mutants` |
 | Unit and top-level tests | pass | final RTL: 151 unit tests pass; of the 405 top-level tests of the per-landing set, 400 pass and 5 are expected failures (the stall target runs listed in the Known Issues), in the final `.ci/run`; the whole `make test-top` (497 passed and 19 expected failures, its cover-point check of every mode among them), `make test-targets` (120 passed, 19 expected failures), `make test-rollback` (82 passed) and `make inject` (68 passed) were run | met | `make test`, `make test-top`, `make test-targets` |
-| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 11.7 minutes (704 s) for one `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed | half an hour met, ten minutes missed | `.ci/run` (`make ci JOBS=8`) |
+| Per-landing CI time | ten minutes (aim), half an hour for the full set (aim) | 23.7 minutes (1,423 s) for the last `.ci/run` from a fresh clone with an empty `HOME` on the 8-core machine with nothing else running, which passed; its top-level tests took 23.4 minutes, where the run before took 704 s in all on the same RTL | ten minutes missed, half an hour met | `.ci/run` (`make ci JOBS=8`) |
 | Whole-design synthesis at 575 MHz, slow corner, before placement | no negative slack | 455,478 cells, 71,832 um^2, 32 RAM macros, worst setup slack +13.8 ps (from a bit of the configuration register through the policy's store-hold logic into `store_hold_o`), total negative slack 0 ps; the reduced design (32 store-buffer entries, 4 outstanding) 392,375 cells, +297.8 ps; final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Reset recovery and removal, whole design before placement | no negative slack | recovery +1,463.1 ps, removal +198.5 ps from the reset synchronizer's register, with buffers and no wires (reduced design +1,464.6 ps and +197.3 ps), final RTL | met | `make synth`, `make synth SIZES="SB_ENTRIES=32 AXI_OUTSTANDING=4"` |
 | Layout of every unit at 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 15 of the 18 layouts of `make pnr` finished with no violation, setup at the slow and hold at the fast corner. Made on this RTL in this release: `kun_ingress` (+82.2 ps, +4.7 ps), `kun_signature` (+198.3 ps, +21.6 ps), the first shadow array slice (+469.7 ps, +48.5 ps), `kun_policy` (+335.5 ps, +17.6 ps), `kun_io` (+305.3 ps, +39.7 ps), `kun_compare` (+731.6 ps, +30.5 ps), `kun_rollback_seq` (+194.3 ps, +30.8 ps), `kun_ckpt_mirror` (+51.3 ps, +37.7 ps) and the own logic of `kun_dcls_top` (+108.6 ps, +30.2 ps) and `kun_shadow` (+290.4 ps, +34.3 ps). Not run again to the end after the last change of the Makefile, from earlier runs of the same settings on RTL unchanged since: `kun_bus` (+283.5 ps, +37.6 ps), the store buffer at 8 entries (+53.2 ps, +21.9 ps), `kun_ckpt_banks` (+133.5 ps, +31.0 ps), `kun_control` (+449.2 ps, +30.6 ps, a run of this release stopped in detailed routing) and the own logic of `kun_checkpoint` (+123.3 ps, +37.5 ps). Unfinished: `kun_ckpt_restore` (two earlier runs, +30.2 ps and +16.0 ps over both corners after global routing), the second shadow slice (+520.6 ps and +28.4 ps after global routing, stopped at the start of detailed routing) and the third (not run). `make pnr` as a whole was not run (physical design, section 5) | missed | `make pnr-<layout>`, `make pnr-report` |
